@@ -1,0 +1,229 @@
+Copan-TC architecture manual
+============================
+
+The block is built from eleven units. Eight L1s (``ctc_l1``, each a tag and miss unit ``ctc_l1_tag`` and a data and return unit ``ctc_l1_data``) serve the texture ports. A crossbar (``ctc_xbar``) carries miss requests to four L2 slices and sector fills back. Each slice (``ctc_l2_slice``) holds a tag pipeline (``ctc_l2_tag``), an MSHR file (``ctc_mshr``), a metadata cache (``ctc_meta_cache``), a fill decompressor (``ctc_decomp``) and an AXI4 read master (``ctc_mem_port``). The descriptor table (``ctc_desc_table``), the version scrubber (``ctc_scrubber``) and the control block (``ctc_ctrl``) are single instances.
+
+.. code-block:: text
+
+    s_axil --> ctc_ctrl --> ctc_desc_table --commit broadcast--> L1 descriptor caches, slice version shadows
+                                 |
+                            ctc_scrubber --sweep--> L1 tags, L2 tags, metadata tags
+    tex k --> ctc_l1_tag --> ctc_l1_data (reorder queue) --> tex k response      k = 0..7
+                 |    ^ fills
+                 v    |
+             ctc_xbar   8x4 requests, 4x8 fills
+                 |    ^
+                 v    |
+    ctc_l2_tag <--> ctc_mshr <--> ctc_meta_cache
+                       ^
+                 ctc_decomp <-- ctc_mem_port <--> m_axi p                      p = 0..3
+
+Shared definitions (widths, packet fields, encodings) are in ``rtl/include/ctc_defs.vh``. Packets between units are flat vectors whose fields are named there (``CTC_REQ_*`` for miss requests, ``CTC_FILL_*`` for sector fills, ``CTC_DESC_*`` for descriptors).
+
+Global signals
+--------------
+
+The top registers the AND of every unit's ``init_done`` into ``enable`` and returns it to every unit. A unit keeps each ready output toward a top-level port low while ``enable`` is low. Configuration reaches the units as static vectors from ``ctc_ctrl`` (``cfg_*``), one field per context where the register is per context.
+
+Descriptor table and control
+----------------------------
+
+``ctc_ctrl`` decodes AXI4-Lite and forwards descriptor-window accesses to ``ctc_desc_table`` over a request and done pair. It has at most one descriptor write and one descriptor read in flight, and it gives the AXI4-Lite response the clock after ``done``.
+
+=================== === ========== ===========================================================
+Signal              Dir Width      Meaning (direction seen from ``ctc_desc_table``)
+=================== === ========== ===========================================================
+s_dwr_valid         in  1          Descriptor word write, held until ``s_dwr_ready``
+s_dwr_ready         out 1          Write taken
+s_dwr_slot          in  10         Slot
+s_dwr_word          in  3          Word within the slot (``CTC_DW_*``)
+s_dwr_data          in  32         Write data
+s_dwr_strb          in  4          Byte strobes
+m_dwr_done          out 1          Write finished, one clock pulse
+m_dwr_error         out 1          With ``m_dwr_done``: staging conflict (SLVERR)
+s_drd_valid         in  1          Descriptor word read, held until ``s_drd_ready``
+s_drd_ready         out 1          Read taken
+s_drd_slot          in  10         Slot
+s_drd_word          in  3          Word
+m_drd_done          out 1          Read finished, one clock pulse
+m_drd_data          out 32         With ``m_drd_done``: committed word
+commit_hold         in  1          A version commit must wait while high (scrubber)
+commit_held         out 1          A version write is waiting on ``commit_hold``
+m_bcast_valid       out 1          Commit broadcast, one clock pulse
+m_bcast_slot        out 10         Committed slot
+m_bcast_desc        out 128        New descriptor (``CTC_DESC_*``)
+s_refill_valid      in  8          Descriptor refill request from L1 k
+s_refill_ready      out 8          Refill request taken
+s_refill_slot       in  8 x 10     Requested slot
+m_refill_rsp_valid  out 8          Refill answer for L1 k, one clock pulse
+m_refill_rsp_slot   out 10         Answered slot (shared by all L1s)
+m_refill_rsp_desc   out 128        Answered descriptor (shared by all L1s)
+init_done           out 1          Slot clearing walk finished
+=================== === ========== ===========================================================
+
+Every receiver registers the broadcast and applies it one clock later, so lookups starting two clocks after ``m_bcast_valid`` see the new descriptor. ``m_dwr_done`` of a version write comes at least two clocks after ``m_bcast_valid``. Refill answers and broadcasts leave the table in commit order: no refill answer carrying a descriptor older than a broadcast is sent after that broadcast, so an L1 can install whatever it receives in arrival order.
+
+``ctc_ctrl`` owns the registers, the statistics counters and ``irq``. Its statistics inputs are event vectors from the units:
+
+=================== ====== ==============================================================
+Input               Width  Meaning
+=================== ====== ==============================================================
+l1_stat_valid       8      L1 k reports this clock
+l1_stat_ctx         8 x 3  Context of the report
+l1_stat_hits        8 x 3  L1 hits (0 to 4) of one quad
+l1_stat_misses      8 x 3  L1 misses (0 to 4) of one quad
+l2_stat_hit         4      Slice p answered a request from its data array at first lookup
+l2_stat_miss        4      Slice p missed a request at first lookup
+l2_stat_ctx         4 x 3  Context of the hit or miss
+fill_stat_beat      4      Memory port p received a beat
+fill_stat_ctx       4 x 3  Context of the beat
+ctx_blocked         4 x 8  Context blocked at slice p
+err_event           6      One-clock pulses, one per ERR_STATUS bit (ORed over units)
+=================== ====== ==============================================================
+
+L1
+--
+
+``ctc_l1`` has these ports (``L1_ID`` is a parameter):
+
+=================== === ========== ===========================================================
+Signal              Dir Width      Meaning
+=================== === ========== ===========================================================
+enable              in  1          Block initialized
+init_done           out 1          Tag walk finished
+s_tex_req_*         in             One texture request port (top-level fields, one port)
+m_tex_rsp_*         out            One texture response port
+bcast_valid         in  1          Commit broadcast (registered inside)
+bcast_slot          in  10
+bcast_desc          in  128
+m_refill_valid      out 1          Descriptor refill request
+m_refill_ready      in  1
+m_refill_slot       out 10
+s_refill_rsp_valid  in  1          Refill answer for this L1
+s_refill_rsp_slot   in  10
+s_refill_rsp_desc   in  128
+m_req_valid         out 1          Miss request to the crossbar
+m_req_ready         in  1
+m_req_data          out 138        ``CTC_REQ_*``, ``CTC_REQ_L1`` equal to ``L1_ID``
+s_fill_valid        in  1          Sector fill from the crossbar
+s_fill_ready        out 1
+s_fill_data         in  521        ``CTC_FILL_*``
+epoch               in  1          Miss epoch from the scrubber
+epoch_pending       out 2          Misses of epoch 0 or 1 outstanding in the miss table
+stat_valid          out 1          Statistics report of one quad
+stat_ctx            out 3
+stat_hits           out 3
+stat_misses         out 3
+err_slot_disabled   out 1          Pulse per quad with a disabled-slot lane
+err_bad_format      out 1          Pulse per quad with a bad-format lane
+=================== === ========== ===========================================================
+
+Inside, ``ctc_l1_tag`` and ``ctc_l1_data`` meet at the reorder queue and the sector state. A line is named by its 8-bit index ``{bank, set, way}`` (bank in bits 7:6, set in 5:2, way in 1:0).
+
+=================== ========= ======= =============================================================
+Signal              Direction Width   Meaning
+=================== ========= ======= =============================================================
+rob_push_valid      tag>data  1       One quad enters the reorder queue
+rob_push_ready      data>tag  1       The reorder queue has a free entry
+rob_push_lane_valid tag>data  4       Lane carries a coordinate
+rob_push_lane_error tag>data  4       Lane failed before any lookup (descriptor error)
+rob_push_lane_line  tag>data  4 x 8   Line index of each lane
+rob_push_lane_half  tag>data  4       Sector half of each lane
+line_alloc_valid    tag>data  1       A line was (re)allocated: both its sectors become invalid
+line_alloc_line     tag>data  8
+miss_alloc_valid    tag>data  1       A miss was sent: fill with this ID writes this sector
+miss_alloc_id       tag>data  5
+miss_alloc_line     tag>data  8
+miss_alloc_half     tag>data  1
+fill_done_valid     data>tag  1       A fill was written: the miss ID is free
+fill_done_id        data>tag  5
+fill_done_line      data>tag  8
+fill_done_half      data>tag  1
+fill_done_error     data>tag  1       The fill carried an error
+retire_valid        data>tag  1       The head quad was returned
+retire_lane_valid   data>tag  4
+retire_lane_line    data>tag  4 x 8   Lines whose reference counts drop
+=================== ========= ======= =============================================================
+
+``line_alloc`` of a line is always sent before any ``miss_alloc`` that names it, and a line is only reallocated when no quad in the reorder queue uses it and none of its sectors is pending. The data unit keeps the valid and error state of every sector, and a head lane is ready when its sector is valid or errored, or when the lane carries a descriptor error. The tag unit increments a line's reference count once per lane at ``rob_push`` and decrements it once per lane at ``retire``.
+
+Crossbar
+--------
+
+=================== === ========== ===========================================================
+Signal              Dir Width      Meaning
+=================== === ========== ===========================================================
+cfg_weight          in  8 x 4      Context weights
+s_req_valid         in  8          Miss request from L1 k
+s_req_ready         out 8
+s_req_data          in  8 x 138
+m_req_valid         out 4          Request into slice p
+m_req_ready         in  4
+m_req_data          out 4 x 138
+s_ctx_blocked       in  4 x 8      Contexts blocked at slice p
+s_fill_valid        in  4          Fill from slice p
+s_fill_ready        out 4
+s_fill_data         in  4 x 521    ``CTC_FILL_L1`` selects the L1
+m_fill_valid        out 8          Fill into L1 k
+m_fill_ready        in  8
+m_fill_data         out 8 x 521
+=================== === ========== ===========================================================
+
+The crossbar computes the slice from ``CTC_REQ_TILE`` with the hash of the interface specification. Each L1 input feeds four queues, one per slice, and each slice output is fed by eight context queues. A round-robin arbiter per slice and context chooses among the L1 queue heads of that context, and a deficit-weighted round robin over contexts sends one request per clock into the slice, skipping contexts that the slice reports blocked. A slice tolerates requests of a context that arrive after it raised the block, because of this pipeline.
+
+L2 slice
+--------
+
+``ctc_l2_slice`` ports: ``enable``, ``init_done``, the ``cfg_*`` vectors it uses, ``bcast_valid/slot/desc``, ``s_req_valid/ready/data`` (138 bits), ``ctx_blocked[7:0]``, ``m_fill_valid/ready/data`` (521 bits), one AXI4 read master ``m_axi_*`` with the top-level fields, and the statistics and error outputs ``stat_hit``, ``stat_miss``, ``stat_ctx[2:0]``, ``fill_stat_beat``, ``fill_stat_ctx[2:0]``, ``err_decode``, ``err_read``, ``err_meta_read``.
+
+Tag pipeline and MSHR file
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One operation enters ``ctc_l2_tag`` per clock: an install (highest priority), a retried request, or a new request. The tag pipeline compares the 16 ways, marks lines of the same slot and address under another version stale, answers hits from the data array, and passes every miss to ``ctc_mshr``, which always accepts it in the same clock.
+
+=================== ========= ======= =============================================================
+Signal              Direction Width   Meaning
+=================== ========= ======= =============================================================
+s_retry_valid       mshr>tag  1       Retried request, ahead of new requests
+s_retry_ready       tag>mshr  1
+s_retry_data        mshr>tag  138
+s_inst_valid        mshr>tag  1       Install one line of an entry
+s_inst_ready        tag>mshr  1
+s_inst_entry        mshr>tag  6
+s_inst_slot         mshr>tag  10
+s_inst_version      mshr>tag  8
+s_inst_ctx          mshr>tag  3
+s_inst_tile         mshr>tag  32
+s_inst_line         mshr>tag  1
+s_inst_data         mshr>tag  1024    Both sectors of the line
+m_inst_done_valid   tag>mshr  1       Install finished (written, skipped or refused)
+m_inst_done_entry   tag>mshr  6
+m_miss_valid        tag>mshr  1       A request missed; never refused
+m_miss_data         tag>mshr  138
+m_miss_outdated     tag>mshr  1       Request version differs from the shadow, or request outdated
+=================== ========= ======= =============================================================
+
+``m_inst_done`` is raised only when every lookup that read the tags before the install's write has already delivered its miss to the MSHR file, so an entry that leaves the CAM at ``m_inst_done`` can never be missed by a lookup that read old tags. Every tag and way-state write is forwarded to, or stalls, every younger operation on the same set over the full distance from tag read to write.
+
+The MSHR file searches its 64 entries by ``{slot, version, tile}`` among entries that are not outdated, merges, allocates under quota and floor, or parks the request in its context's retry store and raises ``ctx_blocked``. It owns the target pool, the fill storage (1R1W register files, so a beat write and a sector read proceed in the same clock), target service to the fill output and the install requests. It marks entries outdated from the broadcast.
+
+Memory port
+~~~~~~~~~~~
+
+=================== ========== ======= =============================================================
+Signal              Direction  Width   Meaning
+=================== ========== ======= =============================================================
+s_rd_valid          mshr>port  1       Read request
+s_rd_ready          port>mshr  8       Per context: a request of that context is taken
+s_rd_id             mshr>port  6       Entry index, used as ARID
+s_rd_addr           mshr>port  40      32-byte aligned address
+s_rd_len            mshr>port  8       Beats minus one
+s_rd_ctx            mshr>port  3       Context, for arbitration, buckets and statistics
+m_beat_valid        port>mshr  1       Beat received; never refused
+m_beat_id           port>mshr  6
+m_beat_data         port>mshr  256
+m_beat_error        port>mshr  1       RRESP was SLVERR or DECERR
+m_beat_last         port>mshr  1
+=================== ========== ======= =============================================================
+
+The MSHR file presents a read only when ``s_rd_ready`` is high for its context. The port keeps a queue per context, chooses among them by deficit-weighted round robin in beats, gated by each context's token bucket and by the outstanding-beat cap, and drives ``m_axi_ar*``. ``m_axi_rready`` is high while ``enable`` is high.

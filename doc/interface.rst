@@ -1,0 +1,395 @@
+Copan-TC interface specification
+================================
+
+Copan-TC is a read-only, two-level texture cache. Eight texture ports each present one quad of up to four texel coordinates per clock and receive, in request order, the 64-byte sector that holds each texel. Behind the ports sit eight 32 KiB L1 caches, a crossbar, and a 1 MiB L2 in four slices, each slice with its own AXI4 read master. Surfaces are described by 1,024 descriptor slots written over AXI4-Lite. A slot carries an 8-bit version, and every cached line is tagged with the version under which it was fetched, so software replaces a surface by writing a new version and never flushes the cache.
+
+This document is the contract at the ports and registers. It is written so that the block can be verified from it alone. Internal structure is described in the architecture manual.
+
+Clocking and reset
+------------------
+
+The block has one clock, ``clk``, with a target frequency of 320 MHz, and one synchronous, active-low reset, ``rst_n``. All ports are sampled on the rising edge of ``clk``. There is no other clock domain, so a reset always resets the whole block, and the AXI4 memory peers and the AXI4-Lite master must be reset together with it.
+
+While ``rst_n`` is low, every ``valid`` and ``ready`` output is low and ``irq`` is low. After ``rst_n`` rises the block runs an initialization walk that clears every L1 and L2 tag, every metadata tag, every descriptor slot and every scrubber record. During the walk every ready output stays low. The walk ends at most 2,048 clocks after ``rst_n`` rises, after which ``STATUS.INIT_DONE`` reads 1 and the ports accept transfers. A transfer offered in the first clock after the walk ends is accepted under the normal rules.
+
+A reset asserted during traffic abandons every request in flight. No texture response, AXI4-Lite response or AXI4 read is produced for work accepted before the reset, and all registers return to their reset values. Memory contents outside the block are not affected.
+
+Top-level ports
+---------------
+
+Vectors of the eight texture ports are indexed by port number ``k`` (0 to 7) and those of the four memory ports by slice number ``p`` (0 to 3). A per-port field of width ``w`` occupies bits ``[k*w +: w]`` of its vector.
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======== ========= ===== ======================================================
+Port     Direction Width Description
+======== ========= ===== ======================================================
+clk      input     1     Clock
+rst_n    input     1     Synchronous reset, active low
+irq      output    1     Level interrupt, ``|(ERR_STATUS & ERR_IRQ_EN)``
+======== ========= ===== ======================================================
+
+Texture request ports
+~~~~~~~~~~~~~~~~~~~~~
+
+=========================== ========= ========= ===============================================
+Port                        Direction Width     Description
+=========================== ========= ========= ===============================================
+s_tex_req_valid             input     8         Quad offered on port k
+s_tex_req_ready             output    8         Quad accepted when valid and ready are high
+s_tex_req_slot              input     8 x 10    Descriptor slot
+s_tex_req_lane_valid        input     8 x 4     Lanes that carry a coordinate
+s_tex_req_x                 input     8 x 64    Lane i texel column in bits ``[16*i +: 16]``
+s_tex_req_y                 input     8 x 64    Lane i texel row in bits ``[16*i +: 16]``
+=========================== ========= ========= ===============================================
+
+Texture response ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+=========================== ========= ========= ===============================================
+Port                        Direction Width     Description
+=========================== ========= ========= ===============================================
+m_tex_rsp_valid             output    8         Response on port k
+m_tex_rsp_ready             input     8         Response taken when valid and ready are high
+m_tex_rsp_lane_valid        output    8 x 4     Copy of the request's lane_valid
+m_tex_rsp_lane_error        output    8 x 4     Lane completed with an error
+m_tex_rsp_data              output    8 x 2048  Lane i sector in bits ``[512*i +: 512]``
+=========================== ========= ========= ===============================================
+
+Byte ``b`` (0 to 63) of a lane's sector is placed in bits ``[8*b +: 8]`` of that lane's data.
+
+AXI4-Lite configuration port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The configuration port is an AXI4-Lite slave with a 16-bit address and 32-bit data. It carries ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_awaddr[15:0]``, ``s_axil_awprot[2:0]``, ``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_wdata[31:0]``, ``s_axil_wstrb[3:0]``, ``s_axil_bvalid``, ``s_axil_bready``, ``s_axil_bresp[1:0]``, ``s_axil_arvalid``, ``s_axil_arready``, ``s_axil_araddr[15:0]``, ``s_axil_arprot[2:0]``, ``s_axil_rvalid``, ``s_axil_rready``, ``s_axil_rdata[31:0]`` and ``s_axil_rresp[1:0]``. The protection inputs are ignored.
+
+AXI4 memory ports
+~~~~~~~~~~~~~~~~~
+
+Each slice has a read-only AXI4 master. The vectors below hold four ports.
+
+=========================== ========= ========= ===============================================
+Port                        Direction Width     Description
+=========================== ========= ========= ===============================================
+m_axi_arvalid               output    4         Read address valid
+m_axi_arready               input     4         Read address ready
+m_axi_arid                  output    4 x 6     Read ID, the MSHR entry index
+m_axi_araddr                output    4 x 40    Byte address, 32-byte aligned
+m_axi_arlen                 output    4 x 8     Beats minus one (0 to 7)
+m_axi_arsize                output    4 x 3     Always 5 (32 bytes)
+m_axi_arburst               output    4 x 2     Always INCR (1)
+m_axi_arcache               output    4 x 4     Always 4'b0011
+m_axi_arprot                output    4 x 3     Always 0
+m_axi_rvalid                input     4         Read data valid
+m_axi_rready                output    4         Read data ready
+m_axi_rid                   input     4 x 6     Read data ID
+m_axi_rdata                 input     4 x 256   Read data beat
+m_axi_rresp                 input     4 x 2     Read response
+m_axi_rlast                 input     4         Last beat of a burst
+=========================== ========= ========= ===============================================
+
+Handshake rules
+~~~~~~~~~~~~~~~
+
+Every valid/ready pair follows the AXI rules on both sides. Once a valid output is asserted it stays asserted, with its payload unchanged, until the transfer completes. The block never makes a ready output depend combinationally on the valid input of the same channel. Inputs must follow the same rules, and the behaviour of the block is undefined if they do not.
+
+Surface layout
+--------------
+
+A surface is a two-dimensional array of texels of 1, 2, 4 or 8 bytes (``t`` bytes). It is stored in tiles of 256 bytes, each 32 bytes wide and 8 rows high, so a tile holds ``32/t`` by 8 texels. Tiles are laid out row by row. The base address is 4 KiB aligned and the pitch, the distance between two rows of tiles, is a multiple of 512 bytes.
+
+For a lane at texel coordinates ``(x, y)``:
+
+================ ============================================================
+Quantity         Value
+================ ============================================================
+byte column      ``bx = x * t``
+tile column      ``tx = bx >> 5``
+tile row         ``ty = y >> 3``
+tile offset      ``offset = ty * pitch + tx * 256``
+tile address     ``tile = base + offset`` (modulo 2\ :sup:`40`)
+line             ``line = (y >> 2) & 1``
+sector half      ``half = (bx >> 4) & 1``
+sector address   ``tile + line * 128 + half * 64``
+texel in sector  byte ``(y & 3) * 16 + (bx & 15)``
+================ ============================================================
+
+A tile therefore holds two 128-byte lines (tile rows 0 to 3 and 4 to 7), and each line holds two 64-byte sectors (the left and right 16 bytes of each row). Inside a tile the bytes are sector-major: the byte at tile row ``r`` and byte column ``c`` is at ``line * 128 + half * 64 + (r & 3) * 16 + (c & 15)``. The lane's response is the whole 64-byte sector at the sector address, in this order.
+
+The L1 bank of a line is address bits [8:7], which equal ``{tx[0], line}`` because the base and pitch are aligned. The L2 slice of a tile is the XOR of the sixteen 2-bit groups of the tile address bits [39:8]:
+
+.. code-block:: text
+
+   slice = A[9:8] ^ A[11:10] ^ A[13:12] ^ ... ^ A[39:38]
+
+Both lines of a tile therefore always reach the same slice.
+
+Tile metadata, 4 bits per tile, is stored at byte ``meta_base + (offset >> 9)``, in the low nibble (bits 3:0) when ``(offset >> 8) & 1`` is 0 and in the high nibble (bits 7:4) otherwise.
+
+Texture requests and responses
+------------------------------
+
+A quad names one slot and up to four lanes. Each valid lane is looked up independently, and lanes that fall in the same sector are served by one lookup. A quad with no valid lane is accepted and answered with ``lane_valid`` zero. Each texture port returns exactly one response per accepted quad, in the order the quads were accepted, with ``lane_valid`` equal to that of the request. Ordering between different ports is free.
+
+The data of a valid lane without error is the sector described above, decoded under the quad's descriptor (see Versions). The data of an invalid lane, or of a lane with ``lane_error`` set, is unspecified.
+
+A lane completes with an error when:
+
+* its slot is not enabled,
+* its descriptor selects compression with a texel size other than 4 bytes,
+* the tile's metadata code is reserved (9 to 15), or its payload does not fit its code,
+* a memory read that its data depends on returned SLVERR or DECERR.
+
+The first two are detected before any memory access, and the lane causes no memory read. Each error sets its bit in ``ERR_STATUS``.
+
+Each port accepts one quad per clock when the quad's descriptor is held in the port's descriptor cache, the quad's lines fall in distinct L1 banks or share lines, every lane hits, and responses are taken. A quad whose lanes need two different lines of one bank takes one extra clock for each extra line.
+
+Descriptors
+-----------
+
+Fields
+~~~~~~
+
+================ ======= =======================================================
+Field            Bits    Meaning
+================ ======= =======================================================
+enable           1       Slot may be sampled
+base             40      Surface base address, 4 KiB aligned
+pitch            16      Distance between tile rows, in units of 512 bytes
+texel size       2       log2 of the texel size in bytes (0 to 3)
+compression      1       0 raw, 1 lossless format
+metadata base    40      Metadata base address, 4 KiB aligned
+context          3       Client context, 0 to 7
+clear value      32      Texel value of constant tiles
+version          8       Version number, compared on every lookup
+================ ======= =======================================================
+
+Register words of a slot
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Slot ``s`` occupies eight words at ``0x8000 + 32*s``.
+
+====== ========== ===================================================================
+Offset Name       Bits
+====== ========== ===================================================================
+0x00   BASE_LO    [31:12] base address bits 31:12, [11:0] read as zero
+0x04   BASE_HI    [7:0] base address bits 39:32
+0x08   PITCH      [15:0] pitch in 512-byte units
+0x0C   FORMAT     [0] enable, [2:1] texel size, [4] compression, [10:8] context
+0x10   META_LO    [31:12] metadata base bits 31:12
+0x14   META_HI    [7:0] metadata base bits 39:32
+0x18   CLEAR      [31:0] clear value
+0x1C   VERSION    [7:0] version, writing this word commits the slot
+====== ========== ===================================================================
+
+Bits not listed read as zero and are ignored on write. Reads return the committed descriptor, never staged values.
+
+Staging and commit
+~~~~~~~~~~~~~~~~~~
+
+Writes to words 0x00 to 0x18 are staged in a single staging buffer that belongs to one slot at a time. A staged write to slot ``s`` is accepted (OKAY) when the buffer is empty or already belongs to ``s``, and the buffer then belongs to ``s``. A staged write to another slot while the buffer holds staged words returns SLVERR, has no effect, and sets ``ERR_STATUS.CONFIG``.
+
+A write to the VERSION word of slot ``s`` commits. The new descriptor of ``s`` is its committed descriptor with every word staged for ``s`` replaced and the version taken from ``wdata[7:0]`` (kept unchanged when ``wstrb[0]`` is clear). The staging buffer is emptied if it belonged to ``s``. A version write to a slot that does not own the buffer commits the version alone and leaves the buffer untouched. Byte strobes apply to every word; a byte whose strobe is clear keeps its staged or committed value.
+
+A commit is atomic: every request sees either the old descriptor or the new one as a whole, never a mix.
+
+Versions
+--------
+
+Ordering point
+~~~~~~~~~~~~~~
+
+The B response of a VERSION write is the ordering point of its commit. Let ``B`` be the first clock in which that response is valid. By clock ``B`` every L1 descriptor cache and every slice holds the new descriptor.
+
+Each quad uses one descriptor for all its lanes. A quad accepted at or after ``B`` uses the new descriptor or a later commit of the slot, never an older one. A quad accepted before ``B`` uses the descriptor committed at its acceptance or a later one. Precisely, the descriptor a quad uses is one that was committed (its B response given) at some clock between the quad's acceptance and its response, or the one current at acceptance. The response data is the decode of the surface under that descriptor, with the surface memory read as stated below.
+
+Software must change the memory of a surface only while no request under the slot's current version is outstanding, and must then commit a new version before it samples the new contents. A version write whose value equals the current one still commits, but software must not use it to change base, pitch, texel size, compression, metadata base or clear value, because lines fetched under the old layout would remain valid.
+
+Outdated quads
+~~~~~~~~~~~~~~
+
+A quad whose slot is committed after the quad has taken its descriptor and before the quad has been looked up in its L1 is outdated. An outdated quad still returns data under the descriptor it took, but it does not use or create shared state. Its lanes never hit in the L1. Its sectors are fetched into L1 lines that stay invisible to other lookups, and at the slice its requests neither hit, nor merge with other requests, nor install lines. A quad that takes a broadcast descriptor directly is not outdated by that commit.
+
+Lines and misses
+~~~~~~~~~~~~~~~~
+
+An L1 or L2 lookup hits only a line whose address, slot and version all equal those of the request. A miss request carries the version of its quad. Requests merge in a slice only when slot, version and tile address are equal and neither is outdated.
+
+Every slice keeps a version shadow of all slots, updated by each commit before its B response. An MSHR entry is outdated when its version differs from the shadow at allocation, or when a later commit of its slot reaches the slice. An outdated entry serves its own targets with the data it fetched but takes no further merges and installs nothing. A non-outdated entry installs each line of its tile unless a line with the same address, slot and version is already present. Consequently no line or metadata line carrying an old version is created after the B response of a commit.
+
+Version reuse
+~~~~~~~~~~~~~
+
+Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld and the AXI4-Lite write channel accepts nothing further until the interval has shrunk to ``c`` alone and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. At full scrub rate a pass takes at most 4,096 clocks, so a held write is answered at most 8,192 clocks after it is held, plus the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
+
+Lossless format
+---------------
+
+Compression applies to 32-bit texels with four 8-bit channels, channel ``j`` being bits ``[8j +: 8]`` of the texel. The metadata code of a tile selects its encoding:
+
+====== ======================================================== ==============
+Code   Meaning                                                  Bytes read
+====== ======================================================== ==============
+0      Constant: every texel equals the descriptor's clear value 0
+1 to 7 Coded payload at the tile address                        code x 32
+8      Raw tile                                                 256
+9-15   Reserved, decode error                                   0
+====== ======================================================== ==============
+
+A coded payload is a bit stream in which bit ``i`` is bit ``i & 7`` of byte ``i >> 3``. It begins with a 48-bit header:
+
+============ ===============================================
+Stream bits  Field
+============ ===============================================
+[8j +: 8]    base of channel j (j = 0 to 3)
+[32+4j +: 4] residual width ``w_j`` of channel j, 0 to 8
+============ ===============================================
+
+From bit 48 the stream holds one residual group per texel, for the 64 texels in sector-major order (the texel at byte ``4k`` of the raw tile is texel ``k``). A group holds the residuals of channels 0, 1, 2 and 3 in that order, each ``w_j`` bits wide, least significant bit first. The value of channel ``j`` is ``(base_j + residual_j) mod 256``. A channel whose width is 0 equals its base.
+
+A coded tile needs ``ceil((48 + 64 * (w_0 + w_1 + w_2 + w_3)) / 8)`` bytes. The encoder chooses code 8 whenever this exceeds 224 bytes, and otherwise the smallest code ``n`` with ``32n`` at least the size. A decoder reports a decode error when any width exceeds 8 or the size exceeds ``32 * code``. Bytes of the last beat beyond the payload are ignored. With this order every sector's bits end no later in the stream than that sector's raw bytes would end, so a coded fill does not wait longer for memory than a raw one.
+
+Memory reads
+------------
+
+Each slice issues reads on its own AXI4 master. A read is an INCR burst of 32-byte beats under the ID of the MSHR entry that needs it:
+
+* A raw tile is read as one 8-beat burst at the tile address.
+* A coded tile with known code ``n`` is read as one ``n``-beat burst at the tile address.
+* A constant tile is not read.
+* On a metadata miss, the 32-byte metadata line is read as a 1-beat burst at ``(meta_base + (offset >> 9))`` rounded down to 32 bytes, followed under the same ID by an 8-beat read of the whole tile.
+
+Reads never cross a 4 KiB boundary. An ID is issued again only after the last beat of every read previously issued under it has been received. Beats of different IDs may interleave in any order, as AXI4 allows, and are accepted. ``m_axi_rready`` is high whenever the block is out of reset and initialized.
+
+An RRESP of SLVERR or DECERR on any beat of a data read fails the read: every request waiting on that tile and not yet answered completes with an error, nothing of the tile is installed, and ``ERR_STATUS.READ`` is set. Requests already answered keep their data. An error on a metadata read fails every entry waiting on that metadata line in the same way and sets ``ERR_STATUS.META_READ``. The entry and its ID are released only after the last beat of every read issued under the ID.
+
+Each port holds at most ``BEAT_CAP`` beats outstanding (issued and not yet received).
+
+Quality of service
+------------------
+
+Partitioning
+~~~~~~~~~~~~
+
+``CONTROL.PART_MODE`` selects how L2 and metadata lines are allocated:
+
+========== ===== ==============================================================
+Mode       Value Allocation
+========== ===== ==============================================================
+shared     0     Every context may allocate in all 16 ways
+partitioned 1    Context c allocates only in ``WAY_MASK[c]``
+stereo     2     As partitioned, but contexts ``STEREO_A`` and ``STEREO_B`` both allocate in the union of their masks
+========== ===== ==============================================================
+
+Lines are hit wherever they reside, whatever the mode. A mask or mode write changes only later allocations: no line is moved or dropped. A context whose allocation mask is empty installs nothing and is served from the MSHR only. Allocations that are in the slice pipeline when a write's B response is given may use the old or new setting; allocations that start 8 clocks after it use the new one.
+
+MSHR quotas and floors
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each context c has a quota ``q[c]`` (1 to 64) and a floor ``f[c]`` (0 to ``q[c]``) of MSHR entries per slice. Let ``r[c] = max(f[c], 1)``. The sum of ``r`` over all contexts must be at most 64. A QUOTA or FLOOR write that would break either rule returns SLVERR, has no effect and sets ``ERR_STATUS.CONFIG``. With ``n[c]`` entries in use by c in a slice and ``F`` entries free, c may allocate when ``F > 0``, ``n[c] < q[c]``, and either ``n[c] < r[c]`` or ``F`` exceeds the sum over the other contexts d of ``max(0, r[d] - n[d])``. A context therefore always reaches at least one entry. A request that cannot allocate waits in its context's retry store in the slice. While a context has requests waiting, the slice reports it blocked to the crossbar, which stops sending that context's requests to that slice. Requests of other contexts are not delayed by it. Lowering a quota below the entries in use frees nothing and only stops allocation.
+
+Weights and bandwidth
+~~~~~~~~~~~~~~~~~~~~~
+
+``WEIGHT[c]`` (1 to 15) drives two deficit-weighted round-robin arbiters: the crossbar's choice among contexts into each slice, charged in requests, and each memory port's choice among contexts, charged in beats. Each memory port also gates each context by a token bucket. The bucket gains ``TB_RATE[c] / 256`` beats of credit per clock up to ``TB_DEPTH[c]`` beats, and a read of ``n`` beats is issued only when the bucket holds at least ``n``, which it then loses. ``TB_RATE`` of 256 makes the bucket transparent.
+
+Progress bound
+~~~~~~~~~~~~~~
+
+A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most ``8 * (sum of the other contexts' weights)`` beats of other contexts, that is within 840 beats, plus the wait for the outstanding-beat cap to admit it. In the crossbar it sends a request into the slice within ``sum of the other contexts' weights + 1`` clocks (at most 106).
+
+Register map
+------------
+
+All registers are 32 bits wide at word-aligned addresses, and ``addr[1:0]`` is ignored. An access to an address not listed returns SLVERR, has no effect, and sets ``ERR_STATUS.CONFIG``. Reads and writes are served independently; the order between a read and a write that are in flight at the same time is free. A configuration write takes effect in every unit at most 8 clocks after its B response.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+====== ============ ==== ============= ======================================================
+Offset Name         Acc  Reset         Bits
+====== ============ ==== ============= ======================================================
+0x0000 ID           RO   0x43544331    Block identifier
+0x0004 STATUS       RO   0             [0] INIT_DONE, [1] COMMIT_HELD
+0x0008 CONTROL      RW   0             [1:0] PART_MODE, [6:4] STEREO_A, [10:8] STEREO_B
+0x000C ERR_STATUS   W1C  0             One sticky bit per error class (below)
+0x0010 ERR_IRQ_EN   RW   0             Interrupt enable per ERR_STATUS bit
+0x0014 BEAT_CAP     RW   256           [9:0] outstanding-beat cap per memory port, 8 to 512
+0x0018 SCRUB_RATE   RW   16            [8:0] scrub steps per 256 clocks while no write is held, 1 to 256
+0x001C STATS_CTRL   WO   0             [0] write 1 to clear every statistics counter
+====== ============ ==== ============= ======================================================
+
+A PART_MODE of 3, a BEAT_CAP outside 8 to 512 or a SCRUB_RATE outside 1 to 256 returns SLVERR with no effect.
+
+============= === ==============================================================
+ERR_STATUS    Bit Set by
+============= === ==============================================================
+SLOT_DISABLED 0   A lane named a slot that is not enabled
+BAD_FORMAT    1   A lane named a compressed slot whose texel size is not 4 bytes
+DECODE        2   A reserved metadata code or a payload that does not fit its code
+READ          3   SLVERR or DECERR on a data read
+META_READ     4   SLVERR or DECERR on a metadata read
+CONFIG        5   An AXI4-Lite access that returned SLVERR
+============= === ==============================================================
+
+Per-context registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Context c has eight words at ``0x0100 + 32*c``.
+
+====== ============ ==== ====== =========================================================
+Offset Name         Acc  Reset  Bits
+====== ============ ==== ====== =========================================================
+0x00   WAY_MASK     RW   0xFFFF [15:0] L2 and metadata ways c may allocate in when partitioned
+0x04   WEIGHT       RW   1      [3:0] arbitration weight, 1 to 15
+0x08   QUOTA        RW   64     [6:0] MSHR entries per slice, 1 to 64
+0x0C   FLOOR        RW   0      [6:0] reserved MSHR entries per slice, 0 to QUOTA
+0x10   TB_RATE      RW   256    [8:0] token bucket credit per clock in 1/256 beat, 1 to 256
+0x14   TB_DEPTH     RW   1024   [15:0] token bucket depth in beats, 8 to 65535
+0x18   reserved
+0x1C   reserved
+====== ============ ==== ====== =========================================================
+
+A WEIGHT of 0, a TB_RATE outside 1 to 256 or a TB_DEPTH below 8 returns SLVERR with no effect, as do the quota and floor writes described under Quality of service. The reserved words read as zero and return SLVERR on write.
+
+Statistics
+~~~~~~~~~~
+
+Context c has six 48-bit counters at ``0x1000 + 64*c``. Counter ``i`` occupies offset ``8*i`` (bits 31:0) and ``8*i + 4`` (bits 47:32). Reading the low word captures the high word, and the next read of the high word of the same counter returns the captured value. Counters saturate at their maximum, are cleared by reset and by ``STATS_CTRL``, and ignore writes (writes return SLVERR).
+
+=== ============ ===================================================================
+i   Name         Counts, for requests of context c
+=== ============ ===================================================================
+0   L1_HITS      Distinct sectors of a quad found valid or already requested in the L1
+1   L1_MISSES    Distinct sectors of a quad for which the L1 sent a miss request
+2   L2_HITS      Miss requests answered from the L2 data array at their first lookup
+3   L2_MISSES    Miss requests that missed the L2 at their first lookup
+4   FILL_BYTES   32 per beat received from memory
+5   STALL_CYCLES Clocks in which the context was blocked at one or more slices
+=== ============ ===================================================================
+
+Lanes with a descriptor error and outdated quads count as misses in neither L1 counter.
+
+Where requests meet
+-------------------
+
+================================================== ==========================================================================
+Case                                               Outcome
+================================================== ==========================================================================
+Two lanes of one quad in one sector                One lookup; both lanes return the same sector
+Two quads, or two ports, on one sector             Each quad gets the sector; at most one fill of a sector is in flight per L1
+Two L1s, or both lines of a tile, in one slice     Merged into one MSHR entry and one memory read when slot and version match
+Same tile and slot, different versions             Separate entries and reads; the older version's line is marked stale
+Commit against a fill for the old version          The fill serves its own requests; it installs nothing once its entry is outdated
+Sibling line of a tile resident under another      The tile is fetched again under the request's version; both versions may
+version                                            be resident until the stale one is evicted
+Staged write to slot s while the buffer holds t    SLVERR, no effect
+Descriptor read against a commit of the same slot  The read returns the old or the new committed word (order free)
+Mask or mode write against allocation              Allocations in flight may use either setting (see Partitioning)
+Quota or floor write against allocation            Same as mask writes; entries in use are never taken away
+Error on a read against merged targets             Targets not yet answered get an error; answered targets keep their data
+Fill error against a later lookup                  Lanes waiting on the fill get an error; later lookups miss and fetch again
+Two contexts blocked at one slice                  Each waits for its own entries; other contexts proceed
+Reset against traffic                              Everything in flight is abandoned; nothing is answered after reset
+================================================== ==========================================================================
