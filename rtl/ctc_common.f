@@ -1,0 +1,5 @@
+rtl/common/ctc_fifo.v
+rtl/common/ctc_skid.v
+rtl/common/ctc_rr_arb.v
+rtl/common/ctc_ram_sp.v
+rtl/common/ctc_ram_1r1w.v
