@@ -1,0 +1,113 @@
+#pragma once
+
+#include <verilated.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <memory>
+#include <random>
+#include <string>
+#include <type_traits>
+
+#include "Vdut.h"
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : random_(seed) {
+    context_.reset(new VerilatedContext);
+    context_->randReset(2);
+    context_->randSeed(static_cast<int>(seed));
+    context_->errorLimit(1000000);
+    dut_.reset(new Vdut{context_.get()});
+    dut_->clk = 0;
+    dut_->eval();
+  }
+
+  ~Bench() { dut_->final(); }
+
+  Vdut* dut() { return dut_.get(); }
+  uint64_t cycle() const { return cycle_; }
+
+  // inputs are applied with clk low, so combinational outputs settle before the edge
+  void settle() { dut_->eval(); }
+
+  bool tick() {
+    dut_->clk = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    dut_->clk = 0;
+    dut_->eval();
+    context_->timeInc(1);
+    cycle_++;
+    // assertion failures only count while under the error limit, so compare counts
+    int errors = context_->errorCount();
+    bool clean = errors == errors_seen_;
+    errors_seen_ = errors;
+    return clean;
+  }
+
+  bool chance(double probability) { return uniform_(random_) < probability; }
+  uint32_t below(uint32_t limit) { return limit ? random_() % limit : 0; }
+  uint32_t word() { return random_(); }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vdut> dut_;
+  std::mt19937 random_;
+  std::uniform_real_distribution<double> uniform_{0.0, 1.0};
+  uint64_t cycle_ = 0;
+  int errors_seen_ = 0;
+};
+
+class Tally {
+ public:
+  void record(const std::string& name, bool ok, const std::string& detail) {
+    if (ok) {
+      passed_++;
+      std::printf("PASS %s\n", name.c_str());
+    } else {
+      failed_++;
+      std::printf("FAIL %s: %s\n", name.c_str(), detail.c_str());
+    }
+  }
+
+  int finish() const {
+    std::printf("%d passed, %d failed\n", passed_, failed_);
+    return (failed_ == 0 && passed_ > 0) ? 0 : 1;
+  }
+
+ private:
+  int passed_ = 0;
+  int failed_ = 0;
+};
+
+// port bit access, wide ports are arrays of 32-bit words
+template <typename Port>
+void put_bits(Port& port, int lsb, int width, const uint32_t* value) {
+  for (int bit = 0; bit < width; bit++) {
+    int target = lsb + bit;
+    bool set = (value[bit / 32] >> (bit % 32)) & 1u;
+    if constexpr (std::is_integral<Port>::value) {
+      Port mask = static_cast<Port>(Port(1) << target);
+      port = set ? static_cast<Port>(port | mask) : static_cast<Port>(port & ~mask);
+    } else {
+      uint32_t mask = 1u << (target % 32);
+      port[target / 32] = set ? (port[target / 32] | mask) : (port[target / 32] & ~mask);
+    }
+  }
+}
+
+template <typename Port>
+void get_bits(const Port& port, int lsb, int width, uint32_t* value) {
+  for (int word = 0; word < (width + 31) / 32; word++) value[word] = 0;
+  for (int bit = 0; bit < width; bit++) {
+    int source = lsb + bit;
+    bool set;
+    if constexpr (std::is_integral<Port>::value) {
+      set = (port >> source) & 1u;
+    } else {
+      set = (port[source / 32] >> (source % 32)) & 1u;
+    }
+    if (set) value[bit / 32] |= 1u << (bit % 32);
+  }
+}
