@@ -7,7 +7,8 @@ VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
 # build directory, top module, sources and options, C++ sources, C++ defines
 define verilate
 	@mkdir -p $(1)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(1) --top-module $(2) $(if $(5),-CFLAGS "$(5)") $(3) $(abspath $(4)) > $(1)/verilate.log 2>&1 || (cat $(1)/verilate.log; exit 1)
+	@echo "verilate $(1)"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(1) --top-module $(2) $(if $(5),-CFLAGS "$(5)") $(3) $(abspath $(4)) > $(1)/verilate.log 2>&1 || (cat $(1)/verilate.log; exit 1)
 endef
 
 # result name, command; the last line of the log is the test's own count
