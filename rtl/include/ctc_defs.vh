@@ -34,6 +34,7 @@
 `define CTC_L1_WAYS 4
 `define CTC_L1_LINES 256
 `define CTC_L1_LINE_IDX_W 8
+`define CTC_L1_ROW_W 6
 `define CTC_MISS_ID_W 5
 `define CTC_L1_MISSES 32
 `define CTC_ROB_DEPTH 64

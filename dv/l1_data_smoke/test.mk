@@ -1,0 +1,12 @@
+L1_DATA_SMOKE_BUILD := $(BUILD_DIR)/l1_data/smoke
+L1_DATA_SMOKE_DEPS := rtl/ctc_l1_data.f $(shell cat rtl/ctc_l1_data.f) rtl/include/ctc_defs.vh \
+  dv/checkers/ctc_l1_data_chk.sv dv/l1_data_smoke/l1_data_smoke.cpp dv/common/harness.h
+
+$(L1_DATA_SMOKE_BUILD)/Vdut: $(L1_DATA_SMOKE_DEPS)
+	$(call verilate,$(L1_DATA_SMOKE_BUILD),ctc_l1_data,-f rtl/ctc_l1_data.f dv/checkers/ctc_l1_data_chk.sv,dv/l1_data_smoke/l1_data_smoke.cpp,)
+
+l1-data-smoke: $(L1_DATA_SMOKE_BUILD)/Vdut
+	$(call run_test,l1-data-smoke,$(L1_DATA_SMOKE_BUILD)/Vdut)
+
+.PHONY: l1-data-smoke
+TEST_TARGETS += l1-data-smoke
