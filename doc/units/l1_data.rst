@@ -1,0 +1,132 @@
+L1 data array and return ordering
+=================================
+
+``ctc_l1_data`` holds the 32 KiB of sector data of one L1, writes sector fills from the crossbar, and returns quads to the texture port in request order. The tag unit pushes every accepted quad into a 64-entry reorder queue with the line and sector half of each lane. The head quad leaves the queue once each of its lanes has its sector, the banks are read, and the assembled quad is offered on ``m_tex_rsp``. Nothing in the unit needs clearing after reset apart from control state, so ``init_done`` rises one clock after ``rst_n``.
+
+The unit is split into ``ctc_l1_data_fill`` (fill register, miss map, sector state), ``ctc_l1_data_rob`` (reorder queue, head register, pass selection, retire), ``ctc_l1_data_out`` (bank data stage and response slots) and the eight bank RAMs in ``ctc_l1_data``. ``ctc_l1`` connects it to ``ctc_l1_tag`` with the signals of the architecture manual's L1 section.
+
+Ports
+-----
+
+The tag-side signals (``rob_push_*``, ``line_alloc_*``, ``miss_alloc_*``, ``fill_done_*``, ``retire_*``) are those of the architecture manual. The remaining ports are:
+
+=================== === ====== ==============================================================
+Signal              Dir Width  Meaning
+=================== === ====== ==============================================================
+enable              in  1      Block initialized, gates ``s_fill_ready`` and ``rob_push_ready``
+init_done           out 1      High from the first clock after reset ends
+s_fill_valid        in  1      Sector fill from the crossbar
+s_fill_ready        out 1      Registered copy of ``enable``, never dropped for a stall
+s_fill_data         in  521    ``CTC_FILL_*``, the L1 number is ignored
+m_tex_rsp_valid     out 1      Response of the oldest quad
+m_tex_rsp_ready     in  1
+m_tex_rsp_lane_*    out 4      Lane valid and lane error
+m_tex_rsp_data      out 2048   Lane i sector in bits ``[512*i +: 512]``
+=================== === ====== ==============================================================
+
+Storage
+-------
+
+A line index ``{bank, set, way}`` addresses the banks as bank (bits 7:6) and row (bits 5:0). Each bank has two sector halves, so the data sits in eight one-port RAMs of 64 x 512 bits (``ctc_ram_sp``, two ``fakeram7_64x256`` each under ASAP7). Everything else is flops.
+
+================== ============================ ===============================================
+State              Size                         Contents
+================== ============================ ===============================================
+Bank RAMs          8 x 64 x 512                 Sector data, index ``{bank, half}``, row
+Miss map           32 x 9                       Line and half of each miss ID
+Sector state       512 x 2                      Done and error per ``{line, half}``
+Reorder queue      64 x 44                      Lane valid, descriptor error, half, line
+Head register      1 quad + pending mask        Copy of the oldest queue entry
+Pass register      1 read pass                  Per-RAM enable and row, lane routing
+Data stage         1 read pass                  Lane routing for the bank outputs
+Response slots     2 x (2048 + 8)               Assembled quads, head drives ``m_tex_rsp``
+================== ============================ ===============================================
+
+Pipeline
+--------
+
+=========== ================================================================================
+Stage       Work
+=========== ================================================================================
+Fill        ``s_fill`` is taken and its miss ID looks up the miss map. The fill register
+            holds ID, line, half, error and data.
+Write       The fill register writes its bank half, sets the sector done (and error) bit at
+            the same edge, and drives ``fill_done`` for that clock.
+Push        ``rob_push`` writes the queue entry at the tail.
+Head        The oldest entry is copied into the head register. The next entry is fetched
+            while the head is consumed, so the head changes every clock.
+Issue       Each pending lane looks up its sector state. When every pending lane is done,
+            the lanes of one read pass are chosen and moved into the pass register.
+Read        The pass register drives the bank RAMs. On the last pass ``retire`` is
+            registered for the following clock.
+Data        Bank outputs are routed to lanes and written into the open response slot. The
+            last pass closes the slot.
+Response    The oldest closed slot drives ``m_tex_rsp``.
+=========== ================================================================================
+
+An all-hit quad pushed in clock ``t`` is offered on ``m_tex_rsp`` in clock ``t + 5``, and a fill taken in clock ``t`` answers a waiting head quad in clock ``t + 5``. One quad leaves per clock when every quad needs a single pass and responses are taken.
+
+Read passes
+-----------
+
+A lane joins the current pass when the lowest pending lane that uses the same bank half reads the same row. Lanes on one sector therefore share a read, lanes on the two halves of one line, or on different banks, go in one pass, and each further row on one bank half costs one extra clock. Lanes with a descriptor error and invalid lanes are never read. A lane whose sector was filled with an error is still read, and its data is unspecified. Lane errors of the response are the descriptor error of the lane or the error bit of its sector.
+
+Response slots
+--------------
+
+The two response slots act as a skid buffer with a registered full flag. While both slots are closed, the data stage and the pass register hold and no new pass is issued. The held pass keeps its data in the bank RAM outputs, which hold through fill writes and idle clocks. A pop from full costs one idle clock at the data stage but none at the port, because the second slot is already closed.
+
+Hazards
+-------
+
+* A fill and a read pass that need the same bank half in one clock are resolved in favour of the fill, and the pass waits one clock. Fills are never stalled.
+* The sector state is set at the edge that writes the bank, so a lane found ready is read at least one clock after its data landed and the response carries the filled data.
+* ``line_alloc`` and a fill of the same line in one clock leave both sectors not done, because the reallocation is newer than the fill.
+* ``retire`` is sent only after the last pass has read the banks. The tag unit can then reallocate the line and a new fill can overwrite the row without changing the response, whose data is already in the bank outputs or in a response slot.
+
+Rules on the tag side
+---------------------
+
+The unit relies on these rules, and the bound checker asserts them:
+
+* ``miss_alloc`` of an ID comes at least one clock before the fill of that ID, and an ID is allocated again only after its fill was taken.
+* ``line_alloc`` of a line comes in the same clock as, or before, any ``miss_alloc`` or ``rob_push`` that uses the new allocation.
+* A line is reallocated only when no lane in the queue uses it and none of its sectors is pending.
+
+``retire_lane_valid`` is ``lane_valid`` without the lanes that carried a descriptor error, so the tag unit counts one reference per such lane at ``rob_push`` and drops it at ``retire``. Every quad is retired, including quads without a valid lane.
+
+Checker
+-------
+
+``dv/checkers/ctc_l1_data_chk.sv`` is bound to ``ctc_l1_data``. It keeps a shadow of the miss IDs, the sector state, the line reference counts and the queued quads.
+
+===================================== ===========================================================
+Assertion                             Rule
+===================================== ===========================================================
+push, fill, rsp valid held / stable   Valid stays high and the payload stable until taken
+rob_count_bound, no_push_when_full    The queue holds 0 to 64 quads and refuses a push when full
+no_read_under_fill                    A bank half is never read in a clock its fill is written
+line_free, line_not_pending           Reallocation rules of the tag side
+miss_id_free, fill_id_allocated       A fill answers an allocated miss ID, IDs are not reused early
+fill_done_sector                      ``fill_done`` names the sector of its miss ID
+retire_in_order                       Retires follow pushes in order with the same lines
+retire_when_ready                     Every retired lane's sector was written before the read
+response_after_retire, response_lanes Responses follow retires, lane flags match the quad
+in_flight_bound                       At most 68 quads between push and response
+===================================== ===========================================================
+
+Smoke test
+----------
+
+``dv/l1_data_smoke`` drives ``ctc_l1_data`` alone with a C++ stand-in for the tag unit. The stand-in allocates lines, sends misses, counts references, answers fills in random order after random latency, and checks every response against sector data computed from the line, half and allocation number. ``make l1-data-smoke`` runs it.
+
+================== =================================================================== ========
+Case               Stimulus                                                            Result
+================== =================================================================== ========
+all_hit_rate       4,096 all-hit quads, one line per bank, responses always taken      0.999 quads per clock
+bank_conflicts     Lanes on one bank, on shared lines and shared sectors                pass
+out_of_order_fills Misses answered in random order after 5 to 120 clocks                pass
+errors             Fill errors, descriptor errors, quads without a valid lane           pass
+backpressure_mix   All of the above with responses taken 60% of clocks                  pass
+reset_in_traffic   Reset with quads and fills in flight, then fresh traffic             pass
+================== =================================================================== ========
