@@ -1,0 +1,294 @@
+`include "ctc_defs.vh"
+
+// the checkers of the unit submodules share this file
+/* verilator lint_off DECLFILENAME */
+
+module ctc_l1_tag_chk (
+    input clk,
+    input rst_n,
+    input enable,
+
+    input                               s_tex_req_valid,
+    input                               s_tex_req_ready,
+    input [            `CTC_SLOT_W-1:0] s_tex_req_slot,
+    input [             `CTC_LANES-1:0] s_tex_req_lane_valid,
+    input [`CTC_LANES*`CTC_COORD_W-1:0] s_tex_req_x,
+    input [`CTC_LANES*`CTC_COORD_W-1:0] s_tex_req_y,
+
+    input                   m_refill_valid,
+    input                   m_refill_ready,
+    input [`CTC_SLOT_W-1:0] m_refill_slot,
+
+    input                  m_req_valid,
+    input                  m_req_ready,
+    input [`CTC_REQ_W-1:0] m_req_data,
+
+    input                                     rob_push_valid,
+    input                                     rob_push_ready,
+    input [                   `CTC_LANES-1:0] rob_push_lane_valid,
+    input [                   `CTC_LANES-1:0] rob_push_lane_error,
+    input [`CTC_LANES*`CTC_L1_LINE_IDX_W-1:0] rob_push_lane_line,
+    input [                   `CTC_LANES-1:0] rob_push_lane_half,
+
+    input       stat_valid,
+    input [2:0] stat_hits,
+    input [2:0] stat_misses
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // texture request port
+  req_ready_needs_enable :
+  assert property (!enable |-> !s_tex_req_ready);
+  req_valid_held :
+  assert property (s_tex_req_valid && !s_tex_req_ready |=> s_tex_req_valid);
+  req_payload_stable :
+  assert property (s_tex_req_valid && !s_tex_req_ready |=> $stable(
+      {s_tex_req_slot, s_tex_req_lane_valid, s_tex_req_x, s_tex_req_y}
+  ));
+
+  // descriptor refill
+  refill_valid_held :
+  assert property (m_refill_valid && !m_refill_ready |=> m_refill_valid);
+  refill_slot_stable :
+  assert property (m_refill_valid && !m_refill_ready |=> $stable(m_refill_slot));
+
+  // miss requests
+  miss_valid_held :
+  assert property (m_req_valid && !m_req_ready |=> m_req_valid);
+  miss_data_stable :
+  assert property (m_req_valid && !m_req_ready |=> $stable(m_req_data));
+
+  // reorder queue push
+  push_valid_held :
+  assert property (rob_push_valid && !rob_push_ready |=> rob_push_valid);
+  push_data_stable :
+  assert property (rob_push_valid && !rob_push_ready |=> $stable(
+      {rob_push_lane_valid, rob_push_lane_error, rob_push_lane_line, rob_push_lane_half}
+  ));
+  push_error_lanes_valid :
+  assert property (rob_push_valid |-> (rob_push_lane_error & ~rob_push_lane_valid) == '0);
+
+  // statistics
+  stat_sectors_bound :
+  assert property (stat_valid |-> ({1'b0, stat_hits} + {1'b0, stat_misses}) <= 4'd4);
+
+endmodule
+
+module ctc_l1_tag_commit_chk (
+    input clk,
+    input rst_n,
+
+    input miss_issue,
+    input queue_room,
+    input miss_pipe_valid,
+    input [2:0] queue_count,
+    input push_valid,
+    input rob_room,
+    input line_alloc_valid,
+    input miss_alloc_valid
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // the request queue and the push buffer never refuse
+  miss_queue_has_room :
+  assert property (miss_issue |-> queue_room);
+  miss_pipe_taken_at_once :
+  assert property (miss_pipe_valid |-> queue_count != 3'd4);
+  push_has_room :
+  assert property (push_valid |-> rob_room);
+
+  // a new line reaches the data unit before its first miss
+  line_before_miss :
+  assert property (line_alloc_valid |=> miss_alloc_valid);
+
+endmodule
+
+module ctc_l1_tag_bank_chk #(
+    parameter SET_W = 4,
+    parameter WAY_W = 2,
+    parameter TAG_W = 45,
+    parameter REF_W = 9
+) (
+    input clk,
+    input rst_n,
+
+    input [((1<<(SET_W+WAY_W))*TAG_W)-1:0] tag_reg,
+    input [(1<<(SET_W+WAY_W))-1:0] valid_reg,
+    input [((1<<(SET_W+WAY_W))*4)-1:0] sector_reg,
+    input [((1<<(SET_W+WAY_W))*REF_W)-1:0] refcount_reg,
+
+    input                    miss_issue,
+    input                    m_alloc,
+    input                    m_blocked,
+    input [`CTC_L1_WAYS-1:0] eligible,
+    input [       WAY_W-1:0] m_way,
+    input [`CTC_L1_WAYS-1:0] way_unreferenced,
+    input [`CTC_L1_WAYS-1:0] way_pending,
+    input                    fill_valid,
+    input [ SET_W+WAY_W-1:0] fill_index,
+    input                    fill_half
+);
+
+  localparam WAYS = `CTC_L1_WAYS;
+  localparam LINES = 1 << (SET_W + WAY_W);
+  localparam SETS = 1 << SET_W;
+  // every lane of the 64 queued quads, the two in the push buffer and the one at the tag stage
+  localparam REF_MAX = `CTC_LANES * (`CTC_ROB_DEPTH + 3);
+  localparam [1:0] SECTOR_PENDING = 2'd1;
+  localparam [1:0] SECTOR_ILLEGAL = 2'd3;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // victim choice
+  victim_unreferenced :
+  assert property (miss_issue && m_alloc |-> way_unreferenced[m_way]);
+  victim_not_pending :
+  assert property (miss_issue && m_alloc |-> !way_pending[m_way]);
+  victim_eligible :
+  assert property (miss_issue && m_alloc |-> eligible[m_way]);
+  blocked_never_allocates :
+  assert property (m_blocked |-> !miss_issue);
+
+  // fills land on requested sectors
+  fill_on_pending :
+  assert property (fill_valid |-> sector_reg[{fill_index, fill_half, 1'b0}+:2] == SECTOR_PENDING);
+
+  genvar line;
+  genvar set;
+  genvar first;
+  genvar second;
+  generate
+    for (line = 0; line < LINES; line = line + 1) begin : g_line
+      // an underflow wraps far past the bound
+      refcount_bound :
+      assert property (refcount_reg[line*REF_W+:REF_W] <= REF_MAX);
+      sector_low_legal :
+      assert property (sector_reg[line*4+:2] != SECTOR_ILLEGAL);
+      sector_high_legal :
+      assert property (sector_reg[line*4+2+:2] != SECTOR_ILLEGAL);
+    end
+
+    for (set = 0; set < SETS; set = set + 1) begin : g_set
+      for (first = 0; first < WAYS; first = first + 1) begin : g_first
+        for (second = first + 1; second < WAYS; second = second + 1) begin : g_second
+          tag_unique :
+          assert property (!(valid_reg[set*WAYS+first] && valid_reg[set*WAYS+second] &&
+              (tag_reg[(set*WAYS+first)*TAG_W+:TAG_W] == tag_reg[(set*WAYS+second)*TAG_W+:TAG_W])));
+        end
+      end
+    end
+  endgenerate
+
+endmodule
+
+module ctc_l1_miss_table_chk (
+    input clk,
+    input rst_n,
+
+    input [`CTC_L1_MISSES-1:0] busy_reg,
+    input                      alloc_valid,
+    input                      free_valid,
+    input [`CTC_MISS_ID_W-1:0] free_id,
+    input                      release_valid,
+    input [`CTC_MISS_ID_W-1:0] release_id
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); alloc_only_when_free :
+  assert property (alloc_valid |-> free_valid);
+  alloc_on_free_entry :
+  assert property (alloc_valid |-> !busy_reg[free_id]);
+  release_on_busy_entry :
+  assert property (release_valid |-> busy_reg[release_id]);
+  alloc_and_release_differ :
+  assert property (alloc_valid && release_valid |-> free_id != release_id);
+
+endmodule
+
+bind ctc_l1_tag ctc_l1_tag_chk u_ctc_l1_tag_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .enable              (enable),
+    .s_tex_req_valid     (s_tex_req_valid),
+    .s_tex_req_ready     (s_tex_req_ready),
+    .s_tex_req_slot      (s_tex_req_slot),
+    .s_tex_req_lane_valid(s_tex_req_lane_valid),
+    .s_tex_req_x         (s_tex_req_x),
+    .s_tex_req_y         (s_tex_req_y),
+    .m_refill_valid      (m_refill_valid),
+    .m_refill_ready      (m_refill_ready),
+    .m_refill_slot       (m_refill_slot),
+    .m_req_valid         (m_req_valid),
+    .m_req_ready         (m_req_ready),
+    .m_req_data          (m_req_data),
+    .rob_push_valid      (rob_push_valid),
+    .rob_push_ready      (rob_push_ready),
+    .rob_push_lane_valid (rob_push_lane_valid),
+    .rob_push_lane_error (rob_push_lane_error),
+    .rob_push_lane_line  (rob_push_lane_line),
+    .rob_push_lane_half  (rob_push_lane_half),
+    .stat_valid          (stat_valid),
+    .stat_hits           (stat_hits),
+    .stat_misses         (stat_misses)
+);
+
+bind ctc_l1_tag_commit ctc_l1_tag_commit_chk u_ctc_l1_tag_commit_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .miss_issue      (miss_issue),
+    .queue_room      (queue_room),
+    .miss_pipe_valid (miss_pipe_valid_reg),
+    .queue_count     (queue_count),
+    .push_valid      (push_valid),
+    .rob_room        (rob_room),
+    .line_alloc_valid(line_alloc_valid_reg),
+    .miss_alloc_valid(miss_alloc_valid_reg)
+);
+
+bind ctc_l1_tag_bank ctc_l1_tag_bank_chk #(
+    .SET_W(SET_W),
+    .WAY_W(WAY_W),
+    .TAG_W(TAG_W),
+    .REF_W(REF_W)
+) u_ctc_l1_tag_bank_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tag_reg         (tag_reg),
+    .valid_reg       (valid_reg),
+    .sector_reg      (sector_reg),
+    .refcount_reg    (refcount_reg),
+    .miss_issue      (miss_issue),
+    .m_alloc         (m_alloc),
+    .m_blocked       (m_blocked),
+    .eligible        (eligible),
+    .m_way           (m_way),
+    .way_unreferenced(way_unreferenced),
+    .way_pending     (way_pending),
+    .fill_valid      (fill_valid),
+    .fill_index      (fill_index),
+    .fill_half       (fill_half)
+);
+
+bind ctc_l1_miss_table ctc_l1_miss_table_chk u_ctc_l1_miss_table_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .busy_reg     (busy_reg),
+    .alloc_valid  (alloc_valid),
+    .free_valid   (free_valid),
+    .free_id      (free_id),
+    .release_valid(release_valid),
+    .release_id   (release_id)
+);
