@@ -1,0 +1,228 @@
+`include "ctc_defs.vh"
+
+module ctc_desc_table_chk #(
+    parameter NUM_L1 = `CTC_NUM_L1
+) (
+    input                          clk,
+    input                          rst_n,
+    input                          init_done,
+    input                          s_dwr_valid,
+    input                          s_dwr_ready,
+    input [       `CTC_SLOT_W-1:0] s_dwr_slot,
+    input [                   2:0] s_dwr_word,
+    input [                  31:0] s_dwr_data,
+    input [                   3:0] s_dwr_strb,
+    input                          m_dwr_done,
+    input                          m_dwr_error,
+    input                          s_drd_valid,
+    input                          s_drd_ready,
+    input [       `CTC_SLOT_W-1:0] s_drd_slot,
+    input [                   2:0] s_drd_word,
+    input                          m_drd_done,
+    input                          commit_hold,
+    input                          commit_held,
+    input                          m_bcast_valid,
+    input [       `CTC_SLOT_W-1:0] m_bcast_slot,
+    input [       `CTC_DESC_W-1:0] m_bcast_desc,
+    input [            NUM_L1-1:0] s_refill_valid,
+    input [            NUM_L1-1:0] s_refill_ready,
+    input [NUM_L1*`CTC_SLOT_W-1:0] s_refill_slot,
+    input [            NUM_L1-1:0] m_refill_rsp_valid,
+    input [       `CTC_SLOT_W-1:0] m_refill_rsp_slot,
+    input [       `CTC_DESC_W-1:0] m_refill_rsp_desc,
+    input                          version_pending,
+    input                          read_commit,
+    input [       `CTC_SLOT_W-1:0] stage_owner,
+    input [                   6:0] stage_words,
+    input [                  27:0] stage_strb
+);
+
+  localparam SLOT_W = `CTC_SLOT_W;
+  localparam DESC_W = `CTC_DESC_W;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire dwr_fire = s_dwr_valid && s_dwr_ready;
+  wire drd_fire = s_drd_valid && s_drd_ready;
+  wire version_fire = dwr_fire && (s_dwr_word == `CTC_DW_VERSION);
+
+  // checker state
+  reg dwr_open_reg;
+  reg drd_open_reg;
+  reg version_open_reg;
+  reg [SLOT_W-1:0] version_slot_reg;
+  reg bcast_seen_reg;
+  reg [1:0] bcast_age_reg;
+  reg last_valid_reg;
+  reg [SLOT_W-1:0] last_slot_reg;
+  reg [DESC_W-1:0] last_desc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dwr_open_reg     <= 1'b0;
+      drd_open_reg     <= 1'b0;
+      version_open_reg <= 1'b0;
+      bcast_seen_reg   <= 1'b0;
+      bcast_age_reg    <= 2'd0;
+      last_valid_reg   <= 1'b0;
+    end else begin
+      if (dwr_fire) begin
+        dwr_open_reg <= 1'b1;
+      end else if (m_dwr_done) begin
+        dwr_open_reg <= 1'b0;
+      end
+      if (drd_fire) begin
+        drd_open_reg <= 1'b1;
+      end else if (m_drd_done) begin
+        drd_open_reg <= 1'b0;
+      end
+      if (version_fire) begin
+        version_open_reg <= 1'b1;
+        version_slot_reg <= s_dwr_slot;
+        bcast_seen_reg   <= 1'b0;
+        bcast_age_reg    <= 2'd0;
+      end else if (m_dwr_done) begin
+        version_open_reg <= 1'b0;
+      end
+      if (m_bcast_valid) begin
+        bcast_seen_reg <= 1'b1;
+        last_valid_reg <= 1'b1;
+        last_slot_reg  <= m_bcast_slot;
+        last_desc_reg  <= m_bcast_desc;
+      end else if (bcast_seen_reg && (bcast_age_reg != 2'd3)) begin
+        bcast_age_reg <= bcast_age_reg + 2'd1;
+      end
+    end
+  end
+
+  // request handshakes
+  dwr_valid_held :
+  assert property (s_dwr_valid && !s_dwr_ready |=> s_dwr_valid);
+  dwr_payload_stable :
+  assert property (s_dwr_valid && !s_dwr_ready |=> $stable(
+      {s_dwr_slot, s_dwr_word, s_dwr_data, s_dwr_strb}
+  ));
+  drd_valid_held :
+  assert property (s_drd_valid && !s_drd_ready |=> s_drd_valid);
+  drd_payload_stable :
+  assert property (s_drd_valid && !s_drd_ready |=> $stable({s_drd_slot, s_drd_word}));
+
+  genvar k;
+  generate
+    for (k = 0; k < NUM_L1; k = k + 1) begin : g_refill
+      refill_valid_held :
+      assert property (s_refill_valid[k] && !s_refill_ready[k] |=> s_refill_valid[k]);
+      refill_slot_stable :
+      assert property (s_refill_valid[k] && !s_refill_ready[k] |=> $stable(
+          s_refill_slot[k*SLOT_W+:SLOT_W]
+      ));
+    end
+  endgenerate
+
+  // one write and one read in flight
+  dwr_single :
+  assert property (dwr_open_reg |-> !s_dwr_ready);
+  dwr_done_owned :
+  assert property (m_dwr_done |-> dwr_open_reg);
+  dwr_error_with_done :
+  assert property (m_dwr_error |-> m_dwr_done);
+  drd_single :
+  assert property (drd_open_reg |-> !s_drd_ready);
+  drd_done_owned :
+  assert property (m_drd_done |-> drd_open_reg);
+
+  // one broadcast per version write, at least two clocks before its done
+  bcast_owned :
+  assert property (m_bcast_valid |-> version_open_reg && !bcast_seen_reg);
+  bcast_slot_match :
+  assert property (m_bcast_valid |-> m_bcast_slot == version_slot_reg);
+  done_after_bcast :
+  assert property (m_dwr_done && version_open_reg |-> bcast_seen_reg && (bcast_age_reg >= 2'd1));
+  version_no_error :
+  assert property (m_dwr_done && version_open_reg |-> !m_dwr_error);
+
+  // refill answers never older than a broadcast
+  refill_rsp_single :
+  assert property ($onehot0(m_refill_rsp_valid));
+  refill_rsp_same_clock :
+  assert property ((|m_refill_rsp_valid) && m_bcast_valid && (m_refill_rsp_slot == m_bcast_slot)
+                   |-> m_refill_rsp_desc == m_bcast_desc);
+  refill_rsp_after_bcast :
+  assert property ((|m_refill_rsp_valid) && !m_bcast_valid && last_valid_reg &&
+                   (m_refill_rsp_slot == last_slot_reg) |-> m_refill_rsp_desc == last_desc_reg);
+
+  // staging invariants
+  genvar w;
+  generate
+    for (w = 0; w < 7; w = w + 1) begin : g_stage
+      strobes_in_staged_words :
+      assert property (!stage_words[w] |-> stage_strb[w*4+:4] == 4'd0);
+    end
+  endgenerate
+
+  stage_owner_kept :
+  assert property ((stage_words != 7'd0) && $past(stage_words != 7'd0) |-> $stable(stage_owner));
+  stage_conflict_no_effect :
+  assert property (dwr_fire && (s_dwr_word != `CTC_DW_VERSION) && (stage_words != 7'd0) &&
+                   (stage_owner != s_dwr_slot) |=> m_dwr_error && $stable(
+      {stage_owner, stage_words, stage_strb}
+  ));
+  stage_write_okay :
+  assert property (dwr_fire && (s_dwr_word != `CTC_DW_VERSION) &&
+                   ((stage_words == 7'd0) || (stage_owner == s_dwr_slot)) |=>
+                   m_dwr_done && !m_dwr_error);
+
+  // commit hold
+  held_exact :
+  assert property (commit_held == (version_pending && commit_hold));
+  no_commit_while_held :
+  assert property (read_commit |-> $past(!commit_hold));
+
+  // nothing accepted during the init walk
+  init_quiet :
+  assert property (!init_done |-> !s_dwr_ready && !s_drd_ready && (s_refill_ready == '0) &&
+                   !m_bcast_valid && (m_refill_rsp_valid == '0));
+  init_stays_done :
+  assert property (init_done |=> init_done);
+
+endmodule
+
+bind ctc_desc_table ctc_desc_table_chk #(
+    .NUM_L1(NUM_L1)
+) u_ctc_desc_table_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .init_done         (init_done),
+    .s_dwr_valid       (s_dwr_valid),
+    .s_dwr_ready       (s_dwr_ready),
+    .s_dwr_slot        (s_dwr_slot),
+    .s_dwr_word        (s_dwr_word),
+    .s_dwr_data        (s_dwr_data),
+    .s_dwr_strb        (s_dwr_strb),
+    .m_dwr_done        (m_dwr_done),
+    .m_dwr_error       (m_dwr_error),
+    .s_drd_valid       (s_drd_valid),
+    .s_drd_ready       (s_drd_ready),
+    .s_drd_slot        (s_drd_slot),
+    .s_drd_word        (s_drd_word),
+    .m_drd_done        (m_drd_done),
+    .commit_hold       (commit_hold),
+    .commit_held       (commit_held),
+    .m_bcast_valid     (m_bcast_valid),
+    .m_bcast_slot      (m_bcast_slot),
+    .m_bcast_desc      (m_bcast_desc),
+    .s_refill_valid    (s_refill_valid),
+    .s_refill_ready    (s_refill_ready),
+    .s_refill_slot     (s_refill_slot),
+    .m_refill_rsp_valid(m_refill_rsp_valid),
+    .m_refill_rsp_slot (m_refill_rsp_slot),
+    .m_refill_rsp_desc (m_refill_rsp_desc),
+    .version_pending   (version_pending_reg),
+    .read_commit       (read_commit_reg),
+    .stage_owner       (stage_owner_reg),
+    .stage_words       (stage_words_reg),
+    .stage_strb        (stage_strb_reg)
+);

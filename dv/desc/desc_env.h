@@ -1,0 +1,402 @@
+#pragma once
+
+#include "desc_bench.h"
+
+namespace desc {
+
+struct Result {
+  uint64_t id = 0;
+  uint16_t addr = 0;
+  uint8_t resp = 0;
+  uint32_t data = 0;
+  uint64_t cycle = 0;
+};
+
+struct RefillAgent {
+  double rate = 0.0;
+  std::vector<int> slots;
+  bool active = false;
+  int slot = 0;
+  std::deque<int> pending;
+  uint64_t answers = 0;
+};
+
+// stimulus for the statistics inputs of one clock
+struct StatEvents {
+  uint32_t l1_valid = 0;
+  int l1_ctx[kNumL1] = {};
+  int l1_hits[kNumL1] = {};
+  int l1_misses[kNumL1] = {};
+  uint32_t l2_hit = 0;
+  uint32_t l2_miss = 0;
+  int l2_ctx[kNumSlice] = {};
+  uint32_t beat = 0;
+  int beat_ctx[kNumSlice] = {};
+  uint32_t blocked = 0;
+};
+
+class Env {
+ public:
+  explicit Env(uint32_t seed) : bench(seed) {}
+
+  Bench bench;
+  RegModel model;
+  StatsModel stats;
+  AxilMaster axil;
+  RefillAgent l1[kNumL1];
+  bool commit_hold = false;
+  uint32_t err_event = 0;
+  std::function<void(Env&, StatEvents&)> stat_source;
+  std::vector<Result> write_results;
+  std::vector<Result> read_results;
+  std::string error;
+  uint64_t bcasts = 0;
+  uint64_t refill_answers = 0;
+  uint64_t last_bcast_cycle = 0;
+  uint64_t init_cycles = 0;
+
+  Vdut* dut() { return bench.dut(); }
+  uint64_t cycle() const { return bench.cycle(); }
+
+  void fail(const std::string& what) {
+    if (error.empty()) error = "cycle " + std::to_string(bench.cycle()) + ": " + what;
+  }
+
+  // reset, then wait for the init walk
+  bool start(int reset_cycles = 4) {
+    in_reset_ = true;
+    axil.clear();
+    for (auto& agent : l1) {
+      agent.active = false;
+      agent.pending.clear();
+    }
+    model.reset();
+    stats.reset();
+    for (int i = 0; i < reset_cycles; i++) step();
+    in_reset_ = false;
+    uint64_t released = bench.cycle();
+    while (!dut()->enable) {
+      step();
+      if (bench.cycle() - released > kInitLimit) {
+        fail("init walk longer than " + std::to_string(kInitLimit) + " clocks");
+        return false;
+      }
+    }
+    init_cycles = bench.cycle() - released;
+    return error.empty();
+  }
+
+  void step() {
+    Vdut* d = dut();
+    d->rst_n = in_reset_ ? 0 : 1;
+    d->commit_hold = commit_hold;
+    d->err_event = in_reset_ ? 0 : err_event;
+    if (in_reset_) {
+      d->s_axil_awvalid = 0;
+      d->s_axil_wvalid = 0;
+      d->s_axil_arvalid = 0;
+      d->s_axil_bready = 0;
+      d->s_axil_rready = 0;
+    } else {
+      axil.drive(bench);
+    }
+    drive_refills();
+    StatEvents events;
+    if (stat_source && !in_reset_) stat_source(*this, events);
+    drive_stats(events);
+    bench.settle();
+
+    // the reset is synchronous, so outputs are defined from the first edge in reset
+    if ((in_reset_ && reset_edges_ > 0) || (!in_reset_ && !d->enable)) check_quiet();
+    if (!in_reset_) {
+      Response b, r;
+      axil.sample(bench, b, r);
+      check_bcast();
+      check_refills();
+      if (b.valid) check_b(b);
+      if (r.valid) check_r(r);
+      count_stats(events);
+    }
+    if (!bench.tick()) fail("assertion failed in a bound checker");
+    reset_edges_ = in_reset_ ? reset_edges_ + 1 : 0;
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; i++) step();
+  }
+
+  bool drain(uint64_t limit = 20000, bool refills = true) {
+    uint64_t begin = bench.cycle();
+    while (!axil.idle() || (refills && refills_pending())) {
+      step();
+      if (bench.cycle() - begin > limit) {
+        fail("transactions still open after " + std::to_string(limit) + " clocks");
+        return false;
+      }
+    }
+    return true;
+  }
+
+  bool refills_pending() const {
+    for (const auto& agent : l1)
+      if (agent.active || !agent.pending.empty()) return true;
+    return false;
+  }
+
+  Result write(uint16_t addr, uint32_t data, uint8_t strb = 0xF) {
+    uint64_t id = axil.write(addr, data, strb);
+    return wait_write(id);
+  }
+
+  Result read(uint16_t addr) {
+    uint64_t id = axil.read(addr);
+    return wait_read(id);
+  }
+
+  Result wait_write(uint64_t id, uint64_t limit = 20000) {
+    uint64_t begin = bench.cycle();
+    while (bench.cycle() - begin < limit) {
+      for (const auto& result : write_results)
+        if (result.id == id) return result;
+      step();
+    }
+    fail("write " + std::to_string(id) + " never answered");
+    return Result{};
+  }
+
+  Result wait_read(uint64_t id, uint64_t limit = 20000) {
+    uint64_t begin = bench.cycle();
+    while (bench.cycle() - begin < limit) {
+      for (const auto& result : read_results)
+        if (result.id == id) return result;
+      step();
+    }
+    fail("read " + std::to_string(id) + " never answered");
+    return Result{};
+  }
+
+  void assert_reset(bool on) { in_reset_ = on; }
+
+  // reads whose value depends on timing are left to the test
+  static bool timing_dependent(uint16_t addr) {
+    addr &= 0xFFFC;
+    return addr == kStatus || addr == kErrStatus || RegModel::stats_addr(addr);
+  }
+
+ private:
+  bool in_reset_ = true;
+  int reset_edges_ = 0;
+
+  void check_quiet() {
+    Vdut* d = dut();
+    if (d->s_axil_awready || d->s_axil_wready || d->s_axil_arready) fail("ready during init");
+    // the table opens its refill port when its own walk ends, a clock before enable
+    if (in_reset_ && d->refill_ready) fail("refill ready during reset");
+    if (d->s_axil_bvalid || d->s_axil_rvalid) fail("response during init");
+    if (d->bcast_valid || d->refill_rsp_valid) fail("broadcast or refill answer during init");
+    if (in_reset_ && d->irq) fail("irq during reset");
+  }
+
+  void drive_refills() {
+    Vdut* d = dut();
+    uint32_t valid = 0;
+    for (int k = 0; k < kNumL1; k++) {
+      RefillAgent& agent = l1[k];
+      if (!in_reset_ && !agent.active && agent.pending.size() < 6 && bench.chance(agent.rate)) {
+        agent.active = true;
+        agent.slot = agent.slots.empty() ? static_cast<int>(bench.below(kNumSlot))
+                                         : agent.slots[bench.below(agent.slots.size())];
+      }
+      if (agent.active) valid |= 1u << k;
+      put_bits(d->refill_slot, k * kSlotW, kSlotW,
+               agent.active ? agent.slot : bench.below(kNumSlot));
+    }
+    d->refill_valid = valid;
+  }
+
+  void drive_stats(const StatEvents& e) {
+    Vdut* d = dut();
+    d->l1_stat_valid = e.l1_valid;
+    for (int k = 0; k < kNumL1; k++) {
+      put_bits(d->l1_stat_ctx, 3 * k, 3, e.l1_ctx[k]);
+      put_bits(d->l1_stat_hits, 3 * k, 3, e.l1_hits[k]);
+      put_bits(d->l1_stat_misses, 3 * k, 3, e.l1_misses[k]);
+    }
+    d->l2_stat_hit = e.l2_hit;
+    d->l2_stat_miss = e.l2_miss;
+    d->fill_stat_beat = e.beat;
+    for (int p = 0; p < kNumSlice; p++) {
+      put_bits(d->l2_stat_ctx, 3 * p, 3, e.l2_ctx[p]);
+      put_bits(d->fill_stat_ctx, 3 * p, 3, e.beat_ctx[p]);
+    }
+    d->ctx_blocked = e.blocked;
+  }
+
+  void count_stats(const StatEvents& e) {
+    for (int k = 0; k < kNumL1; k++) {
+      if (!((e.l1_valid >> k) & 1)) continue;
+      stats.add(e.l1_ctx[k], 0, e.l1_hits[k]);
+      stats.add(e.l1_ctx[k], 1, e.l1_misses[k]);
+    }
+    for (int p = 0; p < kNumSlice; p++) {
+      if ((e.l2_hit >> p) & 1) stats.add(e.l2_ctx[p], 2, 1);
+      if ((e.l2_miss >> p) & 1) stats.add(e.l2_ctx[p], 3, 1);
+      if ((e.beat >> p) & 1) stats.add(e.beat_ctx[p], 4, 32);
+    }
+    for (int c = 0; c < kNumCtx; c++) {
+      bool stalled = false;
+      for (int p = 0; p < kNumSlice; p++) stalled |= (e.blocked >> (p * kNumCtx + c)) & 1;
+      if (stalled) stats.add(c, 5, 1);
+    }
+  }
+
+  static bool version_word(uint16_t addr) {
+    return (addr & 0x8000) && (((addr >> 2) & 7) == 7);
+  }
+
+  // the broadcast belongs to the oldest write not yet answered
+  void check_bcast() {
+    Vdut* d = dut();
+    if (!d->bcast_valid) return;
+    bcasts++;
+    last_bcast_cycle = bench.cycle();
+    int slot = d->bcast_slot;
+    if (axil.writes.empty()) {
+      fail("broadcast without a write");
+      return;
+    }
+    WriteTxn& t = axil.writes.front();
+    int t_slot = (t.addr >> 5) & 0x3FF;
+    if (!version_word(t.addr) || t_slot != slot || t.committed) {
+      fail("broadcast of slot " + std::to_string(slot) + " not owned by the oldest write");
+      return;
+    }
+    Words w = model.desc.commit(slot, t.data, t.strb);
+    Record expected = pack(w);
+    Record seen = record_of(d->bcast_desc);
+    if (seen != expected)
+      fail("broadcast slot " + std::to_string(slot) + " desc " + seen.text() + " expected " +
+           expected.text());
+    t.committed = true;
+    t.bcast_cycle = bench.cycle();
+  }
+
+  void check_refills() {
+    Vdut* d = dut();
+    uint32_t valid = d->refill_rsp_valid;
+    if (valid & (valid - 1)) fail("two refill answers in one clock");
+    for (int k = 0; k < kNumL1; k++) {
+      if (!((valid >> k) & 1)) continue;
+      RefillAgent& agent = l1[k];
+      int slot = d->refill_rsp_slot;
+      if (agent.pending.empty()) {
+        fail("refill answer to L1 " + std::to_string(k) + " without a request");
+        continue;
+      }
+      int expected_slot = agent.pending.front();
+      agent.pending.pop_front();
+      agent.answers++;
+      refill_answers++;
+      if (slot != expected_slot) {
+        fail("refill answer slot " + std::to_string(slot) + " expected " +
+             std::to_string(expected_slot));
+        continue;
+      }
+      Record seen = record_of(d->refill_rsp_desc);
+      Record current = model.desc.record(slot);
+      if (seen == current) continue;
+      // a commit of this slot in flight may already be visible
+      if (!axil.writes.empty()) {
+        const WriteTxn& t = axil.writes.front();
+        if (version_word(t.addr) && ((t.addr >> 5) & 0x3FF) == slot && !t.committed &&
+            pack(model.desc.preview(slot, t.data, t.strb)) == seen)
+          continue;
+      }
+      fail("refill answer slot " + std::to_string(slot) + " desc " + seen.text() +
+           " expected " + current.text());
+    }
+
+    // requests taken this clock
+    for (int k = 0; k < kNumL1; k++) {
+      RefillAgent& agent = l1[k];
+      if (agent.active && ((d->refill_ready >> k) & 1)) {
+        agent.pending.push_back(agent.slot);
+        agent.active = false;
+      }
+    }
+  }
+
+  void check_b(const Response& b) {
+    if (axil.writes.empty()) {
+      fail("B without a write");
+      return;
+    }
+    WriteTxn t = axil.writes.front();
+    axil.writes.pop_front();
+    uint8_t expected;
+    if (t.addr & 0x8000) {
+      int slot = (t.addr >> 5) & 0x3FF;
+      int word = (t.addr >> 2) & 7;
+      if (word == 7) {
+        expected = kOkay;
+        if (!t.committed) fail("B of the version write of slot " + std::to_string(slot) +
+                               " before its broadcast");
+        else if (bench.cycle() < t.bcast_cycle + 3)
+          fail("B of slot " + std::to_string(slot) + " only " +
+               std::to_string(bench.cycle() - t.bcast_cycle) + " clocks after the broadcast");
+      } else {
+        expected = model.stage(slot, word, t.data, t.strb);
+      }
+    } else {
+      expected = model.write(t.addr, t.data, t.strb);
+    }
+    if (b.resp != expected)
+      fail("write " + hex(t.addr) + " data " + hex(t.data) + " strb " + hex(t.strb) + " resp " +
+           std::to_string(b.resp) + " expected " + std::to_string(expected));
+    write_results.push_back(Result{t.id, t.addr, b.resp, 0, bench.cycle()});
+  }
+
+  void check_r(const Response& r) {
+    if (axil.reads.empty()) {
+      fail("R without a read");
+      return;
+    }
+    ReadTxn t = axil.reads.front();
+    axil.reads.pop_front();
+    read_results.push_back(Result{t.id, t.addr, r.resp, r.data, bench.cycle()});
+    uint16_t addr = t.addr & 0xFFFC;
+    if (addr & 0x8000) {
+      int slot = (addr >> 5) & 0x3FF;
+      int word = (addr >> 2) & 7;
+      uint32_t expected = model.desc.read(slot, word);
+      if (r.resp != kOkay || r.data != expected) {
+        // a commit of this slot in flight may be read either side
+        bool racing = false;
+        for (const auto& w : axil.writes)
+          if (version_word(w.addr) && ((w.addr >> 5) & 0x3FF) == slot && !w.committed &&
+              model.desc.preview(slot, w.data, w.strb)[word] == r.data)
+            racing = true;
+        if (!racing || r.resp != kOkay)
+          fail("descriptor read " + hex(addr) + " " + hex(r.data) + " expected " + hex(expected));
+      }
+      return;
+    }
+    if (RegModel::stats_addr(addr)) {
+      bool mapped = RegModel::stats_mapped(addr);
+      if (!mapped) model.config_error();
+      if (r.resp != (mapped ? kOkay : kSlvErr)) fail("statistics read " + hex(addr) + " resp");
+      return;
+    }
+    uint32_t expected = 0;
+    bool mapped = model.read(addr, expected);
+    if (!mapped) model.config_error();
+    if (r.resp != (mapped ? kOkay : kSlvErr)) {
+      fail("read " + hex(addr) + " resp " + std::to_string(r.resp));
+      return;
+    }
+    if (mapped && !timing_dependent(addr) && r.data != expected)
+      fail("read " + hex(addr) + " " + hex(r.data) + " expected " + hex(expected));
+  }
+};
+
+}  // namespace desc

@@ -1,0 +1,4 @@
+rtl/common/ctc_fifo.v
+rtl/common/ctc_rr_arb.v
+rtl/common/ctc_ram_sp.v
+rtl/desc/ctc_desc_table.v
