@@ -130,3 +130,13 @@ errors             Fill errors, descriptor errors, quads without a valid lane   
 backpressure_mix   All of the above with responses taken 60% of clocks                  pass
 reset_in_traffic   Reset with quads and fills in flight, then fresh traffic             pass
 ================== =================================================================== ========
+
+``make l1-wrapper-smoke`` runs the whole ``ctc_l1`` (``L1_ID`` of 3) with stand-ins for the descriptor table and the crossbar. Fills come from a memory image in random order 10 to 40 clocks after each miss request, and every response is compared with the sector that the interface specification's address formulas select.
+
+================ =============================================================== =====================
+Case             Stimulus                                                        Result
+================ =============================================================== =====================
+l1_first_touch   2x2 footprints covering a 32 x 32 texel region, all misses      pass, 64 miss requests
+l1_mixed_quads   Partial quads, a disabled slot, scattered lanes, 50% ready      pass
+l1_all_hit_rate  2,000 bilinear footprints in the resident region                0.993 quads per clock
+================ =============================================================== =====================

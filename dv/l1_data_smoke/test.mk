@@ -10,3 +10,18 @@ l1-data-smoke: $(L1_DATA_SMOKE_BUILD)/Vdut
 
 .PHONY: l1-data-smoke
 TEST_TARGETS += l1-data-smoke
+
+# the whole L1 with stand-ins for the descriptor table and the crossbar
+L1_WRAPPER_SMOKE_BUILD := $(BUILD_DIR)/l1_data/wrapper_smoke
+L1_WRAPPER_CHECKERS := dv/checkers/ctc_l1_data_chk.sv $(wildcard dv/checkers/ctc_l1_tag_chk.sv)
+L1_WRAPPER_SMOKE_DEPS := rtl/ctc_l1.f $(shell cat rtl/ctc_l1.f) rtl/include/ctc_defs.vh \
+  $(L1_WRAPPER_CHECKERS) dv/l1_data_smoke/l1_smoke.cpp dv/common/harness.h
+
+$(L1_WRAPPER_SMOKE_BUILD)/Vdut: $(L1_WRAPPER_SMOKE_DEPS)
+	$(call verilate,$(L1_WRAPPER_SMOKE_BUILD),ctc_l1,-GL1_ID=3 -f rtl/ctc_l1.f $(L1_WRAPPER_CHECKERS),dv/l1_data_smoke/l1_smoke.cpp,)
+
+l1-wrapper-smoke: $(L1_WRAPPER_SMOKE_BUILD)/Vdut
+	$(call run_test,l1-wrapper-smoke,$(L1_WRAPPER_SMOKE_BUILD)/Vdut)
+
+.PHONY: l1-wrapper-smoke
+TEST_TARGETS += l1-wrapper-smoke
