@@ -1,0 +1,239 @@
+`include "ctc_defs.vh"
+
+module ctc_l2_tag_chk (
+    input                                    clk,
+    input                                    rst_n,
+    input                                    enable,
+    input                                    init_done,
+    input [            `CTC_PART_MODE_W-1:0] cfg_part_mode,
+    input [                  `CTC_CTX_W-1:0] cfg_stereo_a,
+    input [                  `CTC_CTX_W-1:0] cfg_stereo_b,
+    input [`CTC_NUM_CTX*`CTC_WAY_MASK_W-1:0] cfg_way_mask,
+    input                                    bcast_valid,
+    input                                    s_req_valid,
+    input                                    s_req_ready,
+    input [                  `CTC_REQ_W-1:0] s_req_data,
+    input                                    s_retry_valid,
+    input                                    s_retry_ready,
+    input [                  `CTC_REQ_W-1:0] s_retry_data,
+    input                                    s_inst_valid,
+    input                                    s_inst_ready,
+    input [             `CTC_MSHR_IDX_W-1:0] s_inst_entry,
+    input [                 `CTC_SLOT_W-1:0] s_inst_slot,
+    input [                  `CTC_VER_W-1:0] s_inst_version,
+    input [            `CTC_TILE_ADDR_W-1:0] s_inst_tile,
+    input                                    s_inst_line,
+    input [                 `CTC_LINE_W-1:0] s_inst_data,
+    input                                    m_inst_done_valid,
+    input                                    m_miss_valid,
+    input                                    m_fill_valid,
+    input                                    m_fill_ready,
+    input [                 `CTC_FILL_W-1:0] m_fill_data,
+    input                                    fifo_push,
+    input                                    fifo_ready,
+    input [                             2:0] fifo_count,
+    input [                             3:0] in_flight,
+    input [                  `CTC_CTX_W-1:0] r_ctx_reg,
+    input                                    d_valid_reg,
+    input                                    d_install_reg,
+    input [                             6:0] d_set_reg,
+    input [                            25:0] d_addr_reg,
+    input [                 `CTC_SLOT_W-1:0] d_slot_reg,
+    input [                  `CTC_VER_W-1:0] d_version_reg,
+    input                                    d_hit,
+    input [                             3:0] d_hit_way,
+    input [                             3:0] d_victim,
+    input                                    tag_we,
+    input [                           703:0] tags_next,
+    input                                    state_we,
+    input [                            63:0] state_next,
+    input                                    init_busy_reg,
+    input [                             6:0] init_addr_reg
+);
+
+  localparam WAYS = 16;
+  localparam TAG_W = 44;
+  localparam FIFO_DEPTH = 6;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  function automatic logic unique_tags(input logic [703:0] tags, input logic [63:0] state);
+    unique_tags = 1'b1;
+    for (int i = 0; i < WAYS; i++) begin
+      for (int j = i + 1; j < WAYS; j++) begin
+        if (state[i*4+3] && state[j*4+3] && (tags[i*TAG_W+:TAG_W] == tags[j*TAG_W+:TAG_W])) begin
+          unique_tags = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [15:0] allocation_mask(input logic [2:0] ctx);
+    logic [15:0] own;
+    own = cfg_way_mask[ctx*16+:16];
+    case (cfg_part_mode)
+      `CTC_PART_SHARED: allocation_mask = 16'hffff;
+      `CTC_PART_PARTITIONED: allocation_mask = own;
+      `CTC_PART_STEREO:
+      allocation_mask = (ctx == cfg_stereo_a || ctx == cfg_stereo_b) ?
+          (cfg_way_mask[cfg_stereo_a*16+:16] | cfg_way_mask[cfg_stereo_b*16+:16]) : own;
+      default: allocation_mask = 16'hffff;
+    endcase
+  endfunction
+
+  wire req_take = s_req_valid && s_req_ready;
+  wire retry_take = s_retry_valid && s_retry_ready;
+  wire inst_take = s_inst_valid && s_inst_ready;
+
+  // input handshakes
+  req_valid_held :
+  assert property (s_req_valid && !s_req_ready |=> s_req_valid);
+  req_data_stable :
+  assert property (s_req_valid && !s_req_ready |=> $stable(s_req_data));
+  retry_valid_held :
+  assert property (s_retry_valid && !s_retry_ready |=> s_retry_valid);
+  retry_data_stable :
+  assert property (s_retry_valid && !s_retry_ready |=> $stable(s_retry_data));
+  inst_valid_held :
+  assert property (s_inst_valid && !s_inst_ready |=> s_inst_valid);
+  inst_data_stable :
+  assert property (s_inst_valid && !s_inst_ready |=> $stable(
+      {s_inst_entry, s_inst_slot, s_inst_version, s_inst_tile, s_inst_line, s_inst_data}
+  ));
+
+  // fill output handshake
+  fill_valid_held :
+  assert property (m_fill_valid && !m_fill_ready |=> m_fill_valid);
+  fill_data_stable :
+  assert property (m_fill_valid && !m_fill_ready |=> $stable(m_fill_data));
+
+  // one operation per clock, nothing before the walk ends
+  one_issue :
+  assert property ($onehot0({req_take, retry_take, inst_take}));
+  ready_after_init :
+  assert property ((s_req_ready || s_retry_ready || s_inst_ready) |-> init_done && enable);
+  // the walk owns the shadow write port, so no commit may arrive before it ends
+  no_commit_in_walk :
+  assert property (bcast_valid |-> init_done);
+  walk_length :
+  assert property (init_busy_reg |-> !init_done);
+
+  // every accepted install is answered exactly once, within the pipeline depth
+  int installs_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      installs_open <= 0;
+    end else begin
+      installs_open <= installs_open + int'(inst_take) - int'(m_inst_done_valid);
+    end
+  end
+
+  inst_done_matched :
+  assert property (m_inst_done_valid |-> installs_open > 0);
+  inst_done_bound :
+  assert property (installs_open <= 5);
+  miss_or_done :
+  assert property (!(m_miss_valid && m_inst_done_valid));
+
+  // hit queue credit
+  fifo_no_overflow :
+  assert property (fifo_push |-> fifo_ready);
+  fifo_credit :
+  assert property (32'(fifo_count) + 32'(in_flight) <= FIFO_DEPTH);
+
+  // the checker's own copy of the tags
+  logic [703:0] tag_copy  [128];
+  logic [ 15:0] valid_copy[128];
+
+  always_ff @(posedge clk) begin
+    if (init_busy_reg) begin
+      valid_copy[init_addr_reg] <= '0;
+    end else if (state_we) begin
+      for (int w = 0; w < WAYS; w++) begin
+        valid_copy[d_set_reg][w] <= state_next[w*4+3];
+      end
+    end
+    if (tag_we) begin
+      tag_copy[d_set_reg] <= tags_next;
+    end
+  end
+
+  writes_in_decision :
+  assert property ((tag_we || state_we) |-> d_valid_reg);
+  writes_keep_tags_unique :
+  assert property ((tag_we || state_we) |-> unique_tags(tags_next, state_next));
+  hit_is_lookup :
+  assert property (d_hit |-> d_valid_reg && !d_install_reg);
+  hit_line_resident :
+  assert property (d_hit |-> valid_copy[d_set_reg][d_hit_way]
+      && tag_copy[d_set_reg][d_hit_way*TAG_W+:TAG_W] == {d_addr_reg, d_slot_reg, d_version_reg});
+
+  // installs stay inside the mask computed when the install was in the read stage
+  logic [15:0] compare_mask;
+  logic [15:0] decision_mask;
+
+  always_ff @(posedge clk) begin
+    compare_mask  <= allocation_mask(r_ctx_reg);
+    decision_mask <= compare_mask;
+  end
+
+  install_in_mask :
+  assert property (tag_we |-> decision_mask[d_victim]);
+  install_is_install :
+  assert property (tag_we |-> d_install_reg);
+
+endmodule
+
+bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .enable           (enable),
+    .init_done        (init_done),
+    .cfg_part_mode    (cfg_part_mode),
+    .cfg_stereo_a     (cfg_stereo_a),
+    .cfg_stereo_b     (cfg_stereo_b),
+    .cfg_way_mask     (cfg_way_mask),
+    .bcast_valid      (bcast_valid),
+    .s_req_valid      (s_req_valid),
+    .s_req_ready      (s_req_ready),
+    .s_req_data       (s_req_data),
+    .s_retry_valid    (s_retry_valid),
+    .s_retry_ready    (s_retry_ready),
+    .s_retry_data     (s_retry_data),
+    .s_inst_valid     (s_inst_valid),
+    .s_inst_ready     (s_inst_ready),
+    .s_inst_entry     (s_inst_entry),
+    .s_inst_slot      (s_inst_slot),
+    .s_inst_version   (s_inst_version),
+    .s_inst_tile      (s_inst_tile),
+    .s_inst_line      (s_inst_line),
+    .s_inst_data      (s_inst_data),
+    .m_inst_done_valid(m_inst_done_valid),
+    .m_miss_valid     (m_miss_valid),
+    .m_fill_valid     (m_fill_valid),
+    .m_fill_ready     (m_fill_ready),
+    .m_fill_data      (m_fill_data),
+    .fifo_push        (fifo_push),
+    .fifo_ready       (fifo_ready),
+    .fifo_count       (fifo_count),
+    .in_flight        (in_flight),
+    .r_ctx_reg        (r_ctx_reg),
+    .d_valid_reg      (d_valid_reg),
+    .d_install_reg    (d_install_reg),
+    .d_set_reg        (d_set_reg),
+    .d_addr_reg       (d_addr_reg),
+    .d_slot_reg       (d_slot_reg),
+    .d_version_reg    (d_version_reg),
+    .d_hit            (d_hit),
+    .d_hit_way        (d_hit_way),
+    .d_victim         (d_victim),
+    .tag_we           (tag_we),
+    .tags_next        (tags_next),
+    .state_we         (state_we),
+    .state_next       (state_next),
+    .init_busy_reg    (init_busy_reg),
+    .init_addr_reg    (init_addr_reg)
+);

@@ -1,0 +1,21 @@
+L2_TAG_SMOKE_BUILD := $(BUILD_DIR)/l2_tag/smoke
+L2_TAG_SMOKE_DEPS := rtl/ctc_l2_tag.f $(shell cat rtl/ctc_l2_tag.f) rtl/include/ctc_defs.vh \
+  dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_fifo_chk.sv dv/l2_tag_smoke/l2_tag_smoke.cpp dv/common/harness.h
+
+$(L2_TAG_SMOKE_BUILD)/Vdut: $(L2_TAG_SMOKE_DEPS)
+	$(call verilate,$(L2_TAG_SMOKE_BUILD),ctc_l2_tag,-f rtl/ctc_l2_tag.f dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_fifo_chk.sv,dv/l2_tag_smoke/l2_tag_smoke.cpp,)
+
+l2-tag-smoke: $(L2_TAG_SMOKE_BUILD)/Vdut
+	$(call run_test,l2-tag-smoke,$(L2_TAG_SMOKE_BUILD)/Vdut)
+
+.PHONY: l2-tag-smoke
+TEST_TARGETS += l2-tag-smoke
+
+$(L2_TAG_SMOKE_BUILD)-asap7/Vdut: $(L2_TAG_SMOKE_DEPS) rtl/ctc_asap7_models.f
+	$(call verilate,$(L2_TAG_SMOKE_BUILD)-asap7,ctc_l2_tag,+define+CTC_ASAP7 -f rtl/ctc_asap7_models.f -f rtl/ctc_l2_tag.f dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_fifo_chk.sv,dv/l2_tag_smoke/l2_tag_smoke.cpp,)
+
+l2-tag-smoke-asap7: $(L2_TAG_SMOKE_BUILD)-asap7/Vdut
+	$(call run_test,l2-tag-smoke-asap7,$(L2_TAG_SMOKE_BUILD)-asap7/Vdut)
+
+.PHONY: l2-tag-smoke-asap7
+TEST_TARGETS += l2-tag-smoke-asap7
