@@ -118,7 +118,7 @@ in_flight_bound                       At most 68 quads between push and response
 Smoke test
 ----------
 
-``dv/l1_data_smoke`` drives ``ctc_l1_data`` alone with a C++ stand-in for the tag unit. The stand-in allocates lines, sends misses, counts references, answers fills in random order after random latency, and checks every response against sector data computed from the line, half and allocation number. ``make l1-data-smoke`` runs it.
+``dv/l1_data_smoke`` drives ``ctc_l1_data`` alone with a C++ stand-in for the tag unit. The stand-in allocates lines, sends misses, counts references, answers fills in random order after random latency, and checks every response against sector data computed from the line, half and allocation number. ``make l1-data-smoke`` runs it on the behavioural RAMs and ``make l1-data-smoke-asap7`` on the ASAP7 macro models, whose outputs must hold through fill writes.
 
 ================== =================================================================== ========
 Case               Stimulus                                                            Result
