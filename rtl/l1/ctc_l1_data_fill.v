@@ -103,8 +103,8 @@ module ctc_l1_data_fill (
   end
 
   // sector state
-  // The state is set in the clock the bank is written, so a lane found ready is read no earlier
-  // than one clock after its data landed. A reallocation in the same clock wins over the fill.
+  // the state is set in the clock the bank is written, so a lane found ready is read no earlier
+  // than one clock after its data landed. a reallocation in the same clock wins over the fill.
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg  <= {SECTORS{1'b0}};

@@ -46,8 +46,8 @@ module ctc_l1_data_out (
   reg                       full_reg;
   reg                       valid_reg;
 
-  // The full flag is registered, so a pass in the bank outputs waits one clock after a pop from
-  // a full pair. Bank outputs hold while no read is issued, which keeps the waiting data.
+  // the full flag is registered, so a pass in the bank outputs waits one clock after a pop from
+  // a full pair. bank outputs hold while no read is issued, which keeps the waiting data.
   wire                      data_move = data_valid_reg && !full_reg;
   wire                      complete = data_move && data_last_reg;
   wire                      pop = valid_reg && m_tex_rsp_ready;

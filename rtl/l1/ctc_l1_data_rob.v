@@ -127,7 +127,7 @@ module ctc_l1_data_rob (
   end
 
   // pass selection
-  // A lane joins this pass when the lowest pending lane on its bank half reads the same row.
+  // a lane joins this pass when the lowest pending lane on its bank half reads the same row
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       found   = 1'b0;
@@ -251,7 +251,7 @@ module ctc_l1_data_rob (
     end
   end
 
-  // retire once the last read has been taken from the banks
+  // retire only after the last read, because the tag unit may then refill the line at once
   always @(posedge clk) begin
     if (!rst_n) begin
       retire_valid_reg      <= 1'b0;
