@@ -1,0 +1,167 @@
+L2 slice tag pipeline
+=====================
+
+``ctc_l2_tag`` holds the tags, way state and data of one 256 KiB slice, 128 sets of 16 ways of 128-byte lines. It takes one operation per clock: an install from the MSHR file (highest priority), a retried request, or a new request from the crossbar. A lookup that hits returns its sector through a small output queue, and a lookup that misses is passed to ``ctc_mshr`` on ``m_miss``, which is never refused. An install writes one line of an MSHR entry into a victim way chosen inside the context's allocation mask. The unit also keeps the slice's version shadow of all 1,024 slots.
+
+The unit is split into ``ctc_l2_tag`` (issue, pipeline registers, forwarding, output queue, init walk), ``ctc_l2_tag_decide`` (hit, stale marking, victim choice and the next tag and state words), ``ctc_l2_tag_data`` (the sixteen data banks) and ``ctc_l2_tag_shadow`` (the version shadow).
+
+Ports
+-----
+
+The ``s_retry``, ``s_inst``, ``m_inst_done`` and ``m_miss`` signals are those of the architecture manual's tag pipeline and MSHR table. ``s_inst_data`` carries sector half ``h`` of the line in bits ``[512*h +: 512]``. The remaining ports are:
+
+=================== === ========= ==============================================================
+Signal              Dir Width     Meaning
+=================== === ========= ==============================================================
+enable              in  1         Block initialized, gates every ready output
+init_done           out 1         Init walk finished
+cfg_part_mode       in  2         ``CONTROL.PART_MODE``
+cfg_stereo_a        in  3         ``CONTROL.STEREO_A``
+cfg_stereo_b        in  3         ``CONTROL.STEREO_B``
+cfg_way_mask        in  8 x 16    ``WAY_MASK`` of each context
+bcast_valid         in  1         Commit broadcast, registered inside
+bcast_slot          in  10
+bcast_desc          in  128       Only ``CTC_DESC_VERSION`` is used
+s_req_valid         in  1         Request from the crossbar
+s_req_ready         out 1
+s_req_data          in  138       ``CTC_REQ_*``
+m_fill_valid        out 1         Sector of a hit
+m_fill_ready        in  1
+m_fill_data         out 521       ``CTC_FILL_*``, L1 and miss ID of the request, error 0
+stat_hit            out 1         A new request hit at its first lookup
+stat_miss           out 1         A new request missed at its first lookup
+stat_ctx            out 3         Context of the request
+=================== === ========= ==============================================================
+
+Retried requests are looked up like new ones but are not counted in the statistics. A request whose ``CTC_REQ_OUTDATED`` bit is set counts as a miss.
+
+Storage
+-------
+
+================== ===================== ============================ ===================================
+Array              Size                  Wrapper                      ASAP7 macros
+================== ===================== ============================ ===================================
+Tags               128 x 704             ``ctc_ram_1r1w``             11 x ``fakeregfile_128x64``
+Way state          128 x 64              ``ctc_ram_1r1w``             1 x ``fakeregfile_128x64``
+Data               16 banks of 256 x 512 ``ctc_ram_sp``               32 x ``fakeram7_256x256``
+Version shadow     2 copies of 128 x 64  ``ctc_ram_1r1w``             2 x ``fakeregfile_128x64``
+================== ===================== ============================ ===================================
+
+The set of a line is the XOR of the 7-bit groups of its 33-bit line address ``L`` (address bits 39:7, so ``L[0]`` is the line within the tile):
+
+.. code-block:: text
+
+   set = L[6:0] ^ L[13:7] ^ L[20:14] ^ L[27:21] ^ {2'b00, L[32:28]}
+
+Every set bit is the parity of a different group of address bits, and none of these groups is a combination of the slice hash, so the lines of one slice spread evenly over the sets. Because ``L[6:0]`` follows from the set and ``L[32:7]``, a way stores only the upper 26 address bits.
+
+============= ====== =====================================================
+Way field     Bits   Contents
+============= ====== =====================================================
+address       43:18  ``L[32:7]``
+slot          17:8   Descriptor slot
+version       7:0    Version the line was fetched under
+valid         3      Way state, line present
+stale         2      Way state, line of an old version, evicted first
+rrpv          1:0    Way state, re-reference prediction value
+============= ====== =====================================================
+
+Way ``w`` occupies bits ``[44*w +: 44]`` of a tag word and ``[4*w +: 4]`` of a state word. Each data bank is numbered ``{way[2:0], half}`` and addressed by the row ``{way[3], set}``, so a hit reads one bank and an install writes the two banks of its way in the same clock. The shadow holds eight slots per word, slot ``s`` in byte ``s[2:0]`` of word ``s[9:3]``.
+
+Pipeline
+--------
+
+Every operation passes through five stages, one clock each, and no stage after issue ever stalls.
+
+======= ==================================================================================
+Stage   Work
+======= ==================================================================================
+Issue   The operation is chosen, its set is hashed, and the tag, state and shadow reads
+        are started.
+Read    The array outputs are taken, with the write of the previous clock forwarded. The
+        shadow version of the slot is compared with the operation's version and the
+        allocation mask of its context is formed.
+Compare The 16 ways are compared on address, slot and version. Each way is also compared
+        with the shadow version for stale marking.
+Decide  Hit, stale marks, victim and the new tag and state words are decided, the arrays
+        are written, and the data bank is read (hit) or written (install).
+Output  A hit enters the output queue with the bank output. A miss is driven on ``m_miss``
+        and a finished install on ``m_inst_done``. Statistics are driven here.
+======= ==================================================================================
+
+An operation accepted in clock ``t`` reaches Output in clock ``t + 4``, so ``m_miss`` and ``m_inst_done`` come in ``t + 4`` and a hit is first offered on ``m_fill`` in ``t + 5``. Back-to-back lookups run at one per clock while ``m_fill`` is taken.
+
+Lookups
+-------
+
+A lookup hits a valid way whose address, slot and version equal the request's, unless the request's ``CTC_REQ_OUTDATED`` bit is set. A hit sets the way's RRPV to 0 and reads the request's sector. Every other lookup is a miss and goes to ``m_miss`` unchanged, with ``m_miss_outdated`` set when the request is marked outdated or its version differs from the slot's shadow version. Stale lines still hit requests of their own version.
+
+Every operation, lookup or install, marks stale each valid way with the same address and slot whose version differs from the shadow version of that slot.
+
+Installs
+--------
+
+An install is skipped when a valid way already holds the same address, slot and version. It is refused, and writes nothing, when its version differs from the shadow version or its allocation mask is empty. Otherwise it picks a victim inside the mask and writes tag, state and both data halves:
+
+1. the lowest-numbered invalid way,
+2. else the lowest-numbered stale way (including ways marked by this install),
+3. else, with ``m`` the largest RRPV in the mask, the lowest-numbered way at ``m``. Every way of the mask is first raised by ``3 - m``.
+
+The new line gets RRPV 2 and a clear stale bit. ``m_inst_done`` is raised for every install, written, skipped or refused.
+
+=========== ================================================================
+Mode        Allocation mask of context ``c``
+=========== ================================================================
+shared      all 16 ways
+partitioned ``cfg_way_mask[c]``
+stereo      ``cfg_way_mask[a] | cfg_way_mask[b]`` when ``c`` is ``a`` or ``b``
+            (``cfg_stereo_a``, ``cfg_stereo_b``), else ``cfg_way_mask[c]``
+=========== ================================================================
+
+The mask is taken from the configuration inputs in the Read stage, two clocks after the install is accepted. Lines are hit wherever they reside.
+
+Write forwarding
+----------------
+
+The tag and state arrays are read at Issue and written at Decide, three clocks later. The three operations accepted in the three clocks after an operation have read the arrays before its write lands, and each of them takes the write through one register of the last written set (its full tag and state words, and the way whose tag it replaced):
+
+======================== ==================================================================
+Younger operation        How the write reaches it
+======================== ==================================================================
+Accepted 3 clocks later  Its array read missed the write, so Read takes both words instead
+Accepted 2 clocks later  Compare takes both words before its 16-way compare
+Accepted 1 clock later   Its compare ran while the write was decided, so Decide takes the
+                         state word and replaces the compare result of the written way by
+                         a compare with the installed tag, made a stage earlier
+======================== ==================================================================
+
+Each case applies only when the sets are equal. Hits, stale marks and aging are forwarded the same way, because the whole state word is carried. The result equals running the operations one at a time in the order they were accepted. A lookup of a line that an install is replacing therefore misses at every distance, and the data bank, always used at Decide, is read after any earlier write to it.
+
+``m_inst_done`` of an install accepted in clock ``t`` comes in ``t + 4``, after every lookup accepted before ``t`` has delivered its miss (at ``t + 3`` or earlier). Every lookup accepted after ``t`` sees the install's tags. An MSHR entry can therefore leave its CAM at ``m_inst_done`` without losing a request.
+
+Version shadow
+--------------
+
+The shadow is written by a read-modify-write of one 64-bit word per broadcast. ``bcast_valid`` in clock ``T`` is registered, the word is read in ``T + 1`` from a copy that only the broadcast reads, and both copies are written in ``T + 2``. Reads issued in the clock of a write take the written word from a bypass register. Operations accepted in ``T + 2`` or later see the new version.
+
+Operations already in flight compare the registered broadcast with their own slot and version in every stage, and a mismatch marks them as carrying an old version:
+
+* an install accepted in ``T - 2`` or later whose version differs from the committed one is refused,
+* a lookup accepted in ``T - 3`` or later whose version differs from the committed one misses with ``m_miss_outdated`` set.
+
+An install accepted earlier writes its line in clock ``T`` or before, ahead of the commit's B response.
+
+Output queue
+------------
+
+Hits enter a six-entry queue (``ctc_fifo``) that drives ``m_fill``. A lookup is accepted only while the queue entries in use plus the lookups between Read and Decide and the hit at Output number fewer than six, so no hit is ever dropped. Installs need no credit and are taken whenever the unit runs.
+
+Initialization
+--------------
+
+After reset the unit writes a zero state word to each of the 128 sets and a zero word to each shadow word, one per clock, and raises ``init_done`` after the last. All ready outputs stay low until ``enable`` and ``init_done`` are both high. No broadcast may arrive during the walk.
+
+Checks
+------
+
+The bound checker ``ctc_l2_tag_chk`` asserts the handshakes of the three inputs and of ``m_fill``, one operation per clock, nothing before the walk ends, one ``m_inst_done`` per install, the output queue credit, unique valid tags in every written set, that a hit reads a way whose tag (in the checker's own copy of the arrays) equals the request's, and that installs stay inside the allocation mask.
