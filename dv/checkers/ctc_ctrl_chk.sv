@@ -1,41 +1,41 @@
 `include "ctc_defs.vh"
 
 module ctc_ctrl_chk (
-    input                         clk,
-    input                         rst_n,
-    input                         enable,
-    input                         commit_held,
-    input                         s_axil_awvalid,
-    input                         s_axil_awready,
+    input                        clk,
+    input                        rst_n,
+    input                        enable,
+    input                        commit_held,
+    input                        s_axil_awvalid,
+    input                        s_axil_awready,
     input [`CTC_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input                         s_axil_wvalid,
-    input                         s_axil_wready,
+    input                        s_axil_wvalid,
+    input                        s_axil_wready,
     input [`CTC_AXIL_DATA_W-1:0] s_axil_wdata,
-    input [                  3:0] s_axil_wstrb,
-    input                         s_axil_bvalid,
-    input                         s_axil_bready,
-    input [                  1:0] s_axil_bresp,
-    input                         s_axil_arvalid,
-    input                         s_axil_arready,
+    input [                 3:0] s_axil_wstrb,
+    input                        s_axil_bvalid,
+    input                        s_axil_bready,
+    input [                 1:0] s_axil_bresp,
+    input                        s_axil_arvalid,
+    input                        s_axil_arready,
     input [`CTC_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input                         s_axil_rvalid,
-    input                         s_axil_rready,
+    input                        s_axil_rvalid,
+    input                        s_axil_rready,
     input [`CTC_AXIL_DATA_W-1:0] s_axil_rdata,
-    input [                  1:0] s_axil_rresp,
-    input                         m_dwr_valid,
-    input                         m_dwr_ready,
-    input [      `CTC_SLOT_W-1:0] m_dwr_slot,
-    input [                  2:0] m_dwr_word,
-    input [                 31:0] m_dwr_data,
-    input [                  3:0] m_dwr_strb,
-    input                         s_dwr_done,
-    input                         s_dwr_error,
-    input                         m_drd_valid,
-    input                         m_drd_ready,
-    input [      `CTC_SLOT_W-1:0] m_drd_slot,
-    input [                  2:0] m_drd_word,
-    input                         s_drd_done,
-    input [                 31:0] s_drd_data
+    input [                 1:0] s_axil_rresp,
+    input                        m_dwr_valid,
+    input                        m_dwr_ready,
+    input [     `CTC_SLOT_W-1:0] m_dwr_slot,
+    input [                 2:0] m_dwr_word,
+    input [                31:0] m_dwr_data,
+    input [                 3:0] m_dwr_strb,
+    input                        s_dwr_done,
+    input                        s_dwr_error,
+    input                        m_drd_valid,
+    input                        m_drd_ready,
+    input [     `CTC_SLOT_W-1:0] m_drd_slot,
+    input [                 2:0] m_drd_word,
+    input                        s_drd_done,
+    input [                31:0] s_drd_data
 );
 
   default clocking @(posedge clk);
@@ -143,7 +143,9 @@ module ctc_ctrl_chk (
   ) ? `CTC_AXI_RESP_SLVERR : `CTC_AXI_RESP_OKAY)));
   r_after_drd_done :
   assert property (s_drd_done |=> s_axil_rvalid && (s_axil_rresp == `CTC_AXI_RESP_OKAY) &&
-                   (s_axil_rdata == $past(s_drd_data)));
+                   (s_axil_rdata == $past(
+      s_drd_data
+  )));
 
 endmodule
 
@@ -152,8 +154,8 @@ endmodule
 module ctc_ctrl_regs_chk #(
     parameter NUM_CTX = `CTC_NUM_CTX
 ) (
-    input                                clk,
-    input                                rst_n,
+    input                               clk,
+    input                               rst_n,
     input [       `CTC_PART_MODE_W-1:0] cfg_part_mode,
     input [  NUM_CTX*`CTC_WEIGHT_W-1:0] cfg_weight,
     input [   NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,

@@ -1,9 +1,26 @@
 #include <cstring>
 
 #include "Vdut___024root.h"
+#include "ctc_regs.h"
 #include "desc_env.h"
 
 using namespace desc;
+
+// the software header against the addresses this test uses
+static_assert(CTC_ID == kId && CTC_STATUS == kStatus && CTC_CONTROL == kControl, "globals");
+static_assert(CTC_ERR_STATUS == kErrStatus && CTC_ERR_IRQ_EN == kErrIrqEn, "error registers");
+static_assert(CTC_BEAT_CAP == kBeatCap && CTC_SCRUB_RATE == kScrubRate, "port registers");
+static_assert(CTC_STATS_CTRL == kStatsCtrl && CTC_ID_VALUE == kBlockId, "id and stats control");
+static_assert(CTC_ERR_CONFIG == (1u << kErrConfig), "config error bit");
+static_assert(CTC_WAY_MASK(3) == 0x160 && CTC_TB_DEPTH(7) == 0x1F4, "context registers");
+static_assert(CTC_QUOTA(1) == 0x128 && CTC_FLOOR(2) == 0x14C, "quota and floor");
+static_assert(CTC_STAT_LO(2, CTC_STAT_FILL_BYTES) == 0x10A0, "statistics low word");
+static_assert(CTC_STAT_HI(7, CTC_STAT_STALL_CYCLES) == 0x11EC, "statistics high word");
+static_assert(CTC_DESC_REG(1023, CTC_DESC_VERSION) == 0xFFFC, "last descriptor word");
+static_assert(CTC_DESC_REG(5, CTC_DESC_FORMAT) == 0x80AC, "descriptor format word");
+static_assert(CTC_FORMAT_ENABLE == 1 && CTC_FORMAT_TEXEL_MASK == 6 && CTC_FORMAT_COMPRESSED == 0x10 &&
+                  CTC_FORMAT_CTX_MASK == 0x700,
+              "format fields");
 
 namespace {
 

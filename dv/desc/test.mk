@@ -7,8 +7,8 @@ DESC_SOURCES := $(DESC_RTL) dv/desc/ctc_desc_harness.v $(DESC_CHECKERS)
 DESC_DEPS := $(DESC_SOURCES) $(INCLUDE_DIR)/ctc_defs.vh dv/desc/desc_bench.h dv/desc/desc_env.h
 
 # the unit test presets statistics counters through public signals
-$(DESC_BUILD)/unit/Vdut: $(DESC_DEPS) dv/desc/desc_test.cpp
-	$(call verilate,$(DESC_BUILD)/unit,ctc_desc_harness,--public-flat-rw $(DESC_SOURCES),dv/desc/desc_test.cpp,-I$(abspath dv/desc))
+$(DESC_BUILD)/unit/Vdut: $(DESC_DEPS) dv/desc/desc_test.cpp sw/ctc_regs.h
+	$(call verilate,$(DESC_BUILD)/unit,ctc_desc_harness,--public-flat-rw $(DESC_SOURCES),dv/desc/desc_test.cpp,-I$(abspath dv/desc) -I$(abspath sw))
 
 desc-unit: $(DESC_BUILD)/unit/Vdut
 	$(call run_test,desc-unit,$(DESC_BUILD)/unit/Vdut)

@@ -3,42 +3,42 @@
 module ctc_ctrl_regs #(
     parameter NUM_CTX = `CTC_NUM_CTX
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                enable,
-    input  wire                                commit_held,
-    input  wire [               `CTC_ERR_W-1:0] err_event,
-    input  wire                                config_error,
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               enable,
+    input  wire                               commit_held,
+    input  wire [             `CTC_ERR_W-1:0] err_event,
+    input  wire                               config_error,
     // write port, answered in the same clock
-    input  wire                                write_valid,
+    input  wire                               write_valid,
     // verilator lint_off UNUSEDSIGNAL
     // byte address bits [1:0] are ignored
-    input  wire [        `CTC_AXIL_ADDR_W-1:0] write_addr,
+    input  wire [       `CTC_AXIL_ADDR_W-1:0] write_addr,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire [        `CTC_AXIL_DATA_W-1:0] write_data,
-    input  wire [                         3:0] write_strb,
-    output reg                                 write_error,
+    input  wire [       `CTC_AXIL_DATA_W-1:0] write_data,
+    input  wire [                        3:0] write_strb,
+    output reg                                write_error,
     // read port, answered in the same clock
     // verilator lint_off UNUSEDSIGNAL
     // byte address bits [1:0] are ignored
-    input  wire [        `CTC_AXIL_ADDR_W-1:0] read_addr,
+    input  wire [       `CTC_AXIL_ADDR_W-1:0] read_addr,
     // verilator lint_on UNUSEDSIGNAL
-    output wire [        `CTC_AXIL_DATA_W-1:0] read_data,
-    output wire                                read_error,
-    output wire                                stats_clear,
-    output wire                                irq,
+    output wire [       `CTC_AXIL_DATA_W-1:0] read_data,
+    output wire                               read_error,
+    output wire                               stats_clear,
+    output wire                               irq,
     // configuration outputs
-    output wire [        `CTC_PART_MODE_W-1:0] cfg_part_mode,
-    output wire [              `CTC_CTX_W-1:0] cfg_stereo_a,
-    output wire [              `CTC_CTX_W-1:0] cfg_stereo_b,
+    output wire [       `CTC_PART_MODE_W-1:0] cfg_part_mode,
+    output wire [             `CTC_CTX_W-1:0] cfg_stereo_a,
+    output wire [             `CTC_CTX_W-1:0] cfg_stereo_b,
     output wire [NUM_CTX*`CTC_WAY_MASK_W-1:0] cfg_way_mask,
     output wire [  NUM_CTX*`CTC_WEIGHT_W-1:0] cfg_weight,
     output wire [   NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
     output wire [   NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
     output wire [ NUM_CTX*`CTC_TB_RATE_W-1:0] cfg_tb_rate,
     output wire [NUM_CTX*`CTC_TB_DEPTH_W-1:0] cfg_tb_depth,
-    output wire [         `CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
-    output wire [                         8:0] cfg_scrub_rate
+    output wire [        `CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
+    output wire [                        8:0] cfg_scrub_rate
 );
 
   localparam ADDR_W = `CTC_AXIL_ADDR_W;
@@ -149,8 +149,9 @@ module ctc_ctrl_regs #(
   wire [CTX_W+2:0] write_context_index = write_addr[7:2];
 
   // byte strobes keep the old bytes
-  wire [DATA_W-1:0] strobe_mask = {{8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}},
-                                   {8{write_strb[0]}}};
+  wire [DATA_W-1:0] strobe_mask = {
+    {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
+  };
   wire [DATA_W-1:0] old_word = write_global ? global_word[write_word] :
       context_word[write_context_index];
   // no register field lies above bit 15
@@ -236,7 +237,7 @@ module ctc_ctrl_regs #(
       if (global_write && (write_word == REG_SCRUB_RATE)) begin
         scrub_rate_reg <= new_word[SCRUB_W-1:0];
       end
-      err_status_reg  <= (err_status_reg & ~err_clear) | err_set;
+      err_status_reg <= (err_status_reg & ~err_clear) | err_set;
       stats_clear_reg <= global_write && (write_word == REG_STATS_CTRL) && write_strb[0] &&
           write_data[0];
       irq_reg <= |(err_status_reg & err_irq_en_reg);
@@ -249,12 +250,12 @@ module ctc_ctrl_regs #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < NUM_CTX; i = i + 1) begin
-        way_mask_reg[i*MASK_W+:MASK_W]     <= RESET_WAY_MASK;
-        weight_reg[i*WEIGHT_W+:WEIGHT_W]   <= RESET_WEIGHT;
-        quota_reg[i*QUOTA_W+:QUOTA_W]      <= RESET_QUOTA;
-        floor_reg[i*QUOTA_W+:QUOTA_W]      <= {QUOTA_W{1'b0}};
-        tb_rate_reg[i*RATE_W+:RATE_W]      <= RESET_TB_RATE;
-        tb_depth_reg[i*DEPTH_W+:DEPTH_W]   <= RESET_TB_DEPTH;
+        way_mask_reg[i*MASK_W+:MASK_W]   <= RESET_WAY_MASK;
+        weight_reg[i*WEIGHT_W+:WEIGHT_W] <= RESET_WEIGHT;
+        quota_reg[i*QUOTA_W+:QUOTA_W]    <= RESET_QUOTA;
+        floor_reg[i*QUOTA_W+:QUOTA_W]    <= {QUOTA_W{1'b0}};
+        tb_rate_reg[i*RATE_W+:RATE_W]    <= RESET_TB_RATE;
+        tb_depth_reg[i*DEPTH_W+:DEPTH_W] <= RESET_TB_DEPTH;
       end
       reserve_sum_reg <= RESET_RESERVE_SUM;
     end else if (context_write) begin

@@ -5,28 +5,28 @@ module ctc_ctrl_stats #(
     parameter NUM_SLICE = `CTC_NUM_SLICE,
     parameter NUM_CTX   = `CTC_NUM_CTX
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             clear,
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            clear,
     // events
-    input  wire [               NUM_L1-1:0] l1_stat_valid,
-    input  wire [    NUM_L1*`CTC_CTX_W-1:0] l1_stat_ctx,
-    input  wire [             NUM_L1*3-1:0] l1_stat_hits,
-    input  wire [             NUM_L1*3-1:0] l1_stat_misses,
-    input  wire [            NUM_SLICE-1:0] l2_stat_hit,
-    input  wire [            NUM_SLICE-1:0] l2_stat_miss,
-    input  wire [ NUM_SLICE*`CTC_CTX_W-1:0] l2_stat_ctx,
-    input  wire [            NUM_SLICE-1:0] fill_stat_beat,
-    input  wire [ NUM_SLICE*`CTC_CTX_W-1:0] fill_stat_ctx,
-    input  wire [    NUM_SLICE*NUM_CTX-1:0] ctx_blocked,
+    input  wire [              NUM_L1-1:0] l1_stat_valid,
+    input  wire [   NUM_L1*`CTC_CTX_W-1:0] l1_stat_ctx,
+    input  wire [            NUM_L1*3-1:0] l1_stat_hits,
+    input  wire [            NUM_L1*3-1:0] l1_stat_misses,
+    input  wire [           NUM_SLICE-1:0] l2_stat_hit,
+    input  wire [           NUM_SLICE-1:0] l2_stat_miss,
+    input  wire [NUM_SLICE*`CTC_CTX_W-1:0] l2_stat_ctx,
+    input  wire [           NUM_SLICE-1:0] fill_stat_beat,
+    input  wire [NUM_SLICE*`CTC_CTX_W-1:0] fill_stat_ctx,
+    input  wire [   NUM_SLICE*NUM_CTX-1:0] ctx_blocked,
     // read port, answered in the same clock
-    input  wire                             read_valid,
+    input  wire                            read_valid,
     // verilator lint_off UNUSEDSIGNAL
     // byte address bits [1:0] are ignored
-    input  wire [                      8:0] read_addr,
+    input  wire [                     8:0] read_addr,
     // verilator lint_on UNUSEDSIGNAL
-    output reg  [     `CTC_AXIL_DATA_W-1:0] read_data,
-    output wire                             read_error
+    output reg  [    `CTC_AXIL_DATA_W-1:0] read_data,
+    output wire                            read_error
 );
 
   localparam CTX_W = `CTC_CTX_W;

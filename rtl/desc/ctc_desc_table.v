@@ -220,13 +220,13 @@ module ctc_desc_table #(
   wire port_free = init_done_reg && !write_commit_reg;
   wire commit_go = port_free && version_pending_reg && !commit_hold;
   wire drd_go = port_free && !commit_go && drd_pending_reg;
-  assign refill_go = port_free && !commit_go && !drd_pending_reg && refill_grant_valid;
+  assign refill_go  = port_free && !commit_go && !drd_pending_reg && refill_grant_valid;
 
   assign refill_pop = refill_go ? refill_grant : {NUM_L1{1'b0}};
 
   wire [SLOT_W-1:0] refill_slot = refill_head_slot[refill_grant_idx*SLOT_W+:SLOT_W];
 
-  reg [SLOT_W-1:0] ram_addr;
+  reg  [SLOT_W-1:0] ram_addr;
   always @(*) begin
     if (port_init) begin
       ram_addr = init_slot_reg;
