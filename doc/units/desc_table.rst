@@ -1,0 +1,112 @@
+Descriptor table
+================
+
+``ctc_desc_table`` holds the committed descriptor of every one of the 1,024 slots and is the ordering point of a commit. The records sit in one single-port RAM of 1,024 x 128 bits (``ctc_ram_sp``, four ``fakeram_256x128`` under ASAP7) in the ``CTC_DESC_*`` layout. The staging buffer, the pending requests and the pipeline are flops. One RAM port is shared by the init walk, the read and the write back of a commit, descriptor reads from ``ctc_ctrl`` and refill reads from the eight L1 descriptor caches. The ports are exactly those of the architecture manual (Descriptor table and control), with the parameter ``NUM_L1`` (default ```CTC_NUM_L1``).
+
+State
+-----
+
+=================== =================== =====================================================
+State               Size                Contents
+=================== =================== =====================================================
+Descriptor RAM      1,024 x 128         Committed records, ``CTC_DESC_*`` layout
+Staging owner       10                  Slot that owns the buffer
+Staged words        7                   One bit per word 0x00 to 0x18
+Staged strobes      7 x 4               Bytes written since the last commit
+Staged data         7 x 32              Byte values, valid where the strobe bit is set
+Pending version     1 + 10 + 8 + 1      Valid, slot, value, ``wstrb[0]``
+Pending read        1 + 10 + 3          Valid, slot, word
+Refill queues       8 x 2 x 10          One ``ctc_fifo`` per L1, registered ready
+Pipeline            3 stages            Client of each RAM access, slot, record
+=================== =================== =====================================================
+
+RAM port schedule
+-----------------
+
+One client uses the port per clock, in this priority:
+
+======== =================== ====== ===============================================================
+Priority Client              Access Condition
+======== =================== ====== ===============================================================
+1        Init walk           Write  From reset until every slot has been written with zero
+2        Commit write back   Write  Third clock after the commit read
+3        Commit read         Read   A version write is pending and ``commit_hold`` is low
+4        Descriptor read     Read   A read is pending
+5        Refill read         Read   Round robin over the L1 queue heads that are not masked
+======== =================== ====== ===============================================================
+
+Only a version write reads or writes the RAM. A staged write updates the staging buffer in the clock it is taken and gives ``m_dwr_done`` (with ``m_dwr_error`` on a conflict) in the next clock.
+
+Pipeline
+--------
+
+=========== ======= ==========================================================================
+Stage       Clock   Work
+=========== ======= ==========================================================================
+Issue       t       The port schedule drives the RAM. The client and slot are registered.
+Read        t + 1   The RAM output is registered with its client and slot.
+Data        t + 2   A refill answer is driven from the data registers on ``m_refill_rsp_*``.
+                    A descriptor read selects its word, which leaves on ``m_drd_data`` with
+                    ``m_drd_done`` at t + 3. A commit merges the staged bytes of its slot and
+                    the new version into the committed record and empties the buffer.
+Write back  t + 3   The merged record is written to the RAM and driven on ``m_bcast_*`` with
+                    ``m_bcast_valid`` in the same clock.
+Done        t + 5   ``m_dwr_done`` of the version write, two clocks after the broadcast.
+=========== ======= ==========================================================================
+
+A refill request taken in clock ``t`` is answered at ``t + 3`` at the earliest. With no commit and no descriptor read in flight the port answers one refill per clock, and because each L1 queue holds two requests behind a registered ready, a single L1 also gets one answer per clock. A version write taken at clock ``x`` with ``commit_hold`` low is broadcast at ``x + 4`` and done at ``x + 6``.
+
+Commit ordering
+---------------
+
+The commit is a read-modify-write, and a refill read of the committing slot issued between the commit read and its write back would fetch the old record and deliver it in or after the clock of the broadcast. To avoid this, while the commit is in its read and data stages every L1 queue head whose slot equals the committing slot is masked from the refill arbiter. Heads for other slots go ahead in those two clocks. In the write back clock the port is busy, and a refill read issued later sees the new record. Consequently no refill answer carries a record older than a broadcast of its slot made in an earlier clock or in the same clock, and an L1 can install answers and broadcasts in arrival order.
+
+Descriptor reads are not masked. A read of a slot while a commit of that slot is in flight returns the old or the new word, as the interface specification allows.
+
+Staging
+-------
+
+A staged write to slot ``s`` is taken when the buffer holds no word or is owned by ``s``. It sets the owner, the word bit and the strobe bits of the bytes it writes. A write whose strobes are all clear still marks its word and takes the buffer, so a later staged write to another slot returns SLVERR until ``s`` is committed. A staged write to another slot while any word bit is set leaves the buffer unchanged and returns ``m_dwr_error``.
+
+The version write of ``s`` merges, byte by byte, every staged byte into the committed record when the buffer is owned by ``s``, takes ``wdata[7:0]`` as the version when ``wstrb[0]`` is set, and clears the word and strobe bits. A version write to a slot that does not own the buffer commits its version alone and leaves the buffer as it was. Register bits outside the fields of a word are dropped by the merge, so they read as zero.
+
+Commit hold
+-----------
+
+A version write is taken into the pending register and issues its commit read in the first clock, from the next one on, in which ``commit_hold`` is low. A hold raised from a register in the clock in which the version write is taken therefore stops the commit. ``commit_held`` is the AND of the pending version write and ``commit_hold``. While a commit is held, descriptor reads and refills keep the port, and no other descriptor write can arrive because ``ctc_ctrl`` keeps one write in flight.
+
+Reset and initialization
+------------------------
+
+Reset clears the control state. RAM contents are not reset. From the first clock after ``rst_n`` rises the init walk writes a zero record into one slot per clock and raises ``init_done`` after the last one, 1,024 clocks after reset ends. Until then ``s_dwr_ready``, ``s_drd_ready`` and ``s_refill_ready`` are low. The refill ports open one clock before the top registers ``enable``, which does no harm because an L1 accepts no quad, and so asks for no refill, before ``enable``.
+
+Verification
+------------
+
+The table and ``ctc_ctrl`` are tested together through the wrapper ``dv/desc/ctc_desc_harness.v``, which registers the table's ``init_done`` into ``enable`` as the top does. The C++ testbench in ``dv/desc`` keeps a reference model of the register file, the staging buffer and the committed descriptors written from the interface specification. It drives AW and W on independent random delays, so either may come first, applies random backpressure on B and R, drives eight refill requesters, and checks every response, every broadcast record and every refill answer against the model. A broadcast must belong to the oldest unanswered write, which must be a VERSION write of that slot, and its B must come at least three clocks later. A refill answer must equal the model's committed record of its slot at the clock of the answer, with broadcasts applied first, or the record of a commit of that slot already in flight. The bound checkers are compiled in with ``--assert``. ``make desc-unit`` and ``make desc-smoke`` run the tests. The smoke test checks a few of the same cases with literal values.
+
+=========================== =============================================================================
+Test                        Checks
+=========================== =============================================================================
+reset_values                Every register, counter and a sample of slots after reset, the ``cfg_*``
+                            outputs, the init walk length
+register_rules              Each range, quota and floor rule with SLVERR and no effect, byte strobes,
+                            writes to RO registers and reserved words
+unmapped_and_irq            SLVERR on unmapped reads and writes, ``ERR_STATUS.CONFIG``, W1C,
+                            ``irq`` through ``ERR_IRQ_EN``, sticky ``err_event`` bits
+staged_commit               Staged commit with byte strobes, the record layout, staged values not
+                            visible, version strobe clear, version-only commit
+second_slot_slverr          SLVERR on a second slot, version write of a non-owner, zero-strobe staging
+commit_hold                 No broadcast and no B while held, ``STATUS.COMMIT_HELD``, write channel
+                            closed, reads served, order after release
+refill_throughput           Eight L1s and one L1 alone, one answer per clock
+refill_race (4 seeds)       Refills of one slot streaming from all L1s while it is committed 60 times,
+                            descriptor reads racing the commits
+random (4 seeds)            2,500 random register and descriptor operations with refills
+statistics                  Random events on every input against the counter model, STATS_CTRL
+capture_and_saturation      High-word capture across a carry, saturation at 2\ :sup:`48` - 1
+reset_under_traffic         Reset in mid-traffic, readies low during the walk, a transfer held from
+                            reset taken in the first enabled clock, state cleared
+=========================== =============================================================================
+
+The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 18 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` pass. Disabling the refill mask, moving ``m_dwr_done`` one clock earlier, removing the staging conflict check, or loosening the floor sum rule each makes ``desc-unit`` fail.
