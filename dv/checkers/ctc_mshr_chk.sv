@@ -1,0 +1,251 @@
+`include "ctc_defs.vh"
+
+module ctc_mshr_chk #(
+    parameter RETRY_DEPTH = 16,
+    parameter RETRY_PTR_W = 4,
+    parameter KEY_W       = `CTC_SLOT_W + `CTC_VER_W + `CTC_TILE_ADDR_W
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    // ports
+    input logic                                    m_fill_valid,
+    input logic                                    m_fill_ready,
+    input logic [                 `CTC_FILL_W-1:0] m_fill_data,
+    input logic                                    m_inst_valid,
+    input logic                                    m_inst_ready,
+    input logic [             `CTC_MSHR_IDX_W-1:0] m_inst_entry,
+    input logic                                    m_inst_line,
+    input logic [                 `CTC_LINE_W-1:0] m_inst_data,
+    input logic [            `CTC_TILE_ADDR_W-1:0] m_inst_tile,
+    input logic                                    m_retry_valid,
+    input logic                                    m_retry_ready,
+    input logic [                  `CTC_REQ_W-1:0] m_retry_data,
+    input logic                                    m_rd_valid,
+    input logic [                `CTC_NUM_CTX-1:0] m_rd_ready,
+    input logic [             `CTC_MSHR_IDX_W-1:0] m_rd_id,
+    input logic [                  `CTC_CTX_W-1:0] m_rd_ctx,
+    input logic                                    s_beat_valid,
+    input logic [             `CTC_MSHR_IDX_W-1:0] s_beat_id,
+    input logic                                    s_inst_done_valid,
+    input logic [             `CTC_MSHR_IDX_W-1:0] s_inst_done_entry,
+    // entry state
+    input logic [           `CTC_MSHR_ENTRIES-1:0] valid,
+    input logic [           `CTC_MSHR_ENTRIES-1:0] visible,
+    input logic [           `CTC_MSHR_ENTRIES-1:0] read_queued,
+    input logic [           `CTC_MSHR_ENTRIES-1:0] read_busy,
+    input logic [     `CTC_MSHR_ENTRIES*KEY_W-1:0] entry_key,
+    input logic [                             8:0] pending          [`CTC_MSHR_ENTRIES],
+    input logic [                             1:0] inst_busy        [`CTC_MSHR_ENTRIES],
+    // decision stage
+    input logic                                    s2_valid,
+    input logic                                    s2_stale,
+    input logic                                    s2_merge,
+    input logic                                    s2_alloc,
+    input logic                                    s2_park,
+    input logic                                    s2_add,
+    input logic [                  `CTC_CTX_W-1:0] s2_ctx,
+    input logic [           `CTC_MSHR_ENTRIES-1:0] s2_match_live,
+    input logic [             `CTC_MSHR_IDX_W-1:0] free_idx,
+    input logic                                    free_fire,
+    input logic [             `CTC_MSHR_IDX_W-1:0] free_pick,
+    // occupancy
+    input logic [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] ctx_used,
+    input logic [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] ctx_quota,
+    input logic [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] ctx_reserve,
+    input logic [                `CTC_QUOTA_W-1:0] free_count,
+    input logic [`CTC_NUM_CTX*(RETRY_PTR_W+1)-1:0] retry_count,
+    input logic                                    node_available
+);
+
+  localparam ENTRIES = `CTC_MSHR_ENTRIES;
+  localparam NUM_CTX = `CTC_NUM_CTX;
+  localparam QW = `CTC_QUOTA_W;
+  localparam RC_W = RETRY_PTR_W + 1;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // no two entries the CAM can see share a key
+  logic duplicate_key;
+  always_comb begin
+    duplicate_key = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = i + 1; j < ENTRIES; j++) begin
+        if (visible[i] && visible[j] && entry_key[i*KEY_W+:KEY_W] == entry_key[j*KEY_W+:KEY_W]) begin
+          duplicate_key = 1'b1;
+        end
+      end
+    end
+  end
+
+  unique_key :
+  assert property (!duplicate_key);
+  single_match :
+  assert property (s2_valid |-> $onehot0(s2_match_live));
+  merge_needs_fresh_request :
+  assert property (s2_merge |-> !s2_stale);
+  one_outcome :
+  assert property (s2_valid |-> $onehot({s2_merge, s2_alloc, s2_park}));
+  alloc_into_free_entry :
+  assert property (s2_alloc |-> !valid[free_idx]);
+
+  // target conservation and pool bound
+  logic [31:0] added_total;
+  logic [31:0] served_total;
+  logic [31:0] pending_total;
+  always_comb begin
+    pending_total = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      pending_total += 32'(pending[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      added_total  <= '0;
+      served_total <= '0;
+    end else begin
+      added_total  <= added_total + 32'(s2_add);
+      served_total <= served_total + 32'(m_fill_valid && m_fill_ready);
+    end
+  end
+
+  targets_conserved :
+  assert property (added_total - served_total == pending_total);
+  pool_bound :
+  assert property (pending_total <= `CTC_TARGET_POOL);
+  pool_never_empty_on_add :
+  assert property (s2_add |-> node_available);
+
+  // entry release
+  free_after_reads :
+  assert property (free_fire |-> !read_queued[free_pick] && !read_busy[free_pick]);
+  free_after_targets :
+  assert property (free_fire |-> pending[free_pick] == '0 && inst_busy[free_pick] == '0);
+  free_invisible :
+  assert property (free_fire |-> !visible[free_pick]);
+
+  // quota and floor, against the configuration the permission was computed from
+  function automatic logic [QW-1:0] field(input logic [NUM_CTX*QW-1:0] vector, input int c);
+    return vector[c*QW+:QW];
+  endfunction
+
+  logic [NUM_CTX*QW-1:0] quota_past;
+  logic [NUM_CTX*QW-1:0] reserve_past;
+  always_ff @(posedge clk) begin
+    quota_past   <= ctx_quota;
+    reserve_past <= ctx_reserve;
+  end
+
+  logic [QW+3:0] others_short;
+  always_comb begin
+    others_short = '0;
+    for (int d = 0; d < NUM_CTX; d++) begin
+      if (d != int'(s2_ctx) && field(ctx_used, d) < field(reserve_past, d)) begin
+        others_short += (QW + 4)'(field(reserve_past, d) - field(ctx_used, d));
+      end
+    end
+  end
+
+  quota_kept :
+  assert property (s2_alloc |-> field(ctx_used, int'(s2_ctx)) < field(quota_past, int'(s2_ctx)));
+  floor_kept :
+  assert property (s2_alloc |-> free_count != '0 && (field(
+      ctx_used, int'(s2_ctx)
+  ) < field(
+      reserve_past, int'(s2_ctx)
+  ) || (QW + 4)'(free_count) > others_short));
+
+  // reads
+  read_only_when_ready :
+  assert property (m_rd_valid |-> m_rd_ready[m_rd_ctx]);
+  id_not_reissued :
+  assert property (m_rd_valid |-> valid[m_rd_id] && read_queued[m_rd_id] && !read_busy[m_rd_id]);
+  beat_for_open_read :
+  assert property (s_beat_valid |-> read_busy[s_beat_id]);
+  inst_done_expected :
+  assert property (s_inst_done_valid |-> inst_busy[s_inst_done_entry] != '0);
+
+  // retry store
+  logic [RC_W-1:0] park_count;
+  assign park_count = retry_count[s2_ctx*RC_W+:RC_W];
+  retry_no_overflow :
+  assert property (s2_park |-> park_count < RC_W'(RETRY_DEPTH));
+
+  // output handshakes
+  fill_valid_held :
+  assert property (m_fill_valid && !m_fill_ready |=> m_fill_valid);
+  fill_data_stable :
+  assert property (m_fill_valid && !m_fill_ready |=> $stable(m_fill_data));
+  inst_valid_held :
+  assert property (m_inst_valid && !m_inst_ready |=> m_inst_valid);
+  inst_payload_stable :
+  assert property (m_inst_valid && !m_inst_ready |=> $stable(
+      m_inst_entry
+  ) && $stable(
+      m_inst_line
+  ) && $stable(
+      m_inst_data
+  ) && $stable(
+      m_inst_tile
+  ));
+  retry_valid_held :
+  assert property (m_retry_valid && !m_retry_ready |=> m_retry_valid);
+  retry_data_stable :
+  assert property (m_retry_valid && !m_retry_ready |=> $stable(m_retry_data));
+
+endmodule
+
+bind ctc_mshr ctc_mshr_chk #(
+    .RETRY_DEPTH(RETRY_DEPTH),
+    .RETRY_PTR_W(RETRY_PTR_W)
+) u_ctc_mshr_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .m_fill_valid     (m_fill_valid),
+    .m_fill_ready     (m_fill_ready),
+    .m_fill_data      (m_fill_data),
+    .m_inst_valid     (m_inst_valid),
+    .m_inst_ready     (m_inst_ready),
+    .m_inst_entry     (m_inst_entry),
+    .m_inst_line      (m_inst_line),
+    .m_inst_data      (m_inst_data),
+    .m_inst_tile      (m_inst_tile),
+    .m_retry_valid    (m_retry_valid),
+    .m_retry_ready    (m_retry_ready),
+    .m_retry_data     (m_retry_data),
+    .m_rd_valid       (m_rd_valid),
+    .m_rd_ready       (m_rd_ready),
+    .m_rd_id          (m_rd_id),
+    .m_rd_ctx         (m_rd_ctx),
+    .s_beat_valid     (s_beat_valid),
+    .s_beat_id        (s_beat_id),
+    .s_inst_done_valid(s_inst_done_valid),
+    .s_inst_done_entry(s_inst_done_entry),
+    .valid            (valid_reg),
+    .visible          (cam_visible),
+    .read_queued      (read_queued_reg),
+    .read_busy        (read_busy_reg),
+    .entry_key        (entry_key),
+    .pending          (pending_reg),
+    .inst_busy        (inst_busy_reg),
+    .s2_valid         (s2_valid),
+    .s2_stale         (s2_stale),
+    .s2_merge         (s2_merge),
+    .s2_alloc         (s2_alloc),
+    .s2_park          (s2_park),
+    .s2_add           (s2_add),
+    .s2_ctx           (s2_ctx),
+    .s2_match_live    (s2_match_live),
+    .free_idx         (free_idx_reg),
+    .free_fire        (free_fire),
+    .free_pick        (free_pick),
+    .ctx_used         (ctx_used),
+    .ctx_quota        (ctx_quota),
+    .ctx_reserve      (ctx_reserve),
+    .free_count       (free_count),
+    .retry_count      (retry_count),
+    .node_available   (node_available)
+);

@@ -1,0 +1,900 @@
+#include <algorithm>
+#include <cstdlib>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "../common/harness.h"
+
+namespace {
+
+constexpr int kContexts = 8;
+constexpr int kEntries = 64;
+constexpr int kL1s = 8;
+constexpr int kMissIds = 32;
+constexpr int kTagDelay = 8;
+constexpr int kSlots = 1024;
+constexpr uint64_t kWatchdog = 2000000;
+
+// request fields, as in the shared definitions
+constexpr int kReqL1 = 0;
+constexpr int kReqMissId = 3;
+constexpr int kReqSlot = 8;
+constexpr int kReqVersion = 18;
+constexpr int kReqCtx = 26;
+constexpr int kReqComp = 29;
+constexpr int kReqClear = 30;
+constexpr int kReqTile = 62;
+constexpr int kReqLine = 94;
+constexpr int kReqSector = 95;
+constexpr int kReqOutdated = 137;
+constexpr int kReqWords = 5;
+
+constexpr int kFillError = 8;
+constexpr int kFillData = 9;
+
+uint8_t memory_byte(uint64_t address) {
+  uint32_t value = static_cast<uint32_t>(address) * 0x9e3779b1u;
+  value ^= static_cast<uint32_t>(address >> 32) * 0x85ebca6bu;
+  value ^= value >> 15;
+  value *= 0x2c1b3c6du;
+  value ^= value >> 13;
+  return static_cast<uint8_t>(value);
+}
+
+struct Request {
+  int l1 = 0;
+  int miss = 0;
+  int slot = 0;
+  int version = 0;
+  int ctx = 0;
+  bool comp = false;
+  uint32_t tile = 0;
+  int line = 0;
+  int half = 0;
+  bool outdated = false;
+};
+
+struct Op {
+  bool valid = false;
+  Request request;
+  bool outdated = false;
+};
+
+struct Read {
+  int id = 0;
+  uint32_t tile = 0;
+  int ctx = 0;
+  int next_beat = 0;
+  uint64_t ready_cycle = 0;
+  int error_beat = -1;
+  int pause_beat = -1;
+  uint64_t pause_until = 0;
+};
+
+struct InstallDone {
+  int entry;
+  uint64_t due;
+};
+
+// allocation rule of the interface specification, one request at a time
+struct QuotaModel {
+  int quota[kContexts];
+  int floor[kContexts];
+  int used[kContexts] = {};
+  int free_entries = kEntries;
+
+  bool may_allocate(int ctx) const {
+    if (free_entries == 0 || used[ctx] >= quota[ctx]) return false;
+    int reserve = std::max(floor[ctx], 1);
+    if (used[ctx] < reserve) return true;
+    int shortfall = 0;
+    for (int other = 0; other < kContexts; other++) {
+      if (other == ctx) continue;
+      shortfall += std::max(0, std::max(floor[other], 1) - used[other]);
+    }
+    return free_entries > shortfall;
+  }
+
+  void allocate(int ctx) {
+    used[ctx]++;
+    free_entries--;
+  }
+};
+
+class Smoke {
+ public:
+  explicit Smoke(uint32_t seed) : bench_(seed), pipe_(kTagDelay) {
+    for (int c = 0; c < kContexts; c++) {
+      quota_[c] = 64;
+      floor_[c] = 0;
+    }
+    for (int s = 0; s < kSlots; s++) shadow_[s] = 0;
+  }
+
+  int run() {
+    reset();
+    merge_test();
+    error_test();
+    outdated_test();
+    broadcast_test();
+    compressed_test();
+    quota_test();
+    floor_test();
+    random_test();
+    reset_test();
+    leak_test();
+    return tally_.finish();
+  }
+
+ private:
+  Bench bench_;
+  Tally tally_;
+  std::deque<Op> pipe_;
+  std::deque<Request> xbar_[kContexts];
+  int xbar_pointer_ = 0;
+  int quota_[kContexts];
+  int floor_[kContexts];
+  int shadow_[kSlots];
+  bool miss_busy_[kL1s][kMissIds] = {};
+  std::map<int, Request> outstanding_;
+  std::map<int, Read> reads_;
+  std::deque<InstallDone> done_queue_;
+  std::map<uint32_t, int> read_count_;
+  std::map<std::pair<uint32_t, int>, int> install_count_;
+  std::set<uint32_t> error_tiles_;
+  std::map<uint32_t, int> error_beat_plan_;
+  std::map<uint32_t, std::pair<int, int>> pause_plan_;
+  std::set<uint32_t> no_install_tiles_;
+  std::map<int, std::pair<bool, std::vector<uint8_t>>> answers_;
+  int answer_count_ = 0;
+  std::vector<std::pair<uint64_t, int>> fill_log_;
+  int error_count_ = 0;
+  int read_ctx_count_[kContexts] = {};
+  int err_read_pulses_ = 0;
+  int err_decode_pulses_ = 0;
+  int blocked_seen_ = 0;
+  int pending_bcast_slot_ = -1;
+  bool beats_held_ = false;
+  double fill_ready_chance_ = 1.0;
+  double inst_ready_chance_ = 1.0;
+  double retry_ready_chance_ = 1.0;
+  double error_chance_ = 0.0;
+  int inst_done_delay_ = 4;
+  int latency_min_ = 4;
+  int latency_span_ = 20;
+  int failures_ = 0;
+  std::string first_failure_;
+  bool assertions_clean_ = true;
+
+  static int key_of(int l1, int miss) { return l1 * kMissIds + miss; }
+
+  void fail(const std::string& message) {
+    if (failures_ == 0) first_failure_ = message;
+    failures_++;
+  }
+
+  void apply_config() {
+    uint64_t quota = 0;
+    uint64_t floor = 0;
+    for (int c = 0; c < kContexts; c++) {
+      quota |= static_cast<uint64_t>(quota_[c] & 0x7f) << (7 * c);
+      floor |= static_cast<uint64_t>(floor_[c] & 0x7f) << (7 * c);
+    }
+    bench_.dut()->cfg_quota = quota;
+    bench_.dut()->cfg_floor = floor;
+  }
+
+  void reset() {
+    Vdut* dut = bench_.dut();
+    dut->rst_n = 0;
+    dut->enable = 0;
+    dut->s_miss_valid = 0;
+    dut->s_beat_valid = 0;
+    dut->s_inst_done_valid = 0;
+    dut->bcast_valid = 0;
+    dut->m_rd_ready = 0;
+    dut->m_fill_ready = 0;
+    dut->m_inst_ready = 0;
+    dut->m_retry_ready = 0;
+    apply_config();
+    for (int i = 0; i < 4; i++) bench_.tick();
+    dut->rst_n = 1;
+    int wait = 0;
+    while (!dut->init_done && wait < 100) {
+      bench_.tick();
+      wait++;
+    }
+    tally_.record("init_done", dut->init_done, "init_done never rose");
+    dut->enable = 1;
+    bench_.tick();
+  }
+
+  static void pack(const Request& request, uint32_t* words) {
+    for (int w = 0; w < kReqWords; w++) words[w] = 0;
+    auto put = [&](int lsb, int width, uint64_t value) {
+      for (int bit = 0; bit < width; bit++) {
+        if ((value >> bit) & 1) words[(lsb + bit) / 32] |= 1u << ((lsb + bit) % 32);
+      }
+    };
+    put(kReqL1, 3, request.l1);
+    put(kReqMissId, 5, request.miss);
+    put(kReqSlot, 10, request.slot);
+    put(kReqVersion, 8, request.version);
+    put(kReqCtx, 3, request.ctx);
+    put(kReqComp, 1, request.comp);
+    put(kReqClear, 32, 0x5a5a5a5au);
+    put(kReqTile, 32, request.tile);
+    put(kReqLine, 1, request.line);
+    put(kReqSector, 1, request.half);
+    put(kReqOutdated, 1, request.outdated);
+  }
+
+  static Request unpack(const uint32_t* words) {
+    auto get = [&](int lsb, int width) {
+      uint64_t value = 0;
+      for (int bit = 0; bit < width; bit++) {
+        if ((words[(lsb + bit) / 32] >> ((lsb + bit) % 32)) & 1) value |= uint64_t(1) << bit;
+      }
+      return value;
+    };
+    Request request;
+    request.l1 = static_cast<int>(get(kReqL1, 3));
+    request.miss = static_cast<int>(get(kReqMissId, 5));
+    request.slot = static_cast<int>(get(kReqSlot, 10));
+    request.version = static_cast<int>(get(kReqVersion, 8));
+    request.ctx = static_cast<int>(get(kReqCtx, 3));
+    request.comp = get(kReqComp, 1);
+    request.tile = static_cast<uint32_t>(get(kReqTile, 32));
+    request.line = static_cast<int>(get(kReqLine, 1));
+    request.half = static_cast<int>(get(kReqSector, 1));
+    request.outdated = get(kReqOutdated, 1);
+    return request;
+  }
+
+  // a new L1 miss, queued at the crossbar
+  bool issue(int l1, int ctx, int slot, int version, uint32_t tile, int line, int half,
+             bool comp = false, bool outdated = false) {
+    int miss = -1;
+    for (int m = 0; m < kMissIds; m++) {
+      if (!miss_busy_[l1][m]) {
+        miss = m;
+        break;
+      }
+    }
+    if (miss < 0) return false;
+    miss_busy_[l1][miss] = true;
+    Request request;
+    request.l1 = l1;
+    request.miss = miss;
+    request.slot = slot;
+    request.version = version;
+    request.ctx = ctx;
+    request.comp = comp;
+    request.tile = tile;
+    request.line = line;
+    request.half = half;
+    request.outdated = outdated;
+    outstanding_[key_of(l1, miss)] = request;
+    xbar_[ctx].push_back(request);
+    return true;
+  }
+
+  bool idle() const {
+    if (!outstanding_.empty() || !reads_.empty() || !done_queue_.empty()) return false;
+    for (const Op& op : pipe_) {
+      if (op.valid) return false;
+    }
+    for (int c = 0; c < kContexts; c++) {
+      if (!xbar_[c].empty()) return false;
+    }
+    return true;
+  }
+
+  void step() {
+    Vdut* dut = bench_.dut();
+    uint64_t now = bench_.cycle();
+
+    // tag pipeline output
+    const Op& head = pipe_.back();
+    dut->s_miss_valid = head.valid;
+    dut->s_miss_outdated = head.outdated;
+    uint32_t words[kReqWords];
+    pack(head.request, words);
+    for (int w = 0; w < kReqWords; w++) dut->s_miss_data[w] = words[w];
+
+    // memory beats
+    dut->s_beat_valid = 0;
+    Read* beat_read = nullptr;
+    if (!beats_held_ && bench_.chance(0.85)) {
+      std::vector<Read*> eligible;
+      for (auto& item : reads_) {
+        Read& read = item.second;
+        if (read.ready_cycle > now) continue;
+        if (read.next_beat == read.pause_beat && now < read.pause_until) continue;
+        eligible.push_back(&read);
+      }
+      if (!eligible.empty()) {
+        beat_read = eligible[bench_.below(static_cast<uint32_t>(eligible.size()))];
+        uint32_t beat_words[8];
+        uint64_t base = (static_cast<uint64_t>(beat_read->tile) << 8) + 32u * beat_read->next_beat;
+        for (int w = 0; w < 8; w++) {
+          uint32_t value = 0;
+          for (int b = 0; b < 4; b++) value |= uint32_t(memory_byte(base + 4 * w + b)) << (8 * b);
+          beat_words[w] = value;
+        }
+        dut->s_beat_valid = 1;
+        dut->s_beat_id = beat_read->id;
+        for (int w = 0; w < 8; w++) dut->s_beat_data[w] = beat_words[w];
+        dut->s_beat_error = beat_read->next_beat == beat_read->error_beat;
+        dut->s_beat_last = beat_read->next_beat == 7;
+      }
+    }
+
+    // install answers
+    dut->s_inst_done_valid = 0;
+    if (!done_queue_.empty() && done_queue_.front().due <= now) {
+      dut->s_inst_done_valid = 1;
+      dut->s_inst_done_entry = done_queue_.front().entry;
+    }
+
+    // broadcast
+    dut->bcast_valid = pending_bcast_slot_ >= 0;
+    dut->bcast_slot = pending_bcast_slot_ >= 0 ? pending_bcast_slot_ : 0;
+
+    dut->m_rd_ready = 0xff;
+    dut->m_fill_ready = bench_.chance(fill_ready_chance_);
+    dut->m_inst_ready = bench_.chance(inst_ready_chance_);
+    bench_.settle();
+
+    // one operation enters the tag pipeline per clock: install, retry, then new request
+    bool inst_take = dut->m_inst_valid && dut->m_inst_ready;
+    dut->m_retry_ready = !inst_take && bench_.chance(retry_ready_chance_);
+    bench_.settle();
+    bool retry_take = dut->m_retry_valid && dut->m_retry_ready;
+
+    Op entering;
+    if (retry_take) {
+      uint32_t retry_words[kReqWords];
+      for (int w = 0; w < kReqWords; w++) retry_words[w] = dut->m_retry_data[w];
+      entering.valid = true;
+      entering.request = unpack(retry_words);
+    } else if (!inst_take) {
+      for (int k = 0; k < kContexts; k++) {
+        int ctx = (xbar_pointer_ + k) % kContexts;
+        if (xbar_[ctx].empty() || ((dut->ctx_blocked >> ctx) & 1)) continue;
+        entering.valid = true;
+        entering.request = xbar_[ctx].front();
+        xbar_[ctx].pop_front();
+        xbar_pointer_ = (ctx + 1) % kContexts;
+        break;
+      }
+    }
+    if (entering.valid) {
+      entering.outdated = entering.request.outdated ||
+                          entering.request.version != shadow_[entering.request.slot];
+    }
+    if (dut->ctx_blocked) blocked_seen_ |= dut->ctx_blocked;
+
+    // samples before the edge
+    bool fill_take = dut->m_fill_valid && dut->m_fill_ready;
+    uint32_t fill_words[17] = {};
+    if (fill_take) {
+      for (int w = 0; w < 17; w++) fill_words[w] = dut->m_fill_data[w];
+    }
+    int inst_entry = dut->m_inst_entry;
+    int inst_line = dut->m_inst_line;
+    uint32_t inst_tile = dut->m_inst_tile;
+    uint32_t inst_words[32] = {};
+    if (inst_take) {
+      for (int w = 0; w < 32; w++) inst_words[w] = dut->m_inst_data[w];
+    }
+    bool read_take = dut->m_rd_valid;
+    int read_id = dut->m_rd_id;
+    int read_ctx = dut->m_rd_ctx;
+    uint64_t read_addr = dut->m_rd_addr;
+    int read_len = dut->m_rd_len;
+    if (dut->err_read) err_read_pulses_++;
+    if (dut->err_decode) err_decode_pulses_++;
+
+    if (getenv("MSHR_TRACE")) {
+      if (dut->s_miss_valid) std::printf("%lu miss l1 %d tile %x out %d\n", (unsigned long)now, head.request.l1, head.request.tile, head.outdated);
+      if (read_take) std::printf("%lu read id %d addr %lx\n", (unsigned long)now, read_id, (unsigned long)read_addr);
+      if (inst_take) std::printf("%lu inst entry %d line %d tile %x\n", (unsigned long)now, inst_entry, inst_line, inst_tile);
+      if (fill_take) std::printf("%lu fill %x\n", (unsigned long)now, fill_words[0] & 0x1ff);
+    }
+    if (!bench_.tick()) assertions_clean_ = false;
+    if (bench_.cycle() > kWatchdog) fail("watchdog");
+
+    // state after the edge
+    pipe_.pop_back();
+    pipe_.push_front(entering);
+    if (pending_bcast_slot_ >= 0) pending_bcast_slot_ = -1;
+    if (dut->s_inst_done_valid) done_queue_.pop_front();
+
+    if (beat_read) {
+      beat_read->next_beat++;
+      if (beat_read->next_beat == 8) reads_.erase(beat_read->id);
+    }
+
+    if (read_take) {
+      if (read_len != 7) fail("read length");
+      if ((read_addr & 0xff) != 0) fail("read address alignment");
+      if (reads_.count(read_id)) fail("read ID reissued while outstanding");
+      Read read;
+      read.id = read_id;
+      read.tile = static_cast<uint32_t>(read_addr >> 8);
+      read.ctx = read_ctx;
+      read.ready_cycle = bench_.cycle() + latency_min_ + bench_.below(latency_span_);
+      auto planned = error_beat_plan_.find(read.tile);
+      if (planned != error_beat_plan_.end()) {
+        read.error_beat = planned->second;
+        error_beat_plan_.erase(planned);
+      } else if (bench_.chance(error_chance_)) {
+        read.error_beat = static_cast<int>(bench_.below(8));
+      }
+      if (read.error_beat >= 0) error_tiles_.insert(read.tile);
+      auto pause = pause_plan_.find(read.tile);
+      if (pause != pause_plan_.end()) {
+        read.pause_beat = pause->second.first;
+        read.pause_until = bench_.cycle() + pause->second.second;
+        pause_plan_.erase(pause);
+      }
+      reads_[read_id] = read;
+      read_count_[read.tile]++;
+      read_ctx_count_[read_ctx]++;
+    }
+
+    if (inst_take) {
+      install_count_[{inst_tile, inst_line}]++;
+      if (no_install_tiles_.count(inst_tile)) fail("install of a tile that must not install");
+      uint64_t base = (static_cast<uint64_t>(inst_tile) << 8) + 128u * inst_line;
+      for (int b = 0; b < 128; b++) {
+        uint8_t seen = static_cast<uint8_t>(inst_words[b / 4] >> (8 * (b % 4)));
+        if (seen != memory_byte(base + b)) {
+          fail("install data");
+          break;
+        }
+      }
+      done_queue_.push_back({inst_entry, bench_.cycle() + inst_done_delay_});
+    }
+
+    if (fill_take) {
+      int l1 = fill_words[0] & 7;
+      int miss = (fill_words[0] >> 3) & 31;
+      bool error = (fill_words[0] >> kFillError) & 1;
+      auto found = outstanding_.find(key_of(l1, miss));
+      if (found == outstanding_.end()) {
+        fail("fill for a miss that is not outstanding");
+      } else {
+        const Request& request = found->second;
+        std::vector<uint8_t> data(64);
+        for (int b = 0; b < 64; b++) {
+          int bit = kFillData + 8 * b;
+          uint32_t value = 0;
+          for (int k = 0; k < 8; k++) value |= ((fill_words[(bit + k) / 32] >> ((bit + k) % 32)) & 1) << k;
+          data[b] = static_cast<uint8_t>(value);
+        }
+        if (error) {
+          if (!request.comp && !error_tiles_.count(request.tile)) fail("error fill without a failed read");
+        } else {
+          if (request.comp) fail("compressed request answered with data");
+          uint64_t base = (static_cast<uint64_t>(request.tile) << 8) + 128u * request.line + 64u * request.half;
+          for (int b = 0; b < 64; b++) {
+            if (data[b] != memory_byte(base + b)) {
+              fail("fill data");
+              break;
+            }
+          }
+        }
+        answers_[key_of(l1, miss)] = {error, data};
+        answer_count_++;
+        fill_log_.push_back({bench_.cycle(), request.line});
+        error_count_ += error;
+        miss_busy_[l1][miss] = false;
+        outstanding_.erase(found);
+      }
+    }
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) step();
+  }
+
+  // installs trail the fills, so the slice must stay quiet for a while
+  bool run_until_idle(int limit) {
+    int quiet = 0;
+    for (int i = 0; i < limit; i++) {
+      quiet = (idle() && !bench_.dut()->m_inst_valid) ? quiet + 1 : 0;
+      if (quiet > 40) return true;
+      step();
+    }
+    return false;
+  }
+
+  void finish_case(const std::string& name, bool ok, const std::string& detail) {
+    bool clean = failures_ == 0 && assertions_clean_;
+    std::string message = detail;
+    if (failures_) message = first_failure_ + (detail.empty() ? "" : "; " + detail);
+    if (!assertions_clean_) message += "; assertion failed";
+    tally_.record(name, ok && clean, message);
+    failures_ = 0;
+    first_failure_.clear();
+    assertions_clean_ = true;
+  }
+
+  void clear_counts() {
+    read_count_.clear();
+    install_count_.clear();
+    answers_.clear();
+    answer_count_ = 0;
+    fill_log_.clear();
+    error_count_ = 0;
+    for (int c = 0; c < kContexts; c++) read_ctx_count_[c] = 0;
+    err_read_pulses_ = 0;
+    err_decode_pulses_ = 0;
+    blocked_seen_ = 0;
+  }
+
+  // eight L1s ask for all four sectors of one tile in consecutive clocks
+  void merge_test() {
+    clear_counts();
+    uint32_t tile = 0x00123400u;
+    inst_done_delay_ = 60;
+    pause_plan_[tile] = {0, 60};
+    for (int l1 = 0; l1 < kL1s; l1++) {
+      issue(l1, 0, 3, 1, tile, (l1 >> 1) & 1, l1 & 1);
+      issue(l1, 0, 3, 1, tile, 1 - ((l1 >> 1) & 1), 1 - (l1 & 1));
+    }
+    shadow_[3] = 1;
+    run(80);
+    // a late target, merged while the installs are still out
+    issue(5, 0, 3, 1, tile, 1, 0);
+    bool idle_ok = run_until_idle(4000);
+    inst_done_delay_ = 4;
+    bool one_read = read_count_[tile] == 1;
+    bool installs = install_count_[{tile, 0}] == 1 && install_count_[{tile, 1}] == 1;
+    bool answered = answer_count_ == 17;
+    bool no_error = error_count_ == 0;
+    // the eight targets of each line leave on consecutive clocks
+    uint64_t first[2] = {~uint64_t(0), ~uint64_t(0)};
+    uint64_t last[2] = {0, 0};
+    for (size_t i = 0; i + 1 < fill_log_.size(); i++) {
+      int line = fill_log_[i].second;
+      first[line] = std::min(first[line], fill_log_[i].first);
+      last[line] = std::max(last[line], fill_log_[i].first);
+    }
+    bool streamed = fill_log_.size() == 17 && last[0] - first[0] == 7 && last[1] - first[1] == 7;
+    char detail[160];
+    std::snprintf(detail, sizeof(detail), "reads %d, installs %d/%d, answers %d, line spans %d/%d",
+                  read_count_[tile], install_count_[{tile, 0}], install_count_[{tile, 1}], answer_count_,
+                  static_cast<int>(last[0] - first[0] + 1), static_cast<int>(last[1] - first[1] + 1));
+    finish_case("merge_across_l1s_and_lines",
+                idle_ok && one_read && installs && answered && no_error && streamed, detail);
+  }
+
+  // beats 0 to 3 arrive and line 0 is served, then beat 5 fails
+  void error_test() {
+    clear_counts();
+    uint32_t tile = 0x00222200u;
+    shadow_[4] = 2;
+    error_beat_plan_[tile] = 5;
+    pause_plan_[tile] = {4, 80};
+    no_install_tiles_.insert(tile);
+    int line0_keys[2];
+    int line1_keys[2];
+    issue(0, 1, 4, 2, tile, 0, 0);
+    line0_keys[0] = key_of(0, 0);
+    issue(1, 1, 4, 2, tile, 0, 1);
+    line0_keys[1] = key_of(1, 0);
+    issue(2, 1, 4, 2, tile, 1, 0);
+    line1_keys[0] = key_of(2, 0);
+    issue(3, 1, 4, 2, tile, 1, 1);
+    line1_keys[1] = key_of(3, 0);
+    bool idle_ok = run_until_idle(4000);
+    bool line0_data = true;
+    bool line1_error = true;
+    for (int k : line0_keys) line0_data = line0_data && answers_.count(k) && !answers_[k].first;
+    for (int k : line1_keys) line1_error = line1_error && answers_.count(k) && answers_[k].first;
+    bool no_install = install_count_[{tile, 0}] == 0 && install_count_[{tile, 1}] == 0;
+    bool pulse = err_read_pulses_ == 1;
+    finish_case("error_after_partial_service", idle_ok && line0_data && line1_error && no_install && pulse,
+                "err_read pulses " + std::to_string(err_read_pulses_));
+
+    // the failed entry is gone, so the tile is fetched again
+    clear_counts();
+    no_install_tiles_.erase(tile);
+    error_tiles_.erase(tile);
+    issue(4, 1, 4, 2, tile, 1, 1);
+    idle_ok = run_until_idle(4000);
+    bool refetch = read_count_[tile] == 1 && answer_count_ == 1 && error_count_ == 0;
+    finish_case("refetch_after_error", idle_ok && refetch && install_count_[{tile, 1}] == 1, "");
+  }
+
+  // an outdated request allocates its own entry, which installs nothing
+  void outdated_test() {
+    clear_counts();
+    uint32_t tile = 0x00333300u;
+    shadow_[7] = 5;
+    issue(0, 2, 7, 5, tile, 0, 0, false, true);
+    run(3);
+    issue(1, 2, 7, 5, tile, 0, 0);
+    bool idle_ok = run_until_idle(4000);
+    bool two_reads = read_count_[tile] == 2;
+    bool installs = install_count_[{tile, 0}] == 1 && install_count_[{tile, 1}] == 1;
+    finish_case("outdated_allocates_privately", idle_ok && two_reads && installs && answer_count_ == 2,
+                "reads " + std::to_string(read_count_[tile]) + ", installs " +
+                    std::to_string(install_count_[{tile, 0}]) + "/" +
+                    std::to_string(install_count_[{tile, 1}]) + ", answers " +
+                    std::to_string(answer_count_) + (idle_ok ? "" : ", not idle"));
+  }
+
+  // a broadcast of the slot outdates the entry in flight even when the version is kept
+  void broadcast_test() {
+    clear_counts();
+    uint32_t tile = 0x00444400u;
+    shadow_[9] = 8;
+    pause_plan_[tile] = {0, 150};
+    issue(0, 2, 9, 8, tile, 1, 0);
+    run(30);
+    pending_bcast_slot_ = 9;
+    run(5);
+    issue(1, 2, 9, 8, tile, 1, 0);
+    bool idle_ok = run_until_idle(4000);
+    bool two_reads = read_count_[tile] == 2;
+    bool installs = install_count_[{tile, 0}] == 1 && install_count_[{tile, 1}] == 1;
+    finish_case("broadcast_outdates_entry", idle_ok && two_reads && installs && answer_count_ == 2,
+                "reads " + std::to_string(read_count_[tile]) + ", installs " +
+                    std::to_string(install_count_[{tile, 0}]));
+  }
+
+  void compressed_test() {
+    clear_counts();
+    uint32_t tile = 0x00555500u;
+    shadow_[11] = 0;
+    issue(2, 3, 11, 0, tile, 0, 1, true);
+    issue(3, 3, 11, 0, tile, 1, 0, true);
+    bool idle_ok = run_until_idle(2000);
+    bool errors = answer_count_ == 2 && error_count_ == 2;
+    bool no_read = read_count_[tile] == 0;
+    finish_case("compressed_fails_with_decode_error",
+                idle_ok && errors && no_read && err_decode_pulses_ == 2 && install_count_.empty(),
+                "err_decode pulses " + std::to_string(err_decode_pulses_));
+  }
+
+  // quota of 4: four reads go out while memory holds the data, the rest wait and retry
+  void quota_test() {
+    clear_counts();
+    quota_[1] = 4;
+    apply_config();
+    run(4);
+    beats_held_ = true;
+    shadow_[20] = 0;
+    for (int i = 0; i < 10; i++) issue(i % kL1s, 1, 20, 0, 0x01000000u + i, i & 1, 0);
+    run(200);
+    bool capped = read_ctx_count_[1] == 4;
+    bool blocked = (blocked_seen_ >> 1) & 1;
+    bool blocked_now = (bench_.dut()->ctx_blocked >> 1) & 1;
+    int reads_while_held = read_ctx_count_[1];
+    beats_held_ = false;
+    bool idle_ok = run_until_idle(20000);
+    bool all = read_ctx_count_[1] == 10 && answer_count_ == 10 && bench_.dut()->ctx_blocked == 0;
+    quota_[1] = 64;
+    apply_config();
+    run(4);
+    finish_case("quota_caps_and_retries", capped && blocked && blocked_now && idle_ok && all,
+                "reads while held " + std::to_string(reads_while_held) + ", total " +
+                    std::to_string(read_ctx_count_[1]));
+  }
+
+  // context 3 holds a floor of 8 while context 2 floods the slice
+  void floor_test() {
+    clear_counts();
+    floor_[3] = 8;
+    apply_config();
+    run(4);
+    beats_held_ = true;
+    QuotaModel model;
+    for (int c = 0; c < kContexts; c++) {
+      model.quota[c] = quota_[c];
+      model.floor[c] = floor_[c];
+    }
+    int expect_flood = 0;
+    for (int i = 0; i < 64; i++) {
+      if (model.may_allocate(2)) {
+        model.allocate(2);
+        expect_flood++;
+      }
+    }
+    int expect_floor = 0;
+    for (int i = 0; i < 8; i++) {
+      if (model.may_allocate(3)) {
+        model.allocate(3);
+        expect_floor++;
+      }
+    }
+    bool expect_other = model.may_allocate(5);
+
+    for (int i = 0; i < 64; i++) issue(i % kL1s, 2, 21, 0, 0x02000000u + i, 0, i & 1);
+    run(400);
+    int flood_reads = read_ctx_count_[2];
+    for (int i = 0; i < 8; i++) issue(i, 3, 22, 0, 0x03000000u + i, 1, 1);
+    run(100);
+    int floor_reads = read_ctx_count_[3];
+    issue(0, 5, 23, 0, 0x04000000u, 0, 0);
+    run(60);
+    int other_reads = read_ctx_count_[5];
+    bool ctx2_blocked = (bench_.dut()->ctx_blocked >> 2) & 1;
+    beats_held_ = false;
+    bool idle_ok = run_until_idle(40000);
+    floor_[3] = 0;
+    apply_config();
+    run(4);
+    char detail[200];
+    std::snprintf(detail, sizeof(detail), "flood %d/%d, floor %d/%d, other %d/%d", flood_reads,
+                  expect_flood, floor_reads, expect_floor, other_reads, expect_other ? 1 : 0);
+    finish_case("floor_reserved_under_flood",
+                flood_reads == expect_flood && floor_reads == expect_floor &&
+                    other_reads == (expect_other ? 1 : 0) && ctx2_blocked && idle_ok &&
+                    answer_count_ == 73,
+                detail);
+  }
+
+  void random_test() {
+    clear_counts();
+    fill_ready_chance_ = 0.7;
+    inst_ready_chance_ = 0.8;
+    retry_ready_chance_ = 0.8;
+    error_chance_ = 0.03;
+    latency_min_ = 10;
+    latency_span_ = 120;
+    quota_[0] = 12;
+    quota_[1] = 20;
+    quota_[2] = 6;
+    quota_[3] = 40;
+    floor_[0] = 8;
+    floor_[1] = 2;
+    floor_[2] = 0;
+    floor_[3] = 4;
+    apply_config();
+    run(4);
+    int issued = 0;
+    int target = 6000;
+    while (issued < target && bench_.cycle() < kWatchdog) {
+      if (bench_.chance(0.6)) {
+        int l1 = static_cast<int>(bench_.below(kL1s));
+        int ctx = static_cast<int>(bench_.below(4));
+        int slot = 40 + ctx;
+        uint32_t tile = 0x05000000u + ctx * 0x100 + bench_.below(24);
+        if (issue(l1, ctx, slot, shadow_[slot], tile, static_cast<int>(bench_.below(2)),
+                  static_cast<int>(bench_.below(2)))) {
+          issued++;
+        }
+      }
+      if (bench_.chance(0.002)) {
+        int slot = 40 + static_cast<int>(bench_.below(4));
+        pending_bcast_slot_ = slot;
+        if (bench_.chance(0.5)) shadow_[slot] = (shadow_[slot] + 1) & 0xff;
+      }
+      step();
+    }
+    bool idle_ok = run_until_idle(100000);
+    fill_ready_chance_ = 1.0;
+    inst_ready_chance_ = 1.0;
+    retry_ready_chance_ = 1.0;
+    error_chance_ = 0.0;
+    latency_min_ = 4;
+    latency_span_ = 20;
+    char detail[200];
+    std::snprintf(detail, sizeof(detail), "%d misses, %d answers, %d errors, blocked mask 0x%x", issued,
+                  answer_count_, error_count_, blocked_seen_);
+    finish_case("random_traffic", idle_ok && answer_count_ == issued, detail);
+  }
+
+  // reset in the middle of traffic, then a miss in the first clock after it
+  void reset_test() {
+    clear_counts();
+    fill_ready_chance_ = 0.7;
+    error_chance_ = 0.03;
+    for (int i = 0; i < 400; i++) {
+      if (bench_.chance(0.6)) {
+        int ctx = static_cast<int>(bench_.below(4));
+        issue(static_cast<int>(bench_.below(kL1s)), ctx, 40 + ctx, shadow_[40 + ctx],
+              0x07000000u + bench_.below(32), static_cast<int>(bench_.below(2)),
+              static_cast<int>(bench_.below(2)));
+      }
+      step();
+    }
+    fill_ready_chance_ = 1.0;
+    error_chance_ = 0.0;
+
+    Vdut* dut = bench_.dut();
+    dut->rst_n = 0;
+    dut->s_miss_valid = 0;
+    dut->s_beat_valid = 0;
+    dut->s_inst_done_valid = 0;
+    dut->bcast_valid = 0;
+    bool quiet = true;
+    for (int i = 0; i < 3; i++) {
+      bench_.tick();
+      dut->m_rd_ready = 0xff;
+      bench_.settle();
+      quiet = quiet && !dut->m_fill_valid && !dut->m_inst_valid && !dut->m_retry_valid &&
+              !dut->m_rd_valid && dut->ctx_blocked == 0;
+    }
+    outstanding_.clear();
+    reads_.clear();
+    done_queue_.clear();
+    error_beat_plan_.clear();
+    pause_plan_.clear();
+    for (auto& op : pipe_) op.valid = false;
+    for (int c = 0; c < kContexts; c++) xbar_[c].clear();
+    for (int l1 = 0; l1 < kL1s; l1++) {
+      for (int m = 0; m < kMissIds; m++) miss_busy_[l1][m] = false;
+    }
+    dut->rst_n = 1;
+
+    // placed at the tag pipeline output, so it reaches s_miss in the first clock
+    Request request;
+    request.l1 = 6;
+    request.miss = 9;
+    request.slot = 50;
+    request.ctx = 2;
+    request.tile = 0x08000000u;
+    request.line = 1;
+    request.half = 1;
+    miss_busy_[6][9] = true;
+    outstanding_[key_of(6, 9)] = request;
+    pipe_.back().valid = true;
+    pipe_.back().request = request;
+    pipe_.back().outdated = false;
+    clear_counts();
+    bool idle_ok = run_until_idle(4000);
+    bool served = answer_count_ == 1 && error_count_ == 0 && read_count_[request.tile] == 1;
+    finish_case("reset_in_traffic", quiet && idle_ok && served, quiet ? "" : "output valid during reset");
+  }
+
+  // after all traffic every entry must be free again
+  void leak_test() {
+    clear_counts();
+    for (int c = 0; c < kContexts; c++) {
+      quota_[c] = 64;
+      floor_[c] = 0;
+    }
+    apply_config();
+    run(4);
+    beats_held_ = true;
+    QuotaModel model;
+    for (int c = 0; c < kContexts; c++) {
+      model.quota[c] = 64;
+      model.floor[c] = 0;
+    }
+    int expect = 0;
+    for (int i = 0; i < 64; i++) {
+      if (model.may_allocate(6)) {
+        model.allocate(6);
+        expect++;
+      }
+    }
+    for (int i = 0; i < 64; i++) issue(i % kL1s, 6, 60, 0, 0x06000000u + i, 0, 0);
+    run(400);
+    int reads = read_ctx_count_[6];
+    beats_held_ = false;
+    bool idle_ok = run_until_idle(40000);
+    finish_case("no_entry_leaked", reads == expect && idle_ok && answer_count_ == 64,
+                "reads " + std::to_string(reads) + " of " + std::to_string(expect));
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Smoke smoke(20261220u);
+  return smoke.run();
+}

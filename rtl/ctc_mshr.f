@@ -1,0 +1,11 @@
+rtl/common/ctc_fifo.v
+rtl/common/ctc_rr_arb.v
+rtl/common/ctc_ram_1r1w.v
+rtl/l2/ctc_mshr_cam.v
+rtl/l2/ctc_mshr_quota.v
+rtl/l2/ctc_mshr_retry.v
+rtl/l2/ctc_mshr_targets.v
+rtl/l2/ctc_mshr_reads.v
+rtl/l2/ctc_mshr_fill_store.v
+rtl/l2/ctc_mshr_service.v
+rtl/l2/ctc_mshr.v

@@ -1,0 +1,529 @@
+`include "ctc_defs.vh"
+
+module ctc_mshr #(
+    parameter TAG_STAGES   = 6,
+    parameter XBAR_STAGES  = 2,
+    parameter RETRY_DEPTH  = 16,
+    parameter RETRY_PTR_W  = 4,
+    parameter RETRY_WINDOW = 8
+) (
+    input                                  clk,
+    input                                  rst_n,
+    input                                  enable,
+    output                                 init_done,
+    input  [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
+    input  [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
+    input                                  bcast_valid,
+    input  [              `CTC_SLOT_W-1:0] bcast_slot,
+    input  [              `CTC_DESC_W-1:0] bcast_desc,
+    input                                  s_miss_valid,
+    input  [               `CTC_REQ_W-1:0] s_miss_data,
+    input                                  s_miss_outdated,
+    output                                 m_retry_valid,
+    input                                  m_retry_ready,
+    output [               `CTC_REQ_W-1:0] m_retry_data,
+    output                                 m_inst_valid,
+    input                                  m_inst_ready,
+    output [          `CTC_MSHR_IDX_W-1:0] m_inst_entry,
+    output [              `CTC_SLOT_W-1:0] m_inst_slot,
+    output [               `CTC_VER_W-1:0] m_inst_version,
+    output [               `CTC_CTX_W-1:0] m_inst_ctx,
+    output [         `CTC_TILE_ADDR_W-1:0] m_inst_tile,
+    output                                 m_inst_line,
+    output [              `CTC_LINE_W-1:0] m_inst_data,
+    input                                  s_inst_done_valid,
+    input  [          `CTC_MSHR_IDX_W-1:0] s_inst_done_entry,
+    output                                 m_fill_valid,
+    input                                  m_fill_ready,
+    output [              `CTC_FILL_W-1:0] m_fill_data,
+    output                                 m_rd_valid,
+    input  [             `CTC_NUM_CTX-1:0] m_rd_ready,
+    output [          `CTC_MSHR_IDX_W-1:0] m_rd_id,
+    output [              `CTC_ADDR_W-1:0] m_rd_addr,
+    output [           `CTC_AXI_LEN_W-1:0] m_rd_len,
+    output [               `CTC_CTX_W-1:0] m_rd_ctx,
+    input                                  s_beat_valid,
+    input  [          `CTC_MSHR_IDX_W-1:0] s_beat_id,
+    input  [          `CTC_AXI_DATA_W-1:0] s_beat_data,
+    input                                  s_beat_error,
+    input                                  s_beat_last,
+    output [             `CTC_NUM_CTX-1:0] ctx_blocked,
+    output                                 err_decode,
+    output                                 err_read,
+    output                                 err_meta_read
+);
+
+  localparam ENTRIES = `CTC_MSHR_ENTRIES;
+  localparam IW = `CTC_MSHR_IDX_W;
+  localparam CW = `CTC_CTX_W;
+  localparam QW = `CTC_QUOTA_W;
+  localparam KEY_W = `CTC_SLOT_W + `CTC_VER_W + `CTC_TILE_ADDR_W;
+  localparam PENDING_W = 9;
+  localparam BEAT_W = 4;
+  localparam [`CTC_AXI_LEN_W-1:0] TILE_LEN = 8'd7;
+
+  // Every request of one context that can sit between the crossbar's arbiter and the
+  // decision stage when the block is raised may end up parked: the crossbar registers,
+  // one clock for the block to reach the arbiter, the tag pipeline, the compare and
+  // decision stages, and the three places of the retry path.
+  localparam RETRY_NEED = XBAR_STAGES + 1 + TAG_STAGES + 2 + 3;
+
+  generate
+    if (RETRY_DEPTH < RETRY_NEED) begin : g_retry_check
+      ctc_mshr_retry_store_too_small u_error ();
+    end
+  endgenerate
+
+  // the slot alone is matched, so the descriptor itself is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CTC_DESC_W-1:0] unused_desc = bcast_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // broadcast, applied one clock after it arrives
+  reg bcast_apply_reg;
+  reg [`CTC_SLOT_W-1:0] bcast_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bcast_apply_reg <= 1'b0;
+    end else begin
+      bcast_apply_reg <= bcast_valid;
+    end
+    bcast_slot_reg <= bcast_slot;
+  end
+
+  // entry state
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] outdated_reg;
+  reg [ENTRIES-1:0] failed_reg;
+  reg [ENTRIES-1:0] read_queued_reg;
+  reg [ENTRIES-1:0] read_busy_reg;
+  reg [ENTRIES-1:0] read_done_reg;
+  reg [2*ENTRIES-1:0] inst_need_reg;
+  reg [1:0] inst_busy_reg[0:ENTRIES-1];
+  reg [BEAT_W-1:0] beats_reg[0:ENTRIES-1];
+  reg [PENDING_W-1:0] pending_reg[0:ENTRIES-1];
+
+  reg [`CTC_SLOT_W-1:0] entry_slot_reg[0:ENTRIES-1];
+  reg [`CTC_VER_W-1:0] entry_version_reg[0:ENTRIES-1];
+  reg [`CTC_TILE_ADDR_W-1:0] entry_tile_reg[0:ENTRIES-1];
+  reg [CW-1:0] entry_ctx_reg[0:ENTRIES-1];
+
+  reg [IW-1:0] free_idx_reg;
+  reg free_any_reg;
+
+  reg init_done_reg;
+  reg err_decode_reg;
+  reg err_read_reg;
+
+  // derived entry views
+  reg [ENTRIES-1:0] cam_visible;
+  reg [ENTRIES*KEY_W-1:0] entry_key;
+  reg [ENTRIES-1:0] freeable;
+  reg [2*ENTRIES-1:0] inst_ready;
+  reg [2*ENTRIES-1:0] line_ready;
+  wire [4*ENTRIES-1:0] list_nonempty;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      cam_visible[i] = valid_reg[i] && !outdated_reg[i] && !failed_reg[i] &&
+          ((inst_need_reg[2*i+:2] != 2'b00) || (inst_busy_reg[i] != 2'b00));
+      entry_key[i*KEY_W+:KEY_W] = {entry_slot_reg[i], entry_version_reg[i], entry_tile_reg[i]};
+      freeable[i] = valid_reg[i] && (pending_reg[i] == {PENDING_W{1'b0}}) &&
+          !read_queued_reg[i] && !read_busy_reg[i] && (inst_busy_reg[i] == 2'b00) &&
+          ((inst_need_reg[2*i+:2] == 2'b00) || outdated_reg[i] || failed_reg[i]);
+    end
+  end
+
+  // A line is served once both its sectors are in and it has targets waiting, or once
+  // the whole tile is in without error and the line still needs its install. A failed
+  // entry answers its targets at once.
+  always @(*) begin
+    for (i = 0; i < 2 * ENTRIES; i = i + 1) begin
+      inst_ready[i] = inst_need_reg[i] && read_done_reg[i/2] && !outdated_reg[i/2] &&
+          !failed_reg[i/2];
+      line_ready[i] = valid_reg[i/2] && (
+          (failed_reg[i/2] && (list_nonempty[2*i+:2] != 2'b00)) ||
+          (!failed_reg[i/2] && ((i % 2 == 0) ? (beats_reg[i/2] >= 4'd4) : read_done_reg[i/2]) &&
+           ((list_nonempty[2*i+:2] != 2'b00) || inst_ready[i])));
+    end
+  end
+
+  // compare stage
+  wire s2_valid;
+  wire [`CTC_REQ_W-1:0] s2_data;
+  wire s2_outdated;
+  wire [ENTRIES-1:0] s2_match;
+  wire fwd_valid;
+
+  ctc_mshr_cam #(
+      .KEY_W(KEY_W)
+  ) u_cam (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_miss_valid   (s_miss_valid),
+      .s_miss_data    (s_miss_data),
+      .s_miss_outdated(s_miss_outdated),
+      .bcast_apply    (bcast_apply_reg),
+      .bcast_slot     (bcast_slot_reg),
+      .entry_key      (entry_key),
+      .entry_visible  (cam_visible),
+      .fwd_valid      (fwd_valid),
+      .fwd_entry      (free_idx_reg),
+      .s2_valid       (s2_valid),
+      .s2_data        (s2_data),
+      .s2_outdated    (s2_outdated),
+      .s2_match       (s2_match)
+  );
+
+  // decision stage
+  wire [`CTC_NUM_CTX-1:0] may_alloc;
+  wire [`CTC_NUM_CTX*QW-1:0] headroom;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // occupancy views for the bound checker
+  wire [`CTC_NUM_CTX*QW-1:0] ctx_used;
+  wire [`CTC_NUM_CTX*QW-1:0] ctx_quota;
+  wire [`CTC_NUM_CTX*QW-1:0] ctx_reserve;
+  wire [QW-1:0] free_count;
+  wire [`CTC_NUM_CTX*(RETRY_PTR_W+1)-1:0] retry_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [CW-1:0] s2_ctx = s2_data[`CTC_REQ_CTX];
+  wire s2_comp = s2_data[`CTC_REQ_COMP];
+  wire s2_bcast_hit = bcast_apply_reg && (s2_data[`CTC_REQ_SLOT] == bcast_slot_reg);
+  wire s2_stale = s2_outdated || s2_bcast_hit;
+  wire [ENTRIES-1:0] s2_match_live = s2_match & cam_visible;
+  wire s2_merge = s2_valid && !s2_stale && (s2_match_live != {ENTRIES{1'b0}});
+  wire s2_alloc = s2_valid && !s2_merge && may_alloc[s2_ctx] && free_any_reg;
+  wire s2_park = s2_valid && !s2_merge && !s2_alloc;
+  wire s2_add = s2_merge || s2_alloc;
+
+  reg [IW-1:0] match_idx;
+  always @(*) begin
+    match_idx = {IW{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (s2_match_live[i]) begin
+        match_idx = match_idx | i[IW-1:0];
+      end
+    end
+  end
+
+  wire [IW-1:0] s2_entry = s2_merge ? match_idx : free_idx_reg;
+  wire [7:0] s2_list = {s2_entry, s2_data[`CTC_REQ_LINE], s2_data[`CTC_REQ_SECTOR]};
+  wire [7:0] s2_payload = {s2_data[`CTC_REQ_L1], s2_data[`CTC_REQ_MISS_ID]};
+
+  assign fwd_valid = s2_alloc && !s2_stale && !s2_comp;
+
+  // next free entry, chosen a clock ahead
+  reg [IW-1:0] first_free;
+  reg first_any;
+  reg [IW-1:0] second_free;
+  reg second_any;
+  always @(*) begin
+    first_free  = {IW{1'b0}};
+    first_any   = 1'b0;
+    second_free = {IW{1'b0}};
+    second_any  = 1'b0;
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (!valid_reg[i]) begin
+        first_free = i[IW-1:0];
+        first_any  = 1'b1;
+      end
+      if (!valid_reg[i] && (i[IW-1:0] != free_idx_reg)) begin
+        second_free = i[IW-1:0];
+        second_any  = 1'b1;
+      end
+    end
+  end
+
+  // entry release, one per clock
+  reg [IW-1:0] free_pick;
+  always @(*) begin
+    free_pick = {IW{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (freeable[i]) begin
+        free_pick = i[IW-1:0];
+      end
+    end
+  end
+  wire free_fire = freeable != {ENTRIES{1'b0}};
+  wire [CW-1:0] free_ctx = entry_ctx_reg[free_pick];
+
+  ctc_mshr_quota u_quota (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_quota  (cfg_quota),
+      .cfg_floor  (cfg_floor),
+      .alloc_valid(s2_alloc),
+      .alloc_ctx  (s2_ctx),
+      .free_valid (free_fire),
+      .free_ctx   (free_ctx),
+      .may_alloc  (may_alloc),
+      .headroom   (headroom),
+      .used       (ctx_used),
+      .quota      (ctx_quota),
+      .reserve    (ctx_reserve),
+      .free_count (free_count)
+  );
+
+  // retry store
+  wire [`CTC_REQ_W-1:0] park_data;
+  assign park_data[`CTC_REQ_OUTDATED] = s2_data[`CTC_REQ_OUTDATED] || s2_stale;
+  assign park_data[`CTC_REQ_OUTDATED-1:0] = s2_data[`CTC_REQ_OUTDATED-1:0];
+
+  ctc_mshr_retry #(
+      .DEPTH (RETRY_DEPTH),
+      .PTR_W (RETRY_PTR_W),
+      .WINDOW(RETRY_WINDOW)
+  ) u_retry (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (enable),
+      .park_valid   (s2_park),
+      .park_ctx     (s2_ctx),
+      .park_data    (park_data),
+      .may_alloc    (may_alloc),
+      .headroom     (headroom),
+      .m_retry_valid(m_retry_valid),
+      .m_retry_ready(m_retry_ready),
+      .m_retry_data (m_retry_data),
+      .ctx_blocked  (ctx_blocked),
+      .store_count  (retry_count)
+  );
+
+  // memory reads
+  wire read_issue;
+
+  ctc_mshr_reads u_reads (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (enable),
+      .push_valid(s2_alloc && !s2_comp),
+      .push_entry(free_idx_reg),
+      .push_ctx  (s2_ctx),
+      .m_rd_ready(m_rd_ready),
+      .m_rd_valid(read_issue),
+      .m_rd_id   (m_rd_id),
+      .m_rd_ctx  (m_rd_ctx)
+  );
+
+  assign m_rd_valid = read_issue;
+  assign m_rd_addr  = {entry_tile_reg[m_rd_id], 8'h00};
+  assign m_rd_len   = TILE_LEN;
+
+  // fill storage
+  wire [BEAT_W-1:0] beat_count = beats_reg[s_beat_id];
+  wire read_valid;
+  wire [7:0] read_row;
+  wire [`CTC_SECTOR_W-1:0] read_data;
+
+  ctc_mshr_fill_store u_store (
+      .clk        (clk),
+      .write_valid(s_beat_valid),
+      .write_row  ({s_beat_id, beat_count[2:1]}),
+      .write_odd  (beat_count[0]),
+      .write_data (s_beat_data),
+      .read_valid (read_valid),
+      .read_row   (read_row),
+      .read_data  (read_data)
+  );
+
+  // targets and service
+  wire pick_valid;
+  wire [6:0] pick_line;
+  wire pick_inst_taken;
+  wire [1:0] detach_present;
+  wire [15:0] detach_head;
+  wire [7:0] walk_node;
+  wire [7:0] walk_next;
+  wire [7:0] walk_payload;
+  wire release_valid;
+  wire [7:0] release_node;
+  wire fill_done_valid;
+  wire [IW-1:0] fill_done_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // checked by the bound checker
+  wire node_available;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ctc_mshr_targets u_targets (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .add_valid     (s2_add),
+      .add_list      (s2_list),
+      .add_payload   (s2_payload),
+      .detach_valid  (pick_valid),
+      .detach_line   (pick_line),
+      .detach_present(detach_present),
+      .detach_head   (detach_head),
+      .walk_node     (walk_node),
+      .walk_next     (walk_next),
+      .walk_payload  (walk_payload),
+      .release_valid (release_valid),
+      .release_node  (release_node),
+      .list_nonempty (list_nonempty),
+      .node_available(node_available)
+  );
+
+  ctc_mshr_service u_service (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .line_ready     (line_ready),
+      .pick_valid     (pick_valid),
+      .pick_line      (pick_line),
+      .pick_failed    (failed_reg[pick_line[6:1]]),
+      .pick_inst      (inst_ready[pick_line]),
+      .pick_inst_taken(pick_inst_taken),
+      .detach_present (detach_present),
+      .detach_head    (detach_head),
+      .walk_node      (walk_node),
+      .walk_next      (walk_next),
+      .walk_payload   (walk_payload),
+      .release_valid  (release_valid),
+      .release_node   (release_node),
+      .entry_failed   (failed_reg),
+      .read_valid     (read_valid),
+      .read_row       (read_row),
+      .read_data      (read_data),
+      .m_fill_valid   (m_fill_valid),
+      .m_fill_ready   (m_fill_ready),
+      .m_fill_data    (m_fill_data),
+      .fill_done_valid(fill_done_valid),
+      .fill_done_entry(fill_done_entry),
+      .m_inst_valid   (m_inst_valid),
+      .m_inst_ready   (m_inst_ready),
+      .m_inst_entry   (m_inst_entry),
+      .m_inst_line    (m_inst_line),
+      .m_inst_data    (m_inst_data)
+  );
+
+  assign m_inst_slot    = entry_slot_reg[m_inst_entry];
+  assign m_inst_version = entry_version_reg[m_inst_entry];
+  assign m_inst_ctx     = entry_ctx_reg[m_inst_entry];
+  assign m_inst_tile    = entry_tile_reg[m_inst_entry];
+
+  // entry control
+  wire [IW-1:0] pick_entry = pick_line[6:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg       <= {ENTRIES{1'b0}};
+      outdated_reg    <= {ENTRIES{1'b0}};
+      failed_reg      <= {ENTRIES{1'b0}};
+      read_queued_reg <= {ENTRIES{1'b0}};
+      read_busy_reg   <= {ENTRIES{1'b0}};
+      read_done_reg   <= {ENTRIES{1'b0}};
+      inst_need_reg   <= {2 * ENTRIES{1'b0}};
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        inst_busy_reg[i] <= 2'b00;
+        beats_reg[i]     <= {BEAT_W{1'b0}};
+        pending_reg[i]   <= {PENDING_W{1'b0}};
+      end
+      free_idx_reg <= {IW{1'b0}};
+      free_any_reg <= 1'b0;
+    end else begin
+      // broadcast
+      if (bcast_apply_reg) begin
+        for (i = 0; i < ENTRIES; i = i + 1) begin
+          if (entry_slot_reg[i] == bcast_slot_reg) begin
+            outdated_reg[i] <= 1'b1;
+          end
+        end
+      end
+
+      // release
+      if (free_fire) begin
+        valid_reg[free_pick] <= 1'b0;
+      end
+
+      // allocation
+      if (s2_alloc) begin
+        valid_reg[free_idx_reg] <= 1'b1;
+        outdated_reg[free_idx_reg] <= s2_stale;
+        failed_reg[free_idx_reg] <= s2_comp;
+        read_queued_reg[free_idx_reg] <= !s2_comp;
+        read_done_reg[free_idx_reg] <= 1'b0;
+        inst_need_reg[2*free_idx_reg+:2] <= (s2_stale || s2_comp) ? 2'b00 : 2'b11;
+        beats_reg[free_idx_reg] <= {BEAT_W{1'b0}};
+      end
+
+      // read issue
+      if (read_issue) begin
+        read_queued_reg[m_rd_id] <= 1'b0;
+        read_busy_reg[m_rd_id]   <= 1'b1;
+      end
+
+      // beats
+      if (s_beat_valid) begin
+        beats_reg[s_beat_id] <= beat_count + 1'b1;
+        if (s_beat_error) begin
+          failed_reg[s_beat_id] <= 1'b1;
+        end
+        if (s_beat_last) begin
+          read_busy_reg[s_beat_id] <= 1'b0;
+          read_done_reg[s_beat_id] <= 1'b1;
+        end
+      end
+
+      // installs
+      if (pick_inst_taken) begin
+        inst_need_reg[pick_line] <= 1'b0;
+      end
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if ((pick_inst_taken && pick_entry == i[IW-1:0]) &&
+            !(s_inst_done_valid && s_inst_done_entry == i[IW-1:0])) begin
+          inst_busy_reg[i] <= inst_busy_reg[i] + 1'b1;
+        end else if (!(pick_inst_taken && pick_entry == i[IW-1:0]) &&
+                     (s_inst_done_valid && s_inst_done_entry == i[IW-1:0])) begin
+          inst_busy_reg[i] <= inst_busy_reg[i] - 1'b1;
+        end
+      end
+
+      // targets
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (s2_alloc && free_idx_reg == i[IW-1:0]) begin
+          pending_reg[i] <= {{(PENDING_W - 1) {1'b0}}, 1'b1};
+        end else if ((s2_merge && s2_entry == i[IW-1:0]) &&
+                     !(fill_done_valid && fill_done_entry == i[IW-1:0])) begin
+          pending_reg[i] <= pending_reg[i] + 1'b1;
+        end else if (!(s2_merge && s2_entry == i[IW-1:0]) &&
+                     (fill_done_valid && fill_done_entry == i[IW-1:0])) begin
+          pending_reg[i] <= pending_reg[i] - 1'b1;
+        end
+      end
+
+      // next free entry
+      free_idx_reg <= s2_alloc ? second_free : first_free;
+      free_any_reg <= s2_alloc ? second_any : first_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_alloc) begin
+      entry_slot_reg[free_idx_reg]    <= s2_data[`CTC_REQ_SLOT];
+      entry_version_reg[free_idx_reg] <= s2_data[`CTC_REQ_VERSION];
+      entry_tile_reg[free_idx_reg]    <= s2_data[`CTC_REQ_TILE];
+      entry_ctx_reg[free_idx_reg]     <= s2_ctx;
+    end
+  end
+
+  // status and error pulses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_reg  <= 1'b0;
+      err_decode_reg <= 1'b0;
+      err_read_reg   <= 1'b0;
+    end else begin
+      init_done_reg  <= 1'b1;
+      err_decode_reg <= s2_alloc && s2_comp;
+      err_read_reg   <= s_beat_valid && s_beat_error && !failed_reg[s_beat_id];
+    end
+  end
+
+  assign init_done     = init_done_reg;
+  assign err_decode    = err_decode_reg;
+  assign err_read      = err_read_reg;
+  assign err_meta_read = 1'b0;
+
+endmodule

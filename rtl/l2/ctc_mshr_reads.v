@@ -1,0 +1,89 @@
+`include "ctc_defs.vh"
+
+module ctc_mshr_reads (
+    input                        clk,
+    input                        rst_n,
+    input                        enable,
+    input                        push_valid,
+    input  [`CTC_MSHR_IDX_W-1:0] push_entry,
+    input  [     `CTC_CTX_W-1:0] push_ctx,
+    input  [   `CTC_NUM_CTX-1:0] m_rd_ready,
+    output                       m_rd_valid,
+    output [`CTC_MSHR_IDX_W-1:0] m_rd_id,
+    output [     `CTC_CTX_W-1:0] m_rd_ctx
+);
+
+  localparam NUM_CTX = `CTC_NUM_CTX;
+  localparam ENTRIES = `CTC_MSHR_ENTRIES;
+  localparam IW = `CTC_MSHR_IDX_W;
+  localparam CW = `CTC_CTX_W;
+
+  // one queue of entries per context, linked through the entries
+  reg [IW-1:0] next_reg[0:ENTRIES-1];
+  reg [IW-1:0] head_reg[0:NUM_CTX-1];
+  reg [IW-1:0] tail_reg[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] nonempty_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the index alone selects the queue
+  wire [NUM_CTX-1:0] grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CW-1:0] grant_idx;
+  wire grant_valid;
+  wire [NUM_CTX-1:0] request = nonempty_reg & m_rd_ready & {NUM_CTX{enable}};
+  integer c;
+
+  ctc_rr_arb #(
+      .N    (NUM_CTX),
+      .IDX_W(CW)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (request),
+      .advance    (grant_valid),
+      .grant      (grant),
+      .grant_idx  (grant_idx),
+      .grant_valid(grant_valid)
+  );
+
+  // a read is shown only for a context whose port queue is ready, so it always goes
+  wire pop = grant_valid;
+  wire pop_last = head_reg[grant_idx] == tail_reg[grant_idx];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nonempty_reg <= {NUM_CTX{1'b0}};
+    end else begin
+      for (c = 0; c < NUM_CTX; c = c + 1) begin
+        if (push_valid && push_ctx == c[CW-1:0]) begin
+          nonempty_reg[c] <= 1'b1;
+        end else if (pop && grant_idx == c[CW-1:0] && pop_last) begin
+          nonempty_reg[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      if (push_valid && push_ctx == c[CW-1:0]) begin
+        tail_reg[c] <= push_entry;
+        if (!nonempty_reg[c] || (pop && grant_idx == c[CW-1:0] && pop_last)) begin
+          head_reg[c] <= push_entry;
+        end else if (pop && grant_idx == c[CW-1:0]) begin
+          head_reg[c] <= next_reg[head_reg[c]];
+        end
+      end else if (pop && grant_idx == c[CW-1:0]) begin
+        head_reg[c] <= next_reg[head_reg[c]];
+      end
+    end
+    if (push_valid && nonempty_reg[push_ctx]) begin
+      next_reg[tail_reg[push_ctx]] <= push_entry;
+    end
+  end
+
+  assign m_rd_valid = grant_valid;
+  assign m_rd_id = head_reg[grant_idx];
+  assign m_rd_ctx = grant_idx;
+
+endmodule

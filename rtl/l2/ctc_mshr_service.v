@@ -1,0 +1,263 @@
+`include "ctc_defs.vh"
+
+module ctc_mshr_service (
+    input                            clk,
+    input                            rst_n,
+    input  [2*`CTC_MSHR_ENTRIES-1:0] line_ready,
+    output                           pick_valid,
+    output [                    6:0] pick_line,
+    input                            pick_failed,
+    input                            pick_inst,
+    output                           pick_inst_taken,
+    input  [                    1:0] detach_present,
+    input  [                   15:0] detach_head,
+    output [                    7:0] walk_node,
+    input  [                    7:0] walk_next,
+    input  [                    7:0] walk_payload,
+    output                           release_valid,
+    output [                    7:0] release_node,
+    input  [  `CTC_MSHR_ENTRIES-1:0] entry_failed,
+    output                           read_valid,
+    output [                    7:0] read_row,
+    input  [      `CTC_SECTOR_W-1:0] read_data,
+    output                           m_fill_valid,
+    input                            m_fill_ready,
+    output [        `CTC_FILL_W-1:0] m_fill_data,
+    output                           fill_done_valid,
+    output [    `CTC_MSHR_IDX_W-1:0] fill_done_entry,
+    output                           m_inst_valid,
+    input                            m_inst_ready,
+    output [    `CTC_MSHR_IDX_W-1:0] m_inst_entry,
+    output                           m_inst_line,
+    output [        `CTC_LINE_W-1:0] m_inst_data
+);
+
+  localparam LINES = 2 * `CTC_MSHR_ENTRIES;
+  localparam IW = `CTC_MSHR_IDX_W;
+  localparam SW = `CTC_SECTOR_W;
+
+  // Two line slots. One can load its sectors while the other walks its targets or waits
+  // for its install to be taken. A slot's four lists are indexed {slot, half}.
+  reg [1:0] busy_reg;
+  reg [IW-1:0] entry_reg[0:1];
+  reg [1:0] line_reg;
+  reg [1:0] failed_reg;
+  reg [1:0] inst_reg;
+  reg [3:0] present_reg;
+  reg [7:0] head_reg[0:3];
+  reg [3:0] loaded_reg;
+  reg [SW-1:0] buffer_reg[0:3];
+  reg older_reg;
+
+  // sector reads
+  reg second_valid_reg;
+  reg second_slot_reg;
+  reg inflight_valid_reg;
+  reg [1:0] inflight_list_reg;
+
+  // fill output
+  reg fill_valid_reg;
+  reg [`CTC_L1_ID_W-1:0] fill_l1_reg;
+  reg [`CTC_MISS_ID_W-1:0] fill_miss_reg;
+  reg fill_error_reg;
+  reg [IW-1:0] fill_entry_reg;
+  reg [1:0] fill_list_reg;
+
+  reg [LINES-1:0] ready_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the index alone selects the line
+  wire [LINES-1:0] grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [6:0] grant_idx;
+  wire grant_valid;
+  integer s;
+
+  // line pick
+  wire slot_free = !busy_reg[0] || !busy_reg[1];
+  wire free_slot = busy_reg[0];
+  wire pick_fire = grant_valid && slot_free && !second_valid_reg;
+  wire has_work = detach_present[0] || detach_present[1] || pick_inst;
+  wire slot_alloc = pick_fire && has_work;
+  wire [1:0] need_read = {2{!pick_failed}} & (detach_present | {2{pick_inst}});
+
+  ctc_rr_arb #(
+      .N    (LINES),
+      .IDX_W(7)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (ready_reg),
+      .advance    (pick_fire),
+      .grant      (grant),
+      .grant_idx  (grant_idx),
+      .grant_valid(grant_valid)
+  );
+
+  // The ready vector is one clock old, so the line picked in this clock is masked out of
+  // it until its detach is visible.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg <= {LINES{1'b0}};
+    end else begin
+      ready_reg <= line_ready & ~({{(LINES - 1) {1'b0}}, pick_fire} << grant_idx);
+    end
+  end
+
+  assign pick_valid = pick_fire;
+  assign pick_line = grant_idx;
+  assign pick_inst_taken = slot_alloc && pick_inst;
+
+  // walk choice, older slot first
+  reg [1:0] walk_list;
+  reg walk_any;
+  always @(*) begin
+    walk_any  = 1'b0;
+    walk_list = {older_reg, 1'b0};
+    if (busy_reg[older_reg] && present_reg[{older_reg, 1'b0}] && loaded_reg[{older_reg, 1'b0}]) begin
+      walk_any  = 1'b1;
+      walk_list = {older_reg, 1'b0};
+    end else if (busy_reg[older_reg] && present_reg[{older_reg, 1'b1}] &&
+                 loaded_reg[{older_reg, 1'b1}]) begin
+      walk_any  = 1'b1;
+      walk_list = {older_reg, 1'b1};
+    end else if (busy_reg[!older_reg] && present_reg[{!older_reg, 1'b0}] &&
+                 loaded_reg[{!older_reg, 1'b0}]) begin
+      walk_any  = 1'b1;
+      walk_list = {!older_reg, 1'b0};
+    end else if (busy_reg[!older_reg] && present_reg[{!older_reg, 1'b1}] &&
+                 loaded_reg[{!older_reg, 1'b1}]) begin
+      walk_any  = 1'b1;
+      walk_list = {!older_reg, 1'b1};
+    end
+  end
+
+  wire walk_slot = walk_list[1];
+  wire fill_free = !fill_valid_reg || m_fill_ready;
+  wire walk_fire = walk_any && fill_free;
+  wire walk_error = failed_reg[walk_slot] || entry_failed[entry_reg[walk_slot]];
+
+  assign walk_node = head_reg[walk_list];
+  assign release_valid = walk_fire;
+  assign release_node = walk_node;
+
+  // install choice: the older slot keeps the port until its install is taken
+  wire inst_slot = (busy_reg[older_reg] && inst_reg[older_reg]) ? older_reg : !older_reg;
+  wire inst_show = busy_reg[inst_slot] && inst_reg[inst_slot] &&
+      loaded_reg[{inst_slot, 1'b0}] && loaded_reg[{inst_slot, 1'b1}];
+  wire inst_take = inst_show && m_inst_ready;
+
+  // slot release
+  reg [1:0] release_slot;
+  reg [1:0] busy_next;
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      release_slot[s] = busy_reg[s] && (present_reg[2*s+:2] == 2'b00) && !inst_reg[s] &&
+          (loaded_reg[2*s+:2] == 2'b11) && !(fill_valid_reg && fill_list_reg[1] == s[0]);
+      busy_next[s] = (busy_reg[s] && !release_slot[s]) || (slot_alloc && free_slot == s[0]);
+    end
+  end
+
+  // slot state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg           <= 2'b00;
+      inst_reg           <= 2'b00;
+      present_reg        <= 4'b0000;
+      loaded_reg         <= 4'b0000;
+      older_reg          <= 1'b0;
+      second_valid_reg   <= 1'b0;
+      inflight_valid_reg <= 1'b0;
+    end else begin
+      busy_reg <= busy_next;
+
+      if (busy_next == 2'b11) begin
+        if (slot_alloc) begin
+          older_reg <= !free_slot;
+        end
+      end else if (busy_next == 2'b01) begin
+        older_reg <= 1'b0;
+      end else if (busy_next == 2'b10) begin
+        older_reg <= 1'b1;
+      end
+
+      if (slot_alloc) begin
+        inst_reg[free_slot] <= pick_inst;
+        present_reg[{free_slot, 1'b0}] <= detach_present[0];
+        present_reg[{free_slot, 1'b1}] <= detach_present[1];
+        loaded_reg[{free_slot, 1'b0}] <= !need_read[0];
+        loaded_reg[{free_slot, 1'b1}] <= !need_read[1];
+      end
+
+      if (walk_fire) begin
+        present_reg[walk_list] <= (walk_next != walk_node);
+      end
+
+      if (inst_take) begin
+        inst_reg[inst_slot] <= 1'b0;
+      end
+
+      if (inflight_valid_reg) begin
+        loaded_reg[inflight_list_reg] <= 1'b1;
+      end
+
+      second_valid_reg   <= slot_alloc && need_read[0] && need_read[1];
+      inflight_valid_reg <= read_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_alloc) begin
+      entry_reg[free_slot] <= grant_idx[6:1];
+      line_reg[free_slot] <= grant_idx[0];
+      failed_reg[free_slot] <= pick_failed;
+      head_reg[{free_slot, 1'b0}] <= detach_head[7:0];
+      head_reg[{free_slot, 1'b1}] <= detach_head[15:8];
+      second_slot_reg <= free_slot;
+    end
+    if (walk_fire) begin
+      head_reg[walk_list] <= walk_next;
+    end
+    if (read_valid) begin
+      inflight_list_reg <= second_valid_reg ? {second_slot_reg, 1'b1} : {free_slot, !need_read[0]};
+    end
+    if (inflight_valid_reg) begin
+      buffer_reg[inflight_list_reg] <= read_data;
+    end
+  end
+
+  assign read_valid = second_valid_reg || (slot_alloc && (need_read != 2'b00));
+  assign read_row = second_valid_reg ?
+      {entry_reg[second_slot_reg], line_reg[second_slot_reg], 1'b1} :
+      {grant_idx, !need_read[0]};
+
+  // fill output
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_valid_reg <= 1'b0;
+    end else if (fill_free) begin
+      fill_valid_reg <= walk_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_fire) begin
+      fill_l1_reg    <= walk_payload[7:5];
+      fill_miss_reg  <= walk_payload[4:0];
+      fill_error_reg <= walk_error;
+      fill_entry_reg <= entry_reg[walk_slot];
+      fill_list_reg  <= walk_list;
+    end
+  end
+
+  assign m_fill_valid = fill_valid_reg;
+  assign m_fill_data = {buffer_reg[fill_list_reg], fill_error_reg, fill_miss_reg, fill_l1_reg};
+  assign fill_done_valid = fill_valid_reg && m_fill_ready;
+  assign fill_done_entry = fill_entry_reg;
+
+  assign m_inst_valid = inst_show;
+  assign m_inst_entry = entry_reg[inst_slot];
+  assign m_inst_line = line_reg[inst_slot];
+  assign m_inst_data = {buffer_reg[{inst_slot, 1'b1}], buffer_reg[{inst_slot, 1'b0}]};
+
+endmodule

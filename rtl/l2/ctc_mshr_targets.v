@@ -1,0 +1,111 @@
+`include "ctc_defs.vh"
+
+module ctc_mshr_targets (
+    input                            clk,
+    input                            rst_n,
+    input                            add_valid,
+    input  [                    7:0] add_list,
+    input  [                    7:0] add_payload,
+    input                            detach_valid,
+    input  [                    6:0] detach_line,
+    output [                    1:0] detach_present,
+    output [                   15:0] detach_head,
+    input  [                    7:0] walk_node,
+    output [                    7:0] walk_next,
+    output [                    7:0] walk_payload,
+    input                            release_valid,
+    input  [                    7:0] release_node,
+    output [4*`CTC_MSHR_ENTRIES-1:0] list_nonempty,
+    output                           node_available
+);
+
+  localparam POOL = `CTC_TARGET_POOL;
+  localparam LISTS = 4 * `CTC_MSHR_ENTRIES;
+  localparam NODE_W = 8;
+
+  // A node holds its successor and the target (L1 and miss ID). A list ends at the node
+  // that points to itself, so no end flag is stored and the pool stays at 4,096 bits.
+  reg [2*NODE_W-1:0] pool_reg[0:POOL-1];
+  reg [NODE_W-1:0] head_reg[0:LISTS-1];
+  reg [LISTS-1:0] nonempty_reg;
+
+  // nodes never used since reset are handed out first, then recycled ones
+  reg [NODE_W:0] fresh_reg;
+
+  wire fresh_left = !fresh_reg[NODE_W];
+  wire recycled_valid;
+  wire recycled_ready;
+  wire [NODE_W-1:0] recycled_node;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the recycle queue cannot fill because it holds at most every node once
+  wire recycle_s_ready;
+  wire [8:0] recycle_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [NODE_W-1:0] new_node = fresh_left ? fresh_reg[NODE_W-1:0] : recycled_node;
+  wire add_nonempty = nonempty_reg[add_list];
+  wire [NODE_W-1:0] add_next = add_nonempty ? head_reg[add_list] : new_node;
+
+  wire [7:0] detach_list0 = {detach_line, 1'b0};
+  wire [7:0] detach_list1 = {detach_line, 1'b1};
+  wire add_hits0 = add_valid && add_list == detach_list0;
+  wire add_hits1 = add_valid && add_list == detach_list1;
+
+  assign recycled_ready = add_valid && !fresh_left;
+  assign node_available = fresh_left || recycled_valid;
+
+  // prepend
+  always @(posedge clk) begin
+    if (add_valid) begin
+      pool_reg[new_node] <= {add_next, add_payload};
+      head_reg[add_list] <= new_node;
+    end
+  end
+
+  // A detach in the same clock as an add to that list takes the new node with the chain.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nonempty_reg <= {LISTS{1'b0}};
+      fresh_reg    <= {(NODE_W + 1) {1'b0}};
+    end else begin
+      if (add_valid) begin
+        nonempty_reg[add_list] <= 1'b1;
+      end
+      if (detach_valid) begin
+        nonempty_reg[detach_list0] <= 1'b0;
+        nonempty_reg[detach_list1] <= 1'b0;
+      end
+      if (add_valid && fresh_left) begin
+        fresh_reg <= fresh_reg + 1'b1;
+      end
+    end
+  end
+
+  assign detach_present[0] = nonempty_reg[detach_list0] || add_hits0;
+  assign detach_present[1] = nonempty_reg[detach_list1] || add_hits1;
+  assign detach_head[7:0] = add_hits0 ? new_node : head_reg[detach_list0];
+  assign detach_head[15:8] = add_hits1 ? new_node : head_reg[detach_list1];
+
+  // walk
+  assign walk_next = pool_reg[walk_node][2*NODE_W-1:NODE_W];
+  assign walk_payload = pool_reg[walk_node][NODE_W-1:0];
+
+  ctc_fifo #(
+      .WIDTH  (NODE_W),
+      .DEPTH  (POOL),
+      .COUNT_W(9)
+  ) u_recycle (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(release_valid),
+      .s_ready(recycle_s_ready),
+      .s_data (release_node),
+      .m_valid(recycled_valid),
+      .m_ready(recycled_ready),
+      .m_data (recycled_node),
+      .count  (recycle_count)
+  );
+
+  assign list_nonempty = nonempty_reg;
+
+endmodule
