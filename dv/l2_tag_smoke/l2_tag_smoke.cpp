@@ -615,6 +615,21 @@ void commit_race(Smoke& b) {
     b.check(b.install_results.back() == -2, "install racing a commit is refused");
     b.check(b.lookup_alone(make_req(line, slot, 1, 0)) == 'M', "racing install left no line");
   }
+
+  // a lookup of the old version accepted from three clocks before the commit on is outdated
+  for (int k = -3; k <= 3; ++k) {
+    int slot = 30 + k + 3;
+    b.bcast(slot, 1);
+    Req r = make_req(line_in_set(80 + k + 3, 0x3400), slot, 1, 0);
+    uint64_t commit = b.cycle + 5;
+    r.at = commit + k;
+    b.req_q.push_back(r);
+    b.bcast_at = commit;
+    b.bcast_at_slot = slot;
+    b.bcast_at_version = 2;
+    b.model.shadow[slot] = 2;
+    b.drain();
+  }
   b.auto_install = true;
 }
 
