@@ -53,6 +53,7 @@ module ctc_ctrl_regs #(
   localparam CAP_W = `CTC_BEAT_CAP_W;
   localparam SCRUB_W = 9;
   localparam SUM_W = 8;
+  localparam CTX_SLOTS = 1 << CTX_W;
 
   // global words
   localparam [2:0] REG_ID = 3'd0;
@@ -107,7 +108,7 @@ module ctc_ctrl_regs #(
 
   // register words as read
   wire [DATA_W-1:0] global_word[0:7];
-  wire [DATA_W-1:0] context_word[0:NUM_CTX*8-1];
+  wire [DATA_W-1:0] context_word[0:CTX_SLOTS*8-1];
 
   assign global_word[REG_ID] = BLOCK_ID;
   assign global_word[REG_STATUS] = {30'd0, commit_held, enable};
@@ -120,13 +121,26 @@ module ctc_ctrl_regs #(
 
   genvar c;
   generate
-    for (c = 0; c < NUM_CTX; c = c + 1) begin : g_context_word
-      assign context_word[c*8+0] = {{(DATA_W - MASK_W) {1'b0}}, way_mask_reg[c*MASK_W+:MASK_W]};
-      assign context_word[c*8+1] = {{(DATA_W - WEIGHT_W) {1'b0}}, weight_reg[c*WEIGHT_W+:WEIGHT_W]};
-      assign context_word[c*8+2] = {{(DATA_W - QUOTA_W) {1'b0}}, quota_reg[c*QUOTA_W+:QUOTA_W]};
-      assign context_word[c*8+3] = {{(DATA_W - QUOTA_W) {1'b0}}, floor_reg[c*QUOTA_W+:QUOTA_W]};
-      assign context_word[c*8+4] = {{(DATA_W - RATE_W) {1'b0}}, tb_rate_reg[c*RATE_W+:RATE_W]};
-      assign context_word[c*8+5] = {{(DATA_W - DEPTH_W) {1'b0}}, tb_depth_reg[c*DEPTH_W+:DEPTH_W]};
+    for (c = 0; c < CTX_SLOTS; c = c + 1) begin : g_context_word
+      if (c >= NUM_CTX) begin : g_absent
+        assign context_word[c*8+0] = {DATA_W{1'b0}};
+        assign context_word[c*8+1] = {DATA_W{1'b0}};
+        assign context_word[c*8+2] = {DATA_W{1'b0}};
+        assign context_word[c*8+3] = {DATA_W{1'b0}};
+        assign context_word[c*8+4] = {DATA_W{1'b0}};
+        assign context_word[c*8+5] = {DATA_W{1'b0}};
+      end else begin : g_present
+        assign context_word[c*8+0] = {{(DATA_W - MASK_W) {1'b0}}, way_mask_reg[c*MASK_W+:MASK_W]};
+        assign context_word[c*8+1] = {
+          {(DATA_W - WEIGHT_W) {1'b0}}, weight_reg[c*WEIGHT_W+:WEIGHT_W]
+        };
+        assign context_word[c*8+2] = {{(DATA_W - QUOTA_W) {1'b0}}, quota_reg[c*QUOTA_W+:QUOTA_W]};
+        assign context_word[c*8+3] = {{(DATA_W - QUOTA_W) {1'b0}}, floor_reg[c*QUOTA_W+:QUOTA_W]};
+        assign context_word[c*8+4] = {{(DATA_W - RATE_W) {1'b0}}, tb_rate_reg[c*RATE_W+:RATE_W]};
+        assign context_word[c*8+5] = {
+          {(DATA_W - DEPTH_W) {1'b0}}, tb_depth_reg[c*DEPTH_W+:DEPTH_W]
+        };
+      end
       assign context_word[c*8+6] = {DATA_W{1'b0}};
       assign context_word[c*8+7] = {DATA_W{1'b0}};
     end
