@@ -99,6 +99,7 @@ staged_commit               Staged commit with byte strobes, the record layout, 
 second_slot_slverr          SLVERR on a second slot, version write of a non-owner, zero-strobe staging
 commit_hold                 No broadcast and no B while held, ``STATUS.COMMIT_HELD``, write channel
                             closed, reads served, order after release
+back_to_back                64 register writes and 64 reads at one per clock on every channel
 refill_throughput           Eight L1s and one L1 alone, one answer per clock
 refill_race (4 seeds)       Refills of one slot streaming from all L1s while it is committed 60 times,
                             descriptor reads racing the commits
@@ -109,4 +110,4 @@ reset_under_traffic         Reset in mid-traffic, readies low during the walk, a
                             reset taken in the first enabled clock, state cleared
 =========================== =============================================================================
 
-The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 18 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` pass. Disabling the refill mask, moving ``m_dwr_done`` one clock earlier, removing the staging conflict check, or loosening the floor sum rule each makes ``desc-unit`` fail.
+The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 19 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` pass. Disabling the refill mask, moving ``m_dwr_done`` one clock earlier, removing the staging conflict check, or loosening the floor sum rule each makes ``desc-unit`` fail.

@@ -378,6 +378,25 @@ bool test_refill_throughput(Tally& tally) {
   return env.error.empty();
 }
 
+// register writes and reads back to back on every channel
+bool test_back_to_back(Tally& tally) {
+  Env env(12);
+  env.start();
+  const int count = 64;
+  uint64_t begin = env.cycle();
+  for (int i = 0; i < count; i++) {
+    env.axil.write(ctx_addr(i % kNumCtx, kWayMask), env.bench.word() & 0xFFFF);
+    env.axil.read(ctx_addr((i + 3) % kNumCtx, kTbDepth));
+  }
+  env.drain();
+  uint64_t elapsed = env.cycle() - begin;
+  if (elapsed > count + 4)
+    env.fail(std::to_string(count) + " writes and reads took " + std::to_string(elapsed) + " clocks");
+  check_cfg(env);
+  tally.record("back_to_back", env.error.empty(), env.error);
+  return env.error.empty();
+}
+
 // refills of one slot streaming while it is committed again and again
 bool test_refill_race(Tally& tally, uint32_t seed) {
   Env env(seed);
@@ -717,6 +736,7 @@ int main(int argc, char** argv) {
   test_staged_commit(tally);
   test_second_slot(tally);
   test_commit_hold(tally);
+  test_back_to_back(tally);
   test_refill_throughput(tally);
   for (uint32_t seed : kSeeds) test_refill_race(tally, seed);
   for (uint32_t seed : kSeeds) test_random(tally, seed);
