@@ -54,7 +54,8 @@ module ctc_mshr_chk #(
     input logic [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] ctx_reserve,
     input logic [                `CTC_QUOTA_W-1:0] free_count,
     input logic [`CTC_NUM_CTX*(RETRY_PTR_W+1)-1:0] retry_count,
-    input logic                                    node_available
+    input logic                                    node_available,
+    input logic [         4*`CTC_MSHR_ENTRIES-1:0] list_nonempty
 );
 
   localparam ENTRIES = `CTC_MSHR_ENTRIES;
@@ -90,6 +91,8 @@ module ctc_mshr_chk #(
   assert property (s2_valid |-> $onehot({s2_merge, s2_alloc, s2_park}));
   alloc_into_free_entry :
   assert property (s2_alloc |-> !valid[free_idx]);
+  alloc_lists_empty :
+  assert property (s2_alloc |-> list_nonempty[4*free_idx+:4] == '0);
 
   // target conservation and pool bound
   logic [31:0] added_total;
@@ -247,5 +250,6 @@ bind ctc_mshr ctc_mshr_chk #(
     .ctx_reserve      (ctx_reserve),
     .free_count       (free_count),
     .retry_count      (retry_count),
-    .node_available   (node_available)
+    .node_available   (node_available),
+    .list_nonempty    (list_nonempty)
 );

@@ -522,6 +522,7 @@ class Smoke {
     std::string message = detail;
     if (failures_) message = first_failure_ + (detail.empty() ? "" : "; " + detail);
     if (!assertions_clean_) message += "; assertion failed";
+    if (!detail.empty()) std::printf("%s: %s\n", name.c_str(), detail.c_str());
     tally_.record(name, ok && clean, message);
     failures_ = 0;
     first_failure_.clear();

@@ -62,10 +62,8 @@ module ctc_mshr #(
   localparam BEAT_W = 4;
   localparam [`CTC_AXI_LEN_W-1:0] TILE_LEN = 8'd7;
 
-  // Every request of one context that can sit between the crossbar's arbiter and the
-  // decision stage when the block is raised may end up parked: the crossbar registers,
-  // one clock for the block to reach the arbiter, the tag pipeline, the compare and
-  // decision stages, and the three places of the retry path.
+  // a blocked context can still park every request it has between the crossbar's
+  // arbiter and the decision stage, including one clock of block delay and the retry path
   localparam RETRY_NEED = XBAR_STAGES + 1 + TAG_STAGES + 2 + 3;
 
   generate
@@ -136,9 +134,7 @@ module ctc_mshr #(
     end
   end
 
-  // A line is served once both its sectors are in and it has targets waiting, or once
-  // the whole tile is in without error and the line still needs its install. A failed
-  // entry answers its targets at once.
+  // installs wait for the whole tile, so an error on a later beat still installs nothing
   always @(*) begin
     for (i = 0; i < 2 * ENTRIES; i = i + 1) begin
       inst_ready[i] = inst_need_reg[i] && read_done_reg[i/2] && !outdated_reg[i/2] &&
@@ -211,6 +207,7 @@ module ctc_mshr #(
 
   wire [IW-1:0] s2_entry = s2_merge ? match_idx : free_idx_reg;
   wire [7:0] s2_list = {s2_entry, s2_data[`CTC_REQ_LINE], s2_data[`CTC_REQ_SECTOR]};
+  wire [7:0] s2_merge_list = {match_idx, s2_data[`CTC_REQ_LINE], s2_data[`CTC_REQ_SECTOR]};
   wire [7:0] s2_payload = {s2_data[`CTC_REQ_L1], s2_data[`CTC_REQ_MISS_ID]};
 
   assign fwd_valid = s2_alloc && !s2_stale && !s2_comp;
@@ -353,6 +350,8 @@ module ctc_mshr #(
       .add_valid     (s2_add),
       .add_list      (s2_list),
       .add_payload   (s2_payload),
+      .add_merge     (s2_merge),
+      .merge_list    (s2_merge_list),
       .detach_valid  (pick_valid),
       .detach_line   (pick_line),
       .detach_present(detach_present),

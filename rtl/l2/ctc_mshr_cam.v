@@ -36,8 +36,8 @@ module ctc_mshr_cam #(
   wire miss_bcast_hit = bcast_apply && (s_miss_data[`CTC_REQ_SLOT] == bcast_slot);
   wire s1_bcast_hit = bcast_apply && (s1_data[`CTC_REQ_SLOT] == bcast_slot);
 
-  // An entry allocated by the decision stage in this clock is not in entry_key yet, so the
-  // request behind it compares against the decision stage's key instead.
+  // the entry allocated by the decision stage in this clock is not in entry_key yet,
+  // so the miss behind it also compares against the decision stage's key
   wire forward_hit = fwd_valid && (s1_key == s2_key);
 
   reg [ENTRIES-1:0] match_next;
@@ -50,8 +50,8 @@ module ctc_mshr_cam #(
     end
   end
 
-  // Misses in these stages when a broadcast lands are taken as outdated, because the tag
-  // pipeline checked their version against the shadow before it changed.
+  // misses here when a broadcast lands are taken as outdated, because their version
+  // was checked against the shadow before it changed
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;

@@ -11,8 +11,7 @@ module ctc_mshr_fill_store (
     output [  `CTC_SECTOR_W-1:0] read_data
 );
 
-  // Even beats go to one bank and odd beats to the other, so a sector is one row of both
-  // banks. A row is {entry, line, half}.
+  // even and odd beats in separate banks, so a sector is one row {entry, line, half} of both
   ctc_ram_1r1w #(
       .WIDTH (`CTC_AXI_DATA_W),
       .DEPTH (256),

@@ -65,9 +65,8 @@ module ctc_mshr_quota (
     end
   end
 
-  // Permission for the next clock. The allocation made in this clock is folded in, so a
-  // context allocating on consecutive clocks never passes its quota. Frees of this clock
-  // are left out, which can only deny an allocation one clock too long.
+  // the allocation of this clock is folded into the next permission, so back-to-back
+  // allocations never pass a quota; frees are left out, which only delays an allocation
   always @(*) begin
     for (c = 0; c < NUM_CTX; c = c + 1) begin
       allow_idle[c] = (free_reg != {QW{1'b0}}) && (used_reg[c] < quota_reg[c]) &&

@@ -36,8 +36,7 @@ module ctc_mshr_service (
   localparam IW = `CTC_MSHR_IDX_W;
   localparam SW = `CTC_SECTOR_W;
 
-  // Two line slots. One can load its sectors while the other walks its targets or waits
-  // for its install to be taken. A slot's four lists are indexed {slot, half}.
+  // two line slots, lists indexed {slot, half}
   reg [1:0] busy_reg;
   reg [IW-1:0] entry_reg[0:1];
   reg [1:0] line_reg;
@@ -94,8 +93,7 @@ module ctc_mshr_service (
       .grant_valid(grant_valid)
   );
 
-  // The ready vector is one clock old, so the line picked in this clock is masked out of
-  // it until its detach is visible.
+  // the ready vector is a clock old, so the line picked now is masked until its detach shows
   always @(posedge clk) begin
     if (!rst_n) begin
       ready_reg <= {LINES{1'b0}};

@@ -6,6 +6,8 @@ module ctc_mshr_targets (
     input                            add_valid,
     input  [                    7:0] add_list,
     input  [                    7:0] add_payload,
+    input                            add_merge,
+    input  [                    7:0] merge_list,
     input                            detach_valid,
     input  [                    6:0] detach_line,
     output [                    1:0] detach_present,
@@ -23,8 +25,8 @@ module ctc_mshr_targets (
   localparam LISTS = 4 * `CTC_MSHR_ENTRIES;
   localparam NODE_W = 8;
 
-  // A node holds its successor and the target (L1 and miss ID). A list ends at the node
-  // that points to itself, so no end flag is stored and the pool stays at 4,096 bits.
+  // node {next, l1, miss id}; a list ends at a node that points to itself, which keeps
+  // the pool at 4,096 bits
   reg [2*NODE_W-1:0] pool_reg[0:POOL-1];
   reg [NODE_W-1:0] head_reg[0:LISTS-1];
   reg [LISTS-1:0] nonempty_reg;
@@ -43,8 +45,10 @@ module ctc_mshr_targets (
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [NODE_W-1:0] new_node = fresh_left ? fresh_reg[NODE_W-1:0] : recycled_node;
-  wire add_nonempty = nonempty_reg[add_list];
-  wire [NODE_W-1:0] add_next = add_nonempty ? head_reg[add_list] : new_node;
+  // a new entry's lists are always empty, so only a merge links to an old head, and the
+  // head is read with the match index before the merge decision settles
+  wire merge_nonempty = nonempty_reg[merge_list];
+  wire [NODE_W-1:0] add_next = (add_merge && merge_nonempty) ? head_reg[merge_list] : new_node;
 
   wire [7:0] detach_list0 = {detach_line, 1'b0};
   wire [7:0] detach_list1 = {detach_line, 1'b1};
@@ -62,7 +66,7 @@ module ctc_mshr_targets (
     end
   end
 
-  // A detach in the same clock as an add to that list takes the new node with the chain.
+  // a detach in the clock of an add to that list takes the new node with the chain
   always @(posedge clk) begin
     if (!rst_n) begin
       nonempty_reg <= {LISTS{1'b0}};
