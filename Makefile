@@ -9,7 +9,7 @@ RESULTS_DIR := $(BUILD_DIR)/results
 INCLUDE_DIR := rtl/include
 
 # shipped file lists, each checked with the module named after it as top
-LINT_LISTS ?= rtl/ctc_common.f
+LINT_LISTS ?= rtl/ctc_common.f rtl/ctc_top.f
 ELAB_LISTS ?= $(LINT_LISTS)
 
 # lists without a top of their own name every module to check
