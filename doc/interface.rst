@@ -10,7 +10,7 @@ Clocking and reset
 
 The block has one clock, ``clk``, with a target frequency of 320 MHz, and one synchronous, active-low reset, ``rst_n``. All ports are sampled on the rising edge of ``clk``. There is no other clock domain, so a reset always resets the whole block, and the AXI4 memory peers and the AXI4-Lite master must be reset together with it.
 
-While ``rst_n`` is low, every ``valid`` and ``ready`` output is low and ``irq`` is low. After ``rst_n`` rises the block runs an initialization walk that clears every L1 and L2 tag, every metadata tag, every descriptor slot and every scrubber record. During the walk every ready output stays low. The walk ends at most 2,048 clocks after ``rst_n`` rises, after which ``STATUS.INIT_DONE`` reads 1 and the ports accept transfers. A transfer offered in the first clock after the walk ends is accepted under the normal rules.
+From the first rising edge of ``clk`` with ``rst_n`` low, every ``valid`` and ``ready`` output is low and ``irq`` is low. After ``rst_n`` rises the block runs an initialization walk that clears every L1 and L2 tag, every metadata tag, every descriptor slot and every scrubber record. During the walk every ready output stays low. The walk ends at most 2,048 clocks after ``rst_n`` rises, after which ``STATUS.INIT_DONE`` reads 1 and the ports accept transfers. A transfer offered in the first clock after the walk ends is accepted under the normal rules.
 
 A reset asserted during traffic abandons every request in flight. No texture response, AXI4-Lite response or AXI4 read is produced for work accepted before the reset, and all registers return to their reset values. Memory contents outside the block are not affected.
 
@@ -190,7 +190,7 @@ Staging and commit
 
 Writes to words 0x00 to 0x18 are staged in a single staging buffer that belongs to one slot at a time. A staged write to slot ``s`` is accepted (OKAY) when the buffer is empty or already belongs to ``s``, and the buffer then belongs to ``s``. A staged write to another slot while the buffer holds staged words returns SLVERR, has no effect, and sets ``ERR_STATUS.CONFIG``.
 
-A write to the VERSION word of slot ``s`` commits. The new descriptor of ``s`` is its committed descriptor with every word staged for ``s`` replaced and the version taken from ``wdata[7:0]`` (kept unchanged when ``wstrb[0]`` is clear). The staging buffer is emptied if it belonged to ``s``. A version write to a slot that does not own the buffer commits the version alone and leaves the buffer untouched. Byte strobes apply to every word; a byte whose strobe is clear keeps its staged or committed value.
+A write to the VERSION word of slot ``s`` commits. The new descriptor of ``s`` is its committed descriptor with every word staged for ``s`` replaced and the version taken from ``wdata[7:0]`` (kept unchanged when ``wstrb[0]`` is clear). The staging buffer is emptied if it belonged to ``s``. A version write to a slot that does not own the buffer commits the version alone and leaves the buffer untouched. Byte strobes apply to every word, and a byte whose strobe is clear keeps its staged or committed value. A staged write with every strobe clear still stages its word and takes the buffer.
 
 A commit is atomic: every request sees either the old descriptor or the new one as a whole, never a mix.
 
@@ -221,7 +221,7 @@ Every slice keeps a version shadow of all slots, updated by each commit before i
 Version reuse
 ~~~~~~~~~~~~~
 
-Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld and the AXI4-Lite write channel accepts nothing further until the interval has shrunk to ``c`` alone and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. At full scrub rate a pass takes at most 4,096 clocks, so a held write is answered at most 8,192 clocks after it is held, plus the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
+Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld, and the AXI4-Lite write channel takes at most two further address and data transfers, which wait behind it, until the interval has shrunk to ``c`` alone and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. At full scrub rate a pass takes at most 4,096 clocks, so a held write is answered at most 8,192 clocks after it is held, plus the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
 
 Lossless format
 ---------------
@@ -320,7 +320,7 @@ Offset Name         Acc  Reset         Bits
 0x001C STATS_CTRL   WO   0             [0] write 1 to clear every statistics counter
 ====== ============ ==== ============= ======================================================
 
-A PART_MODE of 3, a BEAT_CAP outside 8 to 512 or a SCRUB_RATE outside 1 to 256 returns SLVERR with no effect.
+A PART_MODE of 3, a BEAT_CAP outside 8 to 512 or a SCRUB_RATE outside 1 to 256 returns SLVERR with no effect. Writes to ID and STATUS are ignored and return OKAY, and STATS_CTRL reads as zero. The read data of an access that returns SLVERR is zero. An error that occurs in the clock of a W1C write to ERR_STATUS stays set, and ``irq`` follows ERR_STATUS and ERR_IRQ_EN one clock later.
 
 ============= === ==============================================================
 ERR_STATUS    Bit Set by
@@ -356,7 +356,7 @@ A WEIGHT of 0, a TB_RATE outside 1 to 256 or a TB_DEPTH below 8 returns SLVERR w
 Statistics
 ~~~~~~~~~~
 
-Context c has six 48-bit counters at ``0x1000 + 64*c``. Counter ``i`` occupies offset ``8*i`` (bits 31:0) and ``8*i + 4`` (bits 47:32). Reading the low word captures the high word, and the next read of the high word of the same counter returns the captured value. Counters saturate at their maximum, are cleared by reset and by ``STATS_CTRL``, and ignore writes (writes return SLVERR).
+Context c has six 48-bit counters at ``0x1000 + 64*c``. Counter ``i`` occupies offset ``8*i`` (bits 31:0) and ``8*i + 4`` (bits 47:32). Reading the low word of a counter captures its high word in a single capture register, which a read of the high word of the same counter returns until the next low-word read, statistics clear or reset. A high-word read of another counter returns that counter's live value. Counters saturate at their maximum, are cleared by reset and by ``STATS_CTRL``, and ignore writes (writes return SLVERR).
 
 === ============ ===================================================================
 i   Name         Counts, for requests of context c
