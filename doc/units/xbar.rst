@@ -1,0 +1,103 @@
+Crossbar
+========
+
+``ctc_xbar`` carries miss requests from the L1s to the slices and sector fills back. The request network buffers each L1's requests per slice, gathers them per context at each slice, and feeds each slice one request per clock through a deficit-weighted round robin over contexts. The fill network gives each L1 one sector per clock, chosen round-robin among the slices that hold a fill for it. Both directions have a register stage at each side, so no combinational path crosses the crossbar.
+
+The parameters are ``NUM_L1``, ``NUM_SLICE`` (1, 2 or 4) and ``NUM_CTX`` (up to 8). The ports are those of the architecture manual. The module is split into ``ctc_xbar`` (input registers, slice selection and L1 queues), ``ctc_xbar_port`` (one per slice, context queues and arbitration) and ``ctc_xbar_fill``.
+
+Request network
+---------------
+
+The slice of a request is the XOR of the sixteen 2-bit groups of ``CTC_REQ_TILE``, computed as the request enters the input register of its L1. With fewer than four slices the low bits of that hash are used. Behind the input register each L1 has one queue per slice, so a request for a busy slice holds up only later requests of the same L1 to that slice once its queue is full.
+
+At each slice a round-robin arbiter per context picks among the L1 queue heads of that context and moves one into the slice's queue for that context. A context queue takes one request per clock, so eight heads of different contexts can move in one clock. The deficit-weighted round robin then picks one context queue per clock, skipping contexts whose ``s_ctx_blocked`` bit is set, and loads the output register.
+
+.. table:: Request pipeline
+
+   ===== ======================= ==================================================
+   Clock Stage                   Action
+   ===== ======================= ==================================================
+   0     input register          accept ``s_req``, compute the slice
+   1     L1 queue                push into the queue of the L1 and slice
+   2     context arbiter         L1 queue head moves to the slice's context queue
+   3     context DWRR            context queue head moves to the output register
+   4     output register         ``m_req_valid`` to the slice
+   ===== ======================= ==================================================
+
+A request accepted in clock t is presented to its slice in clock t + 4 at the earliest. Requests of one L1 to one slice and one context keep their order. Requests of one L1 in different contexts may pass each other at the slice.
+
+Blocked contexts
+~~~~~~~~~~~~~~~~
+
+``s_ctx_blocked`` is used in the clock it arrives, so no grant is given to a context in a clock in which its bit is high. Up to two requests of that context may already sit in the output register and its skid entry. A slice must therefore accept at most two requests of a context from the clock in which it raises the block. The bound checker asserts this limit.
+
+Fill network
+------------
+
+Each slice's fill enters an input register. For each L1 a round-robin arbiter picks among the slices whose registered fill names that L1 (``CTC_FILL_L1``) and loads the L1's output register. A fill accepted in clock t reaches ``m_fill_valid`` in clock t + 2. Fills from one slice to one L1 keep their order. When several slices hold fills for one L1, that L1 still takes one per clock and the slices are served in turn.
+
+Deficit round robin
+-------------------
+
+``ctc_dwrr_arb`` is shared with the memory port. It has a pointer to the requester being visited and one deficit counter per requester, and it decides within the clock from these registers and its ``req``, ``weight`` and ``cost`` inputs. A requester is eligible when its ``req`` bit is high. The caller clears that bit for a requester that is blocked or has no tokens.
+
+The visited requester is granted again while it is eligible and its deficit covers the cost of its head. Otherwise the next eligible requester after the pointer is granted and becomes the visited one. On that arrival it receives a quantum of ``weight x QUANTUM`` unless its deficit already covers the largest cost. A grant that is taken (``advance``) subtracts the cost from the deficit. A weight of 0 counts as 1.
+
+Because a requester keeps its deficit while it is skipped and receives a new quantum only when the old one is spent, a requester that becomes ineligible in the middle of its visit resumes later with the credit it had left, and no requester accumulates more than ``QUANTUM x weight + MAX_COST - 1``.
+
+.. table:: Arbiter parameters per use
+
+   ============ ======= ======== ======== ========= =========================
+   Use          QUANTUM MAX_COST COST_W   DEFICIT_W Cost of a grant
+   ============ ======= ======== ======== ========= =========================
+   crossbar     1       1        1        4         one request
+   memory port  8       8        4        7         beats of the read (1 to 8)
+   ============ ======= ======== ======== ========= =========================
+
+Progress bound
+~~~~~~~~~~~~~~
+
+Let W be the sum of the weights of the other contexts. A context whose queue head waits at a slice and is not blocked is granted after at most W grants to other contexts. With the slice taking one request per clock, its request is presented to the slice within W + 1 clocks (at most 106) of reaching the head of its context queue. Because a request costs one, no deficit is carried over a visit in the crossbar. The bound does not include the wait behind requests of other contexts in the L1's own queue for that slice.
+
+Over a period in which every context stays backlogged, each context receives exactly its weight in grants per round of W + w grants.
+
+State
+-----
+
+============================== ====================== =================================
+Register group                 Instances              Contents
+============================== ====================== =================================
+input register (``ctc_skid``)  one per L1             two requests with their slice
+L1 queue (``ctc_fifo``)        one per L1 and slice   two requests
+context arbiter pointer        one per slice, context L1 index
+context queue (``ctc_fifo``)   one per slice, context two requests
+DWRR pointer and deficits      one per slice          context index, 4-bit deficit each
+output register (``ctc_skid``) one per slice          two requests
+fill input register            one per slice          two fills
+fill arbiter pointer           one per L1             slice index
+fill output register           one per L1             two fills
+============================== ====================== =================================
+
+All arbiter and queue control state is reset. The data registers are not.
+
+Checks and results
+------------------
+
+The bound checker (``ctc_xbar_chk``) asserts the handshake rules on every port, that every request leaves on the slice given by its tile hash, that every fill leaves on the L1 it names, and the two-request limit after a block. The arbiter checker (``ctc_dwrr_arb_chk``) asserts the grant shape, the deficit limit and the progress bound for every instance.
+
+The smoke test (``make xbar-smoke``) drives eight L1s and four slices with a fixed seed.
+
+==================================================== ====================================
+Case                                                 Result
+==================================================== ====================================
+random requests and fills, backpressure, blocking    each delivered once, to the right port
+two L1s per slice, every clock                       1.000 requests per clock per slice
+random slices at 0.45 requests per clock per L1      carried in full
+random slices, every L1 every clock                  0.943 per clock on the least busy slice
+four slices offering fills to disjoint L1s           1.000 fills per clock per slice
+four slices offering fills to one L1                 1.000 fills per clock into that L1
+weights 1 to 8 into one slice                        shares exact, weight-1 gap 36 clocks
+reset in mid-traffic                                 outputs quiet, traffic resumes
+==================================================== ====================================
+
+With every L1 missing every clock to random slices, twice what the slices can take, an L1 waits on a full queue for one slice while another slice runs out of work. This costs about 6% of slice throughput and comes from the single request port of each L1.

@@ -1,0 +1,203 @@
+`include "ctc_defs.vh"
+
+module ctc_mem_port_chk #(
+    parameter NUM_CTX = 8
+) (
+    input                       clk,
+    input                       rst_n,
+    input                       enable,
+    input [`CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
+    input                       s_rd_valid,
+    input [        NUM_CTX-1:0] s_rd_ready,
+    input [               11:0] s_rd_page_addr,
+    input [ `CTC_AXI_LEN_W-1:0] s_rd_len,
+    input [     `CTC_CTX_W-1:0] s_rd_ctx,
+    input                       m_beat_valid,
+    input [  `CTC_AXI_ID_W-1:0] m_beat_id,
+    input                       m_beat_error,
+    input                       m_beat_last,
+    input                       m_axi_arvalid,
+    input                       m_axi_arready,
+    input [  `CTC_AXI_ID_W-1:0] m_axi_arid,
+    input [    `CTC_ADDR_W-1:0] m_axi_araddr,
+    input [ `CTC_AXI_LEN_W-1:0] m_axi_arlen,
+    input [                2:0] m_axi_arsize,
+    input [                1:0] m_axi_arburst,
+    input [                3:0] m_axi_arcache,
+    input [                2:0] m_axi_arprot,
+    input                       m_axi_rvalid,
+    input                       m_axi_rready,
+    input [  `CTC_AXI_ID_W-1:0] m_axi_rid,
+    input [                1:0] m_axi_rresp,
+    input                       m_axi_rlast,
+    input                       fill_stat_beat,
+    input                       issue,
+    input [                3:0] issue_cost,
+    input [`CTC_BEAT_CAP_W-1:0] outstanding
+);
+
+  localparam int NUM_ID = 1 << `CTC_AXI_ID_W;
+  localparam int TILE_BEATS = 8;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire r_error = (m_axi_rresp == `CTC_AXI_RESP_SLVERR) || (m_axi_rresp == `CTC_AXI_RESP_DECERR);
+  wire [`CTC_AXI_ID_W+`CTC_ADDR_W+`CTC_AXI_LEN_W-1:0] ar_payload = {
+    m_axi_arid, m_axi_araddr, m_axi_arlen
+  };
+
+  // read requests from the mshr file
+  s_rd_when_ready :
+  assert property (s_rd_valid |-> (int'(s_rd_ctx) < NUM_CTX) && s_rd_ready[s_rd_ctx]);
+  s_rd_aligned :
+  assert property (s_rd_valid |-> s_rd_page_addr[4:0] == '0);
+  s_rd_length :
+  assert property (s_rd_valid |-> int'(s_rd_len) < TILE_BEATS);
+  s_rd_page :
+  assert property (s_rd_valid |-> int'(s_rd_page_addr[11:5]) + int'(s_rd_len) < 128);
+
+  // read address channel
+  ar_held :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid);
+  ar_stable :
+  assert property (m_axi_arvalid && !m_axi_arready |=> $stable(ar_payload));
+  ar_fixed :
+  assert property (m_axi_arvalid |-> (m_axi_arsize == `CTC_AXI_SIZE_32B) && (m_axi_arburst == `CTC_AXI_BURST_INCR) &&
+                   (m_axi_arcache == 4'b0011) && (m_axi_arprot == 3'b000));
+  ar_aligned :
+  assert property (m_axi_arvalid |-> m_axi_araddr[4:0] == '0);
+  ar_length :
+  assert property (m_axi_arvalid |-> int'(m_axi_arlen) < TILE_BEATS);
+  ar_page :
+  assert property (m_axi_arvalid |-> int'(m_axi_araddr[11:5]) + int'(m_axi_arlen) < 128);
+  ar_idle_disabled :
+  assert property ($rose(m_axi_arvalid) |-> $past(enable));
+
+  // read data channel and beat output
+  r_ready_enable :
+  assert property (m_axi_rready == enable);
+  beat_next_clock :
+  assert property (m_beat_valid == $past(r_fire));
+  beat_id :
+  assert property (m_beat_valid |-> m_beat_id == $past(m_axi_rid));
+  beat_last :
+  assert property (m_beat_valid |-> m_beat_last == $past(m_axi_rlast));
+  beat_error :
+  assert property (m_beat_valid |-> m_beat_error == $past(r_error));
+  beat_statistics :
+  assert property (fill_stat_beat == m_beat_valid);
+
+  // outstanding-beat cap, counted at the grant and at the bus
+  int bus_beats;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_beats <= 0;
+    end else begin
+      bus_beats <= bus_beats + (ar_fire ? int'(m_axi_arlen) + 1 : 0) - (r_fire ? 1 : 0);
+    end
+  end
+
+  issue_under_cap :
+  assert property (issue |-> int'(outstanding) + int'(issue_cost) <= int'(cfg_beat_cap));
+  bus_within_count :
+  assert property (bus_beats <= int'(outstanding));
+  beats_expected :
+  assert property (r_fire |-> bus_beats > 0);
+
+  // Reads per id: at most two, and a second only as the tile read behind a one-beat metadata read.
+  int reads[NUM_ID];
+  int first_len[NUM_ID];
+  int second_len[NUM_ID];
+  int beat_index[NUM_ID];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_ID; i++) begin
+        reads[i]      <= 0;
+        first_len[i]  <= 0;
+        second_len[i] <= 0;
+        beat_index[i] <= 0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_ID; i++) begin
+        int count;
+        int head_len;
+        int tail_len;
+        int index;
+        count = reads[i];
+        head_len = first_len[i];
+        tail_len = second_len[i];
+        index = beat_index[i];
+        if (r_fire && (int'(m_axi_rid) == i) && (count > 0)) begin
+          if (index == head_len) begin
+            count = count - 1;
+            head_len = tail_len;
+            index = 0;
+          end else begin
+            index = index + 1;
+          end
+        end
+        if (ar_fire && (int'(m_axi_arid) == i)) begin
+          if (count == 0) head_len = int'(m_axi_arlen);
+          else tail_len = int'(m_axi_arlen);
+          count = count + 1;
+        end
+        reads[i]      <= count;
+        first_len[i]  <= head_len;
+        second_len[i] <= tail_len;
+        beat_index[i] <= index;
+      end
+    end
+  end
+
+  id_reuse :
+  assert property (ar_fire |-> (reads[m_axi_arid] == 0) ||
+                   ((reads[m_axi_arid] == 1) && (first_len[m_axi_arid] == 0) && (int'(m_axi_arlen) == TILE_BEATS - 1)));
+  r_id_outstanding :
+  assert property (r_fire |-> reads[m_axi_rid] > 0);
+  r_last_position :
+  assert property (r_fire && (reads[m_axi_rid] > 0) |-> m_axi_rlast == (beat_index[m_axi_rid] == first_len[m_axi_rid]));
+
+endmodule
+
+bind ctc_mem_port ctc_mem_port_chk #(
+    .NUM_CTX(NUM_CTX)
+) u_ctc_mem_port_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enable        (enable),
+    .cfg_beat_cap  (cfg_beat_cap),
+    .s_rd_valid    (s_rd_valid),
+    .s_rd_ready    (s_rd_ready),
+    .s_rd_page_addr(s_rd_addr[11:0]),
+    .s_rd_len      (s_rd_len),
+    .s_rd_ctx      (s_rd_ctx),
+    .m_beat_valid  (m_beat_valid),
+    .m_beat_id     (m_beat_id),
+    .m_beat_error  (m_beat_error),
+    .m_beat_last   (m_beat_last),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_arid    (m_axi_arid),
+    .m_axi_araddr  (m_axi_araddr),
+    .m_axi_arlen   (m_axi_arlen),
+    .m_axi_arsize  (m_axi_arsize),
+    .m_axi_arburst (m_axi_arburst),
+    .m_axi_arcache (m_axi_arcache),
+    .m_axi_arprot  (m_axi_arprot),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .m_axi_rid     (m_axi_rid),
+    .m_axi_rresp   (m_axi_rresp),
+    .m_axi_rlast   (m_axi_rlast),
+    .fill_stat_beat(fill_stat_beat),
+    .issue         (issue),
+    .issue_cost    (issue_cost),
+    .outstanding   (outstanding_reg)
+);

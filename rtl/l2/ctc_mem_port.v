@@ -1,0 +1,276 @@
+`include "ctc_defs.vh"
+
+module ctc_mem_port #(
+    parameter NUM_CTX     = `CTC_NUM_CTX,
+    parameter QUEUE_DEPTH = 8
+) (
+    input                                clk,
+    input                                rst_n,
+    input                                enable,
+    input  [        `CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
+    input  [  NUM_CTX*`CTC_WEIGHT_W-1:0] cfg_weight,
+    input  [ NUM_CTX*`CTC_TB_RATE_W-1:0] cfg_tb_rate,
+    input  [NUM_CTX*`CTC_TB_DEPTH_W-1:0] cfg_tb_depth,
+    input                                s_rd_valid,
+    output [                NUM_CTX-1:0] s_rd_ready,
+    input  [          `CTC_AXI_ID_W-1:0] s_rd_id,
+    input  [            `CTC_ADDR_W-1:0] s_rd_addr,
+    input  [         `CTC_AXI_LEN_W-1:0] s_rd_len,
+    input  [             `CTC_CTX_W-1:0] s_rd_ctx,
+    output                               m_beat_valid,
+    output [          `CTC_AXI_ID_W-1:0] m_beat_id,
+    output [        `CTC_AXI_DATA_W-1:0] m_beat_data,
+    output                               m_beat_error,
+    output                               m_beat_last,
+    output                               m_axi_arvalid,
+    input                                m_axi_arready,
+    output [          `CTC_AXI_ID_W-1:0] m_axi_arid,
+    output [            `CTC_ADDR_W-1:0] m_axi_araddr,
+    output [         `CTC_AXI_LEN_W-1:0] m_axi_arlen,
+    output [                        2:0] m_axi_arsize,
+    output [                        1:0] m_axi_arburst,
+    output [                        3:0] m_axi_arcache,
+    output [                        2:0] m_axi_arprot,
+    input                                m_axi_rvalid,
+    output                               m_axi_rready,
+    input  [          `CTC_AXI_ID_W-1:0] m_axi_rid,
+    input  [        `CTC_AXI_DATA_W-1:0] m_axi_rdata,
+    input  [                        1:0] m_axi_rresp,
+    input                                m_axi_rlast,
+    output                               fill_stat_beat,
+    output [             `CTC_CTX_W-1:0] fill_stat_ctx
+);
+
+  localparam ID_W = `CTC_AXI_ID_W;
+  localparam NUM_ID = 1 << ID_W;
+  localparam BEAT_SHIFT = 5;
+  localparam BEAT_ADDR_W = `CTC_ADDR_W - BEAT_SHIFT;
+  localparam BURST_W = 3;
+  localparam COST_W = BURST_W + 1;
+  localparam ENTRY_W = ID_W + BEAT_ADDR_W + BURST_W;
+  localparam CTX_W = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+  localparam COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam CAP_W = `CTC_BEAT_CAP_W;
+
+  // beats are charged against the deficit, eight per weight unit per round
+  localparam BEAT_QUANTUM = 8;
+  localparam MAX_BURST = 8;
+  localparam BEAT_DEFICIT_W = 7;
+
+  // elaboration checks
+  generate
+    if ((NUM_CTX < 1) || (NUM_CTX > `CTC_NUM_CTX)) begin : g_ctx_check
+      ctc_mem_port_ctx_count_unsupported u_error ();
+    end
+  endgenerate
+
+  wire [        NUM_CTX-1:0] queue_valid;
+  wire [        NUM_CTX-1:0] queue_pop;
+  wire [NUM_CTX*ENTRY_W-1:0] queue_data;
+  wire [ NUM_CTX*COST_W-1:0] queue_cost;
+  wire [        NUM_CTX-1:0] bucket_ok;
+  wire [        NUM_CTX-1:0] cap_ok;
+
+  wire [        NUM_CTX-1:0] grant;
+  wire [          CTX_W-1:0] grant_idx;
+  wire                       grant_valid;
+  wire                       ar_ready;
+  wire                       issue;
+  wire [        ENTRY_W-1:0] issue_entry;
+  wire [         COST_W-1:0] issue_cost;
+  wire [           ID_W-1:0] issue_id;
+
+  reg  [          CAP_W-1:0] outstanding_reg;
+  reg  [          CAP_W-1:0] outstanding_next;
+
+  // address bits below a beat and length bits above a tile burst are zero by contract, and the bound
+  // checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    `CTC_ADDR_W-1:0] rd_addr = s_rd_addr;
+  wire [ `CTC_AXI_LEN_W-1:0] rd_len = s_rd_len;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [    BEAT_ADDR_W-1:0] rd_beat_addr = rd_addr[`CTC_ADDR_W-1:BEAT_SHIFT];
+  wire [        BURST_W-1:0] rd_burst = rd_len[BURST_W-1:0];
+
+  // context read queues
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < NUM_CTX; ctx = ctx + 1) begin : g_ctx
+      localparam [31:0] CTX_WORD = ctx;
+      localparam [`CTC_CTX_W-1:0] CTX_ID = CTX_WORD[`CTC_CTX_W-1:0];
+
+      wire [ENTRY_W-1:0] head;
+      wire [COST_W-1:0] cost = {1'b0, head[BURST_W-1:0]} + 1'b1;
+      wire [CAP_W:0] demand = {1'b0, outstanding_reg} + {{(CAP_W + 1 - COST_W) {1'b0}}, cost};
+
+      // occupancy is not needed, s_ready already says full
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [COUNT_W-1:0] count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ctc_fifo #(
+          .WIDTH  (ENTRY_W),
+          .DEPTH  (QUEUE_DEPTH),
+          .COUNT_W(COUNT_W)
+      ) u_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(s_rd_valid && (s_rd_ctx == CTX_ID) && s_rd_ready[ctx]),
+          .s_ready(s_rd_ready[ctx]),
+          .s_data ({s_rd_id, rd_beat_addr, rd_burst}),
+          .m_valid(queue_valid[ctx]),
+          .m_ready(queue_pop[ctx]),
+          .m_data (head),
+          .count  (count)
+      );
+
+      ctc_mem_port_bucket #(
+          .COST_W(COST_W)
+      ) u_bucket (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .rate  (cfg_tb_rate[ctx*`CTC_TB_RATE_W+:`CTC_TB_RATE_W]),
+          .depth (cfg_tb_depth[ctx*`CTC_TB_DEPTH_W+:`CTC_TB_DEPTH_W]),
+          .cost  (cost),
+          .charge(queue_pop[ctx]),
+          .ok    (bucket_ok[ctx])
+      );
+
+      assign queue_data[ctx*ENTRY_W+:ENTRY_W] = head;
+      assign queue_cost[ctx*COST_W+:COST_W] = cost;
+      assign cap_ok[ctx] = (demand <= {1'b0, cfg_beat_cap});
+    end
+  endgenerate
+
+  // deficit round robin in beats
+  ctc_dwrr_arb #(
+      .N        (NUM_CTX),
+      .IDX_W    (CTX_W),
+      .WEIGHT_W (`CTC_WEIGHT_W),
+      .COST_W   (COST_W),
+      .QUANTUM  (BEAT_QUANTUM),
+      .MAX_COST (MAX_BURST),
+      .DEFICIT_W(BEAT_DEFICIT_W)
+  ) u_ctx_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (queue_valid & bucket_ok),
+      .weight     (cfg_weight),
+      .cost       (queue_cost),
+      .advance    (issue),
+      .grant      (grant),
+      .grant_idx  (grant_idx),
+      .grant_valid(grant_valid)
+  );
+
+  // The cap holds the granted context rather than skipping it, so short reads cannot starve long ones.
+  assign issue = enable && ar_ready && grant_valid && |(grant & cap_ok);
+  assign queue_pop = grant & {NUM_CTX{issue}};
+  assign issue_entry = queue_data[grant_idx*ENTRY_W+:ENTRY_W];
+  assign issue_cost = queue_cost[grant_idx*COST_W+:COST_W];
+  assign issue_id = issue_entry[ENTRY_W-1-:ID_W];
+
+  // read address register
+  wire [ENTRY_W-1:0] ar_entry;
+
+  ctc_skid #(
+      .WIDTH(ENTRY_W)
+  ) u_ar (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(issue),
+      .s_ready(ar_ready),
+      .s_data (issue_entry),
+      .m_valid(m_axi_arvalid),
+      .m_ready(m_axi_arready),
+      .m_data (ar_entry)
+  );
+
+  assign m_axi_arid = ar_entry[ENTRY_W-1-:ID_W];
+  assign m_axi_araddr = {ar_entry[BURST_W+:BEAT_ADDR_W], {BEAT_SHIFT{1'b0}}};
+  assign m_axi_arlen = {{(`CTC_AXI_LEN_W - BURST_W) {1'b0}}, ar_entry[BURST_W-1:0]};
+  assign m_axi_arsize = `CTC_AXI_SIZE_32B;
+  assign m_axi_arburst = `CTC_AXI_BURST_INCR;
+  assign m_axi_arcache = 4'b0011;
+  assign m_axi_arprot = 3'b000;
+
+  // outstanding beats, counted from the grant so the bus never sees more than the cap
+  wire r_beat = m_axi_rvalid && m_axi_rready;
+
+  always @(*) begin
+    outstanding_next = outstanding_reg;
+    if (issue) begin
+      outstanding_next = outstanding_next + {{(CAP_W - COST_W) {1'b0}}, issue_cost};
+    end
+    if (r_beat) begin
+      outstanding_next = outstanding_next - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_reg <= {CAP_W{1'b0}};
+    end else begin
+      outstanding_reg <= outstanding_next;
+    end
+  end
+
+  // context of each id for the beat statistics
+  reg [`CTC_CTX_W-1:0] id_ctx_reg[0:NUM_ID-1];
+  wire [`CTC_CTX_W-1:0] issue_ctx;
+  integer id;
+
+  generate
+    if (CTX_W == `CTC_CTX_W) begin : g_ctx_full
+      assign issue_ctx = grant_idx;
+    end else begin : g_ctx_narrow
+      assign issue_ctx = {{(`CTC_CTX_W - CTX_W) {1'b0}}, grant_idx};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (id = 0; id < NUM_ID; id = id + 1) begin
+        id_ctx_reg[id] <= {`CTC_CTX_W{1'b0}};
+      end
+    end else if (issue) begin
+      id_ctx_reg[issue_id] <= issue_ctx;
+    end
+  end
+
+  // read data register, every beat is passed on in the next clock
+  reg                       beat_valid_reg;
+  reg [  `CTC_AXI_ID_W-1:0] beat_id_reg;
+  reg [`CTC_AXI_DATA_W-1:0] beat_data_reg;
+  reg                       beat_error_reg;
+  reg                       beat_last_reg;
+  reg [     `CTC_CTX_W-1:0] beat_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_reg <= 1'b0;
+    end else begin
+      beat_valid_reg <= r_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_beat) begin
+      beat_id_reg <= m_axi_rid;
+      beat_data_reg <= m_axi_rdata;
+      beat_error_reg <= (m_axi_rresp == `CTC_AXI_RESP_SLVERR) || (m_axi_rresp == `CTC_AXI_RESP_DECERR);
+      beat_last_reg <= m_axi_rlast;
+      beat_ctx_reg <= id_ctx_reg[m_axi_rid];
+    end
+  end
+
+  assign m_axi_rready = enable;
+  assign m_beat_valid = beat_valid_reg;
+  assign m_beat_id = beat_id_reg;
+  assign m_beat_data = beat_data_reg;
+  assign m_beat_error = beat_error_reg;
+  assign m_beat_last = beat_last_reg;
+  assign fill_stat_beat = beat_valid_reg;
+  assign fill_stat_ctx = beat_ctx_reg;
+
+endmodule
