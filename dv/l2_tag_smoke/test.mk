@@ -19,3 +19,18 @@ l2-tag-smoke-asap7: $(L2_TAG_SMOKE_BUILD)-asap7/Vdut
 
 .PHONY: l2-tag-smoke-asap7
 TEST_TARGETS += l2-tag-smoke-asap7
+
+L2_SLICE_SMOKE_BUILD := $(BUILD_DIR)/l2_tag/slice_smoke
+L2_SLICE_SMOKE_CHECKERS := dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_mshr_chk.sv dv/checkers/ctc_mem_port_chk.sv \
+  dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv dv/checkers/ctc_rr_arb_chk.sv
+L2_SLICE_SMOKE_DEPS := rtl/ctc_l2_slice.f $(shell cat rtl/ctc_l2_slice.f) rtl/include/ctc_defs.vh \
+  $(L2_SLICE_SMOKE_CHECKERS) dv/l2_tag_smoke/l2_slice_smoke.cpp dv/common/harness.h
+
+$(L2_SLICE_SMOKE_BUILD)/Vdut: $(L2_SLICE_SMOKE_DEPS)
+	$(call verilate,$(L2_SLICE_SMOKE_BUILD),ctc_l2_slice,-f rtl/ctc_l2_slice.f $(L2_SLICE_SMOKE_CHECKERS),dv/l2_tag_smoke/l2_slice_smoke.cpp,)
+
+l2-slice-smoke: $(L2_SLICE_SMOKE_BUILD)/Vdut
+	$(call run_test,l2-slice-smoke,$(L2_SLICE_SMOKE_BUILD)/Vdut)
+
+.PHONY: l2-slice-smoke
+TEST_TARGETS += l2-slice-smoke

@@ -1,0 +1,28 @@
+L2 slice
+========
+
+``ctc_l2_slice`` joins the tag pipeline (``ctc_l2_tag``), the MSHR file (``ctc_mshr``) and the memory port (``ctc_mem_port``) of one slice. Its ports are those of the architecture manual's L2 slice section, and the signals between the three units are the tables given there. The wrapper adds no state of its own apart from the fill output.
+
+Connections
+-----------
+
+================================ =========================================================
+Path                             Signals
+================================ =========================================================
+crossbar to tag pipeline         ``s_req_*`` drives the tag pipeline directly
+tag pipeline to MSHR file        ``m_miss_*``, ``m_inst_done_*``
+MSHR file to tag pipeline        retried requests and installs (``s_retry_*``, ``s_inst_*``)
+MSHR file to memory port         read requests (``s_rd_*``) and beats (``m_beat_*``)
+memory port to memory            ``m_axi_*``
+configuration                    way masks and partition mode to the tag pipeline, quotas
+                                 and floors to the MSHR file, weights, token buckets and
+                                 the beat cap to the memory port
+commit broadcast                 tag pipeline (version shadow) and MSHR file
+================================ =========================================================
+
+``ctx_blocked`` and the ``err_*`` pulses come from the MSHR file, ``stat_*`` from the tag pipeline, and ``fill_stat_*`` from the memory port. ``init_done`` is high once both the tag pipeline and the MSHR file have finished their walks.
+
+Fill output
+-----------
+
+Two sources offer sectors: hits from the tag pipeline's output queue and target service from the MSHR file, both carrying ``CTC_FILL_*`` packets. A two-way round-robin arbiter (``ctc_rr_arb``) chooses one per clock and its pointer moves past the winner when the sector is taken. The chosen sector enters a register slice (``ctc_skid``) that drives ``m_fill``, so the payload stays unchanged while the crossbar holds ready low and neither source is ever ready without being granted. Each source keeps at least half of the output when both are busy, and one source alone gets every clock.

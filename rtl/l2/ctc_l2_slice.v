@@ -1,0 +1,258 @@
+`include "ctc_defs.vh"
+
+module ctc_l2_slice (
+    input                                     clk,
+    input                                     rst_n,
+    input                                     enable,
+    output                                    init_done,
+    input  [            `CTC_PART_MODE_W-1:0] cfg_part_mode,
+    input  [                  `CTC_CTX_W-1:0] cfg_stereo_a,
+    input  [                  `CTC_CTX_W-1:0] cfg_stereo_b,
+    input  [`CTC_NUM_CTX*`CTC_WAY_MASK_W-1:0] cfg_way_mask,
+    input  [  `CTC_NUM_CTX*`CTC_WEIGHT_W-1:0] cfg_weight,
+    input  [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
+    input  [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
+    input  [ `CTC_NUM_CTX*`CTC_TB_RATE_W-1:0] cfg_tb_rate,
+    input  [`CTC_NUM_CTX*`CTC_TB_DEPTH_W-1:0] cfg_tb_depth,
+    input  [             `CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
+    input                                     bcast_valid,
+    input  [                 `CTC_SLOT_W-1:0] bcast_slot,
+    input  [                 `CTC_DESC_W-1:0] bcast_desc,
+    input                                     s_req_valid,
+    output                                    s_req_ready,
+    input  [                  `CTC_REQ_W-1:0] s_req_data,
+    output [                `CTC_NUM_CTX-1:0] ctx_blocked,
+    output                                    m_fill_valid,
+    input                                     m_fill_ready,
+    output [                 `CTC_FILL_W-1:0] m_fill_data,
+    output                                    m_axi_arvalid,
+    input                                     m_axi_arready,
+    output [               `CTC_AXI_ID_W-1:0] m_axi_arid,
+    output [                 `CTC_ADDR_W-1:0] m_axi_araddr,
+    output [              `CTC_AXI_LEN_W-1:0] m_axi_arlen,
+    output [                             2:0] m_axi_arsize,
+    output [                             1:0] m_axi_arburst,
+    output [                             3:0] m_axi_arcache,
+    output [                             2:0] m_axi_arprot,
+    input                                     m_axi_rvalid,
+    output                                    m_axi_rready,
+    input  [               `CTC_AXI_ID_W-1:0] m_axi_rid,
+    input  [             `CTC_AXI_DATA_W-1:0] m_axi_rdata,
+    input  [                             1:0] m_axi_rresp,
+    input                                     m_axi_rlast,
+    output                                    stat_hit,
+    output                                    stat_miss,
+    output [                  `CTC_CTX_W-1:0] stat_ctx,
+    output                                    fill_stat_beat,
+    output [                  `CTC_CTX_W-1:0] fill_stat_ctx,
+    output                                    err_decode,
+    output                                    err_read,
+    output                                    err_meta_read
+);
+
+  localparam FILL_SOURCES = 2;
+  localparam SOURCE_TAG = 0;
+  localparam SOURCE_MSHR = 1;
+
+  // tag pipeline
+  wire tag_init_done;
+  wire mshr_init_done;
+  wire retry_valid;
+  wire retry_ready;
+  wire [`CTC_REQ_W-1:0] retry_data;
+  wire inst_valid;
+  wire inst_ready;
+  wire [`CTC_MSHR_IDX_W-1:0] inst_entry;
+  wire [`CTC_SLOT_W-1:0] inst_slot;
+  wire [`CTC_VER_W-1:0] inst_version;
+  wire [`CTC_CTX_W-1:0] inst_ctx;
+  wire [`CTC_TILE_ADDR_W-1:0] inst_tile;
+  wire inst_line;
+  wire [`CTC_LINE_W-1:0] inst_data;
+  wire inst_done_valid;
+  wire [`CTC_MSHR_IDX_W-1:0] inst_done_entry;
+  wire miss_valid;
+  wire [`CTC_REQ_W-1:0] miss_data;
+  wire miss_outdated;
+  wire [FILL_SOURCES-1:0] source_valid;
+  wire [FILL_SOURCES-1:0] source_ready;
+  wire [`CTC_FILL_W-1:0] tag_fill_data;
+  wire [`CTC_FILL_W-1:0] mshr_fill_data;
+
+  ctc_l2_tag u_tag (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable           (enable),
+      .init_done        (tag_init_done),
+      .cfg_part_mode    (cfg_part_mode),
+      .cfg_stereo_a     (cfg_stereo_a),
+      .cfg_stereo_b     (cfg_stereo_b),
+      .cfg_way_mask     (cfg_way_mask),
+      .bcast_valid      (bcast_valid),
+      .bcast_slot       (bcast_slot),
+      .bcast_desc       (bcast_desc),
+      .s_req_valid      (s_req_valid),
+      .s_req_ready      (s_req_ready),
+      .s_req_data       (s_req_data),
+      .s_retry_valid    (retry_valid),
+      .s_retry_ready    (retry_ready),
+      .s_retry_data     (retry_data),
+      .s_inst_valid     (inst_valid),
+      .s_inst_ready     (inst_ready),
+      .s_inst_entry     (inst_entry),
+      .s_inst_slot      (inst_slot),
+      .s_inst_version   (inst_version),
+      .s_inst_ctx       (inst_ctx),
+      .s_inst_tile      (inst_tile),
+      .s_inst_line      (inst_line),
+      .s_inst_data      (inst_data),
+      .m_inst_done_valid(inst_done_valid),
+      .m_inst_done_entry(inst_done_entry),
+      .m_miss_valid     (miss_valid),
+      .m_miss_data      (miss_data),
+      .m_miss_outdated  (miss_outdated),
+      .m_fill_valid     (source_valid[SOURCE_TAG]),
+      .m_fill_ready     (source_ready[SOURCE_TAG]),
+      .m_fill_data      (tag_fill_data),
+      .stat_hit         (stat_hit),
+      .stat_miss        (stat_miss),
+      .stat_ctx         (stat_ctx)
+  );
+
+  // mshr file and memory port
+  wire rd_valid;
+  wire [`CTC_NUM_CTX-1:0] rd_ready;
+  wire [`CTC_MSHR_IDX_W-1:0] rd_id;
+  wire [`CTC_ADDR_W-1:0] rd_addr;
+  wire [`CTC_AXI_LEN_W-1:0] rd_len;
+  wire [`CTC_CTX_W-1:0] rd_ctx;
+  wire beat_valid;
+  wire [`CTC_AXI_ID_W-1:0] beat_id;
+  wire [`CTC_AXI_DATA_W-1:0] beat_data;
+  wire beat_error;
+  wire beat_last;
+
+  ctc_mshr u_mshr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable           (enable),
+      .init_done        (mshr_init_done),
+      .cfg_quota        (cfg_quota),
+      .cfg_floor        (cfg_floor),
+      .bcast_valid      (bcast_valid),
+      .bcast_slot       (bcast_slot),
+      .bcast_desc       (bcast_desc),
+      .s_miss_valid     (miss_valid),
+      .s_miss_data      (miss_data),
+      .s_miss_outdated  (miss_outdated),
+      .m_retry_valid    (retry_valid),
+      .m_retry_ready    (retry_ready),
+      .m_retry_data     (retry_data),
+      .m_inst_valid     (inst_valid),
+      .m_inst_ready     (inst_ready),
+      .m_inst_entry     (inst_entry),
+      .m_inst_slot      (inst_slot),
+      .m_inst_version   (inst_version),
+      .m_inst_ctx       (inst_ctx),
+      .m_inst_tile      (inst_tile),
+      .m_inst_line      (inst_line),
+      .m_inst_data      (inst_data),
+      .s_inst_done_valid(inst_done_valid),
+      .s_inst_done_entry(inst_done_entry),
+      .m_fill_valid     (source_valid[SOURCE_MSHR]),
+      .m_fill_ready     (source_ready[SOURCE_MSHR]),
+      .m_fill_data      (mshr_fill_data),
+      .m_rd_valid       (rd_valid),
+      .m_rd_ready       (rd_ready),
+      .m_rd_id          (rd_id),
+      .m_rd_addr        (rd_addr),
+      .m_rd_len         (rd_len),
+      .m_rd_ctx         (rd_ctx),
+      .s_beat_valid     (beat_valid),
+      .s_beat_id        (beat_id),
+      .s_beat_data      (beat_data),
+      .s_beat_error     (beat_error),
+      .s_beat_last      (beat_last),
+      .ctx_blocked      (ctx_blocked),
+      .err_decode       (err_decode),
+      .err_read         (err_read),
+      .err_meta_read    (err_meta_read)
+  );
+
+  ctc_mem_port u_mem_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (enable),
+      .cfg_beat_cap  (cfg_beat_cap),
+      .cfg_weight    (cfg_weight),
+      .cfg_tb_rate   (cfg_tb_rate),
+      .cfg_tb_depth  (cfg_tb_depth),
+      .s_rd_valid    (rd_valid),
+      .s_rd_ready    (rd_ready),
+      .s_rd_id       (rd_id),
+      .s_rd_addr     (rd_addr),
+      .s_rd_len      (rd_len),
+      .s_rd_ctx      (rd_ctx),
+      .m_beat_valid  (beat_valid),
+      .m_beat_id     (beat_id),
+      .m_beat_data   (beat_data),
+      .m_beat_error  (beat_error),
+      .m_beat_last   (beat_last),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .fill_stat_beat(fill_stat_beat),
+      .fill_stat_ctx (fill_stat_ctx)
+  );
+
+  assign init_done = tag_init_done && mshr_init_done;
+
+  // fill output
+  // The register slice keeps the payload steady while the crossbar holds ready low,
+  // because the arbiter may switch sources between clocks.
+  wire [FILL_SOURCES-1:0] grant;
+  wire grant_index;
+  wire grant_valid;
+  wire out_ready;
+
+  ctc_rr_arb #(
+      .N    (FILL_SOURCES),
+      .IDX_W(1)
+  ) u_fill_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (source_valid),
+      .advance    (out_ready && grant_valid),
+      .grant      (grant),
+      .grant_idx  (grant_index),
+      .grant_valid(grant_valid)
+  );
+
+  assign source_ready = grant & {FILL_SOURCES{out_ready}};
+
+  ctc_skid #(
+      .WIDTH(`CTC_FILL_W)
+  ) u_fill_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(grant_valid),
+      .s_ready(out_ready),
+      .s_data (grant_index ? mshr_fill_data : tag_fill_data),
+      .m_valid(m_fill_valid),
+      .m_ready(m_fill_ready),
+      .m_data (m_fill_data)
+  );
+
+endmodule
