@@ -126,6 +126,7 @@ module ctc_l1_tag_bank_chk #(
     input [((1<<(SET_W+WAY_W))*REF_W)-1:0] refcount_reg,
 
     input                    miss_issue,
+    input                    complete,
     input                    m_alloc,
     input                    m_blocked,
     input [`CTC_L1_WAYS-1:0] eligible,
@@ -157,6 +158,8 @@ module ctc_l1_tag_bank_chk #(
   assert property (miss_issue && m_alloc |-> !way_pending[m_way]);
   victim_eligible :
   assert property (miss_issue && m_alloc |-> eligible[m_way]);
+  complete_has_line :
+  assert property (complete && m_alloc |-> miss_issue);
   blocked_never_allocates :
   assert property (m_blocked |-> !miss_issue);
 
@@ -271,6 +274,7 @@ bind ctc_l1_tag_bank ctc_l1_tag_bank_chk #(
     .sector_reg      (sector_reg),
     .refcount_reg    (refcount_reg),
     .miss_issue      (miss_issue),
+    .complete        (complete),
     .m_alloc         (m_alloc),
     .m_blocked       (m_blocked),
     .eligible        (eligible),

@@ -22,6 +22,7 @@ module ctc_l1_tag_bank #(
     input  [             1:0] m_need_half,
     input                     m_outdated,
     input                     m_bound,
+    input  [             1:0] m_sent_half,
     input  [       WAY_W-1:0] m_bound_way,
     output [       WAY_W-1:0] m_way,
     output                    m_alloc,
@@ -167,8 +168,11 @@ module ctc_l1_tag_bank #(
   assign m_way = own_way;
   assign m_alloc = alloc;
   assign m_blocked = alloc && !(|eligible);
-  assign m_miss_half[0] = m_valid && m_need_half[0] && (sector_low == SECTOR_INVALID);
-  assign m_miss_half[1] = m_valid && m_need_half[1] && (sector_high == SECTOR_INVALID);
+  // a sector this pass already requested is not requested again after a failed fill
+  assign m_miss_half[0] = m_valid && m_need_half[0] && !m_sent_half[0] &&
+      (sector_low == SECTOR_INVALID);
+  assign m_miss_half[1] = m_valid && m_need_half[1] && !m_sent_half[1] &&
+      (sector_high == SECTOR_INVALID);
 
   // state update
   wire [INDEX_W-1:0] own_index = {m_set, own_way};

@@ -100,7 +100,8 @@ module ctc_l1_tag_commit #(
   localparam QUEUE_COUNT_W = 3;
   localparam PUSH_W = LANES * (LINE_W + 3);
   localparam QUAD_W = SLOT_W + VER_W + CTX_W + 1 + TEXEL_W + LANES * (3 + SET_W + 2) + 2;
-  localparam [`CTC_L1_ID_W-1:0] L1_NUMBER = L1_ID;
+  localparam [31:0] L1_WORD = L1_ID;
+  localparam [`CTC_L1_ID_W-1:0] L1_NUMBER = L1_WORD[`CTC_L1_ID_W-1:0];
 
   // compare stage
   reg c_valid_reg;
@@ -247,6 +248,7 @@ module ctc_l1_tag_commit #(
           .m_need_half   (m_look_need_half_reg[bank_index*2+:2]),
           .m_outdated    (m_outdated_reg),
           .m_bound       (m_bound_reg[bank_index]),
+          .m_sent_half   (m_missed_reg[bank_index*2+:2]),
           .m_bound_way   (m_bound_way_reg[bank_index*WAY_W+:WAY_W]),
           .m_way         (bank_way[bank_index*WAY_W+:WAY_W]),
           .m_alloc       (bank_alloc[bank_index]),
@@ -354,10 +356,10 @@ module ctc_l1_tag_commit #(
     end else begin
       m_outdated_reg <= m_outdated_reg || m_update_hit;
       if (miss_issue) begin
-        if (bank_alloc[select_bank]) begin
-          m_bound_reg[select_bank] <= 1'b1;
-          m_bound_way_reg[select_bank*WAY_W+:WAY_W] <= bank_way[select_bank*WAY_W+:WAY_W];
-        end
+        // The bank keeps the line it sent a miss for, so its lanes wait on that fill even if
+        // the fill fails and the tag is invalidated meanwhile.
+        m_bound_reg[select_bank] <= 1'b1;
+        m_bound_way_reg[select_bank*WAY_W+:WAY_W] <= bank_way[select_bank*WAY_W+:WAY_W];
         m_missed_reg[{select_bank, select_half}] <= 1'b1;
       end
     end
