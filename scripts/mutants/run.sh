@@ -1,0 +1,80 @@
+#!/usr/bin/env bash
+set -u
+
+cd "$(dirname "$0")/../.."
+table=dv/mutants/mutants.tsv
+results=build/mutants/results.tsv
+limit=${MUTANT_TIMEOUT:-900}
+
+# the unmodified copy runs under the same flags, so that a kill never stands on a failing test
+if [ "${1:-}" = --base ]; then
+  test=${2:?usage: run.sh --base <test>}
+  id=base-$test
+  unit=-
+  class=-
+  operator=-
+  file=
+  results=build/mutants/baseline.tsv
+else
+  id=${1:?usage: run.sh <mutant id> | --base <test>}
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [ -z "$row" ]; then
+    echo "$id: not in $table" >&2
+    exit 2
+  fi
+  IFS=$'\t' read -r _ unit file line old new operator class test _ <<< "$row"
+fi
+
+# private tree, rtl copied and everything else shared
+dir=build/mutants/$id
+rm -rf "$dir"
+mkdir -p "$dir"
+cp -r rtl "$dir/rtl"
+for entry in *; do
+  case $entry in
+    rtl | build) ;;
+    *) ln -s "$PWD/$entry" "$dir/$entry" ;;
+  esac
+done
+
+start=$SECONDS
+record() {
+  mkdir -p "$(dirname "$results")"
+  touch "$results"
+  flock "$results" printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
+    "$id" "$unit" "$class" "$operator" "$test" "$1" "$((SECONDS - start))" >> "$results"
+  echo "$id $unit $test: $1"
+  exit 0
+}
+
+# plant the fault
+if [ -n "$file" ]; then
+  current=$(sed -n "${line}p" "$dir/$file" 2> /dev/null)
+  current=${current#"${current%%[![:space:]]*}"}
+  if [ "$current" != "$old" ]; then
+    record line-gone
+  fi
+  NEW=$new awk -v target="$line" \
+    'NR == target { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next } { print }' \
+    "$dir/$file" > "$dir/$file.mutant"
+  mv "$dir/$file.mutant" "$dir/$file"
+fi
+
+# lint warnings are not fatal here, because a fault that only trips a width warning must
+# still reach the test
+timeout --kill-after=30 "$limit" make -C "$dir" --no-print-directory \
+  VERILATOR_WARNINGS=-Wno-fatal VERILATOR_BUILD_JOBS=1 "$test" > "$dir/make.log" 2>&1
+status=$?
+
+if [ -z "$file" ]; then
+  [ "$status" -eq 0 ] && record pass
+  record fail
+elif [ "$status" -eq 0 ]; then
+  record survived
+elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+  record timeout
+elif [ -f "$dir/build/results/$test.log" ]; then
+  record killed
+else
+  record no-build
+fi
