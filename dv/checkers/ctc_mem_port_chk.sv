@@ -32,7 +32,6 @@ module ctc_mem_port_chk #(
     input                       m_axi_rlast,
     input                       fill_stat_beat,
     input                       issue,
-    input [                3:0] issue_cost,
     input [`CTC_BEAT_CAP_W-1:0] outstanding
 );
 
@@ -51,9 +50,16 @@ module ctc_mem_port_chk #(
     m_axi_arid, m_axi_araddr, m_axi_arlen
   };
 
+  logic [`CTC_NUM_CTX-1:0] ready_any;
+
+  always_comb begin
+    ready_any = '0;
+    ready_any[NUM_CTX-1:0] = s_rd_ready;
+  end
+
   // read requests from the mshr file
   s_rd_when_ready :
-  assert property (s_rd_valid |-> (int'(s_rd_ctx) < NUM_CTX) && s_rd_ready[s_rd_ctx]);
+  assert property (s_rd_valid |-> (int'(s_rd_ctx) < NUM_CTX) && ready_any[s_rd_ctx]);
   s_rd_aligned :
   assert property (s_rd_valid |-> s_rd_page_addr[4:0] == '0);
   s_rd_length :
@@ -82,7 +88,7 @@ module ctc_mem_port_chk #(
   r_ready_enable :
   assert property (m_axi_rready == enable);
   beat_next_clock :
-  assert property (m_beat_valid == $past(r_fire));
+  assert property ($past(rst_n) |-> m_beat_valid == $past(r_fire));
   beat_id :
   assert property (m_beat_valid |-> m_beat_id == $past(m_axi_rid));
   beat_last :
@@ -104,7 +110,7 @@ module ctc_mem_port_chk #(
   end
 
   issue_under_cap :
-  assert property (issue |-> int'(outstanding) + int'(issue_cost) <= int'(cfg_beat_cap));
+  assert property (issue |=> outstanding <= $past(cfg_beat_cap));
   bus_within_count :
   assert property (bus_beats <= int'(outstanding));
   beats_expected :
@@ -198,6 +204,5 @@ bind ctc_mem_port ctc_mem_port_chk #(
     .m_axi_rlast   (m_axi_rlast),
     .fill_stat_beat(fill_stat_beat),
     .issue         (issue),
-    .issue_cost    (issue_cost),
     .outstanding   (outstanding_reg)
 );

@@ -68,6 +68,7 @@ module ctc_mem_port #(
   wire [        NUM_CTX-1:0] queue_pop;
   wire [NUM_CTX*ENTRY_W-1:0] queue_data;
   wire [ NUM_CTX*COST_W-1:0] queue_cost;
+  wire [  NUM_CTX*CAP_W-1:0] queue_demand;
   wire [        NUM_CTX-1:0] bucket_ok;
   wire [        NUM_CTX-1:0] cap_ok;
 
@@ -77,9 +78,9 @@ module ctc_mem_port #(
   wire                       ar_ready;
   wire                       issue;
   wire [        ENTRY_W-1:0] issue_entry;
-  wire [         COST_W-1:0] issue_cost;
   wire [           ID_W-1:0] issue_id;
 
+  wire                       r_beat = m_axi_rvalid && m_axi_rready;
   reg  [          CAP_W-1:0] outstanding_reg;
   reg  [          CAP_W-1:0] outstanding_next;
 
@@ -102,6 +103,7 @@ module ctc_mem_port #(
       wire [ENTRY_W-1:0] head;
       wire [COST_W-1:0] cost = {1'b0, head[BURST_W-1:0]} + 1'b1;
       wire [CAP_W:0] demand = {1'b0, outstanding_reg} + {{(CAP_W + 1 - COST_W) {1'b0}}, cost};
+      wire [CAP_W-1:0] demand_after = demand[CAP_W-1:0] - {{(CAP_W - 1) {1'b0}}, r_beat};
 
       // occupancy is not needed, s_ready already says full
       /* verilator lint_off UNUSEDSIGNAL */
@@ -138,6 +140,7 @@ module ctc_mem_port #(
 
       assign queue_data[ctx*ENTRY_W+:ENTRY_W] = head;
       assign queue_cost[ctx*COST_W+:COST_W] = cost;
+      assign queue_demand[ctx*CAP_W+:CAP_W] = demand_after;
       assign cap_ok[ctx] = (demand <= {1'b0, cfg_beat_cap});
     end
   endgenerate
@@ -167,7 +170,6 @@ module ctc_mem_port #(
   assign issue = enable && ar_ready && grant_valid && |(grant & cap_ok);
   assign queue_pop = grant & {NUM_CTX{issue}};
   assign issue_entry = queue_data[grant_idx*ENTRY_W+:ENTRY_W];
-  assign issue_cost = queue_cost[grant_idx*COST_W+:COST_W];
   assign issue_id = issue_entry[ENTRY_W-1-:ID_W];
 
   // read address register
@@ -195,15 +197,16 @@ module ctc_mem_port #(
   assign m_axi_arprot = 3'b000;
 
   // outstanding beats, counted from the grant so the bus never sees more than the cap
-  wire r_beat = m_axi_rvalid && m_axi_rready;
+  // Every context's count after its own grant is formed ahead, so the grant only selects.
+  integer candidate;
 
   always @(*) begin
-    outstanding_next = outstanding_reg;
+    outstanding_next = outstanding_reg - {{(CAP_W - 1) {1'b0}}, r_beat};
     if (issue) begin
-      outstanding_next = outstanding_next + {{(CAP_W - COST_W) {1'b0}}, issue_cost};
-    end
-    if (r_beat) begin
-      outstanding_next = outstanding_next - 1'b1;
+      outstanding_next = {CAP_W{1'b0}};
+      for (candidate = 0; candidate < NUM_CTX; candidate = candidate + 1) begin
+        outstanding_next = outstanding_next | ({CAP_W{grant[candidate]}} & queue_demand[candidate*CAP_W+:CAP_W]);
+      end
     end
   end
 
@@ -228,13 +231,34 @@ module ctc_mem_port #(
     end
   endgenerate
 
+  // The table is written a clock after the grant to keep the grant off its 64 write enables. No beat
+  // of the id can arrive before then, because its read address leaves at the earliest in that clock.
+  reg                  record_valid_reg;
+  reg [      ID_W-1:0] record_id_reg;
+  reg [`CTC_CTX_W-1:0] record_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid_reg <= 1'b0;
+    end else begin
+      record_valid_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      record_id_reg  <= issue_id;
+      record_ctx_reg <= issue_ctx;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (id = 0; id < NUM_ID; id = id + 1) begin
         id_ctx_reg[id] <= {`CTC_CTX_W{1'b0}};
       end
-    end else if (issue) begin
-      id_ctx_reg[issue_id] <= issue_ctx;
+    end else if (record_valid_reg) begin
+      id_ctx_reg[record_id_reg] <= record_ctx_reg;
     end
   end
 

@@ -83,7 +83,8 @@ module ctc_xbar #(
           .m_data ({in_slice, in_request})
       );
 
-      assign in_ready[l1] = queue_ready[l1*NUM_SLICE+in_slice];
+      wire [NUM_SLICE-1:0] slice_ready = queue_ready[l1*NUM_SLICE+:NUM_SLICE];
+      assign in_ready[l1] = slice_ready[in_slice];
 
       // one queue per slice
       for (slice = 0; slice < NUM_SLICE; slice = slice + 1) begin : g_slice
