@@ -160,6 +160,8 @@ class Env {
   std::vector<std::string> faults;
   std::vector<Request> request_log;
   uint64_t bcast_cycle = 0;
+  std::vector<uint64_t> accept_cycles;
+  std::vector<uint64_t> push_cycles;
 
   void fault(const std::string& text) {
     if (faults.size() < 20) faults.push_back(text + " at cycle " + std::to_string(bench_.cycle()));
@@ -354,6 +356,7 @@ class Env {
       expected_.push_back(expect);
       if (accepted == 0) first_accept_cycle = bench_.cycle();
       last_accept_cycle = bench_.cycle();
+      accept_cycles.push_back(bench_.cycle());
       accepted++;
     }
 
@@ -475,6 +478,7 @@ class Env {
       if ((entry.line[lane] >> 6) != expect.lane[lane].bank) fault("push bank");
     }
     rob_.push_back(entry);
+    push_cycles.push_back(bench_.cycle());
   }
 
   void note(int line, const std::string& text) {
@@ -636,7 +640,9 @@ int main(int argc, char** argv) {
     uint64_t start = bench.cycle();
     env.run_until_idle(20000);
     double rate = double(env.accepted - accepted) / double(env.last_accept_cycle - start + 1);
-    std::printf("all-hit rate %.4f quads per clock over %d quads\n", rate, count);
+    std::printf("all-hit rate %.4f quads per clock over %d quads, push %" PRIu64
+                " clocks after acceptance\n",
+                rate, count, env.push_cycles[accepted] - env.accept_cycles[accepted]);
     bool ok = env.requests == before && rate >= 0.95;
     record_faults(tally, "all_hit_throughput", env, ok,
                   "rate " + std::to_string(rate) + " quads per clock");

@@ -69,14 +69,33 @@ module ctc_l1_tag_bank #(
   reg [INDEX_W:0] line;
   integer lane;
 
-  wire [INDEX_W-1:0] m_index = {m_set, m_way};
+  // The increment of a completed pass is applied one clock later to keep the way choice out of
+  // the count adders. The line it names is not a victim meanwhile.
+  reg increment_valid_reg;
+  reg [INDEX_W-1:0] increment_index_reg;
+  reg [2:0] increment_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      increment_valid_reg <= 1'b0;
+    end else begin
+      increment_valid_reg <= complete;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (complete) begin
+      increment_index_reg <= {m_set, m_way};
+      increment_count_reg <= complete_count;
+    end
+  end
 
   // reference counts
   always @(*) begin
     for (line = 0; line < LINES; line = line + 1) begin
       count_up = {REF_W{1'b0}};
-      if (complete && (m_index == line[INDEX_W-1:0])) begin
-        count_up = {{(REF_W - 3) {1'b0}}, complete_count};
+      if (increment_valid_reg && (increment_index_reg == line[INDEX_W-1:0])) begin
+        count_up = {{(REF_W - 3) {1'b0}}, increment_count_reg};
       end
       count_down = {REF_W{1'b0}};
       for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -120,7 +139,8 @@ module ctc_l1_tag_bank #(
       way_sector[way*4+:4] = sector_reg[way_index*4+:4];
       way_pending[way] = (sector_reg[way_index*4+:2] == SECTOR_PENDING) ||
           (sector_reg[way_index*4+2+:2] == SECTOR_PENDING);
-      way_unreferenced[way] = unreferenced[way_index];
+      way_unreferenced[way] = unreferenced[way_index] &&
+          !(increment_valid_reg && (increment_index_reg == way_index));
     end
   end
 
@@ -158,10 +178,12 @@ module ctc_l1_tag_bank #(
     end
   end
 
+  // the sector state never waits for the victim choice, a new line has both sectors invalid
   wire hit = |hit_vector;
   wire alloc = m_valid && !m_bound && !hit;
-  wire [WAY_W-1:0] own_way = m_bound ? m_bound_way : hit ? hit_way : victim;
-  wire [3:0] own_sector = way_sector[own_way*4+:4];
+  wire [WAY_W-1:0] found_way = m_bound ? m_bound_way : hit_way;
+  wire [WAY_W-1:0] own_way = (m_bound || hit) ? found_way : victim;
+  wire [3:0] own_sector = way_sector[found_way*4+:4];
   wire [1:0] sector_low = alloc ? SECTOR_INVALID : own_sector[1:0];
   wire [1:0] sector_high = alloc ? SECTOR_INVALID : own_sector[3:2];
 

@@ -1,0 +1,181 @@
+L1 tag and miss unit
+====================
+
+``ctc_l1_tag`` accepts the quads of one texture port, attaches the descriptor of the quad's slot, computes the sector address of every lane, looks the lines up in four tag banks and sends one miss request per missing sector. Every quad then enters the reorder queue of ``ctc_l1_data`` with the line and sector half of each lane. The unit holds the tags, the sector state and a reference count of every line, the 16-entry descriptor cache and the 32-entry miss table. Its ports are those of the architecture manual's L1 section, with the parameter ``L1_ID``.
+
+The unit is split into ``ctc_l1_desc_cache`` (descriptor cache and refill), ``ctc_l1_addr_gen`` (multiply, base add, set hash and lane comparison), ``ctc_l1_tag_split`` (division of a quad into bank passes), ``ctc_l1_tag_commit`` (compare and commit stages, request queue, push buffer, statistics), four ``ctc_l1_tag_bank`` instances (tag and line state of one bank) and ``ctc_l1_miss_table``.
+
+Pipeline
+--------
+
+An all-hit quad accepted in clock ``a`` is pushed into the reorder queue in clock ``a + 9``. The front stages (D, P, B) move together and stop only when the buffer E is full. E has a registered room flag, so no stall travels from the tag stage to the port in one clock.
+
+======= ====================== ===================================================================
+Stage   Register               Work
+======= ====================== ===================================================================
+A       ``u_accept``           Two-entry skid buffer. ``s_tex_req_ready`` is its registered ready
+                               ANDed with ``enable``.
+D       ``d_*``                Descriptor cache compare on the slot, descriptor captured.
+P       ``p_*``                Per lane ``ty * pitch`` (13 x 16 bits), tile column, line, sector
+                               half, descriptor error check.
+B       ``b_*``                Per lane tile address and metadata address (two three-input adds).
+E       ``out_*``, ``spare_*`` Set hash and the six lane-pair line compares, two entries.
+R       ``r_*``                One bank pass per clock from the remaining lanes.
+C       ``c_*``                Four-way tag compare in each bank, with forwarding from M.
+M       ``m_*``                Hit, victim, miss, line state and reference count update, push.
+======= ====================== ===================================================================
+
+A quad whose lanes fall in distinct banks, or share lines, is one pass and the unit takes one quad per clock. Each extra line in one bank costs one pass. The smoke test measures 1.000 quads per clock on warm bilinear footprints and 0.505 on quads with two lines in one bank.
+
+Descriptor cache
+----------------
+
+The cache holds 16 entries of slot and descriptor in flops. The quad in A compares its slot with every entry. On a miss the quad waits in A and one refill request is sent on ``m_refill``. Only one refill is outstanding. Broadcasts and refill answers are registered on arrival and written one clock later, and in that clock they are also forwarded to the compare, so the quad in A reads the newest descriptor. When a broadcast and a refill answer of one slot are written in the same clock, the broadcast content is installed. A broadcast changes only an entry that holds its slot. A refill answer takes the entry of its slot if present, else the lowest empty entry, else the entry under a rotating pointer.
+
+A descriptor with ``enable`` clear gives every valid lane ``rob_push_lane_error`` and raises ``err_slot_disabled`` for one clock. A compressed descriptor whose texel size is not 4 bytes does the same with ``err_bad_format``. Such quads make no lookup and no request.
+
+Addresses
+---------
+
+With ``t`` the tile address in 256-byte units (address bits 39:8), each lane computes the following, where the products and sums come from the interface specification:
+
+============== ============================================================================
+Quantity       Value
+============== ============================================================================
+tile           ``t = base[39:12] * 16 + ty * pitch * 2 + tx`` (mod 2\ :sup:`32`)
+bank           ``{t[0], line}`` (address bits 8:7)
+set            ``t[4:1] ^ t[8:5] ^ t[12:9] ^ t[16:13]``
+tag            ``{t[31:5], slot, version}``, 45 bits
+metadata       ``meta_base + ty * pitch + (tx >> 1)``, nibble ``tx[0]``
+============== ============================================================================
+
+The set folds three higher nibbles into bits 4:1, so rows of tiles whose pitch is a power of two still spread over the sets. Because the set and ``t[31:5]`` determine ``t[4:1]``, the tag omits those bits.
+
+Passes
+------
+
+Two lanes share a line when their tile and line bit are equal. For each bank the split stage takes the lowest remaining lane and every remaining lane on its line. The union of these lanes is one pass, with at most one lookup per bank. The lookup of a bank carries the sector halves its lanes need and their count. A quad with a descriptor error or without a valid lane is one pass without lookups.
+
+Line state
+----------
+
+Each bank holds 16 sets of 4 ways in flops.
+
+================== ========= ================================================================
+State              Per line  Contents
+================== ========= ================================================================
+Tag                45        ``t[31:5]``, slot, version
+Valid              1         Tag visible to lookups
+Sector state       2 x 2     Invalid (0), pending (1) or valid (2) for each half
+Reference count    9         Lanes at or past the commit stage that name the line
+Victim pointer     2 per set Next way of the round robin
+================== ========= ================================================================
+
+Tag valid bits, sector states and reference counts are cleared by reset. The unit has no init walk and ``init_done`` rises in the first clock after ``rst_n``.
+
+Commit
+------
+
+The lookup of a bank hits a way whose tag matches and whose valid bit is set. A needed half that is valid or pending is served by that line (a pending half waits for the fill already requested). Without a hit the bank allocates a way whose reference count is zero and which has no pending half. It takes the lowest such way that is invalid, and otherwise the first such way from the set's pointer, which then moves past it. With no eligible way the bank is blocked.
+
+One miss is sent per clock, for the lowest bank with a needed invalid half that is not blocked, provided the miss table has a free entry and the request queue has room. A miss on an allocating bank writes the tag and valid bit, sets the half pending and the other half invalid, and sends ``line_alloc``. A miss on a found line sets the half pending. Once a bank has sent a miss it keeps that line for the rest of the pass and never requests the same half again, so if the fill fails its lanes receive the error.
+
+A pass completes in the clock in which no bank is blocked and at most the miss sent in that clock was missing, and, for the last pass of a quad, the push buffer has room. On completion each lookup adds its lane count to its line's reference count. Completed passes collect the way of every lane, and the last pass pushes the quad. A blocked pass waits for a retire, a fill, a free miss ID or queue room, and sends the misses of its other banks meanwhile.
+
+Every way a pass can need is either free, held by quads already in the reorder queue, or held by earlier passes of the same quad, which hold at most three ways of a set. Queued quads retire without help from the tag stage, so a pass never waits on its own references.
+
+Misses, fills and retires
+-------------------------
+
+The miss ID is the lowest free miss table entry. The entry records the ``epoch`` input, and ``epoch_pending[e]`` is the OR of the busy entries of epoch ``e``. The request carries the quad's slot, version, context, compression, clear value, tile, line, half, metadata address and nibble, ``L1_ID`` and the outdated flag. It is registered once and then enters a four-entry queue toward ``m_req``.
+
+=============== ================== =========================================================
+Event           Clock              Meaning
+=============== ================== =========================================================
+Commit          ``m``              Line state written, miss ID taken
+``line_alloc``  ``m + 1``          Both halves of the line become invalid in the data unit
+Push            ``m + 1`` or later ``rob_push_valid`` of the quad's last pass
+``miss_alloc``  ``m + 2``          The fill of this ID writes this sector
+``m_req``       ``m + 2`` or later Request offered to the crossbar
+=============== ================== =========================================================
+
+``fill_done`` and ``retire`` are registered and applied one clock later. ``fill_done`` frees the miss ID and marks the half valid. With ``fill_done_error`` the half becomes invalid and the line's valid bit is cleared, so later lookups allocate another way. ``retire`` subtracts one per retired lane, for up to four lanes in one clock. ``retire_lane_valid`` must exclude lanes pushed with a descriptor error, because those lanes were never counted.
+
+Outdated quads
+--------------
+
+The descriptor cache reports each broadcast in the clock it is written. Every quad in D to M whose slot matches is then marked outdated, including a pass stalled in M. The quad reading the cache in that clock takes the new descriptor and is not marked. An outdated pass never hits. Each of its lookups allocates a line with its valid bit clear, which no other lookup can find, and its requests carry ``CTC_REQ_OUTDATED``. Lanes of one outdated quad that share a line share that private line. Passes of a quad that completed before the broadcast keep their lines.
+
+Hazards
+-------
+
+======================================== ==========================================================
+Case                                     Handling
+======================================== ==========================================================
+Tag written in M while the next lookup   The written way's compare result is replaced by the
+compares the same set in C               compare of the two request tags.
+Line state changed while a pass waits    M reads valid bits, sector states and reference counts
+in M                                     from the flops every clock and keeps only the tag compare.
+Reference count increment                Applied one clock after completion. The line it names is
+                                         not eligible as a victim in that clock.
+Fill or retire in the same clock as a    Fills touch only pending halves and allocation needs
+commit on the same line                  none, so writes of one line never collide. Counts add up.
+Broadcast and refill of one slot         The broadcast content is installed.
+Broadcast while a quad reads the cache   The quad takes the broadcast descriptor.
+Fill error on a line a pass has found    A pass that sent no miss on it looks up again and
+                                         allocates; one that did keeps it and takes the error.
+======================================== ==========================================================
+
+Statistics
+----------
+
+Each pushed quad gives one report: ``stat_hits`` counts the distinct needed halves that were valid or pending without a miss from this quad, and ``stat_misses`` the halves it requested. Outdated passes and descriptor-error lanes count in neither.
+
+Checker
+-------
+
+``dv/checkers/ctc_l1_tag_chk.sv`` binds one checker to ``ctc_l1_tag`` and one each to ``ctc_l1_tag_commit``, ``ctc_l1_tag_bank`` and ``ctc_l1_miss_table``.
+
+============================================ =================================================
+Assertion                                    Rule
+============================================ =================================================
+req_ready_needs_enable                       ``s_tex_req_ready`` is low while ``enable`` is low
+req, refill, miss, push held and stable      AXI valid and payload rules on every handshake
+push_error_lanes_valid                       Error lanes are valid lanes
+stat_sectors_bound                           At most four sectors are reported per quad
+miss_queue_has_room, miss_pipe_taken_at_once The request queue never refuses a miss
+push_has_room                                The push buffer never refuses a quad
+line_before_miss                             ``miss_alloc`` follows ``line_alloc`` by one clock
+victim_unreferenced, victim_not_pending      A victim has a zero count and no pending half
+complete_has_line                            A completing lookup has found or allocated its line
+fill_on_pending                              A fill lands on a pending half
+refcount_bound                               Counts stay at most 268, so none went below zero
+tag_unique                                   No two valid ways of a set hold the same tag
+alloc_on_free_entry, release_on_busy_entry   The miss table is never over-allocated
+============================================ =================================================
+
+Smoke test
+----------
+
+``make l1-tag-smoke`` runs ``dv/l1_tag_smoke`` on ``ctc_l1_tag`` alone (``L1_ID`` of 5), with C++ stand-ins for the descriptor table and the data unit. Fills return the requested sector's address as data after a random delay, and at retire every lane's data must equal the sector address computed from the interface specification. Requests are checked field by field against the same reference.
+
+=================== ================================================================ =============
+Case                Stimulus                                                         Expected
+=================== ================================================================ =============
+merge_one_sector    Four lanes in one sector, then again                             1 request, then a hit
+footprint           2x2 footprint over two lines in two banks                        4 requests, then 4 hits
+address_generation  Random lanes, texel sizes 1 to 8 bytes, pitches 1 to 65535,      data and fields
+                    a base near the top of the address space
+hit_under_miss      Two equal quads back to back                                     1 request
+all_hit_throughput  2,000 warm bilinear footprints                                   at least 0.95 per clock
+bank_conflict_rate  Two lines in one bank per quad                                   0.45 to 0.55 per clock
+queue_full_stall    Reorder queue held full                                          port backs up, then drains
+miss_table_full     40 sector misses with fills held                                 32 requests, then 40
+descriptor_errors   Disabled slot, compressed 2-byte texels, compressed 4-byte       error lanes, one pulse each
+outdated            Same-version commit during the pipeline                          private line, refetch, hit
+commit_sweep        Version commit 1 clock before to 11 clocks after acceptance      old lines only before B
+fill_error_refetch  Fill error on a requested sector                                 4 error lanes, refetch
+descriptor_refill   20 slots through the 16-entry cache                              20 refills
+random_traffic      3,000 quads, 6 slots, queue and crossbar backpressure, fill      data and rules
+                    errors, version commits
+=================== ================================================================ =============
