@@ -100,8 +100,7 @@ module ctc_l1_tag_commit #(
   localparam QUEUE_COUNT_W = 3;
   localparam PUSH_W = LANES * (LINE_W + 3);
   localparam QUAD_W = SLOT_W + VER_W + CTX_W + 1 + TEXEL_W + LANES * (3 + SET_W + 2) + 2;
-  localparam [31:0] L1_WORD = L1_ID;
-  localparam [`CTC_L1_ID_W-1:0] L1_NUMBER = L1_WORD[`CTC_L1_ID_W-1:0];
+  localparam [`CTC_L1_ID_W-1:0] L1_NUMBER = L1_ID[`CTC_L1_ID_W-1:0];
 
   // compare stage
   reg c_valid_reg;
