@@ -20,6 +20,25 @@ The block is built from eleven units. Eight L1s (``ctc_l1``, each a tag and miss
 
 Shared definitions (widths, packet fields, encodings) are in ``rtl/include/ctc_defs.vh``. Packets between units are flat vectors whose fields are named there (``CTC_REQ_*`` for miss requests, ``CTC_FILL_*`` for sector fills, ``CTC_DESC_*`` for descriptors).
 
+Unit manuals
+------------
+
+Each unit has its own manual in ``doc/units``:
+
+=============== =====================
+Unit            Manual
+=============== =====================
+ctc_desc_table  ``units/desc_table.rst``
+ctc_ctrl        ``units/ctrl.rst``
+ctc_l1_tag      ``units/l1_tag.rst``
+ctc_l1_data     ``units/l1_data.rst``
+ctc_xbar        ``units/xbar.rst``
+ctc_l2_slice    ``units/l2_slice.rst``
+ctc_l2_tag      ``units/l2_tag.rst``
+ctc_mshr        ``units/mshr.rst``
+ctc_mem_port    ``units/mem_port.rst``
+=============== =====================
+
 Global signals
 --------------
 

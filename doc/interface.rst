@@ -228,14 +228,14 @@ Lossless format
 
 Compression applies to 32-bit texels with four 8-bit channels, channel ``j`` being bits ``[8j +: 8]`` of the texel. The metadata code of a tile selects its encoding:
 
-====== ======================================================== ==============
-Code   Meaning                                                  Bytes read
-====== ======================================================== ==============
-0      Constant: every texel equals the descriptor's clear value 0
-1 to 7 Coded payload at the tile address                        code x 32
-8      Raw tile                                                 256
-9-15   Reserved, decode error                                   0
-====== ======================================================== ==============
+======= ========================================================== ==========
+Code    Meaning                                                    Bytes read
+======= ========================================================== ==========
+0       Constant: every texel equals the descriptor's clear value  0
+1 to 7  Coded payload at the tile address                          code x 32
+8       Raw tile                                                   256
+9 to 15 Reserved, decode error                                     0
+======= ========================================================== ==========
 
 A coded payload is a bit stream in which bit ``i`` is bit ``i & 7`` of byte ``i >> 3``. It begins with a 48-bit header:
 
@@ -274,13 +274,14 @@ Partitioning
 
 ``CONTROL.PART_MODE`` selects how L2 and metadata lines are allocated:
 
-========== ===== ==============================================================
-Mode       Value Allocation
-========== ===== ==============================================================
-shared     0     Every context may allocate in all 16 ways
-partitioned 1    Context c allocates only in ``WAY_MASK[c]``
-stereo     2     As partitioned, but contexts ``STEREO_A`` and ``STEREO_B`` both allocate in the union of their masks
-========== ===== ==============================================================
+=========== ===== ==============================================================
+Mode        Value Allocation
+=========== ===== ==============================================================
+shared      0     Every context may allocate in all 16 ways
+partitioned 1     Context c allocates only in ``WAY_MASK[c]``
+stereo      2     As partitioned, but contexts ``STEREO_A`` and ``STEREO_B`` both
+                  allocate in the union of their masks
+=========== ===== ==============================================================
 
 Lines are hit wherever they reside, whatever the mode. A mask or mode write changes only later allocations: no line is moved or dropped. A context whose allocation mask is empty installs nothing and is served from the MSHR only. Allocations that are in the slice pipeline when a write's B response is given may use the old or new setting; allocations that start 8 clocks after it use the new one.
 
@@ -370,6 +371,36 @@ i   Name         Counts, for requests of context c
 === ============ ===================================================================
 
 Lanes with a descriptor error and outdated quads count as misses in neither L1 counter.
+
+Errors
+------
+
+Every error completes the affected lanes with ``lane_error`` set, sets its sticky bit in ``ERR_STATUS`` and is counted nowhere else. No error stops the block or needs a reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Effect
+     - ERR_STATUS
+   * - Slot not enabled
+     - Lanes return an error, no memory access
+     - SLOT_DISABLED
+   * - Compressed descriptor with texel size other than 4 bytes
+     - Lanes return an error, no memory access
+     - BAD_FORMAT
+   * - Metadata code 9 to 15, or a payload larger than its code
+     - Every target of the tile returns an error, nothing is installed
+     - DECODE
+   * - SLVERR or DECERR on a data read
+     - Every target not yet answered returns an error, nothing of the tile is installed
+     - READ
+   * - SLVERR or DECERR on a metadata read
+     - Every entry waiting on that metadata line fails as above
+     - META_READ
+   * - Unmapped AXI4-Lite address, a configuration write that breaks its rule, or a staged write to a second slot
+     - SLVERR, no effect
+     - CONFIG
 
 Where requests meet
 -------------------
