@@ -1,14 +1,14 @@
 Memory port
 ===========
 
-``ctc_mem_port`` is the AXI4 read master of one slice. Read requests from the MSHR file wait in one queue per context. Each clock a deficit-weighted round robin over the contexts, charged in beats, picks one queue head. The pick is issued if the context's token bucket holds the read's beats and the outstanding-beat cap admits them. Issued reads leave through a registered read address channel. Read data is accepted whenever ``enable`` is high and every beat is passed to the MSHR file one clock later.
+``ctc_mem_port`` is the AXI4 read master of one slice. Read requests from the MSHR file wait in one queue per context. Each clock a deficit-weighted round robin, charged in beats, picks one head among the contexts whose token bucket holds the beats of their head read. The pick is issued when the outstanding-beat cap admits it. Issued reads leave through a registered read address channel. Read data is accepted whenever ``enable`` is high and every beat is passed to the MSHR file one clock later.
 
 The port has the MSHR-side ports of the architecture manual and the ports below. ``NUM_CTX`` (up to 8) and ``QUEUE_DEPTH`` (8) are parameters.
 
 =================== === ============ =====================================================
 Port                Dir Width        Meaning
 =================== === ============ =====================================================
-enable              in  1            Block initialized; gates issue and ``m_axi_rready``
+enable              in  1            Block initialized, gates issue and ``m_axi_rready``
 cfg_beat_cap        in  10           ``BEAT_CAP``
 cfg_weight          in  NUM_CTX x 4  ``WEIGHT[c]``
 cfg_tb_rate         in  NUM_CTX x 9  ``TB_RATE[c]``
@@ -32,7 +32,7 @@ The arbiter (``ctc_dwrr_arb``, described with the crossbar) sees a context as el
    Clock Stage                   Action
    ===== ======================= ==================================================
    0     request                 ``s_rd`` pushed into the context queue
-   1     grant                   DWRR, bucket and cap checks; queue pop, charge
+   1     grant                   DWRR, bucket and cap checks, queue pop and charge
    2     read address register   ``m_axi_arvalid`` with ARID, ARADDR and ARLEN
    ===== ======================= ==================================================
 
@@ -58,7 +58,7 @@ A single visit can spend up to 7 carried beats beyond its quantum. A backlogged 
 Read data
 ---------
 
-``m_axi_rready`` equals ``enable``. A beat accepted in clock t appears on ``m_beat_*`` in clock t + 1 with RID, RDATA and RLAST unchanged, and ``m_beat_error`` is high when RRESP is SLVERR or DECERR. Beats of different IDs may interleave and are passed on in arrival order. The context of each ID is recorded at issue and reported with each beat on ``fill_stat_ctx``.
+``m_axi_rready`` equals ``enable``. A beat accepted in clock t appears on ``m_beat_*`` in clock t + 1 with RID, RDATA and RLAST unchanged, and ``m_beat_error`` is high when RRESP is SLVERR or DECERR. Beats of different IDs may interleave and are passed on in arrival order. The context of each ID is recorded in the clock after its grant, before any beat of the read can arrive, and is reported with each beat on ``fill_stat_ctx``.
 
 Queue depth
 -----------
@@ -76,7 +76,7 @@ token bucket                  per ctx   24-bit level, primed flag
 DWRR pointer and deficits     1         context index, 7-bit deficit per context
 outstanding-beat count        1         10 bits
 read address register         1         ``ctc_skid``, two reads
-ID context table              64        3 bits each
+ID context table              64        3 bits each, written from a one-clock record
 beat register                 1         valid, ID, data, error, last, context
 ============================= ========= ==============================================
 

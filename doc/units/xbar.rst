@@ -29,7 +29,7 @@ A request accepted in clock t is presented to its slice in clock t + 4 at the ea
 Blocked contexts
 ~~~~~~~~~~~~~~~~
 
-``s_ctx_blocked`` is used in the clock it arrives, so no grant is given to a context in a clock in which its bit is high. Up to two requests of that context may already sit in the output register and its skid entry. A slice must therefore accept at most two requests of a context from the clock in which it raises the block. The bound checker asserts this limit.
+``s_ctx_blocked`` is used in the clock it arrives, so no grant is given to a context in a clock in which its bit is high. Up to two requests of that context may already sit in the output register and its skid entry. A slice must therefore be able to take up to two requests of a context from the clock in which it raises the block. The bound checker asserts this limit.
 
 Fill network
 ------------

@@ -46,7 +46,7 @@ module ctc_dwrr_arb_chk #(
   advance_granted :
   assert property (advance |-> grant_valid);
 
-  // The highest weight seen since reset bounds what a requester can hold, even after its weight drops.
+  // the highest weight seen since reset bounds what a requester can hold, even after its weight drops.
   int peak_weight[N];
   int wait_cost[N];
   int granted_cost;

@@ -116,7 +116,7 @@ module ctc_mem_port_chk #(
   beats_expected :
   assert property (r_fire |-> bus_beats > 0);
 
-  // Reads per id: at most two, and a second only as the tile read behind a one-beat metadata read.
+  // reads per id, at most two, and a second only as the tile read behind a one-beat metadata read
   int reads[NUM_ID];
   int first_len[NUM_ID];
   int second_len[NUM_ID];

@@ -59,7 +59,7 @@ module ctc_dwrr_arb #(
   integer i;
 
   // per requester credit
-  // A requester gets a new quantum on arrival only when its deficit is below the largest cost, so one
+  // a requester gets a new quantum on arrival only when its deficit is below the largest cost, so one
   // that was left mid-visit (blocked, out of tokens) resumes with the credit it had and never hoards.
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin

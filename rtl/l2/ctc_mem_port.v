@@ -166,7 +166,7 @@ module ctc_mem_port #(
       .grant_valid(grant_valid)
   );
 
-  // The cap holds the granted context rather than skipping it, so short reads cannot starve long ones.
+  // the cap holds the granted context rather than skipping it, so short reads cannot starve long ones.
   assign issue = enable && ar_ready && grant_valid && |(grant & cap_ok);
   assign queue_pop = grant & {NUM_CTX{issue}};
   assign issue_entry = queue_data[grant_idx*ENTRY_W+:ENTRY_W];
@@ -196,8 +196,8 @@ module ctc_mem_port #(
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot = 3'b000;
 
-  // outstanding beats, counted from the grant so the bus never sees more than the cap
-  // Every context's count after its own grant is formed ahead, so the grant only selects.
+  // outstanding beats, counted from the grant
+  // every context's count after its own grant is formed ahead, so the grant only selects
   integer candidate;
 
   always @(*) begin
@@ -231,7 +231,7 @@ module ctc_mem_port #(
     end
   endgenerate
 
-  // The table is written a clock after the grant to keep the grant off its 64 write enables. No beat
+  // the table is written a clock after the grant to keep the grant off its 64 write enables. No beat
   // of the id can arrive before then, because its read address leaves at the earliest in that clock.
   reg                  record_valid_reg;
   reg [      ID_W-1:0] record_id_reg;

@@ -32,7 +32,7 @@ module ctc_mem_port_bucket #(
   wire [LEVEL_W-1:0] gained_level = (gained > full) ? full[LEVEL_W-1:0] : gained[LEVEL_W-1:0];
   wire [LEVEL_W-1:0] spent_level = (spent > full) ? full[LEVEL_W-1:0] : spent[LEVEL_W-1:0];
 
-  // The level reads empty in the first clock after reset and is loaded full in the next, because the
+  // the level reads empty in the first clock after reset and is loaded full in the next, because the
   // depth is a configuration input that is itself only valid once reset has been seen.
   always @(posedge clk) begin
     if (!rst_n) begin
