@@ -293,12 +293,12 @@ Each context c has a quota ``q[c]`` (1 to 64) and a floor ``f[c]`` (0 to ``q[c]`
 Weights and bandwidth
 ~~~~~~~~~~~~~~~~~~~~~
 
-``WEIGHT[c]`` (1 to 15) drives two deficit-weighted round-robin arbiters: the crossbar's choice among contexts into each slice, charged in requests, and each memory port's choice among contexts, charged in beats. Each memory port also gates each context by a token bucket. The bucket gains ``TB_RATE[c] / 256`` beats of credit per clock up to ``TB_DEPTH[c]`` beats, and a read of ``n`` beats is issued only when the bucket holds at least ``n``, which it then loses. ``TB_RATE`` of 256 makes the bucket transparent.
+``WEIGHT[c]`` (1 to 15) drives two deficit-weighted round-robin arbiters: the crossbar's choice among contexts into each slice, charged in requests, and each memory port's choice among contexts, charged in beats. Each memory port also gates each context by a token bucket. The bucket gains ``TB_RATE[c] / 256`` beats of credit per clock up to ``TB_DEPTH[c]`` beats, and a read of ``n`` beats is issued only when the bucket holds at least ``n``, which it then loses. ``TB_RATE`` of 256 makes the bucket transparent. A bucket is empty in the first clock after reset and full from the second. The outstanding-beat cap counts a read's beats from the clock its address is issued, so the beats in flight never exceed ``BEAT_CAP``, and lowering the cap below the beats in flight stops issue until enough have returned.
 
 Progress bound
 ~~~~~~~~~~~~~~
 
-A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most ``8 * (sum of the other contexts' weights)`` beats of other contexts, that is within 840 beats, plus the wait for the outstanding-beat cap to admit it. In the crossbar it sends a request into the slice within ``sum of the other contexts' weights + 1`` clocks (at most 106).
+A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap to admit it. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. In the crossbar it sends a request into the slice within ``sum of the other contexts' weights + 1`` clocks (at most 106).
 
 Register map
 ------------
