@@ -452,14 +452,17 @@ bool Env::check_response(uint64_t now) {
                        quad.lane_valid, lane_valid));
   }
 
-  // the descriptor current at acceptance, or any broadcast since
+  // allowed descriptors, newest first
   const std::vector<Commit>& commits = history_.at(quad.slot);
   size_t last = last_broadcast(quad.slot, head.first_descriptor, now);
   std::string problem;
   for (size_t index = last + 1; index-- > head.first_descriptor;) {
     std::string mismatch;
     if (lanes_match(head, commits[index].desc, lane_error, now, &mismatch)) {
-      if (trace) std::printf("%" PRIu64 ": response #%" PRIu64 " version %d\n", now, quad.id, commits[index].desc.version);
+      if (trace) {
+        std::printf("%" PRIu64 ": response #%" PRIu64 " version %d\n", now, quad.id,
+                    commits[index].desc.version);
+      }
       Completed done;
       done.quad = quad;
       done.descriptor = index;
@@ -507,7 +510,7 @@ bool Env::check_miss(uint64_t now) {
                        misses_[outstanding_[miss.id]].address));
   }
 
-  // the miss must serve a lane of an outstanding quad, under a descriptor that quad may use
+  // attribute the miss to a lane
   bool found = false;
   size_t matched = 0;
   std::string problem;
@@ -570,7 +573,7 @@ bool Env::check_miss(uint64_t now) {
   miss.held = hold_fills || (hold_miss && hold_miss(miss));
   miss.error = error_miss ? error_miss(miss) : bench_.chance(error_chance);
 
-  // the epoch is certain only if it did not change since the oldest quad in flight was accepted
+  // the epoch is unknown if it changed while the oldest quad in flight waited
   uint64_t window = accepted_.empty() ? now : accepted_.front().accept_edge;
   int value = epoch_;
   for (auto change = epoch_changes_.rbegin(); change != epoch_changes_.rend(); ++change) {
@@ -592,10 +595,8 @@ bool Env::check_miss(uint64_t now) {
 }
 
 void Env::take_fill(uint64_t now) {
-  Miss& miss = misses_[fill_index_];
+  const Miss& miss = misses_[fill_index_];
   if (trace) std::printf("%" PRIu64 ": fill id %d%s\n", now, miss.id, miss.error ? " error" : "");
-  miss.filled = true;
-  miss.filled_edge = now;
   SectorKey key{miss.slot, miss.version, miss.address};
   if (miss.error) errored_fills_[key].push_back(now);
   outstanding_.erase(miss.id);
@@ -652,7 +653,7 @@ void Env::drive() {
   Vdut* d = dut();
   uint64_t next = edge();
 
-  // commit broadcast, recorded before the refill answers of the same clock
+  // broadcast before refill answers
   d->bcast_valid = 0;
   if (!pending_commits_.empty()) {
     int slot = pending_commits_.front().first;
@@ -667,7 +668,7 @@ void Env::drive() {
     d->bcast_valid = 1;
   }
 
-  // refill answers carry the descriptor current when they leave, which keeps commit order
+  // an answer carries the descriptor current when it leaves, which keeps commit order
   d->s_refill_rsp_valid = 0;
   if (!hold_refills && !refills_.empty() && refills_.front().due <= next) {
     int slot = refills_.front().slot;

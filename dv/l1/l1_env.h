@@ -21,9 +21,8 @@ constexpr uint64_t kAddressMask = (1ull << 40) - 1;
 constexpr uint64_t kInitLimit = 2048;
 constexpr uint64_t kWatchdog = 20000;
 
-// The B response of a commit comes at least three clocks after its broadcast (done two clocks
-// after the broadcast, the response one clock after done), so a quad accepted that late must
-// use the new descriptor. Earlier quads may use either.
+// a commit's B response comes at least three clocks after its broadcast, so a quad accepted
+// that late must use the new descriptor, and an earlier one may use either
 constexpr uint64_t kCommitDelay = 3;
 
 // descriptor record
@@ -53,7 +52,6 @@ constexpr int kReqMetaNibble = 136;
 constexpr int kReqOutdated = 137;
 
 // sector fill
-constexpr int kFillL1 = 0;
 constexpr int kFillMissId = 3;
 constexpr int kFillError = 8;
 constexpr int kFillData = 9;
@@ -81,7 +79,6 @@ struct Sector {
   uint64_t address = 0;
   uint64_t meta_address = 0;
   int meta_nibble = 0;
-  int bank = 0;
 };
 
 inline Sector locate(const Descriptor& desc, uint32_t x, uint32_t y) {
@@ -96,12 +93,11 @@ inline Sector locate(const Descriptor& desc, uint32_t x, uint32_t y) {
   sector.address = sector.tile + sector.line * 128 + sector.half * 64;
   sector.meta_address = (desc.meta_base + (offset >> 9)) & kAddressMask;
   sector.meta_nibble = (offset >> 8) & 1;
-  sector.bank = static_cast<int>((sector.address >> 7) & 3);
   return sector;
 }
 
-// Every (sector, slot, version) has its own contents, as if software rewrote the surface before
-// each version bump, so a hit on a line of the wrong slot or version shows up in the data.
+// contents differ per slot and version, as if software rewrote the surface before each bump,
+// so a hit on a stale or foreign line shows in the data
 inline uint32_t sector_word(uint64_t address, int slot, int version, int word) {
   uint64_t value = address ^ (static_cast<uint64_t>(slot) << 40) ^
                    (static_cast<uint64_t>(version) << 52) ^
@@ -154,8 +150,6 @@ struct Miss {
   bool error = false;
   uint64_t sent_edge = 0;
   uint64_t due_edge = 0;
-  uint64_t filled_edge = 0;
-  bool filled = false;
   int epoch = -1;
 };
 
@@ -192,7 +186,6 @@ class Env {
   std::function<bool(const Miss&)> error_miss;
   std::function<uint32_t(const Miss&)> latency_of;
 
-  Bench& bench() { return bench_; }
   Vdut* dut() { return bench_.dut(); }
   uint64_t edge() const { return bench_.cycle(); }
   bool failed() const { return failed_; }
@@ -205,7 +198,6 @@ class Env {
   const std::vector<Commit>& history(int slot) const;
 
   uint64_t queue(Quad quad);
-  size_t queued() const { return to_send_.size(); }
   size_t in_flight() const { return accepted_.size(); }
   bool idle() const { return to_send_.empty() && accepted_.empty(); }
   bool was_accepted(uint64_t id) const { return id + to_send_.size() < next_quad_id_; }
@@ -226,7 +218,6 @@ class Env {
   const Completed* find_completed(uint64_t id) const;
   uint64_t first_accept_edge() const { return first_accept_edge_; }
   uint64_t last_accept_edge() const { return last_accept_edge_; }
-  uint64_t accepted_count() const { return accepted_count_; }
   uint64_t responses() const { return responses_; }
   void clear_counters();
 
@@ -234,7 +225,6 @@ class Env {
   std::map<int, StatCount> expected_stats() const;
   uint64_t disabled_pulses() const { return disabled_pulses_; }
   uint64_t bad_format_pulses() const { return bad_format_pulses_; }
-  int epoch_pending() { return dut()->epoch_pending; }
   size_t distinct_sectors(const Quad& quad, const Descriptor& desc) const;
 
  private:
@@ -304,7 +294,7 @@ class Env {
   uint64_t disabled_pulses_ = 0;
   uint64_t bad_format_pulses_ = 0;
 
-  // payload seen while valid was held without ready
+  // held payloads
   bool rsp_held_ = false;
   uint8_t rsp_lane_valid_ = 0;
   uint8_t rsp_lane_error_ = 0;

@@ -69,7 +69,7 @@ class Surfaces {
     return desc;
   }
 
-  // a layout change under a new version, as software does after rewriting a surface
+  // version bump
   Descriptor bump(const Descriptor& old, bool relayout) {
     Descriptor desc = old;
     if (relayout) {
@@ -97,11 +97,10 @@ Quad bilinear(int slot, uint32_t x, uint32_t y, uint8_t lane_valid = 0xf) {
   return quad;
 }
 
-// texels per sector row for a texel size
 uint32_t sector_width(int texel_log2) { return 16u >> texel_log2; }
 uint32_t tile_width(int texel_log2) { return 32u >> texel_log2; }
 
-// lanes spread over one sector whose top-left texel is (x, y)
+// lanes inside one sector
 Quad in_sector(Surfaces& surfaces, int slot, int texel_log2, uint32_t x, uint32_t y) {
   Quad quad;
   quad.slot = slot;
@@ -112,7 +111,7 @@ Quad in_sector(Surfaces& surfaces, int slot, int texel_log2, uint32_t x, uint32_
   return quad;
 }
 
-// a random quad of a mixed workload inside a window of the surface
+// mixed workload
 Quad mixed_quad(Surfaces& surfaces, int slot, uint32_t x0, uint32_t y0, uint32_t width, uint32_t height) {
   uint32_t pick = surfaces.below(100);
   Quad quad;
@@ -143,8 +142,8 @@ Quad mixed_quad(Surfaces& surfaces, int slot, uint32_t x0, uint32_t y0, uint32_t
   return quad;
 }
 
-// every 2x2 footprint of a region four tiles wide and two tiles high, which holds four lines
-// per bank and so stays resident whatever the set hash
+// every footprint of a region four tiles by two, which has four lines per bank and so stays
+// resident whatever the set hash
 std::vector<Quad> region_sweep(int slot, int texel_log2) {
   std::vector<Quad> quads;
   uint32_t width = 4 * tile_width(texel_log2);
@@ -156,13 +155,14 @@ std::vector<Quad> region_sweep(int slot, int texel_log2) {
 
 size_t count_misses(const Env& env, size_t from) { return env.misses().size() - from; }
 
-// distinct sectors named by a set of quads, since a narrow pitch can fold coordinates together
+// a narrow pitch can fold two coordinates onto one sector
 size_t distinct_sectors(const Env& env, const std::vector<Quad>& quads) {
   std::set<std::pair<int, uint64_t>> sectors;
   for (const Quad& quad : quads) {
     const Descriptor& desc = env.current(quad.slot);
     for (int lane = 0; lane < kLanes; lane++) {
-      if ((quad.lane_valid >> lane) & 1) sectors.insert({quad.slot, locate(desc, quad.x[lane], quad.y[lane]).address});
+      if (!((quad.lane_valid >> lane) & 1)) continue;
+      sectors.insert({quad.slot, locate(desc, quad.x[lane], quad.y[lane]).address});
     }
   }
   return sectors.size();
@@ -187,7 +187,9 @@ Outcome test_hits(uint32_t seed) {
   if (!env.start()) return verdict(env, false);
 
   std::vector<Quad> pass = region_sweep(slot, 2);
-  for (int extra = 0; extra < 200; extra++) pass.push_back(bilinear(slot, surfaces.below(31), surfaces.below(15)));
+  for (int extra = 0; extra < 200; extra++) {
+    pass.push_back(bilinear(slot, surfaces.below(31), surfaces.below(15)));
+  }
 
   for (const Quad& quad : pass) env.queue(quad);
   if (!env.run_until_idle()) return verdict(env, false);
@@ -199,7 +201,8 @@ Outcome test_hits(uint32_t seed) {
 
   size_t sectors = distinct_sectors(env, pass);
   if (first != sectors) {
-    return failure(format("first pass over %zu sectors: expected %zu misses, seen %zu", sectors, sectors, first));
+    return failure(format("first pass over %zu sectors: expected %zu misses, seen %zu", sectors, sectors,
+                          first));
   }
   if (second != 0) {
     return failure(format("second pass over resident sectors: expected no miss, seen %zu", second));
@@ -214,7 +217,7 @@ Outcome test_misses(uint32_t seed) {
   env.fill_latency_min = 10;
   env.fill_latency_max = 300;
 
-  // more slots than the descriptor cache holds
+  // more slots than the descriptor cache
   std::vector<int> slots;
   for (int index = 0; index < 24; index++) {
     int slot = 40 + index * 37;
@@ -232,7 +235,8 @@ Outcome test_misses(uint32_t seed) {
     env.queue(mixed_quad(surfaces, slot, surfaces.below(4096), surfaces.below(4096), 64, 64));
   }
   bool ok = env.run_until_idle();
-  return verdict(env, ok, format("%zu misses, peak %zu outstanding", env.misses().size(), env.peak_outstanding()));
+  return verdict(env, ok,
+                 format("%zu misses, peak %zu outstanding", env.misses().size(), env.peak_outstanding()));
 }
 
 Outcome test_lane_merge(uint32_t seed) {
@@ -245,14 +249,14 @@ Outcome test_lane_merge(uint32_t seed) {
   env.preload(slot8, surfaces.make(3));
   if (!env.start()) return verdict(env, false);
 
-  // one fresh sector per quad, four lanes in it
+  // one fresh sector per quad
   std::vector<Quad> quads;
   for (int index = 0; index < 150; index++) {
     quads.push_back(in_sector(surfaces, slot4, 2, (index % 32) * 4, (index / 32) * 4));
     quads.push_back(in_sector(surfaces, slot8, 3, (index % 32) * 2, (index / 32) * 4));
   }
 
-  // two fresh sectors per quad, two lanes in each
+  // two fresh sectors per quad
   for (int index = 0; index < 100; index++) {
     Quad first = in_sector(surfaces, slot4, 2, (index % 32) * 4, 64 + (index / 32) * 8);
     Quad second = in_sector(surfaces, slot4, 2, (index % 32) * 4, 68 + (index / 32) * 8);
@@ -280,7 +284,7 @@ Outcome test_bank_conflicts(uint32_t seed) {
   env.preload(slot, surfaces.make(2));
   if (!env.start()) return verdict(env, false);
 
-  // lanes on two to four lines of one bank, which is {tx[0], line}
+  // lanes on lines of one bank
   for (int index = 0; index < 600; index++) {
     Quad quad;
     quad.slot = slot;
@@ -296,7 +300,7 @@ Outcome test_bank_conflicts(uint32_t seed) {
   }
   if (!env.run_until_idle()) return verdict(env, false);
 
-  // all-hit stream of quads on two lines of one bank, resident in a four-line-per-bank region
+  // all-hit two-line quads
   for (const Quad& quad : region_sweep(slot, 2)) env.queue(quad);
   if (!env.run_until_idle()) return verdict(env, false);
   env.request_gap_chance = 0;
@@ -325,9 +329,12 @@ Outcome test_bank_conflicts(uint32_t seed) {
   if (!env.run_until_idle()) return verdict(env, false);
   uint64_t clocks = env.last_accept_edge() - env.first_accept_edge() + 1;
   double rate = static_cast<double>(quads) / static_cast<double>(clocks);
-  std::string note = format("two-line quads: %.3f quads per clock, %zu misses", rate, count_misses(env, before));
+  std::string note =
+      format("two-line quads: %.3f quads per clock, %zu misses", rate, count_misses(env, before));
   if (count_misses(env, before) != 0) return failure("resident two-line quads sent misses: " + note);
-  if (rate < 0.95 * 0.5) return failure("expected at least 0.475 quads per clock (one extra clock per extra line), " + note);
+  if (rate < 0.95 * 0.5) {
+    return failure("expected at least 0.475 quads per clock (one extra clock per extra line), " + note);
+  }
   return verdict(env, true, note);
 }
 
@@ -341,7 +348,7 @@ Outcome test_pending_hits(uint32_t seed) {
   env.preload(slot, surfaces.make(2));
   if (!env.start()) return verdict(env, false);
 
-  // three quads per fresh sector, all accepted while its fill is slow
+  // three quads per slow sector
   std::vector<Quad> quads;
   for (int index = 0; index < 40; index++) {
     for (int copy = 0; copy < 3; copy++) {
@@ -354,11 +361,12 @@ Outcome test_pending_hits(uint32_t seed) {
   size_t sectors = distinct_sectors(env, quads);
   if (!env.run_until_idle()) return verdict(env, false);
   if (env.misses().size() != sectors) {
-    return failure(format("three quads on each of %zu sectors before their fills: expected %zu misses, seen %zu",
+    return failure(format("three quads on each of %zu sectors before their fills: expected %zu misses, "
+                          "seen %zu",
                           sectors, sectors, env.misses().size()));
   }
 
-  // a quad on a sector that is pending for a long time
+  // long-pending sector
   size_t before = env.misses().size();
   env.hold_miss = [](const Miss&) { return true; };
   env.queue(bilinear(slot, 200, 40));
@@ -389,7 +397,7 @@ Outcome test_fill_order(uint32_t seed) {
   for (int index = 0; index < 1500; index++) env.queue(mixed_quad(surfaces, slot, 0, 0, 256, 128));
   if (!env.run_until_idle()) return verdict(env, false);
 
-  // fills in nearly the reverse order of their misses
+  // fills in reverse order
   int sequence = 0;
   env.latency_of = [&sequence](const Miss&) { return static_cast<uint32_t>(2000 - 40 * (sequence++ % 40)); };
   env.req_ready_chance = 1;
@@ -410,13 +418,13 @@ Outcome test_victim_refs(uint32_t seed) {
   env.preload(slot, surfaces.make(2));
   if (!env.start()) return verdict(env, false);
 
-  // bank 0 holds the lines of even tile columns, rows 0 to 3 of each tile
+  // bank 0: even tile columns, rows 0 to 3
   auto bank0_texel = [&surfaces](uint32_t tile_column, uint32_t tile_row) {
     return std::make_pair(tile_column * 8 + surfaces.below(8), tile_row * 8 + surfaces.below(4));
   };
 
   for (int round = 0; round < 3; round++) {
-    // the first quad waits on slow fills on four lines of bank 0
+    // head quad on slow fills
     Quad first;
     first.slot = slot;
     std::set<uint64_t> slow;
@@ -430,7 +438,7 @@ Outcome test_victim_refs(uint32_t seed) {
     env.hold_miss = [slow](const Miss& miss) { return slow.count(miss.address) != 0; };
     env.queue(first);
 
-    // then many quads over 256 other lines of the same bank
+    // thrash the same bank
     for (int index = 0; index < 400; index++) {
       Quad quad;
       quad.slot = slot;
@@ -456,7 +464,7 @@ Outcome test_miss_table_full(uint32_t seed) {
   env.preload(slot, surfaces.make(2));
   if (!env.start()) return verdict(env, false);
 
-  // 24 quads of four fresh sectors each, fills held
+  // fills held
   env.hold_fills = true;
   std::vector<Quad> quads;
   for (int index = 0; index < 24; index++) {
@@ -474,13 +482,14 @@ Outcome test_miss_table_full(uint32_t seed) {
   if (!env.run(1500)) return verdict(env, false);
   size_t held = env.outstanding();
   if (held != kMissIds) {
-    return failure(format("%zu fresh sectors with fills held: expected %d misses outstanding, seen %zu", sectors,
-                          kMissIds, held));
+    return failure(format("%zu fresh sectors with fills held: expected %d misses outstanding, seen %zu",
+                          sectors, kMissIds, held));
   }
   env.release_fills();
   if (!env.run_until_idle()) return verdict(env, false);
   if (env.misses().size() != sectors) {
-    return failure(format("%zu fresh sectors: expected %zu misses, seen %zu", sectors, sectors, env.misses().size()));
+    return failure(format("%zu fresh sectors: expected %zu misses, seen %zu", sectors, sectors,
+                          env.misses().size()));
   }
   return verdict(env, true, format("peak %zu outstanding, %zu misses", env.peak_outstanding(), sectors));
 }
@@ -521,26 +530,26 @@ Outcome test_error_fills(uint32_t seed) {
 
     uint64_t third_id = env.queue(bilinear(slot, x, y));
     if (!env.run_until_idle()) return verdict(env, false);
-    const Completed* a = env.find_completed(first_id);
-    const Completed* b = env.find_completed(second_id);
-    const Completed* c = env.find_completed(third_id);
-    if (a->lane_error != 0x3) {
+    const Completed* split = env.find_completed(first_id);
+    const Completed* waiting = env.find_completed(second_id);
+    const Completed* later = env.find_completed(third_id);
+    if (split->lane_error != 0x3) {
       return failure(format("round %d: quad with lanes 0 and 1 on a sector whose fill failed: expected "
                             "lane_error 0x3, seen 0x%x",
-                            round, a->lane_error));
+                            round, split->lane_error));
     }
-    if (b->lane_error != 0xf) {
+    if (waiting->lane_error != 0xf) {
       return failure(format("round %d: quad waiting on the failed fill: expected lane_error 0xf, seen 0x%x",
-                            round, b->lane_error));
+                            round, waiting->lane_error));
     }
-    if (c->lane_error != 0 || count_misses(env, before) != 1) {
+    if (later->lane_error != 0 || count_misses(env, before) != 1) {
       return failure(format("round %d: lookup after the failed fill: expected one new miss and no error, "
                             "seen %zu misses and lane_error 0x%x",
-                            round, count_misses(env, before), c->lane_error));
+                            round, count_misses(env, before), later->lane_error));
     }
   }
 
-  // random errors under traffic
+  // random errors
   env.hold_miss = nullptr;
   env.error_miss = nullptr;
   env.error_chance = 0.1;
@@ -574,7 +583,7 @@ Outcome test_error_sibling(uint32_t seed) {
     env.queue(first);
     if (!env.run(300)) return verdict(env, false);
 
-    // the held sector is still pending, so this quad must wait for its fill
+    // quad on the pending sector
     env.queue(bilinear(slot, x + 1, y + 1));
     if (!env.run(300)) return verdict(env, false);
     env.release_fills();
@@ -601,7 +610,7 @@ Outcome test_outdated(uint32_t seed) {
   env.preload(slot_c, surfaces.make(2));
   if (!env.start()) return verdict(env, false);
 
-  // warm the region of slot A
+  // warm slot A
   for (const Quad& quad : region_sweep(slot_a, 2)) env.queue(quad);
   if (!env.run_until_idle()) return verdict(env, false);
 
@@ -624,7 +633,9 @@ Outcome test_outdated(uint32_t seed) {
   if (!env.run(600)) return verdict(env, false);
   size_t taken = 0;
   for (uint64_t id : behind) taken += env.was_accepted(id);
-  if (taken == 0) return failure("no quad of slot A was accepted behind the stalled quad, so none can be outdated");
+  if (taken == 0) {
+    return failure("no quad of slot A was accepted behind the stalled quad, so none can be outdated");
+  }
 
   size_t before = env.misses().size();
   Descriptor new_a = old_a;
@@ -648,7 +659,8 @@ Outcome test_outdated(uint32_t seed) {
     const Miss& miss = env.misses()[index];
     if (miss.slot == slot_a && miss.version == old_a.version && miss.outdated) seen++;
   }
-  std::string note = format("%zu quads of slot A held before lookup, %zu kept the old descriptor", taken, kept_old);
+  std::string note =
+      format("%zu quads of slot A held before lookup, %zu kept the old descriptor", taken, kept_old);
   if (seen != expected) {
     return failure(format("commit of slot A while its quads wait before lookup: expected %zu outdated misses "
                           "of version %d (every sector of the quads that kept it), seen %zu; ",
@@ -689,7 +701,7 @@ Outcome test_refill_race(uint32_t seed) {
     if (offset >= 0) env.commit(slot, surfaces.bump(env.current(slot), true));
     if (!env.run(6)) return verdict(env, false);
 
-    // accepted well after the broadcast, so only the new descriptor is allowed
+    // must use the new descriptor
     uint64_t later = env.queue(bilinear(slot, 2, 2));
     if (!env.run_until_idle()) return verdict(env, false);
     const Completed* done = env.find_completed(later);
@@ -735,7 +747,8 @@ Outcome test_descriptor_errors(uint32_t seed) {
   std::string note = format("err_slot_disabled %" PRIu64 "/%" PRIu64 ", err_bad_format %" PRIu64 "/%" PRIu64,
                             disabled_quads, env.disabled_pulses(), bad_quads, env.bad_format_pulses());
   if (disabled_quads != env.disabled_pulses() || bad_quads != env.bad_format_pulses()) {
-    return failure("one error pulse per quad with a faulty descriptor and a valid lane, expected/seen " + note);
+    return failure("one error pulse per quad with a faulty descriptor and a valid lane, expected/seen " +
+                   note);
   }
   return verdict(env, true, note);
 }
@@ -764,7 +777,7 @@ Outcome test_backpressure(uint32_t seed) {
     env.queue(mixed_quad(surfaces, slots[surfaces.below(20)], 0, 0, 96, 48));
   }
 
-  // long stalls of one port at a time, so the queues behind it fill up
+  // long stalls, one port at a time
   for (int phase = 0; phase < 12 && !env.idle(); phase++) {
     double saved_rsp = env.rsp_ready_chance;
     double saved_req = env.req_ready_chance;
@@ -843,7 +856,7 @@ Outcome test_texel_sizes(uint32_t seed) {
     env.commit(slot, surfaces.make(texel_log2));
     if (!env.run(4)) return verdict(env, false);
 
-    // a resident region twice: the second pass must hit
+    // two passes over a resident region
     std::vector<Quad> pass = region_sweep(slot, texel_log2);
     for (const Quad& quad : pass) env.queue(quad);
     if (!env.run_until_idle()) return verdict(env, false);
@@ -855,7 +868,7 @@ Outcome test_texel_sizes(uint32_t seed) {
                             1 << texel_log2, count_misses(env, before)));
     }
 
-    // random quads, some at the far end of the coordinate range
+    // far end of the coordinate range
     for (int index = 0; index < 500; index++) {
       env.queue(mixed_quad(surfaces, slot, index % 2 ? 0xff00 : 0, index % 3 ? 0xff80 : 0, 255, 127));
     }
@@ -876,13 +889,16 @@ Outcome test_throughput(uint32_t seed) {
   if (!env.run_until_idle() || !env.run(20)) return verdict(env, false);
 
   const int quads = 65536;
-  for (int index = 0; index < quads; index++) env.queue(bilinear(slot, surfaces.below(31), surfaces.below(15)));
+  for (int index = 0; index < quads; index++) {
+    env.queue(bilinear(slot, surfaces.below(31), surfaces.below(15)));
+  }
   size_t before = env.misses().size();
   env.clear_counters();
   if (!env.run_until_idle()) return verdict(env, false);
   uint64_t clocks = env.last_accept_edge() - env.first_accept_edge() + 1;
   double rate = static_cast<double>(quads) / static_cast<double>(clocks);
-  std::string note = format("%.4f quads per clock (%.2f lookups) over %" PRIu64 " clocks", rate, 4 * rate, clocks);
+  std::string note =
+      format("%.4f quads per clock (%.2f lookups) over %" PRIu64 " clocks", rate, 4 * rate, clocks);
   std::printf("throughput: %s\n", note.c_str());
   if (count_misses(env, before) != 0) return failure("all-hit trace sent misses; " + note);
   if (rate < 0.95) return failure("expected at least 0.95 quads per clock, " + note);
@@ -1098,7 +1114,9 @@ int main(int argc, char** argv) {
     ran.insert(test.name);
     // the seed depends on the name only, so adding a test leaves the others alone
     uint32_t seed = base_seed;
-    for (const char* letter = test.name; *letter; letter++) seed = (seed ^ static_cast<uint8_t>(*letter)) * 16777619u;
+    for (const char* letter = test.name; *letter; letter++) {
+      seed = (seed ^ static_cast<uint8_t>(*letter)) * 16777619u;
+    }
     Outcome outcome = test.run(seed);
     auto listed = known.find(test.name);
     if (listed == known.end()) {
