@@ -409,7 +409,7 @@ Where requests meet
 Case                                               Outcome
 ================================================== ==========================================================================
 Two lanes of one quad in one sector                One lookup; both lanes return the same sector
-Two quads, or two ports, on one sector             Each quad gets the sector; at most one fill of a sector is in flight per L1
+Two quads, or two ports, on one sector             Each quad gets the sector; a pending sector is not requested again (1)
 Two L1s, or both lines of a tile, in one slice     Merged into one MSHR entry and one memory read when slot and version match
 Same tile and slot, different versions             Separate entries and reads; the older version's line is marked stale
 Commit against a fill for the old version          The fill serves its own requests; it installs nothing once its entry is outdated
@@ -420,7 +420,9 @@ Descriptor read against a commit of the same slot  The read returns the old or t
 Mask or mode write against allocation              Allocations in flight may use either setting (see Partitioning)
 Quota or floor write against allocation            Same as mask writes; entries in use are never taken away
 Error on a read against merged targets             Targets not yet answered get an error; answered targets keep their data
-Fill error against a later lookup                  Lanes waiting on the fill get an error; later lookups miss and fetch again
+Fill error against a later lookup                  Lanes waiting on the fill get an error; later lookups miss and fetch again (1)
 Two contexts blocked at one slice                  Each waits for its own entries; other contexts proceed
 Reset against traffic                              Everything in flight is abandoned; nothing is answered after reset
 ================================================== ==========================================================================
+
+(1) A fill error abandons its whole L1 line, so later lookups of either sector of that line allocate a new line and request the sector again, even while the other sector's first fill is still pending. The lanes already waiting on that pending fill still take its data. Outdated quads also request sectors that are pending, because they never use shared lines.

@@ -602,6 +602,9 @@ void Env::take_fill(uint64_t now) {
   outstanding_.erase(miss.id);
   auto pending = pending_sectors_.find(key);
   if (pending != pending_sectors_.end() && pending->second == miss.id) pending_sectors_.erase(pending);
+
+  // an error abandons the line, so its other sector may be requested again for a new line
+  if (miss.error) pending_sectors_.erase(SectorKey{miss.slot, miss.version, miss.address ^ 64});
   fill_active_ = false;
 }
 

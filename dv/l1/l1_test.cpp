@@ -589,9 +589,9 @@ Outcome test_error_sibling(uint32_t seed) {
     env.release_fills();
     env.error_miss = nullptr;
     if (!env.run_until_idle()) return verdict(env, false);
-    if (count_misses(env, before) != 2) {
+    if (count_misses(env, before) != 3) {
       return failure(format("round %d: sibling fill failed while a sector was pending, then a quad on the "
-                            "pending sector: expected 2 misses, seen %zu",
+                            "pending sector of the abandoned line: expected 3 misses, seen %zu",
                             round, count_misses(env, before)));
     }
   }
