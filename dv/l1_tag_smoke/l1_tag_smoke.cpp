@@ -1,8 +1,3 @@
-// Directed smoke test of ctc_l1_tag with C++ stand-ins for the descriptor table and the data
-// unit. Sector addresses, request fields and counts are computed from the interface
-// specification. A fill carries its own sector address as data, so a lane that was given the
-// wrong line is seen at retire.
-
 #include <algorithm>
 #include <cstdlib>
 #include <cinttypes>
@@ -446,6 +441,7 @@ class Env {
       if (field(kReqMeta, 40) != lane_match->meta) fault("request metadata address");
       if (field(kReqNibble, 1) != uint64_t(lane_match->nibble)) fault("request metadata nibble");
     }
+    // the fill carries its own sector address as data
     Fill fill;
     fill.id = int(field(kReqMissId, 5));
     fill.sector = sector;

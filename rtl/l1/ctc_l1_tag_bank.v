@@ -144,7 +144,7 @@ module ctc_l1_tag_bank #(
     end
   end
 
-  // hit, or victim: an empty way first, then round robin from the set pointer
+  // hit, or victim with an empty way first and then round robin from the set pointer
   wire [WAYS-1:0] hit_vector = m_tag_equal & way_valid & {WAYS{!m_outdated}};
   wire [WAYS-1:0] eligible = way_unreferenced & ~way_pending;
   wire [WAYS-1:0] eligible_empty = eligible & ~way_valid;

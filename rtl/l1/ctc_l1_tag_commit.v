@@ -300,7 +300,7 @@ module ctc_l1_tag_commit #(
   assign miss_issue = m_valid_reg && select_found && miss_free_valid && queue_room;
 
   // The pass completes once every bank has its line and at most the miss sent this clock was
-  // missing. Lines and reference counts are written in the same clock.
+  // missing.
   assign complete = m_valid_reg && !any_blocked &&
       ((miss_count == 4'd0) || ((miss_count == 4'd1) && miss_issue)) && (!m_last_reg || rob_room);
 
