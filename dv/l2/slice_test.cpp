@@ -1,0 +1,1257 @@
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "results.h"
+#include "slice_env.h"
+#include "tile_codec.h"
+
+using namespace l2;
+
+namespace {
+
+constexpr uint64_t kSurfaceRegion = 0x1000000000ull;
+constexpr uint64_t kSurfaceStride = 0x1000000ull;
+constexpr uint64_t kMetaRegion = 0x2000000000ull;
+constexpr uint64_t kMetaStride = 0x100000ull;
+constexpr uint32_t kRegionTiles = 65536;
+constexpr uint32_t kClearValue = 0xA1B2C3D4u;
+
+class Slice {
+ public:
+  Slice(uint32_t seed, const std::string& name) : env(seed, name) {}
+
+  SliceEnv env;
+  std::set<uint32_t> used;
+
+  static uint64_t base(uint32_t slot) { return kSurfaceRegion + slot * kSurfaceStride; }
+
+  void surface(uint32_t slot, uint32_t ctx, bool comp = false) {
+    Descriptor descriptor;
+    descriptor.base = base(slot);
+    descriptor.ctx = ctx;
+    descriptor.comp = comp;
+    descriptor.meta_base = kMetaRegion + slot * kMetaStride;
+    descriptor.clear = kClearValue;
+    env.define_slot(slot, descriptor);
+  }
+
+  // a tile of the slot not used before, in slice 0, with its line 0 in the given set
+  uint32_t tile(uint32_t slot, int set = -1) {
+    for (;;) {
+      uint32_t candidate = uint32_t(base(slot) >> 8) + env.below(kRegionTiles);
+      if (used.count(candidate) || slice_of(candidate) != 0) continue;
+      if (set >= 0 && set_of(candidate, 0) != uint32_t(set)) continue;
+      used.insert(candidate);
+      return candidate;
+    }
+  }
+
+  uint64_t ask(uint32_t slot, uint32_t tile, uint32_t line, uint32_t sector, uint32_t l1) {
+    return env.send(env.make_request(slot, tile, line, sector, l1));
+  }
+
+  // one request per tile, answered before the next is sent
+  void ask_each(uint32_t slot, const std::vector<uint32_t>& tiles, uint32_t sector, uint32_t l1) {
+    for (auto tile : tiles) {
+      ask(slot, tile, 0, sector, l1);
+      env.drain();
+    }
+  }
+
+  uint32_t reads_of(const std::vector<uint32_t>& tiles) const {
+    uint32_t count = 0;
+    for (auto tile : tiles) count += env.reads_of(tile);
+    return count;
+  }
+
+  // line 0 of a slice 0 tile always lands in a set of even parity
+  uint32_t fresh_set() {
+    uint32_t set;
+    do {
+      set = env.below(kSets);
+    } while (sets_.count(set) || __builtin_parity(set));
+    sets_.insert(set);
+    return set;
+  }
+
+  bool expect(bool condition, const std::string& message) {
+    if (!condition) env.fail(message);
+    return condition;
+  }
+
+  void fixed_memory(int latency) {
+    env.memory.config.latency_min = latency;
+    env.memory.config.latency_max = latency;
+  }
+
+ private:
+  std::set<uint32_t> sets_;
+};
+
+std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
+std::string text(const char* format, ...) {
+  char buffer[400];
+  va_list arguments;
+  va_start(arguments, format);
+  std::vsnprintf(buffer, sizeof buffer, format, arguments);
+  va_end(arguments);
+  return buffer;
+}
+
+// basic service
+
+void test_first_access(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  env.traffic.valid_rate = 1.0;
+  for (int round = 0; round < 3; round++) {
+    if (!env.power_up(round == 0 ? 8 : 1 + round)) return;
+    uint64_t first = slice.ask(1, slice.tile(1), 0, 0, 0);
+    for (uint32_t l1 = 1; l1 < 4; l1++) slice.ask(1, slice.tile(1), l1 & 1, l1 >> 1, l1);
+    env.drain();
+    const Record& record = env.record(first);
+    std::printf("  first request after the walk offered at clock %llu, taken at clock %llu\n",
+                static_cast<unsigned long long>(env.enable_cycle()),
+                static_cast<unsigned long long>(record.accepted));
+    slice.expect(record.answered != kNever, "the request offered in the first clock after the walk was not answered");
+  }
+  env.check_counters();
+}
+
+void test_misses(Slice& slice) {
+  SliceEnv& env = slice.env;
+  for (uint32_t slot = 1; slot <= 3; slot++) slice.surface(slot, slot - 1);
+  if (!env.power_up()) return;
+  for (uint32_t slot = 1; slot <= 3; slot++) env.commit(slot, 1);
+  env.run(4);
+
+  std::vector<uint32_t> tiles;
+  for (int index = 0; index < 240; index++) {
+    uint32_t slot = 1 + index % 3;
+    uint32_t tile = slice.tile(slot);
+    tiles.push_back(tile);
+    slice.ask(slot, tile, env.below(2), env.below(2), env.below(kL1s));
+  }
+  env.drain();
+  for (auto tile : tiles) {
+    if (env.reads_of(tile) != 1) {
+      slice.expect(false, text("tile 0x%llx requested once: expected one read, seen %u (Memory reads)",
+                               static_cast<unsigned long long>(uint64_t(tile) << 8), env.reads_of(tile)));
+      break;
+    }
+  }
+  env.check_counters();
+}
+
+void test_hit_after_fill(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.run(4);
+
+  std::vector<uint32_t> tiles;
+  for (int index = 0; index < 16; index++) {
+    tiles.push_back(slice.tile(1));
+    slice.ask(1, tiles.back(), 0, 0, 0);
+  }
+  env.drain();
+  env.run(100);
+  for (auto tile : tiles) {
+    for (uint32_t part = 0; part < 4; part++) slice.ask(1, tile, part >> 1, part & 1, 1 + part);
+  }
+  env.drain();
+
+  slice.expect(slice.reads_of(tiles) == tiles.size(),
+               text("16 tiles filled, then every sector asked again: expected 16 reads, seen %u (Lines and misses)",
+                    slice.reads_of(tiles)));
+  slice.expect(env.stat_hits(0) == 64 && env.stat_misses(0) == 16,
+               text("expected 64 hits and 16 misses, seen %u and %u (Statistics)", env.stat_hits(0),
+                    env.stat_misses(0)));
+  env.check_counters();
+}
+
+void test_merge_l1s(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  env.traffic.valid_rate = 1.0;
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.run(4);
+
+  std::vector<uint32_t> tiles;
+  for (int index = 0; index < 12; index++) {
+    uint32_t tile = slice.tile(1);
+    tiles.push_back(tile);
+    uint32_t line = env.below(2);
+    uint32_t sector = env.below(2);
+    for (uint32_t l1 = 0; l1 < kL1s; l1++) slice.ask(1, tile, line, sector, l1);
+  }
+  env.drain();
+  for (auto tile : tiles) {
+    slice.expect(env.reads_of(tile) == 1,
+                 text("eight L1s on tile 0x%llx within the read latency: expected one read, seen %u (Where requests meet)",
+                      static_cast<unsigned long long>(uint64_t(tile) << 8), env.reads_of(tile)));
+  }
+  env.check_counters();
+}
+
+void test_merge_lines(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  env.traffic.valid_rate = 1.0;
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.run(4);
+
+  std::vector<uint32_t> tiles;
+  for (int index = 0; index < 12; index++) {
+    uint32_t tile = slice.tile(1);
+    tiles.push_back(tile);
+    uint32_t l1 = env.below(kL1s);
+    for (uint32_t part = 0; part < 4; part++) slice.ask(1, tile, part >> 1, part & 1, index % 2 ? l1 : (l1 + part) % kL1s);
+  }
+  env.drain();
+  for (auto tile : tiles) {
+    slice.expect(env.reads_of(tile) == 1,
+                 text("both lines of tile 0x%llx within the read latency: expected one read, seen %u (Where requests meet)",
+                      static_cast<unsigned long long>(uint64_t(tile) << 8), env.reads_of(tile)));
+  }
+  env.check_counters();
+}
+
+// versions
+
+void test_sibling_version(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  if (!env.power_up()) return;
+
+  // sibling resident under the older version
+  env.commit(1, 1);
+  env.run(4);
+  uint32_t resident = slice.tile(1);
+  slice.ask(1, resident, 0, 0, 0);
+  env.drain();
+  env.rewrite_tile(resident);
+  env.commit(1, 2);
+  env.run(4);
+  slice.ask(1, resident, 1, 0, 1);
+  env.drain();
+  slice.ask(1, resident, 0, 1, 2);
+  env.drain();
+  slice.expect(env.reads_of(resident) == 2,
+               text("line 0 under v1, then line 1 and line 0 under v2: expected 2 reads, seen %u (Where requests meet)",
+                    env.reads_of(resident)));
+
+  // sibling in flight under the older version
+  env.commit(1, 3);
+  env.run(4);
+  uint32_t flying = slice.tile(1);
+  slice.fixed_memory(600);
+  slice.ask(1, flying, 0, 0, 0);
+  env.wait_until([&] { return env.reads_of(flying) == 1; }, 2000);
+  env.memory.config.latency_min = 100;
+  env.memory.config.latency_max = 300;
+  env.commit(1, 4);
+  env.run(4);
+  env.rewrite_tile(flying);
+  env.commit(1, 5);
+  env.run(4);
+  uint64_t sibling = slice.ask(1, flying, 1, 1, 1);
+  env.wait_until([&] { return env.answered(sibling); }, 2000);
+  const ReadInfo* first = nullptr;
+  for (const auto& read : env.reads()) {
+    if (read.tile == flying) {
+      first = &read;
+      break;
+    }
+  }
+  slice.expect(first && first->finished == kNever,
+               "the v3 read of the tile finished before its sibling line under v5 was answered, stimulus lost its aim");
+  env.drain();
+  slice.ask(1, flying, 0, 1, 2);
+  env.drain();
+  slice.expect(env.reads_of(flying) == 2,
+               text("line 0 in flight under v3, line 1 then line 0 under v5: expected 2 reads, seen %u (Where requests meet)",
+                    env.reads_of(flying)));
+  env.check_counters();
+}
+
+void test_version_race(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  slice.fixed_memory(150);
+  env.memory.config.beat_rate = 1.0;
+  env.traffic.valid_rate = 1.0;
+  if (!env.power_up()) return;
+
+  uint32_t version = 1;
+  for (uint32_t offset = 0; offset < 20; offset++) {
+    env.commit(1, version);
+    env.run(4);
+    uint32_t tile = slice.tile(1);
+    int beats_seen = 0;
+    uint64_t last_beat = kNever;
+    env.on_beat = [&](const ReadInfo& read, uint32_t beat) {
+      if (read.tile != tile) return;
+      beats_seen = int(beat) + 1;
+      if (beat == 7) last_beat = env.bench.cycle();
+    };
+    slice.ask(1, tile, 0, 0, 0);
+    slice.ask(1, tile, 1, 1, 1);
+
+    // the commit lands on one beat of the fill, or up to twelve clocks after its last beat
+    if (offset < 8) {
+      env.wait_until([&] { return beats_seen > int(offset); }, 2000);
+    } else {
+      env.wait_until([&] { return last_beat != kNever && env.bench.cycle() >= last_beat + (offset - 7) * 2; }, 2000);
+    }
+    // the old read no longer belongs to the current version, so the surface may be rewritten
+    env.commit(1, version + 1);
+    env.run(3);
+    env.rewrite_tile(tile);
+    version += 2;
+    env.commit(1, version);
+    env.run(3);
+    slice.ask(1, tile, 0, 0, 2);
+    slice.ask(1, tile, 1, 1, 3);
+    env.drain();
+    slice.ask(1, tile, 0, 1, 4);
+    slice.ask(1, tile, 1, 0, 4);
+    env.drain();
+    slice.expect(env.reads_of(tile) == 2,
+                 text("commit at offset %u of a fill: expected one read per version and hits afterwards, seen %u reads",
+                      offset, env.reads_of(tile)));
+    env.on_beat = nullptr;
+    version++;
+  }
+  env.check_counters();
+}
+
+void test_version_reuse(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  env.traffic.watchdog = 12000;
+  if (!env.power_up()) return;
+
+  env.commit(1, 5);
+  env.run(4);
+  uint32_t tile = slice.tile(1);
+  slice.fixed_memory(3000);
+  uint64_t old_request = slice.ask(1, tile, 0, 0, 0);
+  env.wait_until([&] { return env.reads_of(tile) == 1; }, 1000);
+  env.memory.config.latency_min = 100;
+  env.memory.config.latency_max = 300;
+
+  env.commit(1, 6);
+  env.run(4);
+  env.rewrite_tile(tile);
+  env.commit(1, 5);
+  env.run(4);
+  uint64_t line0 = slice.ask(1, tile, 0, 0, 1);
+  uint64_t line1 = slice.ask(1, tile, 1, 0, 2);
+  env.wait_until([&] { return env.answered(line0) && env.answered(line1); }, 2000);
+  slice.expect(!env.answered(old_request), "the first v5 request was answered before the new v5 requests, stimulus lost its aim");
+  slice.expect(env.reads_of(tile) == 2,
+               text("v5 again after a rewrite with the first v5 read outstanding: expected a second read, seen %u reads (Lines and misses)",
+                    env.reads_of(tile)));
+  env.drain(10000);
+
+  slice.ask(1, tile, 0, 1, 3);
+  slice.ask(1, tile, 1, 1, 3);
+  env.drain();
+  slice.expect(env.reads_of(tile) == 2,
+               text("v5 asked again after both reads: expected hits on the new lines, seen %u reads", env.reads_of(tile)));
+  env.check_counters();
+}
+
+void test_outdated_request(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  env.traffic.valid_rate = 1.0;
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.run(4);
+
+  auto outdated = [&](uint32_t tile, uint32_t line, uint32_t sector, uint32_t l1) {
+    Request request = env.make_request(1, tile, line, sector, l1);
+    request.outdated = true;
+    return env.send(request);
+  };
+
+  uint32_t resident = slice.tile(1);
+  slice.ask(1, resident, 0, 0, 0);
+  env.drain();
+  outdated(resident, 0, 0, 1);
+  env.drain();
+  slice.expect(env.reads_of(resident) == 2,
+               text("outdated request on a resident line: expected a read, seen %u reads in all (Outdated quads)",
+                    env.reads_of(resident)));
+
+  uint32_t pair = slice.tile(1);
+  outdated(pair, 0, 0, 0);
+  outdated(pair, 0, 0, 1);
+  env.drain();
+  slice.ask(1, pair, 1, 0, 2);
+  env.drain();
+  slice.expect(env.reads_of(pair) == 3,
+               text("two outdated requests, then a normal one: expected 3 reads, seen %u (Outdated quads)",
+                    env.reads_of(pair)));
+
+  uint32_t shared = slice.tile(1);
+  slice.ask(1, shared, 0, 0, 0);
+  outdated(shared, 0, 1, 1);
+  env.drain();
+  slice.expect(env.reads_of(shared) == 2,
+               text("normal and outdated request on one tile: expected 2 reads, seen %u (Outdated quads)",
+                    env.reads_of(shared)));
+  env.check_counters();
+}
+
+// allocation
+
+void test_partition_mask(Slice& slice) {
+  SliceEnv& env = slice.env;
+  env.config.part_mode = 1;
+  for (int ctx = 0; ctx < kContexts; ctx++) env.config.way_mask[ctx] = 0x000F;
+  env.config.way_mask[2] = 0x00F0;
+  env.config.way_mask[3] = 0xFF00;
+  env.config.way_mask[4] = 0x0000;
+  env.apply_config();
+  for (uint32_t slot = 2; slot <= 4; slot++) slice.surface(slot, slot);
+  if (!env.power_up()) return;
+  for (uint32_t slot = 2; slot <= 4; slot++) env.commit(slot, 1);
+  env.run(4);
+
+  uint32_t set = slice.fresh_set();
+  std::vector<uint32_t> owner;
+  for (int index = 0; index < 8; index++) owner.push_back(slice.tile(3, int(set)));
+  slice.ask_each(3, owner, 0, 0);
+  slice.ask_each(3, owner, 1, 1);
+  slice.expect(slice.reads_of(owner) == 8,
+               text("context 3 put 8 lines of one set in its 8 ways: expected all to stay, seen %u reads for 8 tiles",
+                    slice.reads_of(owner)));
+
+  std::vector<uint32_t> intruder;
+  for (int index = 0; index < 12; index++) intruder.push_back(slice.tile(2, int(set)));
+  slice.ask_each(2, intruder, 0, 2);
+  uint32_t before = slice.reads_of(intruder);
+  slice.ask_each(2, intruder, 1, 3);
+  uint32_t hits = 12 - (slice.reads_of(intruder) - before);
+  slice.expect(hits <= 4, text("context 2 with 4 ways re-read 12 lines of one set: expected at most 4 hits, seen %u "
+                               "(Partitioning)", hits));
+
+  uint32_t empty = slice.tile(4, int(set));
+  slice.ask(4, empty, 0, 0, 4);
+  env.drain();
+  slice.ask(4, empty, 0, 1, 5);
+  env.drain();
+  slice.expect(env.reads_of(empty) == 2,
+               text("context 4 with an empty mask asked one line twice: expected 2 reads, seen %u (Partitioning)",
+                    env.reads_of(empty)));
+
+  uint32_t reads = slice.reads_of(owner);
+  slice.ask_each(3, owner, 0, 6);
+  slice.expect(slice.reads_of(owner) == reads,
+               text("after contexts 2 and 4 used the set, context 3 lines were re-read: expected all hits, seen %u "
+                    "reads (Partitioning)", slice.reads_of(owner) - reads));
+  env.check_counters();
+}
+
+void test_stereo_union(Slice& slice) {
+  SliceEnv& env = slice.env;
+  env.config.part_mode = 2;
+  env.config.stereo_a = 5;
+  env.config.stereo_b = 6;
+  for (int ctx = 0; ctx < kContexts; ctx++) env.config.way_mask[ctx] = 0x0000;
+  env.config.way_mask[5] = 0x000F;
+  env.config.way_mask[6] = 0x00F0;
+  env.config.way_mask[7] = 0xFF00;
+  env.apply_config();
+  for (uint32_t slot = 5; slot <= 7; slot++) slice.surface(slot, slot);
+  if (!env.power_up()) return;
+  for (uint32_t slot = 5; slot <= 7; slot++) env.commit(slot, 1);
+  env.run(4);
+
+  uint32_t set = slice.fresh_set();
+  std::vector<uint32_t> other;
+  std::vector<uint32_t> left;
+  std::vector<uint32_t> right;
+  for (int index = 0; index < 8; index++) other.push_back(slice.tile(7, int(set)));
+  for (int index = 0; index < 8; index++) left.push_back(slice.tile(5, int(set)));
+  for (int index = 0; index < 4; index++) right.push_back(slice.tile(6, int(set)));
+
+  slice.ask_each(7, other, 0, 0);
+  slice.ask_each(5, left, 0, 1);
+  uint32_t reads = slice.reads_of(left);
+  slice.ask_each(5, left, 1, 2);
+  slice.expect(slice.reads_of(left) == reads,
+               text("stereo context 5 put 8 lines in one set: expected all 8 to fit the union of both masks, seen %u "
+                    "misses on re-read (Partitioning)", slice.reads_of(left) - reads));
+
+  slice.ask_each(6, right, 0, 3);
+  reads = slice.reads_of(other);
+  slice.ask_each(7, other, 1, 4);
+  slice.expect(slice.reads_of(other) == reads,
+               text("stereo contexts filled the set: expected context 7 lines untouched, seen %u misses (Partitioning)",
+                    slice.reads_of(other) - reads));
+  env.check_counters();
+}
+
+void test_victim_order(Slice& slice) {
+  SliceEnv& env = slice.env;
+  env.config.part_mode = 1;
+  env.config.way_mask[1] = 0x0F00;
+  env.apply_config();
+  slice.surface(1, 1);
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.run(4);
+
+  uint32_t set = slice.fresh_set();
+  std::vector<uint32_t> first;
+  for (int index = 0; index < 4; index++) first.push_back(slice.tile(1, int(set)));
+  slice.ask_each(1, first, 0, 0);
+  for (int again = 0; again < 3; again++) slice.ask_each(1, {first[0]}, 1, 1);
+
+  std::vector<uint32_t> stream;
+  for (int index = 0; index < 3; index++) stream.push_back(slice.tile(1, int(set)));
+  slice.ask_each(1, stream, 0, 2);
+  slice.ask_each(1, {first[0]}, 0, 3);
+  slice.expect(env.reads_of(first[0]) == 1,
+               "a line hit three times was evicted by three lines used once in its 4-way mask (RRIP replacement)");
+  env.check_counters();
+}
+
+void test_victim_stale_first(Slice& slice) {
+  SliceEnv& env = slice.env;
+  env.config.part_mode = 1;
+  env.config.way_mask[1] = 0x00F0;
+  env.apply_config();
+  slice.surface(5, 1);
+  slice.surface(6, 1);
+  if (!env.power_up()) return;
+  env.commit(5, 1);
+  env.commit(6, 1);
+  env.run(4);
+
+  uint32_t set = slice.fresh_set();
+  std::vector<uint32_t> kept;
+  for (int index = 0; index < 3; index++) kept.push_back(slice.tile(6, int(set)));
+  uint32_t bumped = slice.tile(5, int(set));
+  slice.ask_each(6, kept, 0, 0);
+  slice.ask_each(5, {bumped}, 0, 0);
+  slice.ask_each(6, kept, 1, 1);
+  for (int again = 0; again < 3; again++) slice.ask_each(5, {bumped}, 1, 1);
+
+  env.rewrite_tile(bumped);
+  env.commit(5, 2);
+  env.run(4);
+  slice.ask_each(5, {bumped}, 0, 2);
+  uint32_t reads = slice.reads_of(kept);
+  slice.ask_each(6, kept, 0, 3);
+  slice.expect(slice.reads_of(kept) == reads,
+               text("a line went stale in a full 4-way mask and its new version was installed: expected the stale line "
+                    "to be the victim, seen %u of 3 current lines evicted (stale lines evicted first)",
+                    slice.reads_of(kept) - reads));
+  env.check_counters();
+}
+
+void test_retry_store(Slice& slice) {
+  SliceEnv& env = slice.env;
+  env.config.quota[2] = 1;
+  env.apply_config();
+  slice.surface(2, 2);
+  slice.surface(3, 3);
+  env.traffic.valid_rate = 0.9;
+  if (!env.power_up()) return;
+  env.commit(2, 1);
+  env.commit(3, 1);
+  env.run(4);
+
+  std::vector<uint64_t> others;
+  for (int index = 0; index < 48; index++) {
+    slice.ask(2, slice.tile(2), env.below(2), env.below(2), env.below(kL1s));
+    if (index % 2 == 0) others.push_back(slice.ask(3, slice.tile(3), env.below(2), env.below(2), env.below(kL1s)));
+  }
+  env.drain();
+
+  uint64_t worst = 0;
+  for (auto serial : others) {
+    const Record& record = env.record(serial);
+    if (record.answered != kNever) worst = std::max(worst, record.answered - record.accepted);
+  }
+  std::printf("  context 2 blocked for %llu clocks, context 3 worst latency %llu clocks\n",
+              static_cast<unsigned long long>(env.blocked_clocks(2)), static_cast<unsigned long long>(worst));
+  slice.expect(env.blocked_clocks(2) > 0, "context 2 with quota 1 was never blocked, stimulus lost its aim");
+  slice.expect(env.blocked_clocks(3) == 0,
+               text("context 3 blocked for %llu clocks while only context 2 waited (MSHR quotas and floors)",
+                    static_cast<unsigned long long>(env.blocked_clocks(3))));
+  slice.expect(worst <= 500, text("context 3 worst latency %llu clocks beside a blocked context, expected at most 500 "
+                                  "(Requests of other contexts are not delayed)",
+                                  static_cast<unsigned long long>(worst)));
+  env.check_counters();
+}
+
+void test_floor_reserve(Slice& slice) {
+  SliceEnv& env = slice.env;
+  env.config.floor[1] = 16;
+  env.config.beat_cap = 512;
+  env.apply_config();
+  env.memory.config.latency_min = 250;
+  env.memory.config.latency_max = 300;
+  slice.surface(0, 0);
+  slice.surface(1, 1);
+  if (!env.power_up()) return;
+  env.commit(0, 1);
+  env.commit(1, 1);
+  env.run(4);
+
+  for (int index = 0; index < 200; index++) slice.ask(0, slice.tile(0), env.below(2), env.below(2), index % kL1s);
+  env.wait_until([&] { return env.blocked(0); }, 2000);
+  for (int index = 0; index < 16; index++) slice.ask(1, slice.tile(1), 0, 0, index % kL1s);
+  env.wait_until([&] { return env.outstanding(1) == 0; }, 4000);
+  env.drain();
+
+  std::printf("  context 0 peak %u entries reading, context 1 peak %u\n", env.peak_ids(0), env.peak_ids(1));
+  slice.expect(env.blocked_clocks(1) == 0,
+               text("context 1 with a floor of 16 sent 16 requests while context 0 streamed: expected no block, seen %llu "
+                    "blocked clocks (MSHR quotas and floors)",
+                    static_cast<unsigned long long>(env.blocked_clocks(1))));
+  env.check_counters();
+}
+
+// memory errors
+
+void test_error_mid_burst(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  env.memory.config.beat_rate = 0.25;
+  env.memory.config.latency_min = 120;
+  env.memory.config.latency_max = 160;
+  env.traffic.valid_rate = 1.0;
+  env.traffic.fill_ready_rate = 1.0;
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.run(4);
+
+  const int error_beats[] = {0, 2, 3, 4, 6, 7};
+  int served = 0;
+  for (int round = 0; round < 6; round++) {
+    int error_beat = error_beats[round];
+    uint32_t tile = slice.tile(1);
+    ctc::AxiErrorRule rule;
+    rule.first = uint64_t(tile) << 8;
+    rule.last = rule.first + kTileBytes - 1;
+    rule.resp = round % 2 ? ctc::kRespDecErr : ctc::kRespSlvErr;
+    rule.beat = error_beat;
+    env.memory.add_error(rule);
+
+    std::vector<uint64_t> targets;
+    for (uint32_t l1 = 0; l1 < 4; l1++) {
+      for (uint32_t part = 0; part < 4; part++) targets.push_back(slice.ask(1, tile, part >> 1, part & 1, l1));
+    }
+    for (int index = 0; index < 12; index++) slice.ask(1, slice.tile(1), env.below(2), env.below(2), 4 + index % 4);
+    env.drain();
+
+    const ReadInfo* failed = nullptr;
+    for (const auto& read : env.reads()) {
+      if (read.tile == tile) failed = &read;
+    }
+    if (!slice.expect(failed && failed->error_at != kNever, "the injected error beat was not delivered")) return;
+    for (auto serial : targets) {
+      const Record& record = env.record(serial);
+      bool late_sector = int(record.request.first_beat()) + 1 >= error_beat;
+      if (record.accepted < failed->error_at && late_sector && !record.error) {
+        slice.expect(false, "stimulus " + env.describe(record.request) +
+                                text(" waiting on a read that failed at beat %d: expected an error, seen data "
+                                     "(Memory reads)", error_beat));
+      }
+      served += !record.error;
+    }
+
+    uint32_t reads = env.reads_of(tile);
+    for (uint32_t part = 0; part < 4; part++) slice.ask(1, tile, part >> 1, part & 1, 5);
+    env.drain();
+    slice.expect(env.reads_of(tile) == reads + 1,
+                 text("tile asked again after a failed read: expected one new read, seen %u (Memory reads)",
+                      env.reads_of(tile) - reads));
+  }
+  std::printf("  %d targets served with data ahead of the error beat\n", served);
+  env.check_counters();
+}
+
+// random traffic over several contexts, versions and partition settings
+void random_traffic(Slice& slice, int count, double error_rate, int resets, double fill_ready_rate = 0.6) {
+  SliceEnv& env = slice.env;
+  const uint32_t slots = 6;
+  for (uint32_t slot = 0; slot < slots; slot++) slice.surface(slot, slot % 4);
+  env.config.quota[0] = 40;
+  env.config.floor[1] = 8;
+  env.config.quota[2] = 12;
+  env.config.floor[2] = 4;
+  env.config.weight[1] = 3;
+  env.config.weight[3] = 7;
+  env.config.beat_cap = 128;
+  env.config.tb_rate[3] = 128;
+  env.config.tb_depth[3] = 64;
+  env.apply_config();
+  env.memory.config.error_rate = error_rate;
+  env.traffic.valid_rate = 0.7;
+  env.traffic.fill_ready_rate = fill_ready_rate;
+  if (!env.power_up()) return;
+
+  std::vector<std::vector<uint32_t>> tiles(slots);
+  for (uint32_t slot = 0; slot < slots; slot++) {
+    for (int index = 0; index < 400; index++) tiles[slot].push_back(slice.tile(slot));
+  }
+  auto start = [&] {
+    for (uint32_t slot = 0; slot < slots; slot++) env.commit(slot, 1);
+    env.run(4);
+  };
+  start();
+
+  int next_reset = resets ? count / (resets + 1) : count + 1;
+  int bump_slot = -1;
+  for (int sent = 0; sent < count && !env.stalled();) {
+    if (sent == next_reset) {
+      env.run(env.below(400));
+      env.reset(1 + env.below(6));
+
+      // offered in the first clock after the walk, under the version the reset left
+      for (uint32_t l1 = 0; l1 < 2; l1++) {
+        env.send(env.make_request(l1, tiles[l1][env.below(64)], env.below(2), env.below(2), l1));
+      }
+      start();
+      next_reset += count / (resets + 1);
+      bump_slot = -1;
+    }
+
+    // a version bump waits for the slot's requests, rewrites some of its tiles, then commits
+    if (bump_slot < 0 && sent % 500 == 499) bump_slot = int(env.below(slots));
+    if (bump_slot >= 0 && env.outstanding_slot(uint32_t(bump_slot), env.version(uint32_t(bump_slot))) == 0) {
+      uint32_t slot = uint32_t(bump_slot);
+      for (int index = 0; index < 16; index++) env.rewrite_tile(tiles[slot][env.below(64)]);
+      env.commit(slot, (env.version(slot) + 1) & 0xFF);
+      env.run(3);
+      bump_slot = -1;
+    }
+
+    if (sent % 700 == 350) {
+      env.config.part_mode = env.below(3);
+      env.config.stereo_a = 0;
+      env.config.stereo_b = 1;
+      for (int ctx = 0; ctx < kContexts; ctx++) env.config.way_mask[ctx] = env.below(0x10000) | (1u << ctx);
+      env.apply_config();
+    }
+
+    if (env.outstanding() < 96) {
+      uint32_t slot = env.below(slots);
+      if (int(slot) == bump_slot) continue;
+      uint32_t pick = env.chance(0.8) ? env.below(64) : env.below(400);
+      Request request = env.make_request(slot, tiles[slot][pick], env.below(2), env.below(2), env.below(kL1s));
+      request.outdated = env.chance(0.03);
+      env.send(request);
+      sent++;
+    }
+    env.step();
+  }
+  env.drain();
+  env.check_counters();
+}
+
+void test_error_random(Slice& slice) { random_traffic(slice, 5000, 0.05, 0); }
+void test_random(Slice& slice) { random_traffic(slice, 10000, 0.0, 0); }
+void test_random_open_fill(Slice& slice) { random_traffic(slice, 6000, 0.02, 1, 1.0); }
+void test_reset_traffic(Slice& slice) { random_traffic(slice, 4000, 0.01, 2); }
+
+// memory port
+
+void test_beat_cap(Slice& slice) {
+  SliceEnv& env = slice.env;
+  for (uint32_t slot = 0; slot < 4; slot++) slice.surface(slot, slot);
+  env.traffic.valid_rate = 1.0;
+  if (!env.power_up()) return;
+  for (uint32_t slot = 0; slot < 4; slot++) env.commit(slot, 1);
+  env.run(4);
+
+  uint32_t peak = 0;
+  env.on_read = [&](const ReadInfo&) { peak = std::max(peak, env.memory.outstanding_beats()); };
+  for (uint32_t cap : {8u, 16u, 100u, 512u}) {
+    env.config.beat_cap = cap;
+    env.apply_config();
+    env.run(16);
+    peak = 0;
+    for (int index = 0; index < 96; index++) {
+      uint32_t slot = index % 4;
+      slice.ask(slot, slice.tile(slot), env.below(2), env.below(2), index % kL1s);
+    }
+    env.drain();
+    std::printf("  beat cap %u: peak %u beats outstanding\n", cap, peak);
+    slice.expect(peak <= cap, text("beat cap %u: %u beats outstanding (Memory reads)", cap, peak));
+  }
+  env.check_counters();
+}
+
+void test_token_bucket(Slice& slice) {
+  SliceEnv& env = slice.env;
+  const uint32_t rate = 32;
+  const uint32_t depth = 16;
+  env.config.tb_rate[1] = rate;
+  env.config.tb_depth[1] = depth;
+  env.config.quota[1] = 16;
+  env.apply_config();
+  slice.surface(1, 1);
+  slice.surface(2, 2);
+  env.traffic.watchdog = 2000;
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.commit(2, 1);
+  env.run(4);
+
+  uint64_t origin = env.bench.cycle();
+  uint64_t issued = 0;
+  uint64_t first = kNever;
+  uint64_t last = 0;
+  env.on_read = [&](const ReadInfo& read) {
+    if (read.ctx != 1) return;
+    issued += read.beats;
+    uint64_t now = env.bench.cycle();
+    if (first == kNever) first = now;
+    last = now;
+    uint64_t allowed = depth + (now - origin) * rate / 256;
+    if (issued > allowed) {
+      env.fail(text("context 1 at %u/256 beat per clock, depth %u: %llu beats issued by clock %llu, allowed %llu "
+                    "(Weights and bandwidth)", rate, depth, static_cast<unsigned long long>(issued),
+                    static_cast<unsigned long long>(now - origin), static_cast<unsigned long long>(allowed)));
+    }
+  };
+
+  std::vector<uint64_t> others;
+  for (int index = 0; index < 48; index++) {
+    slice.ask(1, slice.tile(1), env.below(2), env.below(2), index % kL1s);
+    others.push_back(slice.ask(2, slice.tile(2), env.below(2), env.below(2), (index + 3) % kL1s));
+  }
+  env.drain();
+
+  double achieved = last > first ? double(issued - 8) / double(last - first) : 0.0;
+  uint64_t worst = 0;
+  for (auto serial : others) {
+    const Record& record = env.record(serial);
+    if (record.answered != kNever) worst = std::max(worst, record.answered - record.accepted);
+  }
+  std::printf("  context 1 drew %.4f beats per clock against %.4f, context 2 worst latency %llu\n", achieved,
+              rate / 256.0, static_cast<unsigned long long>(worst));
+  slice.expect(achieved >= 0.8 * rate / 256.0,
+               text("context 1 drew %.4f beats per clock, expected close to %.4f (Weights and bandwidth)", achieved,
+                    rate / 256.0));
+  slice.expect(worst <= 800, text("context 2 worst latency %llu beside a throttled context (Weights and bandwidth)",
+                                  static_cast<unsigned long long>(worst)));
+  env.check_counters();
+}
+
+void test_port_weights(Slice& slice) {
+  SliceEnv& env = slice.env;
+  env.config.weight[1] = 3;
+  env.config.weight[2] = 1;
+  env.config.quota[1] = 32;
+  env.config.quota[2] = 32;
+  env.config.beat_cap = 64;
+  env.apply_config();
+  slice.surface(1, 1);
+  slice.surface(2, 2);
+  env.traffic.valid_rate = 1.0;
+  env.traffic.fill_ready_rate = 1.0;
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.commit(2, 1);
+  env.run(4);
+
+  uint64_t counted[kContexts] = {};
+  uint64_t since_low = 0;
+  uint64_t worst_gap = 0;
+  env.on_read = [&](const ReadInfo& read) {
+    if (env.outstanding(1) < 40 || env.outstanding(2) < 40) return;
+    counted[read.ctx] += read.beats;
+    if (read.ctx == 2) {
+      worst_gap = std::max(worst_gap, since_low);
+      since_low = 0;
+    } else {
+      since_low += read.beats;
+    }
+  };
+  for (int index = 0; index < 240; index++) {
+    slice.ask(1, slice.tile(1), env.below(2), env.below(2), index % kL1s);
+    slice.ask(2, slice.tile(2), env.below(2), env.below(2), (index + 4) % kL1s);
+  }
+  env.drain();
+
+  double total = double(counted[1] + counted[2]);
+  double share = total > 0 ? counted[1] / total : 0.0;
+  std::printf("  weights 3:1 over %.0f beats: context 1 share %.3f, worst run of context 1 between context 2 reads %llu "
+              "beats\n", total, share, static_cast<unsigned long long>(worst_gap));
+  slice.expect(total >= 1000, "fewer than 1000 beats issued with both contexts backlogged, stimulus lost its aim");
+  slice.expect(share >= 0.75 * 0.95 && share <= 0.75 * 1.05,
+               text("weights 3:1: expected a share of 0.750 for context 1, seen %.3f (Weights and bandwidth)", share));
+  uint64_t bound = 0;
+  for (int ctx = 0; ctx < kContexts; ctx++) bound += ctx == 2 ? 0 : 8 * env.config.weight[ctx] + 7;
+  slice.expect(worst_gap <= bound, text("context 2 waited behind %llu beats of context 1, bound %llu (Progress bound)",
+                                        static_cast<unsigned long long>(worst_gap),
+                                        static_cast<unsigned long long>(bound)));
+  env.check_counters();
+}
+
+void test_bandwidth(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  slice.fixed_memory(128);
+  env.memory.config.ar_ready_rate = 1.0;
+  env.memory.config.beat_rate = 1.0;
+  env.traffic.valid_rate = 1.0;
+  env.traffic.fill_ready_rate = 1.0;
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.run(4);
+
+  uint64_t first_beat = kNever;
+  uint64_t window_start = 0;
+  uint64_t window_beats = 0;
+  const uint64_t warmup = 300;
+  const uint64_t window = 3000;
+  env.on_beat = [&](const ReadInfo&, uint32_t) {
+    uint64_t now = env.bench.cycle();
+    if (first_beat == kNever) {
+      first_beat = now;
+      window_start = now + warmup;
+    }
+    if (now >= window_start && now < window_start + window) window_beats++;
+  };
+  for (int index = 0; index < 600; index++) {
+    uint32_t tile = slice.tile(1);
+    for (uint32_t part = 0; part < 4; part++) slice.ask(1, tile, part >> 1, part & 1, (index * 4 + part) % kL1s);
+  }
+  env.drain();
+
+  double rate = double(window_beats) / double(window);
+  std::printf("  memory latency 128, all misses: %.3f beats per clock (%.1f bytes per clock)\n", rate, rate * 32);
+  slice.expect(rate >= 0.9, text("all-miss stream at latency 128: %.3f beats per clock, expected at least 0.9 "
+                                 "(32 bytes per clock per port)", rate));
+  env.check_counters();
+}
+
+void test_install_race(Slice& slice) {
+  SliceEnv& env = slice.env;
+  env.config.part_mode = 1;
+  env.config.way_mask[1] = 0x000F;
+  env.apply_config();
+  slice.surface(1, 1);
+  slice.fixed_memory(120);
+  env.memory.config.ar_ready_rate = 1.0;
+  env.memory.config.beat_rate = 1.0;
+  env.traffic.valid_rate = 1.0;
+  env.traffic.fill_ready_rate = 1.0;
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.run(4);
+
+  for (uint32_t delay = 0; delay < 20; delay++) {
+    uint32_t set = slice.fresh_set();
+    std::vector<uint32_t> resident;
+    for (int index = 0; index < 4; index++) resident.push_back(slice.tile(1, int(set)));
+    uint32_t incoming = slice.tile(1, int(set));
+    for (uint32_t index = 0; index < 4; index++) slice.ask(1, resident[index], 0, 0, index);
+    env.drain();
+
+    uint64_t last_beat = kNever;
+    env.on_beat = [&](const ReadInfo& read, uint32_t beat) {
+      if (read.tile == incoming && beat == 7) last_beat = env.bench.cycle();
+    };
+    slice.ask(1, incoming, 0, 0, 4);
+    env.wait_until([&] { return last_beat != kNever && env.bench.cycle() >= last_beat + delay; }, 2000);
+    for (uint32_t index = 0; index < 4; index++) slice.ask(1, resident[index], 0, 1, 5);
+    env.drain();
+    env.on_beat = nullptr;
+
+    std::vector<uint32_t> all = resident;
+    all.push_back(incoming);
+    uint32_t reads = slice.reads_of(all);
+    for (uint32_t index = 0; index < 5; index++) slice.ask(1, all[index], 0, 0, 6);
+    env.drain();
+    slice.expect(slice.reads_of(all) > reads,
+                 "five lines of one set all stayed resident in a 4-way mask (Partitioning, or the set hash of the "
+                 "stimulus no longer matches the design)");
+  }
+  env.check_counters();
+}
+
+// compressed surfaces
+
+TileBytes texels_for_width(SliceEnv& env, uint32_t total) {
+  uint32_t widths[4] = {};
+  for (uint32_t bit = 0; bit < total; bit++) widths[bit % 4]++;
+  TileBytes raw;
+  for (int lane = 0; lane < 4; lane++) {
+    uint32_t base = env.below(256 - (1u << widths[lane]) + 1);
+    for (int texel = 0; texel < kTileTexels; texel++) {
+      uint32_t residual = widths[lane] ? env.below(1u << widths[lane]) : 0;
+      if (texel == 0) residual = 0;
+      if (texel == 1 && widths[lane]) residual = (1u << widths[lane]) - 1;
+      raw[4 * texel + lane] = uint8_t(base + residual);
+    }
+  }
+  return raw;
+}
+
+class CompressedSurface {
+ public:
+  CompressedSurface(Slice& slice, uint32_t slot) : slice_(slice), slot_(slot) {
+    slice.surface(slot, 0, true);
+    meta_base_ = kMetaRegion + slot * kMetaStride;
+  }
+
+  uint32_t tile(uint32_t index) const { return uint32_t(Slice::base(slot_) >> 8) + index; }
+  uint64_t meta_line(uint32_t index) const { return (meta_base_ + index / 2) & ~uint64_t(31); }
+
+  void set_code(uint32_t index, uint32_t code) {
+    uint64_t address = meta_base_ + index / 2;
+    uint8_t byte = slice_.env.image.read_byte(address);
+    byte = index & 1 ? uint8_t((byte & 0x0F) | code << 4) : uint8_t((byte & 0xF0) | code);
+    slice_.env.image.write_byte(address, byte);
+  }
+
+  void place(uint32_t index, const CodedTile& coded) {
+    set_code(index, coded.code);
+    slice_.env.image.write(uint64_t(tile(index)) << 8, coded.payload.size(), coded.payload.data());
+  }
+
+  void ask_all(uint32_t index, uint32_t l1) {
+    for (uint32_t part = 0; part < 4; part++) slice_.ask(slot_, tile(index), part >> 1, part & 1, l1);
+  }
+
+ private:
+  Slice& slice_;
+  uint32_t slot_;
+  uint64_t meta_base_;
+};
+
+bool compressed_setup(Slice& slice) {
+  slice.env.memory.config.allow_id_pair = true;
+  if (!slice.env.power_up()) return false;
+  slice.env.commit(9, 1);
+  slice.env.run(4);
+  return true;
+}
+
+void test_comp_raw(Slice& slice) {
+  CompressedSurface surface(slice, 9);
+  SliceEnv& env = slice.env;
+  if (!compressed_setup(slice)) return;
+  for (uint32_t index = 0; index < 4; index++) {
+    TileBytes raw = texels_for_width(env, 32);
+    surface.place(index, encode_tile(raw));
+    surface.ask_all(index, index);
+    env.drain();
+  }
+  for (uint32_t index = 0; index < 4; index++) {
+    slice.expect(env.reads_of(surface.tile(index)) == 1,
+                 text("raw-coded tile %u: expected one tile read, seen %u (Memory reads)", index,
+                      env.reads_of(surface.tile(index))));
+  }
+  slice.expect(env.reads_of_meta(surface.meta_line(0)) == 1,
+               text("four tiles of one metadata line: expected one metadata read, seen %u (Memory reads)",
+                    env.reads_of_meta(surface.meta_line(0))));
+  env.check_counters();
+}
+
+void test_comp_coded(Slice& slice) {
+  CompressedSurface surface(slice, 9);
+  SliceEnv& env = slice.env;
+  if (!compressed_setup(slice)) return;
+
+  surface.place(0, encode_tile(texels_for_width(env, 32)));
+  std::vector<uint32_t> codes;
+  for (uint32_t code = 1; code <= 7; code++) {
+    uint32_t total = code == 1 ? 3 : 4 * code - 1;
+    TileBytes raw = texels_for_width(env, total);
+    CodedTile coded = encode_tile(raw);
+    TileBytes check;
+    if (!decode_tile(coded.code, coded.payload.data(), 0, check) || check != raw || coded.code != code) {
+      env.fail(text("testbench codec: widths %u did not round-trip as code %u", total, code));
+      return;
+    }
+    surface.place(code, coded);
+  }
+
+  // cold metadata line, then one tile per code with the line resident
+  surface.ask_all(0, 0);
+  env.drain();
+  for (uint32_t code = 1; code <= 7; code++) surface.ask_all(code, code);
+  env.drain();
+  for (uint32_t code = 1; code <= 7; code++) {
+    uint32_t tile = surface.tile(code);
+    bool sized = false;
+    for (const auto& read : env.reads()) sized |= read.tile == tile && read.beats == code;
+    slice.expect(env.reads_of(tile) == 1 && sized,
+                 text("tile with code %u and resident metadata: expected one %u-beat read, seen %u reads (Memory reads)",
+                      code, code, env.reads_of(tile)));
+  }
+  env.check_counters();
+}
+
+void test_comp_constant(Slice& slice) {
+  CompressedSurface surface(slice, 9);
+  SliceEnv& env = slice.env;
+  if (!compressed_setup(slice)) return;
+  surface.place(0, encode_tile(texels_for_width(env, 32)));
+  for (uint32_t index = 1; index < 6; index++) surface.set_code(index, kCodeConstant);
+  surface.ask_all(0, 0);
+  env.drain();
+  for (uint32_t index = 1; index < 6; index++) surface.ask_all(index, index);
+  env.drain();
+  for (uint32_t index = 1; index < 6; index++) {
+    slice.expect(env.reads_of(surface.tile(index)) == 0,
+                 text("constant tile %u with resident metadata: expected no read, seen %u (Memory reads)", index,
+                      env.reads_of(surface.tile(index))));
+  }
+  env.check_counters();
+}
+
+void test_comp_decode_error(Slice& slice) {
+  CompressedSurface surface(slice, 9);
+  SliceEnv& env = slice.env;
+  if (!compressed_setup(slice)) return;
+  surface.place(0, encode_tile(texels_for_width(env, 32)));
+  surface.set_code(1, 9);
+  surface.set_code(2, 15);
+  const uint32_t wide[4] = {2, 2, 2, 2};
+  surface.place(3, encode_with_widths(texels_for_width(env, 8), wide, 2));
+  const uint32_t bad[4] = {9, 0, 0, 0};
+  surface.place(4, encode_with_widths(texels_for_width(env, 0), bad, 1));
+  surface.ask_all(0, 0);
+  env.drain();
+  for (uint32_t index = 1; index <= 4; index++) surface.ask_all(index, index);
+  env.drain();
+  for (uint32_t index = 1; index <= 2; index++) {
+    slice.expect(env.reads_of(surface.tile(index)) == 0,
+                 text("reserved code with resident metadata: expected no tile read, seen %u (Lossless format)",
+                      env.reads_of(surface.tile(index))));
+  }
+  env.check_counters();
+}
+
+void test_comp_meta_error(Slice& slice) {
+  CompressedSurface surface(slice, 9);
+  SliceEnv& env = slice.env;
+  if (!compressed_setup(slice)) return;
+  for (uint32_t index = 0; index < 3; index++) surface.place(index, encode_tile(texels_for_width(env, 12)));
+  ctc::AxiErrorRule rule;
+  rule.first = surface.meta_line(0);
+  rule.last = rule.first + 31;
+  rule.resp = ctc::kRespSlvErr;
+  env.memory.add_error(rule);
+  for (uint32_t index = 0; index < 3; index++) surface.ask_all(index, index);
+  env.drain();
+  uint32_t errors = 0;
+  for (size_t serial = 0; serial < env.requests(); serial++) errors += env.record(serial).error;
+  slice.expect(errors == 12, text("SLVERR on the metadata read of three tiles: expected 12 errors, seen %u "
+                                  "(Memory reads)", errors));
+  env.check_counters();
+}
+
+struct TestCase {
+  const char* name;
+  uint32_t seed;
+  void (*run)(Slice&);
+};
+
+const TestCase kTests[] = {
+    {"l2-first-access", 11, test_first_access},
+    {"l2-misses", 12, test_misses},
+    {"l2-hit-after-fill", 13, test_hit_after_fill},
+    {"l2-merge-l1s", 14, test_merge_l1s},
+    {"l2-merge-lines", 15, test_merge_lines},
+    {"l2-sibling-version", 16, test_sibling_version},
+    {"l2-version-race", 17, test_version_race},
+    {"l2-version-reuse", 18, test_version_reuse},
+    {"l2-outdated-request", 19, test_outdated_request},
+    {"l2-partition-mask", 20, test_partition_mask},
+    {"l2-stereo-union", 21, test_stereo_union},
+    {"l2-victim-order", 22, test_victim_order},
+    {"l2-victim-stale-first", 23, test_victim_stale_first},
+    {"l2-retry-store", 24, test_retry_store},
+    {"l2-floor-reserve", 25, test_floor_reserve},
+    {"l2-error-mid-burst", 26, test_error_mid_burst},
+    {"l2-error-random", 27, test_error_random},
+    {"l2-beat-cap", 28, test_beat_cap},
+    {"l2-token-bucket", 29, test_token_bucket},
+    {"l2-port-weights", 30, test_port_weights},
+    {"l2-install-race", 31, test_install_race},
+    {"l2-bandwidth", 32, test_bandwidth},
+    {"l2-reset-traffic", 33, test_reset_traffic},
+    {"l2-random", 34, test_random},
+    {"l2-random-open-fill", 40, test_random_open_fill},
+    {"l2-comp-raw", 35, test_comp_raw},
+    {"l2-comp-coded", 36, test_comp_coded},
+    {"l2-comp-constant", 37, test_comp_constant},
+    {"l2-comp-decode-error", 38, test_comp_decode_error},
+    {"l2-comp-meta-error", 39, test_comp_meta_error},
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::vector<std::string> selected;
+  std::string known;
+  long seed_override = -1;
+  for (int index = 1; index < argc; index++) {
+    std::string argument = argv[index];
+    if (argument == "--known" && index + 1 < argc) {
+      known = argv[++index];
+    } else if (argument == "--seed" && index + 1 < argc) {
+      seed_override = std::strtol(argv[++index], nullptr, 0);
+    } else if (argument == "--list") {
+      for (const auto& test : kTests) std::printf("%s\n", test.name);
+      return 0;
+    } else if (argument.rfind("+", 0) == 0) {
+      continue;
+    } else {
+      selected.push_back(argument);
+    }
+  }
+
+  ctc::Verdict verdict;
+  if (!known.empty() && !verdict.load(known)) {
+    std::printf("cannot read %s\n", known.c_str());
+    return 1;
+  }
+  for (const auto& name : selected) {
+    bool found = false;
+    for (const auto& test : kTests) found |= name == test.name;
+    if (!found) {
+      std::printf("unknown test %s\n", name.c_str());
+      return 1;
+    }
+  }
+
+  for (const auto& test : kTests) {
+    if (!selected.empty() && std::find(selected.begin(), selected.end(), test.name) == selected.end()) continue;
+    uint32_t seed = seed_override >= 0 ? uint32_t(seed_override) : test.seed;
+    std::printf("test %s seed %u\n", test.name, seed);
+    std::fflush(stdout);
+    auto slice = std::make_unique<Slice>(seed, test.name);
+    test.run(*slice);
+    std::printf("  %llu clocks, %zu requests, %zu reads\n", static_cast<unsigned long long>(slice->env.bench.cycle()),
+                slice->env.requests(), slice->env.reads().size());
+    verdict.record(test.name, slice->env.ok(), slice->env.summary());
+  }
+  return verdict.finish();
+}
