@@ -799,6 +799,21 @@ void test_beat_cap(Slice& slice) {
     std::printf("  beat cap %u: peak %u beats outstanding\n", cap, peak);
     slice.expect(peak <= cap, text("beat cap %u: %u beats outstanding (Memory reads)", cap, peak));
   }
+
+  // cap lowered under load, the memory model holds the old cap for the 8 clocks a setting may take
+  for (int index = 0; index < 96; index++) {
+    uint32_t slot = index % 4;
+    slice.ask(slot, slice.tile(slot), env.below(2), env.below(2), index % kL1s);
+  }
+  env.wait_until([&] { return env.memory.outstanding_beats() >= 256; }, 2000);
+  uint32_t in_flight = env.memory.outstanding_beats();
+  env.config.beat_cap = 16;
+  env.apply_config();
+  env.memory.config.beat_cap = 512;
+  env.run(8);
+  env.memory.config.beat_cap = 16;
+  env.drain();
+  std::printf("  cap lowered from 512 to 16 with %u beats in flight\n", in_flight);
   env.check_counters();
 }
 
