@@ -23,7 +23,7 @@ mutants:
 	    while ((getline line < waivers) > 0) { \
 	      if (line !~ /^#/ && line !~ /^id\t/ && line != "") { split(line, f, "\t"); waived[f[1]] = f[2]; waiver_count++ } \
 	    } \
-	    printf "%-4s %-9s %-8s %-17s %-17s %-10s %s\n", "id", "unit", "class", "operator", "test", "outcome", "seconds"; \
+	    printf "%-4s %-9s %-8s %-17s %-15s %-17s %s\n", "id", "unit", "class", "operator", "test", "outcome", "seconds"; \
 	  } \
 	  { \
 	    id = $$1; test = $$9; result = (id in outcome) ? outcome[id] : "missing"; \
@@ -32,7 +32,7 @@ mutants:
 	    else if ((result == "survived" || result == "timeout") && (id in waived)) { result = result " (waived)"; verdict = "pass" } \
 	    else verdict = "fail"; \
 	    if (verdict == "pass") passed++; else failed++; \
-	    printf "%-4s %-9s %-8s %-17s %-17s %-10s %s\n", id, $$2, $$8, $$7, test, result, seconds[id]; \
+	    printf "%-4s %-9s %-8s %-17s %-15s %-17s %s\n", id, $$2, $$8, $$7, test, result, seconds[id]; \
 	  } \
 	  END { \
 	    if (waiver_count > 2) { print "more than two waivers in " waivers; failed++ } \

@@ -41,18 +41,22 @@ start=$SECONDS
 record() {
   mkdir -p "$(dirname "$results")"
   touch "$results"
-  flock "$results" printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
-    "$id" "$unit" "$class" "$operator" "$test" "$1" "$((SECONDS - start))" >> "$results"
+  flock "$results" printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
+    "$id" "$unit" "$class" "$operator" "$test" "$1" "$((SECONDS - start))" "${line:-}" >> "$results"
   echo "$id $unit $test: $1"
   exit 0
 }
 
 # plant the fault
 if [ -n "$file" ]; then
-  current=$(sed -n "${line}p" "$dir/$file" 2> /dev/null)
-  current=${current#"${current%%[![:space:]]*}"}
-  if [ "$current" != "$old" ]; then
-    record line-gone
+  # a line that only moved is followed, as long as its text is found exactly once
+  matches=$(OLD=$old awk '{ sub(/^[ \t]+/, "") } $0 == ENVIRON["OLD"] { print NR }' "$dir/$file" 2> /dev/null)
+  if ! printf '%s\n' "$matches" | grep -qx "$line"; then
+    if [ -z "$matches" ] || [ "$(printf '%s\n' "$matches" | wc -l)" -ne 1 ]; then
+      record line-gone
+    fi
+    echo "$id: line $line of $file has moved to $matches"
+    line=$matches
   fi
   NEW=$new awk -v target="$line" \
     'NR == target { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next } { print }' \

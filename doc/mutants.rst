@@ -1,0 +1,146 @@
+Mutation testing
+================
+
+The mutation table holds one-line faults that are planted on purpose, each in a private copy of the RTL, to show that a unit's own tests notice a broken line. These are deliberate test bugs. None of them is ever present in ``rtl/``, and the product has no switch that enables one. The table is ``dv/mutants/mutants.tsv`` and is run by ``make mutants``.
+
+The table has room for 30 rows. Each of the eight units built so far has three, and two are kept for each of the metadata cache, the fill decompressor and the version scrubber, to be drawn when their tests first pass. Half of the rows are in control logic and half in data paths.
+
+Table
+-----
+
+======== =======================================================================
+Column   Contents
+======== =======================================================================
+id       Row name (``M01`` upward), never reused
+unit     Unit whose RTL holds the line (see Units)
+file     RTL file, relative to the repository root
+line     Line number at the time of the draw
+old      Text of the line, without its indentation
+new      Text that replaces it in the copy
+operator Fault operator (see Operators)
+class    ``control`` or ``data``
+test     Make target that must fail with the fault in place
+seed     Seed of the draw that produced the row
+======== =======================================================================
+
+Rows are only ever appended. A row is removed only when its mutant does not build or its line is gone from the RTL. The test of a row can be changed to a stronger test of the same unit, and the row itself stays.
+
+Units
+-----
+
+``dv/mutants/units.tsv`` names the RTL files of each unit and the test that its rows run. The test is the strongest test of the unit that passes at the time of the draw.
+
+========= ================================================================ ===============
+Unit      RTL files                                                        Test
+========= ================================================================ ===============
+desc      ``rtl/desc/ctc_desc_table.v``                                    desc-unit
+l1_tag    ``rtl/l1/ctc_l1_tag*.v``, ``ctc_l1_addr_gen.v``,                 l1-tag-smoke
+          ``ctc_l1_desc_cache.v``, ``ctc_l1_miss_table.v``
+l1_data   ``rtl/l1/ctc_l1_data*.v``                                        l1-data-smoke
+xbar      ``rtl/xbar/*.v``                                                 xbar-smoke
+l2_tag    ``rtl/l2/ctc_l2_tag*.v``                                         l2-tag-smoke
+mshr      ``rtl/l2/ctc_mshr*.v``                                           mshr-smoke
+mem_port  ``rtl/l2/ctc_mem_port*.v``                                       mem-port-smoke
+ctrl      ``rtl/ctrl/*.v``                                                 desc-unit
+========= ================================================================ ===============
+
+The common cells in ``rtl/common`` and the wrappers ``ctc_l1``, ``ctc_l2_slice`` and ``ctc_top`` belong to no unit.
+
+Drawing
+-------
+
+``scripts/mutants/draw.py --seed S unit...`` draws three rows per named unit (``--count`` changes the number) and appends them to the table. For each unit it lists the eligible lines, shuffles them with ``shuf`` driven by a byte stream made from the seed and the unit name, and takes the first line of the class that the table is short of, so the classes alternate. The operator of a row is drawn the same way from the operators that apply to its line, with the row name in place of the unit name. A line that is already in the table is never drawn again. ``--list`` prints the eligible lines of a unit with their class and operators and writes nothing.
+
+A line is eligible when it is logic: a continuous or procedural assignment, a net declared with a value, an ``if`` condition, a case item with its statement, or a continuation line of one of these. Declarations, port lists, instance connections, loop headers, comments and blank lines are not eligible. Neither are reset branches, because most register reset values are don't-care and would only give equivalent mutants. Conditions on parameters alone are skipped too. A line is also eligible only when at least one operator applies to it.
+
+A line is control when it is a condition, when the assigned name ends in a handshake or state word (such as ``valid``, ``ready``, ``grant``, ``pop`` or ``state``), or when its value is a logical or compare expression. Names that end in a data word (such as ``addr``, ``line``, ``data``, ``count`` or ``payload``) are data. Every other line is data.
+
+The first draw used seed 4242 over the units in build order. A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
+
+Operators
+---------
+
+================= ========================================================================
+Operator          Change
+================= ========================================================================
+invert-condition  ``if (c)`` becomes ``if (!(c))``
+drop-not          The first ``!`` or ``~`` is removed
+swap-eq           The first ``==`` becomes ``!=``, or the reverse
+swap-and-or       The first ``&&`` becomes ``||``, or the reverse
+swap-bitwise      The first binary ``&`` becomes ``|``, or the reverse
+relational-bound  The first ``<``, ``<=``, ``>`` or ``>=`` moves its bound by one
+const-off-by-one  The first sized constant outside a bit select is incremented modulo its width
+bit-index         The first constant bit index moves by one
+swap-mux          The two values of a ``?:`` are swapped
+tie-enable        An enable, valid or ready assignment is tied to its inactive value
+drop-term         The right-hand term of the first ``+``, ``-`` or ``^`` is dropped
+================= ========================================================================
+
+Running
+-------
+
+``scripts/mutants/run.sh ID`` copies ``rtl/`` to ``build/mutants/ID/rtl``, links every other top-level entry of the repository next to it and replaces the row's line in the copy. The named test is then made inside that tree, so that every ``rtl/`` path of the test fragments resolves to the copy and nothing in ``mk/`` or ``dv/`` has to know about mutants. Lint warnings are not fatal in these builds, because a fault that only trips a width warning must still reach the test. The outcome is appended to ``build/mutants/results.tsv``.
+
+If the old text is no longer at its line but occurs exactly once in the file, the fault is planted where it now stands and the line used is recorded. ``run.sh --base TEST`` builds and runs a test on an unmodified copy with the same flags.
+
+============ ===================================================================
+Outcome      Meaning
+============ ===================================================================
+killed       The test failed, an assertion fired or the cycle watchdog expired
+survived     The test passed with the fault in place
+timeout      The run passed ``MUTANT_TIMEOUT`` seconds (900 by default)
+no-build     The copy did not build
+line-gone    The old text is not in the file, or is there more than once
+============ ===================================================================
+
+A time-out, a build error or a missing line is never a kill. A mutant that does not build or whose line is gone leaves the table, and a later draw adds its replacement.
+
+``make mutants`` first runs every named test unmodified, then every row whose unit is listed in ``MUTANT_UNITS``, up to ``MUTANT_JOBS`` runs at once (``nproc`` by default). A unit joins ``MUTANT_UNITS`` in the change where its own tests first pass. The target prints one line per row and ``N passed, N failed``. A row passes when it is killed and its test passes unmodified, or when it survived and is waived. Every other row fails. ``dv/mutants/waivers.tsv`` holds the waivers with their reasons, and it may hold at most two. Any other survivor must get a test that kills it or be proved equivalent with eqy or mcy.
+
+Results
+-------
+
+The results below were measured by ``make mutants`` with all eight units listed, on a machine with 8 cores that was running other jobs at a load average of about 14 to 20. The whole run took 529 seconds. Run alone on the same machine, one build and run of a unit test took 14 to 54 seconds.
+
+==== ======== ======= ================ ============== =================
+Id   Unit     Class   Operator         Test           Outcome
+==== ======== ======= ================ ============== =================
+M01  desc     control swap-mux         desc-unit      killed
+M02  desc     data    bit-index        desc-unit      killed
+M03  desc     control swap-and-or      desc-unit      survived
+M04  l1_tag   data    drop-not         l1-tag-smoke   killed
+M05  l1_tag   control swap-and-or      l1-tag-smoke   killed
+M06  l1_tag   data    swap-and-or      l1-tag-smoke   killed
+M07  l1_data  control swap-and-or      l1-data-smoke  killed
+M08  l1_data  data    const-off-by-one l1-data-smoke  killed
+M09  l1_data  control tie-enable       l1-data-smoke  killed
+M10  xbar     data    const-off-by-one xbar-smoke     killed
+M11  xbar     control tie-enable       xbar-smoke     killed
+M12  xbar     data    const-off-by-one xbar-smoke     survived
+M13  l2_tag   control swap-and-or      l2-tag-smoke   survived, waived
+M14  l2_tag   data    const-off-by-one l2-tag-smoke   survived, waived
+M15  l2_tag   control drop-not         l2-tag-smoke   killed
+M16  mshr     data    const-off-by-one mshr-smoke     killed
+M17  mshr     control swap-and-or      mshr-smoke     survived
+M18  mshr     data    swap-mux         mshr-smoke     killed
+M19  mem_port control const-off-by-one mem-port-smoke killed
+M20  mem_port data    const-off-by-one mem-port-smoke killed
+M21  mem_port control invert-condition mem-port-smoke killed
+M22  ctrl     data    const-off-by-one desc-unit      survived
+M23  ctrl     control swap-eq          desc-unit      killed
+M24  ctrl     data    const-off-by-one desc-unit      killed
+==== ======== ======= ================ ============== =================
+
+``make mutants`` reports 20 passed and 4 failed. The line of M04 had moved up by one line since the draw and was followed. The four survivors without a waiver belong in the known-issues list until tests that kill them are added.
+
+========= ===================================================================================
+Survivor  Missing check
+========= ===================================================================================
+M03       ``STATUS.COMMIT_HELD`` must read 0 while ``commit_hold`` is high and no version
+          write is pending, and register writes must still complete
+M12       The crossbar is never tested with ``NUM_SLICE`` = 1, where every request must reach
+          slice 0
+M17       ``err_decode`` must stay low when an uncompressed miss allocates an entry
+M22       The control block is never tested with ``NUM_CTX`` below 8, where a read of an absent
+          context's WEIGHT word must return SLVERR with zero data
+========= ===================================================================================
