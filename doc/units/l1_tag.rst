@@ -178,4 +178,6 @@ fill_error_refetch  Fill error on a requested sector                            
 descriptor_refill   20 slots through the 16-entry cache                              20 refills
 random_traffic      3,000 quads, 6 slots, queue and crossbar backpressure, fill      data and rules
                     errors, version commits
+reset_in_traffic    Reset with quads and fills in flight, a quad offered from the    outputs low, then
+                    first clock after reset                                          101 reports
 =================== ================================================================ =============

@@ -176,6 +176,26 @@ class Env {
     dut_->rst_n = 1;
   }
 
+  // The reset is synchronous, so outputs are checked low from the first edge with rst_n low.
+  // The inputs keep their values meanwhile.
+  bool reset_quiet(int cycles) {
+    bool quiet = true;
+    dut_->rst_n = 0;
+    bench_.settle();
+    bench_.tick();
+    for (int i = 0; i < cycles; i++) {
+      bench_.settle();
+      quiet = quiet && !dut_->s_tex_req_ready && !dut_->m_refill_valid && !dut_->m_req_valid &&
+              !dut_->rob_push_valid && !dut_->line_alloc_valid && !dut_->miss_alloc_valid &&
+              !dut_->stat_valid && !dut_->err_slot_disabled && !dut_->err_bad_format &&
+              !dut_->init_done;
+      bench_.tick();
+    }
+    dut_->rst_n = 1;
+    enable_ = false;
+    return quiet;
+  }
+
   bool wait_accepted(uint64_t limit) {
     uint64_t start = bench_.cycle();
     while (!to_send.empty()) {
@@ -853,6 +873,23 @@ int main(int argc, char** argv) {
     bool idle = env.run_until_idle(200000);
     record_faults(tally, "random_traffic", env, idle && env.stats.size() == 3000,
                   counts("reports", env.stats.size(), 3000));
+  }
+
+  // reset in mid-traffic, then a quad offered from the first clock after reset
+  {
+    for (int i = 0; i < 200; i++) env.to_send.push_back(footprint(100 + i % 6, 3 * i % 90, i % 80));
+    env.run(300);
+    Env fresh(bench);
+    fresh.table = env.table;
+    bool quiet = fresh.reset_quiet(4);
+    fresh.to_send.push_back(footprint(101, 20, 20));
+    for (int i = 0; i < 100; i++) fresh.to_send.push_back(footprint(100 + i % 6, 5 * i % 90, i % 70));
+    bool idle = fresh.run_until_idle(20000);
+    bool ok = quiet && idle && fresh.stats.size() == 101 && fresh.stats[0].misses == 1 &&
+              fresh.refills >= 6;
+    record_faults(tally, "reset_in_traffic", fresh, ok,
+                  std::string(quiet ? "" : "outputs active in reset, ") +
+                      counts("reports", fresh.stats.size(), 101));
   }
 
   return tally.finish();
