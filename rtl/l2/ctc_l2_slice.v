@@ -220,12 +220,16 @@ module ctc_l2_slice (
   assign init_done = tag_init_done && mshr_init_done;
 
   // fill output
-  // The register slice keeps the payload steady while the crossbar holds ready low,
-  // because the arbiter may switch sources between clocks.
+  // A source offered to a stalled register slice stays selected until it is taken, because
+  // the skid input must hold its payload while ready is low.
   wire [FILL_SOURCES-1:0] grant;
   wire grant_index;
   wire grant_valid;
   wire out_ready;
+  reg hold_reg;
+  reg hold_index_reg;
+  wire select_index;
+  wire select_valid;
 
   ctc_rr_arb #(
       .N    (FILL_SOURCES),
@@ -234,22 +238,37 @@ module ctc_l2_slice (
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (source_valid),
-      .advance    (out_ready && grant_valid),
+      .advance    (out_ready && grant_valid && !hold_reg),
       .grant      (grant),
       .grant_idx  (grant_index),
       .grant_valid(grant_valid)
   );
 
-  assign source_ready = grant & {FILL_SOURCES{out_ready}};
+  assign select_index = hold_reg ? hold_index_reg : grant_index;
+  assign select_valid = hold_reg || grant_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= 1'b0;
+      hold_index_reg <= 1'b0;
+    end else begin
+      hold_reg <= select_valid && !out_ready;
+      hold_index_reg <= select_index;
+    end
+  end
+
+  wire [FILL_SOURCES-1:0] select = hold_reg ? {hold_index_reg, !hold_index_reg} : grant;
+
+  assign source_ready = select & {FILL_SOURCES{out_ready}};
 
   ctc_skid #(
       .WIDTH(`CTC_FILL_W)
   ) u_fill_out (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(grant_valid),
+      .s_valid(select_valid),
       .s_ready(out_ready),
-      .s_data (grant_index ? mshr_fill_data : tag_fill_data),
+      .s_data (select_index ? mshr_fill_data : tag_fill_data),
       .m_valid(m_fill_valid),
       .m_ready(m_fill_ready),
       .m_data (m_fill_data)
