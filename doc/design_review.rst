@@ -1,0 +1,87 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no part in it and who read only the requirements and the plan. They worked concrete cases through the plan and reported only faults they could show with a failing case. A second review of the plan followed with three further cases. Every finding below was fixed in the plan before the affected unit was written, and each has a test or run that fails on the unfixed design. A row whose test has not landed yet says so.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-1
+     - Slot 5 moves to a new base and pitch. A quad accepted between the base and pitch acknowledges computes its address from the new base and the old pitch, installs that line under the old version, and later old-version hits return it.
+     - Data corruption
+     - Non-version words are staged. The version write commits the whole descriptor atomically, and staging a word of a second slot before the commit returns SLVERR.
+     - ``desc-unit`` (staged_commit, second_slot_slverr)
+   * - DR-2
+     - A tile with metadata code 0 needs no fetch, but no slice unit can reach the descriptor's clear value, so garbage is installed and returned.
+     - Data corruption
+     - The miss request carries the clear value captured at acceptance, and the MSHR entry keeps it.
+     - ``test-l1`` checks the clear value in every miss request. The slice side (constant tiles) needs the metadata cache, which has not landed: ``l2-comp-constant`` is a known failure.
+   * - DR-3
+     - Beats 0 and 1 of a tile read return OK and sector 0 is served, then beat 2 returns SLVERR. The entry frees, its ID is reused, and beats 3 to 7 of the old burst are taken as the new tile, while the served target is answered a second time.
+     - Data corruption, duplicated response
+     - An entry and its ID are released only after the last beat of every read issued under the ID. An error answers only the targets not yet served.
+     - ``test-l2`` (l2-error-mid-burst, l2-error-random), ``mshr-smoke``
+   * - DR-4
+     - Floors of 16, 24 and 24 sum to 64 and the UI context has floor 0. The UI can never allocate, and its first miss waits in its retry store for ever.
+     - Hang
+     - Every floor counts as at least one entry, and the sum of ``max(f, 1)`` must be at most 64, otherwise the write returns SLVERR.
+     - ``desc-unit`` (register_rules), ``test-l2`` (l2-floor-reserve, l2-retry-store)
+   * - DR-5
+     - After a version bump every metadata line of the intermediate surface misses. Each compressed miss waits for the metadata read and then issues the tile read, about 128 clocks more than a raw miss.
+     - Fill-cost target missed
+     - On a metadata miss the entry issues the metadata read and an 8-beat tile read under the same ID. Entries waiting on that metadata line issue their tile reads at once.
+     - Not landed: the metadata cache and decompressor are not built. ``l2-comp-coded`` and ``top-compression`` are known failures.
+   * - DR-6
+     - Two contexts weighted 3:1 each issue 32 entries per slice at once. The queue forms inside memory, bandwidth splits 50:50, and a compositor read waits behind about 384 streamer beats.
+     - Fairness and isolation targets missed
+     - A programmable cap on outstanding read beats per port keeps the backlog at the port, where the DWRR and token buckets choose.
+     - ``test-l2`` (l2-beat-cap, l2-port-weights), ``mem-port-smoke``
+   * - DR-7
+     - The scrubber's drain waited for L1 retire. A texture unit holding its response ready low froze every pass, the oldest version stopped advancing, and after 255 bumps the AXI4-Lite write channel stalled for ever.
+     - Hang
+     - No drain on retire. Outdated quads allocate private lines and slices check every install against their version shadow, so a pass is a fixed walk and sweep.
+     - ``test-l1`` (l1-outdated), ``test-l2`` (l2-version-race, l2-outdated-request). The scrubber has not landed, so no run covers the pass length yet.
+   * - DR-8
+     - A compressed stream over 8 MiB needs twice the shared metadata cache and evicts every compositor metadata line, adding a round trip to about 6% of the compositor's misses and doubling its 99th-percentile latency.
+     - Isolation target missed
+     - The metadata cache is 16 sets by 16 ways and allocates under the L2 way masks and partition mode.
+     - Not landed: the metadata cache is not built.
+   * - DR-9
+     - With L2 tags in a one-port RAM, an install reads the 16 tags and writes the victim a few stages later, in the clock the next operation reads. Installs take two slots and the pipeline falls short of port rate.
+     - Throughput
+     - Tags and way state are held in 1R1W register files with forwarding of pending writes.
+     - ``l2-tag-smoke`` (256 back-to-back hits in 261 clocks, installs between lookups), ``test-l2`` (l2-bandwidth)
+   * - DR-10
+     - Entries 3 and 7 receive interleaved beats from a compliant interconnect. One decoder stream mixes them and installs both tiles wrongly. A harness memory model that never interleaves hides it.
+     - Data corruption
+     - Fill storage is addressed by RID and beats are counted per entry. The memory models of the testbenches interleave beats.
+     - Every ``test-l2`` run (the memory model interleaves beats of different IDs), ``mshr-smoke``
+   * - SR-1
+     - Slot 9 at version 5 has a miss waiting for a slow token bucket. The surface is rewritten and the driver writes version 6, then 5. A new request at version 5 merges into the old entry, decodes new raw data as coded, and the result is installed under version 5.
+     - Data corruption
+     - An MSHR entry becomes outdated when a commit of its slot reaches the slice, or at allocation when its version differs from the shadow. Outdated entries take no merges and install nothing. Outdated quads never hit and their misses are marked, so they neither merge nor install. The scrubber's hold of an aliasing write also waits for every miss outstanding when it was held.
+     - ``test-l2`` (l2-version-reuse), ``test-l1`` (l1-outdated)
+   * - SR-2
+     - The tag read and the compare are separate stages, so an install entering at clock 0 writes at clock 2. A lookup of the replaced line entering at clock 2 reads the old tag, gets no bypass, hits, and then reads the new line's data.
+     - Data corruption
+     - Every pending tag and way-state write is forwarded to, or stalls, every younger operation on the same set over the full distance from tag read to write.
+     - ``test-l2`` (l2-install-race, over 20 delays), ``l2-tag-smoke`` (lookup of the replaced line 0 to 4 clocks behind the install)
+   * - SR-3
+     - One-port fill storage cannot take a beat every clock and also serve 64-byte sector reads for installs and targets, so a saturated port reaches only 16 to 21 bytes per clock.
+     - Throughput
+     - Fill storage is built from 1R1W register files, and one sector read feeds both the install and every waiting target of that sector.
+     - ``test-l2`` (l2-bandwidth: 1.000 beat per clock at a memory latency of 128 clocks)
+
+Cases that held
+---------------
+
+The reviewers also worked these cases through the plan and found it sound: L1 throughput on a bilinear footprint (one line per bank), the coded stream order (a sector's bits never end later than its raw bytes), misses in flight (16 tiles needed against 64 entries), the target pool (equal to the 256 sector misses the L1s can hold), and the timing of the pitch multiply, the 16-way compare, the 64-entry CAM, the DWRR choice and the victim choice at 3.125 ns.
