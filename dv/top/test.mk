@@ -1,0 +1,59 @@
+TOP_BUILD := $(BUILD_DIR)/top
+KNOWN_FAILURES := dv/known_failures.txt
+
+# checkers of the units inside ctc_top and of the common cells, as they land
+TOP_CHECKER_UNITS := fifo skid rr_arb dwrr_arb desc_table ctrl scrubber l1_tag l1_data xbar \
+  l2_slice l2_tag mshr meta_cache decomp mem_port
+TOP_CHECKERS := $(wildcard $(patsubst %,dv/checkers/ctc_%_chk.sv,$(TOP_CHECKER_UNITS)))
+
+TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
+  dv/model/registers.cpp dv/model/reference.cpp
+TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/top_test.cpp
+TOP_HEADERS := $(wildcard dv/model/*.h dv/top/*.h) dv/common/harness.h
+TOP_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(TOP_CHECKERS) \
+  $(TOP_MODEL) $(TOP_HARNESS) $(TOP_HEADERS)
+TOP_CFLAGS := -std=c++17 -I$(abspath dv/model) -I$(abspath dv/common) -I$(abspath dv/top)
+
+$(TOP_BUILD)/Vdut: $(TOP_DEPS)
+	$(call verilate,$(TOP_BUILD),ctc_top,-f rtl/ctc_top.f $(TOP_CHECKERS),$(TOP_MODEL) $(TOP_HARNESS),$(TOP_CFLAGS))
+
+# reference model unit tests, plain C++
+$(TOP_BUILD)/model_test: $(TOP_MODEL) dv/model/model_test.cpp $(wildcard dv/model/*.h)
+	@mkdir -p $(TOP_BUILD)
+	@$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model $(TOP_MODEL) dv/model/model_test.cpp -o $@
+
+model-unit: $(TOP_BUILD)/model_test
+	$(call run_test,model-unit,$(TOP_BUILD)/model_test --known $(KNOWN_FAILURES))
+
+# result name, test, seed, further arguments
+define top_run
+top-$(1): $(TOP_BUILD)/Vdut
+	$$(call run_test,top-$(1),$(TOP_BUILD)/Vdut --test $(2) --seed $(3) --name top-$(1) --known $(KNOWN_FAILURES) $(4))
+
+.PHONY: top-$(1)
+TOP_RUNS += top-$(1)
+endef
+
+TOP_RUNS :=
+$(eval $(call top_run,smoke,smoke,1))
+$(eval $(call top_run,registers,registers,2))
+$(eval $(call top_run,random-11,random,11))
+$(eval $(call top_run,random-12,random,12))
+$(eval $(call top_run,random-13,random,13))
+$(eval $(call top_run,errors,errors,21))
+$(eval $(call top_run,reset,reset,31))
+$(eval $(call top_run,versions,versions,41))
+$(eval $(call top_run,wrap,wrap,42))
+$(eval $(call top_run,upscaler,upscaler,51))
+$(eval $(call top_run,compression,compression,61))
+$(eval $(call top_run,compression-errors,compression-errors,62))
+$(eval $(call top_run,throughput,throughput,71))
+$(eval $(call top_run,stats,stats,81))
+
+test-top: $(TOP_RUNS)
+	@mkdir -p $(RESULTS_DIR)
+	@touch $(RESULTS_DIR)/test-top.pass
+	@echo "PASS test-top: $(words $(TOP_RUNS)) runs"
+
+.PHONY: model-unit test-top
+TEST_TARGETS += model-unit test-top

@@ -1,0 +1,648 @@
+#include "top_env.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+
+namespace top {
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+TopEnv::TopEnv(uint32_t seed) : bench(seed) {
+  for (int p = 0; p < kSlices; p++) {
+    memories.emplace_back(new AxiMemory(memory, seed * 16 + p + 1, "memory port " + std::to_string(p)));
+    AxiMemory& model = *memories.back();
+    model.on_issue = [this, p](const AxiReadRecord& read) { check_read(p, read); };
+    model.on_beat = [this](const AxiReadRecord& read, uint32_t) {
+      const Region* region = region_of(read.addr);
+      if (region) counts.fill_beats[region->context]++;
+      progress_clock_ = now();
+    };
+    reference.watch(&model);
+  }
+  next_base_ = 0x5A00000000ull + uint64_t(seed % 16) * 0x10000000ull;
+}
+
+void TopEnv::fail(const std::string& what) {
+  if (error.empty()) error = "clock " + std::to_string(now()) + ": " + what;
+}
+
+// lifecycle
+
+bool TopEnv::start(int reset_clocks, bool hold_access) {
+  begin_reset();
+  for (int i = 0; i < reset_clocks; i++) step();
+  release(hold_access);
+  return wait_init();
+}
+
+void TopEnv::begin_reset() {
+  in_reset_ = true;
+  reset_edges_ = 0;
+  initialized_ = false;
+  for (auto& client : port) client.clear();
+  axil.clear();
+  for (auto& model : memories) model->reset();
+  registers.reset();
+  expected_errors = 0;
+  cap_now_ = cap_next_ = 256;
+  cap_switch_ = 0;
+  for (auto& model : memories) model->config.beat_cap = 256;
+}
+
+void TopEnv::release(bool hold_access) {
+  in_reset_ = false;
+  release_clock = now();
+  reference.reset(now());
+  if (!hold_access) return;
+
+  // accesses offered from the first clock after reset, so they meet the end of the walk
+  for (int k = 0; k < kPorts; k++) {
+    Quad quad;
+    quad.slot = 1 + 37 * k;
+    quad.lane_valid = 0xF;
+    for (int lane = 0; lane < kLanes; lane++) {
+      quad.x[lane] = static_cast<uint16_t>(below(64));
+      quad.y[lane] = static_cast<uint16_t>(below(64));
+    }
+    port[k].offering = true;
+    port[k].offer.quad = quad;
+    port[k].offer.tag = -1;
+  }
+  held_delay_ = axil.max_delay;
+  axil.max_delay = 0;
+  queue_write(reg::slot(1, kWordVersion), 3);
+  queue_read(reg::kId);
+}
+
+bool TopEnv::wait_init() {
+  bool done = run([this] { return initialized_; }, kInitLimit + 64, "init walk");
+  if (held_delay_ >= 0) axil.max_delay = held_delay_;
+  held_delay_ = -1;
+  return done;
+}
+
+void TopEnv::step() {
+  uint64_t clock = now();
+  if (cap_switch_ && clock >= cap_switch_) {
+    cap_now_ = cap_next_;
+    cap_switch_ = 0;
+    for (auto& model : memories) model->config.beat_cap = cap_now_;
+  }
+
+  drive();
+  bench.settle();
+  observe(clock);
+  if (!bench.tick()) fail("assertion failed in a bound checker");
+  if (in_reset_) reset_edges_++;
+
+  if (!in_reset_ && initialized_ && clock - progress_clock_ > watchdog_limit && !idle()) {
+    fail("watchdog: no progress for " + std::to_string(watchdog_limit) + " clocks");
+  }
+}
+
+bool TopEnv::run(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  uint64_t begin = now();
+  while (ok()) {
+    if (done()) return true;
+    if (now() - begin > limit) {
+      fail(what + " not finished within " + std::to_string(limit) + " clocks");
+      return false;
+    }
+    step();
+  }
+  return false;
+}
+
+bool TopEnv::idle() const {
+  for (const auto& client : port) {
+    if (client.busy()) return false;
+  }
+  for (const auto& model : memories) {
+    if (!model->idle()) return false;
+  }
+  return axil.idle();
+}
+
+bool TopEnv::drain(uint64_t limit) {
+  progress_clock_ = now();
+  bool done = run([this] { return idle(); }, limit, "drain");
+  reference.settle_errors(now());
+  return done;
+}
+
+void TopEnv::idle_clocks(int clocks) {
+  for (int i = 0; i < clocks && ok(); i++) step();
+}
+
+uint64_t TopEnv::total_answered() const {
+  uint64_t total = 0;
+  for (const auto& client : port) total += client.answered;
+  return total;
+}
+
+// stimulus
+
+void TopEnv::drive() {
+  Vdut* d = dut();
+  d->rst_n = in_reset_ ? 0 : 1;
+
+  uint32_t valid = 0;
+  uint32_t ready = 0;
+  for (int k = 0; k < kPorts; k++) {
+    TextureClient& client = port[k];
+    if (!in_reset_ && !client.offering && !client.queue.empty() && chance(client.valid_rate)) {
+      client.offering = true;
+      client.offer = client.queue.front();
+      client.queue.pop_front();
+    }
+    if (client.offering) {
+      const Quad& quad = client.offer.quad;
+      valid |= 1u << k;
+      set_field(d->s_tex_req_slot, 10 * k, 10, quad.slot);
+      set_field(d->s_tex_req_lane_valid, 4 * k, 4, quad.lane_valid);
+      uint64_t x = 0;
+      uint64_t y = 0;
+      for (int lane = 0; lane < kLanes; lane++) {
+        x |= uint64_t(quad.x[lane]) << (16 * lane);
+        y |= uint64_t(quad.y[lane]) << (16 * lane);
+      }
+      set_field(d->s_tex_req_x, 64 * k, 64, x);
+      set_field(d->s_tex_req_y, 64 * k, 64, y);
+    } else if (!in_reset_) {
+      set_field(d->s_tex_req_slot, 10 * k, 10, random_word());
+      set_field(d->s_tex_req_lane_valid, 4 * k, 4, random_word());
+      set_field(d->s_tex_req_x, 64 * k, 32, random_word());
+      set_field(d->s_tex_req_y, 64 * k + 32, 32, random_word());
+    }
+    client.ready = !in_reset_ && chance(client.ready_rate);
+    if (client.ready) ready |= 1u << k;
+  }
+  d->s_tex_req_valid = static_cast<uint8_t>(valid);
+  d->m_tex_rsp_ready = static_cast<uint8_t>(ready);
+
+  // configuration port
+  bool aw_valid = false;
+  bool w_valid = false;
+  bool ar_valid = false;
+  if (!in_reset_) {
+    if (!axil.write_busy && !axil.writes.empty()) {
+      axil.write_op = axil.writes.front();
+      axil.writes.pop_front();
+      axil.write_busy = true;
+      axil.aw_wait = static_cast<int>(below(axil.max_delay + 1));
+      axil.w_wait = static_cast<int>(below(axil.max_delay + 1));
+      axil.aw_done = axil.w_done = axil.b_seen = false;
+    }
+    if (axil.write_busy) {
+      aw_valid = !axil.aw_done && axil.aw_wait == 0;
+      w_valid = !axil.w_done && axil.w_wait == 0;
+      if (axil.aw_wait > 0) axil.aw_wait--;
+      if (axil.w_wait > 0) axil.w_wait--;
+    }
+    if (!axil.read_busy && !axil.reads.empty()) {
+      axil.read_op = axil.reads.front();
+      axil.reads.pop_front();
+      axil.read_busy = true;
+      axil.ar_wait = static_cast<int>(below(axil.max_delay + 1));
+      axil.ar_done = false;
+      axil.read_start = now();
+    }
+    if (axil.read_busy) {
+      ar_valid = !axil.ar_done && axil.ar_wait == 0;
+      if (axil.ar_wait > 0) axil.ar_wait--;
+    }
+    axil.b_ready = chance(axil.b_ready_rate);
+    axil.r_ready = chance(axil.r_ready_rate);
+  } else {
+    axil.b_ready = axil.r_ready = false;
+  }
+  d->s_axil_awvalid = aw_valid;
+  d->s_axil_awaddr = static_cast<uint16_t>(aw_valid ? axil.write_op.addr : random_word());
+  d->s_axil_awprot = static_cast<uint8_t>(random_word() & 7);
+  d->s_axil_wvalid = w_valid;
+  d->s_axil_wdata = w_valid ? axil.write_op.data : random_word();
+  d->s_axil_wstrb = static_cast<uint8_t>((w_valid ? axil.write_op.strb : random_word()) & 0xF);
+  d->s_axil_bready = axil.b_ready;
+  d->s_axil_arvalid = ar_valid;
+  d->s_axil_araddr = static_cast<uint16_t>(ar_valid ? axil.read_op.addr : random_word());
+  d->s_axil_arprot = static_cast<uint8_t>(random_word() & 7);
+  d->s_axil_rready = axil.r_ready;
+
+  // memory ports
+  uint32_t r_valid = 0;
+  uint32_t r_last = 0;
+  uint32_t ar_ready = 0;
+  for (int p = 0; p < kSlices; p++) {
+    const AxiMemory& model = *memories[p];
+    const AxiR& beat = model.r();
+    bool active = !in_reset_ && beat.valid;
+    if (active) r_valid |= 1u << p;
+    if (active && beat.last) r_last |= 1u << p;
+    if (!in_reset_ && model.ar_ready()) ar_ready |= 1u << p;
+    set_field(d->m_axi_rid, 6 * p, 6, active ? beat.id : random_word());
+    set_field(d->m_axi_rresp, 2 * p, 2, active ? beat.resp : random_word());
+    for (int word = 0; word < kBeatWords; word++) {
+      d->m_axi_rdata[p * kBeatWords + word] = active ? beat.data[word] : 0xDEADBEEFu;
+    }
+  }
+  d->m_axi_rvalid = static_cast<uint8_t>(r_valid);
+  d->m_axi_rlast = static_cast<uint8_t>(r_last);
+  d->m_axi_arready = static_cast<uint8_t>(ar_ready);
+}
+
+// checks
+
+void TopEnv::check_quiet(uint64_t clock) {
+  Vdut* d = dut();
+  bool quiet = !d->s_tex_req_ready && !d->m_tex_rsp_valid && !d->s_axil_awready && !d->s_axil_wready &&
+               !d->s_axil_bvalid && !d->s_axil_arready && !d->s_axil_rvalid && !d->m_axi_arvalid &&
+               !d->m_axi_rready && !d->irq;
+  if (!quiet) fail("a valid, ready or irq output is high in reset (clock " + std::to_string(clock) + ")");
+}
+
+void TopEnv::observe(uint64_t clock) {
+  Vdut* d = dut();
+  if (in_reset_) {
+    if (reset_edges_ > 0) check_quiet(clock);
+    return;
+  }
+
+  if (!initialized_) {
+    bool any_ready = d->s_tex_req_ready || d->s_axil_awready || d->s_axil_wready || d->s_axil_arready;
+    if (!any_ready) {
+      if (d->m_tex_rsp_valid || d->s_axil_bvalid || d->s_axil_rvalid || d->m_axi_arvalid) {
+        fail("an output is valid during the init walk");
+      }
+      if (clock - release_clock > kInitLimit + 1) {
+        fail("no port ready " + std::to_string(kInitLimit) + " clocks after reset");
+      }
+      observe_memory(clock);
+      return;
+    }
+    initialized_ = true;
+    init_clock = clock;
+    progress_clock_ = clock;
+  }
+
+  if (d->m_axi_rready != 0xF) fail("m_axi_rready low after the init walk");
+  observe_texture(clock);
+  observe_axil(clock);
+  observe_memory(clock);
+}
+
+void TopEnv::observe_texture(uint64_t clock) {
+  Vdut* d = dut();
+  uint32_t valid = d->s_tex_req_valid;
+  uint32_t ready = d->s_tex_req_ready;
+  uint32_t response_valid = d->m_tex_rsp_valid;
+
+  for (int k = 0; k < kPorts; k++) {
+    TextureClient& client = port[k];
+    if (((valid & ready) >> k) & 1) {
+      Pending pending;
+      pending.quad = client.offer.quad;
+      pending.tag = client.offer.tag;
+      pending.accepted = clock;
+      pending.serial = serial_++;
+      client.inflight.push_back(pending);
+      client.offering = false;
+      client.accepted++;
+      client.first_accept = std::min(client.first_accept, clock);
+      client.last_accept = clock;
+      progress_clock_ = clock;
+    }
+
+    if (!((response_valid >> k) & 1)) {
+      if (client.held) fail("port " + std::to_string(k) + ": response withdrawn before it was taken");
+      client.held = false;
+      continue;
+    }
+
+    QuadResponse response;
+    response.lane_valid = static_cast<uint8_t>(field(d->m_tex_rsp_lane_valid, 4 * k, 4));
+    response.lane_error = static_cast<uint8_t>(field(d->m_tex_rsp_lane_error, 4 * k, 4));
+    for (int lane = 0; lane < kLanes; lane++) {
+      uint32_t words[kSectorBytes / 4];
+      for (int word = 0; word < kSectorBytes / 4; word++) {
+        words[word] = d->m_tex_rsp_data[k * (kLanes * kLaneBits / 32) + lane * (kLaneBits / 32) + word];
+      }
+      std::memcpy(response.data[lane], words, kSectorBytes);
+    }
+    if (client.held && std::memcmp(&response, &client.held_response, sizeof response) != 0) {
+      fail("port " + std::to_string(k) + ": response changed while it waited for ready");
+    }
+    if (!client.ready) {
+      client.held = true;
+      client.held_response = response;
+      continue;
+    }
+
+    client.held = false;
+    progress_clock_ = clock;
+    if (client.inflight.empty()) {
+      fail("port " + std::to_string(k) + ": response without an accepted quad");
+      continue;
+    }
+    Pending pending = client.inflight.front();
+    client.inflight.pop_front();
+    client.answered++;
+    std::string why;
+    if (!reference.check(pending.quad, pending.accepted, clock, response, &why)) {
+      fail("port " + std::to_string(k) + " quad accepted at " + std::to_string(pending.accepted) + ": " + why);
+    } else if (extra_check && !extra_check(k, pending, response, &why)) {
+      fail("port " + std::to_string(k) + " quad accepted at " + std::to_string(pending.accepted) + ": " + why);
+    }
+    if (on_answer) on_answer(k, pending, response, clock);
+  }
+}
+
+void TopEnv::observe_axil(uint64_t clock) {
+  Vdut* d = dut();
+
+  if (d->s_axil_bvalid) {
+    if (!axil.write_busy || !axil.aw_done || !axil.w_done) {
+      fail("B response without a complete write");
+    } else {
+      if (!axil.b_seen) {
+        axil.b_seen = true;
+        axil.b_first = clock;
+        axil.write_expect = registers.write(axil.write_op.addr, axil.write_op.data, axil.write_op.strb);
+        const RegisterAccess& access = axil.write_expect;
+        if (access.commit) reference.commit(access.slot, access.descriptor, clock);
+        if (access.config_error) expected_errors |= 1u << kErrConfig;
+        if ((axil.write_op.addr & 0xFFFC) == reg::kErrStatus) expected_errors &= ~axil.write_op.data;
+        if ((axil.write_op.addr & 0xFFFC) == reg::kBeatCap && !access.config_error) {
+          note_cap(registers.beat_cap(), clock);
+        }
+        if (on_b) on_b(axil.write_op, clock);
+      }
+      if (axil.b_ready) {
+        uint32_t resp = d->s_axil_bresp;
+        const RegisterAccess& access = axil.write_expect;
+        if (axil.write_op.check && !access.any_response && resp != access.resp) {
+          fail("write " + hex(axil.write_op.addr) + " data " + hex(axil.write_op.data) + " strobe " +
+               hex(axil.write_op.strb) + ": BRESP " + std::to_string(resp) + ", expected " +
+               std::to_string(access.resp));
+        }
+        axil.write_busy = false;
+        progress_clock_ = clock;
+        AxilOp finished = axil.write_op;
+        if (finished.done) finished.done(resp, 0);
+      }
+    }
+  }
+  if (d->s_axil_awvalid && d->s_axil_awready) axil.aw_done = true;
+  if (d->s_axil_wvalid && d->s_axil_wready) axil.w_done = true;
+
+  if (d->s_axil_rvalid) {
+    if (!axil.read_busy || !axil.ar_done) {
+      fail("R response without a read");
+    } else if (axil.r_ready) {
+      uint32_t resp = d->s_axil_rresp;
+      uint32_t data = d->s_axil_rdata;
+      RegisterAccess expect = registers.read(axil.read_op.addr);
+      if (axil.read_op.check && !expect.any_response) {
+        if (resp != expect.resp) {
+          fail("read " + hex(axil.read_op.addr) + ": RRESP " + std::to_string(resp) + ", expected " +
+               std::to_string(expect.resp));
+        } else if (expect.data_known && resp == 0 && data != expect.data) {
+          fail("read " + hex(axil.read_op.addr) + ": data " + hex(data) + ", expected " + hex(expect.data));
+        } else if (resp == 2 && data != 0) {
+          fail("read " + hex(axil.read_op.addr) + " returned SLVERR with data " + hex(data));
+        }
+      }
+      if (expect.config_error) expected_errors |= 1u << kErrConfig;
+      axil.read_busy = false;
+      progress_clock_ = clock;
+      AxilOp finished = axil.read_op;
+      if (finished.done) finished.done(resp, data);
+    }
+  }
+  if (d->s_axil_arvalid && d->s_axil_arready) axil.ar_done = true;
+}
+
+void TopEnv::observe_memory(uint64_t clock) {
+  Vdut* d = dut();
+  for (int p = 0; p < kSlices; p++) {
+    AxiAr ar;
+    ar.valid = (d->m_axi_arvalid >> p) & 1;
+    ar.id = static_cast<uint32_t>(field(d->m_axi_arid, 6 * p, 6));
+    ar.addr = field(d->m_axi_araddr, 40 * p, 40);
+    ar.len = static_cast<uint32_t>(field(d->m_axi_arlen, 8 * p, 8));
+    ar.size = static_cast<uint32_t>(field(d->m_axi_arsize, 3 * p, 3));
+    ar.burst = static_cast<uint32_t>(field(d->m_axi_arburst, 2 * p, 2));
+    ar.cache = static_cast<uint32_t>(field(d->m_axi_arcache, 4 * p, 4));
+    ar.prot = static_cast<uint32_t>(field(d->m_axi_arprot, 3 * p, 3));
+    bool r_ready = (d->m_axi_rready >> p) & 1;
+    memories[p]->clock(clock, ar, r_ready);
+    if (!memories[p]->violation().empty()) fail(memories[p]->violation());
+  }
+}
+
+void TopEnv::note_cap(uint32_t cap, uint64_t clock) {
+  cap_next_ = cap;
+  cap_switch_ = clock + 9;
+  for (auto& model : memories) model->config.beat_cap = std::max(cap_now_, cap);
+}
+
+void TopEnv::check_read(int slice, const AxiReadRecord& read) {
+  const Region* region = region_of(read.addr);
+  std::string what = "memory port " + std::to_string(slice) + " read " + hex(read.addr) + " of " +
+                     std::to_string(read.beats) + " beats";
+  if (!region) {
+    fail(what + " outside every surface and metadata area");
+    return;
+  }
+  if (region->kind == kMetadata) {
+    if (read.beats != 1) fail(what + ": a metadata read is one beat");
+    return;
+  }
+  if (read.addr & 0xFF) fail(what + ": a tile read starts at the tile address");
+  if (region->kind == kRawData && read.beats != 8) fail(what + ": a raw tile is read as 8 beats");
+  if (slice_of(read.addr) != uint32_t(slice)) {
+    fail(what + ": the tile belongs to slice " + std::to_string(slice_of(read.addr)));
+  }
+}
+
+// configuration
+
+void TopEnv::queue_write(uint32_t address, uint32_t data, uint32_t strobe, bool check,
+                         std::function<void(uint32_t, uint32_t)> done) {
+  AxilOp op;
+  op.write = true;
+  op.addr = address;
+  op.data = data;
+  op.strb = strobe;
+  op.check = check;
+  op.done = std::move(done);
+  axil.writes.push_back(op);
+}
+
+void TopEnv::queue_read(uint32_t address, bool check, std::function<void(uint32_t, uint32_t)> done) {
+  AxilOp op;
+  op.addr = address;
+  op.check = check;
+  op.done = std::move(done);
+  axil.reads.push_back(op);
+}
+
+bool TopEnv::write_reg(uint32_t address, uint32_t data, uint32_t strobe, uint32_t* resp) {
+  bool finished = false;
+  queue_write(address, data, strobe, true, [&](uint32_t r, uint32_t) {
+    finished = true;
+    if (resp) *resp = r;
+  });
+  return run([&] { return finished; }, 20000, "register write " + hex(address));
+}
+
+bool TopEnv::read_reg(uint32_t address, uint32_t* data, uint32_t* resp) {
+  bool finished = false;
+  queue_read(address, true, [&](uint32_t r, uint32_t value) {
+    finished = true;
+    if (data) *data = value;
+    if (resp) *resp = r;
+  });
+  return run([&] { return finished; }, 20000, "register read " + hex(address));
+}
+
+bool TopEnv::read_stat(int context, int counter, uint64_t* value) {
+  uint32_t low = 0;
+  uint32_t high = 0;
+  if (!read_reg(reg::stat(context, counter), &low)) return false;
+  if (!read_reg(reg::stat(context, counter) + 4, &high)) return false;
+  *value = uint64_t(high & 0xFFFF) << 32 | low;
+  return true;
+}
+
+void TopEnv::queue_commit(uint32_t slot, const Descriptor& descriptor, bool all_words) {
+  for (int word = 0; word < kWordVersion; word++) {
+    uint32_t value = descriptor_word(descriptor, word);
+    if (!all_words && value == descriptor_word(registers.committed(slot), word)) continue;
+    uint32_t ignored = random_word() & ~slot_word_mask(word);
+    queue_write(reg::slot(slot, word), value | ignored);
+  }
+  queue_write(reg::slot(slot, kWordVersion), (descriptor.version & 0xFF) | (random_word() & ~0xFFu));
+}
+
+bool TopEnv::commit(uint32_t slot, const Descriptor& descriptor, bool all_words) {
+  queue_commit(slot, descriptor, all_words);
+  return run([this] { return axil.writes.empty() && !axil.write_busy; }, 40000, "descriptor commit");
+}
+
+// surfaces
+
+uint64_t TopEnv::allocate(uint64_t bytes) {
+  uint64_t base = next_base_;
+  next_base_ += ((bytes + 0xFFF) & ~uint64_t(0xFFF)) + 0x1000 * (1 + below(3));
+  return base;
+}
+
+void TopEnv::add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind) {
+  Region region;
+  region.last = first + bytes - 1;
+  region.context = context;
+  region.kind = kind;
+  regions_[first] = region;
+}
+
+const TopEnv::Region* TopEnv::region_of(uint64_t address) const {
+  auto found = regions_.upper_bound(address);
+  if (found == regions_.begin()) return nullptr;
+  --found;
+  return address <= found->second.last ? &found->second : nullptr;
+}
+
+Surface TopEnv::make_surface(uint32_t slot, uint32_t texel, uint32_t width, uint32_t height,
+                             uint32_t context) {
+  Surface surface;
+  surface.slot = slot;
+  surface.width = width;
+  surface.height = height;
+  uint32_t tiles_across = ((width << texel) + 31) / 32;
+  Descriptor& descriptor = surface.descriptor;
+  descriptor.enable = true;
+  descriptor.texel = texel;
+  descriptor.pitch = (tiles_across * 256 + 511) / 512 + below(2);
+  descriptor.context = context;
+  descriptor.clear = random_word();
+  descriptor.version = below(200);
+  descriptor.base = allocate(surface.data_bytes());
+  add_region(descriptor.base, surface.data_bytes(), static_cast<int>(context), kRawData);
+  fill_random(surface);
+  return surface;
+}
+
+Surface TopEnv::copy_layout(const Surface& surface) {
+  Surface copy = surface;
+  copy.descriptor.base = allocate(surface.data_bytes());
+  add_region(copy.descriptor.base, surface.data_bytes(), static_cast<int>(surface.descriptor.context), kRawData);
+  fill_random(copy);
+  return copy;
+}
+
+void TopEnv::fill_random(const Surface& surface) {
+  uint64_t bytes = surface.data_bytes();
+  std::vector<uint8_t> data(bytes);
+  for (uint64_t i = 0; i < bytes; i += 4) {
+    uint32_t value = random_word();
+    std::memcpy(&data[i], &value, 4);
+  }
+  memory.write(surface.descriptor.base, bytes, data.data());
+}
+
+Quad TopEnv::bilinear(const Surface& surface, uint32_t u, uint32_t v) const {
+  Quad quad;
+  quad.slot = surface.slot;
+  quad.lane_valid = 0xF;
+  for (int lane = 0; lane < kLanes; lane++) {
+    quad.x[lane] = static_cast<uint16_t>((u + (lane & 1)) % surface.width);
+    quad.y[lane] = static_cast<uint16_t>((v + (lane >> 1)) % surface.height);
+  }
+  return quad;
+}
+
+Quad TopEnv::scattered(const Surface& surface) {
+  Quad quad;
+  quad.slot = surface.slot;
+  quad.lane_valid = chance(0.8) ? 0xF : static_cast<uint8_t>(below(16));
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (lane > 0 && chance(0.2)) {
+      quad.x[lane] = quad.x[lane - 1];
+      quad.y[lane] = quad.y[lane - 1];
+      continue;
+    }
+    quad.x[lane] = static_cast<uint16_t>(below(surface.width));
+    quad.y[lane] = static_cast<uint16_t>(below(surface.height));
+  }
+  return quad;
+}
+
+void TopEnv::issue(int port_index, const Quad& quad, int tag) {
+  Request request;
+  request.quad = quad;
+  request.tag = tag;
+  port[port_index].queue.push_back(request);
+}
+
+void TopEnv::set_backpressure(double valid_rate, double ready_rate) {
+  for (auto& client : port) {
+    client.valid_rate = valid_rate;
+    client.ready_rate = ready_rate;
+  }
+}
+
+void TopEnv::set_memory(int latency_min, int latency_max, double ar_ready_rate, double beat_rate) {
+  for (auto& model : memories) {
+    model->config.latency_min = latency_min;
+    model->config.latency_max = latency_max;
+    model->config.ar_ready_rate = ar_ready_rate;
+    model->config.beat_rate = beat_rate;
+  }
+}
+
+}  // namespace top

@@ -1,0 +1,264 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "axi_mem.h"
+#include "harness.h"
+#include "reference.h"
+#include "registers.h"
+
+namespace top {
+
+using namespace ctc;
+
+constexpr int kPorts = 8;
+constexpr int kSlices = 4;
+constexpr uint64_t kInitLimit = 2048;
+constexpr int kLaneBits = 512;
+constexpr int kCoordBits = 16;
+
+// fields of flattened ports, 64 bits at most
+template <typename Port>
+uint64_t field(const Port& port, int lsb, int width) {
+  if constexpr (std::is_integral<Port>::value) {
+    uint64_t value = static_cast<uint64_t>(port) >> lsb;
+    return width >= 64 ? value : value & ((uint64_t(1) << width) - 1);
+  } else {
+    uint64_t value = 0;
+    for (int bit = 0; bit < width;) {
+      int position = lsb + bit;
+      int take = 32 - position % 32;
+      if (take > width - bit) take = width - bit;
+      uint64_t chunk = (uint64_t(port[position / 32]) >> (position % 32)) & ((uint64_t(1) << take) - 1);
+      value |= chunk << bit;
+      bit += take;
+    }
+    return value;
+  }
+}
+
+template <typename Port>
+void set_field(Port& port, int lsb, int width, uint64_t value) {
+  if constexpr (std::is_integral<Port>::value) {
+    uint64_t mask = (width >= 64 ? ~uint64_t(0) : (uint64_t(1) << width) - 1) << lsb;
+    uint64_t current = static_cast<uint64_t>(port);
+    port = static_cast<Port>((current & ~mask) | ((value << lsb) & mask));
+  } else {
+    for (int bit = 0; bit < width;) {
+      int position = lsb + bit;
+      int take = 32 - position % 32;
+      if (take > width - bit) take = width - bit;
+      uint32_t mask = static_cast<uint32_t>(((uint64_t(1) << take) - 1) << (position % 32));
+      uint32_t chunk = static_cast<uint32_t>(((value >> bit) << (position % 32)) & mask);
+      port[position / 32] = (port[position / 32] & ~mask) | chunk;
+      bit += take;
+    }
+  }
+}
+
+struct Request {
+  Quad quad;
+  int tag = 0;
+};
+
+struct Pending {
+  Quad quad;
+  int tag = 0;
+  uint64_t accepted = 0;
+  uint64_t serial = 0;
+};
+
+class TextureClient {
+ public:
+  double valid_rate = 0.8;
+  double ready_rate = 0.8;
+  std::deque<Request> queue;
+  std::deque<Pending> inflight;
+  bool offering = false;
+  Request offer;
+  bool ready = false;
+  bool held = false;
+  QuadResponse held_response;
+  uint64_t accepted = 0;
+  uint64_t answered = 0;
+  uint64_t first_accept = UINT64_MAX;
+  uint64_t last_accept = 0;
+
+  bool busy() const { return offering || !queue.empty() || !inflight.empty(); }
+  void clear() {
+    queue.clear();
+    inflight.clear();
+    offering = false;
+    held = false;
+  }
+};
+
+struct AxilOp {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  uint32_t strb = 0xF;
+  bool check = true;
+  std::function<void(uint32_t resp, uint32_t data)> done;
+};
+
+class AxilDriver {
+ public:
+  int max_delay = 3;
+  double b_ready_rate = 0.7;
+  double r_ready_rate = 0.7;
+  std::deque<AxilOp> writes;
+  std::deque<AxilOp> reads;
+
+  bool write_busy = false;
+  AxilOp write_op;
+  int aw_wait = 0;
+  int w_wait = 0;
+  bool aw_done = false;
+  bool w_done = false;
+  bool b_seen = false;
+  uint64_t b_first = 0;
+  RegisterAccess write_expect;
+  bool b_ready = false;
+
+  bool read_busy = false;
+  AxilOp read_op;
+  int ar_wait = 0;
+  bool ar_done = false;
+  bool r_ready = false;
+  uint64_t read_start = 0;
+
+  bool idle() const { return !write_busy && !read_busy && writes.empty() && reads.empty(); }
+  void clear() {
+    writes.clear();
+    reads.clear();
+    write_busy = false;
+    read_busy = false;
+  }
+};
+
+struct Surface {
+  uint32_t slot = 0;
+  Descriptor descriptor;
+  uint32_t width = 0;
+  uint32_t height = 0;
+
+  uint64_t data_bytes() const { return uint64_t((height + 7) / 8) * descriptor.pitch * 512; }
+};
+
+// Things the harness derives for the statistics check.
+struct Counts {
+  uint64_t fill_beats[kNumContexts] = {};
+  uint64_t sectors[kNumContexts] = {};
+};
+
+class TopEnv {
+ public:
+  explicit TopEnv(uint32_t seed);
+
+  Bench bench;
+  MemoryImage memory;
+  Reference reference{memory};
+  RegisterModel registers;
+  std::vector<std::unique_ptr<AxiMemory>> memories;
+  TextureClient port[kPorts];
+  AxilDriver axil;
+  Counts counts;
+  std::string error;
+  uint64_t watchdog_limit = 20000;
+  uint32_t expected_errors = 0;
+  uint64_t init_clock = 0;
+  uint64_t release_clock = 0;
+
+  // called for every response after it was checked, and for the first clock of every B
+  std::function<void(int port, const Pending&, const QuadResponse&, uint64_t clock)> on_answer;
+  std::function<void(const AxilOp&, uint64_t clock)> on_b;
+  // a response to compare against something stricter than the reference
+  std::function<bool(int port, const Pending&, const QuadResponse&, std::string* why)> extra_check;
+
+  Vdut* dut() { return bench.dut(); }
+  uint64_t now() const { return bench.cycle(); }
+  bool ok() const { return error.empty(); }
+  void fail(const std::string& what);
+
+  // reset for some clocks, then the init walk; with hold_access, a quad on every port and
+  // an AXI4-Lite write and read are offered from the clock reset ends
+  bool start(int reset_clocks = 6, bool hold_access = false);
+  void begin_reset();
+  void release(bool hold_access);
+  bool wait_init();
+  bool initialized() const { return initialized_; }
+  void step();
+  bool run(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+  bool idle() const;
+  bool drain(uint64_t limit = 200000);
+  void idle_clocks(int clocks);
+
+  // configuration
+  void queue_write(uint32_t address, uint32_t data, uint32_t strobe = 0xF, bool check = true,
+                   std::function<void(uint32_t, uint32_t)> done = nullptr);
+  void queue_read(uint32_t address, bool check = true, std::function<void(uint32_t, uint32_t)> done = nullptr);
+  bool write_reg(uint32_t address, uint32_t data, uint32_t strobe = 0xF, uint32_t* resp = nullptr);
+  bool read_reg(uint32_t address, uint32_t* data, uint32_t* resp = nullptr);
+  bool read_stat(int context, int counter, uint64_t* value);
+  void queue_commit(uint32_t slot, const Descriptor& descriptor, bool all_words = false);
+  bool commit(uint32_t slot, const Descriptor& descriptor, bool all_words = false);
+
+  // surfaces and traffic
+  Surface make_surface(uint32_t slot, uint32_t texel, uint32_t width, uint32_t height, uint32_t context);
+  void fill_random(const Surface& surface);
+  Surface copy_layout(const Surface& surface);
+  uint64_t allocate(uint64_t bytes);
+  enum RegionKind { kRawData, kCodedData, kMetadata };
+  void add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind);
+  Quad bilinear(const Surface& surface, uint32_t u, uint32_t v) const;
+  Quad scattered(const Surface& surface);
+  void issue(int port_index, const Quad& quad, int tag = 0);
+  void set_backpressure(double valid_rate, double ready_rate);
+  void set_memory(int latency_min, int latency_max, double ar_ready_rate, double beat_rate);
+  uint64_t total_answered() const;
+
+  uint32_t random_word() { return bench.word(); }
+  uint32_t below(uint32_t limit) { return bench.below(limit); }
+  bool chance(double probability) { return bench.chance(probability); }
+
+ private:
+  void drive();
+  void observe(uint64_t clock);
+  void observe_texture(uint64_t clock);
+  void observe_axil(uint64_t clock);
+  void observe_memory(uint64_t clock);
+  void check_quiet(uint64_t clock);
+  void note_cap(uint32_t cap, uint64_t clock);
+  struct Region {
+    uint64_t last = 0;
+    int context = 0;
+    RegionKind kind = kRawData;
+  };
+  const Region* region_of(uint64_t address) const;
+  void check_read(int slice, const AxiReadRecord& read);
+
+  bool in_reset_ = true;
+  int reset_edges_ = 0;
+  bool initialized_ = false;
+  uint64_t progress_clock_ = 0;
+  uint64_t serial_ = 0;
+  int held_delay_ = -1;
+  uint64_t next_base_ = 0;
+  uint32_t cap_now_ = 256;
+  uint32_t cap_next_ = 256;
+  uint64_t cap_switch_ = 0;
+  std::map<uint64_t, Region> regions_;
+};
+
+std::string hex(uint64_t value);
+
+}  // namespace top
