@@ -154,6 +154,10 @@ void AxiMemory::choose_beat(uint64_t now) {
   r_.id = read.record.id;
   std::memcpy(r_.data, read.data.data() + size_t(beat) * kBeatBytes, kBeatBytes);
   r_.resp = int(beat) == read.record.error_beat ? read.record.error_resp : kRespOkay;
+  // a failing beat carries no usable data
+  if (r_.resp != kRespOkay) {
+    for (auto& word : r_.data) word = 0xBAD0BAD0u ^ uint32_t(random_());
+  }
   r_.last = beat + 1 == read.record.beats;
   r_serial_ = chosen;
 }

@@ -398,7 +398,7 @@ bool axi_memory() {
       uint32_t number = beat_count[beat.id]++;
       uint8_t expected[kBeatBytes];
       image.read(address + uint64_t(number) * kBeatBytes, kBeatBytes, expected);
-      check(std::memcmp(expected, beat.data, kBeatBytes) == 0, "beat data");
+      check(beat.resp != kRespOkay || std::memcmp(expected, beat.data, kBeatBytes) == 0, "beat data");
       check(clock >= queue.front().second + 100, "beat earlier than 100 clocks");
       if (beat.resp != kRespOkay) errors++;
       if (!previous_last && previous_id != beat.id) interleaved = true;
