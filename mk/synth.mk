@@ -1,0 +1,39 @@
+SYNTH_DIR := $(BUILD_DIR)/synth
+SYNTH_CONFIG := $(abspath syn/config.mk)
+SYNTH_CORES ?= 2
+SYNTH_UNITS := ctc_l1 ctc_xbar ctc_l2_slice ctc_desc_table ctc_ctrl
+SYNTH_PATHS ?= 20
+SYNTH_HEAVY_FANOUT ?= 32
+
+# flow call for one top
+synth_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) \
+  WORK_HOME=$(abspath $(SYNTH_DIR)) CTC_TOP=$(1) NUM_CORES=$(SYNTH_CORES) $(2)
+
+# timing report, which fails on negative setup slack
+synth_timing = CTC_TIMING_DB=$(2) CTC_TIMING_SDC=$(3) CTC_TIMING_PATHS=$(SYNTH_PATHS) \
+  CTC_TIMING_FANOUT=$(SYNTH_HEAVY_FANOUT) \
+  $(call synth_flow,$(1),run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=$(4))
+
+check_flow = @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+check_unit = @case " $(SYNTH_UNITS) " in *" $(UNIT) "*) ;; \
+  *) echo "UNIT must be one of: $(SYNTH_UNITS)"; exit 1;; esac
+
+.PHONY: synth synth-unit synth-place
+
+synth:
+	$(check_flow)
+	$(call synth_flow,ctc_top,synth)
+	$(call synth_timing,ctc_top,1_synth.odb,1_synth.sdc,ctc_timing_synth)
+
+synth-unit:
+	$(check_unit)
+	$(check_flow)
+	$(call synth_flow,$(UNIT),synth)
+	$(call synth_timing,$(UNIT),1_synth.odb,1_synth.sdc,ctc_timing_synth)
+
+# placement with repair_design and repair_timing
+synth-place:
+	$(check_unit)
+	$(check_flow)
+	$(call synth_flow,$(UNIT),place_repair_timing)
+	$(call synth_timing,$(UNIT),3_6_place_repair_timing.odb,3_place.sdc,ctc_timing_place)

@@ -1,0 +1,53 @@
+# design selection
+CTC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+CTC_TOP ?= ctc_top
+CTC_FILE_LIST ?= $(CTC_ROOT)/rtl/$(CTC_TOP).f
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(CTC_TOP)
+export DESIGN_NICKNAME = $(CTC_TOP)
+
+# sources
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(addprefix $(CTC_ROOT)/,$(filter %.v %.sv,$(shell cat $(CTC_FILE_LIST))))
+export VERILOG_INCLUDE_DIRS = $(CTC_ROOT)/rtl/include
+export VERILOG_DEFINES = -D CTC_ASAP7
+export SDC_FILE = $(CTC_ROOT)/syn/constraints.sdc
+
+# macros behind ctc_ram_sp and ctc_ram_1r1w
+CTC_MACROS_ctc_l1 = fakeram7_64x256
+CTC_MACROS_ctc_l1_data = fakeram7_64x256
+CTC_MACROS_ctc_l2_slice = fakeram7_256x256 fakeregfile_128x64
+CTC_MACROS_ctc_l2_tag = fakeram7_256x256 fakeregfile_128x64
+CTC_MACROS_ctc_mshr = fakeregfile_128x64
+CTC_MACROS_ctc_desc_table = fakeram_256x128
+CTC_MACROS_ctc_top = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeram_256x128
+CTC_MACROS ?= $(CTC_MACROS_$(CTC_TOP))
+
+export ADDITIONAL_LEFS = $(foreach macro,$(CTC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CTC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners
+# The fakeram Liberty views have one typical corner, so the macros carry the
+# same timing in both corners and only the standard cells change.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# synthesis
+# The generic abc pass is skipped so that adders keep their Kogge-Stone map
+# instead of becoming ripple chains. The adder map is left empty because it
+# targets FAx1 and HAxp5, which are slow and partly on the dont-use list.
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export SYNTH_HIERARCHICAL ?= 1
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT ?= 100

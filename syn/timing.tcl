@@ -1,0 +1,148 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design $::env(CTC_TIMING_DB) $::env(CTC_TIMING_SDC)
+
+set corner WC
+set path_count $::env(CTC_TIMING_PATHS)
+set heavy_fanout $::env(CTC_TIMING_FANOUT)
+set placed [expr {[string index [file tail $::env(CTC_TIMING_DB)] 0] >= 3}]
+if { $placed } {
+  estimate_parasitics -placement
+}
+
+proc net_fanout { pin } {
+  if { [get_property $pin is_port] } {
+    set net [get_nets -quiet [get_full_name $pin]]
+  } else {
+    set net [get_nets -quiet -of_objects $pin]
+  }
+  if { $net == "" } {
+    return 0
+  }
+  return [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+}
+
+# size
+set block [ord::get_db_block]
+set cell_count 0
+set macro_count 0
+set macro_area 0.0
+set cell_area 0.0
+set dbu [expr {double([$block getDbUnitsPerMicron])}]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {[$master getWidth] * [$master getHeight] / $dbu / $dbu}]
+  if { [$master isBlock] } {
+    incr macro_count
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    incr cell_count
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+
+puts ""
+puts "design $::env(DESIGN_NAME) from $::env(CTC_TIMING_DB), corner $corner"
+puts [format "standard cells %d, area %.1f um2" $cell_count $cell_area]
+puts [format "macros %d, area %.1f um2" $macro_count $macro_area]
+puts [format "worst setup slack %.1f ps" [sta::worst_slack -max -scene $corner]]
+puts [format "total negative setup slack %.1f ps" [sta::total_negative_slack -max -scene $corner]]
+puts "failing setup endpoints [sta::endpoint_violation_count max]"
+
+# worst path families
+# Bit and array indices are folded, so each line stands for the worst of a
+# group of parallel paths. Levels count the cell outputs after the launch
+# point. The heavy delay is the part of the path spent driving nets with at
+# least CTC_TIMING_FANOUT loads, which placement buffers, so a path whose
+# slack is mostly heavy delay is a fanout problem rather than a depth one.
+proc fold_indices { name } {
+  regsub -all {\\?\[[0-9]+\\?\]} $name {[*]} name
+  regsub -all {_[0-9]+_} $name {_N_} name
+  return $name
+}
+
+puts ""
+puts "worst $path_count setup path families (heavy fanout is $heavy_fanout loads or more)"
+set path_ends [find_timing_paths -path_delay max -scenes $corner \
+  -group_path_count [expr {$path_count * 100}] -endpoint_path_count 1 -sort_by_slack]
+set families {}
+set rows {}
+set names {}
+foreach path_end $path_ends {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  set family "[fold_indices $start] [fold_indices $end]"
+  if { [dict exists $families $family] } {
+    dict incr families $family
+    continue
+  }
+  if { [dict size $families] >= $path_count } {
+    continue
+  }
+  dict set families $family 1
+  set levels 0
+  set worst_fanout 0
+  set heavy_delay 0.0
+  set previous_arrival 0.0
+  set carry 0
+  set first 1
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    set arrival [get_property $point arrival]
+    set step [expr {$arrival - $previous_arrival}]
+    if { $carry } {
+      set heavy_delay [expr {$heavy_delay + $step}]
+    }
+    set carry 0
+    if { [get_property $pin direction] == "output" || ($first && [get_property $pin is_port]) } {
+      if { !$first } {
+        incr levels
+      }
+      set fanout [net_fanout $pin]
+      if { $fanout > $worst_fanout } {
+        set worst_fanout $fanout
+      }
+      if { $fanout >= $heavy_fanout } {
+        set heavy_delay [expr {$heavy_delay + $step}]
+        set carry 1
+      }
+    }
+    set previous_arrival $arrival
+    set first 0
+  }
+  dict set rows $family [format "%9.1f %6d %7d %9.1f" [get_property $path_end slack] $levels \
+    $worst_fanout $heavy_delay]
+  dict set names $family "$start -> $end"
+}
+puts [format "%9s %6s %7s %9s %6s  %s" slack levels fanout heavy paths "startpoint -> endpoint"]
+dict for {family row} $rows {
+  puts [format "%s %6d  %s" $row [dict get $families $family] [dict get $names $family]]
+}
+
+# heavy nets
+puts ""
+puts "nets with $heavy_fanout loads or more"
+set heavy_nets {}
+foreach net [$block getNets] {
+  if { [$net getSigType] != "SIGNAL" } {
+    continue
+  }
+  set loads [expr {[llength [$net getITerms]] + [llength [$net getBTerms]] - 1}]
+  if { $loads >= $heavy_fanout } {
+    lappend heavy_nets [list $loads [$net getName]]
+  }
+}
+set heavy_nets [lsort -integer -decreasing -index 0 $heavy_nets]
+puts "[llength $heavy_nets] nets"
+foreach entry [lrange $heavy_nets 0 29] {
+  puts [format "%7d  %s" {*}$entry]
+}
+
+# worst path in full
+puts ""
+report_checks -path_delay max -scenes $corner -fields {fanout cap slew} -digits 1
+
+if { [sta::worst_slack -max -scene $corner] < 0 } {
+  puts "setup fails at corner $corner"
+  exit 1
+}
+puts "setup met at corner $corner"
