@@ -22,11 +22,13 @@ Watchdog           A test fails when nothing is accepted, answered or returned f
 The testbench also checks the port rules that the scoreboard does not see:
 
 * every valid and ready output and ``irq`` is low from the first edge of a reset, and no output is valid during the init walk,
+* no ready output follows the valid input of its channel within a clock, and no valid output follows the ready input, which is probed every 97 clocks by flipping each input alone and settling the design again,
 * some ready output rises at most 2,048 clocks after ``rst_n`` rises, and ``m_axi_rready`` stays high afterwards,
 * a texture response or an AR request holds its payload until it is taken,
 * a B or R response never arrives without a complete write or read,
 * every memory read is a 32-byte INCR burst of 1 to 8 beats with ARCACHE 4'b0011 and ARPROT 0 that does not cross 4 KiB,
 * a tile read starts at a tile address and is issued by the slice that the address hash selects, and a raw tile is read as 8 beats,
+* no read names a surface that was made before the last reset,
 * an ID is reused while a read under it is outstanding only when that read is a single metadata beat,
 * the beats outstanding on a port never exceed BEAT_CAP, where a new cap is trusted 9 clocks after its B response.
 
@@ -39,7 +41,7 @@ The model (``dv/model``) holds the memory image, the register state and the desc
 Part           Contents
 ============== ===================================================================================
 Memory image   Sparse 40-bit byte image. Bytes never written read as a hash of their address. The testbench writes surfaces, metadata and the upscaler's intermediate surface into it, and the memory models read it when a read address is accepted.
-Registers      Every register of the map with its reset value, range rules, staging buffer and commit. It predicts BRESP, RRESP and read data, and the descriptor that each VERSION write commits.
+Registers      Every register of the map with its reset value, range rules, staging buffer and commit. It predicts BRESP, RRESP and read data, and the descriptor that each VERSION write commits. A read that overlaps a write may return the value from before or after that write.
 History        Every commit of a slot with the first clock of its B response. A reset records a cleared descriptor for every slot.
 Codec          Encoder and decoder of the lossless format. The encoder chooses the constant code when every texel equals the clear value, raw above 224 bytes, and otherwise the smallest code that holds the payload, with each channel based at its minimum.
 ============== ===================================================================================
@@ -58,9 +60,9 @@ Test               Seed Coverage
 ================== ==== ==========================================================================
 smoke              1    A quad held on every port and an AXI4-Lite write and read held from reset, so they meet the first clock after the init walk. A dozen quads on one port after a commit.
 registers          2    Reset values of every register and counter, range rules, SLVERR on unmapped addresses with zero read data, ERR_STATUS write-one-to-clear and ``irq``, staging conflicts, a commit of the version alone, byte strobes, and 400 random accesses against the register model.
-random             11   Six surfaces with texel sizes of 1, 2, 4 and 8 bytes on all eight ports, 1,500 quads per port of bilinear footprints, scattered lanes, repeated lanes, partial and empty lane masks and disabled slots. Descriptor commits that swap a slot between two bases, and legal writes of partition mode, way masks (empty ones too), weights, quotas, floors, token buckets and BEAT_CAP, all under traffic.
-random             12   As above with another seed.
-random             13   As above with another seed.
+random             11   Six surfaces with texel sizes of 1, 2, 4 and 8 bytes on all eight ports, 1,500 quads per port of bilinear footprints, scattered lanes, repeated lanes, partial and empty lane masks and disabled slots. Descriptor commits that swap a slot between two bases, and legal writes of partition mode, way masks (empty ones too), weights, quotas, floors, token buckets and BEAT_CAP, all under traffic. One surface grows to 512 by 256 texels, far beyond an L1.
+random             12   As above with surfaces of at most 176 by 104 texels.
+random             13   As seed 12, with response ready at 30%, ARREADY at 30%, a beat in only half of the clocks and AXI4-Lite responses taken at 30%.
 errors             21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where every sector at or after the failing beat must fail. ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep.
 reset              31   Three resets in mid-traffic with reads, responses and a commit in flight, registers back at reset values afterwards, a reset inside the init walk, and accesses held into the first clock after each walk.
 versions           41   24 bumps between passes over one surface, two of every three with new contents. 30 commits that swap a slot between two bases while four ports issue a quad per clock, with the count of quads accepted within 4 clocks of a B response. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
@@ -113,6 +115,15 @@ Throughput is measured on an all-hit bilinear trace. Every L1 is first warmed wi
 The statistics check runs a directed mix on two contexts, plus disabled-slot quads of one of them, drains, and compares the counters of every context with the testbench's counts. FILL_BYTES must equal 32 times the beats that the memory models returned for that context's surfaces. L1_HITS plus L1_MISSES must equal the distinct sectors of every quad without a descriptor error, L2_HITS plus L2_MISSES must equal L1_MISSES, and after the first pass L1_MISSES and L2_MISSES must be at least the sectors new to each L1 and the tiles fetched. The mix runs a second time on the deltas.
 
 The isolation, fairness and fill-cost targets are not measured by the top-level tests yet.
+
+=========== ================================ ========================================= ================
+Target      Required                         Measured                                  Run
+=========== ================================ ========================================= ================
+Throughput  3.80 lookups per clock per L1    4.00 on every L1 (65,536 quads per port)  top-throughput
+Isolation   within 2 points and 10% of solo  not measured                              none
+Fairness    within 5% of the weighted share  not measured                              none
+Fill cost   at most 4 clocks more            not measured                              none
+=========== ================================ ========================================= ================
 
 Known failures
 --------------

@@ -1,5 +1,6 @@
 #include "axi_mem.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -33,6 +34,9 @@ void AxiMemory::clock(uint64_t now, const AxiAr& ar, bool r_ready) {
   }
 
   if (r_.valid && r_ready) deliver(now);
+
+  // the cap is judged when the master first offers a read, as it cannot withdraw it
+  if (ar.valid && !ar_pending_) offered_cap_ = config.beat_cap;
 
   if (ar.valid && ar_ready_) {
     accept(now, ar);
@@ -70,9 +74,10 @@ void AxiMemory::accept(uint64_t now, const AxiAr& ar) {
 
   outstanding_beats_ += beats;
   if (outstanding_beats_ > peak_beats_) peak_beats_ = outstanding_beats_;
-  if (outstanding_beats_ > config.beat_cap) {
+  uint32_t cap = std::max(config.beat_cap, offered_cap_);
+  if (outstanding_beats_ > cap) {
     flag(now, what + ": " + std::to_string(outstanding_beats_) + " beats outstanding above the cap of " +
-                  std::to_string(config.beat_cap));
+                  std::to_string(cap));
   }
 
   Read read;

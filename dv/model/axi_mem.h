@@ -133,6 +133,7 @@ class AxiMemory {
   uint64_t r_serial_ = 0;
   AxiAr held_ar_;
   bool ar_pending_ = false;
+  uint32_t offered_cap_ = 0;
   uint32_t outstanding_beats_ = 0;
   uint32_t peak_beats_ = 0;
   uint64_t beats_returned_ = 0;

@@ -48,7 +48,6 @@ void TopEnv::begin_reset() {
   axil.clear();
   for (auto& model : memories) model->reset();
   registers.reset();
-  expected_errors = 0;
   cap_now_ = cap_next_ = 256;
   cap_switch_ = 0;
   for (auto& model : memories) model->config.beat_cap = 256;
@@ -96,6 +95,7 @@ void TopEnv::step() {
 
   drive();
   bench.settle();
+  if (initialized_ && !in_reset_ && clock % 97 == 0) probe_combinational();
   observe(clock);
   if (!bench.tick()) fail("assertion failed in a bound checker");
   if (in_reset_) reset_edges_++;
@@ -210,7 +210,6 @@ void TopEnv::drive() {
       axil.read_busy = true;
       axil.ar_wait = static_cast<int>(below(axil.max_delay + 1));
       axil.ar_done = false;
-      axil.read_start = now();
     }
     if (axil.read_busy) {
       ar_valid = !axil.ar_done && axil.ar_wait == 0;
@@ -263,6 +262,37 @@ void TopEnv::check_quiet(uint64_t clock) {
                !d->s_axil_bvalid && !d->s_axil_arready && !d->s_axil_rvalid && !d->m_axi_arvalid &&
                !d->m_axi_rready && !d->irq;
   if (!quiet) fail("a valid, ready or irq output is high in reset (clock " + std::to_string(clock) + ")");
+}
+
+// A ready output must not follow the valid input of its channel, nor a valid output the
+// ready input, within one clock. Each input is flipped alone and the settled output compared.
+void TopEnv::probe_combinational() {
+  Vdut* d = dut();
+  struct Probe {
+    const char* what;
+    std::function<void()> flip;
+    std::function<uint32_t()> output;
+  };
+  const Probe probes[] = {
+      {"s_tex_req_ready on s_tex_req_valid", [d] { d->s_tex_req_valid ^= 0xFF; }, [d] { return uint32_t(d->s_tex_req_ready); }},
+      {"s_axil_awready on s_axil_awvalid", [d] { d->s_axil_awvalid ^= 1; }, [d] { return uint32_t(d->s_axil_awready); }},
+      {"s_axil_wready on s_axil_wvalid", [d] { d->s_axil_wvalid ^= 1; }, [d] { return uint32_t(d->s_axil_wready); }},
+      {"s_axil_arready on s_axil_arvalid", [d] { d->s_axil_arvalid ^= 1; }, [d] { return uint32_t(d->s_axil_arready); }},
+      {"m_axi_rready on m_axi_rvalid", [d] { d->m_axi_rvalid ^= 0xF; }, [d] { return uint32_t(d->m_axi_rready); }},
+      {"m_tex_rsp_valid on m_tex_rsp_ready", [d] { d->m_tex_rsp_ready ^= 0xFF; }, [d] { return uint32_t(d->m_tex_rsp_valid); }},
+      {"s_axil_bvalid on s_axil_bready", [d] { d->s_axil_bready ^= 1; }, [d] { return uint32_t(d->s_axil_bvalid); }},
+      {"s_axil_rvalid on s_axil_rready", [d] { d->s_axil_rready ^= 1; }, [d] { return uint32_t(d->s_axil_rvalid); }},
+      {"m_axi_arvalid on m_axi_arready", [d] { d->m_axi_arready ^= 0xF; }, [d] { return uint32_t(d->m_axi_arvalid); }},
+  };
+  for (const Probe& probe : probes) {
+    uint32_t before = probe.output();
+    probe.flip();
+    bench.settle();
+    uint32_t after = probe.output();
+    probe.flip();
+    bench.settle();
+    if (before != after) fail(std::string("combinational path: ") + probe.what);
+  }
 }
 
 void TopEnv::observe(uint64_t clock) {
@@ -374,8 +404,6 @@ void TopEnv::observe_axil(uint64_t clock) {
         axil.write_expect = registers.write(axil.write_op.addr, axil.write_op.data, axil.write_op.strb);
         const RegisterAccess& access = axil.write_expect;
         if (access.commit) reference.commit(access.slot, access.descriptor, clock);
-        if (access.config_error) expected_errors |= 1u << kErrConfig;
-        if ((axil.write_op.addr & 0xFFFC) == reg::kErrStatus) expected_errors &= ~axil.write_op.data;
         if ((axil.write_op.addr & 0xFFFC) == reg::kBeatCap && !access.config_error) {
           note_cap(registers.beat_cap(), clock);
         }
@@ -406,24 +434,34 @@ void TopEnv::observe_axil(uint64_t clock) {
       uint32_t resp = d->s_axil_rresp;
       uint32_t data = d->s_axil_rdata;
       RegisterAccess expect = registers.read(axil.read_op.addr);
-      if (axil.read_op.check && !expect.any_response) {
-        if (resp != expect.resp) {
-          fail("read " + hex(axil.read_op.addr) + ": RRESP " + std::to_string(resp) + ", expected " +
-               std::to_string(expect.resp));
-        } else if (expect.data_known && resp == 0 && data != expect.data) {
-          fail("read " + hex(axil.read_op.addr) + ": data " + hex(data) + ", expected " + hex(expect.data));
-        } else if (resp == 2 && data != 0) {
-          fail("read " + hex(axil.read_op.addr) + " returned SLVERR with data " + hex(data));
-        }
+
+      // a write in flight with the read may land on either side of it
+      std::vector<RegisterAccess> options = {expect, axil.read_early};
+      if (axil.write_busy && !axil.b_seen) {
+        RegisterModel ahead = registers;
+        ahead.write(axil.write_op.addr, axil.write_op.data, axil.write_op.strb);
+        options.push_back(ahead.read(axil.read_op.addr));
       }
-      if (expect.config_error) expected_errors |= 1u << kErrConfig;
+      bool matched = !axil.read_op.check;
+      for (const RegisterAccess& option : options) {
+        bool data_ok = resp == 2 ? data == 0 : !option.data_known || data == option.data;
+        matched |= option.any_response || (resp == option.resp && data_ok);
+      }
+      if (!matched) {
+        fail("read " + hex(axil.read_op.addr) + ": RRESP " + std::to_string(resp) + " data " + hex(data) +
+             ", expected RRESP " + std::to_string(expect.resp) +
+             (expect.data_known ? " data " + hex(expect.data) : std::string()));
+      }
       axil.read_busy = false;
       progress_clock_ = clock;
       AxilOp finished = axil.read_op;
       if (finished.done) finished.done(resp, data);
     }
   }
-  if (d->s_axil_arvalid && d->s_axil_arready) axil.ar_done = true;
+  if (d->s_axil_arvalid && d->s_axil_arready) {
+    axil.ar_done = true;
+    axil.read_early = registers.read(axil.read_op.addr);
+  }
 }
 
 void TopEnv::observe_memory(uint64_t clock) {
@@ -456,6 +494,10 @@ void TopEnv::check_read(int slice, const AxiReadRecord& read) {
                      std::to_string(read.beats) + " beats";
   if (!region) {
     fail(what + " outside every surface and metadata area");
+    return;
+  }
+  if (region->retired) {
+    fail(what + ": a surface that no request since the last reset names");
     return;
   }
   if (region->kind == kMetadata) {
@@ -548,6 +590,10 @@ void TopEnv::add_region(uint64_t first, uint64_t bytes, int context, RegionKind 
   region.context = context;
   region.kind = kind;
   regions_[first] = region;
+}
+
+void TopEnv::retire_regions() {
+  for (auto& entry : regions_) entry.second.retired = true;
 }
 
 const TopEnv::Region* TopEnv::region_of(uint64_t address) const {

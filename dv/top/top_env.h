@@ -134,7 +134,7 @@ class AxilDriver {
   int ar_wait = 0;
   bool ar_done = false;
   bool r_ready = false;
-  uint64_t read_start = 0;
+  RegisterAccess read_early;
 
   bool idle() const { return !write_busy && !read_busy && writes.empty() && reads.empty(); }
   void clear() {
@@ -154,10 +154,9 @@ struct Surface {
   uint64_t data_bytes() const { return uint64_t((height + 7) / 8) * descriptor.pitch * 512; }
 };
 
-// Things the harness derives for the statistics check.
+// beats returned per context, for the statistics check
 struct Counts {
   uint64_t fill_beats[kNumContexts] = {};
-  uint64_t sectors[kNumContexts] = {};
 };
 
 class TopEnv {
@@ -174,7 +173,6 @@ class TopEnv {
   Counts counts;
   std::string error;
   uint64_t watchdog_limit = 20000;
-  uint32_t expected_errors = 0;
   uint64_t init_clock = 0;
   uint64_t release_clock = 0;
 
@@ -219,6 +217,8 @@ class TopEnv {
   uint64_t allocate(uint64_t bytes);
   enum RegionKind { kRawData, kCodedData, kMetadata };
   void add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind);
+  // reads of surfaces made before this call fail, for work abandoned by a reset
+  void retire_regions();
   Quad bilinear(const Surface& surface, uint32_t u, uint32_t v) const;
   Quad scattered(const Surface& surface);
   void issue(int port_index, const Quad& quad, int tag = 0);
@@ -237,11 +237,13 @@ class TopEnv {
   void observe_axil(uint64_t clock);
   void observe_memory(uint64_t clock);
   void check_quiet(uint64_t clock);
+  void probe_combinational();
   void note_cap(uint32_t cap, uint64_t clock);
   struct Region {
     uint64_t last = 0;
     int context = 0;
     RegionKind kind = kRawData;
+    bool retired = false;
   };
   const Region* region_of(uint64_t address) const;
   void check_read(int slice, const AxiReadRecord& read);

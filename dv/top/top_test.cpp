@@ -225,7 +225,6 @@ bool test_registers(TopEnv& env, const Options&, std::string* why) {
   // random accesses against the register model, versions kept increasing
   std::vector<uint32_t> targets = addresses;
   targets.insert(targets.end(), unmapped.begin(), unmapped.end());
-  uint32_t version[kNumSlots] = {};
   for (int i = 0; i < 400 && env.ok(); i++) {
     uint32_t address = targets[env.below(targets.size())];
     if (env.chance(0.4)) {
@@ -236,8 +235,7 @@ bool test_registers(TopEnv& env, const Options&, std::string* why) {
     uint32_t strobe = env.chance(0.6) ? 0xF : env.below(16);
     if (address >= reg::kSlotBase && ((address >> 2) & 7) == kWordVersion) {
       int s = (address - reg::kSlotBase) / 32;
-      version[s] = env.registers.committed(s).version + 1;
-      data = version[s] | (data & ~0xFFu);
+      data = ((env.registers.committed(s).version + 1) & 0xFF) | (data & ~0xFFu);
       strobe |= 1;
     } else if (address < reg::kSlotBase) {
       strobe = 0xF;
@@ -259,7 +257,16 @@ bool test_registers(TopEnv& env, const Options&, std::string* why) {
 
 bool test_random(TopEnv& env, const Options& options, std::string* why) {
   if (!env.start(6, true)) return settle(env, why);
+
+  // three profiles by seed: moderate, heavy backpressure, and surfaces far larger than an L1
+  int profile = options.seed % 3;
   env.set_backpressure(0.75, 0.7);
+  if (profile == 1) {
+    env.set_backpressure(0.95, 0.3);
+    env.set_memory(100, 300, 0.3, 0.5);
+    env.axil.b_ready_rate = env.axil.r_ready_rate = 0.3;
+  }
+  uint32_t largest = profile == 2 ? 512 : 160;
 
   uint32_t disabled_slot = 1 + 37 * 1;
   std::vector<Surface> surfaces;
@@ -271,8 +278,8 @@ bool test_random(TopEnv& env, const Options& options, std::string* why) {
     } while (slots.count(slot));
     slots.insert(slot);
     uint32_t texel = i < 4 ? i : env.below(4);
-    uint32_t width = 16 + env.below(160);
-    uint32_t height = 8 + env.below(96);
+    uint32_t width = 16 + env.below(i == 5 ? largest : 160);
+    uint32_t height = 8 + env.below(i == 5 ? largest / 2 : 96);
     surfaces.push_back(env.make_surface(slot, texel, width, height, env.below(kNumContexts)));
     if (!env.commit(slot, surfaces.back().descriptor, true)) return settle(env, why);
   }
@@ -470,6 +477,7 @@ bool test_errors(TopEnv& env, const Options&, std::string* why) {
 bool test_reset(TopEnv& env, const Options&, std::string* why) {
   for (int round = 0; round < 3 && env.ok(); round++) {
     if (!env.start(4 + round, round > 0)) return settle(env, why);
+    env.retire_regions();
     std::printf("round %d: init walk %llu clocks\n", round,
                 static_cast<unsigned long long>(env.init_clock - env.release_clock));
     if (round > 0) {
@@ -512,6 +520,7 @@ bool test_reset(TopEnv& env, const Options&, std::string* why) {
   env.release(false);
   for (uint64_t i = 0; i < walk / 2 && !env.initialized() && env.ok(); i++) env.step();
   if (!env.start(5, true)) return settle(env, why);
+  env.retire_regions();
 
   std::vector<Surface> surfaces;
   for (int i = 0; i < 2; i++) {
