@@ -30,7 +30,7 @@ The testbench also checks the port rules that the scoreboard does not see:
 * a tile read starts at a tile address and is issued by the slice that the address hash selects, and a raw tile is read as 8 beats,
 * no read names a surface that was made before the last reset,
 * an ID is reused while a read under it is outstanding only when that read is a single metadata beat,
-* the beats outstanding on a port never exceed BEAT_CAP, where a new cap is trusted 9 clocks after its B response.
+* the beats outstanding on a port never exceed BEAT_CAP. A read is judged against the cap in force when it was first offered, because its address cannot be withdrawn, and a new cap is trusted 9 clocks after its B response.
 
 Reference model
 ---------------
