@@ -19,7 +19,11 @@ namespace desc {
 
 constexpr int kNumL1 = 8;
 constexpr int kNumSlice = 4;
-constexpr int kNumCtx = 8;
+// reduced builds set the context count to match NUM_CTX
+#ifndef DESC_NUM_CTX
+#define DESC_NUM_CTX 8
+#endif
+constexpr int kNumCtx = DESC_NUM_CTX;
 constexpr int kNumSlot = 1024;
 constexpr int kSlotW = 10;
 constexpr uint64_t kInitLimit = 2048;
@@ -416,12 +420,15 @@ class Bench {
     dut_->eval();
     context_->timeInc(1);
     cycle_++;
-    if (context_->gotError()) {
+    // under the error limit a failed assertion only counts, it never sets gotError
+    int errors = context_->errorCount();
+    bool clean = errors == errors_seen_ && !context_->gotError();
+    errors_seen_ = errors;
+    if (!clean) {
       context_->gotError(false);
       assertion_failures_++;
-      return false;
     }
-    return true;
+    return clean;
   }
 
   int assertion_failures() const { return assertion_failures_; }
@@ -436,6 +443,7 @@ class Bench {
   std::uniform_real_distribution<double> uniform_{0.0, 1.0};
   uint64_t cycle_ = 0;
   int assertion_failures_ = 0;
+  int errors_seen_ = 0;
 };
 
 // AXI4-Lite master with independent channels

@@ -385,6 +385,7 @@ class Env {
       bool mapped = RegModel::stats_mapped(addr);
       if (!mapped) model.config_error();
       if (r.resp != (mapped ? kOkay : kSlvErr)) fail("statistics read " + hex(addr) + " resp");
+      if (!mapped && r.data != 0) fail("statistics read " + hex(addr) + " SLVERR with data " + hex(r.data));
       return;
     }
     uint32_t expected = 0;
@@ -394,6 +395,7 @@ class Env {
       fail("read " + hex(addr) + " resp " + std::to_string(r.resp));
       return;
     }
+    if (!mapped && r.data != 0) fail("read " + hex(addr) + " SLVERR with data " + hex(r.data));
     if (mapped && !timing_dependent(addr) && r.data != expected)
       fail("read " + hex(addr) + " " + hex(r.data) + " expected " + hex(expected));
   }

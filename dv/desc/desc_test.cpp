@@ -346,6 +346,46 @@ bool test_commit_hold(Tally& tally) {
   return env.error.empty();
 }
 
+// a hold with no version write waiting stops nothing, then catches the next version write
+bool test_hold_without_version(Tally& tally) {
+  Env env(13);
+  env.start();
+  env.commit_hold = true;
+  env.idle(4);
+  if (env.dut()->commit_held) env.fail("commit_held high with no version write");
+  expect_read(env, kStatus, 1);
+  expect_write(env, ctx_addr(3, kWeight), 5, 0xF, kOkay);
+  expect_write(env, kBeatCap, 64, 0xF, kOkay);
+  expect_write(env, desc_addr(30, 0), 0x00042000, 0xF, kOkay);
+  expect_write(env, desc_addr(30, 6), 0x600DF00D, 0xF, kOkay);
+  expect_read(env, ctx_addr(3, kWeight), 5);
+  expect_read(env, kBeatCap, 64);
+  expect_read(env, kStatus, 1);
+
+  uint64_t before = env.bcasts;
+  uint64_t version_id = env.axil.write(desc_addr(30, 7), 0x11, 0xF);
+  env.idle(40);
+  if (env.bcasts != before) env.fail("broadcast while held");
+  for (const auto& result : env.write_results)
+    if (result.id == version_id) env.fail("B while held");
+  if (!env.dut()->commit_held) env.fail("commit_held low with a version write held");
+  expect_read(env, kStatus, 3);
+  expect_read(env, desc_addr(30, 6), 0);
+
+  env.commit_hold = false;
+  Result v = env.wait_write(version_id);
+  if (v.resp != kOkay) env.fail("held version write answered " + std::to_string(v.resp));
+  if (env.bcasts != before + 1) env.fail("no broadcast after release");
+  expect_read(env, kStatus, 1);
+  expect_read(env, desc_addr(30, 0), 0x00042000);
+  expect_read(env, desc_addr(30, 6), 0x600DF00D);
+  expect_read(env, desc_addr(30, 7), 0x11);
+  env.idle(2);
+  check_cfg(env);
+  tally.record("hold_without_version", env.error.empty(), env.error);
+  return env.error.empty();
+}
+
 bool test_refill_throughput(Tally& tally) {
   Env env(7);
   env.start();
@@ -736,6 +776,7 @@ int main(int argc, char** argv) {
   test_staged_commit(tally);
   test_second_slot(tally);
   test_commit_hold(tally);
+  test_hold_without_version(tally);
   test_back_to_back(tally);
   test_refill_throughput(tally);
   for (uint32_t seed : kSeeds) test_refill_race(tally, seed);

@@ -13,5 +13,12 @@ $(DESC_BUILD)/unit/Vdut: $(DESC_DEPS) dv/desc/desc_test.cpp sw/ctc_regs.h
 desc-unit: $(DESC_BUILD)/unit/Vdut
 	$(call run_test,desc-unit,$(DESC_BUILD)/unit/Vdut)
 
-.PHONY: desc-unit
-TEST_TARGETS += desc-unit
+# reduced build with four contexts
+$(DESC_BUILD)/ctx4/Vdut: $(DESC_DEPS) dv/desc/desc_reduced_test.cpp
+	$(call verilate,$(DESC_BUILD)/ctx4,ctc_desc_harness,-GNUM_CTX=4 $(DESC_SOURCES),dv/desc/desc_reduced_test.cpp,-I$(abspath dv/desc) -DDESC_NUM_CTX=4)
+
+desc-unit-ctx4: $(DESC_BUILD)/ctx4/Vdut
+	$(call run_test,desc-unit-ctx4,$(DESC_BUILD)/ctx4/Vdut)
+
+.PHONY: desc-unit desc-unit-ctx4
+TEST_TARGETS += desc-unit desc-unit-ctx4
