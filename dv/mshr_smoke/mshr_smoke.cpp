@@ -158,6 +158,7 @@ class Smoke {
   int read_ctx_count_[kContexts] = {};
   int err_read_pulses_ = 0;
   int err_decode_pulses_ = 0;
+  int comp_issued_ = 0;
   int blocked_seen_ = 0;
   int pending_bcast_slot_ = -1;
   bool beats_held_ = false;
@@ -282,6 +283,7 @@ class Smoke {
     request.outdated = outdated;
     outstanding_[key_of(l1, miss)] = request;
     xbar_[ctx].push_back(request);
+    if (comp) comp_issued_++;
     return true;
   }
 
@@ -518,6 +520,10 @@ class Smoke {
   }
 
   void finish_case(const std::string& name, bool ok, const std::string& detail) {
+    // a decode error needs a compressed tile, so raw misses never raise err_decode
+    if (err_decode_pulses_ > comp_issued_)
+      fail("err_decode pulsed " + std::to_string(err_decode_pulses_) + " times for " +
+           std::to_string(comp_issued_) + " compressed misses");
     bool clean = failures_ == 0 && assertions_clean_;
     std::string message = detail;
     if (failures_) message = first_failure_ + (detail.empty() ? "" : "; " + detail);
@@ -539,6 +545,7 @@ class Smoke {
     for (int c = 0; c < kContexts; c++) read_ctx_count_[c] = 0;
     err_read_pulses_ = 0;
     err_decode_pulses_ = 0;
+    comp_issued_ = 0;
     blocked_seen_ = 0;
   }
 
