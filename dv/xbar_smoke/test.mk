@@ -12,3 +12,15 @@ xbar-smoke: $(XBAR_SMOKE_BUILD)/Vdut
 
 .PHONY: xbar-smoke
 TEST_TARGETS += xbar-smoke
+
+# reduced build with one slice and two L1s
+XBAR_SMALL_BUILD := $(BUILD_DIR)/xbar/xbar_smoke_one_slice
+
+$(XBAR_SMALL_BUILD)/Vdut: $(XBAR_SMOKE_DEPS) dv/xbar_smoke/one_slice.vlt
+	$(call verilate,$(XBAR_SMALL_BUILD),ctc_xbar,-GNUM_SLICE=1 -GNUM_L1=2 dv/xbar_smoke/one_slice.vlt -f rtl/ctc_xbar.f $(XBAR_SMOKE_CHECKERS),dv/xbar_smoke/xbar_smoke.cpp,-I$(abspath dv/common) -DXBAR_NUM_SLICE=1 -DXBAR_NUM_L1=2)
+
+xbar-smoke-one-slice: $(XBAR_SMALL_BUILD)/Vdut
+	$(call run_test,xbar-smoke-one-slice,$(XBAR_SMALL_BUILD)/Vdut)
+
+.PHONY: xbar-smoke-one-slice
+TEST_TARGETS += xbar-smoke-one-slice

@@ -6,8 +6,16 @@
 
 #include "harness.h"
 
-static const int kL1 = 8;
-static const int kSlice = 4;
+// reduced builds pass their sizes, the defaults are the shipped ones
+#ifndef XBAR_NUM_L1
+#define XBAR_NUM_L1 8
+#endif
+#ifndef XBAR_NUM_SLICE
+#define XBAR_NUM_SLICE 4
+#endif
+
+static const int kL1 = XBAR_NUM_L1;
+static const int kSlice = XBAR_NUM_SLICE;
 static const int kCtx = 8;
 static const int kReqW = 138;
 static const int kFillW = 521;
@@ -65,11 +73,11 @@ struct Packet {
   }
 };
 
-// slice = xor of the sixteen 2-bit groups of tile address bits 39:8
+// slice = xor of the sixteen 2-bit groups of tile address bits 39:8, low bits with fewer slices
 static int slice_of_tile(uint32_t tile) {
   uint32_t hash = 0;
   for (int group = 0; group < 16; group++) hash ^= (tile >> (2 * group)) & 3u;
-  return static_cast<int>(hash);
+  return static_cast<int>(hash & (kSlice - 1));
 }
 
 struct Expected {
@@ -422,6 +430,12 @@ int main(int argc, char** argv) {
     traffic.fill_ready_rate = 0.7;
     traffic.block_toggle_rate = 0.01;
     bool ok = run_for(xbar, traffic, 30000) && xbar.drain(traffic, 5000);
+    uint64_t delivered = 0;
+    for (int p = 0; p < kSlice; p++) delivered += xbar.req_delivered(p);
+    if (ok && delivered != xbar.requests_seen()) {
+      xbar.fail(std::to_string(delivered) + " of " + std::to_string(xbar.requests_seen()) + " requests delivered");
+      ok = false;
+    }
     tally.record("random requests and fills delivered exactly once", ok, xbar.take_error());
   }
 
@@ -499,7 +513,7 @@ int main(int argc, char** argv) {
   }
 
   // one l1 takes a fill every clock from four slices
-  {
+  if (kSlice > 1 && kL1 > 3) {
     xbar.reset(2);
     Traffic traffic;
     traffic.request_rate = 0.0;
@@ -522,8 +536,8 @@ int main(int argc, char** argv) {
                  "slice fills between " + std::to_string(low) + " and " + std::to_string(high));
   }
 
-  // weights 1 to 8 into one slice
-  {
+  // weights 1 to 8 into one slice, one l1 per context
+  if (kL1 >= kCtx) {
     for (int c = 0; c < kCtx; c++) weights[c] = c + 1;
     xbar.set_weights(weights);
     xbar.reset(2);
