@@ -46,6 +46,8 @@ ctrl      ``rtl/ctrl/*.v``                                                 desc-
 
 The common cells in ``rtl/common`` and the wrappers ``ctc_l1``, ``ctc_l2_slice`` and ``ctc_top`` belong to no unit.
 
+A row can name a reduced build of its unit's test when its line is elaborated only at reduced sizes. The units are parameterized for this, and a reduced build is a normal test configuration with its own make target (``xbar-smoke-one-slice`` is the crossbar smoke test with ``NUM_SLICE`` = 1 and ``NUM_L1`` = 2, ``desc-unit-ctx4`` is the descriptor and control test with ``NUM_CTX`` = 4).
+
 Drawing
 -------
 
@@ -100,47 +102,52 @@ A time-out, a build error or a missing line is never a kill. A mutant that does 
 Results
 -------
 
-The results below were measured by ``make mutants`` with all eight units listed, on a machine with 8 cores that was running other jobs at a load average of about 14 to 20. The whole run took 529 seconds. Run alone on the same machine, one build and run of a unit test took 14 to 54 seconds.
+The results below were measured by ``make mutants`` with all eight units listed, on a machine with 8 cores that was running other jobs at a load average of about 21 to 36. The whole run took 752 seconds, and one row took 74 to 290 seconds with its build.
 
-==== ======== ======= ================ ============== =================
-Id   Unit     Class   Operator         Test           Outcome
-==== ======== ======= ================ ============== =================
-M01  desc     control swap-mux         desc-unit      killed
-M02  desc     data    bit-index        desc-unit      killed
-M03  desc     control swap-and-or      desc-unit      survived
-M04  l1_tag   data    drop-not         l1-tag-smoke   killed
-M05  l1_tag   control swap-and-or      l1-tag-smoke   killed
-M06  l1_tag   data    swap-and-or      l1-tag-smoke   killed
-M07  l1_data  control swap-and-or      l1-data-smoke  killed
-M08  l1_data  data    const-off-by-one l1-data-smoke  killed
-M09  l1_data  control tie-enable       l1-data-smoke  killed
-M10  xbar     data    const-off-by-one xbar-smoke     killed
-M11  xbar     control tie-enable       xbar-smoke     killed
-M12  xbar     data    const-off-by-one xbar-smoke     survived
-M13  l2_tag   control swap-and-or      l2-tag-smoke   survived, waived
-M14  l2_tag   data    const-off-by-one l2-tag-smoke   survived, waived
-M15  l2_tag   control drop-not         l2-tag-smoke   killed
-M16  mshr     data    const-off-by-one mshr-smoke     killed
-M17  mshr     control swap-and-or      mshr-smoke     survived
-M18  mshr     data    swap-mux         mshr-smoke     killed
-M19  mem_port control const-off-by-one mem-port-smoke killed
-M20  mem_port data    const-off-by-one mem-port-smoke killed
-M21  mem_port control invert-condition mem-port-smoke killed
-M22  ctrl     data    const-off-by-one desc-unit      survived
-M23  ctrl     control swap-eq          desc-unit      killed
-M24  ctrl     data    const-off-by-one desc-unit      killed
-==== ======== ======= ================ ============== =================
+==== ======== ======= ================ ==================== =================
+Id   Unit     Class   Operator         Test                 Outcome
+==== ======== ======= ================ ==================== =================
+M01  desc     control swap-mux         desc-unit            killed
+M02  desc     data    bit-index        desc-unit            killed
+M03  desc     control swap-and-or      desc-unit            killed
+M04  l1_tag   data    drop-not         l1-tag-smoke         killed
+M05  l1_tag   control swap-and-or      l1-tag-smoke         killed
+M06  l1_tag   data    swap-and-or      l1-tag-smoke         killed
+M07  l1_data  control swap-and-or      l1-data-smoke        killed
+M08  l1_data  data    const-off-by-one l1-data-smoke        killed
+M09  l1_data  control tie-enable       l1-data-smoke        killed
+M10  xbar     data    const-off-by-one xbar-smoke           killed
+M11  xbar     control tie-enable       xbar-smoke           killed
+M12  xbar     data    const-off-by-one xbar-smoke-one-slice killed
+M13  l2_tag   control swap-and-or      l2-tag-smoke         survived, waived
+M14  l2_tag   data    const-off-by-one l2-tag-smoke         survived, waived
+M15  l2_tag   control drop-not         l2-tag-smoke         killed
+M16  mshr     data    const-off-by-one mshr-smoke           killed
+M17  mshr     control swap-and-or      mshr-smoke           killed
+M18  mshr     data    swap-mux         mshr-smoke           killed
+M19  mem_port control const-off-by-one mem-port-smoke       killed
+M20  mem_port data    const-off-by-one mem-port-smoke       killed
+M21  mem_port control invert-condition mem-port-smoke       killed
+M22  ctrl     data    const-off-by-one desc-unit            survived
+M23  ctrl     control swap-eq          desc-unit            killed
+M24  ctrl     data    const-off-by-one desc-unit            killed
+==== ======== ======= ================ ==================== =================
 
-``make mutants`` reports 20 passed and 4 failed. The line of M04 had moved up by one line since the draw and was followed. The four survivors without a waiver belong in the known-issues list until tests that kill them are added.
+``make mutants`` reports 23 passed and 1 failed. The line of M04 had moved up by one line since the draw and was followed.
 
-========= ===================================================================================
-Survivor  Missing check
-========= ===================================================================================
-M03       ``STATUS.COMMIT_HELD`` must read 0 while ``commit_hold`` is high and no version
-          write is pending, and register writes must still complete
-M12       The crossbar is never tested with ``NUM_SLICE`` = 1, where every request must reach
-          slice 0
-M17       ``err_decode`` must stay low when an uncompressed miss allocates an entry
-M22       The control block is never tested with ``NUM_CTX`` below 8, where a read of an absent
-          context's WEIGHT word must return SLVERR with zero data
-========= ===================================================================================
+Three rows that survived the first run are killed by checks added to their tests:
+
+==== ============================================================================================
+Id   Check
+==== ============================================================================================
+M03  While ``commit_hold`` is high and no version write waits, ``STATUS.COMMIT_HELD`` reads 0 and
+     register and staged descriptor writes complete. A version write is then held, with
+     ``COMMIT_HELD`` reading 1 and no B response, until ``commit_hold`` falls.
+M12  With one slice, every request reaches slice 0 exactly once.
+M17  ``err_decode`` never pulses more often than compressed misses were sent, so uncompressed
+     misses never raise it.
+==== ============================================================================================
+
+The L1 and slice testbenches were also run against the rows of their units, ``test-l1`` against M04 to M09 and ``test-l2`` against M13 to M21. They kill every row that the smoke tests kill, and M13 and M14 survive them as well. The rows keep the smoke tests, which are faster.
+
+M22 cannot be killed by any test. Its line is in the generate branch for contexts at or above ``NUM_CTX``, so the shipped build (``NUM_CTX`` = 8) does not contain it. In a reduced build the words of an absent context are selected only when the address decodes to a present context, so a read of an absent WEIGHT word returns SLVERR with zero data and a write is refused, whatever the word holds. ``desc-unit-ctx4`` checks exactly this and M22 survives it. An eqy run on ``ctc_ctrl_regs`` with ``NUM_CTX`` = 4, comparing ports and registers only, proves the mutant equivalent, and the same run with M23 planted finds the difference. ``make mutants`` has no outcome for a proved equivalence and both waivers are taken, so M22 fails the target and stands in the known-issues list until the target runs the proof.
