@@ -19,7 +19,7 @@ Findings
      - Slot 5 moves to a new base and pitch. A quad accepted between the base and pitch acknowledges computes its address from the new base and the old pitch, installs that line under the old version, and later old-version hits return it.
      - Data corruption
      - Non-version words are staged. The version write commits the whole descriptor atomically, and staging a word of a second slot before the commit returns SLVERR.
-     - ``desc-unit`` (staged_commit, second_slot_slverr)
+     - ``desc-unit`` (staged_commit, second_slot_slverr), ``top-versions`` (base swaps under traffic), ``top-registers``
    * - DR-2
      - A tile with metadata code 0 needs no fetch, but no slice unit can reach the descriptor's clear value, so garbage is installed and returned.
      - Data corruption
@@ -29,7 +29,7 @@ Findings
      - Beats 0 and 1 of a tile read return OK and sector 0 is served, then beat 2 returns SLVERR. The entry frees, its ID is reused, and beats 3 to 7 of the old burst are taken as the new tile, while the served target is answered a second time.
      - Data corruption, duplicated response
      - An entry and its ID are released only after the last beat of every read issued under the ID. An error answers only the targets not yet served.
-     - ``test-l2`` (l2-error-mid-burst, l2-error-random), ``mshr-smoke``
+     - ``test-l2`` (l2-error-mid-burst, l2-error-random), ``mshr-smoke``, ``top-errors`` (failing beats 0, 3, 6 and 7 of a read merged from four ports)
    * - DR-4
      - Floors of 16, 24 and 24 sum to 64 and the UI context has floor 0. The UI can never allocate, and its first miss waits in its retry store for ever.
      - Hang
@@ -49,7 +49,7 @@ Findings
      - The scrubber's drain waited for L1 retire. A texture unit holding its response ready low froze every pass, the oldest version stopped advancing, and after 255 bumps the AXI4-Lite write channel stalled for ever.
      - Hang
      - No drain on retire. Outdated quads allocate private lines and slices check every install against their version shadow, so a pass is a fixed walk and sweep.
-     - ``test-l1`` (l1-outdated), ``test-l2`` (l2-version-race, l2-outdated-request). The scrubber has not landed, so no run covers the pass length yet.
+     - ``test-l1`` (l1-outdated), ``test-l2`` (l2-version-race, l2-outdated-request). The scrubber has not landed, so no run covers the pass length yet, and ``top-wrap`` is a known failure.
    * - DR-8
      - A compressed stream over 8 MiB needs twice the shared metadata cache and evicts every compositor metadata line, adding a round trip to about 6% of the compositor's misses and doubling its 99th-percentile latency.
      - Isolation target missed
@@ -64,12 +64,12 @@ Findings
      - Entries 3 and 7 receive interleaved beats from a compliant interconnect. One decoder stream mixes them and installs both tiles wrongly. A harness memory model that never interleaves hides it.
      - Data corruption
      - Fill storage is addressed by RID and beats are counted per entry. The memory models of the testbenches interleave beats.
-     - Every ``test-l2`` run (the memory model interleaves beats of different IDs), ``mshr-smoke``
+     - Every ``test-l2`` and ``test-top`` run (the memory models interleave beats of different IDs), ``mshr-smoke``
    * - SR-1
      - Slot 9 at version 5 has a miss waiting for a slow token bucket. The surface is rewritten and the driver writes version 6, then 5. A new request at version 5 merges into the old entry, decodes new raw data as coded, and the result is installed under version 5.
      - Data corruption
      - An MSHR entry becomes outdated when a commit of its slot reaches the slice, or at allocation when its version differs from the shadow. Outdated entries take no merges and install nothing. Outdated quads never hit and their misses are marked, so they neither merge nor install. The scrubber's hold of an aliasing write also waits for every miss outstanding when it was held.
-     - ``test-l2`` (l2-version-reuse), ``test-l1`` (l1-outdated)
+     - ``test-l2`` (l2-version-reuse), ``test-l1`` (l1-outdated), ``top-versions``
    * - SR-2
      - The tag read and the compare are separate stages, so an install entering at clock 0 writes at clock 2. A lookup of the replaced line entering at clock 2 reads the old tag, gets no bypass, hits, and then reads the new line's data.
      - Data corruption

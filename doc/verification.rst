@@ -125,6 +125,141 @@ Fairness    within 5% of the weighted share  not measured                       
 Fill cost   at most 4 clocks more            not measured                              none
 =========== ================================ ========================================= ================
 
+L1 unit testbench
+-----------------
+
+The L1 testbench in ``dv/l1`` drives one ``ctc_l1`` (``L1_ID`` of 6) from C++ under Verilator, with the bound checkers of the tag unit, the data unit, the FIFO and the skid buffer compiled in. It plays the three neighbours of an L1: the texture client, the descriptor table and the crossbar. Expected values come from a reference written from the interface specification and the L1 port table of the architecture manual. One binary holds every test and runs them by name.
+
+Environment
+~~~~~~~~~~~
+
+The client offers quads from a queue and holds each one until it is accepted. The descriptor side takes refill requests and answers each after a random delay with the descriptor that is current when the answer leaves. Commits are sent as one-clock broadcasts, ahead of any refill answer of the same clock, so answers and broadcasts always leave in commit order. The crossbar side takes miss requests and answers each with a fill after a random latency, one fill per clock, chosen at random among the fills that are due. A fill may carry the error bit, and an errored fill carries inverted data so that a lane which ignores the error also fails on its data. Every ready input and the fill valid are driven at random rates set per test, and each test starts from random initial state.
+
+The memory image gives every sector its own contents for each slot and version, as if software rewrote a surface before each version bump. A hit on a line of another slot or of an older version therefore returns data that the reference rejects.
+
+Reference and checks
+~~~~~~~~~~~~~~~~~~~~
+
+The B response of a commit comes no earlier than three clocks after its broadcast. A quad may therefore use the descriptor whose broadcast came at least three clocks before its acceptance, or any later descriptor of its slot broadcast up to its response. All lanes of a response must match one of these descriptors.
+
+==================== ==================================================================================
+Check                Rule
+==================== ==================================================================================
+Order                One response per accepted quad, in acceptance order, with the request's ``lane_valid``
+Lane data            The 64-byte sector of the lane under the quad's descriptor (Surface layout)
+Descriptor errors    Every valid lane errors when the slot is disabled or compressed with a texel size other than 4 bytes, and no miss is sent for it
+Fill errors          A lane may error only if an errored fill of its sector was taken after the quad was accepted
+Miss fields          Every ``CTC_REQ`` field matches a valid lane of an outstanding quad under a descriptor that quad may use, including the metadata address and nibble and ``CTC_REQ_L1``
+Outdated bit         Set only when the slot has a commit later than the descriptor of the miss
+Miss table           At most 32 misses outstanding, no ID reused while outstanding, at most one miss that is not outdated per slot, version and sector, except that an errored fill releases the other sector of its line
+Handshakes           Valid and payload held until ready on the response, miss and refill ports, and ``s_tex_req_ready`` and ``s_fill_ready`` independent of their own valid
+Reset                Every valid and ready output low from the second clock of reset, ``s_tex_req_ready`` low until ``enable``, ``init_done`` within 2,048 clocks
+Error pulses         One ``err_slot_disabled`` or ``err_bad_format`` pulse per quad with a faulty descriptor and a valid lane
+Statistics           Per context, reported misses equal the misses sent, and hits plus misses equal the distinct sectors of the quads without a descriptor error
+Miss epochs          ``epoch_pending`` holds the bit of every outstanding miss whose epoch is certain, and is zero 32 clocks after the L1 is idle
+Progress             A test fails after 20,000 clocks without a transfer while work is outstanding
+==================== ==================================================================================
+
+The outdated test counts misses instead of timing them. Quads of a resident slot are held behind a quad that waits at the tag stage on a full miss table, the slot is committed, and the stall is released. Every held quad that answers with the old descriptor must have sent one outdated miss for each of its distinct sectors, so none of its lanes hit.
+
+Tests
+~~~~~
+
+======================== ====================================================================================
+Test                     Stimulus and pass condition
+======================== ====================================================================================
+l1-hits                  A region of four lines per bank swept twice: one miss per sector, then none
+l1-misses                8,000 quads over 24 slots with pitches up to the maximum, including 0
+l1-lane-merge            Four lanes in one fresh sector, or two in each of two: one miss per sector
+l1-bank-conflicts        Lanes on two to four lines of one bank, then an all-hit two-line stream at 0.475 quads per clock or more
+l1-pending-hits          Three quads on each slow sector, and two quads on a sector pending for 500 clocks: one miss per sector
+l1-fill-order            Fills over 1 to 600 clocks in random order, then in reverse order
+l1-victim-refs           A head quad on four slow lines of bank 0 while 400 quads thrash 256 lines of that bank
+l1-miss-table-full       96 fresh sectors with fills held: exactly 32 outstanding, all answered after release
+l1-error-fills           Errored fill with a second quad waiting on it: both error, a later lookup sends a new miss
+l1-error-sibling         Errored fill of one sector while the other sector of its line is pending, then a quad on the pending sector: it is requested again for a new line
+l1-outdated              Commit while quads wait before lookup, and a commit racing a refill
+l1-refill-race           Refill answer with the old descriptor 0 to 4 clocks before a commit: later quads use the new one
+l1-descriptor-errors     Disabled and badly formatted slots mixed with good ones, with error pulse counts
+l1-backpressure          Low ready rates on every port and 1,500-clock stalls of one port at a time
+l1-reset                 Five resets in mid-traffic, one during the init walk, quads offered in the first clock after
+l1-first-request         A quad offered in the first enabled clock after each of four resets
+l1-texel-sizes           Texel sizes of 1, 2, 4 and 8 bytes, a resident region twice and the far coordinate range
+l1-throughput            65,536 all-hit bilinear quads with the response always ready: 0.95 quads per clock or more
+l1-throughput-two-slots  16,384 all-hit quads alternating between two slots: 0.95 quads per clock or more
+l1-statistics            Random traffic with fill errors over eight slots, statistics compared per context
+l1-epochs                Random traffic with the miss epoch toggled every 200 to 600 clocks
+l1-random-a, -b, -c      12,000 quads over 6, 12 and 40 slots with commits, fill errors and backpressure
+======================== ====================================================================================
+
+The throughput figures are quads accepted per clock between the first and last acceptance of the trace.
+
+The expectation of l1-error-sibling was first "no second miss", from an earlier wording of the specification that allowed at most one fill of a sector in flight per L1. That wording contradicted the abandonment of a line after a fill error, so the specification was corrected (note (1) under "Where requests meet") and the test now expects the pending sector to be requested again.
+
+Running
+~~~~~~~
+
+``make test-l1`` builds ``build/l1/Vdut`` and runs every test with base seed 1. The seed of each test is derived from the base seed and the test name, and is printed with its result. One test is rerun with ``build/l1/Vdut --seed 1 l1-outdated``, and ``--trace`` prints every acceptance, miss, fill, broadcast and response. A test listed in ``dv/known_failures.txt`` is reported as a known failure when it fails and counted as failed when it passes.
+
+Results
+~~~~~~~
+
+========================= ================ ==================================================
+Test                      Result           Figure
+========================= ================ ==================================================
+l1-throughput             pass             1.000 quads per clock (4.00 lookups)
+l1-throughput-two-slots   pass             1.000 quads per clock
+l1-bank-conflicts         pass             0.500 quads per clock on two-line quads
+l1-error-sibling          pass             the pending sector is requested again for a new line
+Every other test          pass
+========================= ================ ==================================================
+
+L2 slice testbench
+------------------
+
+The slice testbench drives one ``ctc_l2_slice`` with the bound checkers of the tag pipeline, the MSHR file, the memory port, the deficit-weighted arbiter and the common cells. It takes the place of the crossbar, the fill sink, the commit broadcast, the configuration vectors of ``ctc_ctrl`` and an AXI4 memory. All tests run from one binary (``build/l2/Vdut [--seed N] [test ...]``, target ``test-l2``), each on a fixed seed and from random initial state.
+
+Miss requests come from eight simulated L1s, with at most one request outstanding per L1 and miss ID. The testbench stops sending a context two clocks after ``ctx_blocked`` rises, so a slice sees up to two more requests of a blocked context. ``m_fill_ready`` is random. The memory answers 100 to 300 clocks after the address, out of order and with bursts interleaved, with random ARREADY and injected SLVERR and DECERR, and it is reset together with the slice.
+
+The reference is written from the interface specification. A raw request expects its sector from the memory image. When a tile is rewritten every generation is kept, and a request accepts the contents current at the last commit of its version or any later contents. A compressed request expects the decode of the lossless format. An error answer is accepted only when a read of the tile or of its metadata line delivered an error beat before the answer and was still in progress, or had ended at most 64 clocks before, when the request was taken.
+
+Checks in every test
+~~~~~~~~~~~~~~~~~~~~
+
+================================ ===============================================================
+Check                            Rule
+================================ ===============================================================
+Answers                          One fill per request, matching L1 and miss ID, none after reset
+Data                             Sector equal to the reference
+Reads                            8-beat INCR at the tile address for raw tiles, no read without a
+                                 waiting request, ID not reused while outstanding, size, cache,
+                                 prot and 4 KiB rules
+Merging                          No second read of a tile while a read for the same slot and
+                                 version is outstanding
+Beat cap                         Beats outstanding never above ``cfg_beat_cap``
+Quotas and floors                Entries reading per context within the quota, and the sum over
+                                 contexts of max(entries, max(floor, 1)) at most 64
+Handshakes                       ``m_fill`` held while stalled, outputs low in reset and during
+                                 the walk, ``m_axi_rready`` high once enabled
+Counters                         One ``stat_hit`` or ``stat_miss`` per request, one
+                                 ``fill_stat_beat`` per beat, ``err_*`` pulses only with errors
+Progress                         No request, fill, read or beat for 6,000 clocks fails the test
+================================ ===============================================================
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+=================================== ===========================================
+Measurement (``make test-l2``)      Result
+=================================== ===========================================
+All misses at memory latency 128    1.000 beat per clock
+Memory port weights 3:1             0.747 share for the heavier context
+Token bucket at 32/256              0.1274 beat per clock
+Floor of 16 beside a streaming peer 42 entries for the peer, never blocked
+=================================== ===========================================
+
+The compressed-surface tests are listed as known failures until the metadata cache and decompressor are built. A quota lowered under load is not checked, and mask rewrites under load are checked for data only.
+
 Known failures
 --------------
 
