@@ -97,7 +97,7 @@ line-gone    The old text is not in the file, or is there more than once
 
 A time-out, a build error or a missing line is never a kill. A mutant that does not build or whose line is gone leaves the table, and a later draw adds its replacement.
 
-``make mutants`` first runs every named test unmodified, then every row whose unit is listed in ``MUTANT_UNITS``, up to ``MUTANT_JOBS`` runs at once (``nproc`` by default). A unit joins ``MUTANT_UNITS`` in the change where its own tests first pass. The target prints one line per row and ``N passed, N failed``. A row passes when it is killed and its test passes unmodified, or when it survived and is waived. Every other row fails. ``dv/mutants/waivers.tsv`` holds the waivers with their reasons, and it may hold at most two. Any other survivor must get a test that kills it or be proved equivalent with eqy or mcy.
+``make mutants`` first runs every named test unmodified, then every row whose unit is listed in ``MUTANT_UNITS``, up to ``MUTANT_JOBS`` runs at once (``nproc`` by default). A unit joins ``MUTANT_UNITS`` in the change where its own tests first pass. The target prints one line per row and ``N passed, N failed``. A row passes when it is killed and its test passes unmodified, when it survived and is waived, or when it survived and the eqy job ``dv/mutants/<id>.eqy`` proves the mutated copy equal to the product (outcome ``equivalent``). Every other row fails. ``dv/mutants/waivers.tsv`` holds the waivers with their reasons, and it may hold at most two. Any other survivor must get a test that kills it or be proved equivalent with eqy or mcy.
 
 Results
 -------
@@ -128,7 +128,7 @@ M18  mshr     data    swap-mux         mshr-smoke           killed
 M19  mem_port control const-off-by-one mem-port-smoke       killed
 M20  mem_port data    const-off-by-one mem-port-smoke       killed
 M21  mem_port control invert-condition mem-port-smoke       killed
-M22  ctrl     data    const-off-by-one desc-unit            survived
+M22  ctrl     data    const-off-by-one desc-unit            equivalent
 M23  ctrl     control swap-eq          desc-unit            killed
 M24  ctrl     data    const-off-by-one desc-unit            killed
 ==== ======== ======= ================ ==================== =================
@@ -150,4 +150,4 @@ M17  ``err_decode`` never pulses more often than compressed misses were sent, so
 
 The L1 and slice testbenches were also run against the rows of their units, ``test-l1`` against M04 to M09 and ``test-l2`` against M13 to M21. They kill every row that the smoke tests kill, and M13 and M14 survive them as well. The rows keep the smoke tests, which are faster.
 
-M22 cannot be killed by any test. Its line is in the generate branch for contexts at or above ``NUM_CTX``, so the shipped build (``NUM_CTX`` = 8) does not contain it. In a reduced build the words of an absent context are selected only when the address decodes to a present context, so a read of an absent WEIGHT word returns SLVERR with zero data and a write is refused, whatever the word holds. ``desc-unit-ctx4`` checks exactly this and M22 survives it. An eqy run on ``ctc_ctrl_regs`` with ``NUM_CTX`` = 4, comparing ports and registers only, proves the mutant equivalent, and the same run with M23 planted finds the difference. ``make mutants`` has no outcome for a proved equivalence and both waivers are taken, so M22 fails the target and stands in the known-issues list until the target runs the proof.
+M22 cannot be killed by any test. Its line is in the generate branch for contexts at or above ``NUM_CTX``, so the shipped build (``NUM_CTX`` = 8) does not contain it. In a reduced build the words of an absent context are selected only when the address decodes to a present context, so a read of an absent WEIGHT word returns SLVERR with zero data and a write is refused, whatever the word holds. ``desc-unit-ctx4`` checks exactly this and M22 survives it. An eqy run on ``ctc_ctrl_regs`` with ``NUM_CTX`` = 4, comparing ports and registers only, proves the mutant equivalent, and the same run with M23 planted finds the difference. ``make mutants`` runs this proof from ``dv/mutants/M22.eqy`` whenever M22 survives its test, and counts the row as passed only when eqy finishes with PASS.

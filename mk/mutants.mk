@@ -28,7 +28,7 @@ mutants:
 	  { \
 	    id = $$1; test = $$9; result = (id in outcome) ? outcome[id] : "missing"; \
 	    if (base[test] != "pass") { result = result " (test fails unmutated)"; verdict = "fail" } \
-	    else if (result == "killed") verdict = "pass"; \
+	    else if (result == "killed" || result == "equivalent") verdict = "pass"; \
 	    else if ((result == "survived" || result == "timeout") && (id in waived)) { result = result " (waived)"; verdict = "pass" } \
 	    else verdict = "fail"; \
 	    if (verdict == "pass") passed++; else failed++; \

@@ -74,6 +74,14 @@ if [ -z "$file" ]; then
   [ "$status" -eq 0 ] && record pass
   record fail
 elif [ "$status" -eq 0 ]; then
+  # a survivor with an equivalence job counts only if eqy proves the copy equal to the product
+  proof=dv/mutants/$id.eqy
+  if [ -f "$proof" ]; then
+    sed -e "s|@GOLD@|$PWD/rtl|g" -e "s|@GATE@|$PWD/$dir/rtl|g" "$proof" > "$dir/$id.eqy"
+    if (cd "$dir" && timeout --kill-after=30 "$limit" eqy -f "$id.eqy" > eqy.log 2>&1); then
+      record equivalent
+    fi
+  fi
   record survived
 elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
   record timeout
