@@ -1,0 +1,589 @@
+const
+  VERSIONS: 4;
+  QUADS: 2;
+  L1_WAYS: 2;
+  L2_WAYS: 2;
+  ENTRIES: 2;
+  SWEEP_STEPS: 2;
+
+type
+  Version: 0..VERSIONS-1;
+  QuadIndex: 0..QUADS-1;
+  L1Way: scalarset(L1_WAYS);
+  L2Way: scalarset(L2_WAYS);
+  EntryIndex: scalarset(ENTRIES);
+  SweepStep: 0..SWEEP_STEPS-1;
+  References: 0..QUADS;
+
+  Quad: record
+    valid: boolean;
+    tagged: boolean;
+    outdated: boolean;
+    version: Version;
+    way: L1Way;
+  end;
+
+  -- the miss id of a line is its way
+  L1Line: record
+    tagValid: boolean;
+    version: Version;
+    pending: boolean;
+    fresh: boolean;
+    references: References;
+  end;
+
+  MissMessage: record
+    valid: boolean;
+    version: Version;
+  end;
+
+  L2Line: record
+    valid: boolean;
+    version: Version;
+    fresh: boolean;
+  end;
+
+  Entry: record
+    valid: boolean;
+    version: Version;
+    outdated: boolean;
+    arrived: boolean;
+    fresh: boolean;
+    installed: boolean;
+    target: array [L1Way] of boolean;
+  end;
+
+var
+  -- software and descriptor table
+  draining: boolean;
+  rewritten: boolean;
+  commitActive: boolean;
+  commitApplied: boolean;
+  commitVersion: Version;
+  heldMiss: array [L1Way] of boolean;
+  deliverL1: boolean;
+  deliverSlice: boolean;
+
+  -- l1
+  descriptorValid: boolean;
+  descriptorVersion: Version;
+  refillActive: boolean;
+  refillDrop: boolean;
+  refillVersion: Version;
+  rob: array [QuadIndex] of Quad;
+  l1: array [L1Way] of L1Line;
+  miss: array [L1Way] of MissMessage;
+
+  -- slice
+  shadow: Version;
+  l2: array [L2Way] of L2Line;
+  mshr: array [EntryIndex] of Entry;
+
+  -- scrubber
+  scrubCurrent: Version;
+  scrubOldest: Version;
+  scrubSnapshot: Version;
+  sweepStep: SweepStep;
+
+-- helpers
+
+function inInterval(v: Version; low: Version; high: Version): boolean;
+begin
+  return (v + VERSIONS - low) % VERSIONS <= (high + VERSIONS - low) % VERSIONS;
+end;
+
+function aliasing(n: Version): boolean;
+begin
+  return n != scrubCurrent & inInterval(n, scrubOldest, scrubCurrent);
+end;
+
+function quadCount(): References;
+var n: References;
+begin
+  n := 0;
+  for q: QuadIndex do
+    if rob[q].valid then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function nextToTag(q: QuadIndex): boolean;
+begin
+  if !rob[q].valid | rob[q].tagged then return false; end;
+  for p: QuadIndex do
+    if p < q & !rob[p].tagged then return false; end;
+  end;
+  return true;
+end;
+
+function l1Hit(q: QuadIndex): boolean;
+begin
+  return exists w: L1Way do l1[w].tagValid & l1[w].version = rob[q].version end;
+end;
+
+function l2Hit(m: L1Way): boolean;
+begin
+  return exists v: L2Way do l2[v].valid & l2[v].version = miss[m].version end;
+end;
+
+function camMatch(m: L1Way): boolean;
+begin
+  return exists e: EntryIndex do
+    mshr[e].valid & !mshr[e].outdated & mshr[e].version = miss[m].version
+  end;
+end;
+
+function freeEntry(): boolean;
+begin
+  return exists e: EntryIndex do !mshr[e].valid end;
+end;
+
+function owners(m: L1Way): References;
+var n: References;
+begin
+  n := 0;
+  if miss[m].valid then n := n + 1; end;
+  for e: EntryIndex do
+    if mshr[e].valid & mshr[e].target[m] then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function quiet(): boolean;
+begin
+  return !commitActive & quadCount() = 0
+    & (forall e: EntryIndex do !mshr[e].valid end)
+    & (forall m: L1Way do !miss[m].valid end);
+end;
+
+function shifted(x: Version; d: Version): Version;
+begin
+  return (x + VERSIONS - d) % VERSIONS;
+end;
+
+-- versions are kept relative to the table's current version, which is 0
+procedure rebase(d: Version);
+begin
+  commitVersion := shifted(commitVersion, d);
+  shadow := shifted(shadow, d);
+  scrubCurrent := shifted(scrubCurrent, d);
+  scrubOldest := shifted(scrubOldest, d);
+  scrubSnapshot := shifted(scrubSnapshot, d);
+  if descriptorValid then descriptorVersion := shifted(descriptorVersion, d); end;
+  if refillActive then refillVersion := shifted(refillVersion, d); end;
+  for q: QuadIndex do
+    if rob[q].valid then rob[q].version := shifted(rob[q].version, d); end;
+  end;
+  for w: L1Way do
+    if l1[w].tagValid then l1[w].version := shifted(l1[w].version, d); end;
+    if miss[w].valid then miss[w].version := shifted(miss[w].version, d); end;
+  end;
+  for v: L2Way do
+    if l2[v].valid then l2[v].version := shifted(l2[v].version, d); end;
+  end;
+  for e: EntryIndex do
+    if mshr[e].valid then mshr[e].version := shifted(mshr[e].version, d); end;
+  end;
+end;
+
+procedure clearQuad(q: QuadIndex);
+begin
+  undefine rob[q];
+  rob[q].valid := false;
+end;
+
+procedure tidyL1(w: L1Way);
+begin
+  if !l1[w].tagValid then undefine l1[w].version; end;
+  if !l1[w].tagValid & !l1[w].pending & l1[w].references = 0 then
+    undefine l1[w].fresh;
+  end;
+end;
+
+procedure clearL2(v: L2Way);
+begin
+  undefine l2[v];
+  l2[v].valid := false;
+end;
+
+procedure clearMiss(m: L1Way);
+begin
+  undefine miss[m];
+  miss[m].valid := false;
+end;
+
+procedure tryFree(e: EntryIndex);
+begin
+  if mshr[e].arrived & mshr[e].installed
+     & forall m: L1Way do !mshr[e].target[m] end then
+    undefine mshr[e];
+    mshr[e].valid := false;
+  end;
+end;
+
+-- an outdated entry serves its own targets and never installs
+procedure markOutdated(e: EntryIndex);
+begin
+  mshr[e].outdated := true;
+  mshr[e].installed := true;
+  tryFree(e);
+end;
+
+-- a fill that finds no pending sector is an error
+procedure fillL1(m: L1Way; fresh: boolean);
+begin
+  if !l1[m].pending then error "fill for a miss that is not pending"; end;
+  l1[m].pending := false;
+  heldMiss[m] := false;
+  l1[m].fresh := fresh;
+end;
+
+startstate "reset"
+begin
+  draining := false;
+  rewritten := false;
+  commitActive := false;
+  commitApplied := false;
+  undefine commitVersion;
+  for w: L1Way do heldMiss[w] := false; end;
+  deliverL1 := false;
+  deliverSlice := false;
+
+  descriptorValid := false;
+  undefine descriptorVersion;
+  refillActive := true;
+  refillDrop := false;
+  refillVersion := 0;
+  for q: QuadIndex do clearQuad(q); end;
+  for w: L1Way do
+    undefine l1[w];
+    l1[w].tagValid := false;
+    l1[w].pending := false;
+    l1[w].references := 0;
+    clearMiss(w);
+  end;
+
+  shadow := 0;
+  for v: L2Way do clearL2(v); end;
+  for e: EntryIndex do
+    undefine mshr[e];
+    mshr[e].valid := false;
+  end;
+
+  scrubCurrent := 0;
+  scrubOldest := 0;
+  scrubSnapshot := 0;
+  sweepStep := 0;
+end;
+
+-- software
+
+-- while draining, no new work starts and the scrubber runs only for a held
+-- write, so traffic that cannot drain leaves no rule to fire. draining starts
+-- only at the walk, which halves the states it adds
+rule "start draining"
+  !draining & sweepStep = 0
+==>
+begin
+  draining := true;
+end;
+
+rule "finish draining"
+  draining & quiet()
+==>
+begin
+  draining := false;
+end;
+
+-- memory of the surface changes only with no request of the slot outstanding,
+-- and the version write follows before the surface is read again
+procedure rewriteSurface();
+begin
+  for w: L1Way do
+    if !isundefined(l1[w].fresh) then l1[w].fresh := false; end;
+  end;
+  for v: L2Way do
+    if l2[v].valid then l2[v].fresh := false; end;
+  end;
+  for e: EntryIndex do
+    if mshr[e].valid & mshr[e].arrived then mshr[e].fresh := false; end;
+  end;
+  rewritten := true;
+end;
+
+ruleset n: Version; rewrite: boolean do
+  rule "write version"
+    !draining & !commitActive & n != 0 & (!rewrite | quadCount() = 0)
+  ==>
+  begin
+    if rewrite then rewriteSurface(); end;
+    commitActive := true;
+    commitApplied := false;
+    commitVersion := n;
+    -- an aliasing write also waits for the misses outstanding when it is held
+    if aliasing(n) then
+      for w: L1Way do heldMiss[w] := l1[w].pending; end;
+    end;
+  end;
+end;
+
+-- descriptor table and scrubber hold
+
+rule "apply version write"
+  commitActive & !commitApplied
+  & !aliasing(commitVersion) & forall w: L1Way do !heldMiss[w] end
+==>
+begin
+  rebase(commitVersion);
+  commitApplied := true;
+  deliverL1 := true;
+  deliverSlice := true;
+end;
+
+rule "broadcast to l1"
+  commitApplied & deliverL1
+==>
+begin
+  if descriptorValid then descriptorVersion := commitVersion; end;
+  if refillActive then refillDrop := true; end;
+  for q: QuadIndex do
+    if rob[q].valid & !rob[q].tagged then rob[q].outdated := true; end;
+  end;
+  deliverL1 := false;
+end;
+
+rule "broadcast to slice"
+  commitApplied & deliverSlice
+==>
+begin
+  if shadow != commitVersion then
+    for e: EntryIndex do
+      if mshr[e].valid then markOutdated(e); end;
+    end;
+    shadow := commitVersion;
+  end;
+  deliverSlice := false;
+end;
+
+-- the scrubber takes the version last, after every l1 and slice
+rule "acknowledge version write"
+  commitApplied & !deliverL1 & !deliverSlice
+==>
+begin
+  scrubCurrent := commitVersion;
+  commitActive := false;
+  commitApplied := false;
+  undefine commitVersion;
+  rewritten := false;
+end;
+
+-- l1 descriptor cache
+
+-- only a refill that a broadcast can overtake matters, so the descriptor is
+-- evicted and refetched only while a version write waits
+rule "evict and refetch descriptor"
+  !draining & descriptorValid & commitActive & !commitApplied
+==>
+begin
+  descriptorValid := false;
+  undefine descriptorVersion;
+  refillActive := true;
+  refillDrop := false;
+  refillVersion := 0;
+end;
+
+-- a refill overtaken by a broadcast is dropped and reissued
+rule "descriptor refill arrives"
+  refillActive
+==>
+begin
+  if refillDrop then
+    refillVersion := 0;
+  else
+    if descriptorValid then error "refill for a cached descriptor"; end;
+    descriptorValid := true;
+    descriptorVersion := refillVersion;
+    refillActive := false;
+    undefine refillVersion;
+  end;
+  refillDrop := false;
+end;
+
+-- l1 front end, tag stage and reorder queue
+
+rule "accept quad"
+  !draining & descriptorValid & !rewritten & quadCount() < QUADS
+==>
+var q: QuadIndex;
+begin
+  q := quadCount();
+  rob[q].valid := true;
+  rob[q].tagged := false;
+  rob[q].outdated := false;
+  rob[q].version := descriptorVersion;
+end;
+
+ruleset q: QuadIndex; w: L1Way do
+  rule "l1 hit"
+    nextToTag(q) & l1[w].tagValid & l1[w].version = rob[q].version
+  ==>
+  begin
+    l1[w].references := l1[w].references + 1;
+    rob[q].way := w;
+    rob[q].tagged := true;
+  end;
+
+  -- an outdated quad allocates a private line with its tag invalid
+  rule "l1 miss"
+    nextToTag(q) & !l1Hit(q) & l1[w].references = 0 & !l1[w].pending
+  ==>
+  begin
+    if miss[w].valid then error "miss id still in use"; end;
+    l1[w].tagValid := !rob[q].outdated;
+    l1[w].version := rob[q].version;
+    l1[w].pending := true;
+    undefine l1[w].fresh;
+    l1[w].references := 1;
+    tidyL1(w);
+    miss[w].valid := true;
+    miss[w].version := rob[q].version;
+    rob[q].way := w;
+    rob[q].tagged := true;
+  end;
+end;
+
+rule "retire quad"
+  rob[0].valid & rob[0].tagged & !l1[rob[0].way].pending
+==>
+var w: L1Way;
+begin
+  w := rob[0].way;
+  if !l1[w].fresh then error "data of an earlier generation"; end;
+  l1[w].references := l1[w].references - 1;
+  tidyL1(w);
+  for q: QuadIndex do
+    if q < QUADS-1 then rob[q] := rob[q+1]; end;
+  end;
+  clearQuad(QUADS-1);
+end;
+
+-- slice
+
+ruleset m: L1Way do
+  rule "slice lookup"
+    miss[m].valid & (l2Hit(m) | camMatch(m) | freeEntry())
+  ==>
+  var done: boolean;
+  begin
+    done := false;
+    for v: L2Way do
+      if !done & l2[v].valid & l2[v].version = miss[m].version then
+        done := true;
+        fillL1(m, l2[v].fresh);
+      end;
+    end;
+    for e: EntryIndex do
+      if !done & mshr[e].valid & !mshr[e].outdated & mshr[e].version = miss[m].version then
+        done := true;
+        mshr[e].target[m] := true;
+      end;
+    end;
+    for e: EntryIndex do
+      if !done & !mshr[e].valid then
+        done := true;
+        mshr[e].valid := true;
+        mshr[e].version := miss[m].version;
+        mshr[e].outdated := false;
+        mshr[e].arrived := false;
+        mshr[e].installed := false;
+        for t: L1Way do mshr[e].target[t] := (t = m); end;
+        if miss[m].version != shadow then markOutdated(e); end;
+      end;
+    end;
+    clearMiss(m);
+  end;
+end;
+
+ruleset e: EntryIndex do
+  rule "memory returns line"
+    mshr[e].valid & !mshr[e].arrived
+  ==>
+  begin
+    mshr[e].arrived := true;
+    mshr[e].fresh := true;
+    tryFree(e);
+  end;
+
+  ruleset m: L1Way do
+    rule "serve target"
+      mshr[e].valid & mshr[e].arrived & mshr[e].target[m]
+    ==>
+    begin
+      fillL1(m, mshr[e].fresh);
+      mshr[e].target[m] := false;
+      tryFree(e);
+    end;
+  end;
+
+  -- the victim is an invalid way if there is one
+  ruleset v: L2Way do
+    rule "install line"
+      mshr[e].valid & mshr[e].arrived & !mshr[e].installed
+      & (!l2[v].valid | forall u: L2Way do l2[u].valid end)
+    ==>
+    begin
+      if !mshr[e].outdated & mshr[e].version = shadow
+         & !(exists u: L2Way do l2[u].valid & l2[u].version = mshr[e].version end) then
+        l2[v].valid := true;
+        l2[v].version := mshr[e].version;
+        l2[v].fresh := mshr[e].fresh;
+      end;
+      mshr[e].installed := true;
+      tryFree(e);
+    end;
+  end;
+end;
+
+-- scrubber walk and sweep
+
+rule "scrubber step"
+  !draining | (commitActive & !commitApplied & aliasing(commitVersion))
+==>
+begin
+  if sweepStep = 0 then
+    scrubOldest := scrubSnapshot;
+    scrubSnapshot := scrubCurrent;
+  else
+    for w: L1Way do
+      if l1[w].tagValid & l1[w].version != scrubCurrent then
+        l1[w].tagValid := false;
+        tidyL1(w);
+      end;
+    end;
+    for v: L2Way do
+      if l2[v].valid & l2[v].version != shadow then clearL2(v); end;
+    end;
+  end;
+  sweepStep := (sweepStep + 1) % SWEEP_STEPS;
+end;
+
+-- checks
+
+invariant "one l1 line per tag"
+  forall a: L1Way do forall b: L1Way do
+    (a != b & l1[a].tagValid & l1[b].tagValid) -> l1[a].version != l1[b].version
+  end end;
+
+invariant "one l2 line per tag"
+  forall a: L2Way do forall b: L2Way do
+    (a != b & l2[a].valid & l2[b].valid) -> l2[a].version != l2[b].version
+  end end;
+
+invariant "every pending miss has one owner"
+  forall m: L1Way do owners(m) = (l1[m].pending ? 1 : 0) end;
+
+invariant "resident versions lie between oldest and current"
+  !commitActive ->
+    (forall w: L1Way do l1[w].tagValid -> inInterval(l1[w].version, scrubOldest, scrubCurrent) end
+     & forall v: L2Way do l2[v].valid -> inInterval(l2[v].version, scrubOldest, scrubCurrent) end);
+
