@@ -1,0 +1,214 @@
+Copan-TC protocol models
+========================
+
+Two Murphi models check the protocols that decide data correctness in the L2 slice, at the smallest sizes at which requests collide. ``model/ctc_version.m`` covers the version protocol from the descriptor commit to the scrubber, with every unit reduced to atomic steps. ``model/ctc_l2_pipe.m`` covers one set of the slice tag pipeline clock by clock, with its forwarding and its MSHR table. ``make model`` generates each verifier with rumur, compiles it with ``cc -O2 -mcx16`` and runs it. The target is not part of CI.
+
+Version protocol model
+----------------------
+
+The model holds one slot, one tile of one single-sector line, one L1 and one slice. Versions are 2 bits wide, so a version value is reused after four commits.
+
+================= ===================================================================================================
+Part              Contents
+================= ===================================================================================================
+Software          Writes a version other than the current one. A write may follow a rewrite of the surface, which is allowed only while no request of the slot is outstanding. No quad is issued between a rewrite and the acknowledge of the version write that follows it.
+Descriptor table  Applies a write once the scrubber releases it, broadcasts it to the L1 and to the slice in either order, and then acknowledges it.
+L1                Descriptor cache with a refill that a broadcast can overtake, a reorder queue of 2 quads, 2 ways with reference counts and pending sectors, outdated quads and private lines. The miss ID of a line is its way.
+Crossbar          One miss message per miss ID, delivered in any order. Fills go straight into the L1 line.
+Slice             Version shadow, 2 lines, 2 MSHR entries with merging and the outdated mark, one memory read per entry, target service, and an install with the shadow check and the present check.
+Scrubber          Current version ``c``, oldest version ``o`` and snapshot ``s``. A pass is a walk followed by a sweep of every L1 and L2 line. A write that aliases is held until the interval ``o`` to ``c`` has shrunk to ``c`` and every L1 miss that was outstanding when the write was held has returned.
+================= ===================================================================================================
+
+Versions are stored relative to the table's current version, which is always 0 in the model, and every stored version is rotated when a write is applied. Traces therefore show the current version as 0 and the previous one as 3. The counterexamples below are given in absolute versions.
+
+The data generation is kept as one bit per datum. Because no request is outstanding across a rewrite, every request expects the current generation, so a line, an entry or a fill only needs to say whether its data is current or older. A rewrite marks every stored datum as older.
+
+A lookup in either cache, an install and a sweep step of one line are atomic here. Their timing inside the slice is the subject of the pipeline model.
+
+Pipeline model
+--------------
+
+The model holds one set of 2 ways, an MSHR table of 2 entries, 3 request IDs of one context, and one tile of 2 lines. Each rule that advances the pipeline is one clock. An operation reads the tag row and way state of its set in the clock it enters (read), searches the MSHR CAM in the next clock (compare) and writes in the clock after (write). Memory returns, target service, descriptor broadcasts and the release of a blocked context happen between clocks.
+
+============== ================================================================================================
+Operation      Write stage
+============== ================================================================================================
+Lookup         A hit answers the request and writes the state word. A miss marks lines of the same address with another version stale and writes the state word if it changed one. Without a hit, a lookup that matched an entry in the compare stage merges into it, otherwise it allocates a free entry, and with none free it goes to the retry store and blocks its context.
+Install        Skipped unless the entry is not outdated and its version equals the shadow, and skipped if the line is present. Otherwise the victim is an invalid way, then a stale way, then the way the arbiter named, and the row is written.
+Sweep step     Invalidates the way it names if the line's version differs from the shadow.
+============== ================================================================================================
+
+A retried lookup enters only while its context is not blocked, and a new lookup only when no retry waits. The version shadow is kept as 0, and a broadcast flips every stored version and marks every entry outdated.
+
+The model writes the whole tag row and state word of a set from the operation's own copy, which covers register files written without a bit mask. The row written in the write stage is forwarded to both younger operations of that clock, the one in the compare stage and the one reading the set. An allocation made in the write stage is forwarded to the lookup in the compare stage. An entry frees once its data has arrived, its targets are served and each install has reached the write stage, but never while a lookup in the write stage holds a CAM match to it.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Property
+     - Model
+     - Form
+   * - Data of the request's own generation
+     - version
+     - Error when a quad retires with older data
+   * - Responses in request order
+     - version
+     - The reorder queue retires only its head, so order holds by construction. The owner invariant and the data check catch a sector delivered to the wrong quad.
+   * - No lost or duplicated target
+     - version
+     - Invariant: a pending L1 miss is owned by exactly one miss message or entry target, and nothing owns a miss that is not pending. A fill that finds no pending sector is an error.
+   * - No lost or duplicated target
+     - pipeline
+     - Invariants: a waiting request is a target of exactly one entry, and a request in the pipeline is in one stage. A merge into a free entry or an entry of another key is an error.
+   * - No two valid lines with one tag
+     - both
+     - Invariant on the L1 and L2 lines, and on the tag row
+   * - Resident versions between ``o`` and ``c``
+     - version
+     - Invariant while no version write is in progress
+   * - No lookup hits a line being replaced
+     - pipeline
+     - Error when a lookup hits a way whose committed tag differs from the one it compared
+   * - No two non-outdated entries with one key
+     - pipeline
+     - Invariant
+   * - No deadlock
+     - both
+     - A draining flag, raised at any time, stops new work and the sweep. Traffic that cannot drain then leaves only rules that change nothing, which rumur reports as a deadlock.
+
+In the version model draining starts only at the walk, which halves the states it adds. A state stuck with the scrubber elsewhere reaches the walk first, so nothing is lost.
+
+Left out
+--------
+
+Both models leave out errors (SLVERR, DECERR, decode errors), compression and the metadata cache, way masks and partition modes, quotas and floors, more than one context, slot, L1 or slice, the data arrays and their bank timing, RRPV values (the victim is any valid way when no way is invalid or stale) and the scrubber's rate.
+
+The version model also leaves out the second line of a tile and the second sector of a line, so sibling-line cases are covered only by the pipeline model. The L1 descriptor is evicted only while a version write waits, which is the only time its refill can race a broadcast. A version write of the current value is not issued. Stale marking is left out of this model.
+
+The pipeline model uses 1-bit versions (current and other), lets any request carry either, and does not check data, only tags, keys and targets.
+
+Running
+-------
+
+``make model`` runs each verifier under a limit of ``MODEL_TIMEOUT`` seconds (default 900) and fails when rumur is missing, when a verifier reports an error, or when it does not finish with ``No error found``. The log and the first error trace go to ``build/model``. The verifier uses every hardware thread of the machine it was generated on.
+
+============= ============ ======== ==========================================================
+Model         States       Time     Machine
+============= ============ ======== ==========================================================
+ctc_l2_pipe   2,147,232    46 s     8 cores, shared with other jobs (load average 8 to 12)
+ctc_version   12,178,174   91 s     same run
+============= ============ ======== ==========================================================
+
+Decisions
+---------
+
+The plan left the following points open. Each was settled as stated, and the models hold only with these settlements where a counterexample is named.
+
+1. Software changes the memory of a surface only while no request of the slot is outstanding under any version, and commits a new version before the surface is read again (counterexample V4).
+2. The scrubber takes a committed version only after every L1 descriptor cache and every slice shadow holds it, at the write acknowledge (V2).
+3. A descriptor refill that a broadcast overtakes is dropped and reissued, as the plan states (V3).
+4. The hold for L1 misses outstanding when an aliasing write is held is kept in the model. With decision 1 and the outdated mark, the model also passes without it (19,541,457 states), so it is a second guard and not needed for any check above.
+5. A version write without a rewrite may come at any time, which is what creates outdated quads and old-version entries in flight.
+6. The slice tag pipeline is read, compare and write, one clock each, and every write rewrites the whole row of its set.
+7. The row written in the write stage is forwarded to both younger operations on the set, over the full read-to-write distance (P1).
+8. An MSHR allocation in the write stage is forwarded to the lookup in the compare stage (P2).
+9. An entry is not freed while a lookup that matched it has yet to merge (P3).
+10. The install check and the sweep compare use the shadow in force in the write stage.
+11. A lookup whose matched entry is marked outdated between its compare and write stages still merges into it. Both carry the same version, and an outdated entry serves its own targets with the data it fetched.
+
+Counterexamples
+---------------
+
+Each counterexample was produced by a copy of a model with one mechanism removed or changed, as described in its section. The copies are made in ``build/model`` only. Every case becomes a directed test of the L2 slice or top-level testbench. Expected values come from the reference model, which follows decision 1.
+
+V1. Outdated mark removed
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy no longer marks entries outdated on a broadcast or at allocation, so only the shadow check guards installs. It fails with data of an earlier generation after 1,183,167 states.
+
+1. Slot 9 is at version 5. A quad misses in the L1 and the slice, and entry E is allocated. E's data arrives and the quad is answered, but E still lives because its install has not gone through.
+2. Software rewrites the surface and writes version 6, which is acknowledged.
+3. Software writes version 5. The write aliases and is held while the scrubber walks, sweeps the L1 line of version 5 and walks again. It is then applied.
+4. A new quad at version 5 misses in the L1, matches E in the slice and is served E's data, which was read before the rewrite.
+
+Test (top level). Slot 9 holds a raw 32-bit surface at version 5. A quad reads line 0 of tile T. The memory model returns beats 0 to 3 of T's read at once and holds beats 4 to 7 for 30,000 clocks, so E outlives the quad. After the response the testbench rewrites T in memory, writes version 6, writes version 5 and waits for its B response, then reads lines 0 and 1 of T at version 5, once before and once after beats 4 to 7 return. Expected: every response equals the decode of the rewritten tile, and a new read of T is issued after the second version write.
+
+V2. Scrubber updated with the table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy gives the scrubber the new version when the write is applied, before the L1 has taken it. It breaks the resident-version invariant after 7,567 states.
+
+1. Slot S is at version 0. A descriptor refill in the L1 reads version 0 just before a write of version 1 is applied.
+2. The scrubber and the slice take version 1, and the refill installs version 0 in the L1, which has not yet seen the broadcast.
+3. A quad of S is accepted with version 0, and the scrubber walks (``s`` becomes 1) and sweeps.
+4. The quad misses and allocates a shared L1 line tagged version 0. It is not outdated, because the broadcast has not reached the L1.
+5. The broadcast arrives, the write is acknowledged, and the next walk sets ``o`` to 1 while the line of version 0 is still resident. A write of version 0 would no longer be held.
+
+Test (top level). The scrubber runs at full rate. For each offset from 4 clocks before to 12 clocks after the W transfer of a version write of S (0 to 1), one L1 accepts a quad of S that misses, so that some quads reach the tag stage between the table's update and the L1's broadcast. After the B response the quads are drained, S is rewritten in memory and version 0 is written. Expected: quads of S at version 0 return the rewritten data.
+
+V3. Refill not dropped
+~~~~~~~~~~~~~~~~~~~~~~
+
+The copy lets a refill that a broadcast overtook fill the descriptor cache. It breaks the resident-version invariant after 5,504 states.
+
+1. Slot S is at version 0, its L1 descriptor has been evicted, and a refill reads version 0.
+2. A write of version 1 is applied, broadcast and acknowledged.
+3. The refill arrives and installs version 0.
+4. A quad accepted after the acknowledge takes version 0 and allocates a shared line of version 0 that lies outside the scrubber's interval.
+
+Test (top level). Sixteen other slots are touched so that S leaves the descriptor cache, a quad of S is issued to start a refill, and a version write of S (0 to 1) is placed at each offset from 4 clocks before to 12 clocks after the refill request. After the B response S is rewritten and written to version 0. Expected: every quad accepted after the first B response uses version 1 or later, and quads at version 0 after the second write return the rewritten data.
+
+V4. Software rule limited to the current version
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy lets software rewrite a surface while requests of earlier versions of the slot are outstanding. It fails with data of a later generation after 17,786 states.
+
+1. Slot S is at version 0. Software writes version 1 without a rewrite, and a quad accepted before the L1's broadcast keeps version 0 and becomes outdated.
+2. The write is acknowledged. No request of version 1 is outstanding, so software rewrites the surface and writes version 2.
+3. The outdated quad misses, its entry reads the rewritten memory, and the quad returns data that is not the surface under version 0.
+
+No design can prevent this, because the quad's read reaches memory after the rewrite. The fault lies in the software rule, which decision 1 replaces. Test: the upscaler client and every driver sequence of the testbench wait until every request of a slot has returned before they rewrite its surface, and the reference model flags a rewrite that breaks this.
+
+P1. Forwarding to the next clock only
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy forwards the row written in the write stage only to the operation in the compare stage. It fails with a lookup that hits a line being replaced after 120,518 states. Clocks are counted from the first lookup.
+
+1. Clock 1: lookup A of line 0 of tile T enters. In clock 3 it misses and allocates entry E, whose data then arrives.
+2. Clock 4: the install of line 0 enters. In clock 6 it writes line 0 into way 1, while the install of line 1 enters and reads the row without it.
+3. Clock 8: the install of line 1 chooses way 0 and writes its whole row, which clears way 1. Lookup B of line 0 enters in the same clock and reads the row before that write.
+4. Clock 10: B hits way 1 from its own copy while way 1 is invalid. Line 0 has been lost as well.
+
+Test (L2 slice). Operations on one set are placed at distances of 1, 2 and 3 clocks: two installs (both lines of one tile, or lines of two tiles chosen by the set hash), and lookups of each installed line from 0 to 4 clocks after each install, plus a sweep step of the set 2 clocks after an install of a current line. Expected: every lookup returns the data of its own line, both installed lines hit afterwards without a memory read, the swept current line stays, and the checker never sees two valid ways with one tag.
+
+P2. Allocation not forwarded to the compare stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy searches the CAM only against the table at the start of the compare clock. It breaks the one-entry-per-key invariant after 246 states.
+
+1. Clock 1: lookup A of tile T enters. Clock 2: lookup B of T with the same version enters.
+2. Clock 3: A misses and allocates entry E1, while B searches the CAM and does not see E1.
+3. Clock 4: B allocates E2, so T is read twice and both entries would install it.
+
+Test (L2 slice). Two requests for one tile and version (from two L1s, and line 0 and line 1 from one L1) enter the slice in consecutive clocks, and again with one idle clock between them. Expected: one memory read of the tile, both requests answered, and the MSHR checker never sees two non-outdated entries with one key.
+
+P3. Entry freed under a pending merge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy frees an entry without regard to lookups that matched it. It fails with a merge into a free entry after 6,574 states.
+
+1. Clock 1: lookup A of tile T enters. Clock 2: lookup B of T enters.
+2. Clock 3: A allocates entry E, and B matches E through the forwarded allocation.
+3. Before clock 4, E's data arrives, A is served, and a broadcast for the slot marks E outdated, so no install remains and E frees.
+4. Clock 4: B merges into the free entry and is never answered. Had E been reallocated, B would have taken another tile's data.
+
+Test (L2 slice). As in P2, with E's data served first and a version write of the slot timed so that its broadcast reaches the slice in the clock between B's compare and write stages, swept over offsets of 8 clocks either side. A second form serves E's last target in that clock instead, with E's installs already done and its line evicted. Expected: B is answered exactly once with the tile's data, and the watchdog never fires.
+
+Deadlock checks
+~~~~~~~~~~~~~~~
+
+Two further copies confirm that the deadlock check bites. A version model whose scrubber does not run for a held write while draining reports a deadlock after 1,622 states, and a pipeline model that never releases a blocked context reports one after 98,868 states.
