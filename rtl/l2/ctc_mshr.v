@@ -114,6 +114,24 @@ module ctc_mshr #(
   reg err_decode_reg;
   reg err_read_reg;
 
+  // install completion
+  // Completion is applied two clocks late, because a miss delivered just before it is still in
+  // the compare and decision stages and must find the entry visible.
+  reg [1:0] inst_done_valid_reg;
+  reg [IW-1:0] inst_done_entry_reg[0:1];
+  wire inst_done_valid = inst_done_valid_reg[1];
+  wire [IW-1:0] inst_done_entry = inst_done_entry_reg[1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inst_done_valid_reg <= 2'b00;
+    end else begin
+      inst_done_valid_reg <= {inst_done_valid_reg[0], s_inst_done_valid};
+    end
+    inst_done_entry_reg[0] <= s_inst_done_entry;
+    inst_done_entry_reg[1] <= inst_done_entry_reg[0];
+  end
+
   // derived entry views
   reg [ENTRIES-1:0] cam_visible;
   reg [ENTRIES*KEY_W-1:0] entry_key;
@@ -471,10 +489,10 @@ module ctc_mshr #(
       end
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if ((pick_inst_taken && pick_entry == i[IW-1:0]) &&
-            !(s_inst_done_valid && s_inst_done_entry == i[IW-1:0])) begin
+            !(inst_done_valid && inst_done_entry == i[IW-1:0])) begin
           inst_busy_reg[i] <= inst_busy_reg[i] + 1'b1;
         end else if (!(pick_inst_taken && pick_entry == i[IW-1:0]) &&
-                     (s_inst_done_valid && s_inst_done_entry == i[IW-1:0])) begin
+                     (inst_done_valid && inst_done_entry == i[IW-1:0])) begin
           inst_busy_reg[i] <= inst_busy_reg[i] - 1'b1;
         end
       end
