@@ -288,7 +288,7 @@ Lines are hit wherever they reside, whatever the mode. A mask or mode write chan
 MSHR quotas and floors
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each context c has a quota ``q[c]`` (1 to 64) and a floor ``f[c]`` (0 to ``q[c]``) of MSHR entries per slice. Let ``r[c] = max(f[c], 1)``. The sum of ``r`` over all contexts must be at most 64. A QUOTA or FLOOR write that would break either rule returns SLVERR, has no effect and sets ``ERR_STATUS.CONFIG``. With ``n[c]`` entries in use by c in a slice and ``F`` entries free, c may allocate when ``F > 0``, ``n[c] < q[c]``, and either ``n[c] < r[c]`` or ``F`` exceeds the sum over the other contexts d of ``max(0, r[d] - n[d])``. A context therefore always reaches at least one entry. A request that cannot allocate waits in its context's retry store in the slice. While a context has requests waiting, the slice reports it blocked to the crossbar, which stops sending that context's requests to that slice. Requests of other contexts are not delayed by it. Lowering a quota below the entries in use frees nothing and only stops allocation.
+Each context c has a quota ``q[c]`` (1 to 64) and a floor ``f[c]`` (0 to ``q[c]``) of MSHR entries per slice. Let ``r[c] = max(f[c], 1)``. The sum of ``r`` over all contexts must be at most 64. A QUOTA or FLOOR write that would break either rule returns SLVERR, has no effect and sets ``ERR_STATUS.CONFIG``. With ``n[c]`` entries in use by c in a slice and ``F`` entries free, c may allocate when ``F > 0``, ``n[c] < q[c]``, and either ``n[c] < r[c]`` or ``F`` exceeds the sum over the other contexts d of ``max(0, r[d] - n[d])``. A context therefore always reaches at least one entry. A request that cannot allocate waits in its context's retry store in the slice. While a context has requests waiting, the slice reports it blocked to the crossbar, which stops sending that context's requests to that slice. Requests of other contexts that enter through other texture ports are not delayed by it. The miss requests of one texture port leave it in order, so a port whose quads mix contexts can hold a later request of another context, or for another slice, behind a request of a blocked context (head-of-line blocking within the port). Lowering a quota below the entries in use frees nothing and only stops allocation.
 
 Weights and bandwidth
 ~~~~~~~~~~~~~~~~~~~~~
@@ -298,7 +298,7 @@ Weights and bandwidth
 Progress bound
 ~~~~~~~~~~~~~~
 
-A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap to admit it. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. In the crossbar it sends a request into the slice within ``sum of the other contexts' weights + 1`` clocks (at most 106).
+A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap to admit it. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. In the crossbar, once its request is at the head of its port's queue for that slice, it sends the request into the slice within ``sum of the other contexts' weights + 1`` clocks (at most 106).
 
 Register map
 ------------
@@ -421,7 +421,7 @@ Mask or mode write against allocation              Allocations in flight may use
 Quota or floor write against allocation            Same as mask writes; entries in use are never taken away
 Error on a read against merged targets             Targets not yet answered get an error; answered targets keep their data
 Fill error against a later lookup                  Lanes waiting on the fill get an error; later lookups miss and fetch again (1)
-Two contexts blocked at one slice                  Each waits for its own entries; other contexts proceed
+Two contexts blocked at one slice                  Each waits for its own entries; other ports' contexts proceed
 Reset against traffic                              Everything in flight is abandoned; nothing is answered after reset
 ================================================== ==========================================================================
 
