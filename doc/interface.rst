@@ -204,7 +204,7 @@ The B response of a VERSION write is the ordering point of its commit. Let ``B``
 
 Each quad uses one descriptor for all its lanes. A quad accepted at or after ``B`` uses the new descriptor or a later commit of the slot, never an older one. A quad accepted before ``B`` uses the descriptor committed at its acceptance or a later one. Precisely, the descriptor a quad uses is one that was committed (its B response given) at some clock between the quad's acceptance and its response, or the one current at acceptance. The response data is the decode of the surface under that descriptor, with the surface memory read as stated below.
 
-Software must change the memory of a surface only while no request under the slot's current version is outstanding, and must then commit a new version before it samples the new contents. A version write whose value equals the current one still commits, but software must not use it to change base, pitch, texel size, compression, metadata base or clear value, because lines fetched under the old layout would remain valid.
+Software must change the memory of a surface only while no request of the slot is outstanding under any version, and must then commit a new version before it samples the new contents. The version protocol model shows that the weaker rule, no request under the current version only, lets a request of an older version read the new contents, which no hardware can prevent. A version write whose value equals the current one still commits, but software must not use it to change base, pitch, texel size, compression, metadata base or clear value, because lines fetched under the old layout would remain valid.
 
 Outdated quads
 ~~~~~~~~~~~~~~
@@ -222,6 +222,18 @@ Version reuse
 ~~~~~~~~~~~~~
 
 Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld, and the AXI4-Lite write channel takes at most two further address and data transfers, which wait behind it, until the interval has shrunk to ``c`` alone and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. At full scrub rate a pass takes at most 4,096 clocks, so a held write is answered at most 8,192 clocks after it is held, plus the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
+
+Protocol rules
+~~~~~~~~~~~~~~
+
+The protocol models (``make model``) check the version protocol and the slice tag pipeline against these rules, which the implementation keeps:
+
+* The scrubber takes a committed version only once every L1 descriptor cache and every slice shadow holds it, that is at the B response.
+* A descriptor refill answer is never older than a broadcast of its slot that reached the L1 before it.
+* While no version write of a slot is in progress, every resident L1 and L2 line of the slot carries a version in the circular interval from ``o`` to ``c``.
+* A tag or way-state write of a set is visible to every later operation on that set over the whole distance from tag read to write, by forwarding or a stall.
+* An MSHR allocation is visible to the CAM search of the next miss, and an entry stays visible until its installs are visible to every later lookup and every miss that matched it has merged.
+* The install check and the sweep compare use the shadow in force when the tag is written.
 
 Lossless format
 ---------------
