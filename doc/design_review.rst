@@ -81,6 +81,36 @@ Findings
      - Fill storage is built from 1R1W register files, and one sector read feeds both the install and every waiting target of that sector.
      - ``test-l2`` (l2-bandwidth: 1.000 beat per clock at a memory latency of 128 clocks)
 
+Later findings
+--------------
+
+The protocol models and a review of the integrated RTL found three more cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - PM-1
+     - Software rewrites a surface while a request of an older version of its slot is still outstanding, which the rule then allowed because only the current version counted. The old request reads the new contents.
+     - Data corruption
+     - The software rule now forbids a rewrite while any request of the slot is outstanding, under any version.
+     - ``make model`` (ctc_version, which fails under the weaker rule)
+   * - RV-1
+     - A lookup of tile T accepted one clock before T's last install is issued reaches the MSHR compare after the entry has left the CAM, allocates a new entry and reads T a second time.
+     - Bandwidth (data correct)
+     - Install completion is applied two clocks late inside the MSHR file, so the entry stays visible until every miss that could match it has been decided.
+     - ``test-l2`` (l2-merge-late, when it lands)
+   * - RV-2
+     - A texture port sends quads of a context that is blocked at one slice, then a quad of another context for another slice. The second request waits about 1,000 clocks behind the first in the port's request queue.
+     - Isolation within one port
+     - None in the RTL. Miss requests of one port leave it in order, as the plan intended, and the specification now states this head-of-line blocking. Clients of different ports are not affected.
+     - Not covered by a test
+
 Cases that held
 ---------------
 
