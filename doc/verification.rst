@@ -17,6 +17,7 @@ AXI4-Lite driver   One write and one read in flight. AW and W are offered after 
 Memory models      Four, one per slice (``dv/model/axi_mem.h``). Each read returns after 100 to 300 clocks, reads return out of order, beats of different IDs interleave, ARREADY is random, and SLVERR or DECERR is injected by address or at a given rate. A failing beat carries random data.
 Scoreboard         One queue of accepted quads per port. Every response is matched against the oldest queued quad of its port, so a lost, duplicated or reordered response fails.
 Watchdog           A test fails when nothing is accepted, answered or returned for 20,000 clocks while work is outstanding.
+QoS scoreboard     Follows every read on the memory ports in the quality-of-service tests (``dv/top/qos_board.h``). An ID with a read outstanding is an MSHR entry in use, and the surface that holds the address gives its context. The board counts these entries per slice and context, measures the arbitration gaps of one context and counts the beats returned to each context in a window.
 ================== ==============================================================================
 
 The testbench also checks the port rules that the scoreboard does not see:
@@ -30,7 +31,8 @@ The testbench also checks the port rules that the scoreboard does not see:
 * a tile read starts at a tile address and is issued by the slice that the address hash selects, and a raw tile is read as 8 beats,
 * no read names a surface that was made before the last reset,
 * an ID is reused while a read under it is outstanding only when that read is a single metadata beat,
-* the beats outstanding on a port never exceed BEAT_CAP. A read is judged against the cap in force when it was first offered, because its address cannot be withdrawn, and a new cap is trusted 9 clocks after its B response.
+* the beats outstanding on a port never exceed BEAT_CAP. A read is judged against the cap in force when it was first offered, because its address cannot be withdrawn, and a new cap is trusted 9 clocks after its B response,
+* in the quality-of-service tests, the entries of a context with reads outstanding at a slice never exceed its QUOTA, and the sum over all contexts of the larger of these entries and ``max(FLOOR, 1)`` never exceeds the 64 entries of a slice. The ports show only entries whose read has been issued, which are a subset of those in use, so both rules must hold for them as well. The quotas and floors of these tests are written before traffic starts and never changed under it.
 
 Reference model
 ---------------
@@ -72,6 +74,12 @@ compression        61   A compressed surface with constant, near-constant, coded
 compression-errors 62   Reserved codes 9 to 15, a width of 9 in each channel, payloads longer than their codes, then SLVERR on a metadata read, followed by a clean sweep.
 throughput         71   The throughput target (see Targets).
 stats              81   Statistics against counts that the testbench derives (see Targets), twice, then STATS_CTRL.
+fairness           91   The fairness target with weights 1:1 (``--weight 1``, see Quality of service).
+fairness           92   The fairness target with weights 3:1 (``--weight 3``).
+isolation          93   The isolation target, a run with the streamer and a solo run, each from reset.
+quota              94   Three contexts compete for the 64 entries of one slice with quotas of 20, 40 and 64 and a floor of 16.
+progress-xbar      95   The progress bound of the crossbar, seen at a texture port.
+progress-memory    96   The progress bound of the memory ports.
 ================== ==== ==========================================================================
 
 The upscaler client follows the access pattern of the two-pass edge-directed interpolation in *An iterative enhanced super-resolution system with edge-dominated interpolation and adaptive enhancements* (section 3, "Two-pass edge-dominated interpolation"). The testbench generates a 24 by 16 source frame of 32-bit pixels. Pass one reads, for every diagonal target, the 2 by 2 known pixels and the eight pixels around them, with mirrored borders, as three quads. The testbench then writes the 48 by 32 intermediate surface (known pixels, diagonal pixels and zeros) into the memory image and commits a new version of its slot. Pass two reads, for every remaining target, its four direct neighbours and eight pixels at a knight's move, again as three quads. Nothing is flushed between the passes, and every sector of both passes is checked.
@@ -105,6 +113,9 @@ Constant, coded (codes 1 to 7) and raw tiles           compression
 Reserved code, width above 8, payload too long         compression-errors
 Metadata read error                                    compression-errors
 Intermediate surface read back after its bump          upscaler
+A context at its MSHR quota, a floor held under        quota (printed)
+contention
+Every heavier context backlogged for a whole turn      progress-memory
 ====================================================== ===================
 
 Targets
@@ -114,16 +125,67 @@ Throughput is measured on an all-hit bilinear trace. Every L1 is first warmed wi
 
 The statistics check runs a directed mix on two contexts, plus disabled-slot quads of one of them, drains, and compares the counters of every context with the testbench's counts. FILL_BYTES must equal 32 times the beats that the memory models returned for that context's surfaces. L1_HITS plus L1_MISSES must equal the distinct sectors of every quad without a descriptor error, L2_HITS plus L2_MISSES must equal L1_MISSES, and after the first pass L1_MISSES and L2_MISSES must be at least the sectors new to each L1 and the tiles fetched. The mix runs a second time on the deltas.
 
-The isolation, fairness and fill-cost targets are not measured by the top-level tests yet.
+The fill-cost target is not measured by the top-level tests yet. The fairness and isolation targets and the progress bound are described under Quality of service.
 
-=========== ================================ ========================================= ================
-Target      Required                         Measured                                  Run
-=========== ================================ ========================================= ================
-Throughput  3.80 lookups per clock per L1    4.00 on every L1 (65,536 quads per port)  top-throughput
-Isolation   within 2 points and 10% of solo  not measured                              none
-Fairness    within 5% of the weighted share  not measured                              none
-Fill cost   at most 4 clocks more            not measured                              none
-=========== ================================ ========================================= ================
+=============== ==================================== ============================================= =================
+Target          Required                             Measured                                      Run
+=============== ==================================== ============================================= =================
+Throughput      3.80 lookups per clock per L1        4.00 on every L1 (65,536 quads per port)      top-throughput
+Fairness 1:1    0.5 +/- 0.025 for each context       0.4988 and 0.5012                             top-fairness-1to1
+Fairness 3:1    0.25 +/- 0.0125 and 0.75 +/- 0.0375  0.2502 and 0.7498                             top-fairness-3to1
+Isolation       L2 hit rate within 2 points of solo  87.51% with the streamer and solo (+0.00)      top-isolation
+Isolation       p99 latency within 10% of solo       537 clocks against 364 solo (+47.5%)          top-isolation
+Progress, port  at most 221 beats of other reads     200 beats                                     top-progress-memory
+Progress, xbar  at most 23 clocks                    25 clocks                                     top-progress-xbar
+Fill cost       at most 4 clocks more                not measured                                  none
+=============== ==================================== ============================================= =================
+
+The isolation latency and the crossbar progress bound are missed and both tests are listed in ``dv/known_failures.txt``.
+
+Quality of service
+------------------
+
+The quality-of-service tests stream misses over surfaces of 32-bit texels, 128 tiles across, that are never written, so every read returns the address hash of the memory image. A quad takes one lane per tile on consecutive tiles of a loop, so four consecutive tiles fall in four slices and every lane is a raw tile read of 8 beats. A loop reads one sector of each tile per pass and the next sector on the following pass, so a loop of more lines than an L1 holds keeps missing it. The memory models answer after 100 to 300 clocks with ARREADY at 80% and a beat in 90% of clocks, and every texture port offers and takes at 90% unless stated otherwise. Each L1 holds at most 32 misses, so a context is given as many texture ports as it needs to stay backlogged.
+
+Fairness
+~~~~~~~~
+
+Context 0 has weight 1 and context 1 has weight 1 or 3. The texture ports are divided in proportion to the weights (four and four, or two and six), and quotas, floors and token buckets keep their reset values. The ports hold about 250 of the 256 beats that BEAT_CAP allows and return 0.9 beats per clock, so they are saturated. After 5,000 clocks of warm-up the board counts the beats returned to each context on all four ports over 100,000 clocks. A context passes when its share of the beats is within 5% of its share of the weights, taken relative to that share, so the lighter context of the 3:1 run must receive 0.25 +/- 0.0125. The run also prints how many beats of context 1 were issued between two reads of context 0 on a port. While both are backlogged this is 8 times the weight of context 1.
+
+Isolation
+~~~~~~~~~
+
+The compositor is context 0 on texture port 0 and the streamer is context 1 on ports 1 to 7. CONTROL.PART_MODE is partitioned, WAY_MASK is 0x000F for the compositor and 0xFFF0 for the streamer, and FLOOR of the compositor is 16. Every other register keeps its reset value, BEAT_CAP included (``--cap`` writes another cap).
+
+The compositor offers a quad in 8% of clocks. Seven of every eight quads sweep a working set of 384 tiles (96 KiB, three times an L1 and 37.5% of the compositor's four ways) and every eighth quad reads four tiles that were never read before. The streamer reads every tile of an 8 MiB surface once. Each run starts from reset, warms the working set with one pass, reads the compositor's counters, runs the measured phase and reads the counters again. With the streamer the measured phase lasts until the streamer has fetched 8 MiB. The solo run that follows repeats the same number of compositor quads without the streamer.
+
+The L2 hit rate is ``L2_HITS / (L2_HITS + L2_MISSES)`` of context 0 over the measured phase. The latency of a quad runs from the clock it is accepted to the first clock its response is valid, and the 99th percentile is taken over every quad of the measured phase. L1_HITS stays at zero in both runs, so every measured quad missed the L1. Because responses return in order, most quads that hit the L2 wait behind the last fresh quad, and the percentile reflects the memory reads of the fresh quads.
+
+A run with ``--cap 128``, the bandwidth-delay product at the 400 ns latency for which the ports are sized, measured the same hit rate and a p99 latency of 391 clocks against 355 solo (+10.1%). It is not part of ``make test-top``.
+
+Quotas and floors
+~~~~~~~~~~~~~~~~~
+
+The quota test sends every lane of three contexts to tiles of slice 0, so 256 L1 misses compete for its 64 entries. Context 0 has QUOTA 20 and FLOOR 16 on ports 0 and 1, context 1 has QUOTA 40 on ports 2 to 4, and context 2 keeps the reset QUOTA of 64 on ports 5 to 7. BEAT_CAP is 512, so every entry can have its read in flight and the port shows nearly every entry in use. Besides the scoreboard rules, context 0 must reach its floor of 16 entries in flight.
+
+============================ ========= ============= ===========================
+Context                      Peak      Mean          Reads in 30,000 clocks
+============================ ========= ============= ===========================
+0, QUOTA 20, FLOOR 16        20        17.1          1,023
+1, QUOTA 40                  30        20.1          1,222
+2, QUOTA 64                  30        18.6          1,124
+============================ ========= ============= ===========================
+
+Context 0 holds at least 16 entries in flight for 83.6% of the window.
+
+Progress bound
+~~~~~~~~~~~~~~
+
+At the memory ports, context 0 with weight 1 streams misses from port 0 against contexts with weights 15, 7 and 3 on three, two and two ports. BEAT_CAP is 32, and FLOOR is 8, 24, 16 and 12 with QUOTA 16, 24, 16 and 12, so every heavier context holds more reads at each port than it may issue in one turn. The board counts the beats of other contexts' reads accepted between two consecutive reads of context 0 on the same port. The bound is the sum of ``8 * weight + 7`` over the other contexts, 221 beats. Every one of the 172 waits is 200 beats (15, 7 and 3 reads of 8 beats).
+
+The crossbar cannot be seen at the ports, so its bound is measured through a path of fixed length. Context 0 with weight 1 sends single-lane quads from port 0, which offers and takes at 100% because a held response would delay the next one. Its lanes fall on 192 tiles of slice 0 that stay in the L2 under WAY_MASK 0x00FF, so each response follows exactly one request into slice 0. Contexts with weights 15 and 7 on ports 1 to 4 and 5 to 7 sweep loops of 192 tiles each over all slices under WAY_MASK 0xFF00. Their loops stay in the L2 and are larger than an L1, so they keep every slice input busy. The wait of context 0 is the gap between the first valid clocks of two consecutive responses on port 0, and the bound is the sum of the other weights plus one, 23 clocks. At least 20 quads of port 0 are outstanding at every response, and the test requires that context 0 made no memory read in the window. L2_HITS and L2_MISSES read at both ends of the window give the requests of every context per request of context 0. A heavy loop holds 48 tiles of each slice, so a quarter of its requests reach slice 0.
+
+In 30,000 clocks every one of the 1,199 gaps is 25 clocks, and each round carries exactly 15, 7 and 1 requests. The arbiter's shares are therefore exact, but every round takes 2 clocks more than the bound, either as clocks without a grant in the crossbar or as clocks in which slice 0 takes no request. The ports cannot tell these apart.
 
 L1 unit testbench
 -----------------

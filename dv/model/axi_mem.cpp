@@ -36,7 +36,10 @@ void AxiMemory::clock(uint64_t now, const AxiAr& ar, bool r_ready) {
   if (r_.valid && r_ready) deliver(now);
 
   // the cap is judged when the master first offers a read, as it cannot withdraw it
-  if (ar.valid && !ar_pending_) offered_cap_ = config.beat_cap;
+  if (ar.valid && !ar_pending_) {
+    offered_cap_ = config.beat_cap;
+    offered_clock_ = now;
+  }
 
   if (ar.valid && ar_ready_) {
     accept(now, ar);
@@ -86,6 +89,7 @@ void AxiMemory::accept(uint64_t now, const AxiAr& ar) {
   read.record.addr = ar.addr & kAddressMask;
   read.record.beats = beats;
   read.record.issued = now;
+  read.record.offered = offered_clock_;
   read.data.resize(size_t(beats) * kBeatBytes);
   image_.read(read.record.addr, read.data.size(), read.data.data());
 

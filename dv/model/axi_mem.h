@@ -53,6 +53,7 @@ struct AxiReadRecord {
   uint64_t addr = 0;
   uint32_t beats = 0;
   uint64_t issued = 0;
+  uint64_t offered = 0;
   uint64_t finished = UINT64_MAX;
   int error_beat = -1;
   uint32_t error_resp = kRespOkay;
@@ -134,6 +135,7 @@ class AxiMemory {
   AxiAr held_ar_;
   bool ar_pending_ = false;
   uint32_t offered_cap_ = 0;
+  uint64_t offered_clock_ = 0;
   uint32_t outstanding_beats_ = 0;
   uint32_t peak_beats_ = 0;
   uint64_t beats_returned_ = 0;

@@ -70,6 +70,10 @@ class RegisterModel {
 
   const Descriptor& committed(int slot) const { return committed_[slot]; }
   uint32_t beat_cap() const { return beat_cap_; }
+  uint32_t way_mask(int context) const { return way_mask_[context]; }
+  uint32_t weight(int context) const { return weight_[context]; }
+  uint32_t quota(int context) const { return quota_[context]; }
+  uint32_t floor(int context) const { return floor_[context]; }
   int staging_owner() const { return staging_owner_; }
 
  private:

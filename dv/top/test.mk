@@ -8,7 +8,7 @@ TOP_CHECKERS := $(wildcard $(patsubst %,dv/checkers/ctc_%_chk.sv,$(TOP_CHECKER_U
 
 TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
   dv/model/registers.cpp dv/model/reference.cpp
-TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/top_test.cpp
+TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/top_test.cpp
 TOP_HEADERS := $(wildcard dv/model/*.h dv/top/*.h) dv/common/harness.h
 TOP_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(TOP_CHECKERS) \
   $(TOP_MODEL) $(TOP_HARNESS) $(TOP_HEADERS)
@@ -49,6 +49,12 @@ $(eval $(call top_run,compression,compression,61))
 $(eval $(call top_run,compression-errors,compression-errors,62))
 $(eval $(call top_run,throughput,throughput,71))
 $(eval $(call top_run,stats,stats,81))
+$(eval $(call top_run,fairness-1to1,fairness,91,--weight 1))
+$(eval $(call top_run,fairness-3to1,fairness,92,--weight 3))
+$(eval $(call top_run,isolation,isolation,93))
+$(eval $(call top_run,quota,quota,94))
+$(eval $(call top_run,progress-xbar,progress-xbar,95))
+$(eval $(call top_run,progress-memory,progress-memory,96))
 
 test-top: $(TOP_RUNS)
 	@mkdir -p $(RESULTS_DIR)

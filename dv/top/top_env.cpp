@@ -353,6 +353,7 @@ void TopEnv::observe_texture(uint64_t clock) {
       continue;
     }
 
+    if (!client.held) client.presented = clock;
     QuadResponse response;
     response.lane_valid = static_cast<uint8_t>(field(d->m_tex_rsp_lane_valid, 4 * k, 4));
     response.lane_error = static_cast<uint8_t>(field(d->m_tex_rsp_lane_error, 4 * k, 4));
@@ -594,6 +595,11 @@ void TopEnv::add_region(uint64_t first, uint64_t bytes, int context, RegionKind 
 
 void TopEnv::retire_regions() {
   for (auto& entry : regions_) entry.second.retired = true;
+}
+
+int TopEnv::context_of(uint64_t address) const {
+  const Region* region = region_of(address);
+  return region ? region->context : -1;
 }
 
 const TopEnv::Region* TopEnv::region_of(uint64_t address) const {

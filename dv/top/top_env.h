@@ -91,6 +91,8 @@ class TextureClient {
   uint64_t answered = 0;
   uint64_t first_accept = UINT64_MAX;
   uint64_t last_accept = 0;
+  // first clock in which the response at the head was valid
+  uint64_t presented = 0;
 
   bool busy() const { return offering || !queue.empty() || !inflight.empty(); }
   void clear() {
@@ -219,6 +221,8 @@ class TopEnv {
   void add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind);
   // reads of surfaces made before this call fail, for work abandoned by a reset
   void retire_regions();
+  // context of the surface or metadata area holding an address, -1 outside every one
+  int context_of(uint64_t address) const;
   Quad bilinear(const Surface& surface, uint32_t u, uint32_t v) const;
   Quad scattered(const Surface& surface);
   void issue(int port_index, const Quad& quad, int tag = 0);

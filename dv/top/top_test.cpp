@@ -7,19 +7,10 @@
 
 #include "results.h"
 #include "top_env.h"
+#include "top_tests.h"
 #include "upscaler.h"
 
 namespace top {
-
-struct Options {
-  std::string test;
-  std::string name;
-  std::string known;
-  uint32_t seed = 1;
-  uint64_t quads = 65536;
-};
-
-using TestFunction = bool (*)(TopEnv&, const Options&, std::string*);
 
 bool settle(TopEnv& env, std::string* why) {
   if (env.ok()) return true;
@@ -1051,6 +1042,11 @@ const std::map<std::string, TestFunction>& tests() {
       {"compression-errors", test_compression_errors},
       {"throughput", test_throughput},
       {"stats", test_stats},
+      {"fairness", test_fairness},
+      {"isolation", test_isolation},
+      {"quota", test_quota},
+      {"progress-xbar", test_progress_xbar},
+      {"progress-memory", test_progress_memory},
   };
   return table;
 }
@@ -1072,6 +1068,10 @@ int main(int argc, char** argv) {
       options.known = value;
     } else if (flag == "--quads") {
       options.quads = std::strtoull(value.c_str(), nullptr, 0);
+    } else if (flag == "--weight") {
+      options.weight = static_cast<uint32_t>(std::strtoul(value.c_str(), nullptr, 0));
+    } else if (flag == "--cap") {
+      options.beat_cap = static_cast<uint32_t>(std::strtoul(value.c_str(), nullptr, 0));
     }
   }
   if (options.name.empty()) options.name = "top-" + options.test;

@@ -1,0 +1,32 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+
+#include "top_env.h"
+
+namespace top {
+
+struct Options {
+  std::string test;
+  std::string name;
+  std::string known;
+  uint32_t seed = 1;
+  uint64_t quads = 65536;
+  uint32_t weight = 1;
+  uint32_t beat_cap = 0;
+};
+
+using TestFunction = bool (*)(TopEnv&, const Options&, std::string*);
+
+bool settle(TopEnv& env, std::string* why);
+bool expect(bool condition, const std::string& what, std::string* why);
+
+// quality of service
+bool test_fairness(TopEnv& env, const Options& options, std::string* why);
+bool test_isolation(TopEnv& env, const Options& options, std::string* why);
+bool test_quota(TopEnv& env, const Options& options, std::string* why);
+bool test_progress_xbar(TopEnv& env, const Options& options, std::string* why);
+bool test_progress_memory(TopEnv& env, const Options& options, std::string* why);
+
+}  // namespace top
