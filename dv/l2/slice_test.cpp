@@ -1008,6 +1008,234 @@ void test_install_race(Slice& slice) {
   env.check_counters();
 }
 
+// pipeline races from the protocol models
+
+void test_merge_back_to_back(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  env.traffic.valid_rate = 1.0;
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.run(4);
+
+  struct Shape {
+    const char* name;
+    uint32_t line[2];
+    uint32_t sector[2];
+    bool same_l1;
+  };
+  const Shape shapes[] = {
+      {"two L1s on one sector", {0, 0}, {0, 0}, false},
+      {"two L1s on both sectors of a line", {1, 1}, {0, 1}, false},
+      {"one L1 on both lines", {0, 1}, {1, 0}, true},
+      {"two L1s on both lines", {1, 0}, {1, 1}, false},
+  };
+
+  uint32_t misaimed = 0;
+  for (uint32_t gap = 0; gap <= 2; gap++) {
+    for (const auto& shape : shapes) {
+      for (int repeat = 0; repeat < 4; repeat++) {
+        uint32_t tile = slice.tile(1);
+        uint32_t l1 = env.below(kL1s);
+        uint32_t other = shape.same_l1 ? l1 : (l1 + 1 + env.below(kL1s - 1)) % kL1s;
+        uint64_t first = slice.ask(1, tile, shape.line[0], shape.sector[0], l1);
+        env.step();
+        env.run(gap);
+        uint64_t second = slice.ask(1, tile, shape.line[1], shape.sector[1], other);
+        env.drain();
+
+        const Record& head = env.record(first);
+        const Record& tail = env.record(second);
+        if (tail.accepted - head.accepted != gap + 1) misaimed++;
+        slice.expect(env.answered(first) && env.answered(second),
+                     text("%s, %u idle clocks apart: expected both requests answered", shape.name, gap));
+        if (env.reads_of(tile) != 1) {
+          slice.expect(false, text("stimulus %s on tile 0x%llx taken %llu clocks apart: expected one read, seen %u "
+                                   "(Where requests meet)",
+                                   shape.name, static_cast<unsigned long long>(uint64_t(tile) << 8),
+                                   static_cast<unsigned long long>(tail.accepted - head.accepted),
+                                   env.reads_of(tile)));
+        }
+      }
+    }
+  }
+  slice.expect(misaimed == 0, text("%u pairs were not taken at their planned distance, stimulus lost its aim", misaimed));
+  env.check_counters();
+}
+
+// Offsets are counted from the last beat of the first read to the clock the second request is taken.
+void test_merge_late(Slice& slice) {
+  SliceEnv& env = slice.env;
+  slice.surface(1, 0);
+  slice.fixed_memory(150);
+  env.memory.config.ar_ready_rate = 1.0;
+  env.memory.config.beat_rate = 1.0;
+  env.traffic.valid_rate = 1.0;
+  if (!env.power_up()) return;
+  uint32_t version = 1;
+  env.commit(1, version);
+  env.run(4);
+
+  uint32_t tile = 0;
+  uint64_t last_beat = kNever;
+  env.on_beat = [&](const ReadInfo& read, uint32_t beat) {
+    if (read.tile == tile && beat + 1 == read.beats && last_beat == kNever) last_beat = env.bench.cycle();
+  };
+
+  // clocks from sending a lone miss to the last beat of its read
+  tile = slice.tile(1);
+  uint64_t sent = env.bench.cycle();
+  slice.ask(1, tile, 0, 0, 0);
+  env.drain();
+  uint64_t to_last = last_beat - sent;
+
+  // a second L1 on the same tile around the end of the fill
+  uint32_t misaimed = 0;
+  std::set<int> held;
+  for (double fill_ready : {1.0, 0.5}) {
+    env.traffic.fill_ready_rate = fill_ready;
+    for (int offset = -16; offset <= 16; offset++) {
+      for (uint32_t sibling = 0; sibling < 2; sibling++) {
+        tile = slice.tile(1);
+        last_beat = kNever;
+        sent = env.bench.cycle();
+        uint64_t first = slice.ask(1, tile, 0, 0, 0);
+        uint64_t when = sent + to_last + offset;
+        env.wait_until([&] { return env.bench.cycle() >= when; }, 2000);
+        uint64_t second = slice.ask(1, tile, sibling, sibling, 1 + env.below(kL1s - 1));
+        env.drain();
+
+        const Record& late = env.record(second);
+        if (last_beat == kNever || int64_t(when - last_beat) != offset) {
+          misaimed++;
+        } else if (int64_t(late.accepted - last_beat) != offset) {
+          held.insert(offset);
+        }
+        slice.expect(env.answered(first) && env.answered(second),
+                     text("second request at offset %d: expected both requests answered", offset));
+        if (env.reads_of(tile) != 1) {
+          slice.expect(false, text("stimulus %s of tile 0x%llx from another L1 taken %d clocks from the last beat "
+                                   "of the first read (fill ready %.1f): expected one read, seen %u (Where requests "
+                                   "meet, Protocol rules)",
+                                   sibling ? "line 1" : "the same sector", static_cast<unsigned long long>(uint64_t(tile) << 8),
+                                   offset, fill_ready, env.reads_of(tile)));
+        }
+      }
+    }
+  }
+
+  // a commit of the slot around the end of the fill, with the second request near it
+  env.traffic.fill_ready_rate = 0.8;
+  for (int offset = -8; offset <= 8; offset++) {
+    for (int lag = -3; lag <= 3; lag++) {
+      tile = slice.tile(1);
+      last_beat = kNever;
+      sent = env.bench.cycle();
+      uint64_t first = slice.ask(1, tile, 0, 0, 0);
+      uint64_t commit_at = sent + to_last + offset;
+      uint64_t second_at = commit_at + lag;
+      uint64_t second = kNever;
+      uint32_t next = version % 255 + 1;
+      while (env.bench.cycle() <= std::max(commit_at, second_at)) {
+        if (env.bench.cycle() == commit_at) env.commit(1, next);
+        if (env.bench.cycle() == second_at) second = slice.ask(1, tile, env.below(2), env.below(2), 1 + env.below(kL1s - 1));
+        env.step();
+      }
+      version = next;
+      env.drain();
+      uint64_t after = slice.ask(1, tile, env.below(2), env.below(2), 1 + env.below(kL1s - 1));
+      env.drain();
+
+      slice.expect(env.answered(first) && env.answered(second) && env.answered(after),
+                   text("commit at offset %d, second request %d clocks from it: expected every request answered",
+                        offset, lag));
+      if (env.reads_of(tile) > 3) {
+        slice.expect(false, text("commit at offset %d, second request %d clocks from it, then a request of the new "
+                                 "version: expected at most one read per version, seen %u (Lines and misses)",
+                                 offset, lag, env.reads_of(tile)));
+      }
+    }
+  }
+  env.on_beat = nullptr;
+  std::string offsets;
+  for (int offset : held) offsets += " " + std::to_string(offset);
+  std::printf("  offsets held off by s_req_ready:%s\n", offsets.empty() ? " none" : offsets.c_str());
+  slice.expect(misaimed == 0, text("%u second requests were not offered at their planned offset, stimulus lost its aim",
+                                   misaimed));
+  env.check_counters();
+}
+
+// Installs cannot be seen at the ports, so the lookups are swept from the first last beat of two reads that end
+// within a few clocks of each other. Even rounds leave room for both installs, odd rounds fill the 4-way mask so
+// that each install evicts a line, and RRIP may then pick the other new line.
+void test_sweep_distance(Slice& slice) {
+  SliceEnv& env = slice.env;
+  env.config.part_mode = 1;
+  env.config.way_mask[1] = 0x000F;
+  env.apply_config();
+  slice.surface(1, 1);
+  slice.fixed_memory(120);
+  env.memory.config.ar_ready_rate = 1.0;
+  env.memory.config.beat_rate = 1.0;
+  env.traffic.valid_rate = 1.0;
+  if (!env.power_up()) return;
+  env.commit(1, 1);
+  env.run(4);
+
+  uint32_t gaps[4] = {};
+  for (int round = 0; round < 56; round++) {
+    int offset = (round / 2) % 14;
+    bool full = round & 1;
+    env.traffic.fill_ready_rate = round < 28 ? 1.0 : 0.7;
+    uint32_t set = slice.fresh_set();
+    std::vector<uint32_t> resident;
+    for (int index = 0; index < (full ? 4 : 2); index++) resident.push_back(slice.tile(1, int(set)));
+    std::vector<uint32_t> incoming = {slice.tile(1, int(set)), slice.tile(1, int(set))};
+    for (uint32_t index = 0; index < resident.size(); index++) slice.ask(1, resident[index], 0, 0, index);
+    env.drain();
+
+    uint64_t last_beat[2] = {kNever, kNever};
+    env.on_beat = [&](const ReadInfo& read, uint32_t beat) {
+      for (int which = 0; which < 2; which++) {
+        if (read.tile == incoming[which] && beat + 1 == read.beats && last_beat[which] == kNever) {
+          last_beat[which] = env.bench.cycle();
+        }
+      }
+    };
+    slice.ask(1, incoming[0], 0, 0, 4);
+    slice.ask(1, incoming[1], 0, 0, 5);
+    env.wait_until([&] {
+      uint64_t first = std::min(last_beat[0], last_beat[1]);
+      return first != kNever && env.bench.cycle() >= first + offset;
+    }, 2000);
+
+    // every line of the set, rotated so that each sees every distance
+    std::vector<uint32_t> lines = incoming;
+    lines.insert(lines.end(), resident.begin(), resident.end());
+    std::rotate(lines.begin(), lines.begin() + round % lines.size(), lines.end());
+    for (auto line : lines) slice.ask(1, line, 0, 1, 6);
+    for (auto line : lines) slice.ask(1, line, 0, 0, 7);
+    env.drain();
+    env.on_beat = nullptr;
+
+    int64_t apart = int64_t(last_beat[1] - last_beat[0]);
+    if (apart >= -3 && apart <= 3) gaps[apart < 0 ? -apart : apart]++;
+    uint32_t refetched = slice.reads_of(lines) - uint32_t(lines.size());
+    uint32_t allowed = full ? 2 : 0;
+    if (refetched > allowed) {
+      slice.expect(false, text("stimulus two installs in set %u (%zu lines resident, 4-way mask) ending %lld clocks "
+                               "apart, lookups of all %zu lines from %d clocks after the first last beat: expected at "
+                               "most %u lines read again, seen %u (Protocol rules)",
+                               set, resident.size(), static_cast<long long>(apart), lines.size(), offset, allowed,
+                               refetched));
+    }
+  }
+  std::printf("  last beats of the pair 1, 2 and 3 clocks apart in %u, %u and %u rounds\n", gaps[1], gaps[2],
+              gaps[3]);
+  slice.expect(gaps[1] > 0, "the two reads never ended in consecutive clocks, stimulus lost its aim");
+  env.check_counters();
+}
+
 // compressed surfaces
 
 TileBytes texels_for_width(SliceEnv& env, uint32_t total) {
@@ -1214,6 +1442,9 @@ const TestCase kTests[] = {
     {"l2-reset-traffic", 33, test_reset_traffic},
     {"l2-random", 34, test_random},
     {"l2-random-open-fill", 40, test_random_open_fill},
+    {"l2-merge-back-to-back", 41, test_merge_back_to_back},
+    {"l2-merge-late", 42, test_merge_late},
+    {"l2-sweep-distance", 43, test_sweep_distance},
     {"l2-comp-raw", 35, test_comp_raw},
     {"l2-comp-coded", 36, test_comp_coded},
     {"l2-comp-constant", 37, test_comp_constant},
