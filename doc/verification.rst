@@ -308,6 +308,34 @@ Counters                         One ``stat_hit`` or ``stat_miss`` per request, 
 Progress                         No request, fill, read or beat for 6,000 clocks fails the test
 ================================ ===============================================================
 
+Pipeline races
+~~~~~~~~~~~~~~
+
+These tests turn the counterexamples of the protocol models into stimulus at the slice ports. Installs and CAM searches cannot be seen at the ports, so the timing is set by a fixed memory latency with ARREADY and the beats always ready, and every offset is counted from a request's acceptance or from the last beat of a read.
+
+===================== =========================================================================================
+Test                  Stimulus and pass condition
+===================== =========================================================================================
+l2-merge-back-to-back Two requests for one tile and version (two L1s on one sector, two L1s on both sectors of a
+                      line, one L1 on both lines, two L1s on both lines), taken 1, 2 and 3 clocks apart, four of
+                      each. Each tile is read exactly once and both requests are answered (model case P2).
+l2-merge-late         A miss is read, and a second L1 asks for the same sector or for line 1 of the tile at every
+                      offset from 16 clocks before to 16 clocks after the read's last beat, once with the fill
+                      output always ready and once at 50%. Each tile is read exactly once and both requests are
+                      answered once with the tile's data (model case P3). Then a commit of the slot is placed
+                      from 8 clocks before to 8 clocks after the last beat, with the second request 3 clocks
+                      before to 3 clocks after the commit and a request of the new version after both. Every
+                      request is answered once with its own version's data, and the tile is read at most once
+                      per version.
+l2-sweep-distance     Two tiles whose line 0 falls in one set are read together under a 4-way mask, so their
+                      last beats land 1 to 3 clocks apart in most rounds, and every line of the set is looked up
+                      twice in consecutive clocks from 0 to 13 clocks after the first last beat. With two lines
+                      resident no line may be read again. With four resident, the two installs evict two lines,
+                      so at most two lines may be read again (model case P1).
+===================== =========================================================================================
+
+The slice holds ``s_req_ready`` low 6 and 8 clocks after a last beat, so in l2-merge-late the requests offered there are taken one clock later and those two offsets are not reached at the port.
+
 Measured results
 ~~~~~~~~~~~~~~~~
 
