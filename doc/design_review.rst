@@ -104,7 +104,7 @@ The protocol models and a review of the integrated RTL found three more cases.
      - A lookup of tile T accepted one clock before T's last install is issued reaches the MSHR compare after the entry has left the CAM, allocates a new entry and reads T a second time.
      - Bandwidth (data correct)
      - Install completion is applied two clocks late inside the MSHR file, so the entry stays visible until every miss that could match it has been decided.
-     - ``test-l2`` (l2-merge-late, when it lands)
+     - ``test-l2`` (l2-merge-late, which fails on the design without the fix)
    * - RV-2
      - A texture port sends quads of a context that is blocked at one slice, then a quad of another context for another slice. The second request waits about 1,000 clocks behind the first in the port's request queue.
      - Isolation within one port
