@@ -131,10 +131,10 @@ The fill-cost target is not measured by the top-level tests yet. The fairness an
 Target          Required                             Measured                                      Run
 =============== ==================================== ============================================= =================
 Throughput      3.80 lookups per clock per L1        4.00 on every L1 (65,536 quads per port)      top-throughput
-Fairness 1:1    0.5 +/- 0.025 for each context       0.4988 and 0.5012                             top-fairness-1to1
-Fairness 3:1    0.25 +/- 0.0125 and 0.75 +/- 0.0375  0.2502 and 0.7498                             top-fairness-3to1
-Isolation       L2 hit rate within 2 points of solo  87.51% with the streamer and solo (+0.00)      top-isolation
-Isolation       p99 latency within 10% of solo       537 clocks against 364 solo (+47.5%)          top-isolation
+Fairness 1:1    0.5 +/- 0.025 for each context       0.4999 and 0.5001                             top-fairness-1to1
+Fairness 3:1    0.25 +/- 0.0125 and 0.75 +/- 0.0375  0.2501 and 0.7499                             top-fairness-3to1
+Isolation       L2 hit rate within 2 points of solo  87.50% with the streamer and solo (+0.00)      top-isolation
+Isolation       p99 latency within 10% of solo       536 clocks against 348 solo (+54.0%)          top-isolation
 Progress, port  at most 221 beats of other reads     200 beats                                     top-progress-memory
 Progress, xbar  at most 23 clocks                    25 clocks                                     top-progress-xbar
 Fill cost       at most 4 clocks more                not measured                                  none
@@ -161,7 +161,7 @@ The compositor offers a quad in 8% of clocks. Seven of every eight quads sweep a
 
 The L2 hit rate is ``L2_HITS / (L2_HITS + L2_MISSES)`` of context 0 over the measured phase. The latency of a quad runs from the clock it is accepted to the first clock its response is valid, and the 99th percentile is taken over every quad of the measured phase. L1_HITS stays at zero in both runs, so every measured quad missed the L1. Because responses return in order, most quads that hit the L2 wait behind the last fresh quad, and the percentile reflects the memory reads of the fresh quads.
 
-A run with ``--cap 128``, the bandwidth-delay product at the 400 ns latency for which the ports are sized, measured the same hit rate and a p99 latency of 391 clocks against 355 solo (+10.1%). It is not part of ``make test-top``.
+A run with ``--cap 128``, the bandwidth-delay product at the 400 ns latency for which the ports are sized, measured the same hit rate and a p99 latency of 389 clocks against 354 solo (+9.9%). It is not part of ``make test-top``.
 
 Quotas and floors
 ~~~~~~~~~~~~~~~~~
@@ -171,19 +171,19 @@ The quota test sends every lane of three contexts to tiles of slice 0, so 256 L1
 ============================ ========= ============= ===========================
 Context                      Peak      Mean          Reads in 30,000 clocks
 ============================ ========= ============= ===========================
-0, QUOTA 20, FLOOR 16        20        17.1          1,023
-1, QUOTA 40                  30        20.1          1,222
-2, QUOTA 64                  30        18.6          1,124
+0, QUOTA 20, FLOOR 16        20        17.2          1,036
+1, QUOTA 40                  30        20.1          1,229
+2, QUOTA 64                  28        18.4          1,104
 ============================ ========= ============= ===========================
 
-Context 0 holds at least 16 entries in flight for 83.6% of the window.
+Context 0 holds at least 16 entries in flight for 83.3% of the window.
 
 Progress bound
 ~~~~~~~~~~~~~~
 
 At the memory ports, context 0 with weight 1 streams misses from port 0 against contexts with weights 15, 7 and 3 on three, two and two ports. BEAT_CAP is 32, and FLOOR is 8, 24, 16 and 12 with QUOTA 16, 24, 16 and 12, so every heavier context holds more reads at each port than it may issue in one turn. The board counts the beats of other contexts' reads accepted between two consecutive reads of context 0 on the same port. The bound is the sum of ``8 * weight + 7`` over the other contexts, 221 beats. Every one of the 172 waits is 200 beats (15, 7 and 3 reads of 8 beats).
 
-The crossbar cannot be seen at the ports, so its bound is measured through a path of fixed length. Context 0 with weight 1 sends single-lane quads from port 0, which offers and takes at 100% because a held response would delay the next one. Its lanes fall on 192 tiles of slice 0 that stay in the L2 under WAY_MASK 0x00FF, so each response follows exactly one request into slice 0. Contexts with weights 15 and 7 on ports 1 to 4 and 5 to 7 sweep loops of 192 tiles each over all slices under WAY_MASK 0xFF00. Their loops stay in the L2 and are larger than an L1, so they keep every slice input busy. The wait of context 0 is the gap between the first valid clocks of two consecutive responses on port 0, and the bound is the sum of the other weights plus one, 23 clocks. At least 20 quads of port 0 are outstanding at every response, and the test requires that context 0 made no memory read in the window. L2_HITS and L2_MISSES read at both ends of the window give the requests of every context per request of context 0. A heavy loop holds 48 tiles of each slice, so a quarter of its requests reach slice 0.
+The crossbar cannot be seen at the ports, so its bound is measured through a path that adds a constant delay. Context 0 with weight 1 sends single-lane quads from port 0, which offers and takes at 100% because a held response would delay the next one. Its lanes fall on 192 tiles of slice 0 that stay in the L2 under WAY_MASK 0x00FF, so each response follows exactly one request into slice 0. Contexts with weights 15 and 7 on ports 1 to 4 and 5 to 7 sweep loops of 192 tiles each over all slices under WAY_MASK 0xFF00. Their loops stay in the L2 and are larger than an L1, so they keep every slice input busy. The wait of context 0 is the gap between the first valid clocks of two consecutive responses on port 0, and the bound is the sum of the other weights plus one, 23 clocks. At least 20 quads of port 0 are outstanding at every response, and the test requires that context 0 made no memory read in the window. L2_HITS and L2_MISSES read at both ends of the window give the requests of every context per request of context 0. A heavy loop holds 48 tiles of each slice, so a quarter of its requests reach slice 0.
 
 In 30,000 clocks every one of the 1,199 gaps is 25 clocks, and each round carries exactly 15, 7 and 1 requests. The arbiter's shares are therefore exact, but every round takes 2 clocks more than the bound, either as clocks without a grant in the crossbar or as clocks in which slice 0 takes no request. The ports cannot tell these apart.
 
