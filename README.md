@@ -86,4 +86,4 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Mutation table incomplete | 24 of the 30 rows are drawn; 6 rows are left for the metadata cache, decompressor and scrubber. |
 | Not yet run | Line and branch coverage, SymbiYosys proofs (`make formal`), recorded synthesis and timing results, place and route (`make pnr`), and the gate-level run from X. |
 | Timing not closed | Deep single-stage paths found by reading the RTL: the MSHR line pick feeding the fill-store read address, the MSHR decision stage, the L1 tag stall chain from the commit stage to the address stages, and the reorder queue head's sector-state muxes. |
-| Shared code | `duplicates` lists repeated port lists and testbench helpers (for example `dv/l2/slice_env.h` and `dv/top/top_env.h`, `dv/common/harness.h` and `dv/desc/desc_bench.h`). |
+| Shared code | Port lists and testbench helpers are repeated in places (for example `dv/l2/slice_env.h` and `dv/top/top_env.h`, `dv/common/harness.h` and `dv/desc/desc_bench.h`). |
