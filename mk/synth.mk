@@ -4,6 +4,7 @@ SYNTH_CORES ?= 2
 SYNTH_UNITS := ctc_l1 ctc_xbar ctc_l2_slice ctc_desc_table ctc_ctrl
 SYNTH_PATHS ?= 20
 SYNTH_HEAVY_FANOUT ?= 32
+SYNTH_PLACE_STEP ?= 3_6_place_repair_timing
 
 # flow call for one top
 synth_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) \
@@ -31,9 +32,12 @@ synth-unit:
 	$(call synth_flow,$(UNIT),synth)
 	$(call synth_timing,$(UNIT),1_synth.odb,1_synth.sdc,ctc_timing_synth)
 
-# placement with repair_design and repair_timing
+# placement up to SYNTH_PLACE_STEP
+# Routability-driven placement is turned off here because the figure is for
+# timing only, and on ctc_l1 it keeps reverting for over half an hour.
 synth-place:
 	$(check_unit)
 	$(check_flow)
-	$(call synth_flow,$(UNIT),place_repair_timing)
-	$(call synth_timing,$(UNIT),3_6_place_repair_timing.odb,3_place.sdc,ctc_timing_place)
+	$(call synth_flow,$(UNIT),$(abspath $(SYNTH_DIR))/results/asap7/$(UNIT)/base/$(SYNTH_PLACE_STEP).odb \
+	  GPL_ROUTABILITY_DRIVEN=0)
+	$(call synth_timing,$(UNIT),$(SYNTH_PLACE_STEP).odb,2_floorplan.sdc,ctc_timing_place)

@@ -1,0 +1,183 @@
+Copan-TC synthesis and timing
+=============================
+
+The design is synthesized with the OpenROAD flow scripts on the ASAP7 platform. One flow configuration (``syn/config.mk``) and one constraint file (``syn/constraints.sdc``) serve the whole top and every unit, and the variable ``CTC_TOP`` chooses the top module and its file list (``rtl/<top>.f``). Yosys reads the RTL through slang with ``CTC_ASAP7`` defined, so ``ctc_ram_sp`` and ``ctc_ram_1r1w`` instantiate the platform's fakeram and fakeregfile macros, which the flow keeps as black boxes with their LEF and Liberty views. Timing is checked at the slow corner (``WC``: SS cells, 0.63 V, 100 C) at 320 MHz.
+
+The flow is not part of the repository. ``FLOW_HOME`` must point to an OpenROAD-flow-scripts tree with the ``asap7`` platform, and ``openroad`` and ``yosys`` with ``read_slang`` must be installed where that tree expects them.
+
+Running
+-------
+
+=================================== ====================================================================
+Target                              Action
+=================================== ====================================================================
+``make synth``                      Synthesizes ``ctc_top`` at full size and reports its timing
+``make synth-unit UNIT=<top>``      Synthesizes one unit and reports its timing
+``make synth-place UNIT=<top>``     Synthesizes one unit if needed, then runs floorplan, global placement with ``repair_design``, detailed placement and ``repair_timing``, and reports timing with placement parasitics
+=================================== ====================================================================
+
+``UNIT`` is one of ``ctc_l1``, ``ctc_xbar``, ``ctc_l2_slice``, ``ctc_desc_table`` and ``ctc_ctrl``. Each target fails when the worst setup slack at ``WC`` is negative. The work area is ``build/synth``. The timing report is written to ``build/synth/logs/asap7/<top>/base/ctc_timing_synth.log`` (or ``ctc_timing_place.log``), and the flow's own logs and reports lie beside it.
+
+======================== ============================= ==========================================================
+Variable                 Default                       Meaning
+======================== ============================= ==========================================================
+``SYNTH_CORES``          2                             Threads given to each flow step
+``SYNTH_PATHS``          20                            Path families listed in the timing report
+``SYNTH_HEAVY_FANOUT``   32                            Loads from which a net counts as heavy in the report
+``SYNTH_PLACE_STEP``     ``3_6_place_repair_timing``   Last flow step of ``make synth-place`` (``3_4_place_resized`` stops after ``repair_design``)
+======================== ============================= ==========================================================
+
+Later steps of the flow take the same configuration directly, for example ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/synth CTC_TOP=ctc_xbar route``.
+
+Constraints
+-----------
+
+====================== ================================= ===================================================
+Constraint             Value                             Applies to
+====================== ================================= ===================================================
+Clock ``clk``          3125 ps period                    Port ``clk``
+Input delay, maximum   625 ps                            Every input except ``clk``, ``rst_n`` included
+Input delay, minimum   0 ps                              Every input except ``clk``, ``rst_n`` included
+Output delay, maximum  625 ps                            Every output
+Output delay, minimum  0 ps                              Every output
+Driving cell           ``BUFx2_ASAP7_75t_R``             Every input except ``clk``
+Load                   4 fF                              Every output
+====================== ================================= ===================================================
+
+Every port is taken to meet a flop in the neighbouring unit. The maximum delays leave 20% of the period to that neighbour for its clock-to-output time or its setup time and wiring. The minimum delays of 0 ps check hold against a neighbour that launches on the same edge. A path from an input to a flop therefore has 2500 ps, and a combinational path from an input to an output has 1875 ps. When both sides of a unit boundary are combinational, only the top-level run checks the sum.
+
+There are no false paths, multicycle paths or other timing exceptions. No clock uncertainty is applied, because the clock is ideal until clock tree synthesis and the routed flow times the propagated clock.
+
+Flow settings
+-------------
+
+=========================== ================================= =====================================================================
+Setting                     Value                             Reason
+=========================== ================================= =====================================================================
+``SYNTH_HDL_FRONTEND``      ``slang``                         Reads the design as the lint run does
+``VERILOG_DEFINES``         ``-D CTC_ASAP7``                  Maps RAMs over 4,096 bits to macros
+``SYNTH_ARGS``              ``-noabc``                        Keeps the Kogge-Stone adder map instead of ripple chains
+``ADDER_MAP_FILE``          empty                             The map targets ``FAx1`` and ``HAxp5``, which are slow and partly on the dont-use list
+``SYNTH_HIERARCHICAL``      1                                 Modules above 1,000 gates are mapped one at a time, so reports keep module names and the large units map faster
+``CORNER``                  ``WC``                            Synthesis and placement optimize for the slow corner
+``CORNERS``                 ``WC BC``                         Both corners are loaded for the later steps
+``MACRO_PLACE_HALO``        2 2 (um)                          Macro keep-out
+``GDS_ALLOW_EMPTY``         ``fake.*``                        The macros have no layout
+``CORE_UTILIZATION``        40%                               Default, can be overridden per run
+``PLACE_DENSITY``           0.60                              Platform default
+=========================== ================================= =====================================================================
+
+``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
+
+The fakeram Liberty views have a single typical corner (0.7 V, 25 C). The same view is used at both corners, so a macro has a clock-to-output time of 218 ps and a setup and hold time of 50 ps at ``WC`` and at ``BC`` alike.
+
+Macros
+------
+
+================== ========================== ===== ===============================================================
+Top                Macro                      Count Use
+================== ========================== ===== ===============================================================
+``ctc_l1``         ``fakeram7_64x256``        16    Data banks (``ctc_l1_data``)
+``ctc_l2_slice``   ``fakeram7_256x256``       32    Data array (``ctc_l2_tag_data``)
+``ctc_l2_slice``   ``fakeregfile_128x64``     33    Tags (11), way state (1), version shadow copies (2), MSHR fill store (16), retry store (3)
+``ctc_desc_table`` ``fakeram_256x128``        4     Committed descriptors
+``ctc_top``        ``fakeram7_64x256``        128   Eight L1s
+``ctc_top``        ``fakeram7_256x256``       128   Four slices
+``ctc_top``        ``fakeregfile_128x64``     132   Four slices
+``ctc_top``        ``fakeram_256x128``        4     Descriptor table
+================== ========================== ===== ===============================================================
+
+``ctc_xbar`` and ``ctc_ctrl`` have no macros. ``syn/config.mk`` lists the macros of each top (``CTC_MACROS_<top>``) and passes exactly those in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. A new RAM geometry or a new top needs a line there.
+
+Timing report
+-------------
+
+The report gives the cell and macro counts and areas, the worst and total negative setup slack at ``WC``, the number of failing endpoints, the worst path families, the nets with at least ``SYNTH_HEAVY_FANOUT`` loads, and the worst path in full. Bit and array indices are folded in the path list, so one line stands for the worst path of a group of parallel paths.
+
+=========== ==========================================================================================
+Column      Meaning
+=========== ==========================================================================================
+slack       Setup slack of the worst path of the family at ``WC`` (ps)
+levels      Cell outputs along the path after the launch point
+fanout      Largest number of loads on a net of the path
+heavy       Delay spent driving nets with at least ``SYNTH_HEAVY_FANOUT`` loads, wire included (ps)
+paths       Members of the family among the ``100 x SYNTH_PATHS`` worst endpoints
+=========== ==========================================================================================
+
+Before placement, resets and other high-fanout nets that abc did not buffer (ports, nets into macro pins) have no repair, and wires have no delay. A path whose slack is mostly heavy delay is then a buffering question. After ``make synth-place`` the nets are buffered and the wires carry placement parasitics, which is the figure to fix RTL against. Hold is not reported before clock tree synthesis.
+
+Results
+-------
+
+All figures are at ``WC`` with the constraints above. The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was run at ``f5005ad`` after a change to the MSHR file. Standard cells after placement include tap cells and the buffers added by repair.
+
+.. table:: After synthesis (``make synth-unit UNIT=<unit>``)
+
+   ================== ============== ================== ======================= ================== ==================
+   Unit               Standard cells Cell area (um2)    Macros                  Macro area (um2)   Worst slack (ps)
+   ================== ============== ================== ======================= ================== ==================
+   ``ctc_l1``         220,404        29,547             16                      24,898             +1391
+   ``ctc_l2_slice``   213,182        28,091             65                      98,646             +504
+   ``ctc_xbar``       239,037        31,612             0                       0                  +1694
+   ``ctc_desc_table`` 4,822          641                4                       5,618              +1825
+   ``ctc_ctrl``       23,153         3,303              0                       0                  +1615
+   ================== ============== ================== ======================= ================== ==================
+
+.. table:: After placement (``make synth-place UNIT=<unit>``)
+
+   ================== ============================== ============== ================== ==================
+   Unit               Last step                      Standard cells Cell area (um2)    Worst slack (ps)
+   ================== ============================== ============== ================== ==================
+   ``ctc_l1``         ``3_6_place_repair_timing``    228,754        30,167             +513
+   ``ctc_l2_slice``   ``3_4_place_resized``          266,983        36,032             +216
+   ``ctc_xbar``       ``3_6_place_repair_timing``    240,542        31,583             +856
+   ``ctc_desc_table`` ``3_6_place_repair_timing``    6,632          710                +1735
+   ``ctc_ctrl``       ``3_6_place_repair_timing``    23,708         3,294              +1240
+   ================== ============================== ============== ================== ==================
+
+No unit has a failing setup endpoint at either step, so every total negative slack is 0. The ``ctc_l2_slice`` figure was taken with ``SYNTH_PLACE_STEP=3_4_place_resized``, after global placement and ``repair_design``, because detailed placement of that unit fails (see below). At positive slack ``repair_timing`` has nothing to change, so the two steps give the same slack. An earlier run of the same step on the slice at ``d5a9fe6`` ended at -879 ps (total -38 ns), and its paths were not kept. The slice margin should therefore be taken as sensitive to the macro placement.
+
+Worst paths
+~~~~~~~~~~~
+
+The slack and levels are those after placement.
+
+.. table:: Worst path families
+
+   ================== ======= ====== ================================================================================================
+   Unit               Slack   Levels Path
+   ================== ======= ====== ================================================================================================
+   ``ctc_l1``         +513    33     ``ctc_l1_tag_commit`` ``m_look_set_reg`` through the tag bank compare, ``complete`` and ``p_ready``, then ``ctc_l1_tag_split`` ``s_ready`` and ``ctc_l1_addr_gen`` ``m_ready``, to the load enables of ``spare_quad_reg`` and ``out_quad_reg``
+   ``ctc_l1``         +672    32     Same start, through the split, to ``ctc_l1_tag_split`` ``r_meta_addr_reg``
+   ``ctc_l2_slice``   +216    35     ``ctc_mshr_service`` round-robin pointer over 128 lines, ``grant_idx``, the target-list detach in ``ctc_mshr_targets``, ``slot_alloc``, to ``read_valid`` and ``read_row`` at the fill store macros (``ren_in``, ``raddr_in``)
+   ``ctc_l2_slice``   +302    34     ``ctc_l2_tag`` ``d_forward_reg`` through the forwarded tags, ``ctc_l2_tag_decide`` (hit way, victim), and the way multiplexer, whose bits drive ``ce_in`` and ``addr_in`` of all 32 data macros
+   ``ctc_l2_slice``   +429    27     ``ctc_l2_tag_data`` ``read_bank_reg`` through the 16-to-1 sector multiplexer to the fill FIFO storage
+   ``ctc_xbar``       +856    24     Input ``s_ctx_blocked`` through the per-slice deficit round robin (``ctc_dwrr_arb``) to the request data of the output register of ``ctc_xbar_port``
+   ``ctc_xbar``       +1390   12     Input ``s_fill_valid`` to the skid register of the fill input stage
+   ``ctc_desc_table`` +1735   11     Input ``s_dwr_slot`` through the staging slot compare to ``stage_data_reg``
+   ``ctc_desc_table`` +1763   4      Input ``commit_hold`` to output ``commit_held``, a combinational path through the unit
+   ``ctc_ctrl``       +1240   23     A write-channel flop of ``ctc_ctrl`` (its name is lost in synthesis) through the write decode of ``ctc_ctrl_regs`` and the floor check (``new_reserve_sum``, ``floor_ok``) to ``cfg_floor``
+   ================== ======= ====== ================================================================================================
+
+The heavy delay (nets of 32 loads or more) of every path above is below 40% of its arrival time after placement, so each is set by its logic depth and not by one unbuffered net. Before placement the tag-to-data path of the slice is the exception: 1623 ps of its 2571 ps arrive on the two nets that drive 32 macro pins and 49 loads.
+
+Flow issues
+~~~~~~~~~~~
+
+Detailed placement of ``ctc_l2_slice`` fails at ``3_5_place_dp`` (DPL-0036). Eleven buffers that ``repair_design`` placed on long wires between the data-array macros cannot be legalized within the default displacement, and with a displacement of 2000 um legalization did not finish in 50 minutes. The layout run of the slice will need wider macro channels than ``MACRO_PLACE_HALO = 2 2`` gives, a lower utilization, or a macro placement of its own.
+
+On ``ctc_l1`` at 40% utilization the routability-driven placer reverted its snapshot 20 times in half an hour, with a weighted routing congestion of 1.22 to 1.76, and did not converge. The L1 layout will need a lower utilization or a lower placement density.
+
+Synthesis took about 10 minutes for ``ctc_l1`` and 5 to 6 minutes for ``ctc_l2_slice`` and ``ctc_xbar`` with two threads on a shared machine. Placement took 47 minutes for ``ctc_l1`` and 70 minutes for ``ctc_xbar``.
+
+Flat synthesis (``SYNTH_HIERARCHICAL=0``) was compared on ``ctc_ctrl`` only. It gave 21,788 cells and +1672 ps against 23,153 cells and +1615 ps. The large units were run hierarchically only.
+
+Not run
+-------
+
+* ``make synth`` on ``ctc_top``. From the unit figures the full-size top has about 2.9 million standard cells. Yosys used 15.3 GB during the generic mapping of the whole design and stopped on the 16 GiB memory limit set for the run, before abc. It needs a machine with more memory, or a flow that synthesizes the units once and joins their netlists (``SYNTH_NETLIST_FILES``).
+* Clock tree synthesis, global and detailed routing, and ``make pnr``. Timing with a propagated clock, hold at either corner, and setup at ``BC`` were therefore not checked.
+* Detailed placement and ``repair_timing`` of ``ctc_l2_slice`` (see above).
+* Routability-driven placement, which ``make synth-place`` turns off.
+* A gate-level simulation of any netlist.
+* Paths that cross a unit boundary. They are covered at the unit level only by the port budgets, and no top-level netlist was timed.
