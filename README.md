@@ -50,7 +50,7 @@ make lint elab test mutants
 | `test` | Every unit and top-level testbench, with assertions on, fixed seeds, backpressure and resets under traffic |
 | `mutants` | Plants each one-line fault of `dv/mutants/mutants.tsv` in a copy of the RTL and runs the test named for it |
 | `model` | Runs the Murphi protocol models (needs the Debian package `rumur`); outside CI |
-| `synth`, `synth-unit UNIT=<top>` | ASAP7 synthesis and a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, and no result of it is recorded yet |
+| `synth`, `synth-unit UNIT=<top>` | ASAP7 synthesis and a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, results in `doc/synthesis.rst` |
 
 The tools expected on the machine are Verilator 5.052, slang, Yosys with `read_slang`, Verible, eqy and g++. `.ci/run` installs the Debian build packages it needs and fails when one of these tools is missing.
 
@@ -70,7 +70,7 @@ The tools expected on the machine are Verilator 5.052, slang, Yosys with `read_s
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 24 drawn, 21 killed, 1 proved equivalent, 2 waived | `mutants` |
 | Protocol models | no error | 2,147,232 and 12,178,174 states, no error | `model` |
 
-Timing at 320 MHz has not been closed, and no synthesis or timing figure is recorded in this release.
+Every unit meets setup at 320 MHz at the ASAP7 slow corner after synthesis and after placement (`make synth-place UNIT=<unit>`): worst slack +513 ps for `ctc_l1`, +216 ps for `ctc_l2_slice` (placement stopped after `repair_design`), +856 ps for `ctc_xbar`, +1735 ps for `ctc_desc_table` and +1240 ps for `ctc_ctrl`. The full top has not been synthesized, and nothing past placement has run. Details are in `doc/synthesis.rst`.
 
 ## Known issues
 
@@ -84,6 +84,6 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Crossbar progress bound missed | A weight-1 context among weights 15 and 7 sends one request every 25 clocks against the stated 23 (`top-progress-xbar`, known failure). |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states. Not covered by a test. |
 | Mutation table incomplete | 24 of the 30 rows are drawn; 6 rows are left for the metadata cache, decompressor and scrubber. |
-| Not yet run | Line and branch coverage, SymbiYosys proofs (`make formal`), recorded synthesis and timing results, place and route (`make pnr`), and the gate-level run from X. |
-| Timing not closed | Deep single-stage paths found by reading the RTL: the MSHR line pick feeding the fill-store read address, the MSHR decision stage, the L1 tag stall chain from the commit stage to the address stages, and the reorder queue head's sector-state muxes. |
+| Not yet run | Line and branch coverage, SymbiYosys proofs (`make formal`), full-top synthesis (it exceeded 16 GB), detailed placement of `ctc_l2_slice` (buffers between the data macros cannot be legalized), clock tree, routing and hold, place and route (`make pnr`), and the gate-level run from X. |
+| Deep paths | Single-stage paths with the least margin, named by synthesis and by reading the RTL: the MSHR line pick feeding the fill-store read address, the MSHR decision stage, the L1 tag stall chain from the commit stage to the address stages, and the reorder queue head's sector-state muxes. |
 | Shared code | Port lists and testbench helpers are repeated in places (for example `dv/l2/slice_env.h` and `dv/top/top_env.h`, `dv/common/harness.h` and `dv/desc/desc_bench.h`). |
