@@ -1,0 +1,267 @@
+Formal verification
+===================
+
+The properties that simulation misses most easily are proved with SymbiYosys on the RTL as shipped. Each job in ``formal/`` reads the unit's sources unchanged, instantiates the unit in a wrapper (``formal/<unit>_props.sv``), drives every input freely under the assumptions stated below, and checks immediate assertions in the wrapper. The wrapper reads internal state through hierarchical references. Yosys reads the sources with ``read_slang``, and every job uses the ``smtbmc`` engine with the Bitwuzla solver. ``make formal`` runs all jobs in parallel under ``build/formal`` and prints one line per job with its status and wall-clock seconds, followed by a count of passed and failed jobs. An undecided job counts as failed.
+
+Sizes
+-----
+
+No unit has a size parameter. The entry count of the MSHR file, its target pool, the geometry of the L2 slice and the depth of the L1 reorder queue all come from ``ctc_defs.vh``, so every proof runs at the shipped size.
+
+============== ========================================================================
+Unit           Size proved
+============== ========================================================================
+ctc_mshr_quota 8 contexts, 64 entries, 7-bit quotas and floors
+ctc_mshr       64 entries, 256 target nodes, 8 contexts, retry store of 16 per context
+ctc_l2_tag     128 sets of 16 ways, version shadow of 1,024 slots
+ctc_l1_data    reorder queue of 64 quads, 256 lines, 32 miss IDs
+============== ========================================================================
+
+Method
+------
+
+A job in ``prove`` mode runs k-induction with a depth of 1. The assertions are evaluated in the clock they describe, so the induction step assumes every assertion in one clock and proves it in the next. The wrappers therefore state helper invariants (pipeline contents, counters against the entry state) alongside each property, and a pass proves all of them for every reachable state, without a bound. A job in ``bmc`` mode checks every trace from reset up to the stated depth and proves nothing beyond it.
+
+Every wrapper holds ``rst_n`` low in the first clock and lets it fall again at any later clock. Assertions are checked from the clock after the first reset. A chosen entry, target or quad is taken from a free input in the first clock and then held.
+
+Results
+-------
+
+The times below are wall-clock seconds of one ``make -j8 formal`` on an 8-core machine, with all jobs running at once.
+
+==================== ============== ====================== ========== ======== =======
+Job                  Unit           Properties             Mode       Result   Seconds
+==================== ============== ====================== ========== ======== =======
+ctc_mshr_quota-base  ctc_mshr_quota quotas and floors      BMC 3      pass     2
+ctc_mshr_quota-step  ctc_mshr_quota quotas and floors      induction  pass     250
+ctc_mshr-visible     ctc_mshr       entry lemmas           induction  pass     39
+ctc_mshr-merge       ctc_mshr       merging                induction  pass     1127
+ctc_mshr-release     ctc_mshr       release after reads    BMC 11     pass     192
+ctc_mshr-targets     ctc_mshr       targets served once    BMC 11     pass     266
+ctc_l2_tag           ctc_l2_tag     tag forwarding         induction  pass     53
+ctc_l1_data          ctc_l1_data    return order           induction  pass     208
+==================== ============== ====================== ========== ======== =======
+
+``ctc_mshr_quota-step`` is eight jobs (``step_0`` to ``step_7``), one per allocating context, which took 147 to 250 seconds, and its time is that of the slowest. The BMC depth is in clocks from the first reset. ``ctc_mshr-merge`` is the slowest job and varies most with the load of the machine, from 7 minutes with few other jobs running to the 19 minutes above.
+
+MSHR quotas and floors
+----------------------
+
+The job instantiates ``ctc_mshr_quota`` alone. Allocations and releases are free inputs, restricted to what ``ctc_mshr`` presents.
+
+===================== =========================================================================
+Assertion             Statement
+===================== =========================================================================
+quota_kept            An allocation finds its context below the quota in force one clock earlier
+floor_kept            An allocation finds an entry free and either finds its context below its
+                      reserve ``r = max(f, 1)``, or leaves more entries free than the sum of the
+                      other contexts' shortfalls below their reserves
+floor_reachable       A context below its reserve and its quota holds a permission whenever an
+                      entry is free, unless an entry was released or the configuration changed
+                      in the previous clock
+quota_held            No context holds more entries than its quota unless that quota was lowered
+                      since reset
+permission_kept       Helper: every permission still satisfies the allocation rule on the
+                      current occupancy
+entries_conserved     Helper: entries in use over all contexts plus free entries equal 64
+reset_state           Helper: nothing is in use and no permission is held after reset
+===================== =========================================================================
+
+The configuration may change in any clock, and the rules are checked against the quota and reserves from which the permission was computed, one clock earlier. This matches the interface specification, which lets an allocation in flight use the old or the new setting.
+
+========================== ==================================================================
+Assumption                 Reason
+========================== ==================================================================
+Legal configuration        ``q`` from 1 to 64, ``f`` at most ``q``, sum of ``r`` at most 64,
+                           in every clock (the register block refuses other writes)
+Allocation with permission ``ctc_mshr`` allocates only when ``may_alloc`` of the context is
+                           set
+Release of a held entry    ``ctc_mshr`` frees an entry of the context recorded at its
+                           allocation, so the context holds at least one entry
+========================== ==================================================================
+
+The induction step does not finish within 15 minutes with the allocating context left free, because the solver then has to relate the shortfall sums before and after an allocation at an unknown context. The step is therefore split into eight jobs, each assuming that the allocation of the previous clock, if any, came from one context. The eight cases cover every transition, and ``ctc_mshr_quota-base`` checks the reset state without the split.
+
+MSHR merging
+------------
+
+The MSHR jobs instantiate ``ctc_mshr`` with all its submodules. For ``ctc_mshr-visible`` and ``ctc_mshr-merge`` the outputs of the line service and the target pool (``pick_valid``, ``pick_line``, ``pick_inst_taken``, ``fill_done_*``, ``list_nonempty``, ``node_available``) are cut with ``cutpoint`` and become free inputs. This admits every behaviour of the real units and more, so a pass still holds for the RTL. Two assumptions keep the cut outputs to what the RTL can do: an install is taken only for a line whose install is ready, as the service's pick input is wired, and an install completion arrives only for an install the service has taken.
+
+===================== =========================================================================
+Assertion             Statement
+===================== =========================================================================
+unique_key            No two entries visible to the CAM hold one key ``{slot, version, tile}``
+merge_taken           A miss in the decision stage that is not outdated and whose key equals
+                      that of a visible entry merges into that entry and allocates nothing
+merge_into_key        A merge goes to the one visible entry whose key equals the miss's key
+match_complete        Helper: the registered compare result has a bit for every visible entry
+                      with the miss's key, including an entry allocated in the previous clock
+match_sound           Helper: every bit of the compare result is a visible entry with that key
+alloc_free            Lemma: the entry chosen for the next allocation is free
+visible_by_alloc      Lemma: an entry becomes visible only in the clock after its own
+                      allocation, with the key of the allocating miss
+key_by_alloc          Lemma: the key of an entry changes only at its allocation
+installs_bounded      Lemma: an entry has at most one install per line in flight or still to do,
+                      a free entry has none in flight and none to do unless it is outdated or
+                      failed, and no completion is applied to an entry without an install
+===================== =========================================================================
+
+The lemmas are proved by ``ctc_mshr-visible`` and assumed by ``ctc_mshr-merge``. The lemma job assumes nothing that the merge job proves, so the two form one sound proof. Visibility follows the unit manual: valid, not outdated, not failed, and an install still to do or in flight. An outdated miss never merges, and the entry it allocates is never visible.
+
+============================ ============================================================
+Assumption                   Reason
+============================ ============================================================
+Legal quotas and floors      As for the quota job
+Beats only for open reads    A beat names an ID with a read issued and its last beat not yet
+                             received, and the eighth beat of a read is the last
+============================ ============================================================
+
+MSHR release and targets
+------------------------
+
+These two jobs are bounded, because their inductive form needs invariants over the linked lists of the read queues and the target pool. Each further clock of depth costs the full unit about twice the time of the one before, and a depth of 11 is the deepest that finishes within a few minutes. Eleven clocks cover a miss, its allocation, its read and a premature release, and the whole path of a target from its miss to ``m_fill``, but not the last beat of a read or the reuse of its ID.
+
+``ctc_mshr-release`` cuts the line service and the target pool as above and tracks every read at the ports: a read is open from ``m_rd`` until the beat with ``s_beat_last`` under its ID.
+
+===================== =========================================================================
+Assertion             Statement
+===================== =========================================================================
+free_after_beats      An entry is never released while a read issued under its ID has beats
+                      outstanding
+read_not_reissued     An ID is issued again only after the last beat of its previous read
+read_open_matches     The open reads seen at the ports are the entries with ``read_busy`` set
+===================== =========================================================================
+
+``ctc_mshr-targets`` follows one target, an L1 number and miss ID chosen freely, through the unit. The target is owned by the MSHR file from its miss until its sector is taken on ``m_fill`` or the request is handed back on ``m_retry``. Inside the unit it is followed from the node it is added in, through the line slot that detaches its list, to the fill register. The ready vector of the lines and the quota permission are cut, so any line may be picked and any miss may allocate, which reaches the service path in fewer clocks.
+
+===================== =========================================================================
+Assertion             Statement
+===================== =========================================================================
+fill_once             A sector for the target is taken on ``m_fill`` only while the target is
+                      owned, and only from the fill register that its walk loaded
+retry_once            A retry of the target is sent only while it is owned and in no list
+add_once              The target is added to a list only while it is owned and in no list
+node_kept             The node holding the target is not handed out again before it is walked
+detach_to_slot        Detaching the target's list always opens a line slot
+slot_kept             The line slot holding the target's chain is not freed before the target
+                      is walked
+walk_own_slot         The target's node is walked by the slot that holds its chain
+walk_once             The target's node is walked only while a slot holds it
+fill_holds_target     After its walk the target is offered on ``m_fill`` until taken
+entry_kept            The entry of the target is not released while the target is in the unit
+installs_match_port   Helper: installs in flight equal those taken on ``m_inst`` and not yet
+                      completed, plus those held by a line slot or in the completion delay
+===================== =========================================================================
+
+Together these show that an added target leaves exactly once, as data or error, or returns once through the retry store. A target that stays in a chain forever without being walked is not caught by a safety property, and the bounded depth leaves longer traces unchecked. The job assumes that an L1 does not reuse a miss ID before its fill, that beats follow the rule of the merge jobs, and that the tag pipeline completes only installs taken on ``m_inst``. The release job uses the beat rule and the install assumption of the merge jobs.
+
+L2 tag forwarding
+-----------------
+
+The job instantiates ``ctc_l2_tag`` with its arrays and data banks. All inputs are free, and nothing is assumed beyond the first reset.
+
+======================== ======================================================================
+Assertion                Statement
+======================== ======================================================================
+hit_resident             A lookup that hits reads a way that, in the tag and state arrays at
+                         its data read, is valid and holds the request's line, slot and version
+read_stage_current       Helper: the Read stage's tags and state, after forwarding, equal the
+                         arrays now
+compare_stage_current    Helper: the same for the Compare stage
+decide_stage_current     Helper: the same for the Decide stage
+decide_compare_current   Helper: the Decide stage's 16-way compare result, after the patch of a
+                         replaced way, equals a compare with the arrays now
+last_write_current       Helper: the last-write register equals the arrays at its set
+walk_idle                Helper: no operation is in flight during the init walk
+======================== ======================================================================
+
+The arrays hold every write of the operations accepted earlier, so the helpers state that forwarding gives each stage the result of running the operations one at a time. An install that replaces the line at any distance behind a lookup is therefore seen by it.
+
+L1 return order
+---------------
+
+The job instantiates ``ctc_l1_data`` with its fill path and all 64 queue entries. One quad, chosen freely, is pushed with its mark: an invalid lane carrying the descriptor error bit. That bit is never read by the control logic, because only valid lanes without an error are pending, and it is copied to ``m_tex_rsp_lane_error``. Every other quad is pushed without it.
+
+===================== =========================================================================
+Assertion             Statement
+===================== =========================================================================
+response_in_order     The response numbered n carries the mark exactly when the marked quad was
+                      pushed n-th, with the marked quad's lane_valid
+response_pushed       No response is given without a quad pushed and not yet answered
+quads_counted         Helper: quads pushed and not answered equal those in the queue, the last
+                      read pass, the data stage and the response slots
+queue_marks           Helper: each queue entry holds the mark exactly when it is the marked
+                      quad, numbered from the head
+queue_pointers        Helper: the push pointer is the head pointer plus the queue count
+head_copy, pass_mark, Helper: the mark in the head register, the pass register, the data stage
+data_mark,            and both response slots follows the same numbering
+oldest_slot_mark,
+second_slot_mark
+===================== =========================================================================
+
+Because the marked quad is any quad and the mark is data that the unit only copies, the proof shows for every quad that it leaves in push order, exactly once. Fills, line and miss allocations and response backpressure are free inputs without assumptions.
+
+Planted faults
+--------------
+
+Each proof was run once on a copy of the sources under ``build/formal`` with one line changed. A BMC of the same wrapper from reset then finds a trace at the step given. Where a helper assertion failed first, the BMC was repeated with the helpers left out so that the trace breaks the property itself, except for the L2 job, whose first 128 clocks are the init walk and whose BMC took 19 minutes.
+
+============== ======================== ==================================================== ================================
+Job            File                     Change                                               Outcome
+============== ======================== ==================================================== ================================
+quota          ctc_mshr_quota.v         ``used_reg[c] < quota_reg[c]`` to ``<=`` in          induction fails, BMC trace breaks
+                                        ``allow_idle``                                       quota_kept at step 4
+mshr-visible   ctc_mshr.v               second free entry no longer excludes the entry       induction fails, BMC trace breaks
+                                        being allocated                                      alloc_free at step 4
+mshr-merge     ctc_mshr_cam.v           ``forward_hit`` tied to 0                            induction fails, BMC trace breaks
+                                                                                             merge_taken at step 4
+mshr-release   ctc_mshr.v               ``!read_busy_reg[i]`` dropped from ``freeable``      BMC trace breaks free_after_beats
+                                                                                             at step 5
+mshr-targets   ctc_mshr_service.v       a walk always ends its list                          BMC trace breaks slot_kept at step 8
+l2_tag         ctc_l2_tag.v             ``r_forward`` tied to 0                              induction fails, BMC trace breaks
+                                                                                             read_stage_current at step 131
+l1_data        ctc_l1_data_rob.v        ``fetch_ptr`` no longer advances past the head       induction fails, BMC trace breaks
+                                                                                             response_in_order at step 8
+============== ======================== ==================================================== ================================
+
+Version aliasing rule
+---------------------
+
+The version scrubber is not built yet, so this proof is planned and has not been run. It will instantiate the scrubber with a small number of slots and its sweep of the L1 and L2 tags reduced to a counter, drive VERSION writes, commits and tag sweeps freely, and keep in the wrapper, for one chosen slot, the set of versions that may be resident.
+
+===================== =========================================================================
+Assertion             Statement
+===================== =========================================================================
+no_alias_commit       A VERSION write of ``n`` is committed only when ``n`` equals ``c`` or lies
+                      outside the circular interval from ``o`` to ``c``
+interval_covers       Every version that may be resident for the slot lies in the interval from
+                      ``o`` to ``c``
+held_released         A held write is committed once the interval has shrunk to ``c`` and every
+                      miss outstanding in an L1 when it was held has returned
+===================== =========================================================================
+
+Concurrent forms
+----------------
+
+The bound checkers in ``dv/checkers`` carry the simulation forms of these properties as concurrent assertions, checked in every Verilator test.
+
+====================== ===================================== =====================================
+Formal property        Checker assertion                     Notes
+====================== ===================================== =====================================
+unique_key             ``ctc_mshr_chk.unique_key``
+merge_into_key         ``ctc_mshr_chk.single_match``,
+                       ``merge_needs_fresh_request``
+merge_taken            none
+targets served once    ``ctc_mshr_chk.targets_conserved``    counts targets, does not follow one
+free_after_beats       ``ctc_mshr_chk.free_after_reads``,    in terms of ``read_busy``
+                       ``beat_for_open_read``
+read_not_reissued      ``ctc_mshr_chk.id_not_reissued``
+quota_kept             ``ctc_mshr_chk.quota_kept``
+floor_kept             ``ctc_mshr_chk.floor_kept``
+floor_reachable        none
+quota_held             none
+hit_resident           ``ctc_l2_tag_chk.hit_line_resident``  checks against its own tag copy
+response_in_order      ``ctc_l1_data_chk.response_lanes``,   by sequence number instead of a mark
+                       ``retire_in_order``,
+                       ``response_after_retire``
+====================== ===================================== =====================================

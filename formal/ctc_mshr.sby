@@ -1,0 +1,59 @@
+[tasks]
+visible
+merge
+release
+targets
+
+[options]
+visible: mode prove
+visible: depth 1
+merge: mode prove
+merge: depth 1
+release: mode bmc
+release: depth 11
+targets: mode bmc
+targets: depth 11
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+visible: read_slang -D FORMAL -D CUT_SERVICE -D MERGE -D VISIBLE -I. -f files.f ctc_mshr_props.sv --top ctc_mshr_props
+merge: read_slang -D FORMAL -D CUT_SERVICE -D MERGE -D ASSUME_LEMMAS -I. -f files.f ctc_mshr_props.sv --top ctc_mshr_props
+release: read_slang -D FORMAL -D CUT_SERVICE -D RELEASE -I. -f files.f ctc_mshr_props.sv --top ctc_mshr_props
+targets: read_slang -D FORMAL -D TARGETS -I. -f files.f ctc_mshr_props.sv --top ctc_mshr_props
+visible: cutpoint w:u_mshr.pick_valid w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done_valid w:u_mshr.fill_done_entry w:u_mshr.list_nonempty w:u_mshr.node_available
+merge: cutpoint w:u_mshr.pick_valid w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done_valid w:u_mshr.fill_done_entry w:u_mshr.list_nonempty w:u_mshr.node_available
+release: cutpoint w:u_mshr.pick_valid w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done_valid w:u_mshr.fill_done_entry w:u_mshr.list_nonempty w:u_mshr.node_available
+targets: cutpoint w:u_mshr.line_ready w:u_mshr.may_alloc
+prep -top ctc_mshr_props
+memory_map
+opt -fast
+
+[files]
+../rtl/include/ctc_defs.vh
+../rtl/common/ctc_fifo.v
+../rtl/common/ctc_rr_arb.v
+../rtl/common/ctc_ram_1r1w.v
+../rtl/l2/ctc_mshr_cam.v
+../rtl/l2/ctc_mshr_quota.v
+../rtl/l2/ctc_mshr_retry.v
+../rtl/l2/ctc_mshr_targets.v
+../rtl/l2/ctc_mshr_reads.v
+../rtl/l2/ctc_mshr_fill_store.v
+../rtl/l2/ctc_mshr_service.v
+../rtl/l2/ctc_mshr.v
+ctc_mshr_props.sv
+
+[file files.f]
+ctc_fifo.v
+ctc_rr_arb.v
+ctc_ram_1r1w.v
+ctc_mshr_cam.v
+ctc_mshr_quota.v
+ctc_mshr_retry.v
+ctc_mshr_targets.v
+ctc_mshr_reads.v
+ctc_mshr_fill_store.v
+ctc_mshr_service.v
+ctc_mshr.v

@@ -1,0 +1,516 @@
+`include "ctc_defs.vh"
+
+module ctc_mshr_props (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   enable,
+    input logic [  `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
+    input logic [  `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
+    input logic                                   bcast_valid,
+    input logic [                `CTC_SLOT_W-1:0] bcast_slot,
+    input logic [                `CTC_DESC_W-1:0] bcast_desc,
+    input logic                                   s_miss_valid,
+    input logic [                 `CTC_REQ_W-1:0] s_miss_data,
+    input logic                                   s_miss_outdated,
+    input logic                                   m_retry_ready,
+    input logic                                   m_inst_ready,
+    input logic                                   s_inst_done_valid,
+    input logic [            `CTC_MSHR_IDX_W-1:0] s_inst_done_entry,
+    input logic                                   m_fill_ready,
+    input logic [               `CTC_NUM_CTX-1:0] m_rd_ready,
+    input logic                                   s_beat_valid,
+    input logic [            `CTC_MSHR_IDX_W-1:0] s_beat_id,
+    input logic [            `CTC_AXI_DATA_W-1:0] s_beat_data,
+    input logic                                   s_beat_error,
+    input logic                                   s_beat_last,
+    input logic [            `CTC_MSHR_IDX_W-1:0] pick_entry,
+    input logic [`CTC_L1_ID_W+`CTC_MISS_ID_W-1:0] pick_target
+);
+
+  localparam ENTRIES = `CTC_MSHR_ENTRIES;
+  localparam IW = `CTC_MSHR_IDX_W;
+  localparam NUM_CTX = `CTC_NUM_CTX;
+  localparam QW = `CTC_QUOTA_W;
+  localparam KEY_W = `CTC_SLOT_W + `CTC_VER_W + `CTC_TILE_ADDR_W;
+  localparam TARGET_W = `CTC_L1_ID_W + `CTC_MISS_ID_W;
+  localparam [2:0] LAST_BEAT = 3'd7;
+
+  logic                        init_done;
+  logic                        m_retry_valid;
+  logic [      `CTC_REQ_W-1:0] m_retry_data;
+  logic                        m_inst_valid;
+  logic [              IW-1:0] m_inst_entry;
+  logic [     `CTC_SLOT_W-1:0] m_inst_slot;
+  logic [      `CTC_VER_W-1:0] m_inst_version;
+  logic [      `CTC_CTX_W-1:0] m_inst_ctx;
+  logic [`CTC_TILE_ADDR_W-1:0] m_inst_tile;
+  logic                        m_inst_line;
+  logic [     `CTC_LINE_W-1:0] m_inst_data;
+  logic                        m_fill_valid;
+  logic [     `CTC_FILL_W-1:0] m_fill_data;
+  logic                        m_rd_valid;
+  logic [              IW-1:0] m_rd_id;
+  logic [     `CTC_ADDR_W-1:0] m_rd_addr;
+  logic [  `CTC_AXI_LEN_W-1:0] m_rd_len;
+  logic [      `CTC_CTX_W-1:0] m_rd_ctx;
+  logic [         NUM_CTX-1:0] ctx_blocked;
+  logic                        err_decode;
+  logic                        err_read;
+  logic                        err_meta_read;
+
+  ctc_mshr u_mshr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable           (enable),
+      .init_done        (init_done),
+      .cfg_quota        (cfg_quota),
+      .cfg_floor        (cfg_floor),
+      .bcast_valid      (bcast_valid),
+      .bcast_slot       (bcast_slot),
+      .bcast_desc       (bcast_desc),
+      .s_miss_valid     (s_miss_valid),
+      .s_miss_data      (s_miss_data),
+      .s_miss_outdated  (s_miss_outdated),
+      .m_retry_valid    (m_retry_valid),
+      .m_retry_ready    (m_retry_ready),
+      .m_retry_data     (m_retry_data),
+      .m_inst_valid     (m_inst_valid),
+      .m_inst_ready     (m_inst_ready),
+      .m_inst_entry     (m_inst_entry),
+      .m_inst_slot      (m_inst_slot),
+      .m_inst_version   (m_inst_version),
+      .m_inst_ctx       (m_inst_ctx),
+      .m_inst_tile      (m_inst_tile),
+      .m_inst_line      (m_inst_line),
+      .m_inst_data      (m_inst_data),
+      .s_inst_done_valid(s_inst_done_valid),
+      .s_inst_done_entry(s_inst_done_entry),
+      .m_fill_valid     (m_fill_valid),
+      .m_fill_ready     (m_fill_ready),
+      .m_fill_data      (m_fill_data),
+      .m_rd_valid       (m_rd_valid),
+      .m_rd_ready       (m_rd_ready),
+      .m_rd_id          (m_rd_id),
+      .m_rd_addr        (m_rd_addr),
+      .m_rd_len         (m_rd_len),
+      .m_rd_ctx         (m_rd_ctx),
+      .s_beat_valid     (s_beat_valid),
+      .s_beat_id        (s_beat_id),
+      .s_beat_data      (s_beat_data),
+      .s_beat_error     (s_beat_error),
+      .s_beat_last      (s_beat_last),
+      .ctx_blocked      (ctx_blocked),
+      .err_decode       (err_decode),
+      .err_read         (err_read),
+      .err_meta_read    (err_meta_read)
+  );
+
+  // reset in the first clock
+  logic started = 1'b0;
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // one entry and one target, chosen freely and then held
+  logic [      IW-1:0] entry;
+  logic [TARGET_W-1:0] target;
+
+  always_ff @(posedge clk) begin
+    if (!started) begin
+      entry  <= pick_entry;
+      target <= pick_target;
+    end
+  end
+
+  // legal quotas and floors
+  logic [QW+3:0] reserve_total;
+
+  always_comb begin
+    reserve_total = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      assume (cfg_quota[c*QW+:QW] >= QW'(1) && cfg_quota[c*QW+:QW] <= QW'(ENTRIES));
+      assume (cfg_floor[c*QW+:QW] <= cfg_quota[c*QW+:QW]);
+      reserve_total += (cfg_floor[c*QW+:QW] == '0) ? (QW + 4)'(1) : (QW + 4)'(cfg_floor[c*QW+:QW]);
+    end
+    assume (reserve_total <= (QW + 4)'(ENTRIES));
+  end
+
+  // memory port: a beat only for a read in flight, the eighth beat last
+  logic [ENTRIES-1:0] read_open;
+  logic [        2:0] beats_seen[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_open <= '0;
+    end else begin
+      if (s_beat_valid) begin
+        beats_seen[s_beat_id] <= beats_seen[s_beat_id] + 3'd1;
+        if (s_beat_last) read_open[s_beat_id] <= 1'b0;
+      end
+      if (m_rd_valid) begin
+        read_open[m_rd_id]  <= 1'b1;
+        beats_seen[m_rd_id] <= 3'd0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && s_beat_valid) begin
+      assume (read_open[s_beat_id]);
+      assume (s_beat_last == (beats_seen[s_beat_id] == LAST_BEAT));
+    end
+  end
+
+  // completions received but not yet applied to the entry
+  logic [2:0] done_delayed[ENTRIES];
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      done_delayed[e] = '0;
+      for (int d = 0; d < 2; d++) begin
+        if (u_mshr.inst_done_valid_reg[d] && u_mshr.inst_done_entry_reg[d] == IW'(e)) begin
+          done_delayed[e] += 3'd1;
+        end
+      end
+    end
+  end
+
+`ifdef CUT_SERVICE
+  // The line service and the target pool are cut out, so their outputs are free. The service
+  // takes an install only for a line that needs one, as its pick input is wired to do, and the
+  // tag pipeline answers only installs that the service has taken.
+  always_comb begin
+    if (rst_n && u_mshr.pick_inst_taken) assume (u_mshr.inst_ready[u_mshr.pick_line]);
+    if (rst_n && s_inst_done_valid) begin
+      assume (3'(u_mshr.inst_busy_reg[s_inst_done_entry]) > done_delayed[s_inst_done_entry]);
+    end
+  end
+`else
+  // tag pipeline: one install done for every install taken, never early
+  logic [1:0] inst_open[ENTRIES];
+  wire inst_take = m_inst_valid && m_inst_ready;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!rst_n) begin
+        inst_open[e] <= 2'd0;
+      end else if (inst_take && m_inst_entry == IW'(e) &&
+                   !(s_inst_done_valid && s_inst_done_entry == IW'(e))) begin
+        inst_open[e] <= inst_open[e] + 2'd1;
+      end else if (!(inst_take && m_inst_entry == IW'(e)) &&
+                   s_inst_done_valid && s_inst_done_entry == IW'(e)) begin
+        inst_open[e] <= inst_open[e] - 2'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && s_inst_done_valid) assume (inst_open[s_inst_done_entry] != 2'd0);
+  end
+
+  // installs held by a line slot and not yet taken on m_inst
+  logic [2:0] inst_held[ENTRIES];
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      inst_held[e] = '0;
+      for (int s = 0; s < 2; s++) begin
+        if (u_mshr.u_service.busy_reg[s] && u_mshr.u_service.inst_reg[s] &&
+            u_mshr.u_service.entry_reg[s] == IW'(e)) begin
+          inst_held[e] += 3'd1;
+        end
+      end
+    end
+  end
+
+  logic installs_unmatched;
+
+  always_comb begin
+    installs_unmatched = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (3'(u_mshr.inst_busy_reg[e]) != 3'(inst_open[e]) + inst_held[e] + done_delayed[e]) begin
+        installs_unmatched = 1'b1;
+      end
+    end
+    if (reset_seen) begin
+      installs_match_port : assert (!installs_unmatched);
+    end
+  end
+`endif
+
+  // an entry has at most one install per line outstanding or still to do
+  logic installs_wrong;
+
+  always_comb begin
+    installs_wrong = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (3'(u_mshr.inst_busy_reg[e]) < done_delayed[e] ||
+          3'(u_mshr.inst_busy_reg[e]) + 3'(u_mshr.inst_need_reg[2*e]) +
+          3'(u_mshr.inst_need_reg[2*e+1]) > 3'd2 ||
+          (!u_mshr.valid_reg[e] && u_mshr.inst_busy_reg[e] != 2'd0) ||
+          (!u_mshr.valid_reg[e] && u_mshr.inst_need_reg[2*e+:2] != 2'b00 &&
+           !u_mshr.outdated_reg[e] && !u_mshr.failed_reg[e])) begin
+        installs_wrong = 1'b1;
+      end
+    end
+    // proven with the entry lemmas and assumed where merging is proven
+    if (reset_seen) begin
+`ifdef ASSUME_LEMMAS
+      assume (!installs_wrong);
+`else
+      installs_bounded : assert (!installs_wrong);
+`endif
+    end
+  end
+
+  // decision stage
+  wire [KEY_W-1:0] s2_key = {
+    u_mshr.s2_data[`CTC_REQ_SLOT], u_mshr.s2_data[`CTC_REQ_VERSION], u_mshr.s2_data[`CTC_REQ_TILE]
+  };
+  wire [KEY_W-1:0] entry_key = u_mshr.entry_key[entry*KEY_W+:KEY_W];
+  wire entry_visible = u_mshr.cam_visible[entry];
+  wire fresh_miss = u_mshr.s2_valid && !u_mshr.s2_stale;
+
+`ifdef MERGE
+  // an entry becomes visible only by its own allocation, and its key changes only then
+  logic [ENTRIES-1:0] visible_past;
+  logic [ENTRIES*KEY_W-1:0] key_past;
+  logic alloc_past;
+  logic [IW-1:0] alloc_entry_past;
+  logic [KEY_W-1:0] alloc_key_past;
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge clk) begin
+    visible_past     <= u_mshr.cam_visible;
+    key_past         <= u_mshr.entry_key;
+    alloc_past       <= rst_n && u_mshr.s2_alloc;
+    alloc_entry_past <= u_mshr.free_idx_reg;
+    alloc_key_past   <= s2_key;
+    past_valid       <= rst_n;
+  end
+
+  logic appeared_wrong;
+  logic key_moved;
+
+  always_comb begin
+    appeared_wrong = 1'b0;
+    key_moved      = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (u_mshr.cam_visible[e] && !visible_past[e] &&
+          !(alloc_past && alloc_entry_past == IW'(e) &&
+            u_mshr.entry_key[e*KEY_W+:KEY_W] == alloc_key_past)) begin
+        appeared_wrong = 1'b1;
+      end
+      if (u_mshr.entry_key[e*KEY_W+:KEY_W] != key_past[e*KEY_W+:KEY_W] &&
+          !(alloc_past && alloc_entry_past == IW'(e))) begin
+        key_moved = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+`ifdef ASSUME_LEMMAS
+    if (reset_seen) begin
+      assume (!u_mshr.free_any_reg || !u_mshr.valid_reg[u_mshr.free_idx_reg]);
+    end
+    if (reset_seen && past_valid) begin
+      assume (!appeared_wrong);
+      assume (!key_moved);
+    end
+`else
+    if (reset_seen) begin
+      alloc_free : assert (!u_mshr.free_any_reg || !u_mshr.valid_reg[u_mshr.free_idx_reg]);
+    end
+    if (reset_seen && past_valid) begin
+      visible_by_alloc : assert (!appeared_wrong);
+      key_by_alloc : assert (!key_moved);
+    end
+`endif
+  end
+`endif
+
+`ifdef MERGE
+`ifndef VISIBLE
+  logic key_shared;
+  logic match_missing;
+  logic match_wrong;
+
+  always_comb begin
+    key_shared    = 1'b0;
+    match_missing = 1'b0;
+    match_wrong   = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (IW'(e) != entry && u_mshr.cam_visible[e] && entry_visible &&
+          u_mshr.entry_key[e*KEY_W+:KEY_W] == entry_key) begin
+        key_shared = 1'b1;
+      end
+      if (fresh_miss && u_mshr.cam_visible[e] && u_mshr.entry_key[e*KEY_W+:KEY_W] == s2_key &&
+          !u_mshr.s2_match_live[e]) begin
+        match_missing = 1'b1;
+      end
+      if (u_mshr.s2_valid && u_mshr.s2_match_live[e] &&
+          u_mshr.entry_key[e*KEY_W+:KEY_W] != s2_key) begin
+        match_wrong = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (reset_seen) begin
+      // no other entry the CAM can see holds this entry's key
+      unique_key : assert (!key_shared);
+
+      // the registered compare result names exactly the visible entries with the miss's key
+      match_complete : assert (!match_missing);
+      match_sound : assert (!match_wrong);
+
+      // a fresh miss on the key of a visible entry merges into it and allocates nothing
+      if (fresh_miss && entry_visible && entry_key == s2_key) begin
+        merge_taken : assert (u_mshr.s2_merge && !u_mshr.s2_alloc && u_mshr.s2_entry == entry);
+      end
+      if (u_mshr.s2_merge && u_mshr.s2_match_live[entry]) begin
+        merge_into_key :
+        assert (!u_mshr.s2_stale && u_mshr.s2_entry == entry && entry_visible &&
+                entry_key == s2_key);
+      end
+    end
+  end
+`endif
+`endif
+
+`ifdef TARGETS
+  // the chosen target, from the port it enters on to the port it leaves on
+  function automatic logic [TARGET_W-1:0] request_target(input logic [`CTC_REQ_W-1:0] request);
+    return {request[`CTC_REQ_L1], request[`CTC_REQ_MISS_ID]};
+  endfunction
+
+  wire miss_is_target = s_miss_valid && request_target(s_miss_data) == target;
+  wire retry_is_target = m_retry_valid && m_retry_ready && request_target(m_retry_data) == target;
+  wire fill_taken = m_fill_valid && m_fill_ready;
+  wire fill_is_target = fill_taken &&
+      {m_fill_data[`CTC_FILL_L1], m_fill_data[`CTC_FILL_MISS_ID]} == target;
+  logic owned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= 1'b0;
+    end else if (miss_is_target) begin
+      owned <= 1'b1;
+    end else if (fill_is_target || retry_is_target) begin
+      owned <= 1'b0;
+    end
+  end
+
+  // an L1 reuses a miss ID only after its fill
+  always_comb begin
+    if (rst_n && miss_is_target) assume (!owned);
+  end
+
+  // where the target is: a list of its entry, the chain of a line slot, or the fill register
+  localparam [1:0] AT_NONE = 2'd0;
+  localparam [1:0] AT_LIST = 2'd1;
+  localparam [1:0] AT_SLOT = 2'd2;
+  localparam [1:0] AT_FILL = 2'd3;
+
+  logic [   1:0] place;
+  logic [   7:0] node;
+  logic [IW-1:0] node_entry;
+  logic [   6:0] node_line;
+  logic          node_slot;
+
+  wire           add_is_target = u_mshr.s2_add && u_mshr.s2_payload == target;
+  wire           detach_line = u_mshr.pick_valid;
+  wire  [   6:0] add_line = u_mshr.s2_list[7:1];
+  wire           walk_target = u_mshr.u_service.walk_fire && u_mshr.walk_node == node;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      place <= AT_NONE;
+    end else begin
+      if (add_is_target) begin
+        node       <= u_mshr.u_targets.new_node;
+        node_entry <= u_mshr.s2_entry;
+        node_line  <= add_line;
+        if (detach_line && u_mshr.pick_line == add_line) begin
+          place     <= AT_SLOT;
+          node_slot <= u_mshr.u_service.free_slot;
+        end else begin
+          place <= AT_LIST;
+        end
+      end
+      if (place == AT_LIST && detach_line && u_mshr.pick_line == node_line) begin
+        place     <= AT_SLOT;
+        node_slot <= u_mshr.u_service.free_slot;
+      end
+      if (place == AT_SLOT && walk_target) place <= AT_FILL;
+      if (place == AT_FILL && fill_taken) place <= AT_NONE;
+    end
+  end
+
+  wire held = place != AT_NONE;
+
+  always_comb begin
+    if (reset_seen) begin
+      // served at most once, and only while the L1 waits for it
+      if (fill_is_target) begin
+        fill_once : assert (owned && place == AT_FILL);
+      end
+      if (retry_is_target) begin
+        retry_once : assert (owned && !held);
+      end
+      if (add_is_target) begin
+        add_once : assert (owned && !held);
+      end
+
+      // never dropped: its node is not handed out again, its chain is taken by a slot that walks
+      // it, and its entry stays until it leaves
+      if (u_mshr.s2_add && (place == AT_LIST || place == AT_SLOT)) begin
+        node_kept : assert (u_mshr.u_targets.new_node != node);
+      end
+      if (place == AT_LIST && detach_line && u_mshr.pick_line == node_line) begin
+        detach_to_slot : assert (u_mshr.u_service.slot_alloc);
+      end
+      if (place == AT_SLOT) begin
+        slot_kept :
+        assert (u_mshr.u_service.busy_reg[node_slot] && !u_mshr.u_service.release_slot[node_slot]);
+      end
+      if (walk_target && place == AT_SLOT) begin
+        walk_own_slot : assert (u_mshr.u_service.walk_slot == node_slot);
+      end
+      if (walk_target && place != AT_SLOT) begin
+        walk_once : assert (!held);
+      end
+      if (place == AT_FILL) begin
+        fill_holds_target :
+        assert (m_fill_valid &&
+                {m_fill_data[`CTC_FILL_L1], m_fill_data[`CTC_FILL_MISS_ID]} == target);
+      end
+      if (u_mshr.free_fire && u_mshr.free_pick == node_entry) begin
+        entry_kept : assert (!held);
+      end
+    end
+  end
+`endif
+
+`ifdef RELEASE
+  always_comb begin
+    if (reset_seen) begin
+      read_open_matches : assert (read_open == u_mshr.read_busy_reg);
+    end
+    if (reset_seen && m_rd_valid) begin
+      read_not_reissued : assert (!read_open[m_rd_id]);
+    end
+    if (reset_seen && u_mshr.free_fire) begin
+      free_after_beats : assert (!read_open[u_mshr.free_pick]);
+    end
+  end
+`endif
+
+endmodule
