@@ -84,6 +84,6 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Crossbar progress bound missed | A weight-1 context among weights 15 and 7 sends one request every 25 clocks against the stated 23 (`top-progress-xbar`, known failure). |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states. Not covered by a test. |
 | Mutation table incomplete | 24 of the 30 rows are drawn; 6 rows are left for the metadata cache, decompressor and scrubber. |
-| Not yet run | Line and branch coverage, SymbiYosys proofs (`make formal`), full-top synthesis (it exceeded 16 GB), detailed placement of `ctc_l2_slice` (buffers between the data macros cannot be legalized), clock tree, routing and hold, place and route (`make pnr`), and the gate-level run from X. |
+| Not yet run | Line and branch coverage, formal proofs in CI (`make formal` runs outside CI: 15 jobs pass at the shipped size, two MSHR jobs bounded at depth 11, see `doc/formal.rst`), full-top synthesis (it exceeded 16 GB), detailed placement of `ctc_l2_slice` (buffers between the data macros cannot be legalized), clock tree, routing and hold, place and route (`make pnr`), and the gate-level run from X. |
 | Deep paths | Single-stage paths with the least margin, named by synthesis and by reading the RTL: the MSHR line pick feeding the fill-store read address, the MSHR decision stage, the L1 tag stall chain from the commit stage to the address stages, and the reorder queue head's sector-state muxes. |
 | Shared code | Port lists and testbench helpers are repeated in places (for example `dv/l2/slice_env.h` and `dv/top/top_env.h`, `dv/common/harness.h` and `dv/desc/desc_bench.h`). |
