@@ -246,3 +246,80 @@ m_beat_last         port>mshr  1
 =================== ========== ======= =============================================================
 
 The MSHR file presents a read only when ``s_rd_ready`` is high for its context. The port keeps a queue per context, chooses among them by deficit-weighted round robin in beats, gated by each context's token bucket and by the outstanding-beat cap, and drives ``m_axi_ar*``. ``m_axi_rready`` is high while ``enable`` is high.
+
+Fill decompressor
+~~~~~~~~~~~~~~~~~
+
+``ctc_decomp`` sits between the fill storage and the install and target paths of the MSHR file. It takes one sector request per clock and returns the 64 decoded bytes of that sector at most three clocks later, with a valid and ready pair on every stage. A coded sector's bits can start anywhere in the tile, so the MSHR file reads a window of three consecutive beats, beginning at the beat that ``ctc_decomp_locate`` names, and keeps the 48-bit header of every coded entry from its first beat. ``ctc_decomp_locate`` is combinational and is used by the MSHR file both to address the window and to decide when a sector's bits have all arrived.
+
+=================== ========= ======= =============================================================
+Signal              Direction Width   Meaning (``ctc_decomp``)
+=================== ========= ======= =============================================================
+s_valid             in        1       Sector to decode
+s_ready             out       1
+s_kind              in        2       ``CTC_DECOMP_RAW``, ``CTC_DECOMP_CODED``, ``CTC_DECOMP_CONSTANT``, ``CTC_DECOMP_FAILED``
+s_sector            in        2       Sector of the tile, ``{line, half}``
+s_code              in        4       Metadata code of a coded tile (1 to 7)
+s_header            in        48      Stream bits 0 to 47 of a coded tile
+s_clear             in        32      Clear value of a constant tile
+s_window            in        768     Three beats of the tile from the located first beat, beat ``i`` in bits ``[256*i +: 256]``
+s_tag               in        TAG_W   Carried unchanged to ``m_tag``
+m_valid             out       1       Decoded sector
+m_ready             in        1
+m_data              out       512     Byte ``b`` of the sector in bits ``[8*b +: 8]``
+m_error             out       1       Decode error (width above 8, payload larger than ``32 * code``) or a failed input
+m_tag               out       TAG_W
+=================== ========= ======= =============================================================
+
+A raw sector's window starts at beat ``2 * sector`` and its data is the first two beats. A constant sector is the clear value repeated, and a failed one returns ``m_error`` with unspecified data. ``ctc_decomp_locate`` has the inputs ``kind`` (2), ``sector`` (2), ``code`` (4) and ``widths`` (16, the header's four residual widths) and the outputs ``first_beat`` (3), ``last_beat`` (3, the last beat that holds bits of the sector, never above ``first_beat + 2``) and ``error`` (the tile cannot be decoded, which is the same for every sector of a tile).
+
+Sweep ports
+~~~~~~~~~~~
+
+The scrubber sweeps every L1 line, L2 line and metadata line once per pass. A sweep step never waits on traffic.
+
+Each L1 reads the tag of a named line from its tag flops and answers one clock later. The scrubber compares the answer with its own copy of the slot's current version and, when they differ, sends an invalidate that clears the line's tag valid bit only if the line still holds the same slot and version. Invalidation never frees a line that a quad in the reorder queue uses or that has a sector pending, and lanes already waiting on the line still take its data.
+
+=================== ========= ======= =============================================================
+Signal              Direction Width   Meaning (``ctc_l1``, seen from the L1)
+=================== ========= ======= =============================================================
+sweep_valid         in        1       Read the tag of ``sweep_line``; always taken
+sweep_line          in        8       Line index ``{bank, set, way}``
+sweep_rsp_valid     out       1       One clock after ``sweep_valid``
+sweep_rsp_tag_valid out       1       The line's tag valid bit
+sweep_rsp_slot      out       10      The line's slot
+sweep_rsp_version   out       8       The line's version
+inv_valid           in        1       Invalidate ``inv_line``; always taken
+inv_line            in        8
+inv_slot            in        10      Cleared only if the line is valid with this slot
+inv_version         in        8       and this version
+=================== ========= ======= =============================================================
+
+A slice sweeps against its own version shadow, so the four slices sweep in parallel without the scrubber. One step names one L2 line and, in the first 256 steps of a pass, one metadata line. The slice takes a step when ``sweep_ready`` is high. The step enters the tag pipeline (and the metadata tag pipeline) as an operation of its own, under the pipeline's forwarding rules, and invalidates the line if it is valid and its version differs from the shadow of its slot in the write stage. Every accepted step has written its result within 8 clocks of being taken.
+
+=================== ========= ======= =============================================================
+Signal              Direction Width   Meaning (``ctc_l2_slice``, seen from the slice)
+=================== ========= ======= =============================================================
+sweep_valid         in        1       Sweep step
+sweep_ready         out       1       Step taken when valid and ready are high
+sweep_index         in        11      L2 line: set ``sweep_index[6:0]``, way ``sweep_index[10:7]``; metadata line ``sweep_index[7:0]`` (set ``[3:0]``, way ``[7:4]``) when ``sweep_index[10:8]`` is 0
+=================== ========= ======= =============================================================
+
+``ctc_l2_tag`` and ``ctc_meta_cache`` each have the same three signals, and the slice takes a step only when both are ready.
+
+Scrubber
+~~~~~~~~
+
+``ctc_scrubber`` keeps the records of every slot, holds an aliasing version write through ``commit_hold`` of the descriptor table, and drives the sweep ports and the miss epoch of the L1s. The descriptor table shows it the version write it is about to commit.
+
+=================== ========= ======= =============================================================
+Signal              Direction Width   Meaning (``ctc_desc_table``)
+=================== ========= ======= =============================================================
+pending_valid       out       1       A version write waits for its commit read
+pending_slot        out       10      Its slot
+pending_version     out       8       The version it will commit (strobes applied)
+commit_hold         in        1       The commit must wait while high
+commit_held         out       1       ``pending_valid`` and ``commit_hold``
+=================== ========= ======= =============================================================
+
+The scrubber takes the new current version of a slot from the broadcast only at the B response of the version write (``m_dwr_done`` of a version write), when every L1 and every slice holds it. Its other inputs are ``cfg_scrub_rate``, the per-L1 ``epoch_pending`` vectors and the L1 sweep answers, and its outputs are ``epoch`` (one bit for all L1s), the L1 sweep and invalidate vectors (one ``sweep_valid`` and ``inv_valid`` per L1, the other fields shared), the slice ``sweep_valid`` and ``sweep_index`` (shared, with one ``sweep_ready`` per slice) and ``init_done``.

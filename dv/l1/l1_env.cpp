@@ -56,6 +56,7 @@ bool Env::trace_all = false;
 Env::Env(uint32_t seed) : bench_(seed) {
   Vdut* d = dut();
   d->rst_n = 0;
+  d->l1_id = kL1Id;
   d->enable = 0;
   drive_idle_inputs();
   d->eval();
@@ -179,6 +180,7 @@ bool Env::start() {
 bool Env::reset_mid_traffic(int low_clocks, int walk_clocks) {
   Vdut* d = dut();
   d->rst_n = 0;
+  d->l1_id = kL1Id;
   d->enable = 0;
   drive_idle_inputs();
   d->eval();

@@ -6,7 +6,7 @@ L1_DEPS := rtl/ctc_l1.f $(shell cat rtl/ctc_l1.f) $(INCLUDE_DIR)/ctc_defs.vh $(L
   $(L1_SOURCES) dv/l1/l1_env.h dv/common/harness.h
 
 $(L1_BUILD)/Vdut: $(L1_DEPS)
-	$(call verilate,$(L1_BUILD),ctc_l1,-GL1_ID=6 -f rtl/ctc_l1.f $(L1_CHECKERS),$(L1_SOURCES),-O2 -std=c++17)
+	$(call verilate,$(L1_BUILD),ctc_l1,-f rtl/ctc_l1.f $(L1_CHECKERS),$(L1_SOURCES),-O2 -std=c++17)
 
 test-l1: $(L1_BUILD)/Vdut
 	$(call run_test,test-l1,$(L1_BUILD)/Vdut --seed 1 --known-failures dv/known_failures.txt)

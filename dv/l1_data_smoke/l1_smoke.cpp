@@ -91,6 +91,7 @@ class L1Smoke {
   bool reset() {
     Vdut* d = dut();
     d->rst_n = 0;
+    d->l1_id = kL1Id;
     d->enable = 0;
     d->s_tex_req_valid = 0;
     d->m_tex_rsp_ready = 0;

@@ -29,10 +29,8 @@ L1_WRAPPER_CHECKERS := dv/checkers/ctc_l1_data_chk.sv $(wildcard dv/checkers/ctc
 L1_WRAPPER_SMOKE_DEPS := rtl/ctc_l1.f $(shell cat rtl/ctc_l1.f) rtl/include/ctc_defs.vh \
   $(L1_WRAPPER_CHECKERS) dv/l1_data_smoke/l1_smoke.cpp dv/common/harness.h
 
-# L1_ID is given sized, because an unsized -G value is 32 bits wide and trips WIDTHTRUNC where
-# the tag unit narrows it to the L1 number field
 $(L1_WRAPPER_SMOKE_BUILD)/Vdut: $(L1_WRAPPER_SMOKE_DEPS)
-	$(call verilate,$(L1_WRAPPER_SMOKE_BUILD),ctc_l1,-GL1_ID=3\'d3 -f rtl/ctc_l1.f $(L1_WRAPPER_CHECKERS),dv/l1_data_smoke/l1_smoke.cpp,)
+	$(call verilate,$(L1_WRAPPER_SMOKE_BUILD),ctc_l1,-f rtl/ctc_l1.f $(L1_WRAPPER_CHECKERS),dv/l1_data_smoke/l1_smoke.cpp,)
 
 l1-wrapper-smoke: $(L1_WRAPPER_SMOKE_BUILD)/Vdut
 	$(call run_test,l1-wrapper-smoke,$(L1_WRAPPER_SMOKE_BUILD)/Vdut)

@@ -171,6 +171,7 @@ class Env {
 
   void reset(int cycles) {
     dut_->rst_n = 0;
+    dut_->l1_id = kL1Id;
     dut_->enable = 0;
     for (int i = 0; i < cycles; i++) bench_.tick();
     dut_->rst_n = 1;
@@ -181,6 +182,7 @@ class Env {
   bool reset_quiet(int cycles) {
     bool quiet = true;
     dut_->rst_n = 0;
+    dut_->l1_id = kL1Id;
     bench_.settle();
     bench_.tick();
     for (int i = 0; i < cycles; i++) {

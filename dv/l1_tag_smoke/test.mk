@@ -5,7 +5,7 @@ L1_TAG_SMOKE_DEPS := rtl/ctc_l1_tag.f $(shell cat rtl/ctc_l1_tag.f) rtl/include/
   $(L1_TAG_SMOKE_CHECKERS) dv/l1_tag_smoke/l1_tag_smoke.cpp dv/common/harness.h
 
 $(L1_TAG_SMOKE_BUILD)/Vdut: $(L1_TAG_SMOKE_DEPS)
-	$(call verilate,$(L1_TAG_SMOKE_BUILD),ctc_l1_tag,-GL1_ID=5 -f rtl/ctc_l1_tag.f $(L1_TAG_SMOKE_CHECKERS),dv/l1_tag_smoke/l1_tag_smoke.cpp,)
+	$(call verilate,$(L1_TAG_SMOKE_BUILD),ctc_l1_tag,-f rtl/ctc_l1_tag.f $(L1_TAG_SMOKE_CHECKERS),dv/l1_tag_smoke/l1_tag_smoke.cpp,)
 
 l1-tag-smoke: $(L1_TAG_SMOKE_BUILD)/Vdut
 	$(call run_test,l1-tag-smoke,$(L1_TAG_SMOKE_BUILD)/Vdut)

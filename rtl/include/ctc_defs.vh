@@ -75,6 +75,19 @@
 `define CTC_META_CONSTANT 4'd0
 `define CTC_META_RAW 4'd8
 
+// decompressor input kinds
+`define CTC_DECOMP_KIND_W 2
+`define CTC_DECOMP_RAW 2'd0
+`define CTC_DECOMP_CODED 2'd1
+`define CTC_DECOMP_CONSTANT 2'd2
+`define CTC_DECOMP_FAILED 2'd3
+`define CTC_DECOMP_HEADER_W 48
+`define CTC_DECOMP_WINDOW_W 768
+
+// scrubber sweep
+`define CTC_SWEEP_INDEX_W 11
+`define CTC_SWEEP_STEPS 2048
+
 // descriptor record
 `define CTC_DESC_W 128
 `define CTC_DESC_ENABLE 0

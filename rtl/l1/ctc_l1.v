@@ -1,11 +1,11 @@
 `include "ctc_defs.vh"
 
-module ctc_l1 #(
-    parameter L1_ID = 0
-) (
-    input  wire clk,
-    input  wire rst_n,
-    input  wire enable,
+module ctc_l1 (
+    input wire clk,
+    input wire rst_n,
+    // strapped l1 number, so every instance is one module
+    input wire [`CTC_L1_ID_W-1:0] l1_id,
+    input wire enable,
     output wire init_done,
 
     // texture requests
@@ -86,11 +86,10 @@ module ctc_l1 #(
   assign init_done = tag_init_done && data_init_done;
 
   // tags, descriptors and misses
-  ctc_l1_tag #(
-      .L1_ID(L1_ID)
-  ) u_tag (
+  ctc_l1_tag u_tag (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .l1_id               (l1_id),
       .enable              (enable),
       .init_done           (tag_init_done),
       .s_tex_req_valid     (s_tex_req_valid),

@@ -1,12 +1,11 @@
 `include "ctc_defs.vh"
 
-module ctc_l1_tag #(
-    parameter L1_ID = 0
-) (
-    input  clk,
-    input  rst_n,
-    input  enable,
-    output init_done,
+module ctc_l1_tag (
+    input                     clk,
+    input                     rst_n,
+    input  [`CTC_L1_ID_W-1:0] l1_id,
+    input                     enable,
+    output                    init_done,
 
     // texture requests
     input                                s_tex_req_valid,
@@ -320,13 +319,13 @@ module ctc_l1_tag #(
 
   // tag stage
   ctc_l1_tag_commit #(
-      .L1_ID(L1_ID),
       .SET_W(SET_W),
       .WAY_W(WAY_W),
       .REF_W(REF_W)
   ) u_commit (
       .clk                (clk),
       .rst_n              (rst_n),
+      .l1_id              (l1_id),
       .p_valid            (p_valid),
       .p_ready            (p_ready),
       .p_last             (p_last),

@@ -1,13 +1,13 @@
 `include "ctc_defs.vh"
 
 module ctc_l1_tag_commit #(
-    parameter L1_ID = 0,
     parameter SET_W = 4,
     parameter WAY_W = 2,
     parameter REF_W = 9
 ) (
     input clk,
     input rst_n,
+    input [`CTC_L1_ID_W-1:0] l1_id,
 
     // pass from the split stage
     input                                       p_valid,
@@ -100,7 +100,6 @@ module ctc_l1_tag_commit #(
   localparam QUEUE_COUNT_W = 3;
   localparam PUSH_W = LANES * (LINE_W + 3);
   localparam QUAD_W = SLOT_W + VER_W + CTX_W + 1 + TEXEL_W + LANES * (3 + SET_W + 2) + 2;
-  localparam [`CTC_L1_ID_W-1:0] L1_NUMBER = L1_ID[`CTC_L1_ID_W-1:0];
 
   // compare stage
   reg c_valid_reg;
@@ -470,7 +469,7 @@ module ctc_l1_tag_commit #(
 
   always @(*) begin
     request = {REQ_W{1'b0}};
-    request[`CTC_REQ_L1] = L1_NUMBER;
+    request[`CTC_REQ_L1] = l1_id;
     request[`CTC_REQ_MISS_ID] = miss_free_id;
     request[`CTC_REQ_SLOT] = m_slot;
     request[`CTC_REQ_VERSION] = m_version;

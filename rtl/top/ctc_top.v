@@ -273,11 +273,12 @@ module ctc_top #(
   genvar k;
   generate
     for (k = 0; k < NUM_L1; k = k + 1) begin : g_l1
-      ctc_l1 #(
-          .L1_ID(k)
-      ) u_l1 (
+      localparam [`CTC_L1_ID_W-1:0] L1_NUMBER = k;
+
+      ctc_l1 u_l1 (
           .clk(clk),
           .rst_n(rst_n),
+          .l1_id(L1_NUMBER),
           .enable(enable_reg),
           .init_done(l1_init_done[k]),
           .s_tex_req_valid(s_tex_req_valid[k]),
