@@ -322,4 +322,36 @@ commit_hold         in        1       The commit must wait while high
 commit_held         out       1       ``pending_valid`` and ``commit_hold``
 =================== ========= ======= =============================================================
 
-The scrubber takes the new current version of a slot from the broadcast only at the B response of the version write (``m_dwr_done`` of a version write), when every L1 and every slice holds it. Its other inputs are ``cfg_scrub_rate``, the per-L1 ``epoch_pending`` vectors and the L1 sweep answers, and its outputs are ``epoch`` (one bit for all L1s), the L1 sweep and invalidate vectors (one ``sweep_valid`` and ``inv_valid`` per L1, the other fields shared), the slice ``sweep_valid`` and ``sweep_index`` (shared, with one ``sweep_ready`` per slice) and ``init_done``.
+The scrubber takes the new current version of a slot only at the B response of its version write, when every L1 and every slice holds it. The descriptor table reports that moment on ``commit_done`` with the slot and version. A sweep request to a slice is held on that slice's ``sweep_valid`` until the slice takes it, and the next index is offered once every slice has taken the current one.
+
+=========================== === ======================= ===========================================================
+Signal                      Dir Width                   Meaning (``ctc_scrubber``; parameters ``NUM_L1``, ``NUM_SLICE``, ``NUM_SLOT``, ``VER_W``)
+=========================== === ======================= ===========================================================
+enable                      in  1                       Block initialized
+init_done                   out 1                       Record clearing walk finished
+cfg_scrub_rate              in  9                       ``SCRUB_RATE``
+pending_valid               in  1                       From the descriptor table
+pending_slot                in  10
+pending_version             in  VER_W
+commit_hold                 out 1                       To the descriptor table
+commit_done                 in  1                       A version write was acknowledged (``m_dwr_done`` of a version write), one clock pulse
+commit_slot                 in  10
+commit_version              in  VER_W
+epoch                       out 1                       Miss epoch to every L1
+epoch_pending               in  NUM_L1 x 2              Misses of epoch 0 or 1 outstanding, per L1
+m_l1_sweep_valid            out NUM_L1                  Sweep request to L1 k
+m_l1_sweep_line             out 8                       Shared by all L1s
+s_l1_sweep_rsp_valid        in  NUM_L1
+s_l1_sweep_rsp_tag_valid    in  NUM_L1
+s_l1_sweep_rsp_slot         in  NUM_L1 x 10
+s_l1_sweep_rsp_version      in  NUM_L1 x VER_W
+m_l1_inv_valid              out NUM_L1                  Invalidate in L1 k
+m_l1_inv_line               out 8                       Shared by all L1s
+m_l1_inv_slot               out 10
+m_l1_inv_version            out VER_W
+m_slice_sweep_valid         out NUM_SLICE               Sweep step to slice p, held until taken
+s_slice_sweep_ready         in  NUM_SLICE
+m_slice_sweep_index         out 11                      Shared by all slices
+=========================== === ======================= ===========================================================
+
+The descriptor table adds ``commit_done``, ``commit_slot`` and ``commit_version`` to its ports, beside ``pending_valid``, ``pending_slot`` and ``pending_version``.
