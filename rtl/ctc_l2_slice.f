@@ -15,6 +15,8 @@ rtl/l2/ctc_mshr_targets.v
 rtl/l2/ctc_mshr_reads.v
 rtl/l2/ctc_mshr_fill_store.v
 rtl/l2/ctc_mshr_service.v
+rtl/l2/ctc_decomp_locate.v
+rtl/l2/ctc_decomp.v
 rtl/l2/ctc_mshr.v
 rtl/l2/ctc_mem_port_bucket.v
 rtl/l2/ctc_mem_port.v

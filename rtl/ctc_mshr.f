@@ -1,4 +1,5 @@
 rtl/common/ctc_fifo.v
+rtl/common/ctc_skid.v
 rtl/common/ctc_rr_arb.v
 rtl/common/ctc_ram_1r1w.v
 rtl/l2/ctc_mshr_cam.v
@@ -8,4 +9,6 @@ rtl/l2/ctc_mshr_targets.v
 rtl/l2/ctc_mshr_reads.v
 rtl/l2/ctc_mshr_fill_store.v
 rtl/l2/ctc_mshr_service.v
+rtl/l2/ctc_decomp_locate.v
+rtl/l2/ctc_decomp.v
 rtl/l2/ctc_mshr.v

@@ -20,6 +20,8 @@ rtl/l1/ctc_l1_tag.v
 rtl/l1/ctc_l1_tag_bank.v
 rtl/l1/ctc_l1_tag_commit.v
 rtl/l1/ctc_l1_tag_split.v
+rtl/l2/ctc_decomp.v
+rtl/l2/ctc_decomp_locate.v
 rtl/l2/ctc_l2_slice.v
 rtl/l2/ctc_l2_tag.v
 rtl/l2/ctc_l2_tag_data.v
