@@ -3,25 +3,25 @@
 module ctc_decomp_chk #(
     parameter TAG_W = 16
 ) (
-    input                                 clk,
-    input                                 rst_n,
-    input                                 s_valid,
-    input                                 s_ready,
-    input [   `CTC_DECOMP_KIND_W-1:0]     s_kind,
-    input [                      1:0]     s_sector,
-    input [                      3:0]     s_code,
-    input [ `CTC_DECOMP_HEADER_W-1:0]     s_header,
-    input [         `CTC_TEXEL_W-1:0]     s_clear,
-    input [ `CTC_DECOMP_WINDOW_W-1:0]     s_window,
-    input [                TAG_W-1:0]     s_tag,
-    input                                 m_valid,
-    input                                 m_ready,
-    input [        `CTC_SECTOR_W-1:0]     m_data,
-    input                                 m_error,
-    input [                TAG_W-1:0]     m_tag,
-    input                                 stage1_valid,
-    input                                 stage2_valid,
-    input                                 skid_valid
+    input                            clk,
+    input                            rst_n,
+    input                            s_valid,
+    input                            s_ready,
+    input [  `CTC_DECOMP_KIND_W-1:0] s_kind,
+    input [                     1:0] s_sector,
+    input [                     3:0] s_code,
+    input [`CTC_DECOMP_HEADER_W-1:0] s_header,
+    input [        `CTC_TEXEL_W-1:0] s_clear,
+    input [`CTC_DECOMP_WINDOW_W-1:0] s_window,
+    input [               TAG_W-1:0] s_tag,
+    input                            m_valid,
+    input                            m_ready,
+    input [       `CTC_SECTOR_W-1:0] m_data,
+    input                            m_error,
+    input [               TAG_W-1:0] m_tag,
+    input                            stage1_valid,
+    input                            stage2_valid,
+    input                            skid_valid
 );
 
   localparam longint LATENCY = 3;
@@ -36,7 +36,9 @@ module ctc_decomp_chk #(
   wire s_fire = s_valid && s_ready;
   wire m_fire = m_valid && m_ready;
   wire [`CTC_DECOMP_KIND_W+2+4+`CTC_DECOMP_HEADER_W+`CTC_TEXEL_W+`CTC_DECOMP_WINDOW_W+TAG_W-1:0]
-      s_payload = {s_kind, s_sector, s_code, s_header, s_clear, s_window, s_tag};
+      s_payload = {
+    s_kind, s_sector, s_code, s_header, s_clear, s_window, s_tag
+  };
   wire [`CTC_SECTOR_W+1+TAG_W-1:0] m_payload = {m_data, m_error, m_tag};
 
   // reset
