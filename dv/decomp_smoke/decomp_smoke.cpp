@@ -406,8 +406,9 @@ int main(int argc, char** argv) {
                           want.last_beat, want.error);
             detail = text;
             ok = false;
-          } else if (decodes && (want.last_beat > code - 1 || want.last_beat > want.first_beat + 2)) {
-            detail = "a decodable sector ends outside its window or its code";
+          } else if (decodes && (want.last_beat > code - 1 || want.last_beat > want.first_beat + 2 ||
+                                 want.last_beat > 2 * sector + 1)) {
+            detail = "a decodable sector ends outside its window, its code or its raw bytes";
             ok = false;
           }
         }
