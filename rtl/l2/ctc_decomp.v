@@ -86,7 +86,7 @@ module ctc_decomp #(
   reg [OFFSETS_W-1:0] offsets_next;
   reg [CHANNELS*CHANNEL_W-1:0] mask_next;
   reg [CHANNELS*CHANNEL_W-1:0] base_next;
-  integer lane;
+  integer index;
 
   // A raw sector goes through the same path with no shift, full masks and zero
   // bases, and a constant or failed one with empty masks, so the output needs
@@ -101,8 +101,8 @@ module ctc_decomp #(
       align_next   = sector_units + 4'd3;
       gap_next     = 5'd0 - group_bits;
       offsets_next = {offset_3, offset_2, offset_1};
-      for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
-        mask_next[CHANNEL_W*lane+:CHANNEL_W] = ~(8'hff << width[lane]);
+      for (index = 0; index < CHANNELS; index = index + 1) begin
+        mask_next[CHANNEL_W*index+:CHANNEL_W] = ~(8'hff << width[index]);
       end
       base_next = s_header[WIDTHS_LSB-1:0];
     end else if (raw) begin
