@@ -23,7 +23,9 @@ module ctc_l2_tag_props (
     input logic [            `CTC_TILE_ADDR_W-1:0] s_inst_tile,
     input logic                                    s_inst_line,
     input logic [                 `CTC_LINE_W-1:0] s_inst_data,
-    input logic                                    m_fill_ready
+    input logic                                    m_fill_ready,
+    input logic                                    sweep_valid,
+    input logic [          `CTC_SWEEP_INDEX_W-1:0] sweep_index
 );
 
   localparam WAYS = 16;
@@ -46,6 +48,7 @@ module ctc_l2_tag_props (
   logic                       stat_hit;
   logic                       stat_miss;
   logic [     `CTC_CTX_W-1:0] stat_ctx;
+  logic                       sweep_ready;
 
   ctc_l2_tag u_tag (
       .clk              (clk),
@@ -84,7 +87,10 @@ module ctc_l2_tag_props (
       .m_fill_data      (m_fill_data),
       .stat_hit         (stat_hit),
       .stat_miss        (stat_miss),
-      .stat_ctx         (stat_ctx)
+      .stat_ctx         (stat_ctx),
+      .sweep_valid      (sweep_valid),
+      .sweep_ready      (sweep_ready),
+      .sweep_index      (sweep_index)
   );
 
   // reset in the first clock
@@ -124,6 +130,7 @@ module ctc_l2_tag_props (
   wire [TAG_W-1:0] hit_tag = d_array_tags[u_tag.d_hit_way*TAG_W+:TAG_W];
   wire hit_valid = d_array_state[u_tag.d_hit_way*STATE_W+ST_VALID];
   wire in_walk = u_tag.init_busy_reg;
+  wire [`CTC_SLOT_W+`CTC_VER_W-1:0] swept_key = d_array_tags[u_tag.d_way_reg*TAG_W+:`CTC_SLOT_W+`CTC_VER_W];
 
   always_comb begin
     if (reset_seen) begin
@@ -145,6 +152,10 @@ module ctc_l2_tag_props (
         decide_stage_current :
         assert (u_tag.d_tags == d_array_tags && u_tag.d_state == d_array_state);
         decide_compare_current : assert (d_exact_used == d_array_exact);
+      end
+      // a sweep step judges the line the arrays hold now
+      if (u_tag.d_valid_reg && u_tag.d_sweep_reg) begin
+        sweep_line_current : assert ({u_tag.d_sweep_slot, u_tag.d_sweep_line_version} == swept_key);
       end
       if (u_tag.w1_valid_reg) begin
         last_write_current :

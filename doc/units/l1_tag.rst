@@ -1,7 +1,7 @@
 L1 tag and miss unit
 ====================
 
-``ctc_l1_tag`` accepts the quads of one texture port, attaches the descriptor of the quad's slot, computes the sector address of every lane, looks the lines up in four tag banks and sends one miss request per missing sector. Every quad then enters the reorder queue of ``ctc_l1_data`` with the line and sector half of each lane. The unit holds the tags, the sector state and a reference count of every line, the 16-entry descriptor cache and the 32-entry miss table. Its ports are those of the architecture manual's L1 section, with the parameter ``L1_ID``.
+``ctc_l1_tag`` accepts the quads of one texture port, attaches the descriptor of the quad's slot, computes the sector address of every lane, looks the lines up in four tag banks and sends one miss request per missing sector. Every quad then enters the reorder queue of ``ctc_l1_data`` with the line and sector half of each lane. The unit holds the tags, the sector state and a reference count of every line, the 16-entry descriptor cache and the 32-entry miss table. Its ports are those of the architecture manual's L1 section and its sweep ports, with the L1 number strapped on ``l1_id``.
 
 The unit is split into ``ctc_l1_desc_cache`` (descriptor cache and refill), ``ctc_l1_addr_gen`` (multiply, base add, set hash and lane comparison), ``ctc_l1_tag_split`` (division of a quad into bank passes), ``ctc_l1_tag_commit`` (compare and commit stages, request queue, push buffer, statistics), four ``ctc_l1_tag_bank`` instances (tag and line state of one bank) and ``ctc_l1_miss_table``.
 
@@ -106,6 +106,30 @@ Outdated quads
 
 The descriptor cache reports each broadcast in the clock it is written. Every quad in D to M whose slot matches is then marked outdated, including a pass stalled in M. The quad reading the cache in that clock takes the new descriptor and is not marked. An outdated pass never hits. Each of its lookups allocates a line with its valid bit clear, which no other lookup can find, and its requests carry ``CTC_REQ_OUTDATED``. Lanes of one outdated quad that share a line share that private line. Passes of a quad that completed before the broadcast keep their lines.
 
+Sweep reads and invalidates
+---------------------------
+
+The scrubber reads and clears tags through two ports that are always taken and never stall a lookup.
+
+=================== === ====== ==============================================================
+Signal              Dir Width  Meaning
+=================== === ====== ==============================================================
+sweep_valid         in  1      Read the tag of ``sweep_line``
+sweep_line          in  8      Line index ``{bank, set, way}``
+sweep_rsp_valid     out 1      The clock after ``sweep_valid``
+sweep_rsp_tag_valid out 1      Tag valid bit of the line in the clock of ``sweep_valid``
+sweep_rsp_slot      out 10     Slot of the line's tag
+sweep_rsp_version   out 8      Version of the line's tag
+inv_valid           in  1      Invalidate ``inv_line``
+inv_line            in  8      Line index
+inv_slot            in  10     The line is cleared only if it holds this slot
+inv_version         in  8      and this version
+=================== === ====== ==============================================================
+
+A read returns the tag flops as they stand in the clock of ``sweep_valid``, registered. The slot and version of an invalid line are those of its last tag. A line allocated at the commit of clock ``m`` (``line_alloc`` in ``m + 1``) is therefore answered as the new tag by a read in ``m + 1`` or later.
+
+An invalidate is registered and applied one clock later. It clears the tag valid bit when the line is valid and its tag holds ``inv_slot`` and ``inv_version`` at that moment, and it changes nothing else. A line cleared this way is treated exactly as one whose fill failed: lookups no longer find it, while its reference count and sector states stay as they are. Quads in the reorder queue and lanes waiting on a pending half still receive the line's data, and the line becomes a victim only once its count is zero and no half is pending. An invalidate given in clock ``i`` clears a line that was allocated at the commit of clock ``i`` or earlier. One given a clock before that meets the allocation at the same edge and leaves the new line valid.
+
 Hazards
 -------
 
@@ -124,6 +148,12 @@ Broadcast and refill of one slot         The broadcast content is installed.
 Broadcast while a quad reads the cache   The quad takes the broadcast descriptor.
 Fill error on a line a pass has found    A pass that sent no miss on it looks up again and
                                          allocates; one that did keeps it and takes the error.
+Invalidate of a line a pass has found    As for a fill error. A pass that completes in the clock
+                                         the bit is cleared keeps the hit and counts its lanes.
+Invalidate and allocation of one line in The allocation is newer and sets the valid bit.
+one clock
+Invalidated line chosen as a victim      Only when its count is zero and no half is pending. It is
+                                         preferred like any invalid way.
 ======================================== ==========================================================
 
 Statistics
@@ -152,6 +182,11 @@ fill_on_pending                              A fill lands on a pending half
 refcount_bound                               Counts stay at most 268, so none went below zero
 tag_unique                                   No two valid ways of a set hold the same tag
 alloc_on_free_entry, release_on_busy_entry   The miss table is never over-allocated
+sweep_answered, sweep_answer_requested       A read is answered in exactly the next clock
+invalidate_clears                            A matching invalidate clears the line
+invalidated_line_not_hit                     No lookup hits a cleared line until it is
+                                             allocated again
+invalidated_line_stays_invalid               Nothing but an allocation sets a cleared line valid
 ============================================ =================================================
 
 Smoke test
@@ -180,4 +215,15 @@ random_traffic      3,000 quads, 6 slots, queue and crossbar backpressure, fill 
                     errors, version commits
 reset_in_traffic    Reset with quads and fills in flight, a quad offered from the    outputs low, then
                     first clock after reset                                          101 reports
+sweep_answers       Every line after reset, a resident line, the same line after an  tags and valid bits
+                    invalidate, and a read every clock while it is allocated again
+invalidate_wrong_   Invalidates naming another version and another slot              line kept, a hit
+version
+invalidate_racing_  An invalidate 0 to 14 clocks after a quad that hits the line is  1 request per pair
+hit                 offered, then the quad again
+invalidate_racing_  An invalidate 0 to 35 clocks after a quad that allocates the     cleared from the
+fill                line again is offered, fills 20 clocks after the request         allocation on,
+                                                                                     filled data
+invalidate_random_  1,500 quads under backpressure while lines are read at random    data and rules
+traffic             and half of the valid ones read are invalidated
 =================== ================================================================ =============

@@ -1,7 +1,7 @@
 L2 slice tag pipeline
 =====================
 
-``ctc_l2_tag`` holds the tags, way state and data of one 256 KiB slice, 128 sets of 16 ways of 128-byte lines. It takes one operation per clock: an install from the MSHR file (highest priority), a retried request, or a new request from the crossbar. A lookup that hits returns its sector through a small output queue, and a lookup that misses is passed to ``ctc_mshr`` on ``m_miss``, which is never refused. An install writes one line of an MSHR entry into a victim way chosen inside the context's allocation mask. The unit also keeps the slice's version shadow of all 1,024 slots.
+``ctc_l2_tag`` holds the tags, way state and data of one 256 KiB slice, 128 sets of 16 ways of 128-byte lines. It takes one operation per clock: an install from the MSHR file (highest priority), a sweep step from the scrubber, a retried request, or a new request from the crossbar. A lookup that hits returns its sector through a small output queue, and a lookup that misses is passed to ``ctc_mshr`` on ``m_miss``, which is never refused. An install writes one line of an MSHR entry into a victim way chosen inside the context's allocation mask. The unit also keeps the slice's version shadow of all 1,024 slots.
 
 The unit is split into ``ctc_l2_tag`` (issue, pipeline registers, forwarding, output queue, init walk), ``ctc_l2_tag_decide`` (hit, stale marking, victim choice and the next tag and state words), ``ctc_l2_tag_data`` (the sixteen data banks) and ``ctc_l2_tag_shadow`` (the version shadow).
 
@@ -31,6 +31,9 @@ m_fill_data         out 521       ``CTC_FILL_*``, L1 and miss ID of the request,
 stat_hit            out 1         A new request hit at its first lookup
 stat_miss           out 1         A new request missed at its first lookup
 stat_ctx            out 3         Context of the request
+sweep_valid         in  1         Sweep step, held until taken
+sweep_ready         out 1         Step taken when valid and ready are high
+sweep_index         in  11        Set ``sweep_index[6:0]``, way ``sweep_index[10:7]``
 =================== === ========= ==============================================================
 
 Retried requests are looked up like new ones but are not counted in the statistics. A request whose ``CTC_REQ_OUTDATED`` bit is set counts as a miss.
@@ -44,7 +47,7 @@ Array              Size                  Wrapper                      ASAP7 macr
 Tags               128 x 704             ``ctc_ram_1r1w``             11 x ``fakeregfile_128x64``
 Way state          128 x 64              ``ctc_ram_1r1w``             1 x ``fakeregfile_128x64``
 Data               16 banks of 256 x 512 ``ctc_ram_sp``               32 x ``fakeram7_256x256``
-Version shadow     2 copies of 128 x 64  ``ctc_ram_1r1w``             2 x ``fakeregfile_128x64``
+Version shadow     3 copies of 128 x 64  ``ctc_ram_1r1w``             3 x ``fakeregfile_128x64``
 ================== ===================== ============================ ===================================
 
 The set of a line is the XOR of the 7-bit groups of its 33-bit line address ``L`` (address bits 39:7, so ``L[0]`` is the line within the tile):
@@ -71,7 +74,7 @@ Way ``w`` occupies bits ``[44*w +: 44]`` of a tag word and ``[4*w +: 4]`` of a s
 Pipeline
 --------
 
-Every operation passes through five stages, one clock each, and no stage after issue ever stalls.
+Every operation passes through five stages, one clock each, and no stage after issue ever stalls. A sweep step uses the same stages but reads its shadow version at Compare (see Sweep steps).
 
 ======= ==================================================================================
 Stage   Work
@@ -120,6 +123,25 @@ stereo      ``cfg_way_mask[a] | cfg_way_mask[b]`` when ``c`` is ``a`` or ``b``
 
 The mask is taken from the configuration inputs in the Read stage, two clocks after the install is accepted. Lines are hit wherever they reside.
 
+Sweep steps
+-----------
+
+A sweep step names one way of one set. It is taken whenever no install is offered, ahead of retries and new requests, so ``sweep_ready`` is low only in a clock that takes an install. The step clears the way's state word (valid, stale and RRPV) when the way is valid and its version differs from the shadow version of its slot in force at Decide. It writes nothing else and produces no output. A step accepted in clock ``t`` writes in ``t + 3``.
+
+The slot is part of the way's tag, so the shadow can only be addressed once the tag is known. At Compare the tag word already holds every write up to the one being decided in that clock, and the way's slot addresses a third copy of the shadow that only sweep steps read. Decide then combines the sources below, the first that applies winning:
+
+========================================================== =====================================
+Condition at Decide (step accepted in ``t``)               Shadow version used
+========================================================== =====================================
+A broadcast of the slot registered in ``t + 3``            The broadcast version
+The install accepted in ``t - 1`` wrote the swept way      The install's own version, for that
+                                                           install's slot
+A broadcast of the slot registered in ``t + 2`` (Compare)  The broadcast version
+Otherwise                                                  The sweep copy read at Compare
+========================================================== =====================================
+
+An install that writes a line has passed its check against the shadow (it would have been refused otherwise), so its version stands for the shadow until a later broadcast. The result is the shadow in force in the clock the step writes: every broadcast whose ``bcast_valid`` came in ``t + 2`` or earlier counts, and a later one does not. Lines installed by the step's neighbours are judged as if the operations ran one at a time, and a lookup accepted after the step never hits a cleared way.
+
 Write forwarding
 ----------------
 
@@ -142,7 +164,7 @@ Each case applies only when the sets are equal. Hits, stale marks and aging are 
 Version shadow
 --------------
 
-The shadow is written by a read-modify-write of one 64-bit word per broadcast. ``bcast_valid`` in clock ``T`` is registered, the word is read in ``T + 1`` from a copy that only the broadcast reads, and both copies are written in ``T + 2``. Reads issued in the clock of a write take the written word from a bypass register. Operations accepted in ``T + 2`` or later see the new version.
+The shadow is written by a read-modify-write of one 64-bit word per broadcast. ``bcast_valid`` in clock ``T`` is registered, the word is read in ``T + 1`` from a copy that only the broadcast reads, and all three copies are written in ``T + 2``. Reads issued in the clock of a write take the written word from a bypass register. Operations accepted in ``T + 2`` or later see the new version.
 
 Operations already in flight compare the registered broadcast with their own slot and version in every stage, and a mismatch marks them as carrying an old version:
 
@@ -164,4 +186,41 @@ After reset the unit writes a zero state word to each of the 128 sets and a zero
 Checks
 ------
 
-The bound checker ``ctc_l2_tag_chk`` asserts the handshakes of the three inputs and of ``m_fill``, one operation per clock, nothing before the walk ends, one ``m_inst_done`` per install, the output queue credit, unique valid tags in every written set, that a hit reads a way whose tag (in the checker's own copy of the arrays) equals the request's, and that installs stay inside the allocation mask.
+The bound checker ``ctc_l2_tag_chk`` asserts the handshakes of the four inputs and of ``m_fill``, one operation per clock, nothing before the walk ends, one ``m_inst_done`` per install, the output queue credit, unique valid tags in every written set, that a hit reads a way whose tag (in the checker's own copy of the arrays) equals the request's, and that installs stay inside the allocation mask. It keeps its own copy of the shadow, updated in the clock after each broadcast, for the sweep rules:
+
+============================ ===================================================================
+Assertion                    Rule
+============================ ===================================================================
+sweep_written_in_time        A step taken in ``t`` is at Decide in ``t + 3`` with its set and way
+sweep_leaves_current_lines   After a step's write, its way is invalid or holds the checker's
+                             shadow version of its slot
+sweep_only_clears            A step writes only to clear its way
+swept_line_not_hit           No lookup hits a cleared way until an install writes it again
+============================ ===================================================================
+
+The formal job ``ctc_l2_tag`` proves by induction that every stage, including a sweep step at Decide, sees the tags that the arrays hold once every earlier write has landed.
+
+Smoke test
+----------
+
+``make l2-tag-smoke`` runs ``dv/l2_tag_smoke`` on ``ctc_l2_tag`` alone against a sequential reference of the tag rules, which applies every operation in the order the unit accepts it. Misses, hit data, install results and first-lookup statistics are compared with the reference.
+
+===================== ================================================================== =================
+Case                  Stimulus                                                           Expected
+===================== ================================================================== =================
+basic                 Cold miss, install, hits, a commit, stale and outdated lookups     reference
+masks_and_rrip        Partitioned and stereo masks, SRRIP aging, an empty mask           victim ways
+hazard                A lookup 0 to 4 clocks after an install replacing its line         1 miss, 2 hits
+commit_race           Installs and lookups 3 clocks before to 3 after a commit           refused, outdated
+hit_rate              256 hits back to back                                              at most 264 clocks
+sweep_basic           Steps over a set with current, old and invalid ways                2 ways cleared
+sweep_distance        A step 4 clocks before to 4 after an install writing its way, or   reference, new
+                      a lookup of its line, in the same set                              line kept
+sweep_commit_race     A step 5 clocks before to 3 after a commit of its line's slot,     cleared only under
+                      forward and back to the line's version, and an install one clock   the shadow in
+                      ahead of the step with a commit two clocks after it                force at Decide
+random_traffic        40 rounds of lookups, retries, installs and steps on three sets    reference
+reset                 Reset under traffic, then a lookup in the first clock after the    accepted, misses
+                      walk
+===================== ================================================================== =================
+

@@ -32,7 +32,10 @@ module ctc_l1_tag_chk (
 
     input       stat_valid,
     input [2:0] stat_hits,
-    input [2:0] stat_misses
+    input [2:0] stat_misses,
+
+    input sweep_valid,
+    input sweep_rsp_valid
 );
 
   default clocking @(posedge clk);
@@ -71,6 +74,12 @@ module ctc_l1_tag_chk (
   ));
   push_error_lanes_valid :
   assert property (rob_push_valid |-> (rob_push_lane_error & ~rob_push_lane_valid) == '0);
+
+  // scrubber reads are answered in the next clock
+  sweep_answered :
+  assert property (sweep_valid |=> sweep_rsp_valid);
+  sweep_answer_requested :
+  assert property (!sweep_valid |=> !sweep_rsp_valid);
 
   // statistics
   stat_sectors_bound :
@@ -135,7 +144,15 @@ module ctc_l1_tag_bank_chk #(
     input [`CTC_L1_WAYS-1:0] way_pending,
     input                    fill_valid,
     input [ SET_W+WAY_W-1:0] fill_index,
-    input                    fill_half
+    input                    fill_half,
+
+    input                   m_valid,
+    input [      SET_W-1:0] m_set,
+    input                   hit,
+    input [      WAY_W-1:0] hit_way,
+    input [SET_W+WAY_W-1:0] own_index,
+    input                   inv_match,
+    input [SET_W+WAY_W-1:0] inv_index
 );
 
   localparam WAYS = `CTC_L1_WAYS;
@@ -166,6 +183,32 @@ module ctc_l1_tag_bank_chk #(
   // fills land on requested sectors
   fill_on_pending :
   assert property (fill_valid |-> sector_reg[{fill_index, fill_half, 1'b0}+:2] == SECTOR_PENDING);
+
+  // lines cleared by an invalidate, until they are allocated again
+  logic [LINES-1:0] invalidated;
+  wire allocation = miss_issue && m_alloc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      invalidated <= '0;
+    end else begin
+      if (inv_match && !(allocation && own_index == inv_index)) begin
+        invalidated[inv_index] <= 1'b1;
+      end
+      if (allocation) begin
+        invalidated[own_index] <= 1'b0;
+      end
+    end
+  end
+
+  invalidate_clears :
+  assert property (inv_match && !(allocation && own_index == inv_index) |=> !valid_reg[$past(
+      inv_index
+  )]);
+  invalidated_line_not_hit :
+  assert property (m_valid && hit |-> !invalidated[{m_set, hit_way}]);
+  invalidated_line_stays_invalid :
+  assert property ((valid_reg & invalidated) == '0);
 
   genvar line;
   genvar set;
@@ -245,7 +288,9 @@ bind ctc_l1_tag ctc_l1_tag_chk u_ctc_l1_tag_chk (
     .rob_push_lane_half  (rob_push_lane_half),
     .stat_valid          (stat_valid),
     .stat_hits           (stat_hits),
-    .stat_misses         (stat_misses)
+    .stat_misses         (stat_misses),
+    .sweep_valid         (sweep_valid),
+    .sweep_rsp_valid     (sweep_rsp_valid)
 );
 
 bind ctc_l1_tag_commit ctc_l1_tag_commit_chk u_ctc_l1_tag_commit_chk (
@@ -283,7 +328,14 @@ bind ctc_l1_tag_bank ctc_l1_tag_bank_chk #(
     .way_pending     (way_pending),
     .fill_valid      (fill_valid),
     .fill_index      (fill_index),
-    .fill_half       (fill_half)
+    .fill_half       (fill_half),
+    .m_valid         (m_valid),
+    .m_set           (m_set),
+    .hit             (hit),
+    .hit_way         (hit_way),
+    .own_index       (own_index),
+    .inv_match       (inv_match),
+    .inv_index       (inv_index)
 );
 
 bind ctc_l1_miss_table ctc_l1_miss_table_chk u_ctc_l1_miss_table_chk (

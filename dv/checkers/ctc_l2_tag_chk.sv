@@ -10,6 +10,11 @@ module ctc_l2_tag_chk (
     input [                  `CTC_CTX_W-1:0] cfg_stereo_b,
     input [`CTC_NUM_CTX*`CTC_WAY_MASK_W-1:0] cfg_way_mask,
     input                                    bcast_valid,
+    input [                 `CTC_SLOT_W-1:0] bcast_slot,
+    input [                  `CTC_VER_W-1:0] bcast_version,
+    input                                    sweep_valid,
+    input                                    sweep_ready,
+    input [          `CTC_SWEEP_INDEX_W-1:0] sweep_index,
     input                                    s_req_valid,
     input                                    s_req_ready,
     input [                  `CTC_REQ_W-1:0] s_req_data,
@@ -36,6 +41,8 @@ module ctc_l2_tag_chk (
     input [                  `CTC_CTX_W-1:0] r_ctx_reg,
     input                                    d_valid_reg,
     input                                    d_install_reg,
+    input                                    d_sweep_reg,
+    input [                             3:0] d_way_reg,
     input [                             6:0] d_set_reg,
     input [                            25:0] d_addr_reg,
     input [                 `CTC_SLOT_W-1:0] d_slot_reg,
@@ -87,6 +94,7 @@ module ctc_l2_tag_chk (
   wire req_take = s_req_valid && s_req_ready;
   wire retry_take = s_retry_valid && s_retry_ready;
   wire inst_take = s_inst_valid && s_inst_ready;
+  wire sweep_take = sweep_valid && sweep_ready;
 
   // input handshakes
   req_valid_held :
@@ -104,6 +112,11 @@ module ctc_l2_tag_chk (
       {s_inst_entry, s_inst_slot, s_inst_version, s_inst_tile, s_inst_line, s_inst_data}
   ));
 
+  sweep_valid_held :
+  assert property (sweep_valid && !sweep_ready |=> sweep_valid);
+  sweep_index_stable :
+  assert property (sweep_valid && !sweep_ready |=> $stable(sweep_index));
+
   // fill output handshake
   fill_valid_held :
   assert property (m_fill_valid && !m_fill_ready |=> m_fill_valid);
@@ -112,9 +125,10 @@ module ctc_l2_tag_chk (
 
   // one operation per clock, nothing before the walk ends
   one_issue :
-  assert property ($onehot0({req_take, retry_take, inst_take}));
+  assert property ($onehot0({req_take, retry_take, inst_take, sweep_take}));
   ready_after_init :
-  assert property ((s_req_ready || s_retry_ready || s_inst_ready) |-> init_done && enable);
+  assert property ((s_req_ready || s_retry_ready || s_inst_ready || sweep_ready) |-> init_done &&
+      enable);
   // the walk owns the shadow write port, so no commit may arrive before it ends
   no_commit_in_walk :
   assert property (bcast_valid |-> init_done);
@@ -161,6 +175,53 @@ module ctc_l2_tag_chk (
     end
   end
 
+  // shadow in force from the clock after a broadcast
+  logic [`CTC_VER_W-1:0] shadow_copy[1024];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < 1024; slot++) begin
+        shadow_copy[slot] <= '0;
+      end
+    end else if (bcast_valid) begin
+      shadow_copy[bcast_slot] <= bcast_version;
+    end
+  end
+
+  // ways cleared by a sweep step, until an install writes them again
+  logic [15:0] swept_copy[128];
+  wire [`CTC_SLOT_W-1:0] swept_slot = tag_copy[d_set_reg][d_way_reg*TAG_W+`CTC_VER_W+:`CTC_SLOT_W];
+  wire [`CTC_VER_W-1:0] swept_version = tag_copy[d_set_reg][d_way_reg*TAG_W+:`CTC_VER_W];
+  wire swept_valid_before = valid_copy[d_set_reg][d_way_reg];
+  wire swept_valid_after = state_we ? state_next[d_way_reg*4+3] : swept_valid_before;
+  wire sweep_step = d_valid_reg && d_sweep_reg;
+
+  always_ff @(posedge clk) begin
+    if (init_busy_reg) begin
+      swept_copy[init_addr_reg] <= '0;
+    end else begin
+      if (sweep_step && swept_valid_before && !swept_valid_after) begin
+        swept_copy[d_set_reg][d_way_reg] <= 1'b1;
+      end
+      if (tag_we) begin
+        swept_copy[d_set_reg][d_victim] <= 1'b0;
+      end
+    end
+  end
+
+  sweep_written_in_time :
+  assert property (sweep_take |-> ##3 sweep_step && d_set_reg == $past(
+      sweep_index[6:0], 3
+  ) && d_way_reg == $past(
+      sweep_index[10:7], 3
+  ));
+  sweep_leaves_current_lines :
+  assert property (sweep_step && swept_valid_after |-> swept_version == shadow_copy[swept_slot]);
+  sweep_only_clears :
+  assert property (sweep_step && state_we |-> !swept_valid_after && !tag_we);
+  swept_line_not_hit :
+  assert property (d_hit |-> !swept_copy[d_set_reg][d_hit_way]);
+
   writes_in_decision :
   assert property ((tag_we || state_we) |-> d_valid_reg);
   writes_keep_tags_unique :
@@ -197,6 +258,11 @@ bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (
     .cfg_stereo_b     (cfg_stereo_b),
     .cfg_way_mask     (cfg_way_mask),
     .bcast_valid      (bcast_valid),
+    .bcast_slot       (bcast_slot),
+    .bcast_version    (bcast_desc[`CTC_DESC_VERSION]),
+    .sweep_valid      (sweep_valid),
+    .sweep_ready      (sweep_ready),
+    .sweep_index      (sweep_index),
     .s_req_valid      (s_req_valid),
     .s_req_ready      (s_req_ready),
     .s_req_data       (s_req_data),
@@ -223,6 +289,8 @@ bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (
     .r_ctx_reg        (r_ctx_reg),
     .d_valid_reg      (d_valid_reg),
     .d_install_reg    (d_install_reg),
+    .d_sweep_reg      (d_sweep_reg),
+    .d_way_reg        (d_way_reg),
     .d_set_reg        (d_set_reg),
     .d_addr_reg       (d_addr_reg),
     .d_slot_reg       (d_slot_reg),

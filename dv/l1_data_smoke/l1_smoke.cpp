@@ -88,6 +88,10 @@ class L1Smoke {
   int min_latency = 10;
   int max_latency = 40;
 
+  // scrubber stand-in: reads one line per clock and invalidates every valid line it reads
+  bool scrub = false;
+  uint64_t invalidates = 0;
+
   bool reset() {
     Vdut* d = dut();
     d->rst_n = 0;
@@ -101,6 +105,8 @@ class L1Smoke {
     d->m_req_ready = 0;
     d->s_fill_valid = 0;
     d->epoch = 0;
+    d->sweep_valid = 0;
+    d->inv_valid = 0;
     for (int i = 0; i < 4; i++) bench_.tick();
     d->rst_n = 1;
     for (int i = 0; i < 20 && !d->init_done; i++) bench_.tick();
@@ -197,6 +203,9 @@ class L1Smoke {
     bool refill = d->m_refill_valid && d->m_refill_ready;
     bool miss = d->m_req_valid && d->m_req_ready;
     bool fill = d->s_fill_valid && d->s_fill_ready;
+    bool answer = d->sweep_rsp_valid && d->sweep_rsp_tag_valid && sweep_answered_ >= 0;
+    uint32_t answer_slot = d->sweep_rsp_slot;
+    uint32_t answer_version = d->sweep_rsp_version;
 
     if (response && !check_response()) return false;
     if (request) {
@@ -227,6 +236,20 @@ class L1Smoke {
     }
     if (fill) fill_pending_ = false;
     if (!step()) return false;
+
+    // invalidate what was read, read the next line
+    d->inv_valid = answer;
+    if (answer) {
+      d->inv_line = sweep_answered_;
+      d->inv_slot = answer_slot;
+      d->inv_version = answer_version;
+      invalidates++;
+    }
+    sweep_answered_ = sweep_held_;
+    d->sweep_valid = scrub;
+    d->sweep_line = sweep_next_;
+    sweep_held_ = scrub ? sweep_next_ : -1;
+    sweep_next_ = (sweep_next_ + 1) & 0xff;
 
     // texture request, held until taken
     if (!d->s_tex_req_valid || request) {
@@ -293,6 +316,9 @@ class L1Smoke {
   std::vector<Fill> fills_;
   bool fill_pending_ = false;
   uint64_t requests_ = 0;
+  int sweep_next_ = 0;
+  int sweep_held_ = -1;
+  int sweep_answered_ = -1;
 };
 
 Quad footprint(const Surface* surface, uint32_t x, uint32_t y, uint8_t lane_valid) {
@@ -358,6 +384,22 @@ int main(int argc, char** argv) {
                 static_cast<unsigned long long>(smoke.requests() - before));
   std::printf("all-hit rate through ctc_l1: %s\n", detail);
   tally.record("l1_all_hit_rate", ok && rate >= 0.95, ok ? detail : smoke.why());
+
+  // every valid line is invalidated as the scrubber passes, while quads hit, wait on fills and
+  // refetch the same lines
+  smoke.rsp_ready_chance = 0.7;
+  smoke.scrub = true;
+  for (int i = 0; i < 1500 && ok; i++) {
+    smoke.queue(footprint(&kSurface, random() % 31, random() % 31, 1 + random() % 15));
+  }
+  before = smoke.requests();
+  ok = ok && smoke.run();
+  smoke.scrub = false;
+  uint64_t refetched = smoke.requests() - before;
+  std::snprintf(detail, sizeof detail, "%llu invalidates, %llu miss requests",
+                static_cast<unsigned long long>(smoke.invalidates), static_cast<unsigned long long>(refetched));
+  std::printf("scrub under traffic: %s\n", detail);
+  tally.record("l1_scrub_under_traffic", ok && smoke.invalidates > 100 && refetched > 0, ok ? detail : smoke.why());
 
   return tally.finish();
 }

@@ -120,6 +120,20 @@ struct Stat {
   int ctx = 0;
 };
 
+struct SweepAnswer {
+  uint64_t cycle = 0;
+  bool valid = false;
+  int slot = 0;
+  int version = 0;
+};
+
+struct Invalidate {
+  uint64_t at = 0;
+  int line = 0;
+  int slot = 0;
+  int version = 0;
+};
+
 enum SectorState { kInvalid, kValid, kError };
 
 class Env {
@@ -157,6 +171,14 @@ class Env {
   uint64_t bcast_cycle = 0;
   std::vector<uint64_t> accept_cycles;
   std::vector<uint64_t> push_cycles;
+  std::vector<RobEntry> pushes;
+
+  // scrubber stand-in: a line read every clock while sweep_line is set, invalidates when due
+  int sweep_line = -1;
+  std::vector<SweepAnswer> sweep_answers;
+  std::deque<Invalidate> invalidates;
+  uint64_t line_alloc_cycle = 0;
+  int line_alloc_line = -1;
 
   void fault(const std::string& text) {
     if (faults.size() < 20) faults.push_back(text + " at cycle " + std::to_string(bench_.cycle()));
@@ -173,6 +195,8 @@ class Env {
     dut_->rst_n = 0;
     dut_->l1_id = kL1Id;
     dut_->enable = 0;
+    dut_->sweep_valid = 0;
+    dut_->inv_valid = 0;
     for (int i = 0; i < cycles; i++) bench_.tick();
     dut_->rst_n = 1;
   }
@@ -183,6 +207,8 @@ class Env {
     bool quiet = true;
     dut_->rst_n = 0;
     dut_->l1_id = kL1Id;
+    dut_->sweep_valid = 0;
+    dut_->inv_valid = 0;
     bench_.settle();
     bench_.tick();
     for (int i = 0; i < cycles; i++) {
@@ -211,7 +237,7 @@ class Env {
   }
 
   bool idle() const {
-    return to_send.empty() && expected_.empty() && fills_.empty() && rob_.empty();
+    return to_send.empty() && expected_.empty() && fills_.empty() && rob_.empty() && invalidates.empty();
   }
 
   void step() {
@@ -291,6 +317,19 @@ class Env {
     // crossbar
     dut_->m_req_ready = bench_.chance(request_ready) ? 1 : 0;
     dut_->epoch = 0;
+
+    // scrubber
+    dut_->sweep_valid = sweep_line >= 0;
+    dut_->sweep_line = sweep_line >= 0 ? sweep_line : 0;
+    dut_->inv_valid = 0;
+    if (!invalidates.empty() && invalidates.front().at <= bench_.cycle()) {
+      const Invalidate& inv = invalidates.front();
+      dut_->inv_valid = 1;
+      dut_->inv_line = inv.line;
+      dut_->inv_slot = inv.slot;
+      dut_->inv_version = inv.version;
+      invalidates.pop_front();
+    }
 
     // data unit: fills
     dut_->fill_done_valid = 0;
@@ -407,9 +446,16 @@ class Env {
       }
       state_[line][0] = state_[line][1] = kInvalid;
       note(line, "alloc");
+      line_alloc_cycle = bench_.cycle();
+      line_alloc_line = line;
     }
 
     if (dut_->m_req_valid && dut_->m_req_ready) check_request();
+
+    if (dut_->sweep_rsp_valid) {
+      sweep_answers.push_back({bench_.cycle(), bool(dut_->sweep_rsp_tag_valid), int(dut_->sweep_rsp_slot),
+                               int(dut_->sweep_rsp_version)});
+    }
 
     if (dut_->rob_push_valid && dut_->rob_push_ready) check_push();
 
@@ -496,6 +542,7 @@ class Env {
       if ((entry.line[lane] >> 6) != expect.lane[lane].bank) fault("push bank");
     }
     rob_.push_back(entry);
+    pushes.push_back(entry);
     push_cycles.push_back(bench_.cycle());
   }
 
@@ -892,6 +939,193 @@ int main(int argc, char** argv) {
     record_faults(tally, "reset_in_traffic", fresh, ok,
                   std::string(quiet ? "" : "outputs active in reset, ") +
                       counts("reports", fresh.stats.size(), 101));
+  }
+
+  // scrubber reads and invalidates, on a unit fresh from reset
+  Env scrub(bench);
+  scrub.table = env.table;
+  Desc swept = surface;
+  swept.base = 0x3300000;
+  swept.version = 9;
+  scrub.table[2] = swept;
+  scrub.reset(5);
+  scrub.run(4);
+
+  auto single = [&](int x, int y) { return make_quad(2, x, y, x, y, x, y, x, y); };
+  auto settle = [&](const Quad& quad) {
+    scrub.to_send.push_back(quad);
+    scrub.run_until_idle(4000);
+    return scrub.pushes.back().line[0];
+  };
+  auto sweep_once = [&](int line) {
+    scrub.sweep_answers.clear();
+    scrub.sweep_line = line;
+    scrub.step();
+    scrub.sweep_line = -1;
+    scrub.step();
+    return scrub.sweep_answers.empty() ? SweepAnswer{} : scrub.sweep_answers.back();
+  };
+
+  // answers of invalid, valid, invalidated and just allocated lines
+  {
+    bool reset_clear = true;
+    scrub.sweep_answers.clear();
+    for (int line = 0; line < 256; line++) {
+      scrub.sweep_line = line;
+      scrub.step();
+    }
+    scrub.sweep_line = -1;
+    scrub.step();
+    for (const SweepAnswer& answer : scrub.sweep_answers) reset_clear = reset_clear && !answer.valid;
+    reset_clear = reset_clear && scrub.sweep_answers.size() == 256;
+
+    int line = settle(single(40, 8));
+    SweepAnswer resident = sweep_once(line);
+    bool resident_ok = resident.valid && resident.slot == 2 && resident.version == 9;
+
+    scrub.invalidates.push_back({bench.cycle(), line, 2, 9});
+    scrub.run(3);
+    SweepAnswer cleared = sweep_once(line);
+    bool cleared_ok = !cleared.valid && cleared.slot == 2 && cleared.version == 9;
+
+    // the line is allocated again while it is read every clock
+    scrub.sweep_answers.clear();
+    scrub.sweep_line = line;
+    scrub.to_send.push_back(single(40, 8));
+    scrub.run_until_idle(4000);
+    scrub.sweep_line = -1;
+    scrub.step();
+    bool allocated_ok = scrub.line_alloc_line == line;
+    int before = 0;
+    int after = 0;
+    for (const SweepAnswer& answer : scrub.sweep_answers) {
+      bool expect_valid = answer.cycle >= scrub.line_alloc_cycle + 1;
+      allocated_ok = allocated_ok && answer.valid == expect_valid &&
+                     (!answer.valid || (answer.slot == 2 && answer.version == 9));
+      (expect_valid ? after : before)++;
+    }
+    allocated_ok = allocated_ok && before > 0 && after > 0;
+    record_faults(tally, "sweep_answers", scrub, reset_clear && resident_ok && cleared_ok && allocated_ok,
+                  std::string(reset_clear ? "" : "valid line after reset, ") + (resident_ok ? "" : "resident line, ") +
+                      (cleared_ok ? "" : "invalidated line, ") + (allocated_ok ? "" : "allocated line"));
+  }
+
+  // an invalidate naming another version or slot keeps the line
+  {
+    int line = settle(single(72, 8));
+    uint64_t before = scrub.requests;
+    scrub.invalidates.push_back({bench.cycle(), line, 2, 10});
+    scrub.invalidates.push_back({bench.cycle() + 1, line, 3, 9});
+    scrub.run(4);
+    SweepAnswer kept = sweep_once(line);
+    scrub.to_send.push_back(single(72, 8));
+    scrub.run_until_idle(4000);
+    bool ok = kept.valid && scrub.requests == before;
+    record_faults(tally, "invalidate_wrong_version", scrub, ok,
+                  counts("requests after the invalidates", scrub.requests - before, 0));
+  }
+
+  // An invalidate 0 to 14 clocks after a quad that hits the line is offered. Whether the quad
+  // hits or fetches again, it and a second quad send one request between them.
+  {
+    int hit_first = 0;
+    int missed_first = 0;
+    bool ok = true;
+    std::string detail;
+    for (int offset = 0; offset < 15; offset++) {
+      Quad quad = single(8 * offset + 3, 40);
+      int line = settle(quad);
+      uint64_t before = scrub.requests;
+      scrub.invalidates.push_back({bench.cycle() + uint64_t(offset), line, 2, 9});
+      scrub.to_send.push_back(quad);
+      scrub.run_until_idle(4000);
+      uint64_t first = scrub.requests - before;
+      scrub.to_send.push_back(quad);
+      scrub.run_until_idle(4000);
+      (first == 0 ? hit_first : missed_first)++;
+      if (scrub.requests - before != 1) {
+        ok = false;
+        detail = "offset " + std::to_string(offset) + " sent " + std::to_string(scrub.requests - before);
+      }
+    }
+    ok = ok && hit_first > 0 && missed_first > 0;
+    record_faults(tally, "invalidate_racing_hit", scrub, ok,
+                  detail + " hit first " + std::to_string(hit_first) + ", missed first " +
+                      std::to_string(missed_first));
+  }
+
+  // An invalidate from 3 clocks before the line is allocated again to after its fill. The line
+  // is cleared only when the invalidate is applied after the allocation, and the waiting lane
+  // still takes the filled data.
+  {
+    scrub.fill_delay_min = 20;
+    scrub.fill_delay_max = 20;
+    int cleared = 0;
+    int kept = 0;
+    bool ok = true;
+    std::string detail;
+    uint64_t error_lanes = scrub.error_lanes;
+    for (int offset = 0; offset < 36; offset++) {
+      Quad quad = single(8 * (offset % 12) + 5, 64 + 8 * (offset / 12));
+      int line = settle(quad);
+      scrub.invalidates.push_back({bench.cycle(), line, 2, 9});
+      scrub.run(4);
+      uint64_t start = bench.cycle();
+      scrub.invalidates.push_back({start + uint64_t(offset), line, 2, 9});
+      scrub.to_send.push_back(quad);
+      scrub.run_until_idle(4000);
+      bool expect_cleared = start + uint64_t(offset) + 1 >= scrub.line_alloc_cycle;
+      int allocated = scrub.line_alloc_line;
+      uint64_t before = scrub.requests;
+      scrub.to_send.push_back(quad);
+      scrub.run_until_idle(4000);
+      bool refetched = scrub.requests - before == 1;
+      (expect_cleared ? cleared : kept)++;
+      if (allocated != line || refetched != expect_cleared) {
+        ok = false;
+        detail = "offset " + std::to_string(offset) + (refetched ? " refetched" : " kept") + " the line";
+      }
+    }
+    ok = ok && cleared > 0 && kept > 0 && scrub.error_lanes == error_lanes;
+    record_faults(tally, "invalidate_racing_fill", scrub, ok,
+                  detail + " cleared " + std::to_string(cleared) + ", kept " + std::to_string(kept));
+  }
+
+  // random traffic while the stand-in reads lines at random and invalidates half of the
+  // valid ones it reads, including lines in use and lines with a sector pending
+  {
+    scrub.fill_delay_min = 5;
+    scrub.fill_delay_max = 120;
+    scrub.request_ready = 0.7;
+    scrub.rob_stall = 0.3;
+    scrub.stats.clear();
+    for (int i = 0; i < 1500; i++) {
+      int slot = 100 + int(bench.below(6));
+      int x = int(bench.below(64));
+      int y = int(bench.below(64));
+      scrub.to_send.push_back(bench.chance(0.5) ? footprint(slot, x, y)
+                                                : make_quad(slot, x, y, int(bench.below(64)), y, x, y + 9, x + 17, y));
+    }
+    uint64_t invalidated = 0;
+    uint64_t start = bench.cycle();
+    std::map<uint64_t, int> read_at;
+    while (!scrub.idle() && bench.cycle() - start < 100000) {
+      if (!scrub.sweep_answers.empty()) {
+        const SweepAnswer& answer = scrub.sweep_answers.back();
+        if (answer.cycle + 1 == bench.cycle() && answer.valid && bench.chance(0.5)) {
+          scrub.invalidates.push_back({bench.cycle(), read_at[answer.cycle - 1], answer.slot, answer.version});
+          invalidated++;
+        }
+      }
+      scrub.sweep_line = int(bench.below(256));
+      read_at[bench.cycle()] = scrub.sweep_line;
+      scrub.step();
+    }
+    scrub.sweep_line = -1;
+    bool idle = scrub.run_until_idle(20000);
+    std::printf("random invalidates: %" PRIu64 " sent\n", invalidated);
+    record_faults(tally, "invalidate_random_traffic", scrub, idle && scrub.stats.size() == 1500 && invalidated > 100,
+                  counts("reports", scrub.stats.size(), 1500));
   }
 
   return tally.finish();

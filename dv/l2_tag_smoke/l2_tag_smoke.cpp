@@ -91,6 +91,18 @@ struct Inst {
   uint64_t at = 0;
 };
 
+struct Sweep {
+  int set = 0;
+  int way = 0;
+  uint64_t at = 0;
+};
+
+struct ShadowChange {
+  uint64_t at;
+  int slot;
+  int version;
+};
+
 struct ExpFill {
   int l1;
   int miss_id;
@@ -162,6 +174,16 @@ struct Model {
     return way;
   }
 
+  // a sweep step clears a valid way whose version is not the shadow of its slot
+  bool sweep(int set, int way) {
+    Way& line = sets[set][way];
+    if (!line.valid || line.version == shadow[line.slot]) return false;
+    line.valid = false;
+    line.stale = false;
+    line.rrpv = 0;
+    return true;
+  }
+
   // returns the written way, -1 when skipped, -2 when refused
   int install(const Inst& inst) {
     auto& set = sets[set_of(inst.line_addr)];
@@ -204,6 +226,10 @@ struct Smoke {
   std::deque<Req> req_q;
   std::deque<Req> retry_q;
   std::deque<Inst> inst_q;
+  std::deque<Sweep> sweep_q;
+  std::vector<ShadowChange> shadow_plan;
+  int sweeps_taken = 0;
+  int sweeps_cleared = 0;
   std::deque<ExpFill> exp_fill;
   std::deque<ExpMiss> exp_miss;
   std::deque<int> exp_done;
@@ -282,6 +308,9 @@ struct Smoke {
     bool inst_valid = !inst_q.empty() && inst_q.front().at <= now;
     bool retry_valid = !retry_q.empty() && retry_q.front().at <= now;
     bool req_valid = !req_q.empty() && req_q.front().at <= now;
+    bool sweep_valid = !sweep_q.empty() && sweep_q.front().at <= now;
+    top->sweep_valid = sweep_valid;
+    top->sweep_index = sweep_valid ? uint32_t(sweep_q.front().set | sweep_q.front().way << 7) : 0;
     top->s_inst_valid = inst_valid;
     if (inst_valid) {
       const Inst& in = inst_q.front();
@@ -312,8 +341,17 @@ struct Smoke {
     bool inst_take = inst_valid && top->s_inst_ready;
     bool retry_take = retry_valid && top->s_retry_ready;
     bool req_take = req_valid && top->s_req_ready;
-    check(int(inst_take) + int(retry_take) + int(req_take) <= 1, "one operation per clock");
+    bool sweep_take = sweep_valid && top->sweep_ready;
+    check(int(inst_take) + int(retry_take) + int(req_take) + int(sweep_take) <= 1, "one operation per clock");
+    check(!sweep_valid || top->sweep_ready || inst_valid, "sweep step waits only for an install");
+    for (const ShadowChange& change : shadow_plan) {
+      if (change.at == now) model.shadow[change.slot] = change.version;
+    }
     if (inst_take) on_install(inst_q.front());
+    if (sweep_take) {
+      ++sweeps_taken;
+      sweeps_cleared += model.sweep(sweep_q.front().set, sweep_q.front().way);
+    }
     if (retry_take) on_lookup(retry_q.front(), false);
     if (req_take) on_lookup(req_q.front(), true);
 
@@ -389,6 +427,7 @@ struct Smoke {
     if (inst_take) inst_q.pop_front();
     if (retry_take) retry_q.pop_front();
     if (req_take) req_q.pop_front();
+    if (sweep_take) sweep_q.pop_front();
     if (cycle > kWatchdog) {
       std::printf("FAIL watchdog at cycle %llu\n", (unsigned long long)cycle);
       std::printf("%d passed, %d failed\n", passed, failed + 1);
@@ -397,8 +436,8 @@ struct Smoke {
   }
 
   bool busy() const {
-    return !req_q.empty() || !retry_q.empty() || !inst_q.empty() || !exp_fill.empty() || !exp_miss.empty() ||
-           !exp_done.empty();
+    return !req_q.empty() || !retry_q.empty() || !inst_q.empty() || !sweep_q.empty() || !exp_fill.empty() ||
+           !exp_miss.empty() || !exp_done.empty();
   }
 
   void drain() {
@@ -415,7 +454,11 @@ struct Smoke {
     top->s_retry_valid = 0;
     top->s_inst_valid = 0;
     top->bcast_valid = 0;
+    top->sweep_valid = 0;
+    top->sweep_index = 0;
     req_q.clear();
+    sweep_q.clear();
+    shadow_plan.clear();
     retry_q.clear();
     inst_q.clear();
     exp_fill.clear();
@@ -654,6 +697,147 @@ void hit_rate(Smoke& b) {
   b.drain();
 }
 
+int way_of(Smoke& b, uint64_t line_addr, int slot, int version) {
+  return b.model.find(b.model.sets[set_of(line_addr)], line_addr, slot, version);
+}
+
+void sweep_one(Smoke& b, int set, int way) {
+  b.sweep_q.push_back({set, way, b.cycle});
+  b.drain();
+}
+
+// a current line stays, an old line goes, and an invalid way is left alone
+void sweep_basic(Smoke& b) {
+  b.auto_install = false;
+  const int set = 44;
+  b.bcast(50, 1);
+  uint64_t old_line = line_in_set(set, 0xa100);
+  uint64_t kept_line = line_in_set(set, 0xa200);
+  b.check(b.install_alone(make_inst(old_line, 50, 1, 0, 1)) == 0, "old line installed in way 0");
+  b.check(b.install_alone(make_inst(kept_line, 50, 1, 0, 2)) == 1, "current line installed in way 1");
+  for (int way = 0; way < kWays; ++way) sweep_one(b, set, way);
+  b.check(b.lookup_alone(make_req(old_line, 50, 1, 0)) == 'H', "line of the current version survives a sweep");
+
+  b.bcast(50, 2);
+  b.check(b.install_alone(make_inst(kept_line, 50, 2, 0, 3)) == 2, "new version of a line installed in way 2");
+  b.check(b.lookup_alone(make_req(old_line, 50, 1, 0)) == 'H', "old line still hits its own version before a sweep");
+  int cleared = b.sweeps_cleared;
+  for (int way = 0; way < kWays; ++way) sweep_one(b, set, way);
+  b.check(b.sweeps_cleared == cleared + 2, "sweep clears the two old lines");
+  b.check(b.lookup_alone(make_req(old_line, 50, 1, 0)) == 'M', "swept line misses its own version");
+  b.check(b.lookup_alone(make_req(kept_line, 50, 1, 0)) == 'M', "swept line misses its own version");
+  b.check(b.lookup_alone(make_req(kept_line, 50, 2, 0)) == 'H', "current line survives");
+  b.check(b.install_alone(make_inst(old_line, 50, 2, 0, 4)) == 0, "swept way is invalid and taken first");
+  b.auto_install = true;
+}
+
+// An install writes the swept way, or a lookup reads it, a few clocks before or after the step.
+// The reference applies every operation in the order the unit accepts it.
+void sweep_distance(Smoke& b) {
+  b.auto_install = false;
+  b.model.part_mode = kPartitioned;
+  const int slot = 51;
+  for (int distance = -4; distance <= 4; ++distance) {
+    for (int variant = 0; variant < 2; ++variant) {
+      int set = 20 + (distance + 4) * 2 + variant;
+      int way = (distance + 4 + variant * 5) % kWays;
+      b.model.way_mask[4] = uint16_t(1u << way);
+      b.bcast(slot, 1);
+      uint64_t old_line = line_in_set(set, 0xb000 + uint64_t(set));
+      uint64_t new_line = line_in_set(set, 0xb400 + uint64_t(set));
+      uint64_t neighbour = line_in_set(set, 0xb800 + uint64_t(set));
+      b.install_alone(make_inst(old_line, slot, 1, 4, 1));
+      b.model.way_mask[5] = uint16_t(1u << ((way + 1) % kWays));
+      b.install_alone(make_inst(neighbour, slot, 1, 5, 2));
+      b.bcast(slot, 2);
+
+      uint64_t start = b.cycle + 2;
+      uint64_t sweep_at = distance >= 0 ? start + uint64_t(distance) : start;
+      uint64_t other_at = distance >= 0 ? start : start + uint64_t(-distance);
+      if (variant == 0) {
+        Inst in = make_inst(new_line, slot, 2, 4, 5);
+        in.at = other_at;
+        b.inst_q.push_back(in);
+      } else {
+        Req r = make_req(old_line, slot, 1, 0);
+        r.at = other_at;
+        b.req_q.push_back(r);
+      }
+      b.sweep_q.push_back({set, way, sweep_at});
+      b.sweep_q.push_back({set, (way + 1) % kWays, sweep_at + 1});
+      b.drain();
+
+      bool sweep_first = distance < 0;
+      if (variant == 0) {
+        b.check(way_of(b, new_line, slot, 2) == way, "install took the named way");
+        b.check(b.lookup_alone(make_req(new_line, slot, 2, 0)) == 'H',
+                sweep_first ? "line installed after the sweep hits" : "line installed before the sweep survives it");
+      } else {
+        b.check(b.lookup_alone(make_req(old_line, slot, 1, 0)) == 'M', "old line gone after the sweep");
+      }
+      b.check(b.lookup_alone(make_req(neighbour, slot, 1, 0)) == 'M', "old neighbour swept");
+    }
+  }
+  b.model.part_mode = kShared;
+  b.auto_install = true;
+}
+
+// A commit reaches the shadow while the step is in flight. The step judges the line by the
+// shadow in force when it writes, so commits up to two clocks after acceptance count.
+void sweep_commit_race(Smoke& b) {
+  b.auto_install = false;
+  for (int offset = -5; offset <= 3; ++offset) {
+    for (int back = 0; back < 2; ++back) {
+      int slot = 60 + (offset + 5) * 2 + back;
+      int set = 90 + (offset + 5) * 2 + back;
+      b.bcast(slot, 1);
+      uint64_t line = line_in_set(set, 0xc000 + uint64_t(slot));
+      int way = b.install_alone(make_inst(line, slot, 1, 0, 6));
+      // forward: the line is current until the commit; back: the commit restores its version
+      if (back) b.bcast(slot, 2);
+      int committed = back ? 1 : 2;
+      uint64_t commit = b.cycle + 6;
+      uint64_t step = commit + uint64_t(offset + 5) - 5;
+      b.bcast_at = commit;
+      b.bcast_at_slot = slot;
+      b.bcast_at_version = committed;
+      bool in_force = commit <= step + 2;
+      b.shadow_plan.push_back({in_force ? step : step + 1, slot, committed});
+      b.sweep_q.push_back({set, way, step});
+      b.drain();
+      b.shadow_plan.clear();
+      bool kept = back ? in_force : !in_force;
+      b.check(b.model.sets[set][way].valid == kept, "reference decision of the racing step");
+      b.check(b.lookup_alone(make_req(line, slot, 1, 0)) == (kept ? 'H' : 'M'),
+              kept ? "line kept by the racing step" : "line cleared by the racing step");
+    }
+  }
+
+  // an install one clock ahead of the step passes its check, then a commit two clocks after
+  // the step makes the new line old
+  b.model.part_mode = kPartitioned;
+  b.model.way_mask[6] = 0x0100;
+  const int slot = 80;
+  const int set = 120;
+  b.bcast(slot, 1);
+  uint64_t line = line_in_set(set, 0xd000);
+  uint64_t start = b.cycle + 2;
+  Inst in = make_inst(line, slot, 1, 6, 7);
+  in.at = start;
+  b.inst_q.push_back(in);
+  b.sweep_q.push_back({set, 8, start + 1});
+  b.bcast_at = start + 3;
+  b.bcast_at_slot = slot;
+  b.bcast_at_version = 2;
+  b.shadow_plan.push_back({start + 1, slot, 2});
+  b.drain();
+  b.shadow_plan.clear();
+  b.check(b.install_results.back() == 8, "install ahead of the commit written");
+  b.check(b.lookup_alone(make_req(line, slot, 1, 0)) == 'M', "line installed one clock ahead is swept");
+  b.model.part_mode = kShared;
+  b.auto_install = true;
+}
+
 void random_traffic(Smoke& b, int rounds) {
   std::vector<uint64_t> pool;
   for (int s = 0; s < 3; ++s)
@@ -683,6 +867,7 @@ void random_traffic(Smoke& b, int rounds) {
         r.at = at;
         b.req_q.push_back(r);
       }
+      if (b.rng() % 5 == 0) b.sweep_q.push_back({100 + int(b.rng() % 3), int(b.rng() % kWays), at});
       at += b.rng() % 3 == 0 ? 1 : 0;
     }
     b.drain();
@@ -700,7 +885,11 @@ int main() {
   hazard(b);
   commit_race(b);
   hit_rate(b);
+  sweep_basic(b);
+  sweep_distance(b);
+  sweep_commit_race(b);
   random_traffic(b, 40);
+  std::printf("%d sweep steps, %d lines cleared\n", b.sweeps_taken, b.sweeps_cleared);
   b.check(b.stat_hits == b.exp_stat_hits && b.stat_misses == b.exp_stat_misses, "first-lookup statistics");
 
   // reset under traffic, then a request in the first clock after the walk

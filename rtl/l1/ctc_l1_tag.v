@@ -34,6 +34,18 @@ module ctc_l1_tag (
     input        epoch,
     output [1:0] epoch_pending,
 
+    // scrubber
+    input                           sweep_valid,
+    input  [`CTC_L1_LINE_IDX_W-1:0] sweep_line,
+    output                          sweep_rsp_valid,
+    output                          sweep_rsp_tag_valid,
+    output [       `CTC_SLOT_W-1:0] sweep_rsp_slot,
+    output [        `CTC_VER_W-1:0] sweep_rsp_version,
+    input                           inv_valid,
+    input  [`CTC_L1_LINE_IDX_W-1:0] inv_line,
+    input  [       `CTC_SLOT_W-1:0] inv_slot,
+    input  [        `CTC_VER_W-1:0] inv_version,
+
     // statistics and errors
     output                  stat_valid,
     output [`CTC_CTX_W-1:0] stat_ctx,
@@ -317,6 +329,47 @@ module ctc_l1_tag (
     end
   end
 
+  // scrubber answer from the tag flops, invalidates taken one clock late like fills
+  wire line_tag_valid;
+  wire [SLOT_W-1:0] line_slot;
+  wire [VER_W-1:0] line_version;
+  reg sweep_rsp_valid_reg;
+  reg sweep_rsp_tag_valid_reg;
+  reg [SLOT_W-1:0] sweep_rsp_slot_reg;
+  reg [VER_W-1:0] sweep_rsp_version_reg;
+  reg inv_valid_reg;
+  reg [LINE_W-1:0] inv_line_reg;
+  reg [SLOT_W-1:0] inv_slot_reg;
+  reg [VER_W-1:0] inv_version_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_rsp_valid_reg <= 1'b0;
+      inv_valid_reg       <= 1'b0;
+    end else begin
+      sweep_rsp_valid_reg <= sweep_valid;
+      inv_valid_reg       <= inv_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sweep_valid) begin
+      sweep_rsp_tag_valid_reg <= line_tag_valid;
+      sweep_rsp_slot_reg      <= line_slot;
+      sweep_rsp_version_reg   <= line_version;
+    end
+    if (inv_valid) begin
+      inv_line_reg    <= inv_line;
+      inv_slot_reg    <= inv_slot;
+      inv_version_reg <= inv_version;
+    end
+  end
+
+  assign sweep_rsp_valid = sweep_rsp_valid_reg;
+  assign sweep_rsp_tag_valid = sweep_rsp_tag_valid_reg;
+  assign sweep_rsp_slot = sweep_rsp_slot_reg;
+  assign sweep_rsp_version = sweep_rsp_version_reg;
+
   // tag stage
   ctc_l1_tag_commit #(
       .SET_W(SET_W),
@@ -363,6 +416,14 @@ module ctc_l1_tag (
       .retire_lane_line   (retire_lane_line_reg),
       .epoch              (epoch),
       .epoch_pending      (epoch_pending),
+      .sweep_line         (sweep_line),
+      .sweep_tag_valid    (line_tag_valid),
+      .sweep_slot         (line_slot),
+      .sweep_version      (line_version),
+      .inv_valid          (inv_valid_reg),
+      .inv_line           (inv_line_reg),
+      .inv_slot           (inv_slot_reg),
+      .inv_version        (inv_version_reg),
       .rob_push_valid     (rob_push_valid),
       .rob_push_ready     (rob_push_ready),
       .rob_push_lane_valid(rob_push_lane_valid),

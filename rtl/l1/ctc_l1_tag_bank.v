@@ -43,7 +43,17 @@ module ctc_l1_tag_bank #(
 
     // retired lanes of this bank
     input [              `CTC_LANES-1:0] retire_valid,
-    input [`CTC_LANES*(SET_W+WAY_W)-1:0] retire_index
+    input [`CTC_LANES*(SET_W+WAY_W)-1:0] retire_index,
+
+    // scrubber read and invalidate
+    input  [SET_W+WAY_W-1:0] sweep_index,
+    output                   sweep_tag_valid,
+    output [`CTC_SLOT_W-1:0] sweep_slot,
+    output [ `CTC_VER_W-1:0] sweep_version,
+    input                    inv_valid,
+    input  [SET_W+WAY_W-1:0] inv_index,
+    input  [`CTC_SLOT_W-1:0] inv_slot,
+    input  [ `CTC_VER_W-1:0] inv_version
 );
 
   localparam WAYS = `CTC_L1_WAYS;
@@ -54,6 +64,7 @@ module ctc_l1_tag_bank #(
   localparam [1:0] SECTOR_INVALID = 2'd0;
   localparam [1:0] SECTOR_PENDING = 2'd1;
   localparam [1:0] SECTOR_VALID = 2'd2;
+  localparam KEY_W = `CTC_SLOT_W + `CTC_VER_W;
 
   // line state, indexed by {set, way}
   reg [LINES*TAG_W-1:0] tag_reg;
@@ -196,6 +207,15 @@ module ctc_l1_tag_bank #(
   assign m_miss_half[1] = m_valid && m_need_half[1] && !m_sent_half[1] &&
       (sector_high == SECTOR_INVALID);
 
+  // scrubber read
+  assign sweep_tag_valid = valid_reg[sweep_index];
+  assign {sweep_slot, sweep_version} = tag_reg[sweep_index*TAG_W+:KEY_W];
+
+  // An invalidate clears only the tag valid bit, as a failed fill does, so the line keeps its
+  // references and pending sectors and is freed by the usual rules.
+  wire [KEY_W-1:0] inv_key = tag_reg[inv_index*TAG_W+:KEY_W];
+  wire inv_match = inv_valid && valid_reg[inv_index] && (inv_key == {inv_slot, inv_version});
+
   // state update
   wire [INDEX_W-1:0] own_index = {m_set, own_way};
   wire [1:0] miss_low = (miss_half == 1'b0) ? SECTOR_PENDING : SECTOR_INVALID;
@@ -209,6 +229,10 @@ module ctc_l1_tag_bank #(
       victim_ptr_reg <= {SETS * WAY_W{1'b0}};
     end else begin
       refcount_reg <= refcount_next;
+      // an allocation of the same line in this clock is newer and keeps its valid bit
+      if (inv_match) begin
+        valid_reg[inv_index] <= 1'b0;
+      end
       if (miss_issue && alloc) begin
         // lines of outdated quads stay invisible to every other lookup
         valid_reg[own_index]               <= !m_outdated;

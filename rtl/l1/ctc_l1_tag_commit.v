@@ -53,6 +53,16 @@ module ctc_l1_tag_commit #(
     input        epoch,
     output [1:0] epoch_pending,
 
+    // scrubber, the invalidate registered by the top
+    input  [`CTC_L1_LINE_IDX_W-1:0] sweep_line,
+    output                          sweep_tag_valid,
+    output [       `CTC_SLOT_W-1:0] sweep_slot,
+    output [        `CTC_VER_W-1:0] sweep_version,
+    input                           inv_valid,
+    input  [`CTC_L1_LINE_IDX_W-1:0] inv_line,
+    input  [       `CTC_SLOT_W-1:0] inv_slot,
+    input  [        `CTC_VER_W-1:0] inv_version,
+
     // data unit
     output                                     rob_push_valid,
     input                                      rob_push_ready,
@@ -220,6 +230,9 @@ module ctc_l1_tag_commit #(
   wire [BANKS-1:0] bank_alloc;
   wire [BANKS-1:0] bank_blocked;
   wire [BANKS*2-1:0] bank_miss_half;
+  wire [BANKS-1:0] bank_sweep_tag_valid;
+  wire [BANKS*SLOT_W-1:0] bank_sweep_slot;
+  wire [BANKS*VER_W-1:0] bank_sweep_version;
   wire miss_issue;
   wire complete;
   reg [1:0] select_bank;
@@ -234,37 +247,51 @@ module ctc_l1_tag_commit #(
           .TAG_W(TAG_W),
           .REF_W(REF_W)
       ) u_bank (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .c_set         (c_look_set_reg[bank_index*SET_W+:SET_W]),
-          .c_tag         (c_tag[bank_index*TAG_W+:TAG_W]),
-          .c_tag_equal   (c_tag_equal[bank_index*WAYS+:WAYS]),
-          .m_valid       (m_valid_reg && m_look_valid_reg[bank_index]),
-          .m_set         (m_look_set_reg[bank_index*SET_W+:SET_W]),
-          .m_tag         (m_tag[bank_index*TAG_W+:TAG_W]),
-          .m_tag_equal   (m_tag_equal_reg[bank_index*WAYS+:WAYS]),
-          .m_need_half   (m_look_need_half_reg[bank_index*2+:2]),
-          .m_outdated    (m_outdated_reg),
-          .m_bound       (m_bound_reg[bank_index]),
-          .m_sent_half   (m_missed_reg[bank_index*2+:2]),
-          .m_bound_way   (m_bound_way_reg[bank_index*WAY_W+:WAY_W]),
-          .m_way         (bank_way[bank_index*WAY_W+:WAY_W]),
-          .m_alloc       (bank_alloc[bank_index]),
-          .m_blocked     (bank_blocked[bank_index]),
-          .m_miss_half   (bank_miss_half[bank_index*2+:2]),
-          .miss_issue    (miss_issue && (select_bank == bank_index)),
-          .miss_half     (select_half),
-          .complete      (complete && m_look_valid_reg[bank_index]),
-          .complete_count(lane_count[bank_index*3+:3]),
-          .fill_valid    (fill_valid && (fill_line[LINE_W-1-:2] == bank_index)),
-          .fill_index    (fill_line[INDEX_W-1:0]),
-          .fill_half     (fill_half),
-          .fill_error    (fill_error),
-          .retire_valid  (retire_bank_valid[bank_index*LANES+:LANES]),
-          .retire_index  (retire_index)
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .c_set          (c_look_set_reg[bank_index*SET_W+:SET_W]),
+          .c_tag          (c_tag[bank_index*TAG_W+:TAG_W]),
+          .c_tag_equal    (c_tag_equal[bank_index*WAYS+:WAYS]),
+          .m_valid        (m_valid_reg && m_look_valid_reg[bank_index]),
+          .m_set          (m_look_set_reg[bank_index*SET_W+:SET_W]),
+          .m_tag          (m_tag[bank_index*TAG_W+:TAG_W]),
+          .m_tag_equal    (m_tag_equal_reg[bank_index*WAYS+:WAYS]),
+          .m_need_half    (m_look_need_half_reg[bank_index*2+:2]),
+          .m_outdated     (m_outdated_reg),
+          .m_bound        (m_bound_reg[bank_index]),
+          .m_sent_half    (m_missed_reg[bank_index*2+:2]),
+          .m_bound_way    (m_bound_way_reg[bank_index*WAY_W+:WAY_W]),
+          .m_way          (bank_way[bank_index*WAY_W+:WAY_W]),
+          .m_alloc        (bank_alloc[bank_index]),
+          .m_blocked      (bank_blocked[bank_index]),
+          .m_miss_half    (bank_miss_half[bank_index*2+:2]),
+          .miss_issue     (miss_issue && (select_bank == bank_index)),
+          .miss_half      (select_half),
+          .complete       (complete && m_look_valid_reg[bank_index]),
+          .complete_count (lane_count[bank_index*3+:3]),
+          .fill_valid     (fill_valid && (fill_line[LINE_W-1-:2] == bank_index)),
+          .fill_index     (fill_line[INDEX_W-1:0]),
+          .fill_half      (fill_half),
+          .fill_error     (fill_error),
+          .retire_valid   (retire_bank_valid[bank_index*LANES+:LANES]),
+          .retire_index   (retire_index),
+          .sweep_index    (sweep_line[INDEX_W-1:0]),
+          .sweep_tag_valid(bank_sweep_tag_valid[bank_index]),
+          .sweep_slot     (bank_sweep_slot[bank_index*SLOT_W+:SLOT_W]),
+          .sweep_version  (bank_sweep_version[bank_index*VER_W+:VER_W]),
+          .inv_valid      (inv_valid && (inv_line[LINE_W-1-:2] == bank_index)),
+          .inv_index      (inv_line[INDEX_W-1:0]),
+          .inv_slot       (inv_slot),
+          .inv_version    (inv_version)
       );
     end
   endgenerate
+
+  wire [1:0] sweep_bank = sweep_line[LINE_W-1-:2];
+
+  assign sweep_tag_valid = bank_sweep_tag_valid[sweep_bank];
+  assign sweep_slot = bank_sweep_slot[sweep_bank*SLOT_W+:SLOT_W];
+  assign sweep_version = bank_sweep_version[sweep_bank*VER_W+:VER_W];
 
   // miss choice, one miss per clock
   reg select_found;

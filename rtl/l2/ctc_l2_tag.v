@@ -40,7 +40,10 @@ module ctc_l2_tag (
     output [                 `CTC_FILL_W-1:0] m_fill_data,
     output                                    stat_hit,
     output                                    stat_miss,
-    output [                  `CTC_CTX_W-1:0] stat_ctx
+    output [                  `CTC_CTX_W-1:0] stat_ctx,
+    input                                     sweep_valid,
+    output                                    sweep_ready,
+    input  [          `CTC_SWEEP_INDEX_W-1:0] sweep_index
 );
 
   localparam SET_W = 7;
@@ -52,6 +55,7 @@ module ctc_l2_tag (
   localparam TAGS_W = WAYS * TAG_W;
   localparam STATE_W = 4;
   localparam STATES_W = WAYS * STATE_W;
+  localparam STATE_VALID = 3;
   localparam FIFO_DEPTH = 6;
   localparam FIFO_COUNT_W = 3;
   localparam [SET_W-1:0] LAST_SET = 7'd127;
@@ -61,6 +65,7 @@ module ctc_l2_tag (
   localparam TAG_VER_LSB = 0;
   localparam TAG_KEY_LSB = `CTC_VER_W;
   localparam TAG_KEY_W = ADDR_HI_W + `CTC_SLOT_W;
+  localparam SWEEP_W = `CTC_SLOT_W + `CTC_VER_W;
 
   // The set is the XOR of the 7-bit groups of the line address, so the upper
   // 26 bits and the set together name the line and only those bits are stored.
@@ -98,6 +103,8 @@ module ctc_l2_tag (
   // pipeline registers
   reg r_valid_reg;
   reg r_install_reg;
+  reg r_sweep_reg;
+  reg [WAY_W-1:0] r_way_reg;
   reg r_first_reg;
   reg [SET_W-1:0] r_set_reg;
   reg [ADDR_HI_W-1:0] r_addr_reg;
@@ -112,6 +119,8 @@ module ctc_l2_tag (
 
   reg c_valid_reg;
   reg c_install_reg;
+  reg c_sweep_reg;
+  reg [WAY_W-1:0] c_way_reg;
   reg c_first_reg;
   reg [SET_W-1:0] c_set_reg;
   reg [ADDR_HI_W-1:0] c_addr_reg;
@@ -131,6 +140,12 @@ module ctc_l2_tag (
 
   reg d_valid_reg;
   reg d_install_reg;
+  reg d_sweep_reg;
+  reg [WAY_W-1:0] d_way_reg;
+  reg [`CTC_SLOT_W-1:0] d_sweep_slot_reg;
+  reg [`CTC_VER_W-1:0] d_sweep_version_reg;
+  reg d_sweep_bumped_reg;
+  reg [`CTC_VER_W-1:0] d_sweep_bump_version_reg;
   reg d_first_reg;
   reg [SET_W-1:0] d_set_reg;
   reg [ADDR_HI_W-1:0] d_addr_reg;
@@ -157,9 +172,12 @@ module ctc_l2_tag (
   reg [STATES_W-1:0] w1_state_reg;
   reg w1_tag_written_reg;
   reg [WAY_W-1:0] w1_way_reg;
+  reg [`CTC_SLOT_W-1:0] w1_slot_reg;
+  reg [`CTC_VER_W-1:0] w1_version_reg;
 
   reg o_valid_reg;
   reg o_install_reg;
+  reg o_sweep_reg;
   reg o_hit_reg;
   reg o_first_reg;
   reg o_version_old_reg;
@@ -169,20 +187,26 @@ module ctc_l2_tag (
 
   // output credit
   wire [FIFO_COUNT_W-1:0] fifo_count;
-  wire [3:0] in_flight = {3'b000, r_valid_reg && !r_install_reg}
-      + {3'b000, c_valid_reg && !c_install_reg}
-      + {3'b000, d_valid_reg && !d_install_reg}
+  wire r_lookup = r_valid_reg && !r_install_reg && !r_sweep_reg;
+  wire c_lookup = c_valid_reg && !c_install_reg && !c_sweep_reg;
+  wire d_lookup = d_valid_reg && !d_install_reg && !d_sweep_reg;
+  wire [3:0] in_flight = {3'b000, r_lookup}
+      + {3'b000, c_lookup}
+      + {3'b000, d_lookup}
       + {3'b000, o_valid_reg && o_hit_reg};
   wire credit_ok = ({1'b0, fifo_count} + in_flight) < FIFO_SLOTS;
 
-  // issue
-  wire lookup_ok = run && credit_ok && !s_inst_valid;
+  // issue, installs first, then sweep steps, retries and new requests
+  wire sweep_ok = run && !s_inst_valid;
+  wire lookup_ok = sweep_ok && credit_ok && !sweep_valid;
   wire issue_inst = run && s_inst_valid;
+  wire issue_sweep = sweep_ok && sweep_valid;
   wire issue_retry = lookup_ok && s_retry_valid;
   wire issue_req = lookup_ok && !s_retry_valid && s_req_valid;
-  wire issue = issue_inst || issue_retry || issue_req;
+  wire issue = issue_inst || issue_sweep || issue_retry || issue_req;
 
   assign s_inst_ready  = run;
+  assign sweep_ready   = sweep_ok;
   assign s_retry_ready = lookup_ok;
   assign s_req_ready   = lookup_ok && !s_retry_valid;
 
@@ -192,7 +216,15 @@ module ctc_l2_tag (
   wire [`CTC_SLOT_W-1:0] i_slot = s_inst_valid ? s_inst_slot : lookup_packet[`CTC_REQ_SLOT];
   wire [`CTC_VER_W-1:0] i_version = s_inst_valid ? s_inst_version : lookup_packet[`CTC_REQ_VERSION];
   wire [`CTC_CTX_W-1:0] i_ctx = s_inst_valid ? s_inst_ctx : lookup_packet[`CTC_REQ_CTX];
-  wire [SET_W-1:0] i_set = set_of(i_line_addr);
+  wire [SET_W-1:0] i_set = sweep_valid && !s_inst_valid ? sweep_index[SET_W-1:0] : set_of(
+      i_line_addr
+  );
+
+  // slot and version of every way, for the sweep compare
+  reg [WAYS*SWEEP_W-1:0] c_sweep_fields;
+  wire [`CTC_SLOT_W-1:0] c_sweep_slot;
+  wire c_sweep_read = c_valid_reg && c_sweep_reg;
+  wire [`CTC_VER_W-1:0] sweep_shadow_version;
 
   // version shadow
   wire [`CTC_VER_W-1:0] shadow_version;
@@ -201,19 +233,22 @@ module ctc_l2_tag (
   wire [`CTC_VER_W-1:0] bump_version;
 
   ctc_l2_tag_shadow u_shadow (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_valid   (init_busy_reg),
-      .init_addr    (init_addr_reg),
-      .bcast_valid  (bcast_valid),
-      .bcast_slot   (bcast_slot),
-      .bcast_version(bcast_desc[`CTC_DESC_VERSION]),
-      .read_valid   (issue),
-      .read_slot    (i_slot),
-      .read_version (shadow_version),
-      .bump_valid   (bump_valid),
-      .bump_slot    (bump_slot),
-      .bump_version (bump_version)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_valid        (init_busy_reg),
+      .init_addr         (init_addr_reg),
+      .bcast_valid       (bcast_valid),
+      .bcast_slot        (bcast_slot),
+      .bcast_version     (bcast_desc[`CTC_DESC_VERSION]),
+      .read_valid        (issue),
+      .read_slot         (i_slot),
+      .read_version      (shadow_version),
+      .sweep_read_valid  (c_sweep_read),
+      .sweep_read_slot   (c_sweep_slot),
+      .sweep_read_version(sweep_shadow_version),
+      .bump_valid        (bump_valid),
+      .bump_slot         (bump_slot),
+      .bump_version      (bump_version)
   );
 
   // A commit that reaches an operation in flight after its shadow read marks
@@ -234,6 +269,8 @@ module ctc_l2_tag (
     end
     if (issue) begin
       r_install_reg <= s_inst_valid;
+      r_sweep_reg <= issue_sweep;
+      r_way_reg <= sweep_index[SET_W+:WAY_W];
       r_first_reg <= issue_req;
       r_set_reg <= i_set;
       r_addr_reg <= i_line_addr[LINE_ADDR_W-1:SET_W];
@@ -241,7 +278,7 @@ module ctc_l2_tag (
       r_version_reg <= i_version;
       r_ctx_reg <= i_ctx;
       r_sector_reg <= lookup_packet[`CTC_REQ_SECTOR];
-      r_outdated_reg <= !s_inst_valid && lookup_packet[`CTC_REQ_OUTDATED];
+      r_outdated_reg <= !s_inst_valid && !issue_sweep && lookup_packet[`CTC_REQ_OUTDATED];
       r_bumped_reg <= i_bump;
       r_entry_reg <= s_inst_entry;
       r_payload_reg  <= s_inst_valid ? s_inst_data :
@@ -323,6 +360,8 @@ module ctc_l2_tag (
     end
     if (r_valid_reg) begin
       c_install_reg     <= r_install_reg;
+      c_sweep_reg       <= r_sweep_reg;
+      c_way_reg         <= r_way_reg;
       c_first_reg       <= r_first_reg;
       c_set_reg         <= r_set_reg;
       c_addr_reg        <= r_addr_reg;
@@ -353,12 +392,20 @@ module ctc_l2_tag (
 
   always @(*) begin
     for (w = 0; w < WAYS; w = w + 1) begin
-      c_way_tag   = c_tags[w*TAG_W+:TAG_W];
+      c_way_tag = c_tags[w*TAG_W+:TAG_W];
       c_key_equal = (c_way_tag[TAG_KEY_LSB+:TAG_KEY_W] == {c_addr_reg, c_slot_reg});
-      c_exact[w]  = c_key_equal && (c_way_tag[TAG_VER_LSB+:`CTC_VER_W] == c_version_reg);
-      c_other[w]  = c_key_equal && (c_way_tag[TAG_VER_LSB+:`CTC_VER_W] != c_shadow_reg);
+      c_exact[w] = c_key_equal && (c_way_tag[TAG_VER_LSB+:`CTC_VER_W] == c_version_reg);
+      c_other[w] = c_key_equal && (c_way_tag[TAG_VER_LSB+:`CTC_VER_W] != c_shadow_reg);
+      c_sweep_fields[w*SWEEP_W+:SWEEP_W] = c_way_tag[TAG_VER_LSB+:SWEEP_W];
     end
   end
+
+  // The swept way's tag is complete here except for the write decided this clock, so its slot
+  // addresses the sweep copy of the shadow now. A commit of that slot registered this clock
+  // is not in the copy yet and replaces the version read.
+  wire [SWEEP_W-1:0] c_sweep_tag = c_sweep_fields[c_way_reg*SWEEP_W+:SWEEP_W];
+  assign c_sweep_slot = c_sweep_tag[`CTC_VER_W+:`CTC_SLOT_W];
+  wire c_sweep_bump = bump_valid && (bump_slot == c_sweep_slot);
 
   // the line the decision stage may write now, seen by this operation's patch
   wire c_new_key_equal = ({d_addr_reg, d_slot_reg} == {c_addr_reg, c_slot_reg});
@@ -370,26 +417,32 @@ module ctc_l2_tag (
       d_valid_reg <= c_valid_reg;
     end
     if (c_valid_reg) begin
-      d_install_reg     <= c_install_reg;
-      d_first_reg       <= c_first_reg;
-      d_set_reg         <= c_set_reg;
-      d_addr_reg        <= c_addr_reg;
-      d_slot_reg        <= c_slot_reg;
-      d_version_reg     <= c_version_reg;
-      d_ctx_reg         <= c_ctx_reg;
-      d_sector_reg      <= c_sector_reg;
-      d_outdated_reg    <= c_outdated_reg;
-      d_version_old_reg <= c_version_old_reg || c_bump;
-      d_entry_reg       <= c_entry_reg;
-      d_payload_reg     <= c_payload_reg;
-      d_tags_reg        <= c_tags;
-      d_state_reg       <= c_state;
-      d_mask_reg        <= c_mask_reg;
-      d_exact_reg       <= c_exact;
-      d_other_reg       <= c_other;
-      d_new_exact_reg   <= c_new_key_equal && (d_version_reg == c_version_reg);
-      d_new_other_reg   <= c_new_key_equal && (d_version_reg != c_shadow_reg);
-      d_forward_reg     <= d_valid_reg && (d_set_reg == c_set_reg);
+      d_install_reg            <= c_install_reg;
+      d_sweep_reg              <= c_sweep_reg;
+      d_way_reg                <= c_way_reg;
+      d_sweep_slot_reg         <= c_sweep_slot;
+      d_sweep_version_reg      <= c_sweep_tag[`CTC_VER_W-1:0];
+      d_sweep_bumped_reg       <= c_sweep_bump;
+      d_sweep_bump_version_reg <= bump_version;
+      d_first_reg              <= c_first_reg;
+      d_set_reg                <= c_set_reg;
+      d_addr_reg               <= c_addr_reg;
+      d_slot_reg               <= c_slot_reg;
+      d_version_reg            <= c_version_reg;
+      d_ctx_reg                <= c_ctx_reg;
+      d_sector_reg             <= c_sector_reg;
+      d_outdated_reg           <= c_outdated_reg;
+      d_version_old_reg        <= c_version_old_reg || c_bump;
+      d_entry_reg              <= c_entry_reg;
+      d_payload_reg            <= c_payload_reg;
+      d_tags_reg               <= c_tags;
+      d_state_reg              <= c_state;
+      d_mask_reg               <= c_mask_reg;
+      d_exact_reg              <= c_exact;
+      d_other_reg              <= c_other;
+      d_new_exact_reg          <= c_new_key_equal && (d_version_reg == c_version_reg);
+      d_new_other_reg          <= c_new_key_equal && (d_version_reg != c_shadow_reg);
+      d_forward_reg            <= d_valid_reg && (d_set_reg == c_set_reg);
     end
   end
 
@@ -401,8 +454,32 @@ module ctc_l2_tag (
   wire [WAYS-1:0] d_exact = (d_exact_reg & ~d_patch) | (d_patch & {WAYS{d_new_exact_reg}});
   wire [WAYS-1:0] d_other = (d_other_reg & ~d_patch) | (d_patch & {WAYS{d_new_other_reg}});
   wire d_refuse = d_version_old_reg || d_bump;
-  wire d_lookup = d_valid_reg && !d_install_reg;
   wire d_inst = d_valid_reg && d_install_reg;
+
+  // sweep compare against the shadow in force now
+  wire d_sweep_patched = d_patch[d_way_reg];
+  wire [`CTC_SLOT_W-1:0] d_sweep_slot = d_sweep_patched ? w1_slot_reg : d_sweep_slot_reg;
+  wire [`CTC_VER_W-1:0] d_sweep_line_version = d_sweep_patched ? w1_version_reg :
+      d_sweep_version_reg;
+  wire d_sweep_bump = bump_valid && (bump_slot == d_sweep_slot);
+  reg [`CTC_VER_W-1:0] d_sweep_shadow;
+
+  // A line installed one clock earlier passed the install check against the shadow, so its
+  // own version stands for the shadow until a later commit.
+  always @(*) begin
+    if (d_sweep_bump) begin
+      d_sweep_shadow = bump_version;
+    end else if (d_sweep_patched) begin
+      d_sweep_shadow = w1_version_reg;
+    end else if (d_sweep_bumped_reg) begin
+      d_sweep_shadow = d_sweep_bump_version_reg;
+    end else begin
+      d_sweep_shadow = sweep_shadow_version;
+    end
+  end
+
+  wire d_sweep_clear = d_valid_reg && d_sweep_reg && d_state[d_way_reg*STATE_W+STATE_VALID]
+      && (d_sweep_line_version != d_sweep_shadow);
   wire d_hit;
   wire [WAY_W-1:0] d_hit_way;
   wire d_fill;
@@ -424,6 +501,8 @@ module ctc_l2_tag (
       .state       (d_state),
       .tags        (d_tags),
       .new_tag     ({d_addr_reg, d_slot_reg, d_version_reg}),
+      .sweep_clear (d_sweep_clear),
+      .sweep_way   (d_way_reg),
       .hit         (d_hit),
       .hit_way     (d_hit_way),
       .fill        (d_fill),
@@ -461,6 +540,8 @@ module ctc_l2_tag (
       w1_state_reg       <= state_next;
       w1_tag_written_reg <= tag_we;
       w1_way_reg         <= d_victim;
+      w1_slot_reg        <= d_slot_reg;
+      w1_version_reg     <= d_version_reg;
     end
   end
 
@@ -473,6 +554,7 @@ module ctc_l2_tag (
     end
     if (d_valid_reg) begin
       o_install_reg     <= d_install_reg;
+      o_sweep_reg       <= d_sweep_reg;
       o_hit_reg         <= d_hit;
       o_first_reg       <= d_first_reg;
       o_version_old_reg <= d_refuse;
@@ -482,7 +564,7 @@ module ctc_l2_tag (
     end
   end
 
-  wire o_lookup = o_valid_reg && !o_install_reg;
+  wire o_lookup = o_valid_reg && !o_install_reg && !o_sweep_reg;
 
   assign m_miss_valid = o_lookup && !o_hit_reg;
   assign m_miss_data = o_packet_reg;

@@ -14,6 +14,8 @@ module ctc_l2_tag_decide #(
     input      [WAYS*STATE_W-1:0] state,
     input      [  WAYS*TAG_W-1:0] tags,
     input      [       TAG_W-1:0] new_tag,
+    input                         sweep_clear,
+    input      [       WAY_W-1:0] sweep_way,
     output                        hit,
     output reg [       WAY_W-1:0] hit_way,
     output                        fill,
@@ -117,10 +119,13 @@ module ctc_l2_tag_decide #(
         state_next[w*STATE_W+:2] = RRPV_INSERT;
         tags_next[w*TAG_W+:TAG_W] = new_tag;
       end
+      if (sweep_clear && (sweep_way == w[WAY_W-1:0])) begin
+        state_next[w*STATE_W+:STATE_W] = {STATE_W{1'b0}};
+      end
     end
   end
 
-  assign state_we = hit || fill || (|(mark_vec & ~stale));
+  assign state_we = hit || fill || sweep_clear || (|(mark_vec & ~stale));
   assign tag_we   = fill;
 
 endmodule

@@ -11,6 +11,9 @@ module ctc_l2_tag_shadow (
     input                    read_valid,
     input  [`CTC_SLOT_W-1:0] read_slot,
     output [ `CTC_VER_W-1:0] read_version,
+    input                    sweep_read_valid,
+    input  [`CTC_SLOT_W-1:0] sweep_read_slot,
+    output [ `CTC_VER_W-1:0] sweep_read_version,
     output                   bump_valid,
     output [`CTC_SLOT_W-1:0] bump_slot,
     output [ `CTC_VER_W-1:0] bump_version
@@ -128,6 +131,37 @@ module ctc_l2_tag_shadow (
   wire [WORD_W-1:0] read_word = read_bypass ? last_data_reg : lookup_rdata;
 
   assign read_version = read_word[read_slot_reg[LANE_W-1:0]*`CTC_VER_W+:`CTC_VER_W];
+
+  // A sweep learns its slot only from the tags, a stage after the pipeline read, so it has a
+  // copy of its own.
+  wire [WORD_W-1:0] sweep_rdata;
+
+  ctc_ram_1r1w #(
+      .WIDTH (WORD_W),
+      .DEPTH (128),
+      .ADDR_W(ROW_W)
+  ) u_sweep_copy (
+      .clk  (clk),
+      .we   (write_valid),
+      .waddr(write_addr),
+      .wdata(write_data),
+      .re   (sweep_read_valid),
+      .raddr(sweep_read_slot[`CTC_SLOT_W-1:LANE_W]),
+      .rdata(sweep_rdata)
+  );
+
+  reg [`CTC_SLOT_W-1:0] sweep_slot_reg;
+
+  always @(posedge clk) begin
+    if (sweep_read_valid) begin
+      sweep_slot_reg <= sweep_read_slot;
+    end
+  end
+
+  wire sweep_bypass = last_valid_reg && (last_addr_reg == sweep_slot_reg[`CTC_SLOT_W-1:LANE_W]);
+  wire [WORD_W-1:0] sweep_word = sweep_bypass ? last_data_reg : sweep_rdata;
+
+  assign sweep_read_version = sweep_word[sweep_slot_reg[LANE_W-1:0]*`CTC_VER_W+:`CTC_VER_W];
 
   assign bump_valid   = bcast_valid_reg;
   assign bump_slot    = bcast_slot_reg;
