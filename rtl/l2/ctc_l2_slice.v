@@ -79,6 +79,11 @@ module ctc_l2_slice (
   wire [`CTC_FILL_W-1:0] tag_fill_data;
   wire [`CTC_FILL_W-1:0] mshr_fill_data;
 
+  // sweep steps are not driven until the scrubber is connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tag_sweep_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ctc_l2_tag u_tag (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -116,7 +121,10 @@ module ctc_l2_slice (
       .m_fill_data      (tag_fill_data),
       .stat_hit         (stat_hit),
       .stat_miss        (stat_miss),
-      .stat_ctx         (stat_ctx)
+      .stat_ctx         (stat_ctx),
+      .sweep_valid      (1'b0),
+      .sweep_ready      (tag_sweep_ready),
+      .sweep_index      ({`CTC_SWEEP_INDEX_W{1'b0}})
   );
 
   // mshr file and memory port

@@ -96,6 +96,10 @@ module ctc_top #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [8:0] cfg_scrub_rate;
   wire [NUM_L1*2-1:0] l1_epoch_pending;
+  wire [NUM_L1-1:0] l1_sweep_rsp_valid;
+  wire [NUM_L1-1:0] l1_sweep_rsp_tag_valid;
+  wire [NUM_L1*`CTC_SLOT_W-1:0] l1_sweep_rsp_slot;
+  wire [NUM_L1*`CTC_VER_W-1:0] l1_sweep_rsp_version;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // descriptor access
@@ -309,6 +313,16 @@ module ctc_top #(
           .s_fill_data(l1_fill_data[k*`CTC_FILL_W+:`CTC_FILL_W]),
           .epoch(1'b0),
           .epoch_pending(l1_epoch_pending[k*2+:2]),
+          .sweep_valid(1'b0),
+          .sweep_line({`CTC_L1_LINE_IDX_W{1'b0}}),
+          .sweep_rsp_valid(l1_sweep_rsp_valid[k*1+:1]),
+          .sweep_rsp_tag_valid(l1_sweep_rsp_tag_valid[k*1+:1]),
+          .sweep_rsp_slot(l1_sweep_rsp_slot[k*`CTC_SLOT_W+:`CTC_SLOT_W]),
+          .sweep_rsp_version(l1_sweep_rsp_version[k*`CTC_VER_W+:`CTC_VER_W]),
+          .inv_valid(1'b0),
+          .inv_line({`CTC_L1_LINE_IDX_W{1'b0}}),
+          .inv_slot({`CTC_SLOT_W{1'b0}}),
+          .inv_version({`CTC_VER_W{1'b0}}),
           .stat_valid(l1_stat_valid[k]),
           .stat_ctx(l1_stat_ctx[k*`CTC_CTX_W+:`CTC_CTX_W]),
           .stat_hits(l1_stat_hits[k*3+:3]),
