@@ -87,18 +87,20 @@ Checks and results
 
 The bound checker (``ctc_decomp_chk``) is bound into every simulation of the unit.
 
-========================== ==============================================================
-Property                   Checks
-========================== ==============================================================
-quiet_after_reset          ``s_ready`` and ``m_valid`` low in the clock after a reset edge
-s_valid_held               input valid held with a stable payload until taken
-m_valid_held               output valid held with a stable payload until taken
-no_output_without_input    no ``m_valid`` while no sector is inside
-occupancy                  at most 4 sectors inside, equal to the stage, output and skid valid bits
-output_in_order            ``m_tag`` equals the tag of the oldest sector inside
-failed_reports_error       a failed input leaves with ``m_error``
-latency_bound              the latency of every sector minus the output stalls during it is at most 3
-========================== ==============================================================
+=============================== ==============================================================
+Property                        Checks
+=============================== ==============================================================
+quiet_after_reset               ``s_ready`` and ``m_valid`` low in the clock after a reset edge
+s_valid_held, s_payload_stable  input valid held with a stable payload until taken
+m_valid_held, m_payload_stable  output valid held with a stable payload until taken
+no_output_without_input         no ``m_valid`` while no sector is inside
+occupancy_bound                 at most 4 sectors inside
+occupancy_matches_stages        sectors inside equal the stage, output and skid valid bits
+ready_while_room                ``s_ready`` only while fewer than 4 sectors are inside
+output_in_order                 ``m_tag`` equals the tag of the oldest sector inside
+failed_reports_error            a failed input leaves with ``m_error``
+latency_bound                   the latency of every sector minus the output stalls during it is at most 3
+=============================== ==============================================================
 
 The smoke test (``make decomp-smoke``) drives ``ctc_decomp`` and a separate ``ctc_decomp_locate`` through a small wrapper with a fixed seed. Tiles are produced by the encoder of the reference model and the expected sectors come from its decoder. Windows are cut from the payload at the beat the stream layout gives, and the window bytes past the payload are random. Output ready is random, and input payloads are random while ``s_valid`` is low.
 
