@@ -7,9 +7,9 @@
 #include <memory>
 #include <random>
 #include <string>
-#include <type_traits>
 
 #include "Vdut.h"
+#include "wide_port.h"
 
 class Bench {
  public:
@@ -80,34 +80,3 @@ class Tally {
   int passed_ = 0;
   int failed_ = 0;
 };
-
-// port bit access, wide ports are arrays of 32-bit words
-template <typename Port>
-void put_bits(Port& port, int lsb, int width, const uint32_t* value) {
-  for (int bit = 0; bit < width; bit++) {
-    int target = lsb + bit;
-    bool set = (value[bit / 32] >> (bit % 32)) & 1u;
-    if constexpr (std::is_integral<Port>::value) {
-      Port mask = static_cast<Port>(Port(1) << target);
-      port = set ? static_cast<Port>(port | mask) : static_cast<Port>(port & ~mask);
-    } else {
-      uint32_t mask = 1u << (target % 32);
-      port[target / 32] = set ? (port[target / 32] | mask) : (port[target / 32] & ~mask);
-    }
-  }
-}
-
-template <typename Port>
-void get_bits(const Port& port, int lsb, int width, uint32_t* value) {
-  for (int word = 0; word < (width + 31) / 32; word++) value[word] = 0;
-  for (int bit = 0; bit < width; bit++) {
-    int source = lsb + bit;
-    bool set;
-    if constexpr (std::is_integral<Port>::value) {
-      set = (port >> source) & 1u;
-    } else {
-      set = (port[source / 32] >> (source % 32)) & 1u;
-    }
-    if (set) value[bit / 32] |= 1u << (bit % 32);
-  }
-}

@@ -277,12 +277,12 @@ void SliceEnv::drive_config() {
   dut->cfg_stereo_a = config.stereo_a;
   dut->cfg_stereo_b = config.stereo_b;
   for (int ctx = 0; ctx < kContexts; ctx++) {
-    put(dut->cfg_way_mask, 16 * ctx, 16, config.way_mask[ctx]);
-    put(dut->cfg_weight, 4 * ctx, 4, config.weight[ctx]);
-    put(dut->cfg_quota, 7 * ctx, 7, config.quota[ctx]);
-    put(dut->cfg_floor, 7 * ctx, 7, config.floor[ctx]);
-    put(dut->cfg_tb_rate, 9 * ctx, 9, config.tb_rate[ctx]);
-    put(dut->cfg_tb_depth, 16 * ctx, 16, config.tb_depth[ctx]);
+    set_field(dut->cfg_way_mask, 16 * ctx, 16, config.way_mask[ctx]);
+    set_field(dut->cfg_weight, 4 * ctx, 4, config.weight[ctx]);
+    set_field(dut->cfg_quota, 7 * ctx, 7, config.quota[ctx]);
+    set_field(dut->cfg_floor, 7 * ctx, 7, config.floor[ctx]);
+    set_field(dut->cfg_tb_rate, 9 * ctx, 9, config.tb_rate[ctx]);
+    set_field(dut->cfg_tb_depth, 16 * ctx, 16, config.tb_depth[ctx]);
   }
   dut->cfg_beat_cap = config.beat_cap;
   config_dirty_ = false;
@@ -322,19 +322,19 @@ void SliceEnv::drive_request() {
   std::array<uint32_t, kReqWords> words{};
   if (presenting_) {
     const Request& request = records_[presented_].request;
-    put(words, kReqL1.lsb, kReqL1.width, request.l1);
-    put(words, kReqMissId.lsb, kReqMissId.width, uint32_t(request.miss_id));
-    put(words, kReqSlot.lsb, kReqSlot.width, request.slot);
-    put(words, kReqVersion.lsb, kReqVersion.width, request.version);
-    put(words, kReqCtx.lsb, kReqCtx.width, request.ctx);
-    put(words, kReqComp.lsb, kReqComp.width, request.comp);
-    put(words, kReqClear.lsb, kReqClear.width, request.clear);
-    put(words, kReqTile.lsb, kReqTile.width, request.tile);
-    put(words, kReqLine.lsb, kReqLine.width, request.line);
-    put(words, kReqSector.lsb, kReqSector.width, request.sector);
-    put(words, kReqMetaAddr.lsb, kReqMetaAddr.width, request.meta_addr);
-    put(words, kReqMetaNibble.lsb, kReqMetaNibble.width, request.meta_nibble);
-    put(words, kReqOutdated.lsb, kReqOutdated.width, request.outdated);
+    set_field(words, kReqL1.lsb, kReqL1.width, request.l1);
+    set_field(words, kReqMissId.lsb, kReqMissId.width, uint32_t(request.miss_id));
+    set_field(words, kReqSlot.lsb, kReqSlot.width, request.slot);
+    set_field(words, kReqVersion.lsb, kReqVersion.width, request.version);
+    set_field(words, kReqCtx.lsb, kReqCtx.width, request.ctx);
+    set_field(words, kReqComp.lsb, kReqComp.width, request.comp);
+    set_field(words, kReqClear.lsb, kReqClear.width, request.clear);
+    set_field(words, kReqTile.lsb, kReqTile.width, request.tile);
+    set_field(words, kReqLine.lsb, kReqLine.width, request.line);
+    set_field(words, kReqSector.lsb, kReqSector.width, request.sector);
+    set_field(words, kReqMetaAddr.lsb, kReqMetaAddr.width, request.meta_addr);
+    set_field(words, kReqMetaNibble.lsb, kReqMetaNibble.width, request.meta_nibble);
+    set_field(words, kReqOutdated.lsb, kReqOutdated.width, request.outdated);
   }
   dut->s_req_valid = presenting_;
   for (int word = 0; word < kReqWords; word++) dut->s_req_data[word] = words[word];
@@ -368,15 +368,15 @@ void SliceEnv::step() {
     bcasts_.pop_front();
     const Descriptor& descriptor = slots_.at(slot);
     std::array<uint32_t, kDescWords> words{};
-    put(words, kDescEnable.lsb, kDescEnable.width, 1);
-    put(words, kDescBase.lsb, kDescBase.width, descriptor.base >> 12);
-    put(words, kDescPitch.lsb, kDescPitch.width, descriptor.pitch);
-    put(words, kDescTexel.lsb, kDescTexel.width, descriptor.texel);
-    put(words, kDescComp.lsb, kDescComp.width, descriptor.comp);
-    put(words, kDescMeta.lsb, kDescMeta.width, descriptor.meta_base >> 12);
-    put(words, kDescCtx.lsb, kDescCtx.width, descriptor.ctx);
-    put(words, kDescClear.lsb, kDescClear.width, descriptor.clear);
-    put(words, kDescVersion.lsb, kDescVersion.width, version);
+    set_field(words, kDescEnable.lsb, kDescEnable.width, 1);
+    set_field(words, kDescBase.lsb, kDescBase.width, descriptor.base >> 12);
+    set_field(words, kDescPitch.lsb, kDescPitch.width, descriptor.pitch);
+    set_field(words, kDescTexel.lsb, kDescTexel.width, descriptor.texel);
+    set_field(words, kDescComp.lsb, kDescComp.width, descriptor.comp);
+    set_field(words, kDescMeta.lsb, kDescMeta.width, descriptor.meta_base >> 12);
+    set_field(words, kDescCtx.lsb, kDescCtx.width, descriptor.ctx);
+    set_field(words, kDescClear.lsb, kDescClear.width, descriptor.clear);
+    set_field(words, kDescVersion.lsb, kDescVersion.width, version);
     dut->bcast_valid = 1;
     dut->bcast_slot = slot;
     for (int word = 0; word < kDescWords; word++) dut->bcast_desc[word] = words[word];

@@ -9,7 +9,7 @@ TOP_CHECKERS := $(wildcard $(patsubst %,dv/checkers/ctc_%_chk.sv,$(TOP_CHECKER_U
 TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
   dv/model/registers.cpp dv/model/reference.cpp
 TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/top_test.cpp
-TOP_HEADERS := $(wildcard dv/model/*.h dv/top/*.h) dv/common/harness.h
+TOP_HEADERS := $(wildcard dv/model/*.h dv/top/*.h dv/common/*.h)
 TOP_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(TOP_CHECKERS) \
   $(TOP_MODEL) $(TOP_HARNESS) $(TOP_HEADERS)
 TOP_CFLAGS := -std=c++17 -I$(abspath dv/model) -I$(abspath dv/common) -I$(abspath dv/top)

@@ -7,7 +7,6 @@
 #include <memory>
 #include <set>
 #include <string>
-#include <type_traits>
 #include <vector>
 
 #include "axi_mem.h"
@@ -24,45 +23,6 @@ constexpr int kSlices = 4;
 constexpr uint64_t kInitLimit = 2048;
 constexpr int kLaneBits = 512;
 constexpr int kCoordBits = 16;
-
-// fields of flattened ports, 64 bits at most
-template <typename Port>
-uint64_t field(const Port& port, int lsb, int width) {
-  if constexpr (std::is_integral<Port>::value) {
-    uint64_t value = static_cast<uint64_t>(port) >> lsb;
-    return width >= 64 ? value : value & ((uint64_t(1) << width) - 1);
-  } else {
-    uint64_t value = 0;
-    for (int bit = 0; bit < width;) {
-      int position = lsb + bit;
-      int take = 32 - position % 32;
-      if (take > width - bit) take = width - bit;
-      uint64_t chunk = (uint64_t(port[position / 32]) >> (position % 32)) & ((uint64_t(1) << take) - 1);
-      value |= chunk << bit;
-      bit += take;
-    }
-    return value;
-  }
-}
-
-template <typename Port>
-void set_field(Port& port, int lsb, int width, uint64_t value) {
-  if constexpr (std::is_integral<Port>::value) {
-    uint64_t mask = (width >= 64 ? ~uint64_t(0) : (uint64_t(1) << width) - 1) << lsb;
-    uint64_t current = static_cast<uint64_t>(port);
-    port = static_cast<Port>((current & ~mask) | ((value << lsb) & mask));
-  } else {
-    for (int bit = 0; bit < width;) {
-      int position = lsb + bit;
-      int take = 32 - position % 32;
-      if (take > width - bit) take = width - bit;
-      uint32_t mask = static_cast<uint32_t>(((uint64_t(1) << take) - 1) << (position % 32));
-      uint32_t chunk = static_cast<uint32_t>(((value >> bit) << (position % 32)) & mask);
-      port[position / 32] = (port[position / 32] & ~mask) | chunk;
-      bit += take;
-    }
-  }
-}
 
 struct Request {
   Quad quad;
