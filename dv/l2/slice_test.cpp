@@ -1256,8 +1256,8 @@ TileBytes texels_for_width(SliceEnv& env, uint32_t total) {
 
 class CompressedSurface {
  public:
-  CompressedSurface(Slice& slice, uint32_t slot) : slice_(slice), slot_(slot) {
-    slice.surface(slot, 0, true);
+  CompressedSurface(Slice& slice, uint32_t slot, uint32_t ctx = 0) : slice_(slice), slot_(slot) {
+    slice.surface(slot, ctx, true);
     meta_base_ = kMetaRegion + slot * kMetaStride;
   }
 
@@ -1279,6 +1279,12 @@ class CompressedSurface {
   void ask_all(uint32_t index, uint32_t l1) {
     for (uint32_t part = 0; part < 4; part++) slice_.ask(slot_, tile(index), part >> 1, part & 1, l1);
   }
+
+  uint64_t ask(uint32_t index, uint32_t part, uint32_t l1) {
+    return slice_.ask(slot_, tile(index), part >> 1, part & 1, l1);
+  }
+
+  uint32_t slot() const { return slot_; }
 
  private:
   Slice& slice_;
@@ -1410,6 +1416,349 @@ void test_comp_meta_error(Slice& slice) {
   env.check_counters();
 }
 
+const ReadInfo* meta_read_of(const SliceEnv& env, uint64_t line, size_t from = 0) {
+  for (size_t index = from; index < env.reads().size(); index++) {
+    const ReadInfo& read = env.reads()[index];
+    if (read.meta && read.addr == line) return &read;
+  }
+  return nullptr;
+}
+
+void test_comp_constant_reads(Slice& slice) {
+  CompressedSurface surface(slice, 9);
+  SliceEnv& env = slice.env;
+  if (!compressed_setup(slice)) return;
+  for (uint32_t index = 0; index < 8; index++) surface.set_code(index, kCodeConstant);
+
+  // metadata miss: the metadata beat, then the whole tile under the same ID
+  surface.ask_all(0, 0);
+  env.drain();
+  const ReadInfo* meta = meta_read_of(env, surface.meta_line(0));
+  const ReadInfo* data = nullptr;
+  for (const auto& read : env.reads()) {
+    if (!read.meta && read.tile == surface.tile(0)) data = &read;
+  }
+  bool paired = env.reads().size() == 2 && meta && data && meta->beats == 1 && data->beats == 8 &&
+                meta->id == data->id && data->issued >= meta->issued;
+  slice.expect(paired, text("constant tile on a cold metadata line: expected a 1-beat metadata read and an 8-beat "
+                            "tile read behind it under the same ID, seen %zu reads (Memory reads)",
+                            env.reads().size()));
+
+  // metadata resident: no read at all
+  size_t before = env.reads().size();
+  for (uint32_t index = 1; index < 8; index++) surface.ask_all(index, index);
+  env.drain();
+  slice.expect(env.reads().size() == before,
+               text("seven constant tiles with resident metadata: expected no AR transfer, seen %zu (Memory reads)",
+                    env.reads().size() - before));
+  env.check_counters();
+}
+
+void test_comp_sibling(Slice& slice) {
+  CompressedSurface surface(slice, 9);
+  SliceEnv& env = slice.env;
+  surface.place(0, encode_tile(texels_for_width(env, 12)));
+  surface.place(2, encode_tile(texels_for_width(env, 16)));
+  surface.place(4, encode_tile(texels_for_width(env, 8)));
+  if (!compressed_setup(slice)) return;
+
+  // sibling resident under the older version, the tile recoded in between
+  surface.ask(0, 0, 0);
+  env.drain();
+  surface.place(0, encode_tile(texels_for_width(env, 24)));
+  env.commit(9, 2);
+  env.run(4);
+  surface.ask(0, 2, 1);
+  env.drain();
+  surface.ask(0, 1, 2);
+  env.drain();
+  slice.expect(env.reads_of(surface.tile(0)) == 2,
+               text("line 0 under v1, recoded, then line 1 and line 0 under v2: expected 2 tile reads, seen %u "
+                    "(Where requests meet)",
+                    env.reads_of(surface.tile(0))));
+  slice.expect(env.reads_of_meta(surface.meta_line(0)) == 2,
+               text("metadata line read under v1, then asked under v2: expected 2 metadata reads, seen %u "
+                    "(Versions)",
+                    env.reads_of_meta(surface.meta_line(0))));
+
+  // sibling in flight under the older version, once with the new version's metadata cold and once resident
+  for (uint32_t round = 0; round < 2; round++) {
+    uint32_t index = round == 0 ? 2 : 4;
+    uint32_t version = 3 + 2 * round;
+    env.commit(9, version);
+    env.run(4);
+    slice.fixed_memory(1500);
+    surface.ask(index, 0, 0);
+    env.wait_until([&] { return env.reads_of(surface.tile(index)) == 1; }, 2000);
+    env.memory.config.latency_min = 100;
+    env.memory.config.latency_max = 300;
+    env.commit(9, version + 1);
+    env.run(4);
+    if (round == 1) {
+      uint64_t warm = surface.ask(0, 0, 3);
+      env.wait_until([&] { return env.answered(warm); }, 3000);
+    }
+    uint64_t sibling = surface.ask(index, 3, 1);
+    env.wait_until([&] { return env.answered(sibling); }, 3000);
+    const ReadInfo* first = nullptr;
+    for (const auto& read : env.reads()) {
+      if (!read.meta && read.tile == surface.tile(index)) {
+        first = &read;
+        break;
+      }
+    }
+    slice.expect(first && first->finished == kNever,
+                 "the older version's read finished before its sibling line was answered, stimulus lost its aim");
+    env.drain();
+    surface.ask(index, 1, 2);
+    env.drain();
+    slice.expect(env.reads_of(surface.tile(index)) == 2,
+                 text("line 0 in flight under v%u, line 1 then line 0 under v%u: expected 2 tile reads, seen %u "
+                      "(Where requests meet)",
+                      version, version + 1, env.reads_of(surface.tile(index))));
+  }
+  env.check_counters();
+}
+
+void test_comp_version_race(Slice& slice) {
+  CompressedSurface surface(slice, 9);
+  SliceEnv& env = slice.env;
+  constexpr uint32_t kRounds = 16;
+  constexpr int kLatency = 200;
+  for (uint32_t round = 0; round < kRounds; round++) {
+    for (uint32_t tile = 0; tile < 3; tile++) surface.place(64 * round + 2 * tile, encode_tile(texels_for_width(env, 10)));
+  }
+  slice.fixed_memory(kLatency);
+  env.memory.config.beat_rate = 1.0;
+  env.traffic.valid_rate = 1.0;
+  if (!compressed_setup(slice)) return;
+
+  uint32_t version = 1;
+  for (uint32_t round = 0; round < kRounds; round++) {
+    uint32_t index = 64 * round;
+    uint64_t line = surface.meta_line(index);
+    surface.ask(index, 0, 0);
+    if (!env.wait_until([&] { return meta_read_of(env, line) != nullptr; }, 2000)) return;
+
+    // the commit lands from ten clocks before the metadata beat to twenty after it
+    uint64_t target = meta_read_of(env, line)->issued + kLatency - 10 + 2 * round;
+    env.wait_until([&] { return env.bench.cycle() >= target; }, 2000);
+    env.commit(9, version + 1);
+    env.run(3);
+    surface.ask(index + 2, 1, 1);
+    env.drain();
+    surface.ask(index + 4, 2, 2);
+    env.drain();
+    slice.expect(env.reads_of_meta(line) == 2,
+                 text("commit %d clocks from the v%u metadata beat, then two tiles of the line under v%u: expected "
+                      "one metadata read per version, seen %u (Versions)",
+                      int(2 * round) - 10, version, version + 1, env.reads_of_meta(line)));
+    version++;
+  }
+  env.check_counters();
+}
+
+void test_comp_meta_partition(Slice& slice) {
+  CompressedSurface compositor(slice, 9, 0);
+  CompressedSurface streamer(slice, 10, 1);
+  SliceEnv& env = slice.env;
+  constexpr uint32_t kKept = 4;
+  constexpr uint32_t kStream = 500;
+  for (uint32_t line = 0; line < 2 * kKept; line++) {
+    for (uint32_t tile = 0; tile < 4; tile++) compositor.place(64 * line + tile, encode_tile(texels_for_width(env, 6)));
+  }
+  for (uint32_t line = 0; line < 2 * kStream; line++) streamer.set_code(64 * line, kCodeConstant);
+  env.traffic.valid_rate = 1.0;
+  if (!compressed_setup(slice)) return;
+  env.commit(10, 1);
+  env.run(4);
+
+  auto stream = [&](uint32_t first) {
+    for (uint32_t line = first; line < first + kStream && !env.stalled();) {
+      if (env.outstanding() < 48) {
+        streamer.ask(64 * line, env.below(4), 4 + line % 4);
+        line++;
+      }
+      env.step();
+    }
+    env.drain();
+  };
+  // the compositor's lines, a stream over other lines, then other tiles of the compositor's lines
+  auto round = [&](uint32_t first_line, uint32_t first_stream) {
+    for (uint32_t line = first_line; line < first_line + kKept; line++) compositor.ask(64 * line, 0, 0);
+    env.drain();
+    stream(first_stream);
+    uint32_t again = 0;
+    for (uint32_t line = first_line; line < first_line + kKept; line++) {
+      uint32_t before = env.reads_of_meta(compositor.meta_line(64 * line));
+      compositor.ask(64 * line + 2, 1, 1);
+      env.drain();
+      again += env.reads_of_meta(compositor.meta_line(64 * line)) != before;
+    }
+    return again;
+  };
+
+  uint32_t shared = round(0, 0);
+  std::printf("  shared mode: %u of %u compositor metadata lines read again after the stream\n", shared, kKept);
+  slice.expect(shared > 0, "in shared mode the stream evicted no compositor metadata line, stimulus lost its aim");
+
+  env.config.part_mode = 1;
+  env.config.way_mask[0] = 0x000F;
+  env.config.way_mask[1] = 0xFFF0;
+  env.apply_config();
+  env.run(16);
+  uint32_t partitioned = round(kKept, kStream);
+  std::printf("  partitioned mode: %u of %u compositor metadata lines read again after the stream\n", partitioned,
+              kKept);
+  slice.expect(partitioned == 0,
+               text("compositor in ways 0x000F, streamer in 0xFFF0 over %u metadata lines: expected the compositor's "
+                    "metadata lines kept, seen %u of %u read again (Partitioning)",
+                    kStream, partitioned, kKept));
+  env.check_counters();
+}
+
+void test_comp_meta_error_shared(Slice& slice) {
+  CompressedSurface surface(slice, 9);
+  SliceEnv& env = slice.env;
+  slice.surface(1, 1);
+  constexpr uint32_t kTiles = 6;
+  for (uint32_t index = 0; index < kTiles; index++) {
+    surface.place(2 * index, encode_tile(texels_for_width(env, 4 + 5 * index)));
+  }
+  env.memory.config.latency_min = 150;
+  env.memory.config.latency_max = 200;
+  env.memory.config.beat_rate = 0.4;
+  env.traffic.valid_rate = 1.0;
+  if (!compressed_setup(slice)) return;
+  env.commit(1, 1);
+  env.run(4);
+
+  // a read under an ID with reads outstanding is allowed only behind a single metadata beat
+  uint32_t reused = 0;
+  env.on_read = [&](const ReadInfo& read) {
+    for (const auto& other : env.reads()) {
+      if (other.serial == read.serial || other.id != read.id || other.finished != kNever) continue;
+      if (!(other.meta && other.beats == 1 && !read.meta)) reused++;
+    }
+  };
+
+  ctc::AxiErrorRule rule;
+  rule.first = surface.meta_line(0);
+  rule.last = rule.first + 31;
+  rule.resp = ctc::kRespSlvErr;
+  rule.count = -1;
+  env.memory.add_error(rule);
+
+  std::vector<uint64_t> waiting;
+  for (uint32_t index = 0; index < kTiles; index++) {
+    for (uint32_t part = 0; part < 4; part++) waiting.push_back(surface.ask(2 * index, part, index % 4));
+    waiting.push_back(surface.ask(2 * index, env.below(4), 4 + index % 4));
+  }
+  // raw traffic beside it, so that freed IDs are wanted at once
+  for (int count = 0; count < 80; count++) slice.ask(1, slice.tile(1), env.below(2), env.below(2), env.below(kL1s));
+  env.drain();
+  env.memory.clear_errors();
+
+  uint32_t failed = 0;
+  for (auto serial : waiting) failed += env.record(serial).error;
+  slice.expect(failed == waiting.size(),
+               text("SLVERR on the metadata line of %u tiles: expected all %zu waiting requests to fail, seen %u "
+                    "(Memory reads)",
+                    kTiles, waiting.size(), failed));
+  slice.expect(reused == 0, text("an ID was issued again %u times before the last beat of a read under it "
+                                 "(Memory reads)", reused));
+
+  // nothing was installed: every tile and the metadata line are read again
+  uint32_t meta_before = env.reads_of_meta(surface.meta_line(0));
+  std::vector<uint32_t> before;
+  for (uint32_t index = 0; index < kTiles; index++) before.push_back(env.reads_of(surface.tile(2 * index)));
+  for (uint32_t index = 0; index < kTiles; index++) surface.ask_all(2 * index, index);
+  env.drain();
+  slice.expect(env.reads_of_meta(surface.meta_line(0)) > meta_before,
+               "metadata line asked again after its read failed: expected a new metadata read, seen none "
+               "(Memory reads)");
+  for (uint32_t index = 0; index < kTiles; index++) {
+    uint32_t again = env.reads_of(surface.tile(2 * index)) - before[index];
+    slice.expect(again == 1, text("tile %u asked again after its metadata read failed: expected one new read, seen %u "
+                                  "(Memory reads)",
+                                  2 * index, again));
+  }
+  env.on_read = nullptr;
+  env.check_counters();
+}
+
+void test_comp_reset(Slice& slice) {
+  CompressedSurface first(slice, 9, 0);
+  CompressedSurface second(slice, 10, 1);
+  SliceEnv& env = slice.env;
+  slice.surface(1, 2);
+  constexpr uint32_t kTiles = 192;
+  for (CompressedSurface* surface : {&first, &second}) {
+    for (uint32_t index = 0; index < kTiles; index++) {
+      uint32_t pick = env.below(10);
+      if (pick == 0) {
+        surface->set_code(index, kCodeConstant);
+      } else {
+        surface->place(index, encode_tile(texels_for_width(env, pick == 1 ? 32 : env.below(28))));
+      }
+    }
+  }
+  std::vector<uint32_t> raw_tiles;
+  for (int index = 0; index < 128; index++) raw_tiles.push_back(slice.tile(1));
+  env.memory.config.allow_id_pair = true;
+  env.traffic.valid_rate = 1.0;
+  env.traffic.fill_ready_rate = 0.7;
+  if (!env.power_up()) return;
+  auto start = [&] {
+    for (uint32_t slot : {1u, 9u, 10u}) env.commit(slot, 1);
+    env.run(4);
+  };
+  start();
+
+  auto compressed_in_flight = [&] {
+    for (const auto& read : env.reads()) {
+      if (read.finished == kNever && (read.meta || read.tile >= uint32_t(Slice::base(9) >> 8))) return true;
+    }
+    return false;
+  };
+  auto send_one = [&] {
+    uint32_t pick = env.below(3);
+    if (pick == 0) return slice.ask(1, raw_tiles[env.below(raw_tiles.size())], env.below(2), env.below(2), env.below(kL1s));
+    CompressedSurface& surface = pick == 1 ? first : second;
+    return surface.ask(env.below(kTiles), env.below(4), env.below(kL1s));
+  };
+
+  uint32_t resets_in_flight = 0;
+  std::vector<uint64_t> early;
+  for (int round = 0; round < 4 && !env.stalled(); round++) {
+    for (int sent = 0; sent < 600 && !env.stalled();) {
+      if (env.outstanding() < 64) {
+        send_one();
+        sent++;
+      }
+      env.step();
+    }
+    if (round == 3) break;
+    env.wait_until(compressed_in_flight, 2000);
+    resets_in_flight += compressed_in_flight();
+    env.reset(1 + int(env.below(6)));
+
+    // offered in the first clock after the walk, under the version the reset left
+    early.push_back(first.ask(env.below(kTiles), env.below(4), 0));
+    start();
+  }
+  env.drain();
+  for (auto serial : early) {
+    std::printf("  request after the walk offered at clock %llu, taken at clock %llu\n",
+                static_cast<unsigned long long>(env.record(serial).queued),
+                static_cast<unsigned long long>(env.record(serial).accepted));
+    slice.expect(env.answered(serial), "compressed request offered in the first clock after the walk was not answered");
+  }
+  std::printf("  %u resets with compressed reads in flight\n", resets_in_flight);
+  slice.expect(resets_in_flight == 3, "a reset came with no compressed read in flight, stimulus lost its aim");
+  env.check_counters();
+}
+
 struct TestCase {
   const char* name;
   uint32_t seed;
@@ -1450,6 +1799,12 @@ const TestCase kTests[] = {
     {"l2-comp-constant", 37, test_comp_constant},
     {"l2-comp-decode-error", 38, test_comp_decode_error},
     {"l2-comp-meta-error", 39, test_comp_meta_error},
+    {"l2-comp-constant-reads", 44, test_comp_constant_reads},
+    {"l2-comp-sibling", 45, test_comp_sibling},
+    {"l2-comp-version-race", 46, test_comp_version_race},
+    {"l2-comp-meta-partition", 47, test_comp_meta_partition},
+    {"l2-comp-meta-error-shared", 48, test_comp_meta_error_shared},
+    {"l2-comp-reset", 49, test_comp_reset},
 };
 
 }  // namespace

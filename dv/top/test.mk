@@ -8,7 +8,8 @@ TOP_CHECKERS := $(wildcard $(patsubst %,dv/checkers/ctc_%_chk.sv,$(TOP_CHECKER_U
 
 TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
   dv/model/registers.cpp dv/model/reference.cpp
-TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/top_test.cpp
+TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/top_test.cpp \
+  dv/top/comp_tests.cpp
 TOP_HEADERS := $(wildcard dv/model/*.h dv/top/*.h dv/common/*.h)
 TOP_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(TOP_CHECKERS) \
   $(TOP_MODEL) $(TOP_HARNESS) $(TOP_HEADERS)
@@ -47,6 +48,11 @@ $(eval $(call top_run,wrap,wrap,42))
 $(eval $(call top_run,upscaler,upscaler,51))
 $(eval $(call top_run,compression,compression,61))
 $(eval $(call top_run,compression-errors,compression-errors,62))
+$(eval $(call top_run,fill-cost,fill-cost,63))
+$(eval $(call top_run,random-compressed-14,random-compressed,14))
+$(eval $(call top_run,random-compressed-15,random-compressed,15))
+$(eval $(call top_run,random-compressed-16,random-compressed,16))
+$(eval $(call top_run,upscaler-compressed,upscaler-compressed,52))
 $(eval $(call top_run,throughput,throughput,71))
 $(eval $(call top_run,stats,stats,81))
 $(eval $(call top_run,fairness-1to1,fairness,91,--weight 1))

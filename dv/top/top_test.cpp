@@ -1047,6 +1047,9 @@ const std::map<std::string, TestFunction>& tests() {
       {"quota", test_quota},
       {"progress-xbar", test_progress_xbar},
       {"progress-memory", test_progress_memory},
+      {"random-compressed", test_random_compressed},
+      {"upscaler-compressed", test_upscaler_compressed},
+      {"fill-cost", test_fill_cost},
   };
   return table;
 }

@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <string>
+#include <vector>
 
 #include "top_env.h"
 
@@ -21,6 +22,11 @@ using TestFunction = bool (*)(TopEnv&, const Options&, std::string*);
 
 bool settle(TopEnv& env, std::string* why);
 bool expect(bool condition, const std::string& what, std::string* why);
+uint32_t read_errors(TopEnv& env);
+Quad random_quad(TopEnv& env, const std::vector<Surface>& surfaces);
+void queue_random_config(TopEnv& env);
+Surface compressed_surface(TopEnv& env, uint32_t slot, uint32_t width, uint32_t height, uint32_t context);
+void write_tile(TopEnv& env, const Surface& surface, uint32_t tile_x, uint32_t tile_y, int kind);
 
 // quality of service
 bool test_fairness(TopEnv& env, const Options& options, std::string* why);
@@ -28,5 +34,10 @@ bool test_isolation(TopEnv& env, const Options& options, std::string* why);
 bool test_quota(TopEnv& env, const Options& options, std::string* why);
 bool test_progress_xbar(TopEnv& env, const Options& options, std::string* why);
 bool test_progress_memory(TopEnv& env, const Options& options, std::string* why);
+
+// compression
+bool test_random_compressed(TopEnv& env, const Options& options, std::string* why);
+bool test_upscaler_compressed(TopEnv& env, const Options& options, std::string* why);
+bool test_fill_cost(TopEnv& env, const Options& options, std::string* why);
 
 }  // namespace top

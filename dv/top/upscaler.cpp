@@ -2,6 +2,8 @@
 
 #include <cstdlib>
 
+#include "top_tests.h"
+
 namespace top {
 
 namespace {
@@ -18,12 +20,20 @@ constexpr int kWeightScale = 1 << 12;
 
 }  // namespace
 
-Upscaler::Upscaler(TopEnv& env, std::vector<int> ports, uint32_t width, uint32_t height, uint32_t context)
-    : env_(env), ports_(std::move(ports)) {
-  source = env_.make_surface(700, 2, width, height, context);
-  middle = env_.make_surface(701, 2, 2 * width, 2 * height, context);
+Upscaler::Upscaler(TopEnv& env, std::vector<int> ports, uint32_t width, uint32_t height, uint32_t context,
+                   bool compressed)
+    : env_(env), ports_(std::move(ports)), compressed_(compressed) {
+  if (compressed) {
+    source = compressed_surface(env_, 700, width, height, context);
+    middle = compressed_surface(env_, 701, 2 * width, 2 * height, context);
+  } else {
+    source = env_.make_surface(700, 2, width, height, context);
+    middle = env_.make_surface(701, 2, 2 * width, 2 * height, context);
+  }
   source.descriptor.version = 10;
   middle.descriptor.version = 250;
+  source_pixels_.assign(size_t(width) * height, 0);
+  middle_pixels_.assign(size_t(4) * width * height, 0);
 }
 
 bool Upscaler::configure() {
@@ -40,17 +50,50 @@ int Upscaler::luma(const Pixel& pixel) {
   return (2 * pixel.channel[0] + 5 * pixel.channel[1] + pixel.channel[2]) >> 3;
 }
 
+std::vector<uint32_t>& Upscaler::pixels_of(const Surface& surface) {
+  return surface.slot == source.slot ? source_pixels_ : middle_pixels_;
+}
+
+const std::vector<uint32_t>& Upscaler::pixels_of(const Surface& surface) const {
+  return surface.slot == source.slot ? source_pixels_ : middle_pixels_;
+}
+
 Upscaler::Pixel Upscaler::load(const Surface& surface, int x, int y) const {
-  uint64_t value = read_texel(env_.memory, surface.descriptor, mirror(x, surface.width), mirror(y, surface.height));
+  uint32_t value = pixels_of(surface)[mirror(y, surface.height) * surface.width + mirror(x, surface.width)];
   Pixel pixel;
   for (int c = 0; c < 4; c++) pixel.channel[c] = (value >> (8 * c)) & 0xFF;
   return pixel;
 }
 
 void Upscaler::store(const Surface& surface, int x, int y, const Pixel& pixel) {
-  uint64_t value = 0;
-  for (int c = 0; c < 4; c++) value |= uint64_t(pixel.channel[c] & 0xFF) << (8 * c);
-  write_texel(env_.memory, surface.descriptor, x, y, value);
+  uint32_t value = 0;
+  for (int c = 0; c < 4; c++) value |= uint32_t(pixel.channel[c] & 0xFF) << (8 * c);
+  pixels_of(surface)[y * surface.width + x] = value;
+}
+
+// the frame goes to memory raw, or tile by tile through the reference encoder
+void Upscaler::publish(const Surface& surface) {
+  const std::vector<uint32_t>& pixels = pixels_of(surface);
+  if (!compressed_) {
+    for (uint32_t y = 0; y < surface.height; y++) {
+      for (uint32_t x = 0; x < surface.width; x++) write_texel(env_.memory, surface.descriptor, x, y, pixels[y * surface.width + x]);
+    }
+    return;
+  }
+  for (uint32_t ty = 0; ty < surface.height / 8; ty++) {
+    for (uint32_t tx = 0; tx < surface.width / 8; tx++) {
+      uint8_t raw[kTileBytes];
+      for (uint32_t row = 0; row < 8; row++) {
+        for (uint32_t column = 0; column < 8; column++) {
+          uint32_t value = pixels[(8 * ty + row) * surface.width + 8 * tx + column];
+          for (uint32_t byte = 0; byte < 4; byte++) raw[tile_byte(row, 4 * column + byte)] = uint8_t(value >> (8 * byte));
+        }
+      }
+      EncodedTile encoded = encode_tile(raw, surface.descriptor.clear, static_cast<uint8_t>(env_.random_word()));
+      write_encoded_tile(env_.memory, surface.descriptor, tx, ty, encoded.code, encoded.payload);
+      codes[encoded.code & 15]++;
+    }
+  }
 }
 
 void Upscaler::generate_source(int index) {
@@ -61,10 +104,16 @@ void Upscaler::generate_source(int index) {
       for (int c = 0; c < 4; c++) {
         int ramp = int(x * (c + 3) + y * (5 - c)) + 17 * index;
         pixel.channel[c] = (ramp + (bright ? 120 : 0) + int(env_.below(5))) & 0xFF;
+        // a gentler ramp gives coded tiles, and the first tile holds the clear value
+        if (compressed_) {
+          pixel.channel[c] = ((ramp >> 2) + (bright ? 120 : 0) + int(env_.below(2))) & 0xFF;
+          if (x < 8 && y < 8) pixel.channel[c] = (source.descriptor.clear >> (8 * c)) & 0xFF;
+        }
       }
       store(source, x, y, pixel);
     }
   }
+  publish(source);
 }
 
 Upscaler::Pixel Upscaler::diagonal(int i, int j) const {
@@ -186,6 +235,7 @@ bool Upscaler::frame(int index) {
       store(middle, 2 * i + 1, 2 * j + 1, diagonal(i, j));
     }
   }
+  publish(middle);
   if (!bump(middle)) return false;
 
   for (uint32_t y = 0; y < middle.height; y++) {
