@@ -57,32 +57,39 @@ Tests
 
 ``make test-top`` builds one Verilated binary and runs the tests below, each as a separate run with a fixed seed (``--test``, ``--seed``). Every run prints its seed, one result line and a final count. ``make model-unit`` runs the unit tests of the reference model, which need no RTL.
 
-================== ==== ==========================================================================
-Test               Seed Coverage
-================== ==== ==========================================================================
-smoke              1    A quad held on every port and an AXI4-Lite write and read held from reset, so they meet the first clock after the init walk. A dozen quads on one port after a commit.
-registers          2    Reset values of every register and counter, range rules, SLVERR on unmapped addresses with zero read data, ERR_STATUS write-one-to-clear and ``irq``, staging conflicts, a commit of the version alone, byte strobes, and 400 random accesses against the register model.
-random             11   Six surfaces with texel sizes of 1, 2, 4 and 8 bytes on all eight ports, 1,500 quads per port of bilinear footprints, scattered lanes, repeated lanes, partial and empty lane masks and disabled slots. Descriptor commits that swap a slot between two bases, and legal writes of partition mode, way masks (empty ones too), weights, quotas, floors, token buckets and BEAT_CAP, all under traffic. One surface grows to 512 by 256 texels, far beyond an L1.
-random             12   As above with surfaces of at most 176 by 104 texels.
-random             13   As seed 12, with response ready at 30%, ARREADY at 30%, a beat in only half of the clocks and AXI4-Lite responses taken at 30%.
-errors             21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where every sector at or after the failing beat must fail. ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep.
-reset              31   Three resets in mid-traffic with reads, responses and a commit in flight, registers back at reset values afterwards, a reset inside the init walk, and accesses held into the first clock after each walk.
-versions           41   24 bumps between passes over one surface, two of every three with new contents. 30 commits that swap a slot between two bases while four ports issue a quad per clock, with the count of quads accepted within 4 clocks of a B response. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
-wrap               42   A surface read under version 7, 255 bumps without new contents, then new contents committed as version 7 again. The write must be held (STATUS.COMMIT_HELD), answered within 8,192 clocks plus slack, and the surface must then read back new.
-upscaler           51   Three frames of the two-pass upscaler (see below) on ports 6 and 7 while ports 0 to 3 carry random traffic.
-compression        61   A compressed surface with constant, near-constant, coded, raw and boundary tiles (widths 8, 8, 8, 3 coded as 7, and 8, 8, 8, 4 raw), read twice, then new codes under a new version. No read of a constant tile, and every tile read is as long as its code or 8 beats.
-compression-errors 62   Reserved codes 9 to 15, a width of 9 in each channel, payloads longer than their codes, then SLVERR on a metadata read, followed by a clean sweep.
-throughput         71   The throughput target (see Targets).
-stats              81   Statistics against counts that the testbench derives (see Targets), twice, then STATS_CTRL.
-fairness           91   The fairness target with weights 1:1 (``--weight 1``, see Quality of service).
-fairness           92   The fairness target with weights 3:1 (``--weight 3``).
-isolation          93   The isolation target, a run with the streamer and a solo run, each from reset.
-quota              94   Three contexts compete for the 64 entries of one slice with quotas of 20, 40 and 64 and a floor of 16.
-progress-xbar      95   The progress bound of the crossbar, seen at a texture port.
-progress-memory    96   The progress bound of the memory ports.
-================== ==== ==========================================================================
+==================== ==== ==========================================================================
+Test                 Seed Coverage
+==================== ==== ==========================================================================
+smoke                1    A quad held on every port and an AXI4-Lite write and read held from reset, so they meet the first clock after the init walk. A dozen quads on one port after a commit.
+registers            2    Reset values of every register and counter, range rules, SLVERR on unmapped addresses with zero read data, ERR_STATUS write-one-to-clear and ``irq``, staging conflicts, a commit of the version alone, byte strobes, and 400 random accesses against the register model.
+random               11   Six surfaces with texel sizes of 1, 2, 4 and 8 bytes on all eight ports, 1,500 quads per port of bilinear footprints, scattered lanes, repeated lanes, partial and empty lane masks and disabled slots. Descriptor commits that swap a slot between two bases, and legal writes of partition mode, way masks (empty ones too), weights, quotas, floors, token buckets and BEAT_CAP, all under traffic. One surface grows to 512 by 256 texels, far beyond an L1.
+random               12   As above with surfaces of at most 176 by 104 texels.
+random               13   As seed 12, with response ready at 30%, ARREADY at 30%, a beat in only half of the clocks and AXI4-Lite responses taken at 30%.
+errors               21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where every sector at or after the failing beat must fail. ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep.
+reset                31   Three resets in mid-traffic with reads, responses and a commit in flight, registers back at reset values afterwards, a reset inside the init walk, and accesses held into the first clock after each walk.
+versions             41   24 bumps between passes over one surface, two of every three with new contents. 30 commits that swap a slot between two bases while four ports issue a quad per clock, with the count of quads accepted within 4 clocks of a B response. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
+wrap                 42   A surface read under version 7, 255 bumps without new contents, then new contents committed as version 7 again. The write must be held (STATUS.COMMIT_HELD), answered within 8,192 clocks plus slack, and the surface must then read back new.
+upscaler             51   Three frames of the two-pass upscaler (see below) on ports 6 and 7 while ports 0 to 3 carry random traffic.
+compression          61   A compressed surface with constant, near-constant, coded, raw and boundary tiles (widths 8, 8, 8, 3 coded as 7, and 8, 8, 8, 4 raw), read twice, then new codes under a new version. No read of a constant tile, and every tile read is as long as its code or 8 beats.
+compression-errors   62   Reserved codes 9 to 15, a width of 9 in each channel, payloads longer than their codes, then SLVERR on a metadata read, followed by a clean sweep.
+fill-cost            63   The fill-cost target (see Targets).
+random-compressed    14   Three compressed slots, every tile written by the reference encoder with constant, coded and raw tiles all present, beside three raw slots of any texel size, 1,000 quads per port. A compressed slot is swapped between two encoded copies (base and metadata base) under traffic, with the configuration writes of the random test. One compressed surface grows to 400 by 200 texels.
+random-compressed    15   As above with surfaces of at most 160 by 88 texels.
+random-compressed    16   As seed 15, with the backpressure and memory rates of random seed 13.
+upscaler-compressed  52   The upscaler run with both of its surfaces compressed (see below), beside a raw and a compressed surface of other clients.
+throughput           71   The throughput target (see Targets).
+stats                81   Statistics against counts that the testbench derives (see Targets), twice, then STATS_CTRL.
+fairness             91   The fairness target with weights 1:1 (``--weight 1``, see Quality of service).
+fairness             92   The fairness target with weights 3:1 (``--weight 3``).
+isolation            93   The isolation target, a run with the streamer and a solo run, each from reset.
+quota                94   Three contexts compete for the 64 entries of one slice with quotas of 20, 40 and 64 and a floor of 16.
+progress-xbar        95   The progress bound of the crossbar, seen at a texture port.
+progress-memory      96   The progress bound of the memory ports.
+==================== ==== ==========================================================================
 
 The upscaler client follows the access pattern of the two-pass edge-directed interpolation in *An iterative enhanced super-resolution system with edge-dominated interpolation and adaptive enhancements* (section 3, "Two-pass edge-dominated interpolation"). The testbench generates a 24 by 16 source frame of 32-bit pixels. Pass one reads, for every diagonal target, the 2 by 2 known pixels and the eight pixels around them, with mirrored borders, as three quads. The testbench then writes the 48 by 32 intermediate surface (known pixels, diagonal pixels and zeros) into the memory image and commits a new version of its slot. Pass two reads, for every remaining target, its four direct neighbours and eight pixels at a knight's move, again as three quads. Nothing is flushed between the passes, and every sector of both passes is checked.
+
+In upscaler-compressed both surfaces are compressed, and the testbench encodes every tile of a frame with the reference encoder when it writes the frame into the memory image. The source frame then uses a ramp of a quarter of the slope, with noise of one step, and its first tile holds the clear value, so the frames contain constant, coded and raw tiles. The run prints how many tiles of each kind were written and fails if a kind is missing.
 
 Cover points
 ------------
@@ -110,6 +117,8 @@ Staging conflict, version-only commit, strobes         registers
 Failing first, middle and last beat of a merged read   errors
 Configuration writes under load, empty way mask        random
 Constant, coded (codes 1 to 7) and raw tiles           compression
+Compressed and raw slots mixed under traffic           random-compressed, upscaler-compressed
+Compressed slot swapped between two encoded copies     random-compressed
 Reserved code, width above 8, payload too long         compression-errors
 Metadata read error                                    compression-errors
 Intermediate surface read back after its bump          upscaler
@@ -125,7 +134,9 @@ Throughput is measured on an all-hit bilinear trace. Every L1 is first warmed wi
 
 The statistics check runs a directed mix on two contexts, plus disabled-slot quads of one of them, drains, and compares the counters of every context with the testbench's counts. FILL_BYTES must equal 32 times the beats that the memory models returned for that context's surfaces. L1_HITS plus L1_MISSES must equal the distinct sectors of every quad without a descriptor error, L2_HITS plus L2_MISSES must equal L1_MISSES, and after the first pass L1_MISSES and L2_MISSES must be at least the sectors new to each L1 and the tiles fetched. The mix runs a second time on the deltas.
 
-The fill-cost target is not measured by the top-level tests yet. The fairness and isolation targets and the progress bound are described under Quality of service.
+The fill cost is measured on two slots of the same layout at port 0, with no other traffic. One slot is raw and the other compressed, and each tile of the compressed slot is written by the reference encoder (constant, near-constant, coded, raw and boundary tiles) while the raw slot holds its decoded texels at the same offset. Every read returns after exactly 200 clocks, with ARREADY and the beats always ready, and responses are always taken. A sample commits a new version of both slots, so every line and every metadata line misses, and then sends a single-lane quad to a texel of one tile position, first on the raw slot and then on the compressed slot, each after the previous one was answered. Its latency runs from acceptance to the first clock the response is valid. In half of the samples another tile of the same metadata line is read first, so the metadata is resident. The extra cost of a sample is the compressed latency minus the raw latency. The run prints the mean and maximum for resident and missing metadata and per code over 32 samples each, and fails when either maximum is above 4 clocks.
+
+The fairness and isolation targets and the progress bound are described under Quality of service.
 
 =============== ==================================== ============================================= =================
 Target          Required                             Measured                                      Run
@@ -137,10 +148,10 @@ Isolation       L2 hit rate within 2 points of solo  87.50% with the streamer an
 Isolation       p99 latency within 10% of solo       536 clocks against 348 solo (+54.0%)          top-isolation
 Progress, port  at most 221 beats of other reads     200 beats                                     top-progress-memory
 Progress, xbar  at most 23 clocks                    25 clocks                                     top-progress-xbar
-Fill cost       at most 4 clocks more                not measured                                  none
+Fill cost       at most 4 clocks more                not measured, compressed misses fail          top-fill-cost
 =============== ==================================== ============================================= =================
 
-The isolation latency and the crossbar progress bound are missed and both tests are listed in ``dv/known_failures.txt``.
+The isolation latency and the crossbar progress bound are missed and both tests are listed in ``dv/known_failures.txt``. The fill cost cannot be measured until the metadata cache and the decompressor are in the design, which answers every compressed request with an error, so top-fill-cost is listed there too.
 
 Quality of service
 ------------------
@@ -336,6 +347,45 @@ l2-sweep-distance     Two tiles whose line 0 falls in one set are read together 
 
 The slice holds ``s_req_ready`` low 6 and 8 clocks after a last beat, so in l2-merge-late the requests offered there are taken one clock later and those two offsets are not reached at the port.
 
+Compressed surfaces
+~~~~~~~~~~~~~~~~~~~
+
+Compressed requests carry the metadata address and nibble of their tile, and the testbench writes codes and payloads into the memory image with the slice testbench's own encoder (``dv/l2/tile_codec.h``). A compressed request expects the decode of the tile as it stands in the image, so these tests change a tile only while no request of its slot is outstanding and then commit a new version. Besides the checks above, every compressed tile read must be 8 beats, or as long as its code. The memory model accepts a second read under an ID only behind a single metadata beat.
+
+========================= =========================================================================================
+Test                      Stimulus and pass condition
+========================= =========================================================================================
+l2-comp-raw               Four tiles of code 8 on one metadata line: one metadata read and one read per tile.
+l2-comp-coded             One tile of each code 1 to 7 after its metadata line is resident: one read of exactly
+                          ``code`` beats per tile.
+l2-comp-constant          Five constant tiles with their metadata resident: no tile read.
+l2-comp-decode-error      Reserved codes 9 and 15, a payload larger than its code and a width of 9: every request
+                          fails, and a reserved code causes no tile read.
+l2-comp-meta-error        SLVERR on the metadata read of three tiles: all twelve requests fail.
+l2-comp-constant-reads    A constant tile on a cold metadata line: exactly two reads, a 1-beat metadata read and an
+                          8-beat tile read behind it under the same ID. Seven constant tiles of the now resident line:
+                          no AR transfer at all.
+l2-comp-sibling           Line 0 of a tile read under v1, the tile recoded, then line 1 and line 0 under v2: two tile
+                          reads and two metadata reads. Line 0 in flight under v3 (or v5) for 1,500 clocks while line
+                          1 is asked under v4 (or v6, with that version's metadata already resident): two tile reads,
+                          and line 0 of the new version then hits.
+l2-comp-version-race      A metadata read under one version, with a commit of the slot placed from 10 clocks before
+                          its beat to 20 clocks after it in 16 rounds, then two more tiles of the line under the new
+                          version: exactly one metadata read per version, so the raced line never serves the new
+                          version.
+l2-comp-meta-partition    Context 0 reads tiles on four metadata lines, context 1 then streams 500 constant tiles,
+                          each on its own metadata line, and context 0 reads other tiles of its four lines. In shared
+                          mode at least one of the four lines must be read again. Partitioned, with way masks 0x000F
+                          and 0xFFF0, none may be.
+l2-comp-meta-error-shared SLVERR on every read of one metadata line while 30 requests of six tiles wait on it, with
+                          80 raw requests beside them: every compressed request fails, no ID is issued again before
+                          the last beat of its reads, and asking the six tiles again reads the metadata line and each
+                          tile once more.
+l2-comp-reset             Random traffic over two compressed slots (constant, coded and raw tiles) and a raw slot,
+                          reset three times with compressed reads in flight, and a compressed request offered in the
+                          first clock after each walk.
+========================= =========================================================================================
+
 Measured results
 ~~~~~~~~~~~~~~~~
 
@@ -349,6 +399,38 @@ Floor of 16 beside a streaming peer 42 entries for the peer, never blocked
 =================================== ===========================================
 
 The compressed-surface tests are listed as known failures until the metadata cache and decompressor are built. A quota lowered under load is not checked, and mask rewrites under load are checked for data only.
+
+Decompressor unit testbench
+---------------------------
+
+The decompressor testbench in ``dv/decomp`` drives ``ctc_decomp`` and ``ctc_decomp_locate`` side by side through a wrapper (``ctc_decomp_tb``, ``TAG_W`` of 16), with ``dv/checkers/ctc_decomp_chk.sv`` bound when it exists. It plays the MSHR file. For every sector it drives the locator with the tile's kind, sector, code and header widths, reads three beats of the tile from the beat that the locator names, and offers them with the header, the clear value and a random tag. Beats past the bytes that memory returned for the code carry random data, as the fill storage would. Expected values come from the decoder of the reference model (``dv/model/lossless.h``), and every tile is written by the reference encoder or packed with a chosen header.
+
+The locator is also compared with a placement computed from the lossless format. For a coded tile with ``B`` residual bits per texel, the bits of sector ``s`` run from ``48 + 16*s*B`` to ``48 + 16*(s+1)*B - 1``, which gives the first and last beat. A raw sector lies in beats ``2*s`` and ``2*s + 1``. A coded tile cannot be decoded when a width exceeds 8 or its size exceeds ``32 * code``, and a raw or constant tile always can. A coded tile without residual bits has no beat of its own, so its placement is accepted when the last beat is at most two beyond the first and lies within the ``code`` beats that memory returns.
+
+============== ================================================================================
+Check          Rule
+============== ================================================================================
+Data           Each sector equals the reference decode, and ``m_error`` is set exactly when the reference refuses the tile (reserved code, width above 8, payload larger than its code)
+Order          One output per sector taken, in order, with its own ``m_tag``
+Handshakes     ``m_valid`` and its payload held until ``m_ready``
+Latency        With ``m_ready`` always high, a sector is first valid at the output at most 3 clocks after it was taken, and a sector is taken in every clock
+Reset          ``s_ready`` and ``m_valid`` low from the second clock of reset, nothing taken before the reset appears after it
+Progress       A test fails after 2,000 clocks without a transfer while sectors are waiting
+============== ================================================================================
+
+============== ================================================================================
+Test           Stimulus
+============== ================================================================================
+decomp-locate  Every combination of the four header widths (0 to 15 each) for codes 1 to 7 and every sector, and raw and constant sectors, on the locator alone
+decomp-codes   Codes 0 to 15, eight tiles each, every sector in random order, with input and output at 90%
+decomp-widths  Every combination of residual widths 0 to 8 per channel (6,561 tiles) in the smallest code that holds it, or code 7 when none does, then a width of 9 to 15 in each channel
+decomp-misfit  200 random width sets, each in every code from 1 to the smallest that holds it, so all but the last must fail
+decomp-random  3,600 random tiles back to back, one sector or all four, with input and output rates changed every phase from 20% to 100%
+decomp-latency 6,000 sectors with input and output always ready
+decomp-reset   Six resets of 1 to 4 clocks in mid-stream under output backpressure, each followed by a sector offered in the first clock after reset
+============== ================================================================================
+
+``make test-decomp`` builds ``build/decomp/Vdut`` and runs every test on its fixed seed (``build/decomp/Vdut [--seed N] [test ...]``). The target fails with a message naming ``rtl/l2/ctc_decomp.v`` when the decompressor is not in the tree, because a missing design is never counted as a pass.
 
 Known failures
 --------------
