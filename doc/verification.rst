@@ -424,8 +424,8 @@ Test           Stimulus
 decomp-locate  Every combination of the four header widths (0 to 15 each) for codes 1 to 7 and every sector, and raw and constant sectors, on the locator alone
 decomp-codes   Codes 0 to 15, eight tiles each, every sector in random order, with input and output at 90%
 decomp-widths  Every combination of residual widths 0 to 8 per channel (6,561 tiles) in the smallest code that holds it, or code 7 when none does, then a width of 9 to 15 in each channel
-decomp-misfit  200 random width sets, each in every code from 1 to the smallest that holds it, so all but the last must fail
-decomp-random  3,600 random tiles back to back, one sector or all four, with input and output rates changed every phase from 20% to 100%
+decomp-misfit  200 random width sets, each packed in every code from 1 up to the smallest that holds it (at most 7), so only a code that holds the payload decodes
+decomp-random  3,600 random tiles back to back, one sector or all four, with input and output rates changed every phase from 20% to 100%. One single sector in ten is offered as a failed input, which must return ``m_error``
 decomp-latency 6,000 sectors with input and output always ready
 decomp-reset   Six resets of 1 to 4 clocks in mid-stream under output backpressure, each followed by a sector offered in the first clock after reset
 ============== ================================================================================

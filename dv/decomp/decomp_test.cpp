@@ -245,10 +245,11 @@ class DecompBench {
     return encoded_tile(width);
   }
 
-  void queue(const Tile* tile, uint32_t sector) {
+  // a failed input stands for a tile whose read returned an error, whatever its code
+  void queue(const Tile* tile, uint32_t sector, bool failed = false) {
     Job job;
     job.tile = tile;
-    job.kind = kind_of(tile->code);
+    job.kind = failed ? kKindFailed : kind_of(tile->code);
     job.sector = sector;
     job.tag = word() & kTagMask;
     waiting_.push_back(job);
@@ -485,7 +486,7 @@ class DecompBench {
                 uint32_t(dut->m_tag)));
       return;
     }
-    if (!tile.decodable) {
+    if (!tile.decodable || job.kind == kKindFailed) {
       if (!dut->m_error) fail(stimulus + ": expected m_error, seen data (Lossless format)");
       return;
     }
@@ -649,7 +650,7 @@ void test_random(DecompBench& bench) {
       if (bench.chance(0.5)) {
         bench.queue_all_sectors(tile, true);
       } else {
-        bench.queue(tile, bench.below(kSectors));
+        bench.queue(tile, bench.below(kSectors), bench.chance(0.1));
       }
     }
     if (!bench.drain()) bench.fail("sectors still in flight at the end of a phase");
