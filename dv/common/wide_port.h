@@ -4,6 +4,8 @@
 #include <type_traits>
 
 // Verilator ports up to 64 bits are integers, wider ones are arrays of 32-bit words
+namespace wide_port {
+
 template <typename Port>
 uint64_t field(const Port& port, int lsb, int width) {
   if constexpr (std::is_integral<Port>::value) {
@@ -42,12 +44,14 @@ void set_field(Port& port, int lsb, int width, uint64_t value) {
   }
 }
 
+}  // namespace wide_port
+
 // fields of any width, value held as 32-bit words
 template <typename Port>
 void put_bits(Port& port, int lsb, int width, const uint32_t* value) {
   for (int bit = 0; bit < width; bit += 32) {
     int take = width - bit < 32 ? width - bit : 32;
-    set_field(port, lsb + bit, take, value[bit / 32]);
+    wide_port::set_field(port, lsb + bit, take, value[bit / 32]);
   }
 }
 
@@ -55,6 +59,6 @@ template <typename Port>
 void get_bits(const Port& port, int lsb, int width, uint32_t* value) {
   for (int bit = 0; bit < width; bit += 32) {
     int take = width - bit < 32 ? width - bit : 32;
-    value[bit / 32] = static_cast<uint32_t>(field(port, lsb + bit, take));
+    value[bit / 32] = static_cast<uint32_t>(wide_port::field(port, lsb + bit, take));
   }
 }

@@ -15,6 +15,8 @@
 
 namespace {
 
+using wide_port::field;
+
 // input kinds of the decompressor
 constexpr uint32_t kKindRaw = 0;
 constexpr uint32_t kKindCoded = 1;

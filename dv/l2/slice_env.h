@@ -17,6 +17,9 @@
 
 namespace l2 {
 
+using wide_port::field;
+using wide_port::set_field;
+
 struct Field {
   int lsb;
   int width;

@@ -17,6 +17,8 @@
 namespace top {
 
 using namespace ctc;
+using wide_port::field;
+using wide_port::set_field;
 
 constexpr int kPorts = 8;
 constexpr int kSlices = 4;
