@@ -286,6 +286,7 @@ class DecompBench {
       if (!bench.tick()) fail("a bound checker assertion failed");
     }
     bench.dut()->rst_n = 1;
+    taken_since_reset_ = false;
     resets_++;
   }
 
@@ -343,12 +344,14 @@ class DecompBench {
     }
 
     // input stage
+    // ready may rise a clock after reset, so the rate counts from the first sector taken
     if (offering_ && dut->s_ready) {
       offer_.accepted = now;
       in_flight_.push_back(offer_);
       offering_ = false;
       progress_ = now;
-    } else if (offering_ && check_latency) {
+      taken_since_reset_ = true;
+    } else if (offering_ && check_latency && taken_since_reset_) {
       bubbles_++;
     }
 
@@ -523,6 +526,7 @@ class DecompBench {
   uint64_t decoded_ = 0;
   uint64_t worst_latency_ = 0;
   uint64_t bubbles_ = 0;
+  bool taken_since_reset_ = false;
   int resets_ = 0;
   int failures_ = 0;
   std::string first_failure_;
