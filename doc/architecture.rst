@@ -36,6 +36,7 @@ ctc_xbar        ``units/xbar.rst``
 ctc_l2_slice    ``units/l2_slice.rst``
 ctc_l2_tag      ``units/l2_tag.rst``
 ctc_mshr        ``units/mshr.rst``
+ctc_meta_cache  ``units/meta_cache.rst``
 ctc_mem_port    ``units/mem_port.rst``
 =============== =====================
 

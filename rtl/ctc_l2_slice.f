@@ -8,6 +8,7 @@ rtl/l2/ctc_l2_tag_shadow.v
 rtl/l2/ctc_l2_tag_decide.v
 rtl/l2/ctc_l2_tag_data.v
 rtl/l2/ctc_l2_tag.v
+rtl/l2/ctc_meta_cache.v
 rtl/l2/ctc_mshr_cam.v
 rtl/l2/ctc_mshr_quota.v
 rtl/l2/ctc_mshr_retry.v
@@ -15,6 +16,8 @@ rtl/l2/ctc_mshr_targets.v
 rtl/l2/ctc_mshr_reads.v
 rtl/l2/ctc_mshr_fill_store.v
 rtl/l2/ctc_mshr_service.v
+rtl/l2/ctc_mshr_meta.v
+rtl/l2/ctc_mshr_window.v
 rtl/l2/ctc_mshr.v
 rtl/l2/ctc_mem_port_bucket.v
 rtl/l2/ctc_mem_port.v

@@ -8,4 +8,6 @@ rtl/l2/ctc_mshr_targets.v
 rtl/l2/ctc_mshr_reads.v
 rtl/l2/ctc_mshr_fill_store.v
 rtl/l2/ctc_mshr_service.v
+rtl/l2/ctc_mshr_meta.v
+rtl/l2/ctc_mshr_window.v
 rtl/l2/ctc_mshr.v

@@ -1,7 +1,7 @@
 L2 slice
 ========
 
-``ctc_l2_slice`` joins the tag pipeline (``ctc_l2_tag``), the MSHR file (``ctc_mshr``) and the memory port (``ctc_mem_port``) of one slice. Its ports are those of the architecture manual's L2 slice section, and the signals between the three units are the tables given there. The wrapper adds no state of its own apart from the fill output.
+``ctc_l2_slice`` joins the tag pipeline (``ctc_l2_tag``), the MSHR file (``ctc_mshr``, which contains the fill decompressor), the metadata cache (``ctc_meta_cache``) and the memory port (``ctc_mem_port``) of one slice. Its ports are those of the architecture manual's L2 slice section plus the sweep port of the same manual, and the signals between the units are the tables given there and in the MSHR and metadata cache manuals. The wrapper adds no state of its own apart from the fill output.
 
 Connections
 -----------
@@ -13,14 +13,22 @@ crossbar to tag pipeline         ``s_req_*`` drives the tag pipeline directly
 tag pipeline to MSHR file        ``m_miss_*``, ``m_inst_done_*``
 MSHR file to tag pipeline        retried requests and installs (``s_retry_*``, ``s_inst_*``)
 MSHR file to memory port         read requests (``s_rd_*``) and beats (``m_beat_*``)
+MSHR file to metadata cache      lookups (``m_look_*``, answered on ``s_look_*``) and
+                                 installs (``m_meta_inst_*``, answered on
+                                 ``s_meta_inst_done_*``)
+scrubber to metadata cache       ``sweep_valid``, ``sweep_ready``, ``sweep_index``
 memory port to memory            ``m_axi_*``
-configuration                    way masks and partition mode to the tag pipeline, quotas
+configuration                    way masks and partition mode to the tag pipeline and the
+                                 metadata cache, quotas
                                  and floors to the MSHR file, weights, token buckets and
                                  the beat cap to the memory port
-commit broadcast                 tag pipeline (version shadow) and MSHR file
+commit broadcast                 tag pipeline (version shadow), MSHR file and metadata
+                                 cache (its own shadow for the sweep)
 ================================ =========================================================
 
-``ctx_blocked`` and the ``err_*`` pulses come from the MSHR file, ``stat_*`` from the tag pipeline, and ``fill_stat_*`` from the memory port. ``init_done`` is high once both the tag pipeline and the MSHR file have finished their walks.
+``ctx_blocked`` and the ``err_*`` pulses come from the MSHR file, ``stat_*`` from the tag pipeline, and ``fill_stat_*`` from the memory port. ``init_done`` is high once the tag pipeline, the MSHR file and the metadata cache have finished their walks.
+
+The slice's ``sweep_ready`` is the metadata cache's ready. The tag pipeline's sweep port is not connected in the slice yet, so a sweep step reaches only the metadata lines.
 
 Fill output
 -----------

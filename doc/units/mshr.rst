@@ -1,9 +1,37 @@
 MSHR file
 =========
 
-``ctc_mshr`` holds the 64 tile misses of one L2 slice. Every miss from the tag pipeline is accepted in the clock it is offered and then merged into an entry with the same slot, version and tile address, given a new entry, or parked until its context may allocate. Each entry fetches its tile as one 8-beat burst under its own index as AXI ID, keeps the beats in its 256 bytes of fill storage, answers its targets one sector per clock on ``m_fill`` and installs both lines through the tag pipeline. ``init_done`` rises one clock after reset, because reset alone clears every entry.
+``ctc_mshr`` holds the 64 tile misses of one L2 slice. Every miss from the tag pipeline is accepted in the clock it is offered and then merged into an entry with the same slot, version and tile address, given a new entry, or parked until its context may allocate. Each entry fetches its tile under its own index as AXI ID, keeps the beats in its 256 bytes of fill storage, passes every sector it serves through the fill decompressor, answers its targets one sector per clock on ``m_fill`` and installs both lines through the tag pipeline. A compressed entry learns its metadata code from the metadata cache, from a metadata read of its own, or from the read of another entry that needs the same metadata line. ``init_done`` rises one clock after reset, because reset alone clears every entry.
 
-The unit is split into the compare stage (``ctc_mshr_cam``), the quota and floor permission (``ctc_mshr_quota``), the retry store (``ctc_mshr_retry``), the target pool (``ctc_mshr_targets``), the per-context read queues (``ctc_mshr_reads``), the fill storage (``ctc_mshr_fill_store``) and the line service (``ctc_mshr_service``). The entry state and the decision stage are in ``ctc_mshr``. The ports are those of the architecture manual. ``bcast_desc`` is not used, because a broadcast marks entries by slot alone, and ``err_meta_read`` stays low until metadata reads exist.
+The unit is split into the compare stage (``ctc_mshr_cam``), the quota and floor permission (``ctc_mshr_quota``), the retry store (``ctc_mshr_retry``), the target pool (``ctc_mshr_targets``), the per-context read queues (``ctc_mshr_reads``), the metadata lines in flight (``ctc_mshr_meta``), the fill storage and decompressor input (``ctc_mshr_window`` with ``ctc_mshr_fill_store``) and the line service (``ctc_mshr_service``). The entry state and the decision stage are in ``ctc_mshr``. ``bcast_desc`` is not used, because a broadcast marks entries by slot alone.
+
+Ports
+-----
+
+The ports are those of the architecture manual, with these added toward the metadata cache (``ctc_meta_cache``):
+
+====================== === ====== ================================================================
+Signal                 Dir Width  Meaning
+====================== === ====== ================================================================
+m_look_valid           out 1      Lookup of the compressed miss on ``s_miss`` in the same clock
+m_look_line            out 35     Metadata line address, ``CTC_REQ_META_ADDR[39:5]``
+m_look_slot            out 10
+m_look_version         out 8
+m_look_nibble          out 6      ``{CTC_REQ_META_ADDR[4:0], CTC_REQ_META_NIBBLE}``
+s_look_valid           in  1      Three clocks later: the lookup was performed
+s_look_hit             in  1      The line was present
+s_look_code            in  4      The tile's code
+m_meta_inst_valid      out 1      Install of a metadata line read from memory
+m_meta_inst_ready      in  1      Must be high whenever ``m_meta_inst_valid`` is
+m_meta_inst_line       out 35
+m_meta_inst_slot       out 10
+m_meta_inst_version    out 8
+m_meta_inst_ctx        out 3
+m_meta_inst_data       out 256
+m_meta_inst_tag        out 3      Line slot in flight, returned with the answer
+s_meta_inst_done_valid in  1      The install was written, skipped or refused
+s_meta_inst_done_tag   in  3
+====================== === ====== ================================================================
 
 Parameters
 ----------
@@ -16,6 +44,11 @@ RETRY_PTR_W   4       log2 of ``RETRY_DEPTH``
 RETRY_WINDOW  8       Clocks over which sent retries are counted for pacing
 TAG_STAGES    6       Register stages of the tag pipeline a request can occupy
 XBAR_STAGES   2       Crossbar registers after its context arbiter
+LINE_W        35      Metadata line address width
+NIBBLE_W      6       Code position within a metadata line
+CODE_W        4       Metadata code width
+META_SLOTS    8       Metadata lines in flight that other entries can wait on
+META_SLOT_W   3       log2 of ``META_SLOTS``
 ============= ======= ==============================================================
 
 Elaboration fails when ``RETRY_DEPTH`` is below the bound given under Retry store.
@@ -30,8 +63,14 @@ Compare  The miss is registered and its key ``{slot, version, tile}`` is compare
          entries that the CAM can see. The result is registered as a 64-bit match vector.
 Decision The match vector is ANDed with the entries still visible. A miss that is not outdated
          and matches merges. Otherwise it allocates if its context's permission is set and an
-         entry is free, or it is written to its context's retry store.
+         entry is free, or it is written to its context's retry store. A compressed miss is
+         compared with the metadata lines in flight.
+Resolve  The metadata lookup of an allocated compressed entry returns. The entry takes its code,
+         waits on a metadata line in flight, or reads the line itself. Every read the entry
+         needs is put into its context's read queue here, for raw entries too.
 ======== =========================================================================================
+
+A compressed miss is looked up in the metadata cache in the clock it arrives on ``s_miss``, so the answer meets the entry in the Resolve stage. Outdated misses are not looked up. A merged miss does not use the answer.
 
 An entry is visible to the CAM while it is valid, not outdated, not failed and has an install still to do or in flight. An allocation made in the decision stage is not yet in the entry keys that the compare stage reads in the same clock, so the compare stage also compares its miss with the decision stage's key and sets the match bit of the entry being allocated. Two misses on one key in consecutive clocks therefore share an entry. The next free entry is chosen a clock ahead, as the lowest free index excluding the one being allocated.
 
@@ -45,11 +84,16 @@ Field           Bits  Meaning
 =============== ===== ================================================================
 valid           1     Entry in use
 outdated        1     No merges and no installs
-failed          1     Read error or compressed request; targets get errors
-read_queued     1     Waiting in its context's read queue
-read_busy       1     Burst issued, last beat not yet received
-read_done       1     Last beat received
-beats           4     Beats received, which select the fill storage row and bank
+failed          1     Read error, metadata read error or reserved code; targets get errors
+comp            1     Compressed descriptor
+read_queued     1     Waiting in its context's read queue for its tile read
+read_busy       1     Tile read issued, last beat not yet received
+read_count      2     Reads issued under the ID whose last beat has not arrived
+read_done       1     Last beat of the tile read received
+beats           4     Tile beats received, which select the fill storage bank and row
+first_beats     12    First beat of each coded sector, from the header in beat 0
+line0_last      3     Last beat holding bits of line 0 of a coded tile
+clear           32    Clear value of the request, for constant tiles
 pending         9     Targets added and not yet taken on ``m_fill``
 inst_need       2     Line still to be installed
 inst_busy       2     Installs handed to the service path and not yet answered
@@ -58,7 +102,9 @@ tile            32
 ctx             3
 =============== ===== ================================================================
 
-An entry is released when it has no pending targets, no read queued or in flight, no install in flight, and no install still needed unless it is outdated or failed. One entry is released per clock.
+The metadata fields (code, whether it is known, whether the entry reads or waits on a metadata line, the line address and the code position) are kept in ``ctc_mshr_meta``.
+
+An entry is released when it has no pending targets, no read queued, no read under its ID without its last beat, no wait on a metadata line, no install in flight, and no install still needed unless it is outdated or failed. One entry is released per clock.
 
 Quotas and floors
 -----------------
@@ -82,24 +128,61 @@ A target is the L1 number and miss ID of a request, held in a pool of 256 nodes 
 Memory reads
 ------------
 
-An allocated entry of a raw tile joins its context's read queue, a list linked through the entries. A read is presented on ``m_rd`` only for a context whose ``m_rd_ready`` bit is high, chosen round-robin, so every read presented is taken. The read is one 8-beat burst at ``{tile, 8'h00}``. An entry whose request has ``CTC_REQ_COMP`` set is failed at allocation, pulses ``err_decode``, fetches nothing and answers its targets with errors.
+An entry joins its context's read queue, a list linked through the entries, in the Resolve stage. A read is presented on ``m_rd`` only for a context whose ``m_rd_ready`` bit is high, chosen round-robin, so every read presented is taken.
+
+============================================= ===================================================
+Entry                                         Reads under its ID
+============================================= ===================================================
+raw descriptor, or code 8 from the cache      one 8-beat read at ``{tile, 8'h00}``
+code ``n`` from 1 to 7 from the cache         one ``n``-beat read at ``{tile, 8'h00}``
+code 0, or 9 to 15, from the cache            none
+metadata miss, line not in flight             a 1-beat read at ``{line, 5'h00}``, then an 8-beat
+                                              tile read
+metadata miss, line in flight                 one 8-beat tile read
+============================================= ===================================================
+
+An entry that reads its metadata line stays at the head of its queue after the metadata read, so its tile read follows it into the memory port, and the port keeps the order of one context. The two reads return in order because they share the ID, so the first beat under the ID while the metadata read is open is the metadata beat.
+
+Metadata lines in flight
+------------------------
+
+``ctc_mshr_meta`` keeps up to eight metadata lines that are being read, each with its key ``{line, slot, version}``, its context and, once the beat has arrived, its 256 bits. In the Decision stage a compressed miss is compared with the lines in flight, and with the line being registered in the Resolve stage in the same clock. In the Resolve stage the allocated entry:
+
+1. takes the code when the cache hit,
+2. else waits on the matching line and issues its 8-beat tile read at once,
+3. else reads the line itself and registers it in a free place, or reads it without registering when all eight places are used or the entry is outdated.
+
+The metadata beat of an entry is registered, and in the next clock the entry takes its own code from it. A registered line is kept with its data and offered to the metadata cache as an install, unless the entry is outdated or a broadcast of its slot has arrived. Waiting entries take their codes one per clock, the lowest entry first, from the data held in the place. A place is released once its data has arrived, its install has been answered, no entry waits on it, and no miss in the Decision or Resolve stage has matched it. A miss that looked up the cache before the install was written therefore still finds the line.
+
+Waiting entries issue their tile reads as 8-beat reads before they know the code, so a waiting entry's fill does not wait for a second round trip. Their codes normally arrive long before their own beats.
 
 Fill storage
 ------------
 
-Beats are written by RID into two banks of 256 rows by 256 bits (``ctc_ram_1r1w``, eight ``fakeregfile_128x64`` each under ASAP7). Even beats go to one bank and odd beats to the other, in row ``{entry, beats[2:1]}``, so a sector is one row of both banks and a beat write and a sector read proceed in the same clock. Beats of different IDs may interleave in any order.
+Beats are written by RID into four banks of 128 rows by 256 bits (``ctc_ram_1r1w``, four ``fakeregfile_128x64`` each under ASAP7). Beat ``k`` of an entry goes to bank ``k mod 4``, row ``{entry, k[2]}``, so any three consecutive beats lie in three banks and are read in one clock, while a beat write proceeds in the same clock. Beats of different IDs may interleave in any order. The 48-bit header of every entry is written from its first tile beat into a 64 by 48 array, and the four first beats of its coded sectors and the last beat of its line 0 are computed from the header with ``ctc_decomp_locate`` in the same clock.
+
+================= ================================================================================
+Kind              Line ready for service
+================= ================================================================================
+raw               line 0 after four beats, line 1 after the last beat
+coded (1 to 7)    line 0 once the beat after ``line0_last`` is in, line 1 after the last beat
+constant          as soon as the code is known
+failed            as soon as the line has targets
+================= ================================================================================
 
 Service
 -------
 
 A line is ready when both of its sectors have arrived and a list of the line is not empty, or when the whole tile has arrived without error and the line still needs its install. Lines of failed entries are ready as soon as they have targets. A registered 128-bit ready vector feeds a round-robin pick of one line per clock. The pick detaches the line's two lists (a target prepended in the same clock goes with them) and takes the line's install.
 
-Two line slots of 1,024 bits each hold the picked lines. A slot reads each sector it needs once (a sector with targets, or both sectors for an install), one read per clock, and walks its lists one target per clock onto ``m_fill``, older slot first. The same reads give the install data, which is offered on ``m_inst`` once both sectors are in. A slot is freed when its lists are walked, its install is taken and its last target has left ``m_fill``. Targets that merge after the data has arrived form new lists, and the line is picked again and read again. An entry's targets are answered in any order, each exactly once, and the eight targets of one line leave on consecutive clocks while ``m_fill`` is taken.
+Two line slots of 1,024 bits each hold the picked lines. A slot requests each sector it needs once (a sector with targets, or both sectors for an install), one request per clock. ``ctc_mshr_window`` registers the request, chooses the kind (failed, raw, constant or coded) and the first beat of the sector from the entry, reads the three-beat window and the header, and hands them to ``ctc_decomp`` in the next clock. The decoded sector returns to its slot, tagged with the slot's list, at most three clocks later. The slot walks its lists one target per clock onto ``m_fill``, older slot first. The same decoded sectors give the install data, which is offered on ``m_inst`` once both sectors are in, so both lines of a tile are filled from one decode. A slot is freed when its lists are walked, its install is taken and its last target has left ``m_fill``. Targets that merge after the data has arrived form new lists, and the line is picked again and read again. An entry's targets are answered in any order, each exactly once, and the eight targets of one line leave on consecutive clocks while ``m_fill`` is taken.
 
 Errors
 ------
 
-A beat with ``s_beat_error`` fails its entry and pulses ``err_read`` once per read. Every target not yet taken from a list is answered with ``CTC_FILL_ERROR`` set. Installs wait for the whole tile, so a failed tile installs nothing, even when an error arrives after its first line has served targets. A failed entry leaves the CAM at once, so later misses on the tile allocate a new entry and fetch again. The entry is released only after the last beat of its burst.
+A tile beat with ``s_beat_error`` fails its entry and pulses ``err_read`` once per read. Every target not yet taken from a list is answered with ``CTC_FILL_ERROR`` set. Installs wait for the whole tile, so a failed tile installs nothing, even when an error arrives after its first line has served targets. A failed entry leaves the CAM at once, so later misses on the tile allocate a new entry and fetch again. The entry is released only after the last beat of its burst.
+
+An error on the metadata beat fails the entry that read it and every entry waiting on that line, pulses ``err_meta_read``, and installs nothing. The place stays dead, so later misses on the line read it again. A reserved code (9 to 15) fails the entry when the code is learned and pulses ``err_decode``. A payload that does not fit its code is found by the decompressor, which returns the sector with ``m_error``. Its targets are answered with errors, the line's install is dropped, and ``err_decode`` pulses. Every sector of such a tile fails the same way. In every case the entry and its ID are released only after the last beat of every read under the ID.
 
 An install handed to a line slot before a commit of its slot lands is still offered. The tag pipeline refuses it when the version changed, and a commit that keeps the version does not change the line's contents.
 
@@ -116,6 +199,11 @@ single_match                 The decision stage sees at most one matching entry
 targets_conserved            Targets added equal targets served plus targets pending
 pool_bound                   At most 256 targets pending, and a node exists for every add
 free_after_reads             An entry is released only with no read queued or in flight
+free_after_last_beat         An entry is released only after the last beat of every read under its ID
+free_after_metadata          An entry is released only when it waits on no metadata line
+beat_for_open_read           Every beat belongs to a read under its ID that has not ended
+meta_beat_single             A metadata beat is the last beat of its read
+tile_after_meta              A tile read behind a metadata read is the second read under the ID
 free_after_targets           An entry is released with no target or install pending
 quota_kept                   An allocation finds its context below its quota
 floor_kept                   An allocation keeps every other context's reserve reachable
@@ -124,7 +212,5 @@ retry_no_overflow            A park never finds its context's store full
 fill, inst and retry         Valid held and payload stable until taken
 ============================ ==============================================================
 
-Known limits
-------------
+``ctc_mshr_meta_chk`` asserts that every waiting entry and every reading owner points at a live place, that a miss joins only a live place, that metadata installs are always taken and each answer matches an install in flight, and that a waiting entry takes its code only from a place whose data has arrived. ``ctc_mshr_window_chk`` asserts that the decompressor takes every sector it is offered, that no decoded sector appears without a request, and that at most six sectors are between the service and the decoded output.
 
-The metadata cache and decompressor are not built yet, so every compressed request fails with a decode error.

@@ -36,6 +36,12 @@ module ctc_mshr_chk #(
     input logic [     `CTC_MSHR_ENTRIES*KEY_W-1:0] entry_key,
     input logic [                             8:0] pending          [`CTC_MSHR_ENTRIES],
     input logic [                             1:0] inst_busy        [`CTC_MSHR_ENTRIES],
+    input logic [                             1:0] read_count       [`CTC_MSHR_ENTRIES],
+    input logic [           `CTC_MSHR_ENTRIES-1:0] meta_queued,
+    input logic [           `CTC_MSHR_ENTRIES-1:0] meta_busy,
+    input logic [           `CTC_MSHR_ENTRIES-1:0] meta_wait,
+    input logic                                    beat_meta,
+    input logic                                    s_beat_last,
     // decision stage
     input logic                                    s2_valid,
     input logic                                    s2_stale,
@@ -125,6 +131,10 @@ module ctc_mshr_chk #(
   // entry release
   free_after_reads :
   assert property (free_fire |-> !read_queued[free_pick] && !read_busy[free_pick]);
+  free_after_last_beat :
+  assert property (free_fire |-> read_count[free_pick] == '0 && !meta_busy[free_pick]);
+  free_after_metadata :
+  assert property (free_fire |-> !meta_wait[free_pick]);
   free_after_targets :
   assert property (free_fire |-> pending[free_pick] == '0 && inst_busy[free_pick] == '0);
   free_invisible :
@@ -167,7 +177,13 @@ module ctc_mshr_chk #(
   id_not_reissued :
   assert property (m_rd_valid |-> valid[m_rd_id] && read_queued[m_rd_id] && !read_busy[m_rd_id]);
   beat_for_open_read :
-  assert property (s_beat_valid |-> read_busy[s_beat_id]);
+  assert property (s_beat_valid |-> read_count[s_beat_id] != '0);
+  meta_beat_single :
+  assert property (beat_meta |-> s_beat_last);
+  reads_per_id :
+  assert property (valid[m_rd_id] && m_rd_valid |-> read_count[m_rd_id] < 2'd2);
+  tile_after_meta :
+  assert property (m_rd_valid && !meta_queued[m_rd_id] && meta_busy[m_rd_id] |-> read_count[m_rd_id] == 2'd1);
   inst_done_expected :
   assert property (s_inst_done_valid |-> inst_busy[s_inst_done_entry] != '0);
 
@@ -234,6 +250,12 @@ bind ctc_mshr ctc_mshr_chk #(
     .entry_key        (entry_key),
     .pending          (pending_reg),
     .inst_busy        (inst_busy_reg),
+    .read_count       (read_count_reg),
+    .meta_queued      (meta_queued),
+    .meta_busy        (meta_busy),
+    .meta_wait        (meta_wait),
+    .beat_meta        (beat_meta),
+    .s_beat_last      (s_beat_last),
     .s2_valid         (s2_valid),
     .s2_stale         (s2_stale),
     .s2_merge         (s2_merge),
@@ -252,4 +274,142 @@ bind ctc_mshr ctc_mshr_chk #(
     .retry_count      (retry_count),
     .node_available   (node_available),
     .list_nonempty    (list_nonempty)
+);
+
+module ctc_mshr_meta_chk #(
+    parameter SLOTS  = 8,
+    parameter SLOT_W = 3
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [`CTC_MSHR_ENTRIES-1:0] wait_entries,
+    input logic [`CTC_MSHR_ENTRIES-1:0] busy_entries,
+    input logic [`CTC_MSHR_ENTRIES-1:0] owner_entries,
+    input logic [           SLOT_W-1:0] table_of         [`CTC_MSHR_ENTRIES],
+    input logic [            SLOTS-1:0] slot_valid,
+    input logic [            SLOTS-1:0] slot_data,
+    input logic [            SLOTS-1:0] slot_inst,
+    input logic                         r_valid,
+    input logic                         r_register,
+    input logic                         r_join,
+    input logic [           SLOT_W-1:0] r_match_slot,
+    input logic                         m_inst_valid,
+    input logic                         m_inst_ready,
+    input logic                         s_inst_done_valid,
+    input logic [           SLOT_W-1:0] s_inst_done_tag,
+    input logic                         res_valid,
+    input logic [  `CTC_MSHR_IDX_W-1:0] res_entry
+);
+
+  localparam ENTRIES = `CTC_MSHR_ENTRIES;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // every waiting entry points at a live slot
+  logic wait_orphan;
+  logic owner_orphan;
+  always_comb begin
+    wait_orphan  = 1'b0;
+    owner_orphan = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (wait_entries[i] && !slot_valid[table_of[i]]) begin
+        wait_orphan = 1'b1;
+      end
+      if (owner_entries[i] && busy_entries[i] && !slot_valid[table_of[i]]) begin
+        owner_orphan = 1'b1;
+      end
+    end
+  end
+
+  waiter_has_slot :
+  assert property (!wait_orphan);
+  owner_has_slot :
+  assert property (!owner_orphan);
+  wait_excludes_busy :
+  assert property ((wait_entries & busy_entries) == '0);
+  join_live_slot :
+  assert property (r_valid && r_join |-> slot_valid[r_match_slot]);
+  one_outcome :
+  assert property (r_valid |-> !(r_register && r_join));
+  install_taken :
+  assert property (m_inst_valid |-> m_inst_ready);
+  install_done_expected :
+  assert property (s_inst_done_valid |-> slot_inst[s_inst_done_tag] && slot_valid[s_inst_done_tag]);
+  resolve_from_data :
+  assert property (res_valid |-> wait_entries[res_entry] && slot_data[table_of[res_entry]]);
+
+endmodule
+
+bind ctc_mshr_meta ctc_mshr_meta_chk #(
+    .SLOTS (SLOTS),
+    .SLOT_W(SLOT_W)
+) u_ctc_mshr_meta_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .wait_entries     (wait_reg),
+    .busy_entries     (busy_reg),
+    .owner_entries    (owner_reg),
+    .table_of         (table_of_reg),
+    .slot_valid       (slot_valid_reg),
+    .slot_data        (slot_data_reg),
+    .slot_inst        (slot_inst_reg),
+    .r_valid          (r_valid_reg),
+    .r_register       (r_register),
+    .r_join           (r_join),
+    .r_match_slot     (r_match_slot_reg),
+    .m_inst_valid     (m_inst_valid),
+    .m_inst_ready     (m_inst_ready),
+    .s_inst_done_valid(s_inst_done_valid),
+    .s_inst_done_tag  (s_inst_done_tag),
+    .res_valid        (res_valid_reg),
+    .res_entry        (res_entry_reg)
+);
+
+module ctc_mshr_window_chk #(
+    parameter TAG_W = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s_req_valid,
+    input logic decomp_valid,
+    input logic decomp_ready,
+    input logic m_valid
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // sector requests in flight between the service and the decoded output
+  logic [3:0] in_flight;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + 4'(s_req_valid) - 4'(m_valid);
+    end
+  end
+
+  decomp_never_stalls :
+  assert property (decomp_valid |-> decomp_ready);
+  decoded_expected :
+  assert property (m_valid |-> in_flight != '0);
+  decode_latency :
+  assert property (in_flight <= 4'd6);
+
+endmodule
+
+bind ctc_mshr_window ctc_mshr_window_chk #(
+    .TAG_W(TAG_W)
+) u_ctc_mshr_window_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_req_valid (s_req_valid),
+    .decomp_valid(c_valid_reg),
+    .decomp_ready(s_ready),
+    .m_valid     (m_valid)
 );

@@ -32,10 +32,16 @@ constexpr int kReqClear = 30;
 constexpr int kReqTile = 62;
 constexpr int kReqLine = 94;
 constexpr int kReqSector = 95;
+constexpr int kReqMetaAddr = 96;
+constexpr int kReqMetaNibble = 136;
 constexpr int kReqOutdated = 137;
 constexpr int kReqWords = 5;
 
 constexpr int kFillError = 8;
+constexpr uint32_t kClear = 0x5a5a5a5au;
+constexpr uint64_t kMetaBase = 0x2000000000ull;
+constexpr int kLookDelay = 3;
+constexpr int kMetaDoneDelay = 3;
 constexpr int kFillData = 9;
 
 uint8_t memory_byte(uint64_t address) {
@@ -68,6 +74,9 @@ struct Op {
 
 struct Read {
   int id = 0;
+  bool meta = false;
+  int beats = 8;
+  uint64_t addr = 0;
   uint32_t tile = 0;
   int ctx = 0;
   int next_beat = 0;
@@ -144,6 +153,15 @@ class Smoke {
   bool miss_busy_[kL1s][kMissIds] = {};
   std::map<int, Request> outstanding_;
   std::map<int, Read> reads_;
+  std::map<int, Read> behind_;
+  std::map<uint32_t, int> codes_;
+  std::set<uint32_t> meta_resident_;
+  std::set<uint64_t> meta_error_lines_;
+  std::deque<std::pair<bool, uint32_t>> look_pipe_;
+  std::deque<std::pair<uint64_t, int>> meta_done_queue_;
+  std::map<uint64_t, int> meta_read_count_;
+  int meta_installs_ = 0;
+  int err_meta_pulses_ = 0;
   std::deque<InstallDone> done_queue_;
   std::map<uint32_t, int> read_count_;
   std::map<std::pair<uint32_t, int>, int> install_count_;
@@ -175,6 +193,30 @@ class Smoke {
 
   static int key_of(int l1, int miss) { return l1 * kMissIds + miss; }
 
+  // metadata of tile t is nibble t & 1 of byte kMetaBase + t / 2, raw unless the case sets a code
+  static uint64_t meta_addr_of(uint32_t tile) { return kMetaBase + tile / 2; }
+
+  int code_of(uint32_t tile) const {
+    auto found = codes_.find(tile);
+    return found == codes_.end() ? 8 : found->second;
+  }
+
+  uint8_t meta_byte(uint64_t address) const {
+    uint32_t tile = static_cast<uint32_t>((address - kMetaBase) * 2);
+    return static_cast<uint8_t>(code_of(tile) | code_of(tile + 1) << 4);
+  }
+
+  uint8_t expected_byte(uint32_t tile, bool comp, uint64_t address) const {
+    if (comp && code_of(tile) == 0) return static_cast<uint8_t>(kClear >> (8 * (address % 4)));
+    return memory_byte(address);
+  }
+
+  bool error_expected(const Request& request) const {
+    if (error_tiles_.count(request.tile)) return true;
+    if (!request.comp) return false;
+    return code_of(request.tile) > 8 || meta_error_lines_.count(meta_addr_of(request.tile) & ~uint64_t(31));
+  }
+
   void fail(const std::string& message) {
     if (failures_ == 0) first_failure_ = message;
     failures_++;
@@ -198,6 +240,9 @@ class Smoke {
     dut->s_miss_valid = 0;
     dut->s_beat_valid = 0;
     dut->s_inst_done_valid = 0;
+    dut->s_look_valid = 0;
+    dut->s_meta_inst_done_valid = 0;
+    dut->m_meta_inst_ready = 1;
     dut->bcast_valid = 0;
     dut->m_rd_ready = 0;
     dut->m_fill_ready = 0;
@@ -229,10 +274,12 @@ class Smoke {
     put(kReqVersion, 8, request.version);
     put(kReqCtx, 3, request.ctx);
     put(kReqComp, 1, request.comp);
-    put(kReqClear, 32, 0x5a5a5a5au);
+    put(kReqClear, 32, kClear);
     put(kReqTile, 32, request.tile);
     put(kReqLine, 1, request.line);
     put(kReqSector, 1, request.half);
+    put(kReqMetaAddr, 40, meta_addr_of(request.tile));
+    put(kReqMetaNibble, 1, request.tile & 1);
     put(kReqOutdated, 1, request.outdated);
   }
 
@@ -288,7 +335,9 @@ class Smoke {
   }
 
   bool idle() const {
-    if (!outstanding_.empty() || !reads_.empty() || !done_queue_.empty()) return false;
+    if (!outstanding_.empty() || !reads_.empty() || !done_queue_.empty() || !behind_.empty() ||
+        !meta_done_queue_.empty())
+      return false;
     for (const Op& op : pipe_) {
       if (op.valid) return false;
     }
@@ -324,17 +373,21 @@ class Smoke {
       if (!eligible.empty()) {
         beat_read = eligible[bench_.below(static_cast<uint32_t>(eligible.size()))];
         uint32_t beat_words[8];
-        uint64_t base = (static_cast<uint64_t>(beat_read->tile) << 8) + 32u * beat_read->next_beat;
+        uint64_t base = beat_read->addr + 32u * beat_read->next_beat;
         for (int w = 0; w < 8; w++) {
           uint32_t value = 0;
-          for (int b = 0; b < 4; b++) value |= uint32_t(memory_byte(base + 4 * w + b)) << (8 * b);
+          for (int b = 0; b < 4; b++) {
+            uint64_t address = base + 4 * w + b;
+            uint8_t byte = beat_read->meta ? meta_byte(address) : memory_byte(address);
+            value |= uint32_t(byte) << (8 * b);
+          }
           beat_words[w] = value;
         }
         dut->s_beat_valid = 1;
         dut->s_beat_id = beat_read->id;
         for (int w = 0; w < 8; w++) dut->s_beat_data[w] = beat_words[w];
         dut->s_beat_error = beat_read->next_beat == beat_read->error_beat;
-        dut->s_beat_last = beat_read->next_beat == 7;
+        dut->s_beat_last = beat_read->next_beat == beat_read->beats - 1;
       }
     }
 
@@ -343,6 +396,27 @@ class Smoke {
     if (!done_queue_.empty() && done_queue_.front().due <= now) {
       dut->s_inst_done_valid = 1;
       dut->s_inst_done_entry = done_queue_.front().entry;
+    }
+
+    // metadata lookups answer three clocks after they leave, metadata installs a few after
+    dut->s_look_valid = 0;
+    dut->s_look_hit = 0;
+    dut->s_look_code = 0;
+    if (look_pipe_.size() >= size_t(kLookDelay)) {
+      auto look = look_pipe_.front();
+      look_pipe_.pop_front();
+      if (look.first) {
+        dut->s_look_valid = 1;
+        dut->s_look_hit = meta_resident_.count(look.second) ? 1 : 0;
+        dut->s_look_code = code_of(look.second);
+      }
+    }
+    dut->m_meta_inst_ready = 1;
+    dut->s_meta_inst_done_valid = 0;
+    if (!meta_done_queue_.empty() && meta_done_queue_.front().first <= now) {
+      dut->s_meta_inst_done_valid = 1;
+      dut->s_meta_inst_done_tag = meta_done_queue_.front().second;
+      meta_done_queue_.pop_front();
     }
 
     // broadcast
@@ -403,6 +477,12 @@ class Smoke {
     int read_len = dut->m_rd_len;
     if (dut->err_read) err_read_pulses_++;
     if (dut->err_decode) err_decode_pulses_++;
+    if (dut->err_meta_read) err_meta_pulses_++;
+    look_pipe_.push_back({dut->m_look_valid != 0, head.request.tile});
+    if (dut->m_meta_inst_valid) {
+      meta_installs_++;
+      meta_done_queue_.push_back({now + kMetaDoneDelay, static_cast<int>(dut->m_meta_inst_tag)});
+    }
 
     if (getenv("MSHR_TRACE")) {
       if (dut->s_miss_valid) std::printf("%lu miss l1 %d tile %x out %d\n", (unsigned long)now, head.request.l1, head.request.tile, head.outdated);
@@ -421,16 +501,34 @@ class Smoke {
 
     if (beat_read) {
       beat_read->next_beat++;
-      if (beat_read->next_beat == 8) reads_.erase(beat_read->id);
+      if (beat_read->next_beat == beat_read->beats) {
+        int id = beat_read->id;
+        reads_.erase(id);
+        auto second = behind_.find(id);
+        if (second != behind_.end()) {
+          second->second.ready_cycle = std::max<uint64_t>(second->second.ready_cycle, bench_.cycle() + 1);
+          reads_[id] = second->second;
+          behind_.erase(second);
+        }
+      }
     }
 
     if (read_take) {
-      if (read_len != 7) fail("read length");
-      if ((read_addr & 0xff) != 0) fail("read address alignment");
-      if (reads_.count(read_id)) fail("read ID reissued while outstanding");
+      bool meta = read_addr >= kMetaBase;
+      if (meta ? read_len != 0 : read_len != 7) fail("read length");
+      if ((read_addr & (meta ? 0x1f : 0xff)) != 0) fail("read address alignment");
+      bool behind_meta = reads_.count(read_id) && reads_[read_id].meta && !meta && !behind_.count(read_id);
+      if (reads_.count(read_id) && !behind_meta) fail("read ID reissued while outstanding");
       Read read;
       read.id = read_id;
-      read.tile = static_cast<uint32_t>(read_addr >> 8);
+      read.meta = meta;
+      read.beats = read_len + 1;
+      read.addr = read_addr;
+      read.tile = meta ? 0xffffffffu : static_cast<uint32_t>(read_addr >> 8);
+      if (meta) {
+        meta_read_count_[read_addr]++;
+        if (meta_error_lines_.count(read_addr)) read.error_beat = 0;
+      }
       read.ctx = read_ctx;
       read.ready_cycle = bench_.cycle() + latency_min_ + bench_.below(latency_span_);
       auto planned = error_beat_plan_.find(read.tile);
@@ -440,15 +538,19 @@ class Smoke {
       } else if (bench_.chance(error_chance_)) {
         read.error_beat = static_cast<int>(bench_.below(8));
       }
-      if (read.error_beat >= 0) error_tiles_.insert(read.tile);
+      if (read.error_beat >= 0 && !meta) error_tiles_.insert(read.tile);
       auto pause = pause_plan_.find(read.tile);
       if (pause != pause_plan_.end()) {
         read.pause_beat = pause->second.first;
         read.pause_until = bench_.cycle() + pause->second.second;
         pause_plan_.erase(pause);
       }
-      reads_[read_id] = read;
-      read_count_[read.tile]++;
+      if (behind_meta) {
+        behind_[read_id] = read;
+      } else {
+        reads_[read_id] = read;
+      }
+      if (!meta) read_count_[read.tile]++;
       read_ctx_count_[read_ctx]++;
     }
 
@@ -458,7 +560,7 @@ class Smoke {
       uint64_t base = (static_cast<uint64_t>(inst_tile) << 8) + 128u * inst_line;
       for (int b = 0; b < 128; b++) {
         uint8_t seen = static_cast<uint8_t>(inst_words[b / 4] >> (8 * (b % 4)));
-        if (seen != memory_byte(base + b)) {
+        if (seen != expected_byte(inst_tile, codes_.count(inst_tile) != 0, base + b)) {
           fail("install data");
           break;
         }
@@ -483,12 +585,12 @@ class Smoke {
           data[b] = static_cast<uint8_t>(value);
         }
         if (error) {
-          if (!request.comp && !error_tiles_.count(request.tile)) fail("error fill without a failed read");
+          if (!error_expected(request)) fail("error fill without a failed read or a bad code");
         } else {
-          if (request.comp) fail("compressed request answered with data");
+          if (request.comp && error_expected(request)) fail("compressed request answered with data");
           uint64_t base = (static_cast<uint64_t>(request.tile) << 8) + 128u * request.line + 64u * request.half;
           for (int b = 0; b < 64; b++) {
-            if (data[b] != memory_byte(base + b)) {
+            if (data[b] != expected_byte(request.tile, request.comp, base + b)) {
               fail("fill data");
               break;
             }
@@ -547,6 +649,9 @@ class Smoke {
     err_decode_pulses_ = 0;
     comp_issued_ = 0;
     blocked_seen_ = 0;
+    meta_read_count_.clear();
+    meta_installs_ = 0;
+    err_meta_pulses_ = 0;
   }
 
   // eight L1s ask for all four sectors of one tile in consecutive clocks
@@ -662,17 +767,57 @@ class Smoke {
   }
 
   void compressed_test() {
+    // resident metadata: a constant tile reads nothing, a reserved code fails
     clear_counts();
-    uint32_t tile = 0x00555500u;
+    uint32_t constant = 0x00555500u;
+    uint32_t reserved = 0x00555502u;
+    codes_[constant] = 0;
+    codes_[reserved] = 9;
+    meta_resident_.insert(constant);
+    meta_resident_.insert(reserved);
     shadow_[11] = 0;
-    issue(2, 3, 11, 0, tile, 0, 1, true);
-    issue(3, 3, 11, 0, tile, 1, 0, true);
+    issue(2, 3, 11, 0, constant, 0, 1, true);
+    issue(3, 3, 11, 0, constant, 1, 0, true);
+    issue(4, 3, 11, 0, reserved, 1, 1, true);
     bool idle_ok = run_until_idle(2000);
-    bool errors = answer_count_ == 2 && error_count_ == 2;
-    bool no_read = read_count_[tile] == 0;
-    finish_case("compressed_fails_with_decode_error",
-                idle_ok && errors && no_read && err_decode_pulses_ == 2 && install_count_.empty(),
-                "err_decode pulses " + std::to_string(err_decode_pulses_));
+    bool answers = answer_count_ == 3 && error_count_ == 1;
+    bool no_read = read_count_[constant] == 0 && read_count_[reserved] == 0 && meta_read_count_.empty();
+    bool installs = install_count_[{constant, 0}] == 1 && install_count_[{constant, 1}] == 1 &&
+                    !install_count_.count({reserved, 0});
+    finish_case("compressed_resident_metadata", idle_ok && answers && no_read && installs && err_decode_pulses_ > 0,
+                "answers " + std::to_string(answer_count_) + ", errors " + std::to_string(error_count_));
+
+    // missing metadata: one metadata read and the tile read behind it under the same ID, and the
+    // second tile of the line waits on that read
+    clear_counts();
+    uint32_t first = 0x00555600u;
+    uint32_t second = 0x00555601u;
+    codes_[first] = 8;
+    codes_[second] = 0;
+    issue(2, 3, 11, 0, first, 0, 0, true);
+    issue(3, 3, 11, 0, second, 1, 1, true);
+    idle_ok = run_until_idle(4000);
+    uint64_t line = meta_addr_of(first) & ~uint64_t(31);
+    bool one_meta = meta_read_count_.size() == 1 && meta_read_count_[line] == 1;
+    bool tile_reads = read_count_[first] == 1 && read_count_[second] == 1;
+    finish_case("compressed_missing_metadata",
+                idle_ok && one_meta && tile_reads && answer_count_ == 2 && error_count_ == 0 && meta_installs_ == 1,
+                "metadata reads " + std::to_string(meta_read_count_[line]) + ", metadata installs " +
+                    std::to_string(meta_installs_));
+
+    // SLVERR on the metadata read fails every entry waiting on the line and installs nothing
+    clear_counts();
+    uint32_t broken = 0x00555700u;
+    uint32_t neighbour = 0x00555703u;
+    meta_error_lines_.insert(meta_addr_of(broken) & ~uint64_t(31));
+    issue(2, 3, 11, 0, broken, 0, 0, true);
+    issue(5, 3, 11, 0, neighbour, 1, 0, true);
+    idle_ok = run_until_idle(4000);
+    bool failed = answer_count_ == 2 && error_count_ == 2 && err_meta_pulses_ > 0;
+    bool nothing = install_count_.empty() && meta_installs_ == 0;
+    finish_case("compressed_metadata_error", idle_ok && failed && nothing,
+                "errors " + std::to_string(error_count_) + ", err_meta_read pulses " + std::to_string(err_meta_pulses_));
+    meta_error_lines_.clear();
   }
 
   // quota of 4: four reads go out while memory holds the data, the rest wait and retry
@@ -837,6 +982,9 @@ class Smoke {
     }
     outstanding_.clear();
     reads_.clear();
+    behind_.clear();
+    look_pipe_.clear();
+    meta_done_queue_.clear();
     done_queue_.clear();
     error_beat_plan_.clear();
     pause_plan_.clear();

@@ -22,6 +22,9 @@ module ctc_l2_slice (
     output                                    s_req_ready,
     input  [                  `CTC_REQ_W-1:0] s_req_data,
     output [                `CTC_NUM_CTX-1:0] ctx_blocked,
+    input                                     sweep_valid,
+    output                                    sweep_ready,
+    input  [          `CTC_SWEEP_INDEX_W-1:0] sweep_index,
     output                                    m_fill_valid,
     input                                     m_fill_ready,
     output [                 `CTC_FILL_W-1:0] m_fill_data,
@@ -53,6 +56,10 @@ module ctc_l2_slice (
   localparam FILL_SOURCES = 2;
   localparam SOURCE_TAG = 0;
   localparam SOURCE_MSHR = 1;
+  localparam META_LINE_W = `CTC_ADDR_W - 5;
+  localparam META_NIBBLE_W = 6;
+  localparam META_CODE_W = 4;
+  localparam META_SLOT_W = 3;
 
   // tag pipeline
   wire tag_init_done;
@@ -132,51 +139,135 @@ module ctc_l2_slice (
   wire beat_error;
   wire beat_last;
 
-  ctc_mshr u_mshr (
+  // metadata cache
+  wire meta_init_done;
+  wire look_valid;
+  wire [META_LINE_W-1:0] look_line;
+  wire [`CTC_SLOT_W-1:0] look_slot;
+  wire [`CTC_VER_W-1:0] look_version;
+  wire [META_NIBBLE_W-1:0] look_nibble;
+  wire look_result_valid;
+  wire look_hit;
+  wire [META_CODE_W-1:0] look_code;
+  wire meta_inst_valid;
+  wire meta_inst_ready;
+  wire [META_LINE_W-1:0] meta_inst_line;
+  wire [`CTC_SLOT_W-1:0] meta_inst_slot;
+  wire [`CTC_VER_W-1:0] meta_inst_version;
+  wire [`CTC_CTX_W-1:0] meta_inst_ctx;
+  wire [`CTC_AXI_DATA_W-1:0] meta_inst_data;
+  wire [META_SLOT_W-1:0] meta_inst_tag;
+  wire meta_inst_done_valid;
+  wire [META_SLOT_W-1:0] meta_inst_done_tag;
+
+  ctc_meta_cache #(
+      .LINE_W(META_LINE_W),
+      .NIBBLE_W(META_NIBBLE_W),
+      .CODE_W(META_CODE_W),
+      .DONE_TAG_W(META_SLOT_W)
+  ) u_meta_cache (
       .clk              (clk),
       .rst_n            (rst_n),
       .enable           (enable),
-      .init_done        (mshr_init_done),
-      .cfg_quota        (cfg_quota),
-      .cfg_floor        (cfg_floor),
+      .init_done        (meta_init_done),
+      .cfg_part_mode    (cfg_part_mode),
+      .cfg_stereo_a     (cfg_stereo_a),
+      .cfg_stereo_b     (cfg_stereo_b),
+      .cfg_way_mask     (cfg_way_mask),
       .bcast_valid      (bcast_valid),
       .bcast_slot       (bcast_slot),
       .bcast_desc       (bcast_desc),
-      .s_miss_valid     (miss_valid),
-      .s_miss_data      (miss_data),
-      .s_miss_outdated  (miss_outdated),
-      .m_retry_valid    (retry_valid),
-      .m_retry_ready    (retry_ready),
-      .m_retry_data     (retry_data),
-      .m_inst_valid     (inst_valid),
-      .m_inst_ready     (inst_ready),
-      .m_inst_entry     (inst_entry),
-      .m_inst_slot      (inst_slot),
-      .m_inst_version   (inst_version),
-      .m_inst_ctx       (inst_ctx),
-      .m_inst_tile      (inst_tile),
-      .m_inst_line      (inst_line),
-      .m_inst_data      (inst_data),
-      .s_inst_done_valid(inst_done_valid),
-      .s_inst_done_entry(inst_done_entry),
-      .m_fill_valid     (source_valid[SOURCE_MSHR]),
-      .m_fill_ready     (source_ready[SOURCE_MSHR]),
-      .m_fill_data      (mshr_fill_data),
-      .m_rd_valid       (rd_valid),
-      .m_rd_ready       (rd_ready),
-      .m_rd_id          (rd_id),
-      .m_rd_addr        (rd_addr),
-      .m_rd_len         (rd_len),
-      .m_rd_ctx         (rd_ctx),
-      .s_beat_valid     (beat_valid),
-      .s_beat_id        (beat_id),
-      .s_beat_data      (beat_data),
-      .s_beat_error     (beat_error),
-      .s_beat_last      (beat_last),
-      .ctx_blocked      (ctx_blocked),
-      .err_decode       (err_decode),
-      .err_read         (err_read),
-      .err_meta_read    (err_meta_read)
+      .s_look_valid     (look_valid),
+      .s_look_line      (look_line),
+      .s_look_slot      (look_slot),
+      .s_look_version   (look_version),
+      .s_look_nibble    (look_nibble),
+      .m_look_valid     (look_result_valid),
+      .m_look_hit       (look_hit),
+      .m_look_code      (look_code),
+      .s_inst_valid     (meta_inst_valid),
+      .s_inst_ready     (meta_inst_ready),
+      .s_inst_line      (meta_inst_line),
+      .s_inst_slot      (meta_inst_slot),
+      .s_inst_version   (meta_inst_version),
+      .s_inst_ctx       (meta_inst_ctx),
+      .s_inst_data      (meta_inst_data),
+      .s_inst_tag       (meta_inst_tag),
+      .m_inst_done_valid(meta_inst_done_valid),
+      .m_inst_done_tag  (meta_inst_done_tag),
+      .sweep_valid      (sweep_valid),
+      .sweep_ready      (sweep_ready),
+      .sweep_index      (sweep_index)
+  );
+
+  ctc_mshr #(
+      .LINE_W     (META_LINE_W),
+      .NIBBLE_W   (META_NIBBLE_W),
+      .CODE_W     (META_CODE_W),
+      .META_SLOT_W(META_SLOT_W)
+  ) u_mshr (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .enable                (enable),
+      .init_done             (mshr_init_done),
+      .cfg_quota             (cfg_quota),
+      .cfg_floor             (cfg_floor),
+      .bcast_valid           (bcast_valid),
+      .bcast_slot            (bcast_slot),
+      .bcast_desc            (bcast_desc),
+      .s_miss_valid          (miss_valid),
+      .s_miss_data           (miss_data),
+      .s_miss_outdated       (miss_outdated),
+      .m_retry_valid         (retry_valid),
+      .m_retry_ready         (retry_ready),
+      .m_retry_data          (retry_data),
+      .m_inst_valid          (inst_valid),
+      .m_inst_ready          (inst_ready),
+      .m_inst_entry          (inst_entry),
+      .m_inst_slot           (inst_slot),
+      .m_inst_version        (inst_version),
+      .m_inst_ctx            (inst_ctx),
+      .m_inst_tile           (inst_tile),
+      .m_inst_line           (inst_line),
+      .m_inst_data           (inst_data),
+      .s_inst_done_valid     (inst_done_valid),
+      .s_inst_done_entry     (inst_done_entry),
+      .m_fill_valid          (source_valid[SOURCE_MSHR]),
+      .m_fill_ready          (source_ready[SOURCE_MSHR]),
+      .m_fill_data           (mshr_fill_data),
+      .m_rd_valid            (rd_valid),
+      .m_rd_ready            (rd_ready),
+      .m_rd_id               (rd_id),
+      .m_rd_addr             (rd_addr),
+      .m_rd_len              (rd_len),
+      .m_rd_ctx              (rd_ctx),
+      .s_beat_valid          (beat_valid),
+      .s_beat_id             (beat_id),
+      .s_beat_data           (beat_data),
+      .s_beat_error          (beat_error),
+      .s_beat_last           (beat_last),
+      .m_look_valid          (look_valid),
+      .m_look_line           (look_line),
+      .m_look_slot           (look_slot),
+      .m_look_version        (look_version),
+      .m_look_nibble         (look_nibble),
+      .s_look_valid          (look_result_valid),
+      .s_look_hit            (look_hit),
+      .s_look_code           (look_code),
+      .m_meta_inst_valid     (meta_inst_valid),
+      .m_meta_inst_ready     (meta_inst_ready),
+      .m_meta_inst_line      (meta_inst_line),
+      .m_meta_inst_slot      (meta_inst_slot),
+      .m_meta_inst_version   (meta_inst_version),
+      .m_meta_inst_ctx       (meta_inst_ctx),
+      .m_meta_inst_data      (meta_inst_data),
+      .m_meta_inst_tag       (meta_inst_tag),
+      .s_meta_inst_done_valid(meta_inst_done_valid),
+      .s_meta_inst_done_tag  (meta_inst_done_tag),
+      .ctx_blocked           (ctx_blocked),
+      .err_decode            (err_decode),
+      .err_read              (err_read),
+      .err_meta_read         (err_meta_read)
   );
 
   ctc_mem_port u_mem_port (
@@ -217,7 +308,7 @@ module ctc_l2_slice (
       .fill_stat_ctx (fill_stat_ctx)
   );
 
-  assign init_done = tag_init_done && mshr_init_done;
+  assign init_done = tag_init_done && mshr_init_done && meta_init_done;
 
   // fill output
   // A source offered to a stalled register slice stays selected until it is taken, because

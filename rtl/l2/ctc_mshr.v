@@ -5,7 +5,12 @@ module ctc_mshr #(
     parameter XBAR_STAGES  = 2,
     parameter RETRY_DEPTH  = 16,
     parameter RETRY_PTR_W  = 4,
-    parameter RETRY_WINDOW = 8
+    parameter RETRY_WINDOW = 8,
+    parameter LINE_W       = `CTC_ADDR_W - 5,
+    parameter NIBBLE_W     = 6,
+    parameter CODE_W       = 4,
+    parameter META_SLOTS   = 8,
+    parameter META_SLOT_W  = 3
 ) (
     input                                  clk,
     input                                  rst_n,
@@ -47,6 +52,24 @@ module ctc_mshr #(
     input  [          `CTC_AXI_DATA_W-1:0] s_beat_data,
     input                                  s_beat_error,
     input                                  s_beat_last,
+    output                                 m_look_valid,
+    output [                   LINE_W-1:0] m_look_line,
+    output [              `CTC_SLOT_W-1:0] m_look_slot,
+    output [               `CTC_VER_W-1:0] m_look_version,
+    output [                 NIBBLE_W-1:0] m_look_nibble,
+    input                                  s_look_valid,
+    input                                  s_look_hit,
+    input  [                   CODE_W-1:0] s_look_code,
+    output                                 m_meta_inst_valid,
+    input                                  m_meta_inst_ready,
+    output [                   LINE_W-1:0] m_meta_inst_line,
+    output [              `CTC_SLOT_W-1:0] m_meta_inst_slot,
+    output [               `CTC_VER_W-1:0] m_meta_inst_version,
+    output [               `CTC_CTX_W-1:0] m_meta_inst_ctx,
+    output [          `CTC_AXI_DATA_W-1:0] m_meta_inst_data,
+    output [              META_SLOT_W-1:0] m_meta_inst_tag,
+    input                                  s_meta_inst_done_valid,
+    input  [              META_SLOT_W-1:0] s_meta_inst_done_tag,
     output [             `CTC_NUM_CTX-1:0] ctx_blocked,
     output                                 err_decode,
     output                                 err_read,
@@ -61,6 +84,10 @@ module ctc_mshr #(
   localparam PENDING_W = 9;
   localparam BEAT_W = 4;
   localparam [`CTC_AXI_LEN_W-1:0] TILE_LEN = 8'd7;
+  localparam [`CTC_AXI_LEN_W-1:0] META_LEN = 8'd0;
+  localparam [CODE_W-1:0] CODE_CONSTANT = `CTC_META_CONSTANT;
+  localparam [CODE_W-1:0] CODE_RAW = `CTC_META_RAW;
+  localparam [1:0] RAW_LINE0_LAST = 2'd3;
 
   // a blocked context can still park every request it has between the crossbar's
   // arbiter and the decision stage, including one clock of block delay and the retry path
@@ -95,8 +122,16 @@ module ctc_mshr #(
   reg [ENTRIES-1:0] outdated_reg;
   reg [ENTRIES-1:0] failed_reg;
   reg [ENTRIES-1:0] read_queued_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read and metadata activity for the bound checker
   reg [ENTRIES-1:0] read_busy_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [ENTRIES-1:0] read_done_reg;
+  reg [ENTRIES-1:0] comp_reg;
+  reg [1:0] read_count_reg[0:ENTRIES-1];
+  reg [11:0] first_beats_reg[0:ENTRIES-1];
+  reg [2:0] line0_last_reg[0:ENTRIES-1];
+  reg [`CTC_TEXEL_W-1:0] entry_clear_reg[0:ENTRIES-1];
   reg [2*ENTRIES-1:0] inst_need_reg;
   reg [1:0] inst_busy_reg[0:ENTRIES-1];
   reg [BEAT_W-1:0] beats_reg[0:ENTRIES-1];
@@ -132,13 +167,30 @@ module ctc_mshr #(
     inst_done_entry_reg[1] <= inst_done_entry_reg[0];
   end
 
+  // metadata state of the entries
+  wire [ENTRIES-1:0] code_known;
+  wire [ENTRIES*CODE_W-1:0] entry_code;
+  wire [ENTRIES-1:0] long_read;
+  wire [ENTRIES-1:0] meta_queued;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ENTRIES-1:0] meta_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ENTRIES-1:0] meta_wait;
+  wire [ENTRIES-1:0] meta_fail;
+
   // derived entry views
   reg [ENTRIES-1:0] cam_visible;
   reg [ENTRIES*KEY_W-1:0] entry_key;
   reg [ENTRIES-1:0] freeable;
+  reg [ENTRIES-1:0] kind_raw;
+  reg [ENTRIES-1:0] kind_constant;
+  reg [ENTRIES-1:0] kind_coded;
+  reg [ENTRIES-1:0] data_complete;
+  reg [2*ENTRIES-1:0] line_data;
   reg [2*ENTRIES-1:0] inst_ready;
   reg [2*ENTRIES-1:0] line_ready;
   wire [4*ENTRIES-1:0] list_nonempty;
+  reg [CODE_W-1:0] code_view;
   integer i;
 
   always @(*) begin
@@ -147,19 +199,38 @@ module ctc_mshr #(
           ((inst_need_reg[2*i+:2] != 2'b00) || (inst_busy_reg[i] != 2'b00));
       entry_key[i*KEY_W+:KEY_W] = {entry_slot_reg[i], entry_version_reg[i], entry_tile_reg[i]};
       freeable[i] = valid_reg[i] && (pending_reg[i] == {PENDING_W{1'b0}}) &&
-          !read_queued_reg[i] && !read_busy_reg[i] && (inst_busy_reg[i] == 2'b00) &&
+          !read_queued_reg[i] && (read_count_reg[i] == 2'd0) && !meta_wait[i] &&
+          (inst_busy_reg[i] == 2'b00) &&
           ((inst_need_reg[2*i+:2] == 2'b00) || outdated_reg[i] || failed_reg[i]);
+
+      // kind of tile, once its code is known
+      code_view = entry_code[i*CODE_W+:CODE_W];
+      kind_raw[i] = !comp_reg[i] || (code_known[i] && (code_view == CODE_RAW));
+      kind_constant[i] = comp_reg[i] && code_known[i] && (code_view == CODE_CONSTANT);
+      kind_coded[i] = comp_reg[i] && code_known[i] && (code_view != CODE_CONSTANT) &&
+          (code_view < CODE_RAW);
+      data_complete[i] = kind_constant[i] ?
+          (!read_queued_reg[i] && (read_count_reg[i] == 2'd0)) :
+          ((kind_raw[i] || kind_coded[i]) && read_done_reg[i]);
+
+      // a line's bits have arrived
+      line_data[2*i] = kind_constant[i] ||
+          (kind_raw[i] && (beats_reg[i] > {2'b00, RAW_LINE0_LAST})) ||
+          (kind_coded[i] && (beats_reg[i] != {BEAT_W{1'b0}}) &&
+           (beats_reg[i] > {1'b0, line0_last_reg[i]})) ||
+          ((kind_raw[i] || kind_coded[i]) && read_done_reg[i]);
+      line_data[2*i+1] = kind_constant[i] || ((kind_raw[i] || kind_coded[i]) && read_done_reg[i]);
     end
   end
 
   // installs wait for the whole tile, so an error on a later beat still installs nothing
   always @(*) begin
     for (i = 0; i < 2 * ENTRIES; i = i + 1) begin
-      inst_ready[i] = inst_need_reg[i] && read_done_reg[i/2] && !outdated_reg[i/2] &&
+      inst_ready[i] = inst_need_reg[i] && data_complete[i/2] && !outdated_reg[i/2] &&
           !failed_reg[i/2];
       line_ready[i] = valid_reg[i/2] && (
           (failed_reg[i/2] && (list_nonempty[2*i+:2] != 2'b00)) ||
-          (!failed_reg[i/2] && ((i % 2 == 0) ? (beats_reg[i/2] >= 4'd4) : read_done_reg[i/2]) &&
+          (!failed_reg[i/2] && line_data[i] &&
            ((list_nonempty[2*i+:2] != 2'b00) || inst_ready[i])));
     end
   end
@@ -228,7 +299,7 @@ module ctc_mshr #(
   wire [7:0] s2_merge_list = {match_idx, s2_data[`CTC_REQ_LINE], s2_data[`CTC_REQ_SECTOR]};
   wire [7:0] s2_payload = {s2_data[`CTC_REQ_L1], s2_data[`CTC_REQ_MISS_ID]};
 
-  assign fwd_valid = s2_alloc && !s2_stale && !s2_comp;
+  assign fwd_valid = s2_alloc && !s2_stale;
 
   // next free entry, chosen a clock ahead
   reg [IW-1:0] first_free;
@@ -307,41 +378,214 @@ module ctc_mshr #(
       .store_count  (retry_count)
   );
 
+  // resolve stage, where the metadata lookup of an allocation returns
+  reg r_valid_reg;
+  reg r_comp_reg;
+  reg [IW-1:0] r_entry_reg;
+  reg [CW-1:0] r_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_reg <= 1'b0;
+    end else begin
+      r_valid_reg <= s2_alloc;
+    end
+    r_comp_reg  <= s2_comp;
+    r_entry_reg <= free_idx_reg;
+    r_ctx_reg   <= s2_ctx;
+  end
+
+  // metadata lookups leave with the miss, beside the compare stage
+  wire [`CTC_ADDR_W-1:0] miss_meta_addr = s_miss_data[`CTC_REQ_META_ADDR];
+  wire [`CTC_ADDR_W-1:0] s2_meta_addr = s2_data[`CTC_REQ_META_ADDR];
+
+  assign m_look_valid = s_miss_valid && s_miss_data[`CTC_REQ_COMP] && !s_miss_outdated &&
+      !s_miss_data[`CTC_REQ_OUTDATED];
+  assign m_look_line = miss_meta_addr[`CTC_ADDR_W-1:5];
+  assign m_look_slot = s_miss_data[`CTC_REQ_SLOT];
+  assign m_look_version = s_miss_data[`CTC_REQ_VERSION];
+  assign m_look_nibble = {miss_meta_addr[4:0], s_miss_data[`CTC_REQ_META_NIBBLE]};
+
+  wire meta_push;
+  wire issue_meta;
+  wire [LINE_W-1:0] issue_line;
+  wire beat_meta;
+  wire meta_err_decode;
+
+  ctc_mshr_meta #(
+      .LINE_W  (LINE_W),
+      .NIBBLE_W(NIBBLE_W),
+      .CODE_W  (CODE_W),
+      .SLOTS   (META_SLOTS),
+      .SLOT_W  (META_SLOT_W)
+  ) u_meta (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bcast_apply      (bcast_apply_reg),
+      .bcast_slot       (bcast_slot_reg),
+      .d_valid          (s2_valid && s2_comp),
+      .d_line           (s2_meta_addr[`CTC_ADDR_W-1:5]),
+      .d_slot           (s2_data[`CTC_REQ_SLOT]),
+      .d_version        (s2_data[`CTC_REQ_VERSION]),
+      .d_alloc          (s2_alloc),
+      .d_entry          (free_idx_reg),
+      .d_outdated       (s2_stale),
+      .d_ctx            (s2_ctx),
+      .d_nibble         ({s2_meta_addr[4:0], s2_data[`CTC_REQ_META_NIBBLE]}),
+      .look_valid       (s_look_valid),
+      .look_hit         (s_look_hit),
+      .look_code        (s_look_code),
+      .r_push           (meta_push),
+      .entry_outdated   (outdated_reg),
+      .code_known       (code_known),
+      .code             (entry_code),
+      .long_read        (long_read),
+      .meta_queued      (meta_queued),
+      .meta_busy        (meta_busy),
+      .meta_wait        (meta_wait),
+      .fail_set         (meta_fail),
+      .issue_meta       (issue_meta),
+      .issue_entry      (m_rd_id),
+      .issue_line       (issue_line),
+      .s_beat_valid     (s_beat_valid),
+      .s_beat_id        (s_beat_id),
+      .s_beat_data      (s_beat_data),
+      .s_beat_error     (s_beat_error),
+      .beat_meta        (beat_meta),
+      .m_inst_valid     (m_meta_inst_valid),
+      .m_inst_ready     (m_meta_inst_ready),
+      .m_inst_line      (m_meta_inst_line),
+      .m_inst_slot      (m_meta_inst_slot),
+      .m_inst_version   (m_meta_inst_version),
+      .m_inst_ctx       (m_meta_inst_ctx),
+      .m_inst_data      (m_meta_inst_data),
+      .m_inst_tag       (m_meta_inst_tag),
+      .s_inst_done_valid(s_meta_inst_done_valid),
+      .s_inst_done_tag  (s_meta_inst_done_tag),
+      .err_decode       (meta_err_decode),
+      .err_meta_read    (err_meta_read)
+  );
+
   // memory reads
+  // An entry whose metadata missed reads the metadata line first and the tile behind it, both
+  // under its own ID, so the queue keeps the entry at its head for the second read.
   wire read_issue;
+  wire r_push = r_valid_reg && (!r_comp_reg || meta_push);
 
   ctc_mshr_reads u_reads (
       .clk       (clk),
       .rst_n     (rst_n),
       .enable    (enable),
-      .push_valid(s2_alloc && !s2_comp),
-      .push_entry(free_idx_reg),
-      .push_ctx  (s2_ctx),
+      .push_valid(r_push),
+      .push_entry(r_entry_reg),
+      .push_ctx  (r_ctx_reg),
       .m_rd_ready(m_rd_ready),
+      .pop_hold  (meta_queued[m_rd_id]),
       .m_rd_valid(read_issue),
       .m_rd_id   (m_rd_id),
       .m_rd_ctx  (m_rd_ctx)
   );
 
+  assign issue_meta = read_issue && meta_queued[m_rd_id];
+  wire issue_tile = read_issue && !meta_queued[m_rd_id];
+  wire [CODE_W-1:0] issue_code = entry_code[m_rd_id*CODE_W+:CODE_W];
+  wire issue_short = comp_reg[m_rd_id] && code_known[m_rd_id] && !long_read[m_rd_id] &&
+      (issue_code != CODE_CONSTANT) && (issue_code < CODE_RAW);
+
   assign m_rd_valid = read_issue;
-  assign m_rd_addr  = {entry_tile_reg[m_rd_id], 8'h00};
-  assign m_rd_len   = TILE_LEN;
+  assign m_rd_addr = issue_meta ? {issue_line, 5'd0} : {entry_tile_reg[m_rd_id], 8'h00};
+  assign m_rd_len = issue_meta ? META_LEN :
+      issue_short ? {{(`CTC_AXI_LEN_W - CODE_W) {1'b0}}, issue_code - 1'b1} : TILE_LEN;
 
-  // fill storage
+  // tile beats
   wire [BEAT_W-1:0] beat_count = beats_reg[s_beat_id];
-  wire read_valid;
-  wire [7:0] read_row;
-  wire [`CTC_SECTOR_W-1:0] read_data;
+  wire beat_tile = s_beat_valid && !beat_meta;
+  wire beat_first = beat_tile && (beat_count == {BEAT_W{1'b0}});
+  wire [15:0] beat_widths = s_beat_data[47:32];
+  wire [11:0] beat_first_beats;
+  wire [2:0] beat_line0_last;
 
-  ctc_mshr_fill_store u_store (
-      .clk        (clk),
-      .write_valid(s_beat_valid),
-      .write_row  ({s_beat_id, beat_count[2:1]}),
-      .write_odd  (beat_count[0]),
-      .write_data (s_beat_data),
-      .read_valid (read_valid),
-      .read_row   (read_row),
-      .read_data  (read_data)
+  genvar sector;
+  generate
+    for (sector = 0; sector < 4; sector = sector + 1) begin : g_locate
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2:0] last_beat;
+      wire locate_error;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ctc_decomp_locate u_locate (
+          .kind      (`CTC_DECOMP_CODED),
+          .sector    (sector[1:0]),
+          .code      (CODE_RAW - 1'b1),
+          .widths    (beat_widths),
+          .first_beat(beat_first_beats[3*sector+:3]),
+          .last_beat (last_beat),
+          .error     (locate_error)
+      );
+
+      if (sector == 1) begin : g_line0
+        assign beat_line0_last = last_beat;
+      end
+    end
+  endgenerate
+
+  // sector window for the decompressor
+  wire read_valid;
+  wire [IW-1:0] read_entry;
+  wire [1:0] read_sector;
+  wire [1:0] read_list;
+  wire [IW-1:0] window_entry;
+  wire [1:0] window_sector;
+  reg [`CTC_DECOMP_KIND_W-1:0] window_kind;
+  reg [2:0] window_first;
+  wire decoded_valid;
+  wire [`CTC_SECTOR_W-1:0] decoded_data;
+  wire decoded_error;
+  wire [2:0] decoded_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // checked by the bound checker
+  wire decomp_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    if (failed_reg[window_entry]) begin
+      window_kind = `CTC_DECOMP_FAILED;
+    end else if (kind_raw[window_entry]) begin
+      window_kind = `CTC_DECOMP_RAW;
+    end else if (kind_constant[window_entry]) begin
+      window_kind = `CTC_DECOMP_CONSTANT;
+    end else begin
+      window_kind = `CTC_DECOMP_CODED;
+    end
+    window_first = kind_raw[window_entry] ? {window_sector, 1'b0} :
+        first_beats_reg[window_entry][3*window_sector+:3];
+  end
+
+  ctc_mshr_window #(
+      .CODE_W(CODE_W),
+      .TAG_W (2)
+  ) u_window (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_valid (beat_tile),
+      .write_entry (s_beat_id),
+      .write_beat  (beat_count[2:0]),
+      .write_data  (s_beat_data),
+      .s_req_valid (read_valid),
+      .s_req_entry (read_entry),
+      .s_req_sector(read_sector),
+      .s_req_tag   (read_list),
+      .look_entry  (window_entry),
+      .look_sector (window_sector),
+      .look_kind   (window_kind),
+      .look_code   (entry_code[window_entry*CODE_W+:CODE_W]),
+      .look_clear  (entry_clear_reg[window_entry]),
+      .look_first  (window_first),
+      .m_valid     (decoded_valid),
+      .m_data      (decoded_data),
+      .m_error     (decoded_error),
+      .m_tag       (decoded_tag),
+      .s_ready     (decomp_ready)
   );
 
   // targets and service
@@ -357,6 +601,8 @@ module ctc_mshr #(
   wire [7:0] release_node;
   wire fill_done_valid;
   wire [IW-1:0] fill_done_entry;
+  wire inst_drop_valid;
+  wire [IW-1:0] inst_drop_entry;
   /* verilator lint_off UNUSEDSIGNAL */
   // checked by the bound checker
   wire node_available;
@@ -401,8 +647,13 @@ module ctc_mshr #(
       .release_node   (release_node),
       .entry_failed   (failed_reg),
       .read_valid     (read_valid),
-      .read_row       (read_row),
-      .read_data      (read_data),
+      .read_entry     (read_entry),
+      .read_sector    (read_sector),
+      .read_list      (read_list),
+      .decoded_valid  (decoded_valid),
+      .decoded_list   (decoded_tag[1:0]),
+      .decoded_data   (decoded_data),
+      .decoded_error  (decoded_error),
       .m_fill_valid   (m_fill_valid),
       .m_fill_ready   (m_fill_ready),
       .m_fill_data    (m_fill_data),
@@ -412,7 +663,9 @@ module ctc_mshr #(
       .m_inst_ready   (m_inst_ready),
       .m_inst_entry   (m_inst_entry),
       .m_inst_line    (m_inst_line),
-      .m_inst_data    (m_inst_data)
+      .m_inst_data    (m_inst_data),
+      .inst_drop_valid(inst_drop_valid),
+      .inst_drop_entry(inst_drop_entry)
   );
 
   assign m_inst_slot    = entry_slot_reg[m_inst_entry];
@@ -431,11 +684,13 @@ module ctc_mshr #(
       read_queued_reg <= {ENTRIES{1'b0}};
       read_busy_reg   <= {ENTRIES{1'b0}};
       read_done_reg   <= {ENTRIES{1'b0}};
+      comp_reg        <= {ENTRIES{1'b0}};
       inst_need_reg   <= {2 * ENTRIES{1'b0}};
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        inst_busy_reg[i] <= 2'b00;
-        beats_reg[i]     <= {BEAT_W{1'b0}};
-        pending_reg[i]   <= {PENDING_W{1'b0}};
+        inst_busy_reg[i]  <= 2'b00;
+        beats_reg[i]      <= {BEAT_W{1'b0}};
+        pending_reg[i]    <= {PENDING_W{1'b0}};
+        read_count_reg[i] <= 2'd0;
       end
       free_idx_reg <= {IW{1'b0}};
       free_any_reg <= 1'b0;
@@ -449,6 +704,9 @@ module ctc_mshr #(
         end
       end
 
+      // metadata failures, ahead of the per-entry writes below
+      failed_reg <= failed_reg | meta_fail;
+
       // release
       if (free_fire) begin
         valid_reg[free_pick] <= 1'b0;
@@ -458,25 +716,37 @@ module ctc_mshr #(
       if (s2_alloc) begin
         valid_reg[free_idx_reg] <= 1'b1;
         outdated_reg[free_idx_reg] <= s2_stale;
-        failed_reg[free_idx_reg] <= s2_comp;
-        read_queued_reg[free_idx_reg] <= !s2_comp;
+        failed_reg[free_idx_reg] <= 1'b0;
+        comp_reg[free_idx_reg] <= s2_comp;
         read_done_reg[free_idx_reg] <= 1'b0;
-        inst_need_reg[2*free_idx_reg+:2] <= (s2_stale || s2_comp) ? 2'b00 : 2'b11;
+        inst_need_reg[2*free_idx_reg+:2] <= s2_stale ? 2'b00 : 2'b11;
         beats_reg[free_idx_reg] <= {BEAT_W{1'b0}};
       end
 
-      // read issue
-      if (read_issue) begin
+      // read queue and issue
+      if (r_push) begin
+        read_queued_reg[r_entry_reg] <= 1'b1;
+      end
+      if (issue_tile) begin
         read_queued_reg[m_rd_id] <= 1'b0;
         read_busy_reg[m_rd_id]   <= 1'b1;
       end
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if ((read_issue && m_rd_id == i[IW-1:0]) &&
+            !(s_beat_valid && s_beat_last && s_beat_id == i[IW-1:0])) begin
+          read_count_reg[i] <= read_count_reg[i] + 1'b1;
+        end else if (!(read_issue && m_rd_id == i[IW-1:0]) &&
+                     (s_beat_valid && s_beat_last && s_beat_id == i[IW-1:0])) begin
+          read_count_reg[i] <= read_count_reg[i] - 1'b1;
+        end
+      end
 
       // beats
-      if (s_beat_valid) begin
+      if (s_beat_valid && s_beat_error) begin
+        failed_reg[s_beat_id] <= 1'b1;
+      end
+      if (beat_tile) begin
         beats_reg[s_beat_id] <= beat_count + 1'b1;
-        if (s_beat_error) begin
-          failed_reg[s_beat_id] <= 1'b1;
-        end
         if (s_beat_last) begin
           read_busy_reg[s_beat_id] <= 1'b0;
           read_done_reg[s_beat_id] <= 1'b1;
@@ -488,13 +758,10 @@ module ctc_mshr #(
         inst_need_reg[pick_line] <= 1'b0;
       end
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if ((pick_inst_taken && pick_entry == i[IW-1:0]) &&
-            !(inst_done_valid && inst_done_entry == i[IW-1:0])) begin
-          inst_busy_reg[i] <= inst_busy_reg[i] + 1'b1;
-        end else if (!(pick_inst_taken && pick_entry == i[IW-1:0]) &&
-                     (inst_done_valid && inst_done_entry == i[IW-1:0])) begin
-          inst_busy_reg[i] <= inst_busy_reg[i] - 1'b1;
-        end
+        inst_busy_reg[i] <= inst_busy_reg[i] +
+            {1'b0, pick_inst_taken && (pick_entry == i[IW-1:0])} -
+            {1'b0, inst_done_valid && (inst_done_entry == i[IW-1:0])} -
+            {1'b0, inst_drop_valid && (inst_drop_entry == i[IW-1:0])};
       end
 
       // targets
@@ -522,6 +789,11 @@ module ctc_mshr #(
       entry_version_reg[free_idx_reg] <= s2_data[`CTC_REQ_VERSION];
       entry_tile_reg[free_idx_reg]    <= s2_data[`CTC_REQ_TILE];
       entry_ctx_reg[free_idx_reg]     <= s2_ctx;
+      entry_clear_reg[free_idx_reg]   <= s2_data[`CTC_REQ_CLEAR];
+    end
+    if (beat_first) begin
+      first_beats_reg[s_beat_id] <= beat_first_beats;
+      line0_last_reg[s_beat_id]  <= beat_line0_last;
     end
   end
 
@@ -533,14 +805,13 @@ module ctc_mshr #(
       err_read_reg   <= 1'b0;
     end else begin
       init_done_reg  <= 1'b1;
-      err_decode_reg <= s2_alloc && s2_comp;
-      err_read_reg   <= s_beat_valid && s_beat_error && !failed_reg[s_beat_id];
+      err_decode_reg <= meta_err_decode || (decoded_valid && decoded_error && decoded_tag[2]);
+      err_read_reg   <= beat_tile && s_beat_error && !failed_reg[s_beat_id];
     end
   end
 
-  assign init_done     = init_done_reg;
-  assign err_decode    = err_decode_reg;
-  assign err_read      = err_read_reg;
-  assign err_meta_read = 1'b0;
+  assign init_done  = init_done_reg;
+  assign err_decode = err_decode_reg;
+  assign err_read   = err_read_reg;
 
 endmodule

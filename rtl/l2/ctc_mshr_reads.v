@@ -8,6 +8,7 @@ module ctc_mshr_reads (
     input  [`CTC_MSHR_IDX_W-1:0] push_entry,
     input  [     `CTC_CTX_W-1:0] push_ctx,
     input  [   `CTC_NUM_CTX-1:0] m_rd_ready,
+    input                        pop_hold,
     output                       m_rd_valid,
     output [`CTC_MSHR_IDX_W-1:0] m_rd_id,
     output [     `CTC_CTX_W-1:0] m_rd_ctx
@@ -47,7 +48,8 @@ module ctc_mshr_reads (
   );
 
   // a read is shown only for a context whose port queue is ready, so it always goes
-  wire pop = grant_valid;
+  // the head stays for a second read under the same ID while pop_hold is high
+  wire pop = grant_valid && !pop_hold;
   wire pop_last = head_reg[grant_idx] == tail_reg[grant_idx];
 
   always @(posedge clk) begin

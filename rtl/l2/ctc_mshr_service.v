@@ -18,8 +18,13 @@ module ctc_mshr_service (
     output [                    7:0] release_node,
     input  [  `CTC_MSHR_ENTRIES-1:0] entry_failed,
     output                           read_valid,
-    output [                    7:0] read_row,
-    input  [      `CTC_SECTOR_W-1:0] read_data,
+    output [    `CTC_MSHR_IDX_W-1:0] read_entry,
+    output [                    1:0] read_sector,
+    output [                    1:0] read_list,
+    input                            decoded_valid,
+    input  [                    1:0] decoded_list,
+    input  [      `CTC_SECTOR_W-1:0] decoded_data,
+    input                            decoded_error,
     output                           m_fill_valid,
     input                            m_fill_ready,
     output [        `CTC_FILL_W-1:0] m_fill_data,
@@ -29,7 +34,9 @@ module ctc_mshr_service (
     input                            m_inst_ready,
     output [    `CTC_MSHR_IDX_W-1:0] m_inst_entry,
     output                           m_inst_line,
-    output [        `CTC_LINE_W-1:0] m_inst_data
+    output [        `CTC_LINE_W-1:0] m_inst_data,
+    output                           inst_drop_valid,
+    output [    `CTC_MSHR_IDX_W-1:0] inst_drop_entry
 );
 
   localparam LINES = 2 * `CTC_MSHR_ENTRIES;
@@ -45,14 +52,13 @@ module ctc_mshr_service (
   reg [3:0] present_reg;
   reg [7:0] head_reg[0:3];
   reg [3:0] loaded_reg;
+  reg [3:0] bad_reg;
   reg [SW-1:0] buffer_reg[0:3];
   reg older_reg;
 
   // sector reads
   reg second_valid_reg;
   reg second_slot_reg;
-  reg inflight_valid_reg;
-  reg [1:0] inflight_list_reg;
 
   // fill output
   reg fill_valid_reg;
@@ -133,7 +139,7 @@ module ctc_mshr_service (
   wire walk_slot = walk_list[1];
   wire fill_free = !fill_valid_reg || m_fill_ready;
   wire walk_fire = walk_any && fill_free;
-  wire walk_error = failed_reg[walk_slot] || entry_failed[entry_reg[walk_slot]];
+  wire walk_error = failed_reg[walk_slot] || entry_failed[entry_reg[walk_slot]] || bad_reg[walk_list];
 
   assign walk_node = head_reg[walk_list];
   assign release_valid = walk_fire;
@@ -143,7 +149,9 @@ module ctc_mshr_service (
   wire inst_slot = (busy_reg[older_reg] && inst_reg[older_reg]) ? older_reg : !older_reg;
   wire inst_show = busy_reg[inst_slot] && inst_reg[inst_slot] &&
       loaded_reg[{inst_slot, 1'b0}] && loaded_reg[{inst_slot, 1'b1}];
-  wire inst_take = inst_show && m_inst_ready;
+  wire inst_bad = bad_reg[{inst_slot, 1'b0}] || bad_reg[{inst_slot, 1'b1}];
+  wire inst_drop = inst_show && inst_bad;
+  wire inst_take = (inst_show && !inst_bad && m_inst_ready) || inst_drop;
 
   // slot release
   reg [1:0] release_slot;
@@ -159,13 +167,12 @@ module ctc_mshr_service (
   // slot state
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg           <= 2'b00;
-      inst_reg           <= 2'b00;
-      present_reg        <= 4'b0000;
-      loaded_reg         <= 4'b0000;
-      older_reg          <= 1'b0;
-      second_valid_reg   <= 1'b0;
-      inflight_valid_reg <= 1'b0;
+      busy_reg         <= 2'b00;
+      inst_reg         <= 2'b00;
+      present_reg      <= 4'b0000;
+      loaded_reg       <= 4'b0000;
+      older_reg        <= 1'b0;
+      second_valid_reg <= 1'b0;
     end else begin
       busy_reg <= busy_next;
 
@@ -195,12 +202,11 @@ module ctc_mshr_service (
         inst_reg[inst_slot] <= 1'b0;
       end
 
-      if (inflight_valid_reg) begin
-        loaded_reg[inflight_list_reg] <= 1'b1;
+      if (decoded_valid) begin
+        loaded_reg[decoded_list] <= 1'b1;
       end
 
-      second_valid_reg   <= slot_alloc && need_read[0] && need_read[1];
-      inflight_valid_reg <= read_valid;
+      second_valid_reg <= slot_alloc && need_read[0] && need_read[1];
     end
   end
 
@@ -212,22 +218,23 @@ module ctc_mshr_service (
       head_reg[{free_slot, 1'b0}] <= detach_head[7:0];
       head_reg[{free_slot, 1'b1}] <= detach_head[15:8];
       second_slot_reg <= free_slot;
+      bad_reg[{free_slot, 1'b0}] <= 1'b0;
+      bad_reg[{free_slot, 1'b1}] <= 1'b0;
     end
     if (walk_fire) begin
       head_reg[walk_list] <= walk_next;
     end
-    if (read_valid) begin
-      inflight_list_reg <= second_valid_reg ? {second_slot_reg, 1'b1} : {free_slot, !need_read[0]};
-    end
-    if (inflight_valid_reg) begin
-      buffer_reg[inflight_list_reg] <= read_data;
+    if (decoded_valid) begin
+      buffer_reg[decoded_list] <= decoded_data;
+      bad_reg[decoded_list] <= decoded_error;
     end
   end
 
   assign read_valid = second_valid_reg || (slot_alloc && (need_read != 2'b00));
-  assign read_row = second_valid_reg ?
-      {entry_reg[second_slot_reg], line_reg[second_slot_reg], 1'b1} :
-      {grant_idx, !need_read[0]};
+  assign read_entry = second_valid_reg ? entry_reg[second_slot_reg] : grant_idx[6:1];
+  assign read_sector = second_valid_reg ? {line_reg[second_slot_reg], 1'b1} :
+      {grant_idx[0], !need_read[0]};
+  assign read_list = second_valid_reg ? {second_slot_reg, 1'b1} : {free_slot, !need_read[0]};
 
   // fill output
   always @(posedge clk) begin
@@ -253,9 +260,11 @@ module ctc_mshr_service (
   assign fill_done_valid = fill_valid_reg && m_fill_ready;
   assign fill_done_entry = fill_entry_reg;
 
-  assign m_inst_valid = inst_show;
+  assign m_inst_valid = inst_show && !inst_bad;
   assign m_inst_entry = entry_reg[inst_slot];
   assign m_inst_line = line_reg[inst_slot];
   assign m_inst_data = {buffer_reg[{inst_slot, 1'b1}], buffer_reg[{inst_slot, 1'b0}]};
+  assign inst_drop_valid = inst_drop;
+  assign inst_drop_entry = entry_reg[inst_slot];
 
 endmodule

@@ -1,0 +1,130 @@
+`include "ctc_defs.vh"
+
+module ctc_mshr_window #(
+    parameter CODE_W = 4,
+    parameter TAG_W  = 2
+) (
+    input                           clk,
+    input                           rst_n,
+    // beats
+    input                           write_valid,
+    input  [   `CTC_MSHR_IDX_W-1:0] write_entry,
+    input  [                   2:0] write_beat,
+    input  [   `CTC_AXI_DATA_W-1:0] write_data,
+    // sector requests from the service
+    input                           s_req_valid,
+    input  [   `CTC_MSHR_IDX_W-1:0] s_req_entry,
+    input  [                   1:0] s_req_sector,
+    input  [             TAG_W-1:0] s_req_tag,
+    // entry fields of the registered request
+    output [   `CTC_MSHR_IDX_W-1:0] look_entry,
+    output [                   1:0] look_sector,
+    input  [`CTC_DECOMP_KIND_W-1:0] look_kind,
+    input  [            CODE_W-1:0] look_code,
+    input  [      `CTC_TEXEL_W-1:0] look_clear,
+    input  [                   2:0] look_first,
+    // decoded sectors
+    output                          m_valid,
+    output [     `CTC_SECTOR_W-1:0] m_data,
+    output                          m_error,
+    output [               TAG_W:0] m_tag,
+    output                          s_ready
+);
+
+  localparam HEADER_W = `CTC_DECOMP_HEADER_W;
+
+  // request register
+  reg b_valid_reg;
+  reg [`CTC_MSHR_IDX_W-1:0] b_entry_reg;
+  reg [1:0] b_sector_reg;
+  reg [TAG_W-1:0] b_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= s_req_valid;
+    end
+    b_entry_reg  <= s_req_entry;
+    b_sector_reg <= s_req_sector;
+    b_tag_reg    <= s_req_tag;
+  end
+
+  assign look_entry  = b_entry_reg;
+  assign look_sector = b_sector_reg;
+
+  // fill storage and headers
+  wire write_header = write_valid && (write_beat == 3'd0);
+  wire [`CTC_DECOMP_WINDOW_W-1:0] window;
+  wire [HEADER_W-1:0] header;
+
+  ctc_mshr_fill_store u_store (
+      .clk        (clk),
+      .write_valid(write_valid),
+      .write_entry(write_entry),
+      .write_beat (write_beat),
+      .write_data (write_data),
+      .read_valid (b_valid_reg),
+      .read_entry (b_entry_reg),
+      .read_first (look_first),
+      .read_window(window)
+  );
+
+  ctc_ram_1r1w #(
+      .WIDTH (HEADER_W),
+      .DEPTH (`CTC_MSHR_ENTRIES),
+      .ADDR_W(`CTC_MSHR_IDX_W)
+  ) u_headers (
+      .clk  (clk),
+      .we   (write_header),
+      .waddr(write_entry),
+      .wdata(write_data[HEADER_W-1:0]),
+      .re   (b_valid_reg),
+      .raddr(b_entry_reg),
+      .rdata(header)
+  );
+
+  // decoder input
+  reg c_valid_reg;
+  reg [`CTC_DECOMP_KIND_W-1:0] c_kind_reg;
+  reg [CODE_W-1:0] c_code_reg;
+  reg [`CTC_TEXEL_W-1:0] c_clear_reg;
+  reg [1:0] c_sector_reg;
+  reg [TAG_W:0] c_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid_reg <= 1'b0;
+    end else begin
+      c_valid_reg <= b_valid_reg;
+    end
+    c_kind_reg   <= look_kind;
+    c_code_reg   <= look_code;
+    c_clear_reg  <= look_clear;
+    c_sector_reg <= b_sector_reg;
+    c_tag_reg    <= {look_kind == `CTC_DECOMP_CODED, b_tag_reg};
+  end
+
+  // the tag carries whether the sector was coded, so that only coded errors count as decode errors
+  ctc_decomp #(
+      .TAG_W(TAG_W + 1)
+  ) u_decomp (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_valid (c_valid_reg),
+      .s_ready (s_ready),
+      .s_kind  (c_kind_reg),
+      .s_sector(c_sector_reg),
+      .s_code  (c_code_reg),
+      .s_header(header),
+      .s_clear (c_clear_reg),
+      .s_window(window),
+      .s_tag   (c_tag_reg),
+      .m_valid (m_valid),
+      .m_ready (1'b1),
+      .m_data  (m_data),
+      .m_error (m_error),
+      .m_tag   (m_tag)
+  );
+
+endmodule
