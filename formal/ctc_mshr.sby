@@ -42,6 +42,10 @@ opt -fast
 ../rtl/l2/ctc_mshr_reads.v
 ../rtl/l2/ctc_mshr_fill_store.v
 ../rtl/l2/ctc_mshr_service.v
+../rtl/l2/ctc_decomp_locate.v
+../rtl/l2/ctc_decomp.v
+../rtl/l2/ctc_mshr_meta.v
+../rtl/l2/ctc_mshr_window.v
 ../rtl/l2/ctc_mshr.v
 ctc_mshr_props.sv
 
@@ -56,4 +60,8 @@ ctc_mshr_targets.v
 ctc_mshr_reads.v
 ctc_mshr_fill_store.v
 ctc_mshr_service.v
+ctc_decomp_locate.v
+ctc_decomp.v
+ctc_mshr_meta.v
+ctc_mshr_window.v
 ctc_mshr.v

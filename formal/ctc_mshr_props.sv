@@ -57,52 +57,82 @@ module ctc_mshr_props (
   logic                        err_decode;
   logic                        err_read;
   logic                        err_meta_read;
+  logic                        m_look_valid;
+  logic [                34:0] m_look_line;
+  logic [     `CTC_SLOT_W-1:0] m_look_slot;
+  logic [      `CTC_VER_W-1:0] m_look_version;
+  logic [                 5:0] m_look_nibble;
+  logic                        m_meta_inst_valid;
+  logic [                34:0] m_meta_inst_line;
+  logic [     `CTC_SLOT_W-1:0] m_meta_inst_slot;
+  logic [      `CTC_VER_W-1:0] m_meta_inst_version;
+  logic [      `CTC_CTX_W-1:0] m_meta_inst_ctx;
+  logic [ `CTC_AXI_DATA_W-1:0] m_meta_inst_data;
+  logic [                 2:0] m_meta_inst_tag;
 
   ctc_mshr u_mshr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .enable           (enable),
-      .init_done        (init_done),
-      .cfg_quota        (cfg_quota),
-      .cfg_floor        (cfg_floor),
-      .bcast_valid      (bcast_valid),
-      .bcast_slot       (bcast_slot),
-      .bcast_desc       (bcast_desc),
-      .s_miss_valid     (s_miss_valid),
-      .s_miss_data      (s_miss_data),
-      .s_miss_outdated  (s_miss_outdated),
-      .m_retry_valid    (m_retry_valid),
-      .m_retry_ready    (m_retry_ready),
-      .m_retry_data     (m_retry_data),
-      .m_inst_valid     (m_inst_valid),
-      .m_inst_ready     (m_inst_ready),
-      .m_inst_entry     (m_inst_entry),
-      .m_inst_slot      (m_inst_slot),
-      .m_inst_version   (m_inst_version),
-      .m_inst_ctx       (m_inst_ctx),
-      .m_inst_tile      (m_inst_tile),
-      .m_inst_line      (m_inst_line),
-      .m_inst_data      (m_inst_data),
-      .s_inst_done_valid(s_inst_done_valid),
-      .s_inst_done_entry(s_inst_done_entry),
-      .m_fill_valid     (m_fill_valid),
-      .m_fill_ready     (m_fill_ready),
-      .m_fill_data      (m_fill_data),
-      .m_rd_valid       (m_rd_valid),
-      .m_rd_ready       (m_rd_ready),
-      .m_rd_id          (m_rd_id),
-      .m_rd_addr        (m_rd_addr),
-      .m_rd_len         (m_rd_len),
-      .m_rd_ctx         (m_rd_ctx),
-      .s_beat_valid     (s_beat_valid),
-      .s_beat_id        (s_beat_id),
-      .s_beat_data      (s_beat_data),
-      .s_beat_error     (s_beat_error),
-      .s_beat_last      (s_beat_last),
-      .ctx_blocked      (ctx_blocked),
-      .err_decode       (err_decode),
-      .err_read         (err_read),
-      .err_meta_read    (err_meta_read)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .enable                (enable),
+      .init_done             (init_done),
+      .cfg_quota             (cfg_quota),
+      .cfg_floor             (cfg_floor),
+      .bcast_valid           (bcast_valid),
+      .bcast_slot            (bcast_slot),
+      .bcast_desc            (bcast_desc),
+      .s_miss_valid          (s_miss_valid),
+      .s_miss_data           (s_miss_data),
+      .s_miss_outdated       (s_miss_outdated),
+      .m_retry_valid         (m_retry_valid),
+      .m_retry_ready         (m_retry_ready),
+      .m_retry_data          (m_retry_data),
+      .m_inst_valid          (m_inst_valid),
+      .m_inst_ready          (m_inst_ready),
+      .m_inst_entry          (m_inst_entry),
+      .m_inst_slot           (m_inst_slot),
+      .m_inst_version        (m_inst_version),
+      .m_inst_ctx            (m_inst_ctx),
+      .m_inst_tile           (m_inst_tile),
+      .m_inst_line           (m_inst_line),
+      .m_inst_data           (m_inst_data),
+      .s_inst_done_valid     (s_inst_done_valid),
+      .s_inst_done_entry     (s_inst_done_entry),
+      .m_fill_valid          (m_fill_valid),
+      .m_fill_ready          (m_fill_ready),
+      .m_fill_data           (m_fill_data),
+      .m_rd_valid            (m_rd_valid),
+      .m_rd_ready            (m_rd_ready),
+      .m_rd_id               (m_rd_id),
+      .m_rd_addr             (m_rd_addr),
+      .m_rd_len              (m_rd_len),
+      .m_rd_ctx              (m_rd_ctx),
+      .s_beat_valid          (s_beat_valid),
+      .s_beat_id             (s_beat_id),
+      .s_beat_data           (s_beat_data),
+      .s_beat_error          (s_beat_error),
+      .s_beat_last           (s_beat_last),
+      .m_look_valid          (m_look_valid),
+      .m_look_line           (m_look_line),
+      .m_look_slot           (m_look_slot),
+      .m_look_version        (m_look_version),
+      .m_look_nibble         (m_look_nibble),
+      .s_look_valid          (1'b0),
+      .s_look_hit            (1'b0),
+      .s_look_code           (4'd0),
+      .m_meta_inst_valid     (m_meta_inst_valid),
+      .m_meta_inst_ready     (1'b1),
+      .m_meta_inst_line      (m_meta_inst_line),
+      .m_meta_inst_slot      (m_meta_inst_slot),
+      .m_meta_inst_version   (m_meta_inst_version),
+      .m_meta_inst_ctx       (m_meta_inst_ctx),
+      .m_meta_inst_data      (m_meta_inst_data),
+      .m_meta_inst_tag       (m_meta_inst_tag),
+      .s_meta_inst_done_valid(1'b0),
+      .s_meta_inst_done_tag  (3'd0),
+      .ctx_blocked           (ctx_blocked),
+      .err_decode            (err_decode),
+      .err_read              (err_read),
+      .err_meta_read         (err_meta_read)
   );
 
   // reset in the first clock
@@ -116,6 +146,11 @@ module ctc_mshr_props (
 
   always_comb begin
     if (!started) assume (!rst_n);
+  end
+
+  // the proofs cover raw descriptors; compressed misses are left to simulation
+  always_comb begin
+    if (s_miss_valid) assume (!s_miss_data[`CTC_REQ_COMP]);
   end
 
   // one entry and one target, chosen freely and then held

@@ -2,8 +2,6 @@
 
 module ctc_meta_cache_chk #(
     parameter WAYS    = 16,
-    parameter SETS    = 16,
-    parameter TAG_W   = 49,
     parameter STATE_W = 4
 ) (
     input logic                    clk,
@@ -39,6 +37,8 @@ module ctc_meta_cache_chk #(
   assert property ($onehot0({i_look, i_inst, i_sweep}));
   quiet_until_ready :
   assert property (!run |-> !i_look && !i_inst && !i_sweep);
+  look_offered :
+  assert property (i_look |-> s_look_valid);
   install_priority :
   assert property (s_inst_valid && run |-> i_inst);
   sweep_below_install :
@@ -81,8 +81,6 @@ endmodule
 
 bind ctc_meta_cache ctc_meta_cache_chk #(
     .WAYS   (WAYS),
-    .SETS   (SETS),
-    .TAG_W  (TAG_W),
     .STATE_W(STATE_W)
 ) u_ctc_meta_cache_chk (
     .clk              (clk),

@@ -1,5 +1,8 @@
 `include "ctc_defs.vh"
 
+// the checkers of the MSHR submodules live in this file too
+/* verilator lint_off DECLFILENAME */
+
 module ctc_mshr_chk #(
     parameter RETRY_DEPTH = 16,
     parameter RETRY_PTR_W = 4,
@@ -368,9 +371,7 @@ bind ctc_mshr_meta ctc_mshr_meta_chk #(
     .res_entry        (res_entry_reg)
 );
 
-module ctc_mshr_window_chk #(
-    parameter TAG_W = 2
-) (
+module ctc_mshr_window_chk (
     input logic clk,
     input logic rst_n,
     input logic s_req_valid,
@@ -403,9 +404,7 @@ module ctc_mshr_window_chk #(
 
 endmodule
 
-bind ctc_mshr_window ctc_mshr_window_chk #(
-    .TAG_W(TAG_W)
-) u_ctc_mshr_window_chk (
+bind ctc_mshr_window ctc_mshr_window_chk u_ctc_mshr_window_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .s_req_valid (s_req_valid),

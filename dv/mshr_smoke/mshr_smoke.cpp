@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "../common/harness.h"
+#include "../model/lossless.h"
 
 namespace {
 
@@ -133,6 +134,7 @@ class Smoke {
     outdated_test();
     broadcast_test();
     compressed_test();
+    fill_cost_test();
     quota_test();
     floor_test();
     random_test();
@@ -187,6 +189,8 @@ class Smoke {
   int inst_done_delay_ = 4;
   int latency_min_ = 4;
   int latency_span_ = 20;
+  double beat_chance_ = 0.85;
+  std::map<uint32_t, std::vector<uint8_t>> payloads_;
   int failures_ = 0;
   std::string first_failure_;
   bool assertions_clean_ = true;
@@ -206,9 +210,23 @@ class Smoke {
     return static_cast<uint8_t>(code_of(tile) | code_of(tile + 1) << 4);
   }
 
-  uint8_t expected_byte(uint32_t tile, bool comp, uint64_t address) const {
-    if (comp && code_of(tile) == 0) return static_cast<uint8_t>(kClear >> (8 * (address % 4)));
+  // coded tiles keep their payload here, every other byte is the hash
+  uint8_t tile_byte(uint64_t address) const {
+    auto found = payloads_.find(static_cast<uint32_t>(address >> 8));
+    if (found != payloads_.end() && (address & 0xff) < found->second.size()) return found->second[address & 0xff];
     return memory_byte(address);
+  }
+
+  uint8_t expected_byte(uint32_t tile, bool comp, uint64_t address) const {
+    int code = code_of(tile);
+    if (comp && code == 0) return static_cast<uint8_t>(kClear >> (8 * (address % 4)));
+    if (comp && code >= 1 && code <= 7) {
+      const std::vector<uint8_t>& payload = payloads_.at(tile);
+      uint8_t decoded[ctc::kTileBytes];
+      if (!ctc::decode_tile(static_cast<uint8_t>(code), payload.data(), payload.size(), kClear, decoded)) return 0;
+      return decoded[address & 0xff];
+    }
+    return tile_byte(address);
   }
 
   bool error_expected(const Request& request) const {
@@ -362,7 +380,7 @@ class Smoke {
     // memory beats
     dut->s_beat_valid = 0;
     Read* beat_read = nullptr;
-    if (!beats_held_ && bench_.chance(0.85)) {
+    if (!beats_held_ && bench_.chance(beat_chance_)) {
       std::vector<Read*> eligible;
       for (auto& item : reads_) {
         Read& read = item.second;
@@ -378,7 +396,7 @@ class Smoke {
           uint32_t value = 0;
           for (int b = 0; b < 4; b++) {
             uint64_t address = base + 4 * w + b;
-            uint8_t byte = beat_read->meta ? meta_byte(address) : memory_byte(address);
+            uint8_t byte = beat_read->meta ? meta_byte(address) : tile_byte(address);
             value |= uint32_t(byte) << (8 * b);
           }
           beat_words[w] = value;
@@ -818,6 +836,86 @@ class Smoke {
     finish_case("compressed_metadata_error", idle_ok && failed && nothing,
                 "errors " + std::to_string(error_count_) + ", err_meta_read pulses " + std::to_string(err_meta_pulses_));
     meta_error_lines_.clear();
+  }
+
+  // a coded tile of the given code, with channel widths chosen so the encoder picks that code
+  void place_coded(uint32_t tile, int code) {
+    static const int kWidths[8][4] = {{0, 0, 0, 0}, {1, 1, 1, 0}, {2, 2, 2, 1}, {3, 3, 3, 2},
+                                      {4, 4, 4, 3}, {5, 5, 5, 4}, {6, 6, 6, 5}, {7, 7, 7, 6}};
+    uint8_t raw[ctc::kTileBytes];
+    for (int channel = 0; channel < 4; channel++) {
+      int width = kWidths[code][channel];
+      uint32_t base = bench_.below(256 - (1u << width) + 1);
+      for (int texel = 0; texel < ctc::kTileTexels; texel++) {
+        uint32_t residual = width ? bench_.below(1u << width) : 0;
+        if (texel == 0) residual = 0;
+        if (texel == 1) residual = (1u << width) - 1;
+        raw[4 * texel + channel] = static_cast<uint8_t>(base + residual);
+      }
+    }
+    ctc::EncodedTile encoded = ctc::encode_tile(raw, kClear);
+    if (encoded.code != code) fail("testbench encoder chose code " + std::to_string(encoded.code));
+    codes_[tile] = encoded.code;
+    payloads_[tile] = encoded.payload;
+  }
+
+  // clocks from a miss entering the crossbar queue to its fill, one miss alone in the unit
+  uint64_t fill_clocks(uint32_t tile, int line, int half, bool comp) {
+    clear_counts();
+    uint64_t start = bench_.cycle();
+    issue(0, 0, 12, 0, tile, line, half, comp);
+    if (!run_until_idle(4000) || fill_log_.empty() || error_count_ != 0) {
+      fail("fill cost miss not answered cleanly");
+      return 0;
+    }
+    return fill_log_.front().first - start;
+  }
+
+  // memory with a fixed latency and a beat every clock, so only the unit's own clocks differ
+  void fill_cost_test() {
+    latency_min_ = 100;
+    latency_span_ = 1;
+    beat_chance_ = 1.0;
+    shadow_[12] = 0;
+    struct Variant {
+      const char* name;
+      int code;
+      bool resident;
+    };
+    const Variant variants[] = {{"code 8, metadata resident", 8, true},  {"code 7, metadata resident", 7, true},
+                                {"code 4, metadata resident", 4, true},  {"code 1, metadata resident", 1, true},
+                                {"code 0, metadata resident", 0, true},  {"code 8, metadata missing", 8, false},
+                                {"code 4, metadata missing", 4, false},  {"code 1, metadata missing", 1, false}};
+    uint32_t next_tile = 0x00777000u;
+    int64_t worst_resident = INT64_MIN;
+    int64_t worst_missing = INT64_MIN;
+    for (int sector = 0; sector < 4; sector++) {
+      int line = sector >> 1;
+      int half = sector & 1;
+      uint64_t raw = fill_clocks(next_tile++, line, half, false);
+      std::printf("fill_cost: sector %d, raw miss %llu clocks\n", sector, static_cast<unsigned long long>(raw));
+      for (const Variant& variant : variants) {
+        // the first tile of a metadata line reads it; tiles are spaced so that every line is new
+        uint32_t tile = next_tile;
+        next_tile += 64;
+        if (variant.code >= 1 && variant.code <= 7) {
+          place_coded(tile, variant.code);
+        } else {
+          codes_[tile] = variant.code;
+        }
+        if (variant.resident) meta_resident_.insert(tile);
+        int64_t extra = static_cast<int64_t>(fill_clocks(tile, line, half, true)) - static_cast<int64_t>(raw);
+        std::printf("fill_cost: sector %d, %s: %+lld clocks\n", sector, variant.name, static_cast<long long>(extra));
+        int64_t& worst = variant.resident ? worst_resident : worst_missing;
+        worst = std::max(worst, extra);
+      }
+    }
+    latency_min_ = 4;
+    latency_span_ = 20;
+    beat_chance_ = 0.85;
+    finish_case("fill_cost_within_four_clocks", worst_resident <= 4 && worst_missing <= 4,
+                "worst extra clocks " + std::to_string(worst_resident) + " with metadata resident, " +
+                    std::to_string(worst_missing) + " with it missing");
   }
 
   // quota of 4: four reads go out while memory holds the data, the rest wait and retry

@@ -1,10 +1,10 @@
 MSHR_SMOKE_BUILD := $(BUILD_DIR)/mshr/smoke
 MSHR_SMOKE_DEPS := rtl/ctc_mshr.f $(shell cat rtl/ctc_mshr.f) rtl/include/ctc_defs.vh \
-  dv/checkers/ctc_mshr_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_rr_arb_chk.sv \
-  dv/mshr_smoke/mshr_smoke.cpp dv/common/harness.h
+  dv/checkers/ctc_mshr_chk.sv dv/checkers/ctc_decomp_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_rr_arb_chk.sv \
+  dv/mshr_smoke/mshr_smoke.cpp dv/model/lossless.cpp dv/model/lossless.h dv/common/harness.h
 
 $(MSHR_SMOKE_BUILD)/Vdut: $(MSHR_SMOKE_DEPS)
-	$(call verilate,$(MSHR_SMOKE_BUILD),ctc_mshr,-f rtl/ctc_mshr.f dv/checkers/ctc_mshr_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_rr_arb_chk.sv,dv/mshr_smoke/mshr_smoke.cpp,)
+	$(call verilate,$(MSHR_SMOKE_BUILD),ctc_mshr,-f rtl/ctc_mshr.f dv/checkers/ctc_mshr_chk.sv dv/checkers/ctc_decomp_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_rr_arb_chk.sv,dv/mshr_smoke/mshr_smoke.cpp dv/model/lossless.cpp,-std=c++17)
 
 mshr-smoke: $(MSHR_SMOKE_BUILD)/Vdut
 	$(call run_test,mshr-smoke,$(MSHR_SMOKE_BUILD)/Vdut)

@@ -89,6 +89,10 @@ module ctc_mshr #(
   localparam [CODE_W-1:0] CODE_RAW = `CTC_META_RAW;
   localparam [1:0] RAW_LINE0_LAST = 2'd3;
 
+  // four line slots cover the decompressor latency at one beat per clock
+  localparam SERVICE_SLOTS = 4;
+  localparam SERVICE_SLOT_W = 2;
+
   // a blocked context can still park every request it has between the crossbar's
   // arbiter and the decision stage, including one clock of block delay and the retry path
   localparam RETRY_NEED = XBAR_STAGES + 1 + TAG_STAGES + 2 + 3;
@@ -533,7 +537,7 @@ module ctc_mshr #(
   wire read_valid;
   wire [IW-1:0] read_entry;
   wire [1:0] read_sector;
-  wire [1:0] read_list;
+  wire [SERVICE_SLOT_W:0] read_list;
   wire [IW-1:0] window_entry;
   wire [1:0] window_sector;
   reg [`CTC_DECOMP_KIND_W-1:0] window_kind;
@@ -541,7 +545,7 @@ module ctc_mshr #(
   wire decoded_valid;
   wire [`CTC_SECTOR_W-1:0] decoded_data;
   wire decoded_error;
-  wire [2:0] decoded_tag;
+  wire [SERVICE_SLOT_W+1:0] decoded_tag;
   /* verilator lint_off UNUSEDSIGNAL */
   // checked by the bound checker
   wire decomp_ready;
@@ -563,7 +567,7 @@ module ctc_mshr #(
 
   ctc_mshr_window #(
       .CODE_W(CODE_W),
-      .TAG_W (2)
+      .TAG_W (SERVICE_SLOT_W + 1)
   ) u_window (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -629,7 +633,10 @@ module ctc_mshr #(
       .node_available(node_available)
   );
 
-  ctc_mshr_service u_service (
+  ctc_mshr_service #(
+      .SLOTS (SERVICE_SLOTS),
+      .SLOT_W(SERVICE_SLOT_W)
+  ) u_service (
       .clk            (clk),
       .rst_n          (rst_n),
       .line_ready     (line_ready),
@@ -651,7 +658,7 @@ module ctc_mshr #(
       .read_sector    (read_sector),
       .read_list      (read_list),
       .decoded_valid  (decoded_valid),
-      .decoded_list   (decoded_tag[1:0]),
+      .decoded_list   (decoded_tag[SERVICE_SLOT_W:0]),
       .decoded_data   (decoded_data),
       .decoded_error  (decoded_error),
       .m_fill_valid   (m_fill_valid),
@@ -804,9 +811,9 @@ module ctc_mshr #(
       err_decode_reg <= 1'b0;
       err_read_reg   <= 1'b0;
     end else begin
-      init_done_reg  <= 1'b1;
-      err_decode_reg <= meta_err_decode || (decoded_valid && decoded_error && decoded_tag[2]);
-      err_read_reg   <= beat_tile && s_beat_error && !failed_reg[s_beat_id];
+      init_done_reg <= 1'b1;
+      err_decode_reg <= meta_err_decode || (decoded_valid && decoded_error && decoded_tag[SERVICE_SLOT_W+1]);
+      err_read_reg <= beat_tile && s_beat_error && !failed_reg[s_beat_id];
     end
   end
 

@@ -1,6 +1,9 @@
 `include "ctc_defs.vh"
 
-module ctc_mshr_service (
+module ctc_mshr_service #(
+    parameter SLOTS  = 4,
+    parameter SLOT_W = 2
+) (
     input                            clk,
     input                            rst_n,
     input  [2*`CTC_MSHR_ENTRIES-1:0] line_ready,
@@ -20,9 +23,9 @@ module ctc_mshr_service (
     output                           read_valid,
     output [    `CTC_MSHR_IDX_W-1:0] read_entry,
     output [                    1:0] read_sector,
-    output [                    1:0] read_list,
+    output [               SLOT_W:0] read_list,
     input                            decoded_valid,
-    input  [                    1:0] decoded_list,
+    input  [               SLOT_W:0] decoded_list,
     input  [      `CTC_SECTOR_W-1:0] decoded_data,
     input                            decoded_error,
     output                           m_fill_valid,
@@ -40,25 +43,28 @@ module ctc_mshr_service (
 );
 
   localparam LINES = 2 * `CTC_MSHR_ENTRIES;
+  localparam LISTS = 2 * SLOTS;
+  localparam LIST_W = SLOT_W + 1;
   localparam IW = `CTC_MSHR_IDX_W;
   localparam SW = `CTC_SECTOR_W;
 
-  // two line slots, lists indexed {slot, half}
-  reg [1:0] busy_reg;
-  reg [IW-1:0] entry_reg[0:1];
-  reg [1:0] line_reg;
-  reg [1:0] failed_reg;
-  reg [1:0] inst_reg;
-  reg [3:0] present_reg;
-  reg [7:0] head_reg[0:3];
-  reg [3:0] loaded_reg;
-  reg [3:0] bad_reg;
-  reg [SW-1:0] buffer_reg[0:3];
-  reg older_reg;
+  // line slots, allocated in ring order; lists are indexed {slot, half}
+  reg [SLOTS-1:0] busy_reg;
+  reg [IW-1:0] entry_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] line_reg;
+  reg [SLOTS-1:0] failed_reg;
+  reg [SLOTS-1:0] inst_reg;
+  reg [LISTS-1:0] present_reg;
+  reg [7:0] head_reg[0:LISTS-1];
+  reg [LISTS-1:0] loaded_reg;
+  reg [LISTS-1:0] bad_reg;
+  reg [SW-1:0] buffer_reg[0:LISTS-1];
+  reg [SLOT_W-1:0] oldest_reg;
+  reg [SLOT_W-1:0] next_reg;
 
   // sector reads
   reg second_valid_reg;
-  reg second_slot_reg;
+  reg [SLOT_W-1:0] second_slot_reg;
 
   // fill output
   reg fill_valid_reg;
@@ -66,7 +72,7 @@ module ctc_mshr_service (
   reg [`CTC_MISS_ID_W-1:0] fill_miss_reg;
   reg fill_error_reg;
   reg [IW-1:0] fill_entry_reg;
-  reg [1:0] fill_list_reg;
+  reg [LIST_W-1:0] fill_list_reg;
 
   reg [LINES-1:0] ready_reg;
 
@@ -77,10 +83,11 @@ module ctc_mshr_service (
   wire [6:0] grant_idx;
   wire grant_valid;
   integer s;
+  integer k;
 
-  // line pick
-  wire slot_free = !busy_reg[0] || !busy_reg[1];
-  wire free_slot = busy_reg[0];
+  // line pick into the next slot of the ring
+  wire [SLOT_W-1:0] free_slot = next_reg;
+  wire slot_free = !busy_reg[free_slot];
   wire pick_fire = grant_valid && slot_free && !second_valid_reg;
   wire has_work = detach_present[0] || detach_present[1] || pick_inst;
   wire slot_alloc = pick_fire && has_work;
@@ -112,31 +119,27 @@ module ctc_mshr_service (
   assign pick_line = grant_idx;
   assign pick_inst_taken = slot_alloc && pick_inst;
 
-  // walk choice, older slot first
-  reg [1:0] walk_list;
+  // walk choice, oldest slot first
+  reg [LIST_W-1:0] walk_list;
   reg walk_any;
+  reg [SLOT_W-1:0] walk_age;
   always @(*) begin
     walk_any  = 1'b0;
-    walk_list = {older_reg, 1'b0};
-    if (busy_reg[older_reg] && present_reg[{older_reg, 1'b0}] && loaded_reg[{older_reg, 1'b0}]) begin
-      walk_any  = 1'b1;
-      walk_list = {older_reg, 1'b0};
-    end else if (busy_reg[older_reg] && present_reg[{older_reg, 1'b1}] &&
-                 loaded_reg[{older_reg, 1'b1}]) begin
-      walk_any  = 1'b1;
-      walk_list = {older_reg, 1'b1};
-    end else if (busy_reg[!older_reg] && present_reg[{!older_reg, 1'b0}] &&
-                 loaded_reg[{!older_reg, 1'b0}]) begin
-      walk_any  = 1'b1;
-      walk_list = {!older_reg, 1'b0};
-    end else if (busy_reg[!older_reg] && present_reg[{!older_reg, 1'b1}] &&
-                 loaded_reg[{!older_reg, 1'b1}]) begin
-      walk_any  = 1'b1;
-      walk_list = {!older_reg, 1'b1};
+    walk_list = {oldest_reg, 1'b0};
+    for (k = SLOTS - 1; k >= 0; k = k - 1) begin
+      walk_age = oldest_reg + k[SLOT_W-1:0];
+      if (busy_reg[walk_age] && present_reg[{walk_age, 1'b1}] && loaded_reg[{walk_age, 1'b1}]) begin
+        walk_any  = 1'b1;
+        walk_list = {walk_age, 1'b1};
+      end
+      if (busy_reg[walk_age] && present_reg[{walk_age, 1'b0}] && loaded_reg[{walk_age, 1'b0}]) begin
+        walk_any  = 1'b1;
+        walk_list = {walk_age, 1'b0};
+      end
     end
   end
 
-  wire walk_slot = walk_list[1];
+  wire [SLOT_W-1:0] walk_slot = walk_list[LIST_W-1:1];
   wire fill_free = !fill_valid_reg || m_fill_ready;
   wire walk_fire = walk_any && fill_free;
   wire walk_error = failed_reg[walk_slot] || entry_failed[entry_reg[walk_slot]] || bad_reg[walk_list];
@@ -145,48 +148,68 @@ module ctc_mshr_service (
   assign release_valid = walk_fire;
   assign release_node = walk_node;
 
-  // install choice: the older slot keeps the port until its install is taken
-  wire inst_slot = (busy_reg[older_reg] && inst_reg[older_reg]) ? older_reg : !older_reg;
-  wire inst_show = busy_reg[inst_slot] && inst_reg[inst_slot] &&
-      loaded_reg[{inst_slot, 1'b0}] && loaded_reg[{inst_slot, 1'b1}];
+  // install choice: the oldest slot with an install keeps the port until it is taken
+  reg [SLOT_W-1:0] inst_slot;
+  reg inst_any;
+  reg [SLOT_W-1:0] inst_age;
+  always @(*) begin
+    inst_any  = 1'b0;
+    inst_slot = oldest_reg;
+    for (k = SLOTS - 1; k >= 0; k = k - 1) begin
+      inst_age = oldest_reg + k[SLOT_W-1:0];
+      if (busy_reg[inst_age] && inst_reg[inst_age]) begin
+        inst_any  = 1'b1;
+        inst_slot = inst_age;
+      end
+    end
+  end
+
+  wire inst_show = inst_any && loaded_reg[{inst_slot, 1'b0}] && loaded_reg[{inst_slot, 1'b1}];
   wire inst_bad = bad_reg[{inst_slot, 1'b0}] || bad_reg[{inst_slot, 1'b1}];
   wire inst_drop = inst_show && inst_bad;
   wire inst_take = (inst_show && !inst_bad && m_inst_ready) || inst_drop;
 
   // slot release
-  reg [1:0] release_slot;
-  reg [1:0] busy_next;
+  reg [SLOTS-1:0] release_slot;
+  reg [SLOTS-1:0] busy_next;
+  reg [SLOT_W-1:0] oldest_next;
+  reg oldest_found;
+  reg [SLOT_W-1:0] release_age;
   always @(*) begin
-    for (s = 0; s < 2; s = s + 1) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
       release_slot[s] = busy_reg[s] && (present_reg[2*s+:2] == 2'b00) && !inst_reg[s] &&
-          (loaded_reg[2*s+:2] == 2'b11) && !(fill_valid_reg && fill_list_reg[1] == s[0]);
-      busy_next[s] = (busy_reg[s] && !release_slot[s]) || (slot_alloc && free_slot == s[0]);
+          (loaded_reg[2*s+:2] == 2'b11) &&
+          !(fill_valid_reg && (fill_list_reg[LIST_W-1:1] == s[SLOT_W-1:0]));
+      busy_next[s] = (busy_reg[s] && !release_slot[s]) ||
+          (slot_alloc && (free_slot == s[SLOT_W-1:0]));
+    end
+    oldest_next  = next_reg + {{(SLOT_W - 1) {1'b0}}, slot_alloc};
+    oldest_found = 1'b0;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      release_age = oldest_reg + k[SLOT_W-1:0];
+      if (busy_next[release_age] && !oldest_found) begin
+        oldest_found = 1'b1;
+        oldest_next  = release_age;
+      end
     end
   end
 
   // slot state
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg         <= 2'b00;
-      inst_reg         <= 2'b00;
-      present_reg      <= 4'b0000;
-      loaded_reg       <= 4'b0000;
-      older_reg        <= 1'b0;
+      busy_reg         <= {SLOTS{1'b0}};
+      inst_reg         <= {SLOTS{1'b0}};
+      present_reg      <= {LISTS{1'b0}};
+      loaded_reg       <= {LISTS{1'b0}};
+      oldest_reg       <= {SLOT_W{1'b0}};
+      next_reg         <= {SLOT_W{1'b0}};
       second_valid_reg <= 1'b0;
     end else begin
-      busy_reg <= busy_next;
-
-      if (busy_next == 2'b11) begin
-        if (slot_alloc) begin
-          older_reg <= !free_slot;
-        end
-      end else if (busy_next == 2'b01) begin
-        older_reg <= 1'b0;
-      end else if (busy_next == 2'b10) begin
-        older_reg <= 1'b1;
-      end
+      busy_reg   <= busy_next;
+      oldest_reg <= oldest_next;
 
       if (slot_alloc) begin
+        next_reg <= next_reg + 1'b1;
         inst_reg[free_slot] <= pick_inst;
         present_reg[{free_slot, 1'b0}] <= detach_present[0];
         present_reg[{free_slot, 1'b1}] <= detach_present[1];

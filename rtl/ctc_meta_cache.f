@@ -1,0 +1,4 @@
+rtl/common/ctc_ram_1r1w.v
+rtl/l2/ctc_l2_tag_shadow.v
+rtl/l2/ctc_l2_tag_decide.v
+rtl/l2/ctc_meta_cache.v
