@@ -57,6 +57,8 @@ Env::Env(uint32_t seed) : bench_(seed) {
   Vdut* d = dut();
   d->rst_n = 0;
   d->l1_id = kL1Id;
+  d->sweep_valid = 0;
+  d->inv_valid = 0;
   d->enable = 0;
   drive_idle_inputs();
   d->eval();
@@ -181,6 +183,8 @@ bool Env::reset_mid_traffic(int low_clocks, int walk_clocks) {
   Vdut* d = dut();
   d->rst_n = 0;
   d->l1_id = kL1Id;
+  d->sweep_valid = 0;
+  d->inv_valid = 0;
   d->enable = 0;
   drive_idle_inputs();
   d->eval();

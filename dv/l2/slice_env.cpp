@@ -358,6 +358,9 @@ void SliceEnv::step() {
   bool in_reset = reset_remaining_ > 0;
 
   dut->rst_n = !in_reset;
+  // the scrubber is not modelled here, so no sweep step is offered
+  dut->sweep_valid = 0;
+  dut->sweep_index = 0;
   dut->enable = enable_;
   if (config_dirty_) drive_config();
 

@@ -86,10 +86,11 @@ module ctc_l2_slice (
   wire [`CTC_FILL_W-1:0] tag_fill_data;
   wire [`CTC_FILL_W-1:0] mshr_fill_data;
 
-  // sweep steps are not driven until the scrubber is connected
-  /* verilator lint_off UNUSEDSIGNAL */
+  // sweep steps, taken by both tag pipelines in the same clock
   wire tag_sweep_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire meta_sweep_ready;
+
+  assign sweep_ready = tag_sweep_ready && meta_sweep_ready;
 
   ctc_l2_tag u_tag (
       .clk              (clk),
@@ -129,9 +130,9 @@ module ctc_l2_slice (
       .stat_hit         (stat_hit),
       .stat_miss        (stat_miss),
       .stat_ctx         (stat_ctx),
-      .sweep_valid      (1'b0),
+      .sweep_valid      (sweep_valid && meta_sweep_ready),
       .sweep_ready      (tag_sweep_ready),
-      .sweep_index      ({`CTC_SWEEP_INDEX_W{1'b0}})
+      .sweep_index      (sweep_index)
   );
 
   // mshr file and memory port
@@ -203,8 +204,8 @@ module ctc_l2_slice (
       .s_inst_tag       (meta_inst_tag),
       .m_inst_done_valid(meta_inst_done_valid),
       .m_inst_done_tag  (meta_inst_done_tag),
-      .sweep_valid      (sweep_valid),
-      .sweep_ready      (sweep_ready),
+      .sweep_valid      (sweep_valid && tag_sweep_ready),
+      .sweep_ready      (meta_sweep_ready),
       .sweep_index      (sweep_index)
   );
 

@@ -208,20 +208,28 @@ module ctc_meta_cache #(
   wire [`CTC_SLOT_W-1:0] bump_slot;
   wire [`CTC_VER_W-1:0] bump_version;
 
+  // the sweep reads the shadow through the lookup port, which it has to itself in the compare stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CTC_VER_W-1:0] unused_sweep_version;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ctc_l2_tag_shadow u_shadow (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_valid   (init_busy_reg),
-      .init_addr    (init_addr_reg),
-      .bcast_valid  (bcast_valid),
-      .bcast_slot   (bcast_slot),
-      .bcast_version(bcast_desc[`CTC_DESC_VERSION]),
-      .read_valid   (c_sweep_reg),
-      .read_slot    (c_sweep_slot),
-      .read_version (shadow_version),
-      .bump_valid   (bump_valid),
-      .bump_slot    (bump_slot),
-      .bump_version (bump_version)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_valid        (init_busy_reg),
+      .init_addr         (init_addr_reg),
+      .bcast_valid       (bcast_valid),
+      .bcast_slot        (bcast_slot),
+      .bcast_version     (bcast_desc[`CTC_DESC_VERSION]),
+      .read_valid        (c_sweep_reg),
+      .read_slot         (c_sweep_slot),
+      .read_version      (shadow_version),
+      .sweep_read_valid  (1'b0),
+      .sweep_read_slot   ({`CTC_SLOT_W{1'b0}}),
+      .sweep_read_version(unused_sweep_version),
+      .bump_valid        (bump_valid),
+      .bump_slot         (bump_slot),
+      .bump_version      (bump_version)
   );
 
   // write stage registers
@@ -335,6 +343,8 @@ module ctc_meta_cache #(
       .lookup      (w_look_reg),
       .install     (w_live_inst),
       .req_outdated(1'b0),
+      .sweep_clear (1'b0),
+      .sweep_way   ({WAY_W{1'b0}}),
       .refuse      (1'b0),
       .mask        (w_mask),
       .exact       (w_exact),

@@ -97,6 +97,7 @@ module ctc_top #(
   wire [8:0] cfg_scrub_rate;
   wire [NUM_L1*2-1:0] l1_epoch_pending;
   wire [NUM_L1-1:0] l1_sweep_rsp_valid;
+  wire [NUM_SLICE-1:0] slice_sweep_ready;
   wire [NUM_L1-1:0] l1_sweep_rsp_tag_valid;
   wire [NUM_L1*`CTC_SLOT_W-1:0] l1_sweep_rsp_slot;
   wire [NUM_L1*`CTC_VER_W-1:0] l1_sweep_rsp_version;
@@ -379,6 +380,9 @@ module ctc_top #(
           .bcast_valid(bcast_valid),
           .bcast_slot(bcast_slot),
           .bcast_desc(bcast_desc),
+          .sweep_valid(1'b0),
+          .sweep_ready(slice_sweep_ready[p]),
+          .sweep_index({`CTC_SWEEP_INDEX_W{1'b0}}),
           .s_req_valid(slice_req_valid[p]),
           .s_req_ready(slice_req_ready[p]),
           .s_req_data(slice_req_data[p*`CTC_REQ_W+:`CTC_REQ_W]),
