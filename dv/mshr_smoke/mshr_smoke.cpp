@@ -533,7 +533,10 @@ class Smoke {
 
     if (read_take) {
       bool meta = read_addr >= kMetaBase;
-      if (meta ? read_len != 0 : read_len != 7) fail("read length");
+      uint32_t read_tile = static_cast<uint32_t>(read_addr >> 8);
+      int code = code_of(read_tile);
+      bool short_read = !meta && codes_.count(read_tile) && code >= 1 && code <= 7 && read_len == code - 1;
+      if (meta ? read_len != 0 : (read_len != 7 && !short_read)) fail("read length");
       if ((read_addr & (meta ? 0x1f : 0xff)) != 0) fail("read address alignment");
       bool behind_meta = reads_.count(read_id) && reads_[read_id].meta && !meta && !behind_.count(read_id);
       if (reads_.count(read_id) && !behind_meta) fail("read ID reissued while outstanding");
