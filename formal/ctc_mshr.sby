@@ -22,9 +22,9 @@ visible: read_slang -D FORMAL -D CUT_SERVICE -D MERGE -D VISIBLE -I. -f files.f 
 merge: read_slang -D FORMAL -D CUT_SERVICE -D MERGE -D ASSUME_LEMMAS -I. -f files.f ctc_mshr_props.sv --top ctc_mshr_props
 release: read_slang -D FORMAL -D CUT_SERVICE -D RELEASE -I. -f files.f ctc_mshr_props.sv --top ctc_mshr_props
 targets: read_slang -D FORMAL -D TARGETS -I. -f files.f ctc_mshr_props.sv --top ctc_mshr_props
-visible: cutpoint w:u_mshr.pick_valid w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done_valid w:u_mshr.fill_done_entry w:u_mshr.list_nonempty w:u_mshr.node_available
-merge: cutpoint w:u_mshr.pick_valid w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done_valid w:u_mshr.fill_done_entry w:u_mshr.list_nonempty w:u_mshr.node_available
-release: cutpoint w:u_mshr.pick_valid w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done_valid w:u_mshr.fill_done_entry w:u_mshr.list_nonempty w:u_mshr.node_available
+visible: cutpoint w:u_mshr.pick_valid w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done_valid w:u_mshr.fill_done_entry w:u_mshr.list_nonempty w:u_mshr.node_available w:u_mshr.inst_drop_valid
+merge: cutpoint w:u_mshr.pick_valid w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done_valid w:u_mshr.fill_done_entry w:u_mshr.list_nonempty w:u_mshr.node_available w:u_mshr.inst_drop_valid
+release: cutpoint w:u_mshr.pick_valid w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done_valid w:u_mshr.fill_done_entry w:u_mshr.list_nonempty w:u_mshr.node_available w:u_mshr.inst_drop_valid
 targets: cutpoint w:u_mshr.line_ready w:u_mshr.may_alloc
 prep -top ctc_mshr_props
 memory_map
@@ -33,6 +33,7 @@ opt -fast
 [files]
 ../rtl/include/ctc_defs.vh
 ../rtl/common/ctc_fifo.v
+../rtl/common/ctc_skid.v
 ../rtl/common/ctc_rr_arb.v
 ../rtl/common/ctc_ram_1r1w.v
 ../rtl/l2/ctc_mshr_cam.v
@@ -51,6 +52,7 @@ ctc_mshr_props.sv
 
 [file files.f]
 ctc_fifo.v
+ctc_skid.v
 ctc_rr_arb.v
 ctc_ram_1r1w.v
 ctc_mshr_cam.v

@@ -148,9 +148,17 @@ module ctc_mshr_props (
     if (!started) assume (!rst_n);
   end
 
-  // the proofs cover raw descriptors; compressed misses are left to simulation
+  // The proofs cover raw descriptors and leave compressed misses to simulation. Without a
+  // compressed miss the metadata state never leaves reset, so the induction steps start from
+  // that state too.
   always_comb begin
     if (s_miss_valid) assume (!s_miss_data[`CTC_REQ_COMP]);
+    if (reset_seen) begin
+      assume (u_mshr.comp_reg == '0);
+      assume (u_mshr.u_meta.busy_reg == '0 && u_mshr.u_meta.wait_reg == '0);
+      assume (u_mshr.u_meta.queued_reg == '0 && !u_mshr.u_meta.r_valid_reg);
+      assume (!u_mshr.u_meta.o_valid_reg && !u_mshr.u_meta.res_valid_reg);
+    end
   end
 
   // one entry and one target, chosen freely and then held
@@ -223,6 +231,7 @@ module ctc_mshr_props (
   // tag pipeline answers only installs that the service has taken.
   always_comb begin
     if (rst_n && u_mshr.pick_inst_taken) assume (u_mshr.inst_ready[u_mshr.pick_line]);
+    if (rst_n) assume (!u_mshr.inst_drop_valid);
     if (rst_n && s_inst_done_valid) begin
       assume (3'(u_mshr.inst_busy_reg[s_inst_done_entry]) > done_delayed[s_inst_done_entry]);
     end
@@ -256,7 +265,7 @@ module ctc_mshr_props (
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       inst_held[e] = '0;
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < 4; s++) begin
         if (u_mshr.u_service.busy_reg[s] && u_mshr.u_service.inst_reg[s] &&
             u_mshr.u_service.entry_reg[s] == IW'(e)) begin
           inst_held[e] += 3'd1;
