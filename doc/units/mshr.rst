@@ -186,6 +186,23 @@ An error on the metadata beat fails the entry that read it and every entry waiti
 
 An install handed to a line slot before a commit of its slot lands is still offered. The tag pipeline refuses it when the version changed, and a commit that keeps the version does not change the line's contents.
 
+Fill cost
+---------
+
+``mshr-smoke`` (case ``fill_cost_within_four_clocks``) measures the clocks from a miss to its first fill, one miss alone in the unit, against memory with a fixed latency of 100 clocks and a beat every clock. A raw miss takes 126 to 131 clocks, depending on its sector. The table gives the largest difference of a compressed miss over the raw miss of the same sector.
+
+============================== ========================= =========================
+Code                           Metadata resident         Metadata missing
+============================== ========================= =========================
+8                              0                         +2
+7                              0
+4                              0                         +2
+1                              -2                        +2
+0                              -104
+============================== ========================= =========================
+
+With the metadata missing, the tile read leaves one clock behind the metadata read under the same ID, and its code is known two clocks after the metadata beat. Both cases meet the requirement of at most four clocks. The tag pipeline in front of the unit adds the same clocks to every miss.
+
 Bound checker
 -------------
 

@@ -135,6 +135,7 @@ class Smoke {
     broadcast_test();
     compressed_test();
     fill_cost_test();
+    mixed_stream_test();
     quota_test();
     floor_test();
     random_test();
@@ -190,6 +191,7 @@ class Smoke {
   int latency_min_ = 4;
   int latency_span_ = 20;
   double beat_chance_ = 0.85;
+  bool beats_in_order_ = false;
   std::map<uint32_t, std::vector<uint8_t>> payloads_;
   int failures_ = 0;
   std::string first_failure_;
@@ -390,6 +392,11 @@ class Smoke {
       }
       if (!eligible.empty()) {
         beat_read = eligible[bench_.below(static_cast<uint32_t>(eligible.size()))];
+        if (beats_in_order_) {
+          for (Read* read : eligible) {
+            if (read->ready_cycle < beat_read->ready_cycle) beat_read = read;
+          }
+        }
         uint32_t beat_words[8];
         uint64_t base = beat_read->addr + 32u * beat_read->next_beat;
         for (int w = 0; w < 8; w++) {
@@ -919,6 +926,62 @@ class Smoke {
     finish_case("fill_cost_within_four_clocks", worst_resident <= 4 && worst_missing <= 4,
                 "worst extra clocks " + std::to_string(worst_resident) + " with metadata resident, " +
                     std::to_string(worst_missing) + " with it missing");
+  }
+
+  // raw, coded and constant tiles mixed, memory a beat every clock and reads returned oldest
+  // first: the unit must keep up with memory, so the run takes little more than its beats. One sector is asked per tile, because
+  // the tag pipeline carries the two installs of every tile too, and four requests and two
+  // installs a tile would make the requests, not the unit, the limit.
+  void mixed_stream_test() {
+    const int kMixedTiles = 256;
+    const int kMixedLatency = 60;
+    clear_counts();
+    latency_min_ = kMixedLatency;
+    latency_span_ = 1;
+    beat_chance_ = 1.0;
+    beats_in_order_ = true;
+    shadow_[13] = 0;
+    const int kinds[] = {-1, 8, 4, 0, 7, -1, 2, 8};
+    uint64_t beats = 0;
+    std::vector<std::pair<uint32_t, bool>> tiles;
+    for (int i = 0; i < kMixedTiles; i++) {
+      uint32_t tile = 0x00888000u + 2 * i;
+      int kind = kinds[i % 8];
+      bool comp = kind >= 0;
+      if (comp) {
+        if (kind >= 1 && kind <= 7) {
+          place_coded(tile, kind);
+        } else {
+          codes_[tile] = kind;
+        }
+        meta_resident_.insert(tile);
+      }
+      beats += !comp || kind == 8 ? 8 : static_cast<uint64_t>(kind);
+      tiles.push_back({tile, comp});
+    }
+    uint64_t start = bench_.cycle();
+    size_t next = 0;
+    while (next < tiles.size()) {
+      int sector = static_cast<int>(next % 4);
+      if (issue(static_cast<int>(next % kL1s), 4, 13, 0, tiles[next].first, sector >> 1, sector & 1,
+                tiles[next].second)) {
+        next++;
+      }
+      step();
+    }
+    bool idle_ok = run_until_idle(20000);
+    // the first beat cannot arrive before the memory latency
+    uint64_t clocks = fill_log_.empty() ? 0 : fill_log_.back().first - start - kMixedLatency;
+    double rate = clocks ? double(beats) / double(clocks) : 0.0;
+    latency_min_ = 4;
+    latency_span_ = 20;
+    beat_chance_ = 0.85;
+    beats_in_order_ = false;
+    char detail[160];
+    std::snprintf(detail, sizeof(detail), "%llu beats in %llu clocks, %.3f beats per clock",
+                  static_cast<unsigned long long>(beats), static_cast<unsigned long long>(clocks), rate);
+    finish_case("mixed_stream_keeps_up", idle_ok && answer_count_ == kMixedTiles && error_count_ == 0 && rate >= 0.95,
+                detail);
   }
 
   // quota of 4: four reads go out while memory holds the data, the rest wait and retry
