@@ -203,6 +203,8 @@ Code                           Metadata resident         Metadata missing
 
 With the metadata missing, the tile read leaves one clock behind the metadata read under the same ID, and its code is known two clocks after the metadata beat. Both cases meet the requirement of at most four clocks. The tag pipeline in front of the unit adds the same clocks to every miss.
 
+The same test (case ``mixed_stream_keeps_up``) streams 256 tiles of raw, coded and constant kinds through the unit, one sector asked per tile, with reads returned oldest first. It moves 1,440 beats in 1,465 clocks after the first latency, 0.983 beats per clock, so the decompressor path does not hold back the fill storage.
+
 Bound checker
 -------------
 
