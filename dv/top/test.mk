@@ -8,7 +8,8 @@ TOP_CHECKERS := $(wildcard $(patsubst %,dv/checkers/ctc_%_chk.sv,$(TOP_CHECKER_U
 
 TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
   dv/model/registers.cpp dv/model/reference.cpp
-TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/top_test.cpp
+TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/version_tests.cpp \
+  dv/top/top_test.cpp
 TOP_HEADERS := $(wildcard dv/model/*.h dv/top/*.h) dv/common/harness.h
 TOP_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(TOP_CHECKERS) \
   $(TOP_MODEL) $(TOP_HARNESS) $(TOP_HEADERS)
@@ -55,6 +56,17 @@ $(eval $(call top_run,isolation,isolation,93))
 $(eval $(call top_run,quota,quota,94))
 $(eval $(call top_run,progress-xbar,progress-xbar,95))
 $(eval $(call top_run,progress-memory,progress-memory,96))
+
+# versions, the scrubber and partition rewrites
+$(eval $(call top_run,partition-rewrite,partition-rewrite,101))
+$(eval $(call top_run,wrap-traffic,wrap-traffic,43))
+$(eval $(call top_run,version-race,version-race,44))
+$(eval $(call top_run,wrap-outstanding,wrap-outstanding,45))
+$(eval $(call top_run,wrap-blocked-port,wrap-blocked-port,46))
+$(eval $(call top_run,scrub-reset,scrub-reset,47))
+$(eval $(call top_run,held-channel,held-channel,48))
+$(eval $(call top_run,scrub-rate,scrub-rate,49))
+$(eval $(call top_run,throughput-scrub,throughput-scrub,72,--quads 98304))
 
 test-top: $(TOP_RUNS)
 	@mkdir -p $(RESULTS_DIR)

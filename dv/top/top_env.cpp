@@ -231,6 +231,7 @@ void TopEnv::drive() {
   d->s_axil_araddr = static_cast<uint16_t>(ar_valid ? axil.read_op.addr : random_word());
   d->s_axil_arprot = static_cast<uint8_t>(random_word() & 7);
   d->s_axil_rready = axil.r_ready;
+  if (axil_drive && !in_reset_) axil_drive(d);
 
   // memory ports
   uint32_t r_valid = 0;
@@ -321,7 +322,11 @@ void TopEnv::observe(uint64_t clock) {
 
   if (d->m_axi_rready != 0xF) fail("m_axi_rready low after the init walk");
   observe_texture(clock);
-  observe_axil(clock);
+  if (axil_observe) {
+    axil_observe(d, clock);
+  } else {
+    observe_axil(clock);
+  }
   observe_memory(clock);
 }
 

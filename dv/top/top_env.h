@@ -183,6 +183,10 @@ class TopEnv {
   std::function<void(const AxilOp&, uint64_t clock)> on_b;
   // a response to compare against something stricter than the reference
   std::function<bool(int port, const Pending&, const QuadResponse&, std::string* why)> extra_check;
+  // a test that drives AXI4-Lite itself: the first is called after the driver has set the
+  // channel inputs and may overwrite them, the second replaces the driver's own checks
+  std::function<void(Vdut*)> axil_drive;
+  std::function<void(Vdut*, uint64_t clock)> axil_observe;
 
   Vdut* dut() { return bench.dut(); }
   uint64_t now() const { return bench.cycle(); }
@@ -201,6 +205,7 @@ class TopEnv {
   bool idle() const;
   bool drain(uint64_t limit = 200000);
   void idle_clocks(int clocks);
+  void note_progress() { progress_clock_ = now(); }
 
   // configuration
   void queue_write(uint32_t address, uint32_t data, uint32_t strobe = 0xF, bool check = true,

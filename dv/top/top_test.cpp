@@ -890,6 +890,10 @@ bool test_compression_errors(TopEnv& env, const Options&, std::string* why) {
 
 bool test_throughput(TopEnv& env, const Options& options, std::string* why) {
   if (!env.start()) return settle(env, why);
+  return run_throughput(env, options, why);
+}
+
+bool run_throughput(TopEnv& env, const Options& options, std::string* why) {
   Surface surface = env.make_surface(500, 2, 32, 32, 0);
   env.commit(500, surface.descriptor, true);
   env.set_backpressure(1.0, 1.0);
@@ -1047,6 +1051,15 @@ const std::map<std::string, TestFunction>& tests() {
       {"quota", test_quota},
       {"progress-xbar", test_progress_xbar},
       {"progress-memory", test_progress_memory},
+      {"partition-rewrite", test_partition_rewrite},
+      {"wrap-traffic", test_wrap_traffic},
+      {"version-race", test_version_race},
+      {"wrap-outstanding", test_wrap_outstanding},
+      {"wrap-blocked-port", test_wrap_blocked_port},
+      {"scrub-reset", test_scrub_reset},
+      {"held-channel", test_held_channel},
+      {"scrub-rate", test_scrub_rate},
+      {"throughput-scrub", test_throughput_scrub},
   };
   return table;
 }

@@ -29,4 +29,18 @@ bool test_quota(TopEnv& env, const Options& options, std::string* why);
 bool test_progress_xbar(TopEnv& env, const Options& options, std::string* why);
 bool test_progress_memory(TopEnv& env, const Options& options, std::string* why);
 
+// throughput trace on a started block
+bool run_throughput(TopEnv& env, const Options& options, std::string* why);
+
+// versions, the scrubber and partition rewrites
+bool test_partition_rewrite(TopEnv& env, const Options& options, std::string* why);
+bool test_wrap_traffic(TopEnv& env, const Options& options, std::string* why);
+bool test_version_race(TopEnv& env, const Options& options, std::string* why);
+bool test_wrap_outstanding(TopEnv& env, const Options& options, std::string* why);
+bool test_wrap_blocked_port(TopEnv& env, const Options& options, std::string* why);
+bool test_scrub_reset(TopEnv& env, const Options& options, std::string* why);
+bool test_held_channel(TopEnv& env, const Options& options, std::string* why);
+bool test_scrub_rate(TopEnv& env, const Options& options, std::string* why);
+bool test_throughput_scrub(TopEnv& env, const Options& options, std::string* why);
+
 }  // namespace top
