@@ -266,7 +266,8 @@ void ScrubEnv::on_commit_read(uint64_t clock) {
     fail(what + " committed without a hold although it aliases (current " + std::to_string(now_current) + ")");
     return;
   }
-  if (pending_must_hold_) {
+  bool real_hold = held_ && clock - held_since_ > kLookupLimit;
+  if (pending_must_hold_ || real_hold) {
     // released only once the interval is the current version alone and the old misses are back
     for (int k = 0; k < kL1s; k++) {
       for (const Line& line : l1_lines_[k]) {
@@ -598,11 +599,11 @@ void ScrubEnv::write_version(uint32_t slot, uint32_t version) {
   pending_may_hold_ = may_hold(slot, pending_version_);
 }
 
-// Versions current at any clock from the horizon on lie in the interval. The scrubber's
-// snapshot of a pass is taken no later than the pass's first step, and its oldest version
-// moves to that snapshot no earlier than the pass's end, so from the start of the last
-// completed pass every version is certainly inside. Before the end of the pass three
-// back, none need be. A release leaves only the version current at that moment.
+// The interval runs from the oldest version o up to the current one c, wrapping. The
+// scrubber takes the snapshot of a pass no later than the pass's first step and moves o to
+// it no earlier than the pass's end, so o is a version current at some clock between the
+// end of the pass two before the last completed one and the start of the last completed
+// one. A release leaves o at the version current at that moment.
 uint64_t ScrubEnv::horizon(uint32_t slot, int passes_back) const {
   uint64_t clock = reset_clock_;
   size_t count = passes_.size();
@@ -611,26 +612,46 @@ uint64_t ScrubEnv::horizon(uint32_t slot, int passes_back) const {
   return std::max(clock, history_[slot].released);
 }
 
-bool ScrubEnv::current_since(uint32_t slot, uint32_t version, uint64_t since) const {
-  for (const Span& span : history_[slot].spans) {
-    if (span.version == version && span.end >= since) return true;
+std::vector<uint32_t> ScrubEnv::versions_between(uint32_t slot, uint64_t first, uint64_t last) const {
+  std::vector<uint32_t> versions;
+  const auto& spans = history_[slot].spans;
+  uint32_t at_first = spans.front().version;
+  for (const Span& span : spans) {
+    if (span.start <= first) at_first = span.version;
+  }
+  versions.push_back(at_first);
+  for (const Span& span : spans) {
+    if (span.start > first && span.start <= last) versions.push_back(span.version);
+  }
+  return versions;
+}
+
+bool ScrubEnv::in_interval(uint32_t version, uint32_t oldest, uint32_t now_current) const {
+  return ((version - oldest) & kVersionMask) <= ((now_current - oldest) & kVersionMask);
+}
+
+bool ScrubEnv::must_hold(uint32_t slot, uint32_t version) const {
+  uint32_t now_current = current(slot);
+  if (version == now_current) return false;
+  for (uint32_t oldest : versions_between(slot, horizon(slot, 2), horizon(slot, 0))) {
+    if (!in_interval(version, oldest, now_current)) return false;
+  }
+  return true;
+}
+
+bool ScrubEnv::may_hold(uint32_t slot, uint32_t version) const {
+  uint32_t now_current = current(slot);
+  if (version == now_current) return false;
+  for (uint32_t oldest : versions_between(slot, horizon(slot, 2), now())) {
+    if (in_interval(version, oldest, now_current)) return true;
   }
   return false;
 }
 
-bool ScrubEnv::must_hold(uint32_t slot, uint32_t version) const {
-  return version != current(slot) && current_since(slot, version, horizon(slot, 0));
-}
-
-bool ScrubEnv::may_hold(uint32_t slot, uint32_t version) const {
-  return version != current(slot) && current_since(slot, version, horizon(slot, 2));
-}
-
 uint32_t ScrubEnv::aliasing_version(uint32_t slot) {
   std::vector<uint32_t> choices;
-  uint64_t since = horizon(slot, 0);
-  for (const Span& span : history_[slot].spans) {
-    if (span.end >= since && span.version != current(slot)) choices.push_back(span.version);
+  for (uint32_t version = 0; version <= kVersionMask; version++) {
+    if (must_hold(slot, version)) choices.push_back(version);
   }
   if (choices.empty()) return (current(slot) + 1) & kVersionMask;
   return choices[bench.below(choices.size())];

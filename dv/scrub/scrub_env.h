@@ -171,7 +171,8 @@ class ScrubEnv {
   void check_coverage(uint64_t clock);
   void reset_models(uint64_t clock);
   uint64_t horizon(uint32_t slot, int passes_back) const;
-  bool current_since(uint32_t slot, uint32_t version, uint64_t since) const;
+  std::vector<uint32_t> versions_between(uint32_t slot, uint64_t first, uint64_t last) const;
+  bool in_interval(uint32_t version, uint32_t oldest, uint32_t now_current) const;
 
   bool in_reset_ = true;
   bool enable_ = false;

@@ -67,9 +67,10 @@ bool test_alias(uint32_t seed, std::string* why) {
   return finish(env, why);
 }
 
-// every version of one slot in turn, so the counter wraps again and again
+// every version of one slot in turn at the lowest rate, so the counter wraps onto resident lines
 bool test_wrap(uint32_t seed, std::string* why) {
   Knobs knobs;
+  knobs.rate = 1;
   knobs.active_slots = 3;
   knobs.write_rate = 0;
   ScrubEnv env(seed, knobs);

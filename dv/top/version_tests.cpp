@@ -29,34 +29,37 @@ constexpr uint32_t kTexelsPerTile = 8;
 
 uint32_t version_after(uint32_t version, int steps) { return (version + 256 + steps) & 0xFF; }
 
-// The versions a slot has held and when. A version replaced less than one pass ago at the
-// given rate is certainly still inside the scrubber's interval, unless a held write has been
-// released since, which leaves only the version current at the release.
+// The versions a slot has held and when. The scrubber's interval runs from its oldest
+// version o to the current one c, counting upwards and wrapping. o is the version current
+// when the pass before the last completed one began, or at the last release of a held
+// write. Less than one pass at the given rate can complete within the time of one pass,
+// so the version current one pass time ago, or at the last release if that is later, is
+// certainly no older than o.
 class VersionHistory {
  public:
-  explicit VersionHistory(uint64_t clock) { spans_.push_back({0, clock, UINT64_MAX}); }
+  explicit VersionHistory(uint64_t clock) { spans_.push_back({0, clock}); }
 
   void commit(uint32_t version, uint64_t clock, bool held) {
     if (held) released_ = clock;
-    spans_.back().end = clock;
-    spans_.push_back({version, clock, UINT64_MAX});
+    spans_.push_back({version, clock});
   }
 
   bool must_alias(uint32_t version, uint64_t now, uint32_t rate) const {
-    if (version == spans_.back().version) return false;
+    uint32_t current = spans_.back().version;
+    if (version == current) return false;
     uint64_t pass = (kSweepSteps / rate - 1) * 256;
     uint64_t horizon = std::max(released_, now > pass ? now - pass : 0);
+    uint32_t oldest = spans_.front().version;
     for (const auto& span : spans_) {
-      if (span.version == version && span.end >= horizon) return true;
+      if (span.start <= horizon) oldest = span.version;
     }
-    return false;
+    return ((version - oldest) & 0xFF) <= ((current - oldest) & 0xFF);
   }
 
  private:
   struct Span {
     uint32_t version;
     uint64_t start;
-    uint64_t end;
   };
   std::vector<Span> spans_;
   uint64_t released_ = 0;
@@ -385,7 +388,7 @@ bool test_partition_rewrite(TopEnv& env, const Options&, std::string* why) {
   for (const auto& write : layout) env.queue_write(write.first, write.second);
   if (!env.run([&env] { return env.axil.idle(); }, 20000, "partition setup")) return settle(env, why);
 
-  auto stream_only = [&] { top_up(env, {4, 5, 6, 7}, [&] { return stream.next(env); }, 4); };
+  auto stream_only = [&] { top_up(env, {6, 7}, [&] { return stream.next(env); }, 4); };
   auto run_stream = [&](uint64_t beats) {
     uint64_t target = env.counts.fill_beats[1] + beats;
     while (env.ok() && env.counts.fill_beats[1] < target) {
@@ -394,46 +397,59 @@ bool test_partition_rewrite(TopEnv& env, const Options&, std::string* why) {
     }
     return env.ok();
   };
-  auto survives = [&](int port, const std::string& label) {
+
+  // one pass over the working set from an L1 that has never read it, so every sector asks the L2
+  auto pass = [&](int port, uint64_t* misses) {
     uint64_t before[kNumStats] = {};
     uint64_t after[kNumStats] = {};
     for (int counter : {kL2Hits, kL2Misses}) env.read_stat(0, counter, &before[counter]);
     read_all(env, working, port);
-    if (!env.run([&env, port] { return !env.port[port].busy(); }, 100000, label)) return false;
+    while (env.ok() && env.port[port].busy()) {
+      stream_only();
+      env.step();
+    }
     for (int counter : {kL2Hits, kL2Misses}) env.read_stat(0, counter, &after[counter]);
-    uint64_t misses = after[kL2Misses] - before[kL2Misses];
-    uint64_t hits = after[kL2Hits] - before[kL2Hits];
-    std::printf("%s: compositor L2 %llu hits, %llu misses\n", label.c_str(), static_cast<unsigned long long>(hits),
-                static_cast<unsigned long long>(misses));
-    return expect(misses == 0 && hits > 0,
-                  label + ": " + std::to_string(misses) + " compositor lines were lost from ways outside the other masks",
+    *misses = after[kL2Misses] - before[kL2Misses];
+    std::printf("working set from port %d: L2 %llu hits, %llu misses\n", port,
+                static_cast<unsigned long long>(after[kL2Hits] - before[kL2Hits]),
+                static_cast<unsigned long long>(*misses));
+    return env.ok();
+  };
+  auto survives = [&](int port, const std::string& label) {
+    uint64_t misses = 0;
+    if (!pass(port, &misses)) return false;
+    return expect(misses == 0, label + ": " + std::to_string(misses) +
+                                   " compositor lines were lost from ways outside every other allocation mask",
                   why);
   };
 
-  // the streamer leaves ways 0 to 3 from 8 clocks after its mask write, while the compositor fills them
+  // The streamer may use ways 0 to 3 until its mask write. The working set is read from
+  // 8 clocks after that B response, and from then on nothing may evict it.
+  uint64_t misses = 0;
+  if (!run_stream(4096) || !pass(0, &misses)) return settle(env, why);
   bool mask_written = false;
   env.queue_write(reg::context(1, reg::kWayMask), 0xFFF0, 0xF, true, [&](uint32_t, uint32_t) { mask_written = true; });
   while (env.ok() && !mask_written) {
     stream_only();
     env.step();
   }
-  env.idle_clocks(8);
-  read_all(env, working, 0);
-  while (env.ok() && env.port[0].busy()) {
+  for (int i = 0; i < 8; i++) {
     stream_only();
     env.step();
   }
+  if (!pass(1, &misses)) return settle(env, why);
+  survives(2, "second pass after the streamer's mask write");
   if (!run_stream(32768)) return settle(env, why);
-  survives(1, "partitioned, streamer mask 0xFFF0");
+  survives(3, "partitioned, streamer mask 0xFFF0, after 1 MiB of streaming");
 
-  // stereo pairs that leave ways 0 to 3 alone, each checked from an L1 that never read the working set
+  // stereo pairs that leave ways 0 to 3 alone
   const std::pair<uint32_t, uint32_t> pairs[] = {{1, 2}, {3, 1}};
   for (int i = 0; i < 2 && env.ok(); i++) {
     uint32_t stereo_a = pairs[i].first;
     uint32_t stereo_b = pairs[i].second;
     env.write_reg(reg::kControl, 2 | stereo_a << 4 | stereo_b << 8);
     if (!run_stream(16384)) return settle(env, why);
-    survives(2 + i, "stereo, STEREO_A " + std::to_string(stereo_a) + " STEREO_B " + std::to_string(stereo_b));
+    survives(4 + i, "stereo, STEREO_A " + std::to_string(stereo_a) + " STEREO_B " + std::to_string(stereo_b));
   }
   for (auto& client : env.port) client.queue.clear();
   if (!env.drain()) return settle(env, why);
