@@ -80,9 +80,39 @@ isolation          93   The isolation target, a run with the streamer and a solo
 quota              94   Three contexts compete for the 64 entries of one slice with quotas of 20, 40 and 64 and a floor of 16.
 progress-xbar      95   The progress bound of the crossbar, seen at a texture port.
 progress-memory    96   The progress bound of the memory ports.
+partition-rewrite  101  Partition masks and modes rewritten under load, then survival of the compositor's lines (see Versions and partitions).
+wrap-traffic       43   One slot bumped 300 times under traffic from all eight ports, then returned to recent versions.
+version-race       44   A bump races the fill of the old version, then the old version returns.
+wrap-outstanding   45   A wrap onto a line resident in an L1 while a miss of the old era is held in memory.
+wrap-blocked-port  46   A wrap while one port takes no response for the whole pass.
+scrub-reset        47   Resets in mid-pass and during a held write, and a version write in the first clock after the walk.
+held-channel       48   Reads and queued writes on the AXI4-Lite port while a version write is held.
+scrub-rate         49   SCRUB_RATE out of range, and at 256 and 1.
+throughput-scrub   72   The throughput target with passes running at the reset rate (``--quads 98304``).
 ================== ==== ==========================================================================
 
 The upscaler client follows the access pattern of the two-pass edge-directed interpolation in *An iterative enhanced super-resolution system with edge-dominated interpolation and adaptive enhancements* (section 3, "Two-pass edge-dominated interpolation"). The testbench generates a 24 by 16 source frame of 32-bit pixels. Pass one reads, for every diagonal target, the 2 by 2 known pixels and the eight pixels around them, with mirrored borders, as three quads. The testbench then writes the 48 by 32 intermediate surface (known pixels, diagonal pixels and zeros) into the memory image and commits a new version of its slot. Pass two reads, for every remaining target, its four direct neighbours and eight pixels at a knight's move, again as three quads. Nothing is flushed between the passes, and every sector of both passes is checked.
+
+Versions and partitions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The version tests judge every held VERSION write by its hold, measured from the W transfer of the write to the first clock of its B response, while STATUS is read continuously. A write must be held when its version lies in the circular interval from the version that was current one pass time ago (2,048 steps at the set rate) or at the last release of a held write, whichever is later, up to the current version. Such a write must read STATUS.COMMIT_HELD as 1, take more than 32 clocks, and be answered within 8,192 clocks plus the time until every quad accepted before its W transfer has been answered, plus 64. A quad is answered only after its misses have returned, so this allowance covers the return of the misses outstanding at the hold. A write that need not be held and is answered within 32 clocks counts as not held. The setups run at SCRUB_RATE 1, where no pass completes, so the versions they leave behind stay in the interval, and a held write sweeps at full rate whatever the setting. Surface memory is rewritten only while no quad of the slot is outstanding or queued, and quads of the slot resume only after the B response that follows.
+
+=================== ==============================================================================================
+Test                Stimulus and pass condition
+=================== ==============================================================================================
+partition-rewrite   The compositor (context 0, ports 0 and 1), two eye contexts (2 and 3, ports 2 and 3) and a streamer (context 1, ports 4 to 7, 1 MiB of fresh lines) run while WAY_MASK of contexts 0 to 3 and CONTROL are written 80 times, 150 to 600 clocks apart, with empty and full masks and every mode, STEREO_A and STEREO_B mostly 2 and 3. Then, partitioned with masks 0x000F, 0xFFFF, 0x0F00 and 0xF000, the streamer's mask becomes 0xFFF0 under load. A 32-tile working set of the compositor is read from 8 clocks after that B response, and again from a second L1 that never read it. Each later pass, from another fresh L1, must show no L2 miss of context 0 (L2_MISSES): after a second pass, after 1 MiB more of streaming, and in stereo mode with the pairs (1, 2) and (3, 1). Every texel is checked against the model throughout.
+wrap-traffic        At the reset rate, one slot (a 48 by 32 surface) is bumped 300 times while all eight ports read it and two other surfaces, so lines of many versions are resident in the L1s and slices. Every 40th bump follows new contents. Six returns to versions 1 to 3 back follow, each after new contents. Every hold is judged as above, and the log prints the worst.
+version-race        Line 0 of a tile is read while the memory model holds back beats 4 to 7 of the tile's read. The tile is rewritten, the next version is committed and the old version is written again, which must be held. After its B response the beats are released, and both lines are read from the L1 that held line 0 and from a fresh one. They must return the new contents, and the tile must be read again. Four tiles.
+wrap-outstanding    A surface read under version 9 into the L1 of port 0 is bumped 253 times, rewritten, and bumped twice more. A quad of another tile misses, and its read is held in memory after its first beat for longer than a whole hold. Version 9 is then written. Its B response must come after the last beat of the held read and at most 8,192 clocks plus slack after it, and port 0 must then read the new contents.
+wrap-blocked-port   Port 5 takes no response. 80 quads fill its reorder queue with lines of the first version, and after their misses have returned the slot is bumped 255 times and returned to the first version. The write must be held and answered within 8,192 clocks plus slack while no response is taken. The port then drains, and new contents under the next version must reach it.
+scrub-reset         Three rounds. A reset at SCRUB_RATE 256 in mid-pass with quads of a wrapped slot in flight, then a reset while a write of the wrap is held. After each reset a VERSION write offered in the first clock after the walk must be answered within 32 clocks, and COMMIT_HELD must read 0. In the last round the same wrap must be held again and then return new contents on every port.
+held-channel        A held write of a wrap is followed, 40 clocks after its W transfer, by three register writes with AW and W offered at once and B always ready, while STATUS and other registers are read. At most two further AW and W transfers may be taken while the write is held, the third write must wait, at least two reads must be answered in that time, and the B responses must follow in order with the responses the register model predicts.
+scrub-rate          SCRUB_RATE writes of 0, 257 and 511 return SLVERR and leave 16. At 256, a version replaced 12,788 clocks (more than three full-rate passes) earlier is written again with new contents and must not be held. At 1, the same write must be held. Both surfaces are then read on every port.
+throughput-scrub    A surface of another slot is read into every L1 and bumped before the throughput trace of 98,304 quads per port runs at the reset rate. After the trace the old version is written again with new contents and must not be held, which needs a pass that started after the bump to have completed during the trace. The throughput target applies as in top-throughput.
+=================== ==============================================================================================
+
+The bound checker of ``ctc_l2_tag``, compiled into the top build, judges each install against the mask that the tag pipeline computed two clocks before its write from the ``cfg_*`` vectors it receives. It does not check that those vectors follow a register write within the 8 clocks that the interface specification allows, which partition-rewrite covers only through the lines that survive.
 
 Cover points
 ------------
@@ -105,7 +135,11 @@ Bump with new contents while old lines are resident    versions
 Old fill still returning when its slot is committed    versions
 Sibling line resident or in flight under another       versions
 version
-Version wrap onto resident lines, held write           wrap
+Version wrap onto resident lines, held write           wrap, wrap-traffic, wrap-outstanding
+Old fill returning after its version was written again version-race
+Reset during a pass and during a held write            scrub-reset
+Writes queued behind a held write, read while held     held-channel
+Mask and mode writes under load, stereo pair changes   partition-rewrite
 Staging conflict, version-only commit, strobes         registers
 Failing first, middle and last beat of a merged read   errors
 Configuration writes under load, empty way mask        random
@@ -349,6 +383,57 @@ Floor of 16 beside a streaming peer 42 entries for the peer, never blocked
 =================================== ===========================================
 
 The compressed-surface tests are listed as known failures until the metadata cache and decompressor are built. A quota lowered under load is not checked, and mask rewrites under load are checked for data only.
+
+Scrubber unit testbench
+-----------------------
+
+The scrubber testbench (``dv/scrub``) drives one ``ctc_scrubber`` from C++ under Verilator and plays every unit around it at the ports of the architecture manual (Scrubber, Sweep ports). It is built twice: at a small size, 2 L1s, 2 slices, 16 slots and 4-bit versions, so that versions wrap within a few hundred writes, and at the shipped size, 8 L1s, 4 slices, 1,024 slots and 8-bit versions. ``make test-scrub`` builds and runs both (``scrub-small`` and ``scrub-shipped``), each test from reset on a seed derived from its name.
+
+Environment
+~~~~~~~~~~~
+
+================ ================================================================================================
+Part             Behaviour
+================ ================================================================================================
+Descriptor table One version write at a time. ``pending_valid`` is high from the clock after the write, and the commit read happens in the first clock in which ``commit_hold`` is low. The slices' shadows take the new version 3 clocks later, L1 lookups 4 clocks later, and ``commit_done`` pulses 5 clocks after the commit read.
+L1s              256 lines each, with valid, slot and version. Lookups allocate lines at random under the L1's own copy of the descriptor, and half of them send a miss that returns after 5 to 400 clocks (12,000 to 13,000 for 1% of them in the epoch test) and records the ``epoch`` of its clock. ``epoch_pending`` is the OR of the outstanding misses of each epoch. A sweep read is answered in the next clock with the line as it was when read, and an invalidate clears a line only when it is valid with the named slot and version.
+Slices           2,048 L2 lines and 256 metadata lines each. Installs carry the slice's shadow version. ``sweep_ready`` is random per slice in the stall test and high otherwise. A taken step is applied 2 to 7 clocks later against the shadow of that clock, and invalidates an L2 line, and in the first 256 indices a metadata line, of another version.
+Software         Random version writes over a few slots, the last two of the table among them. A share of them is chosen among the versions that must alias, the rest are the next version or, one in ten, any version.
+================ ================================================================================================
+
+Reference
+~~~~~~~~~
+
+The reference keeps, for every slot, the current version ``c`` as taken at ``commit_done``, with the clock at which each version became current, and the clock of the last release of a held write. Passes are seen at the slice ports, from the first step offered until every slice has taken all 2,048 indices. The scrubber takes the snapshot ``s`` of a pass no later than the pass's first step, and moves ``o`` to it no earlier than the end of that pass and no later than the walk of the next one. ``o`` is therefore a version that was current at some clock between the end of the pass two before the last completed one and the start of the last completed one, or the version current at the last release if that is later. A write must be held when its version differs from ``c`` and lies in the circular interval from every such ``o`` to ``c``, and may be held when it lies in the interval from one of them.
+
+================ ================================================================================================
+Check            Rule
+================ ================================================================================================
+Alias rule       A write that must be held is held. A write that may not be held is committed within 16 clocks of its ``pending_valid``, which leaves the scrubber time to read its records.
+Release          No commit names a version that a modelled L1, L2 or metadata line of the slot carries. When a write that must be held, or was held for more than 16 clocks, is released, every modelled line of the slot carries ``c``, and no L1 miss allocated before the first held clock is outstanding.
+Hold bound       With every slice ready, a held write is released at most 8,192 clocks after its first held clock, plus the time until the last miss outstanding then returns, plus 16.
+L1 sweep         A sweep answer whose version differs from ``c`` is followed by a matching invalidate within 16 clocks. No invalidate clears a line of the current version, and every L1 line is read between two pass ends. Both rules wait 8 clocks after a commit of the slot.
+Slice sweep      A step is held with its index until taken, a new index is offered only after every slice has taken the current one, and each slice takes every index once per pass.
+Pacing           At most SCRUB_RATE + 1 steps are offered in any 256 clocks in which no write is held. With every slice ready a pass takes at most 4,096 clocks at full rate (SCRUB_RATE 256, or held throughout), and at most 2,048 x 256 / SCRUB_RATE + 2 x NUM_SLOT + 512 clocks at a lower rate.
+Reset            No sweep or invalidate valid from the second clock of reset until ``enable``, and ``init_done`` within 2,048 clocks.
+================ ================================================================================================
+
+Tests
+~~~~~
+
+=========== ==================================================================================================
+Test        Stimulus and pass condition
+=========== ==================================================================================================
+init        Four resets. A version write offered in the first enabled clock after each must not be held.
+alias       200,000 clocks at full rate with every slice ready, six slots, 40% of the writes aliasing. At least 5 holds.
+wrap        Every version of one slot in turn, three times over, at SCRUB_RATE 1. At least 2 holds.
+stalls      SCRUB_RATE 256, 100 and 16 with every slice ready half of the time. The bounds that assume ready slices are not judged.
+epochs      1% of the misses last 12,000 clocks, 70% of the writes alias. At least 3 holds.
+rate        SCRUB_RATE 1, 16, 100 and 256 without aliasing writes, a pass completed at 16 and above, and at 1 a held write that must complete a pass at full rate.
+reset       Eight resets, every second one while a write is held (at least two), each followed by a version write in the first enabled clock.
+=========== ==================================================================================================
+
+Until ``rtl/scrub/ctc_scrubber.v`` is on the branch the target cannot build. It then prints that the file is missing and fails, and ``dv/known_failures.txt`` names ``test-scrub`` so that CI reports it as a known failure. When the scrubber lands, the target runs both builds, and a listed target that passes counts as failed.
 
 Known failures
 --------------
