@@ -203,8 +203,6 @@ bool timed_commit(TopEnv& env, uint32_t slot, const Descriptor& descriptor, Hold
       break;
     }
     if (each_clock) each_clock();
-    bool mine = env.axil.write_busy && env.axil.write_op.addr == address;
-    bool w_before = mine && env.axil.w_done;
     if (w_seen && !state->b_seen && !state->polling) {
       state->polling = true;
       env.queue_read(reg::kStatus, true, [state](uint32_t, uint32_t value) {
@@ -214,7 +212,8 @@ bool timed_commit(TopEnv& env, uint32_t slot, const Descriptor& descriptor, Hold
     }
     env.step();
 
-    if (mine && !w_before && env.axil.w_done && !w_seen) {
+    // the driver can offer and complete W in the clock it takes the write from its queue
+    if (!w_seen && env.axil.write_busy && env.axil.write_op.addr == address && env.axil.w_done) {
       w_seen = true;
       hold->w_clock = env.now() - 1;
       for (int k = 0; k < kPorts; k++) {
@@ -376,8 +375,6 @@ bool test_partition_rewrite(TopEnv& env, const Options&, std::string* why) {
   std::printf("%d mask and mode writes under load, %d of them into stereo mode\n", rewrites, stereo_writes);
 
   // lines of the compositor outside every other context's mask survive the streamer
-  Surface working = env.make_surface(34, 2, 64, 32, 0);
-  if (!env.commit(working.slot, working.descriptor, true)) return settle(env, why);
   const std::vector<std::pair<uint32_t, uint32_t>> layout = {
       {reg::kControl, 1},
       {uint32_t(reg::context(0, reg::kWayMask)), 0x000F},
@@ -398,8 +395,8 @@ bool test_partition_rewrite(TopEnv& env, const Options&, std::string* why) {
     return env.ok();
   };
 
-  // one pass over the working set from an L1 that has never read it, so every sector asks the L2
-  auto pass = [&](int port, uint64_t* misses) {
+  // one pass over a working set from an L1 that has never read it, so every sector asks the L2
+  auto pass = [&](const Surface& working, int port, uint64_t* misses) {
     uint64_t before[kNumStats] = {};
     uint64_t after[kNumStats] = {};
     for (int counter : {kL2Hits, kL2Misses}) env.read_stat(0, counter, &before[counter]);
@@ -410,47 +407,39 @@ bool test_partition_rewrite(TopEnv& env, const Options&, std::string* why) {
     }
     for (int counter : {kL2Hits, kL2Misses}) env.read_stat(0, counter, &after[counter]);
     *misses = after[kL2Misses] - before[kL2Misses];
-    std::printf("working set from port %d: L2 %llu hits, %llu misses\n", port,
+    std::printf("working set %u from port %d: L2 %llu hits, %llu misses\n", working.slot, port,
                 static_cast<unsigned long long>(after[kL2Hits] - before[kL2Hits]),
                 static_cast<unsigned long long>(*misses));
     return env.ok();
   };
-  auto survives = [&](int port, const std::string& label) {
+
+  // Each working set is installed from 8 clocks after the B response of a write and read
+  // once more after 1 MiB of streaming. Lines read only once stay as old as the streamer's
+  // under RRIP, so any allocation of the streamer in ways 0 to 3 would evict some of them.
+  auto survives = [&](uint32_t slot, int port, uint32_t address, uint32_t value, const std::string& label) {
+    Surface working = env.make_surface(slot, 2, 64, 32, 0);
+    if (!env.commit(working.slot, working.descriptor, true)) return false;
+    bool written = false;
+    env.queue_write(address, value, 0xF, true, [&written](uint32_t, uint32_t) { written = true; });
+    while (env.ok() && !written) {
+      stream_only();
+      env.step();
+    }
+    for (int i = 0; i < 8; i++) {
+      stream_only();
+      env.step();
+    }
     uint64_t misses = 0;
-    if (!pass(port, &misses)) return false;
+    if (!pass(working, port, &misses) || !run_stream(32768) || !pass(working, port + 1, &misses)) return false;
     return expect(misses == 0, label + ": " + std::to_string(misses) +
                                    " compositor lines were lost from ways outside every other allocation mask",
                   why);
   };
-
-  // The streamer may use ways 0 to 3 until its mask write. The working set is read from
-  // 8 clocks after that B response, and from then on nothing may evict it.
-  uint64_t misses = 0;
-  if (!run_stream(4096) || !pass(0, &misses)) return settle(env, why);
-  bool mask_written = false;
-  env.queue_write(reg::context(1, reg::kWayMask), 0xFFF0, 0xF, true, [&](uint32_t, uint32_t) { mask_written = true; });
-  while (env.ok() && !mask_written) {
-    stream_only();
-    env.step();
-  }
-  for (int i = 0; i < 8; i++) {
-    stream_only();
-    env.step();
-  }
-  if (!pass(1, &misses)) return settle(env, why);
-  survives(2, "second pass after the streamer's mask write");
+  // the streamer first fills ways 0 to 3 with lines as old as the working sets will be
   if (!run_stream(32768)) return settle(env, why);
-  survives(3, "partitioned, streamer mask 0xFFF0, after 1 MiB of streaming");
-
-  // stereo pairs that leave ways 0 to 3 alone
-  const std::pair<uint32_t, uint32_t> pairs[] = {{1, 2}, {3, 1}};
-  for (int i = 0; i < 2 && env.ok(); i++) {
-    uint32_t stereo_a = pairs[i].first;
-    uint32_t stereo_b = pairs[i].second;
-    env.write_reg(reg::kControl, 2 | stereo_a << 4 | stereo_b << 8);
-    if (!run_stream(16384)) return settle(env, why);
-    survives(4 + i, "stereo, STEREO_A " + std::to_string(stereo_a) + " STEREO_B " + std::to_string(stereo_b));
-  }
+  survives(34, 0, reg::context(1, reg::kWayMask), 0xFFF0, "partitioned, streamer mask 0xFFF0");
+  survives(35, 2, reg::kControl, 2 | 1 << 4 | 2 << 8, "stereo, STEREO_A 1 STEREO_B 2");
+  survives(36, 4, reg::kControl, 2 | 3 << 4 | 1 << 8, "stereo, STEREO_A 3 STEREO_B 1");
   for (auto& client : env.port) client.queue.clear();
   if (!env.drain()) return settle(env, why);
   return settle(env, why) && why->empty();
@@ -673,6 +662,7 @@ bool test_wrap_blocked_port(TopEnv& env, const Options&, std::string* why) {
     }
     return true;
   };
+  env.idle_clocks(1000);
   if (!env.run(memory_idle, 20000, "misses of the blocked port")) return settle(env, why);
   env.idle_clocks(200);
   uint64_t queued = env.port[blocked].inflight.size();
