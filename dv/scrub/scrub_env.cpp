@@ -7,18 +7,8 @@ namespace scrub {
 
 namespace {
 
-template <typename Port>
-void put(Port& port, int lsb, int width, uint64_t value) {
-  uint32_t words[2] = {static_cast<uint32_t>(value), static_cast<uint32_t>(value >> 32)};
-  put_bits(port, lsb, width, words);
-}
-
-template <typename Port>
-uint64_t get(const Port& port, int lsb, int width) {
-  uint32_t words[2] = {0, 0};
-  get_bits(port, lsb, width, words);
-  return words[0] | uint64_t(words[1]) << 32;
-}
+using wide_port::field;
+using wide_port::set_field;
 
 std::string describe(uint32_t slot, uint32_t version) {
   return "slot " + std::to_string(slot) + " version " + std::to_string(version);
@@ -149,34 +139,34 @@ void ScrubEnv::drive() {
   Vdut* d = dut();
   d->rst_n = in_reset_ ? 0 : 1;
   d->enable = enable_ ? 1 : 0;
-  put(d->cfg_scrub_rate, 0, 9, knobs.rate);
+  set_field(d->cfg_scrub_rate, 0, 9, knobs.rate);
 
   bool active = !in_reset_;
   d->pending_valid = active && pending_;
-  put(d->pending_slot, 0, kSlotBits, pending_ ? pending_slot_ : bench.below(kSlots));
-  put(d->pending_version, 0, kVersionBits, pending_ ? pending_version_ : bench.word() & kVersionMask);
+  set_field(d->pending_slot, 0, kSlotBits, pending_ ? pending_slot_ : bench.below(kSlots));
+  set_field(d->pending_version, 0, kVersionBits, pending_ ? pending_version_ : bench.word() & kVersionMask);
   done_now_ = active && commit_stage_ >= 0 && clock_is_done();
   d->commit_done = done_now_;
-  put(d->commit_slot, 0, kSlotBits, done_now_ ? commit_slot_ : bench.below(kSlots));
-  put(d->commit_version, 0, kVersionBits, done_now_ ? commit_version_ : bench.word() & kVersionMask);
+  set_field(d->commit_slot, 0, kSlotBits, done_now_ ? commit_slot_ : bench.below(kSlots));
+  set_field(d->commit_version, 0, kVersionBits, done_now_ ? commit_version_ : bench.word() & kVersionMask);
 
   for (int k = 0; k < kL1s; k++) {
     uint32_t pending_bits = 0;
     for (const Miss& miss : misses_[k]) pending_bits |= 1u << miss.epoch;
-    put(d->epoch_pending, 2 * k, 2, active ? pending_bits : 0);
+    set_field(d->epoch_pending, 2 * k, 2, active ? pending_bits : 0);
 
     const SweepRead& answer = sweep_answer_[k];
     bool valid = active && answer.valid;
-    put(d->s_l1_sweep_rsp_valid, k, 1, valid);
-    put(d->s_l1_sweep_rsp_tag_valid, k, 1, valid ? answer.state.valid : bench.below(2));
-    put(d->s_l1_sweep_rsp_slot, kSlotBits * k, kSlotBits, valid ? answer.state.slot : bench.below(kSlots));
-    put(d->s_l1_sweep_rsp_version, kVersionBits * k, kVersionBits,
+    set_field(d->s_l1_sweep_rsp_valid, k, 1, valid);
+    set_field(d->s_l1_sweep_rsp_tag_valid, k, 1, valid ? answer.state.valid : bench.below(2));
+    set_field(d->s_l1_sweep_rsp_slot, kSlotBits * k, kSlotBits, valid ? answer.state.slot : bench.below(kSlots));
+    set_field(d->s_l1_sweep_rsp_version, kVersionBits * k, kVersionBits,
         valid ? answer.state.version : bench.word() & kVersionMask);
   }
 
   for (int p = 0; p < kSlices; p++) {
     slice_ready_[p] = active && bench.chance(knobs.ready_rate);
-    put(d->s_slice_sweep_ready, p, 1, slice_ready_[p]);
+    set_field(d->s_slice_sweep_ready, p, 1, slice_ready_[p]);
   }
 }
 
@@ -186,8 +176,8 @@ bool ScrubEnv::clock_is_done() const { return now() == commit_read_ + 5; }
 
 void ScrubEnv::check_quiet() {
   Vdut* d = dut();
-  if (get(d->m_l1_sweep_valid, 0, kL1s) || get(d->m_l1_inv_valid, 0, kL1s) ||
-      get(d->m_slice_sweep_valid, 0, kSlices)) {
+  if (field(d->m_l1_sweep_valid, 0, kL1s) || field(d->m_l1_inv_valid, 0, kL1s) ||
+      field(d->m_slice_sweep_valid, 0, kSlices)) {
     fail(in_reset_ ? "a sweep or invalidate valid is high in reset" : "a sweep or invalidate valid is high before enable");
   }
 }
@@ -332,8 +322,8 @@ void ScrubEnv::observe_l1(uint64_t clock) {
     }
   }
 
-  uint32_t sweep_valid = static_cast<uint32_t>(get(d->m_l1_sweep_valid, 0, kL1s));
-  uint32_t sweep_line = static_cast<uint32_t>(get(d->m_l1_sweep_line, 0, 8));
+  uint32_t sweep_valid = static_cast<uint32_t>(field(d->m_l1_sweep_valid, 0, kL1s));
+  uint32_t sweep_line = static_cast<uint32_t>(field(d->m_l1_sweep_line, 0, 8));
   for (int k = 0; k < kL1s; k++) {
     if (!((sweep_valid >> k) & 1)) continue;
     sweep_read_[k].valid = true;
@@ -342,10 +332,10 @@ void ScrubEnv::observe_l1(uint64_t clock) {
     l1_swept_[k][sweep_line] = clock;
   }
 
-  uint32_t inv_valid = static_cast<uint32_t>(get(d->m_l1_inv_valid, 0, kL1s));
-  uint32_t inv_line = static_cast<uint32_t>(get(d->m_l1_inv_line, 0, 8));
-  uint32_t inv_slot = static_cast<uint32_t>(get(d->m_l1_inv_slot, 0, kSlotBits));
-  uint32_t inv_version = static_cast<uint32_t>(get(d->m_l1_inv_version, 0, kVersionBits));
+  uint32_t inv_valid = static_cast<uint32_t>(field(d->m_l1_inv_valid, 0, kL1s));
+  uint32_t inv_line = static_cast<uint32_t>(field(d->m_l1_inv_line, 0, 8));
+  uint32_t inv_slot = static_cast<uint32_t>(field(d->m_l1_inv_slot, 0, kSlotBits));
+  uint32_t inv_version = static_cast<uint32_t>(field(d->m_l1_inv_version, 0, kVersionBits));
   for (int k = 0; k < kL1s; k++) {
     if (!((inv_valid >> k) & 1)) continue;
     for (auto entry = expected_.begin(); entry != expected_.end();) {
@@ -375,8 +365,8 @@ void ScrubEnv::observe_l1(uint64_t clock) {
 
 void ScrubEnv::observe_slices(uint64_t clock) {
   Vdut* d = dut();
-  uint32_t valid = static_cast<uint32_t>(get(d->m_slice_sweep_valid, 0, kSlices));
-  uint32_t index = static_cast<uint32_t>(get(d->m_slice_sweep_index, 0, 11));
+  uint32_t valid = static_cast<uint32_t>(field(d->m_slice_sweep_valid, 0, kSlices));
+  uint32_t index = static_cast<uint32_t>(field(d->m_slice_sweep_index, 0, 11));
 
   // a new index is offered only after every slice has taken the current one
   bool fresh = valid && (!index_open_ || index != offered_index_);

@@ -1060,6 +1060,9 @@ const std::map<std::string, TestFunction>& tests() {
       {"held-channel", test_held_channel},
       {"scrub-rate", test_scrub_rate},
       {"throughput-scrub", test_throughput_scrub},
+      {"random-compressed", test_random_compressed},
+      {"upscaler-compressed", test_upscaler_compressed},
+      {"fill-cost", test_fill_cost},
   };
   return table;
 }
