@@ -108,7 +108,7 @@ The version tests judge every held VERSION write by its hold, measured from the 
 =================== ==============================================================================================
 Test                Stimulus and pass condition
 =================== ==============================================================================================
-partition-rewrite   The compositor (context 0, ports 0 and 1), two eye contexts (2 and 3, ports 2 and 3) and a streamer (context 1, ports 4 to 7, 1 MiB of fresh lines) run while WAY_MASK of contexts 0 to 3 and CONTROL are written 80 times, 150 to 600 clocks apart, with empty and full masks and every mode, STEREO_A and STEREO_B mostly 2 and 3. Then, partitioned with masks 0x000F, 0xFFFF, 0x0F00 and 0xF000, the streamer (now on ports 6 and 7) fills every way with 1 MiB. Three writes follow under load: the streamer's mask to 0xFFF0, then stereo mode with the pairs (1, 2) and (3, 1). From 8 clocks after each B response a new 32-tile working set of the compositor is read once, and after 1 MiB more of streaming it is read from a second L1 that never read it. That read must cause no L2 miss of context 0 (L2_MISSES). Lines read once stay as old as the streamer's under RRIP, so a streamer that could allocate in ways 0 to 3 evicts most of them (104 of 128 lines in a run with the streamer's mask left at 0xFFFF). Every texel is checked against the model throughout.
+partition-rewrite   The compositor (context 0, ports 0 and 1), two eye contexts (2 and 3, ports 2 and 3) and a streamer (context 1, ports 4 to 7, 1 MiB of fresh lines) run while WAY_MASK of contexts 0 to 3 and CONTROL are written 80 times, 150 to 600 clocks apart, with empty and full masks and every mode, STEREO_A and STEREO_B mostly 2 and 3. Then, partitioned with masks 0x000F, 0xFFFF, 0x0F00 and 0xF000, the streamer (now on ports 6 and 7) fills every way with 1 MiB. Three writes follow under load: the streamer's mask to 0xFFF0, then stereo mode with the pairs (1, 2) and (3, 1). From 8 clocks after each B response a new 32-tile working set of the compositor is read once, and after 1 MiB more of streaming it is read from a second L1 that never read it. That read must cause no L2 miss of context 0 (L2_MISSES). Lines read once stay as old as the streamer's under RRIP, so a streamer that can allocate in ways 0 to 3 evicts many of them. In a run with the streamer's mask left at 0xFFFF, the first stereo check lost 104 of 128 lines and the second 126, while the partitioned check lost none, so that check alone would not reveal a streamer outside its mask. Every texel is checked against the model throughout.
 wrap-traffic        At the reset rate, one slot (a 48 by 32 surface) is bumped 300 times while all eight ports read it and two other surfaces, so lines of many versions are resident in the L1s and slices. Every 40th bump follows new contents. Six returns to versions 1 to 3 back follow, each after new contents. Every hold is judged as above, and the log prints the worst.
 version-race        Line 0 of a tile is read while the memory model holds back beats 4 to 7 of the tile's read. The tile is rewritten, the next version is committed and the old version is written again, which must be held. After its B response the beats are released, and both lines are read from the L1 that held line 0 and from a fresh one. They must return the new contents, and the tile must be read again. Four tiles.
 wrap-outstanding    A surface read under version 9 into the L1 of port 0 is bumped 253 times, rewritten, and bumped twice more. A quad of another tile misses, and its read is held in memory after its first beat for longer than a whole hold. Version 9 is then written. Its B response must come after the last beat of the held read and at most 8,192 clocks plus slack after it, and port 0 must then read the new contents.
