@@ -29,12 +29,10 @@ constexpr uint32_t kTexelsPerTile = 8;
 
 uint32_t version_after(uint32_t version, int steps) { return (version + 256 + steps) & 0xFF; }
 
-// The versions a slot has held and when. The scrubber's interval runs from its oldest
-// version o to the current one c, counting upwards and wrapping. o is the version current
-// when the pass before the last completed one began, or at the last release of a held
-// write. Less than one pass at the given rate can complete within the time of one pass,
-// so the version current one pass time ago, or at the last release if that is later, is
-// certainly no older than o.
+// The versions a slot has held and when. The scrubber's interval runs upwards from its
+// oldest version o to the current one, wrapping. No pass completes in less than one pass
+// time at the set rate, so the version current one pass time ago, or at the last release
+// of a held write if that is later, is certainly no older than o.
 class VersionHistory {
  public:
   explicit VersionHistory(uint64_t clock) { spans_.push_back({0, clock}); }
