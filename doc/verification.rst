@@ -119,6 +119,16 @@ scrub-rate          SCRUB_RATE writes of 0, 257 and 511 return SLVERR and leave 
 throughput-scrub    A surface of another slot is read into every L1 and bumped before the throughput trace of 98,304 quads per port runs at the reset rate. After the trace the old version is written again with new contents and must not be held, which needs a pass that started after the bump to have completed during the trace. The throughput target applies as in top-throughput.
 =================== ==============================================================================================
 
+================== ===================== ==================================================================
+Run                Result                Figure
+================== ===================== ==================================================================
+partition-rewrite  pass                  80 writes under load, 8 into stereo mode, no line of a working set lost in the three checks
+throughput-scrub   known failure         4.000 lookups per clock on every L1, no pass run, the old version of the other slot still hits
+every other test   known failure         no write is held (B 9 or 10 clocks after W), and old lines hit after their version returns
+================== ===================== ==================================================================
+
+These results are from the design without ``ctc_scrubber``, whose sweep ports are tied off, so no hold has been measured yet.
+
 The bound checker of ``ctc_l2_tag``, compiled into the top build, judges each install against the mask that the tag pipeline computed two clocks before its write from the ``cfg_*`` vectors it receives. It does not check that those vectors follow a register write within the 8 clocks that the interface specification allows, which partition-rewrite covers only through the lines that survive.
 
 Cover points
@@ -517,7 +527,7 @@ rate        SCRUB_RATE 1, 16, 100 and 256 without aliasing writes, a pass comple
 reset       Eight resets, every second one while a write is held (at least two), each followed by a version write in the first enabled clock.
 =========== ==================================================================================================
 
-Until ``rtl/scrub/ctc_scrubber.v`` is on the branch the target cannot build. It then prints that the file is missing and fails, and ``dv/known_failures.txt`` names ``test-scrub`` so that CI reports it as a known failure. When the scrubber lands, the target runs both builds, and a listed target that passes counts as failed.
+The testbench has not yet run against ``ctc_scrubber``. Until ``rtl/scrub/ctc_scrubber.v`` is on the branch the target cannot build. It then prints that the file is missing and fails, and ``dv/known_failures.txt`` names ``test-scrub`` so that CI reports it as a known failure. When the scrubber lands, the target runs both builds, and a listed target that passes counts as failed.
 
 Known failures
 --------------
