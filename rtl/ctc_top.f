@@ -8,6 +8,7 @@ rtl/ctrl/ctc_ctrl.v
 rtl/ctrl/ctc_ctrl_regs.v
 rtl/ctrl/ctc_ctrl_stats.v
 rtl/desc/ctc_desc_table.v
+rtl/scrub/ctc_scrubber.v
 rtl/l1/ctc_l1.v
 rtl/l1/ctc_l1_addr_gen.v
 rtl/l1/ctc_l1_data.v

@@ -19,8 +19,14 @@ module ctc_desc_table_chk #(
     input [       `CTC_SLOT_W-1:0] s_drd_slot,
     input [                   2:0] s_drd_word,
     input                          m_drd_done,
+    input                          pending_valid,
+    input [       `CTC_SLOT_W-1:0] pending_slot,
+    input [        `CTC_VER_W-1:0] pending_version,
     input                          commit_hold,
     input                          commit_held,
+    input                          commit_done,
+    input [       `CTC_SLOT_W-1:0] commit_slot,
+    input [        `CTC_VER_W-1:0] commit_version,
     input                          m_bcast_valid,
     input [       `CTC_SLOT_W-1:0] m_bcast_slot,
     input [       `CTC_DESC_W-1:0] m_bcast_desc,
@@ -177,9 +183,23 @@ module ctc_desc_table_chk #(
 
   // commit hold
   held_exact :
-  assert property (commit_held == (version_pending && commit_hold));
+  assert property (commit_held == (pending_valid && commit_hold));
+  pending_is_version_write :
+  assert property (pending_valid |-> version_pending && version_open_reg &&
+                   (pending_slot == version_slot_reg));
+  pending_kept_while_held :
+  assert property (commit_held |=> pending_valid && $stable({pending_slot, pending_version}));
   no_commit_while_held :
-  assert property (read_commit |-> $past(!commit_hold));
+  assert property (read_commit |-> $past(!commit_held));
+
+  // the scrubber learns a commit with its done
+  commit_done_with_done :
+  assert property (commit_done |-> m_dwr_done && version_open_reg);
+  commit_done_matches_bcast :
+  assert property (commit_done |-> last_valid_reg && (commit_slot == last_slot_reg) &&
+                   (commit_version == last_desc_reg[`CTC_DESC_VERSION]));
+  version_done_reported :
+  assert property (m_dwr_done && version_open_reg |-> commit_done);
 
   // nothing accepted during the init walk
   init_quiet :
@@ -209,8 +229,14 @@ bind ctc_desc_table ctc_desc_table_chk #(
     .s_drd_slot        (s_drd_slot),
     .s_drd_word        (s_drd_word),
     .m_drd_done        (m_drd_done),
+    .pending_valid     (pending_valid),
+    .pending_slot      (pending_slot),
+    .pending_version   (pending_version),
     .commit_hold       (commit_hold),
     .commit_held       (commit_held),
+    .commit_done       (commit_done),
+    .commit_slot       (commit_slot),
+    .commit_version    (commit_version),
     .m_bcast_valid     (m_bcast_valid),
     .m_bcast_slot      (m_bcast_slot),
     .m_bcast_desc      (m_bcast_desc),

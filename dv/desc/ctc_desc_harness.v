@@ -162,6 +162,16 @@ module ctc_desc_harness #(
       .irq           (irq)
   );
 
+  // scrubber side of the hold, checked by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pending_valid;
+  wire [`CTC_SLOT_W-1:0] pending_slot;
+  wire [`CTC_VER_W-1:0] pending_version;
+  wire commit_done;
+  wire [`CTC_SLOT_W-1:0] commit_slot;
+  wire [`CTC_VER_W-1:0] commit_version;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ctc_desc_table #(
       .NUM_L1(NUM_L1)
   ) u_desc_table (
@@ -182,8 +192,14 @@ module ctc_desc_harness #(
       .s_drd_word        (drd_word),
       .m_drd_done        (drd_done),
       .m_drd_data        (drd_data),
+      .pending_valid     (pending_valid),
+      .pending_slot      (pending_slot),
+      .pending_version   (pending_version),
       .commit_hold       (commit_hold),
       .commit_held       (commit_held),
+      .commit_done       (commit_done),
+      .commit_slot       (commit_slot),
+      .commit_version    (commit_version),
       .m_bcast_valid     (bcast_valid),
       .m_bcast_slot      (bcast_slot),
       .m_bcast_desc      (bcast_desc),

@@ -23,8 +23,14 @@ module ctc_desc_table #(
     output wire                          m_drd_done,
     output wire [                  31:0] m_drd_data,
     // scrubber hold
+    output wire                          pending_valid,
+    output wire [       `CTC_SLOT_W-1:0] pending_slot,
+    output wire [        `CTC_VER_W-1:0] pending_version,
     input  wire                          commit_hold,
     output wire                          commit_held,
+    output wire                          commit_done,
+    output wire [       `CTC_SLOT_W-1:0] commit_slot,
+    output wire [        `CTC_VER_W-1:0] commit_version,
     // commit broadcast
     output wire                          m_bcast_valid,
     output wire [       `CTC_SLOT_W-1:0] m_bcast_slot,
@@ -155,6 +161,7 @@ module ctc_desc_table #(
   reg write_commit_reg;
   reg [DESC_W-1:0] write_desc_reg;
   reg done_wait_reg;
+  reg commit_done_reg;
 
   wire [DESC_W-1:0] ram_rdata;
 
@@ -218,7 +225,8 @@ module ctc_desc_table #(
   wire port_init = !init_done_reg;
   wire port_write = init_done_reg && write_commit_reg;
   wire port_free = init_done_reg && !write_commit_reg;
-  wire commit_go = port_free && version_pending_reg && !commit_hold;
+  // a version write with wstrb[0] clear keeps the committed version, so it cannot alias and is not shown to the scrubber
+  wire commit_go = port_free && version_pending_reg && !(version_strb_reg && commit_hold);
   wire drd_go = port_free && !commit_go && drd_pending_reg;
   assign refill_go  = port_free && !commit_go && !drd_pending_reg && refill_grant_valid;
 
@@ -264,6 +272,7 @@ module ctc_desc_table #(
       dwr_error_reg       <= 1'b0;
       version_pending_reg <= 1'b0;
       done_wait_reg       <= 1'b0;
+      commit_done_reg     <= 1'b0;
     end else begin
       if (dwr_fire) begin
         dwr_busy_reg <= 1'b1;
@@ -278,8 +287,9 @@ module ctc_desc_table #(
       end
 
       // version done two clocks after the broadcast
-      done_wait_reg <= write_commit_reg;
-      dwr_done_reg  <= stage_accept || done_wait_reg;
+      done_wait_reg   <= write_commit_reg;
+      commit_done_reg <= done_wait_reg;
+      dwr_done_reg    <= stage_accept || done_wait_reg;
       dwr_error_reg <= stage_accept && stage_conflict;
     end
   end
@@ -425,7 +435,13 @@ module ctc_desc_table #(
   assign s_drd_ready        = init_done_reg && !drd_busy_reg;
   assign m_drd_done         = drd_done_reg;
   assign m_drd_data         = drd_data_reg;
-  assign commit_held        = version_pending_reg && commit_hold;
+  assign pending_valid      = version_pending_reg && version_strb_reg;
+  assign pending_slot       = version_slot_reg;
+  assign pending_version    = version_data_reg;
+  assign commit_held        = pending_valid && commit_hold;
+  assign commit_done        = commit_done_reg;
+  assign commit_slot        = version_slot_reg;
+  assign commit_version     = write_desc_reg[`CTC_DESC_VERSION];
   assign m_bcast_valid      = write_commit_reg;
   assign m_bcast_slot       = version_slot_reg;
   assign m_bcast_desc       = write_desc_reg;

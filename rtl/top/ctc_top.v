@@ -71,13 +71,14 @@ module ctc_top #(
   wire [NUM_L1-1:0] l1_init_done;
   wire [NUM_SLICE-1:0] slice_init_done;
   wire desc_init_done;
+  wire scrub_init_done;
   reg enable_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       enable_reg <= 1'b0;
     end else begin
-      enable_reg <= (&l1_init_done) & (&slice_init_done) & desc_init_done;
+      enable_reg <= (&l1_init_done) & (&slice_init_done) & desc_init_done & scrub_init_done;
     end
   end
 
@@ -92,11 +93,7 @@ module ctc_top #(
   wire [NUM_CTX*`CTC_TB_RATE_W-1:0] cfg_tb_rate;
   wire [NUM_CTX*`CTC_TB_DEPTH_W-1:0] cfg_tb_depth;
   wire [`CTC_BEAT_CAP_W-1:0] cfg_beat_cap;
-  // scrubber controls, left unconnected until the scrubber is instantiated
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [8:0] cfg_scrub_rate;
-  wire [NUM_L1*2-1:0] l1_epoch_pending;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // descriptor access
   wire dwr_valid;
@@ -114,6 +111,32 @@ module ctc_top #(
   wire drd_done;
   wire [31:0] drd_data;
   wire commit_held;
+
+  // version write check and commit
+  wire pending_valid;
+  wire [`CTC_SLOT_W-1:0] pending_slot;
+  wire [`CTC_VER_W-1:0] pending_version;
+  wire commit_hold;
+  wire commit_done;
+  wire [`CTC_SLOT_W-1:0] commit_slot;
+  wire [`CTC_VER_W-1:0] commit_version;
+
+  // scrubber sweep
+  wire epoch;
+  wire [NUM_L1*2-1:0] l1_epoch_pending;
+  wire [NUM_L1-1:0] l1_sweep_valid;
+  wire [`CTC_L1_LINE_IDX_W-1:0] l1_sweep_line;
+  wire [NUM_L1-1:0] l1_sweep_rsp_valid;
+  wire [NUM_L1-1:0] l1_sweep_rsp_tag_valid;
+  wire [NUM_L1*`CTC_SLOT_W-1:0] l1_sweep_rsp_slot;
+  wire [NUM_L1*`CTC_VER_W-1:0] l1_sweep_rsp_version;
+  wire [NUM_L1-1:0] l1_inv_valid;
+  wire [`CTC_L1_LINE_IDX_W-1:0] l1_inv_line;
+  wire [`CTC_SLOT_W-1:0] l1_inv_slot;
+  wire [`CTC_VER_W-1:0] l1_inv_version;
+  wire [NUM_SLICE-1:0] slice_sweep_valid;
+  wire [NUM_SLICE-1:0] slice_sweep_ready;
+  wire [`CTC_SWEEP_INDEX_W-1:0] slice_sweep_index;
 
   // descriptor broadcast and refill
   wire bcast_valid;
@@ -256,8 +279,14 @@ module ctc_top #(
       .s_drd_word(drd_word),
       .m_drd_done(drd_done),
       .m_drd_data(drd_data),
-      .commit_hold(1'b0),
+      .pending_valid(pending_valid),
+      .pending_slot(pending_slot),
+      .pending_version(pending_version),
+      .commit_hold(commit_hold),
       .commit_held(commit_held),
+      .commit_done(commit_done),
+      .commit_slot(commit_slot),
+      .commit_version(commit_version),
       .m_bcast_valid(bcast_valid),
       .m_bcast_slot(bcast_slot),
       .m_bcast_desc(bcast_desc),
@@ -267,6 +296,40 @@ module ctc_top #(
       .m_refill_rsp_valid(refill_rsp_valid),
       .m_refill_rsp_slot(refill_rsp_slot),
       .m_refill_rsp_desc(refill_rsp_desc)
+  );
+
+  // version scrubber
+  ctc_scrubber #(
+      .NUM_L1(NUM_L1),
+      .NUM_SLICE(NUM_SLICE)
+  ) u_scrubber (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable_reg),
+      .init_done(scrub_init_done),
+      .cfg_scrub_rate(cfg_scrub_rate),
+      .pending_valid(pending_valid),
+      .pending_slot(pending_slot),
+      .pending_version(pending_version),
+      .commit_hold(commit_hold),
+      .commit_done(commit_done),
+      .commit_slot(commit_slot),
+      .commit_version(commit_version),
+      .epoch(epoch),
+      .epoch_pending(l1_epoch_pending),
+      .m_l1_sweep_valid(l1_sweep_valid),
+      .m_l1_sweep_line(l1_sweep_line),
+      .s_l1_sweep_rsp_valid(l1_sweep_rsp_valid),
+      .s_l1_sweep_rsp_tag_valid(l1_sweep_rsp_tag_valid),
+      .s_l1_sweep_rsp_slot(l1_sweep_rsp_slot),
+      .s_l1_sweep_rsp_version(l1_sweep_rsp_version),
+      .m_l1_inv_valid(l1_inv_valid),
+      .m_l1_inv_line(l1_inv_line),
+      .m_l1_inv_slot(l1_inv_slot),
+      .m_l1_inv_version(l1_inv_version),
+      .m_slice_sweep_valid(slice_sweep_valid),
+      .s_slice_sweep_ready(slice_sweep_ready),
+      .m_slice_sweep_index(slice_sweep_index)
   );
 
   // l1 caches
@@ -307,8 +370,18 @@ module ctc_top #(
           .s_fill_valid(l1_fill_valid[k]),
           .s_fill_ready(l1_fill_ready[k]),
           .s_fill_data(l1_fill_data[k*`CTC_FILL_W+:`CTC_FILL_W]),
-          .epoch(1'b0),
+          .epoch(epoch),
           .epoch_pending(l1_epoch_pending[k*2+:2]),
+          .sweep_valid(l1_sweep_valid[k]),
+          .sweep_line(l1_sweep_line),
+          .sweep_rsp_valid(l1_sweep_rsp_valid[k]),
+          .sweep_rsp_tag_valid(l1_sweep_rsp_tag_valid[k]),
+          .sweep_rsp_slot(l1_sweep_rsp_slot[k*`CTC_SLOT_W+:`CTC_SLOT_W]),
+          .sweep_rsp_version(l1_sweep_rsp_version[k*`CTC_VER_W+:`CTC_VER_W]),
+          .inv_valid(l1_inv_valid[k]),
+          .inv_line(l1_inv_line),
+          .inv_slot(l1_inv_slot),
+          .inv_version(l1_inv_version),
           .stat_valid(l1_stat_valid[k]),
           .stat_ctx(l1_stat_ctx[k*`CTC_CTX_W+:`CTC_CTX_W]),
           .stat_hits(l1_stat_hits[k*3+:3]),
@@ -372,6 +445,9 @@ module ctc_top #(
           .m_fill_valid(slice_fill_valid[p]),
           .m_fill_ready(slice_fill_ready[p]),
           .m_fill_data(slice_fill_data[p*`CTC_FILL_W+:`CTC_FILL_W]),
+          .sweep_valid(slice_sweep_valid[p]),
+          .sweep_ready(slice_sweep_ready[p]),
+          .sweep_index(slice_sweep_index),
           .m_axi_arvalid(m_axi_arvalid[p]),
           .m_axi_arready(m_axi_arready[p]),
           .m_axi_arid(m_axi_arid[p*`CTC_AXI_ID_W+:`CTC_AXI_ID_W]),

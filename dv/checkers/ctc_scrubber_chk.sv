@@ -1,0 +1,251 @@
+`include "ctc_defs.vh"
+
+module ctc_scrubber_chk #(
+    parameter NUM_L1     = `CTC_NUM_L1,
+    parameter NUM_SLICE  = `CTC_NUM_SLICE,
+    parameter VER_W      = `CTC_VER_W,
+    parameter SLOT_IDX_W = 10,
+    parameter PASS_BOUND = 4096,
+    parameter HOLD_BOUND = 8192
+) (
+    input                          clk,
+    input                          rst_n,
+    input                          init_done,
+    input                          pending_valid,
+    input [       `CTC_SLOT_W-1:0] pending_slot,
+    input                          commit_hold,
+    input                          commit_done,
+    input                          epoch,
+    input [          NUM_L1*2-1:0] epoch_pending,
+    input [            NUM_L1-1:0] m_l1_sweep_valid,
+    input [            NUM_L1-1:0] s_l1_sweep_rsp_valid,
+    input [            NUM_L1-1:0] s_l1_sweep_rsp_tag_valid,
+    input [NUM_L1*`CTC_SLOT_W-1:0] s_l1_sweep_rsp_slot,
+    input [      NUM_L1*VER_W-1:0] s_l1_sweep_rsp_version,
+    input [            NUM_L1-1:0] m_l1_inv_valid,
+    input [       `CTC_SLOT_W-1:0] m_l1_inv_slot,
+    input [             VER_W-1:0] m_l1_inv_version,
+    input [         NUM_SLICE-1:0] m_slice_sweep_valid,
+    input [         NUM_SLICE-1:0] s_slice_sweep_ready,
+    input [`CTC_SWEEP_INDEX_W-1:0] m_slice_sweep_index,
+    input [                   1:0] check_state,
+    input [                   1:0] phase,
+    input                          walk_go,
+    input                          full_rate,
+    input                          commit_wait,
+    input                          s1_commit,
+    input                          s1_sweep,
+    input                          s1_tag_valid,
+    input [        SLOT_IDX_W-1:0] s1_slot,
+    input [             VER_W-1:0] s1_version,
+    input                          record_used,
+    input [             VER_W-1:0] record_current,
+    input [             VER_W-1:0] record_oldest,
+    input [             VER_W-1:0] held_version,
+    input [             VER_W-1:0] held_oldest,
+    input [             VER_W-1:0] held_current
+);
+
+  localparam SLOT_W = `CTC_SLOT_W;
+  localparam [1:0] CHECK_HELD = 2'd2;
+  localparam [1:0] CHECK_CLEAR = 2'd3;
+  localparam [1:0] PHASE_WALK = 2'd0;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  function in_interval;
+    input [VER_W-1:0] version;
+    input [VER_W-1:0] oldest;
+    input [VER_W-1:0] current;
+    reg [VER_W-1:0] distance;
+    reg [VER_W-1:0] span;
+    begin
+      distance = version - oldest;
+      span = current - oldest;
+      in_interval = distance <= span;
+    end
+  endfunction
+
+  wire commit_held = pending_valid && commit_hold;
+  wire held_aliases = (held_version != held_current) && in_interval(
+      held_version, held_oldest, held_current
+  );
+
+  reg [NUM_L1-1:0] old_pending;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < NUM_L1; k = k + 1) begin
+      old_pending[k] = epoch ? epoch_pending[k*2] : epoch_pending[k*2+1];
+    end
+  end
+
+  // checker state
+  reg [15:0] hold_count_reg;
+  reg [15:0] pass_count_reg;
+  reg pass_full_reg;
+  reg [1:0] phase_last_reg;
+  reg [3:0] slice_age_reg;
+  reg progress_valid_reg;
+  reg [SLOT_IDX_W-1:0] progress_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count_reg     <= 16'd0;
+      pass_count_reg     <= 16'd0;
+      pass_full_reg      <= 1'b0;
+      phase_last_reg     <= PHASE_WALK;
+      slice_age_reg      <= 4'd15;
+      progress_valid_reg <= 1'b0;
+    end else begin
+      if (!commit_held) begin
+        hold_count_reg <= 16'd0;
+      end else if (old_pending == {NUM_L1{1'b0}}) begin
+        hold_count_reg <= hold_count_reg + 16'd1;
+      end
+
+      // a pass runs from the clock its walk phase begins
+      phase_last_reg <= phase;
+      if ((phase == PHASE_WALK) && (phase_last_reg != PHASE_WALK)) begin
+        pass_count_reg <= 16'd1;
+        pass_full_reg  <= full_rate;
+      end else begin
+        if (pass_count_reg != 16'hFFFF) begin
+          pass_count_reg <= pass_count_reg + 16'd1;
+        end
+        pass_full_reg <= pass_full_reg && full_rate;
+      end
+
+      if (|(m_slice_sweep_valid & s_slice_sweep_ready)) begin
+        slice_age_reg <= 4'd0;
+      end else if (slice_age_reg != 4'd15) begin
+        slice_age_reg <= slice_age_reg + 4'd1;
+      end
+
+      if (pending_valid) begin
+        progress_valid_reg <= 1'b1;
+        progress_slot_reg  <= pending_slot[SLOT_IDX_W-1:0];
+      end else if (s1_commit) begin
+        progress_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // sweep handshakes
+  genvar p;
+  generate
+    for (p = 0; p < NUM_SLICE; p = p + 1) begin : g_slice
+      slice_valid_held :
+      assert property (m_slice_sweep_valid[p] && !s_slice_sweep_ready[p] |=>
+                       m_slice_sweep_valid[p]);
+    end
+  endgenerate
+
+  slice_index_stable :
+  assert property ((|(m_slice_sweep_valid & ~s_slice_sweep_ready)) |=> $stable(
+      m_slice_sweep_index
+  ));
+  l1_sweep_one :
+  assert property ($onehot0(m_l1_sweep_valid));
+  l1_answer_next_clock :
+  assert property (s_l1_sweep_rsp_valid == $past(m_l1_sweep_valid));
+  l1_inv_one :
+  assert property ($onehot0(m_l1_inv_valid));
+
+  generate
+    for (p = 0; p < NUM_L1; p = p + 1) begin : g_l1
+      l1_inv_matches_answer :
+      assert property (m_l1_inv_valid[p] |-> $past(
+          s_l1_sweep_rsp_valid[p] && s_l1_sweep_rsp_tag_valid[p] &&
+              (s_l1_sweep_rsp_slot[p*SLOT_W+:SLOT_W] == m_l1_inv_slot) &&
+              (s_l1_sweep_rsp_version[p*VER_W+:VER_W] == m_l1_inv_version),
+          2
+      ));
+    end
+  endgenerate
+
+  // nothing swept or held before the records are cleared
+  init_quiet :
+  assert property (!init_done |-> (m_slice_sweep_valid == '0) && (m_l1_sweep_valid == '0));
+
+  // a walk step comes at least 8 clocks after the last slice step was taken
+  walk_after_gap :
+  assert property (walk_go |-> slice_age_reg >= 4'd7);
+
+  // a write is committed only once checked and found clear
+  commit_only_clear :
+  assert property (pending_valid && !commit_hold |-> check_state == CHECK_CLEAR);
+  release_not_aliasing :
+  assert property ($past(
+      check_state == CHECK_HELD
+  ) && (check_state == CHECK_CLEAR) |-> $past(
+      !held_aliases && (old_pending == {NUM_L1{1'b0}})
+  ));
+  held_only_aliasing :
+  assert property ($rose(check_state == CHECK_HELD) |-> held_aliases);
+  epoch_flips_on_hold :
+  assert property ($changed(epoch) |-> check_state == CHECK_HELD);
+  commit_single :
+  assert property (commit_done |-> !commit_wait);
+
+  // resident l1 versions lie between the oldest and the current version
+  resident_in_interval :
+  assert property (s1_sweep && s1_tag_valid &&
+                   !(progress_valid_reg && (progress_slot_reg == s1_slot)) |->
+                   record_used && in_interval(
+      s1_version, record_oldest, record_current
+  ));
+
+  // bounds at full rate
+  pass_bound :
+  assert property (pass_full_reg |-> pass_count_reg <= PASS_BOUND[15:0]);
+  hold_bound :
+  assert property (hold_count_reg <= HOLD_BOUND[15:0]);
+
+endmodule
+
+bind ctc_scrubber ctc_scrubber_chk #(
+    .NUM_L1    (NUM_L1),
+    .NUM_SLICE (NUM_SLICE),
+    .VER_W     (VER_W),
+    .SLOT_IDX_W(SLOT_IDX_W)
+) u_ctc_scrubber_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .init_done               (init_done),
+    .pending_valid           (pending_valid),
+    .pending_slot            (pending_slot),
+    .commit_hold             (commit_hold),
+    .commit_done             (commit_done),
+    .epoch                   (epoch),
+    .epoch_pending           (epoch_pending),
+    .m_l1_sweep_valid        (m_l1_sweep_valid),
+    .s_l1_sweep_rsp_valid    (s_l1_sweep_rsp_valid),
+    .s_l1_sweep_rsp_tag_valid(s_l1_sweep_rsp_tag_valid),
+    .s_l1_sweep_rsp_slot     (s_l1_sweep_rsp_slot),
+    .s_l1_sweep_rsp_version  (s_l1_sweep_rsp_version),
+    .m_l1_inv_valid          (m_l1_inv_valid),
+    .m_l1_inv_slot           (m_l1_inv_slot),
+    .m_l1_inv_version        (m_l1_inv_version),
+    .m_slice_sweep_valid     (m_slice_sweep_valid),
+    .s_slice_sweep_ready     (s_slice_sweep_ready),
+    .m_slice_sweep_index     (m_slice_sweep_index),
+    .check_state             (check_reg),
+    .phase                   (phase_reg),
+    .walk_go                 (walk_go),
+    .full_rate               (full_rate),
+    .commit_wait             (commit_wait_reg),
+    .s1_commit               (s1_commit_reg),
+    .s1_sweep                (s1_sweep_reg),
+    .s1_tag_valid            (s1_tag_valid_reg),
+    .s1_slot                 (s1_slot_reg),
+    .s1_version              (s1_version_reg),
+    .record_used             (record_used),
+    .record_current          (record_current),
+    .record_oldest           (record_oldest),
+    .held_version            (held_version_reg),
+    .held_oldest             (held_oldest_reg),
+    .held_current            (held_current_reg)
+);
