@@ -37,6 +37,7 @@ ctc_l2_slice    ``units/l2_slice.rst``
 ctc_l2_tag      ``units/l2_tag.rst``
 ctc_mshr        ``units/mshr.rst``
 ctc_mem_port    ``units/mem_port.rst``
+ctc_scrubber    ``units/scrubber.rst``
 =============== =====================
 
 Global signals

@@ -11,12 +11,12 @@ The model holds one slot, one tile of one single-sector line, one L1 and one sli
 ================= ===================================================================================================
 Part              Contents
 ================= ===================================================================================================
-Software          Writes a version other than the current one. A write may follow a rewrite of the surface, which is allowed only while no request of the slot is outstanding. No quad is issued between a rewrite and the acknowledge of the version write that follows it.
+Software          Writes a version other than the current one. The slot starts disabled, as after reset, and quads are issued only once the L1 holds an enabled descriptor. A write may follow a rewrite of the surface, which is allowed only while no request of the slot is outstanding. No quad is issued between a rewrite and the acknowledge of the version write that follows it.
 Descriptor table  Applies a write once the scrubber releases it, broadcasts it to the L1 and to the slice in either order, and then acknowledges it.
 L1                Descriptor cache with a refill that a broadcast can overtake, a reorder queue of 2 quads, 2 ways with reference counts and pending sectors, outdated quads and private lines. The miss ID of a line is its way.
 Crossbar          One miss message per miss ID, delivered in any order. Fills go straight into the L1 line.
 Slice             Version shadow, 2 lines, 2 MSHR entries with merging and the outdated mark, one memory read per entry, target service, and an install with the shadow check and the present check.
-Scrubber          Current version ``c``, oldest version ``o`` and snapshot ``s``. A pass is a walk followed by a sweep of every L1 and L2 line. A write that aliases is held until the interval ``o`` to ``c`` has shrunk to ``c`` and every L1 miss that was outstanding when the write was held has returned.
+Scrubber          Current version ``c``, oldest version ``o``, snapshot ``s`` and a flag that the slot has been committed. A pass is a walk followed by a sweep of every L1 and L2 line. A write that aliases is held until the interval ``o`` to ``c`` has shrunk to ``c`` and every L1 miss that was outstanding when the write was held has returned. The first commit sets ``o``, ``s`` and ``c`` to the committed version.
 ================= ===================================================================================================
 
 Versions are stored relative to the table's current version, which is always 0 in the model, and every stored version is rotated when a write is applied. Traces therefore show the current version as 0 and the previous one as 3. The counterexamples below are given in absolute versions.
@@ -100,7 +100,7 @@ Running
 Model         States       Time     Machine
 ============= ============ ======== ==========================================================
 ctc_l2_pipe   2,147,232    46 s     8 cores, shared with other jobs (load average 8 to 12)
-ctc_version   12,178,174   91 s     same run
+ctc_version   12,183,154   452 s    8 cores, shared with other jobs (load average 22 to 25)
 ============= ============ ======== ==========================================================
 
 Decisions
@@ -119,6 +119,7 @@ The plan left the following points open. Each was settled as stated, and the mod
 9. An entry is not freed while a lookup that matched it has yet to merge (P3).
 10. The install check and the sweep compare use the shadow in force in the write stage.
 11. A lookup whose matched entry is marked outdated between its compare and write stages still merges into it. Both carry the same version, and an outdated entry serves its own targets with the data it fetched.
+12. The first commit of a slot after reset sets ``o``, ``s`` and ``c`` to the committed version. Until then the slot is disabled, so no line of it can be resident, and a wrap of the version counter soon after the first commit is held only when it reaches the first committed version again.
 
 Counterexamples
 ---------------

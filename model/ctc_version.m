@@ -63,12 +63,16 @@ var
   heldMiss: array [L1Way] of boolean;
   deliverL1: boolean;
   deliverSlice: boolean;
+  -- the slot is disabled until its first commit after reset
+  slotEnabled: boolean;
 
   -- l1
   descriptorValid: boolean;
+  descriptorEnabled: boolean;
   descriptorVersion: Version;
   refillActive: boolean;
   refillDrop: boolean;
+  refillEnabled: boolean;
   refillVersion: Version;
   rob: array [QuadIndex] of Quad;
   l1: array [L1Way] of L1Line;
@@ -80,6 +84,7 @@ var
   mshr: array [EntryIndex] of Entry;
 
   -- scrubber
+  scrubUsed: boolean;
   scrubCurrent: Version;
   scrubOldest: Version;
   scrubSnapshot: Version;
@@ -94,7 +99,7 @@ end;
 
 function aliasing(n: Version): boolean;
 begin
-  return n != scrubCurrent & inInterval(n, scrubOldest, scrubCurrent);
+  return scrubUsed & n != scrubCurrent & inInterval(n, scrubOldest, scrubCurrent);
 end;
 
 function quadCount(): References;
@@ -248,11 +253,14 @@ begin
   for w: L1Way do heldMiss[w] := false; end;
   deliverL1 := false;
   deliverSlice := false;
+  slotEnabled := false;
 
   descriptorValid := false;
+  undefine descriptorEnabled;
   undefine descriptorVersion;
   refillActive := true;
   refillDrop := false;
+  refillEnabled := false;
   refillVersion := 0;
   for q: QuadIndex do clearQuad(q); end;
   for w: L1Way do
@@ -270,6 +278,7 @@ begin
     mshr[e].valid := false;
   end;
 
+  scrubUsed := false;
   scrubCurrent := 0;
   scrubOldest := 0;
   scrubSnapshot := 0;
@@ -335,6 +344,7 @@ rule "apply version write"
 ==>
 begin
   rebase(commitVersion);
+  slotEnabled := true;
   commitApplied := true;
   deliverL1 := true;
   deliverSlice := true;
@@ -344,7 +354,10 @@ rule "broadcast to l1"
   commitApplied & deliverL1
 ==>
 begin
-  if descriptorValid then descriptorVersion := commitVersion; end;
+  if descriptorValid then
+    descriptorVersion := commitVersion;
+    descriptorEnabled := true;
+  end;
   if refillActive then refillDrop := true; end;
   for q: QuadIndex do
     if rob[q].valid & !rob[q].tagged then rob[q].outdated := true; end;
@@ -365,11 +378,18 @@ begin
   deliverSlice := false;
 end;
 
--- the scrubber takes the version last, after every l1 and slice
+-- the scrubber takes the version last, after every l1 and slice. before the
+-- first commit no line of the slot can be resident, so the interval starts at
+-- the committed version
 rule "acknowledge version write"
   commitApplied & !deliverL1 & !deliverSlice
 ==>
 begin
+  if !scrubUsed then
+    scrubOldest := commitVersion;
+    scrubSnapshot := commitVersion;
+    scrubUsed := true;
+  end;
   scrubCurrent := commitVersion;
   commitActive := false;
   commitApplied := false;
@@ -386,9 +406,11 @@ rule "evict and refetch descriptor"
 ==>
 begin
   descriptorValid := false;
+  undefine descriptorEnabled;
   undefine descriptorVersion;
   refillActive := true;
   refillDrop := false;
+  refillEnabled := slotEnabled;
   refillVersion := 0;
 end;
 
@@ -398,12 +420,15 @@ rule "descriptor refill arrives"
 ==>
 begin
   if refillDrop then
+    refillEnabled := slotEnabled;
     refillVersion := 0;
   else
     if descriptorValid then error "refill for a cached descriptor"; end;
     descriptorValid := true;
+    descriptorEnabled := refillEnabled;
     descriptorVersion := refillVersion;
     refillActive := false;
+    undefine refillEnabled;
     undefine refillVersion;
   end;
   refillDrop := false;
@@ -411,8 +436,9 @@ end;
 
 -- l1 front end, tag stage and reorder queue
 
+-- a disabled slot answers with an error before any lookup, which is left out
 rule "accept quad"
-  !draining & descriptorValid & !rewritten & quadCount() < QUADS
+  !draining & descriptorValid & descriptorEnabled & !rewritten & quadCount() < QUADS
 ==>
 var q: QuadIndex;
 begin
@@ -584,6 +610,8 @@ invariant "every pending miss has one owner"
 
 invariant "resident versions lie between oldest and current"
   !commitActive ->
-    (forall w: L1Way do l1[w].tagValid -> inInterval(l1[w].version, scrubOldest, scrubCurrent) end
-     & forall v: L2Way do l2[v].valid -> inInterval(l2[v].version, scrubOldest, scrubCurrent) end);
+    (forall w: L1Way do
+       l1[w].tagValid -> scrubUsed & inInterval(l1[w].version, scrubOldest, scrubCurrent) end
+     & forall v: L2Way do
+       l2[v].valid -> scrubUsed & inInterval(l2[v].version, scrubOldest, scrubCurrent) end);
 

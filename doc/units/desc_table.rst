@@ -14,7 +14,7 @@ Staging owner       10                  Slot that owns the buffer
 Staged words        7                   One bit per word 0x00 to 0x18
 Staged strobes      7 x 4               Bytes written since the last commit
 Staged data         7 x 32              Byte values, valid where the strobe bit is set
-Pending version     1 + 10 + 8 + 1      Valid, slot, value, ``wstrb[0]``
+Pending version     1 + 10 + 8 + 1      Valid, slot, value, ``wstrb[0]``, shown to the scrubber
 Pending read        1 + 10 + 3          Valid, slot, word
 Refill queues       8 x 2 x 10          One ``ctc_fifo`` per L1, registered ready
 Pipeline            3 stages            Client of each RAM access, slot, record
@@ -30,7 +30,7 @@ Priority Client              Access Condition
 ======== =================== ====== ===============================================================
 1        Init walk           Write  From reset until every slot has been written with zero
 2        Commit write back   Write  Third clock after the commit read
-3        Commit read         Read   A version write is pending and ``commit_hold`` is low
+3        Commit read         Read   A version write is pending and not held
 4        Descriptor read     Read   A read is pending
 5        Refill read         Read   Round robin over the L1 queue heads that are not masked
 ======== =================== ====== ===============================================================
@@ -51,7 +51,8 @@ Data        t + 2   A refill answer is driven from the data registers on ``m_ref
                     the new version into the committed record and empties the buffer.
 Write back  t + 3   The merged record is written to the RAM and driven on ``m_bcast_*`` with
                     ``m_bcast_valid`` in the same clock.
-Done        t + 5   ``m_dwr_done`` of the version write, two clocks after the broadcast.
+Done        t + 5   ``m_dwr_done`` and ``commit_done`` of the version write, two clocks after
+                    the broadcast.
 =========== ======= ==========================================================================
 
 A refill request taken in clock ``t`` is answered at ``t + 3`` at the earliest. With no commit and no descriptor read in flight the port answers one refill per clock, and because each L1 queue holds two requests behind a registered ready, a single L1 also gets one answer per clock. A version write taken at clock ``x`` with ``commit_hold`` low is broadcast at ``x + 4`` and done at ``x + 6``.
@@ -73,7 +74,11 @@ The version write of ``s`` merges, byte by byte, every staged byte into the comm
 Commit hold
 -----------
 
-A version write is taken into the pending register and issues its commit read in the first clock, from the next one on, in which ``commit_hold`` is low. A hold raised from a register in the clock in which the version write is taken therefore stops the commit. ``commit_held`` is the AND of the pending version write and ``commit_hold``. While a commit is held, descriptor reads and refills keep the port, and no other descriptor write can arrive because ``ctc_ctrl`` keeps one write in flight.
+A version write is taken into the pending register and issues its commit read in the first clock, from the next one on, in which ``commit_hold`` is low. A hold raised from a register in the clock in which the version write is taken therefore stops the commit. While a commit is held, descriptor reads and refills keep the port, and no other descriptor write can arrive because ``ctc_ctrl`` keeps one write in flight.
+
+The scrubber sees the pending write through ``pending_valid``, ``pending_slot`` and ``pending_version``, which are the pending register itself. ``pending_valid`` is high from the clock after the write is taken until the clock of its commit read. A version write with ``wstrb[0]`` clear keeps the committed version, so it can never alias. It does not raise ``pending_valid``, and ``commit_hold`` does not apply to it. ``commit_held`` is the AND of ``pending_valid`` and ``commit_hold``.
+
+``commit_done`` is raised together with ``m_dwr_done`` of every version write, with ``commit_slot`` from the pending register and ``commit_version`` from the merged record, which is the version committed after the strobes were applied.
 
 Reset and initialization
 ------------------------
@@ -99,6 +104,8 @@ staged_commit               Staged commit with byte strobes, the record layout, 
 second_slot_slverr          SLVERR on a second slot, version write of a non-owner, zero-strobe staging
 commit_hold                 No broadcast and no B while held, ``STATUS.COMMIT_HELD``, write channel
                             closed, reads served, order after release
+hold_without_version        A hold with no version write waiting stops nothing, then holds the next
+                            version write
 back_to_back                64 register writes and 64 reads at one per clock on every channel
 refill_throughput           Eight L1s and one L1 alone, one answer per clock
 refill_race (4 seeds)       Refills of one slot streaming from all L1s while it is committed 60 times,
@@ -110,4 +117,4 @@ reset_under_traffic         Reset in mid-traffic, readies low during the walk, a
                             reset taken in the first enabled clock, state cleared
 =========================== =============================================================================
 
-The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 19 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` pass. Disabling the refill mask, moving ``m_dwr_done`` one clock earlier, removing the staging conflict check, or loosening the floor sum rule each makes ``desc-unit`` fail.
+The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 20 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` pass. Disabling the refill mask, moving ``m_dwr_done`` one clock earlier, removing the staging conflict check, or loosening the floor sum rule each makes ``desc-unit`` fail.

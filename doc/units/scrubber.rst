@@ -1,0 +1,101 @@
+Version scrubber
+================
+
+``ctc_scrubber`` keeps three versions for every descriptor slot and uses them to decide when a VERSION write may be committed. The current version ``c`` is the last version acknowledged for the slot. The oldest version ``o`` is the oldest that a resident L1 line, L2 line or metadata line of the slot may carry. The snapshot ``s`` is the value of ``c`` at the last walk of the slot. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. A version write of ``n`` that differs from ``c`` and lies in that interval would make old lines hit again, so it is held through ``commit_hold`` of the descriptor table until background passes have shrunk the interval to ``c`` alone.
+
+The ports are exactly those of the architecture manual (Scrubber). The unit has one further parameter, ``SWEEP_STEPS`` (default ```CTC_SWEEP_STEPS``, 2,048), so that the formal proof can run with a short sweep. The other parameters default to the shipped sizes (``NUM_L1`` 8, ``NUM_SLICE`` 4, ``NUM_SLOT`` 1,024, ``VER_W`` 8).
+
+Records
+-------
+
+Each slot has one record in a 1,024 x 25 RAM behind ``ctc_ram_1r1w`` (eight ``fakeregfile_128x64`` macros under ASAP7).
+
+===== ======= ================================================================
+Bits  Field   Meaning
+===== ======= ================================================================
+7:0   current ``c``, taken from the acknowledge of every version write
+15:8  oldest  ``o``
+23:16 snapshot ``s``
+24    used    The slot has been committed since reset
+===== ======= ================================================================
+
+After reset an initialization walk writes a zero record into one slot per clock, and ``init_done`` rises 1,024 clocks after reset ends. No line of a slot can be resident before its first commit, because its descriptor is all zero and therefore disabled. The first commit of a slot therefore sets ``c``, ``o`` and ``s`` all to the committed version and sets ``used``. Later commits change ``c`` alone.
+
+The record port serves one operation per clock in this priority:
+
+======== ==================== ============================================================
+Priority Operation            Record change
+======== ==================== ============================================================
+1        L1 sweep answer      none, ``c`` of the answered slot is compared
+2        Commit               ``c`` set to the acknowledged version
+3        Write check          none, the pending write is compared with ``o`` and ``c``
+4        Walk step            ``o`` set to ``s``, then ``s`` set to ``c``
+======== ==================== ============================================================
+
+Each operation reads its record in one clock and writes it back in the next. The record written in the previous clock is forwarded to a read of the same slot, because the RAM returns the old contents for a read of the address written in the same clock. An L1 answer always gets the port in the clock it arrives, and a sweep step or walk step is not started while a commit or a write check waits, so neither of those waits more than one clock.
+
+Passes
+------
+
+A pass is a walk over all 1,024 slots followed by a sweep over 2,048 indices and a gap of 8 clocks. A step is one slot of the walk or one index of the sweep. Steps are paced by a credit counter that gains ``SCRUB_RATE`` every clock and spends 256 per step, so the unit takes ``SCRUB_RATE`` steps per 256 clocks (16 at reset, one step every 16 clocks). While a write is held it takes one step every clock. The gap counts clocks, not steps.
+
+The walk sets ``o`` to ``s`` and ``s`` to ``c`` for every slot in turn. Sweep index ``i`` goes to every slice as ``m_slice_sweep_index`` and to L1 number ``i[10:8]`` as line ``i[7:0]``, so each L1 line, L2 line and metadata line is visited once per sweep. The index is held on ``m_slice_sweep_valid`` of each slice until that slice has taken it, and the next index is offered in the clock after the last slice takes the current one. An L1 answers one clock after the request. The scrubber reads ``c`` of the answered slot in that clock and, when the line's tag is valid and its version differs from ``c``, sends ``m_l1_inv`` two clocks later with the slot and version of the answer. The L1 clears the line only if it still holds that slot and version. The slices compare against their own version shadows.
+
+The gap starts once the last index has been taken by every slice. It covers the 8 clocks in which a slice may still write the result of an accepted step and the three clocks of the last L1 invalidate, so every line of a version older than ``s`` is gone when the next walk moves ``o`` to ``s``. Texture responses are never waited for, so a texture unit that holds its response ready low does not stop a pass.
+
+At full rate a pass takes 3,080 clocks plus the clocks in which a slice does not take a step or a commit or write check takes the record port. The limit stated in the interface specification is 4,096 clocks.
+
+Version writes
+--------------
+
+The descriptor table shows a version write on ``pending_valid`` from the clock after it is taken until it issues its commit read, and it commits only while ``commit_hold`` is low. The scrubber raises ``commit_hold`` as long as ``pending_valid`` is high and the write has not been found clear.
+
+============ ===============================================================================
+State        Meaning
+============ ===============================================================================
+Idle         No write seen. A write on ``pending_valid`` takes the record port for its check.
+Read         The record of the pending slot is being read.
+Held         The write aliases. Passes run at full rate.
+Clear        The write may commit. The state returns to Idle when ``pending_valid`` falls.
+============ ===============================================================================
+
+The check compares ``pending_version`` with the record. A write aliases when the slot is used, ``pending_version`` differs from ``c``, and it lies in the circular interval from ``o`` to ``c``. A write that does not alias goes to Clear, and ``commit_hold`` falls two clocks after ``pending_valid`` rises (three when an L1 answer holds the port). ``STATUS.COMMIT_HELD`` reads 1 during those clocks, as it does for every version write that waits on the scrubber.
+
+A write that aliases is held. The scrubber keeps a copy of ``o`` and ``c`` of the held slot and updates ``o`` when the walk passes the slot. No other commit can arrive while the write waits, because ``ctc_ctrl`` keeps one descriptor write in flight, so ``c`` does not change. The write is released when the copy no longer aliases, which needs at most two walks of the slot, and when no L1 reports a miss of the old epoch.
+
+The miss epoch is a single bit driven to every L1, which tags each miss with it. On entering Held the scrubber flips ``epoch``, and the misses outstanding at that moment are exactly those of the old epoch. ``epoch_pending`` of each L1 is registered, and the scrubber waits two clocks after the flip before it trusts the registered value, so a miss allocated in the clock of the flip is counted. The release also needs no L1 to report a pending miss of the old epoch. A held write is therefore committed at most two full-rate passes after it is held (8,192 clocks by the stated limit) plus the time its outstanding misses take to return.
+
+A version write with ``wstrb[0]`` clear keeps the committed version. The descriptor table does not show it on ``pending_valid`` and does not apply ``commit_hold`` to it.
+
+Commits
+-------
+
+``commit_done`` is a one-clock pulse with ``m_dwr_done`` of a version write, that is one clock before its B response, when every L1 descriptor cache and every slice shadow holds the new descriptor. The slot and version are registered and written into the record through the port as described above. Taking the new ``c`` any earlier would let an L1 that has not seen the broadcast allocate a line of the old version after a walk had already moved past it (counterexample V2 of the protocol models).
+
+Verification
+------------
+
+The bound checker ``dv/checkers/ctc_scrubber_chk.sv`` is compiled into every top-level test. The formal proof of the aliasing rule is described in the formal verification manual.
+
+====================== ===========================================================================
+Assertion              Statement
+====================== ===========================================================================
+slice_valid_held       A sweep step stays offered to a slice until taken, with its index stable
+l1_answer_next_clock   Every L1 answers a sweep request in the next clock and at no other time
+l1_inv_matches_answer  An invalidate carries the slot and version of a valid answer two clocks
+                       earlier
+init_quiet             Nothing is swept before the records are cleared
+walk_after_gap         A walk step comes at least 8 clocks after the last slice step was taken
+commit_only_clear      A write is committed only after its check found it clear
+release_not_aliasing   A held write is released only when its copy no longer aliases and no L1
+                       reports a miss of the old epoch
+held_only_aliasing     A write is held only when it aliases
+epoch_flips_on_hold    ``epoch`` changes only when a write is held
+commit_single          A commit is never reported while the previous one waits for the port
+resident_in_interval   Every valid L1 line that a sweep finds, of a slot with no version write in
+                       progress, belongs to a used slot and carries a version between ``o`` and
+                       ``c``
+pass_bound             A pass that ran at full rate throughout took at most 4,096 clocks
+hold_bound             A write is held at most 8,192 clocks, not counting clocks in which an L1
+                       reports a miss of the old epoch
+====================== ===========================================================================
