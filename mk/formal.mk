@@ -10,7 +10,9 @@ FORMAL_JOBS := \
   ctc_mshr:release \
   ctc_mshr:targets \
   ctc_l2_tag \
-  ctc_l1_data
+  ctc_l1_data \
+  ctc_scrubber:safety \
+  ctc_scrubber:bound
 
 formal_name = $(subst :,-,$(1))
 formal_file = $(word 1,$(subst :, ,$(1))).sby

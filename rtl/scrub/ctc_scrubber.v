@@ -5,7 +5,8 @@ module ctc_scrubber #(
     parameter NUM_SLICE   = `CTC_NUM_SLICE,
     parameter NUM_SLOT    = `CTC_NUM_SLOT,
     parameter VER_W       = `CTC_VER_W,
-    parameter SWEEP_STEPS = `CTC_SWEEP_STEPS
+    parameter SWEEP_STEPS = `CTC_SWEEP_STEPS,
+    parameter GAP_CLOCKS  = 8
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -47,8 +48,9 @@ module ctc_scrubber #(
   localparam SLOT_IDX_W = (NUM_SLOT > 1) ? $clog2(NUM_SLOT) : 1;
   localparam L1_IDX_W = (NUM_L1 > 1) ? $clog2(NUM_L1) : 1;
   localparam RECORD_W = 3 * VER_W + 1;
-  localparam GAP_W = 3;
-  localparam [GAP_W-1:0] GAP_LAST = 3'd7;
+  localparam GAP_W = (GAP_CLOCKS > 2) ? $clog2(GAP_CLOCKS) : 1;
+  localparam [31:0] GAP_LAST_WORD = GAP_CLOCKS - 1;
+  localparam [GAP_W-1:0] GAP_LAST = GAP_LAST_WORD[GAP_W-1:0];
   localparam CREDIT_W = 10;
   localparam [CREDIT_W-1:0] STEP_COST = 10'd256;
   localparam [31:0] LAST_SLOT_WORD = NUM_SLOT - 1;

@@ -1,0 +1,25 @@
+[tasks]
+safety
+bound
+
+[options]
+mode bmc
+safety: depth 40
+bound: depth 50
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+safety: read_slang -D FORMAL -D SCRUB_SAFETY -I. ctc_ram_1r1w.v ctc_scrubber.v ctc_scrubber_props.sv --top ctc_scrubber_props
+bound: read_slang -D FORMAL -I. ctc_ram_1r1w.v ctc_scrubber.v ctc_scrubber_props.sv --top ctc_scrubber_props
+prep -top ctc_scrubber_props
+memory_map
+setundef -anyseq
+opt -fast
+
+[files]
+../rtl/include/ctc_defs.vh
+../rtl/common/ctc_ram_1r1w.v
+../rtl/scrub/ctc_scrubber.v
+ctc_scrubber_props.sv
