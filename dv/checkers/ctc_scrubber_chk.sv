@@ -158,11 +158,12 @@ module ctc_scrubber_chk #(
     for (p = 0; p < NUM_L1; p = p + 1) begin : g_l1
       l1_inv_matches_answer :
       assert property (m_l1_inv_valid[p] |-> $past(
-          s_l1_sweep_rsp_valid[p] && s_l1_sweep_rsp_tag_valid[p] &&
-              (s_l1_sweep_rsp_slot[p*SLOT_W+:SLOT_W] == m_l1_inv_slot) &&
-              (s_l1_sweep_rsp_version[p*VER_W+:VER_W] == m_l1_inv_version),
-          2
-      ));
+          s_l1_sweep_rsp_valid[p] && s_l1_sweep_rsp_tag_valid[p], 2
+      ) && ($past(
+          s_l1_sweep_rsp_slot[p*SLOT_W+:SLOT_W], 2
+      ) == m_l1_inv_slot) && ($past(
+          s_l1_sweep_rsp_version[p*VER_W+:VER_W], 2
+      ) == m_l1_inv_version));
     end
   endgenerate
 
