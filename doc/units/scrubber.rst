@@ -32,7 +32,7 @@ Priority Operation            Record change
 4        Walk step            ``o`` set to ``s``, then ``s`` set to ``c``
 ======== ==================== ============================================================
 
-Each operation reads its record in one clock and writes it back in the next. The record written in the previous clock is forwarded to a read of the same slot, because the RAM returns the old contents for a read of the address written in the same clock. An L1 answer always gets the port in the clock it arrives, and a sweep step or walk step is not started while a commit or a write check waits, so neither of those waits more than one clock.
+Each operation reads its record in one clock and writes it back in the next. The record written in the previous clock is forwarded to a read of the same slot, because the RAM returns the old contents for a read of the address written in the same clock. An L1 answer always gets the port in the clock it arrives. A sweep step or walk step is not started while a commit or a write check waits, so the port is free for them at most two clocks later, once the answers of the sweep steps already started have been compared.
 
 Passes
 ------
@@ -59,7 +59,7 @@ Held         The write aliases. Passes run at full rate.
 Clear        The write may commit. The state returns to Idle when ``pending_valid`` falls.
 ============ ===============================================================================
 
-The check compares ``pending_version`` with the record. A write aliases when the slot is used, ``pending_version`` differs from ``c``, and it lies in the circular interval from ``o`` to ``c``. A write that does not alias goes to Clear, and ``commit_hold`` falls two clocks after ``pending_valid`` rises (three when an L1 answer holds the port). ``STATUS.COMMIT_HELD`` reads 1 during those clocks, as it does for every version write that waits on the scrubber.
+The check compares ``pending_version`` with the record. A write aliases when the slot is used, ``pending_version`` differs from ``c``, and it lies in the circular interval from ``o`` to ``c``. A write that does not alias goes to Clear, and ``commit_hold`` falls two clocks after ``pending_valid`` rises, or up to four clocks when L1 answers hold the port. ``STATUS.COMMIT_HELD`` reads 1 during those clocks, as it does for every version write that waits on the scrubber.
 
 A write that aliases is held. The scrubber keeps a copy of ``o`` and ``c`` of the held slot and updates ``o`` when the walk passes the slot. No other commit can arrive while the write waits, because ``ctc_ctrl`` keeps one descriptor write in flight, so ``c`` does not change. The write is released when the copy no longer aliases, which needs at most two walks of the slot, and when no L1 reports a miss of the old epoch.
 
