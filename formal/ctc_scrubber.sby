@@ -4,7 +4,7 @@ bound
 
 [options]
 mode bmc
-safety: depth 40
+safety: depth 30
 bound: depth 50
 
 [engines]

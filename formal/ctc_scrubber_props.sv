@@ -286,7 +286,7 @@ module ctc_scrubber_props #(
 
   // records as the scrubber holds them
   wire write_active = (write_state_reg != WRITE_IDLE) || u_dut.commit_wait_reg ||
-      u_dut.s1_commit_reg;
+      u_dut.op_commit_reg;
   wire [3*VER_W:0] pending_record = u_dut.u_records.g_flops.mem_reg[write_slot_reg];
   wire pending_used = pending_record[3*VER_W];
   wire [VER_W-1:0] pending_current = pending_record[VER_W-1:0];

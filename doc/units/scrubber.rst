@@ -10,14 +10,14 @@ Records
 
 Each slot has one record in a 1,024 x 25 RAM behind ``ctc_ram_1r1w`` (eight ``fakeregfile_128x64`` macros under ASAP7).
 
-===== ======= ================================================================
-Bits  Field   Meaning
-===== ======= ================================================================
-7:0   current ``c``, taken from the acknowledge of every version write
-15:8  oldest  ``o``
+===== ======== ================================================================
+Bits  Field    Meaning
+===== ======== ================================================================
+7:0   current  ``c``, taken from the acknowledge of every version write
+15:8  oldest   ``o``
 23:16 snapshot ``s``
-24    used    The slot has been committed since reset
-===== ======= ================================================================
+24    used     The slot has been committed since reset
+===== ======== ================================================================
 
 After reset an initialization walk writes a zero record into one slot per clock, and ``init_done`` rises 1,024 clocks after reset ends. No line of a slot can be resident before its first commit, because its descriptor is all zero and therefore disabled. The first commit of a slot therefore sets ``c``, ``o`` and ``s`` all to the committed version and sets ``used``. Later commits change ``c`` alone.
 

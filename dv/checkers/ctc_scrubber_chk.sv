@@ -33,11 +33,11 @@ module ctc_scrubber_chk #(
     input                          walk_go,
     input                          full_rate,
     input                          commit_wait,
-    input                          s1_commit,
-    input                          s1_sweep,
-    input                          s1_tag_valid,
-    input [        SLOT_IDX_W-1:0] s1_slot,
-    input [             VER_W-1:0] s1_version,
+    input                          op_commit,
+    input                          op_sweep,
+    input                          op_tag_valid,
+    input [        SLOT_IDX_W-1:0] op_slot,
+    input [             VER_W-1:0] op_version,
     input                          record_used,
     input [             VER_W-1:0] record_current,
     input [             VER_W-1:0] record_oldest,
@@ -127,7 +127,7 @@ module ctc_scrubber_chk #(
       if (pending_valid) begin
         progress_valid_reg <= 1'b1;
         progress_slot_reg  <= pending_slot[SLOT_IDX_W-1:0];
-      end else if (s1_commit) begin
+      end else if (op_commit) begin
         progress_valid_reg <= 1'b0;
       end
     end
@@ -193,10 +193,10 @@ module ctc_scrubber_chk #(
 
   // resident l1 versions lie between the oldest and the current version
   resident_in_interval :
-  assert property (s1_sweep && s1_tag_valid &&
-                   !(progress_valid_reg && (progress_slot_reg == s1_slot)) |->
+  assert property (op_sweep && op_tag_valid &&
+                   !(progress_valid_reg && (progress_slot_reg == op_slot)) |->
                    record_used && in_interval(
-      s1_version, record_oldest, record_current
+      op_version, record_oldest, record_current
   ));
 
   // bounds at full rate
@@ -238,11 +238,11 @@ bind ctc_scrubber ctc_scrubber_chk #(
     .walk_go                 (walk_go),
     .full_rate               (full_rate),
     .commit_wait             (commit_wait_reg),
-    .s1_commit               (s1_commit_reg),
-    .s1_sweep                (s1_sweep_reg),
-    .s1_tag_valid            (s1_tag_valid_reg),
-    .s1_slot                 (s1_slot_reg),
-    .s1_version              (s1_version_reg),
+    .op_commit               (op_commit_reg),
+    .op_sweep                (op_sweep_reg),
+    .op_tag_valid            (op_tag_valid_reg),
+    .op_slot                 (op_slot_reg),
+    .op_version              (op_version_reg),
     .record_used             (record_used),
     .record_current          (record_current),
     .record_oldest           (record_oldest),

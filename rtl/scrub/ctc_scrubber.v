@@ -61,9 +61,9 @@ module ctc_scrubber #(
   localparam L1_NUMBER_W = INDEX_W - LINE_W;
 
   // record fields
-  localparam CUR_LSB = 0;
-  localparam OLD_LSB = VER_W;
-  localparam SNAP_LSB = 2 * VER_W;
+  localparam CURRENT_LSB = 0;
+  localparam OLDEST_LSB = VER_W;
+  localparam SNAPSHOT_LSB = 2 * VER_W;
   localparam USED_BIT = 3 * VER_W;
 
   // pass phases
@@ -153,17 +153,17 @@ module ctc_scrubber #(
   reg [SLOT_IDX_W-1:0] commit_slot_reg;
   reg [VER_W-1:0] commit_version_reg;
 
-  // record pipeline, stage 1
-  reg s1_walk_reg;
-  reg s1_commit_reg;
-  reg s1_check_reg;
-  reg s1_sweep_reg;
-  reg [SLOT_IDX_W-1:0] s1_slot_reg;
-  reg [VER_W-1:0] s1_version_reg;
-  reg s1_tag_valid_reg;
-  reg [SLOT_W-1:0] s1_full_slot_reg;
-  reg [L1_IDX_W-1:0] s1_l1_reg;
-  reg [LINE_W-1:0] s1_line_reg;
+  // operation in its record stage
+  reg op_walk_reg;
+  reg op_commit_reg;
+  reg op_check_reg;
+  reg op_sweep_reg;
+  reg [SLOT_IDX_W-1:0] op_slot_reg;
+  reg [VER_W-1:0] op_version_reg;
+  reg op_tag_valid_reg;
+  reg [SLOT_W-1:0] op_full_slot_reg;
+  reg [L1_IDX_W-1:0] op_l1_reg;
+  reg [LINE_W-1:0] op_line_reg;
 
   // l1 answer expected this clock
   reg answer_due_reg;
@@ -229,29 +229,29 @@ module ctc_scrubber #(
 
   wire read_enable = answer_due_reg || commit_go || check_go || walk_go;
 
-  // stage 1 record, with the write of the previous clock forwarded
-  wire forward = last_valid_reg && (last_slot_reg == s1_slot_reg);
+  // record of the operation, with the write of the previous clock forwarded
+  wire forward = last_valid_reg && (last_slot_reg == op_slot_reg);
   wire [RECORD_W-1:0] record = forward ? last_record_reg : ram_rdata;
   wire record_used = record[USED_BIT];
-  wire [VER_W-1:0] record_current = record[CUR_LSB+:VER_W];
-  wire [VER_W-1:0] record_oldest = record[OLD_LSB+:VER_W];
-  wire [VER_W-1:0] record_snapshot = record[SNAP_LSB+:VER_W];
+  wire [VER_W-1:0] record_current = record[CURRENT_LSB+:VER_W];
+  wire [VER_W-1:0] record_oldest = record[OLDEST_LSB+:VER_W];
+  wire [VER_W-1:0] record_snapshot = record[SNAPSHOT_LSB+:VER_W];
 
   // walk moves the snapshot to the oldest and the current to the snapshot
   wire [RECORD_W-1:0] walk_record = {record_used, record_current, record_snapshot, record_current};
 
   // before the first commit after reset no line of the slot can be resident
   wire [RECORD_W-1:0] commit_record = record_used ?
-      {1'b1, record_snapshot, record_oldest, s1_version_reg} :
-      {1'b1, s1_version_reg, s1_version_reg, s1_version_reg};
+      {1'b1, record_snapshot, record_oldest, op_version_reg} :
+      {1'b1, op_version_reg, op_version_reg, op_version_reg};
 
-  wire check_aliases = record_used && aliases(s1_version_reg, record_oldest, record_current);
-  wire sweep_stale = s1_tag_valid_reg && (s1_version_reg != record_current);
+  wire check_aliases = record_used && aliases(op_version_reg, record_oldest, record_current);
+  wire sweep_stale = op_tag_valid_reg && (op_version_reg != record_current);
 
-  wire write_enable = !init_done_reg || s1_walk_reg || s1_commit_reg;
-  wire [SLOT_IDX_W-1:0] write_slot = !init_done_reg ? init_slot_reg : s1_slot_reg;
+  wire write_enable = !init_done_reg || op_walk_reg || op_commit_reg;
+  wire [SLOT_IDX_W-1:0] write_slot = !init_done_reg ? init_slot_reg : op_slot_reg;
   wire [RECORD_W-1:0] write_record = !init_done_reg ? {RECORD_W{1'b0}} :
-      s1_commit_reg ? commit_record : walk_record;
+      op_commit_reg ? commit_record : walk_record;
 
   ctc_ram_1r1w #(
       .WIDTH (RECORD_W),
@@ -331,18 +331,18 @@ module ctc_scrubber #(
   // record pipeline
   always @(posedge clk) begin
     if (!rst_n) begin
-      s1_walk_reg     <= 1'b0;
-      s1_commit_reg   <= 1'b0;
-      s1_check_reg    <= 1'b0;
-      s1_sweep_reg    <= 1'b0;
+      op_walk_reg     <= 1'b0;
+      op_commit_reg   <= 1'b0;
+      op_check_reg    <= 1'b0;
+      op_sweep_reg    <= 1'b0;
       answer_due_reg  <= 1'b0;
       last_valid_reg  <= 1'b0;
       commit_wait_reg <= 1'b0;
     end else begin
-      s1_walk_reg    <= walk_go;
-      s1_commit_reg  <= commit_go;
-      s1_check_reg   <= check_go;
-      s1_sweep_reg   <= answer_due_reg;
+      op_walk_reg    <= walk_go;
+      op_commit_reg  <= commit_go;
+      op_check_reg   <= check_go;
+      op_sweep_reg   <= answer_due_reg;
       answer_due_reg <= |l1_sweep_reg;
       last_valid_reg <= write_enable;
 
@@ -356,19 +356,19 @@ module ctc_scrubber #(
 
   always @(posedge clk) begin
     if (read_enable) begin
-      s1_slot_reg <= read_slot;
+      op_slot_reg <= read_slot;
     end
     if (answer_due_reg) begin
-      s1_version_reg <= answer_version;
+      op_version_reg <= answer_version;
     end else if (commit_go) begin
-      s1_version_reg <= commit_version_reg;
+      op_version_reg <= commit_version_reg;
     end else if (check_go) begin
-      s1_version_reg <= pending_version;
+      op_version_reg <= pending_version;
     end
-    s1_tag_valid_reg <= answer_tag_valid;
-    s1_full_slot_reg <= answer_slot;
-    s1_l1_reg        <= answer_l1_reg;
-    s1_line_reg      <= answer_line_reg;
+    op_tag_valid_reg <= answer_tag_valid;
+    op_full_slot_reg <= answer_slot;
+    op_l1_reg        <= answer_l1_reg;
+    op_line_reg      <= answer_line_reg;
 
     if (|l1_sweep_reg) begin
       answer_l1_reg   <= l1_sweep_index(l1_sweep_reg);
@@ -393,17 +393,17 @@ module ctc_scrubber #(
       inv_valid_reg <= {NUM_L1{1'b0}};
     end else begin
       inv_valid_reg <= {NUM_L1{1'b0}};
-      if (s1_sweep_reg && sweep_stale) begin
-        inv_valid_reg[s1_l1_reg] <= 1'b1;
+      if (op_sweep_reg && sweep_stale) begin
+        inv_valid_reg[op_l1_reg] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (s1_sweep_reg) begin
-      inv_line_reg    <= s1_line_reg;
-      inv_slot_reg    <= s1_full_slot_reg;
-      inv_version_reg <= s1_version_reg;
+    if (op_sweep_reg) begin
+      inv_line_reg    <= op_line_reg;
+      inv_slot_reg    <= op_full_slot_reg;
+      inv_version_reg <= op_version_reg;
     end
   end
 
@@ -439,7 +439,7 @@ module ctc_scrubber #(
           end
         end
         CHECK_READ: begin
-          if (s1_check_reg) begin
+          if (op_check_reg) begin
             check_reg <= check_aliases ? CHECK_HELD : CHECK_CLEAR;
             if (check_aliases) begin
               epoch_reg  <= !epoch_reg;
@@ -463,12 +463,12 @@ module ctc_scrubber #(
 
   // the held copy follows the walk of its slot, nothing else changes it while held
   always @(posedge clk) begin
-    if (s1_check_reg) begin
-      held_slot_reg    <= s1_slot_reg;
-      held_version_reg <= s1_version_reg;
+    if (op_check_reg) begin
+      held_slot_reg    <= op_slot_reg;
+      held_version_reg <= op_version_reg;
       held_oldest_reg  <= record_oldest;
       held_current_reg <= record_current;
-    end else if (s1_walk_reg && (s1_slot_reg == held_slot_reg)) begin
+    end else if (op_walk_reg && (op_slot_reg == held_slot_reg)) begin
       held_oldest_reg <= record_snapshot;
     end
   end
