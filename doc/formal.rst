@@ -6,7 +6,7 @@ The properties that simulation misses most easily are proved with SymbiYosys on 
 Sizes
 -----
 
-No unit has a size parameter. The entry count of the MSHR file, its target pool, the geometry of the L2 slice and the depth of the L1 reorder queue all come from ``ctc_defs.vh``, so every proof runs at the shipped size.
+The entry count of the MSHR file, its target pool, the geometry of the L2 slice and the depth of the L1 reorder queue all come from ``ctc_defs.vh``, so those proofs run at the shipped size. Only the version scrubber has size parameters, and its job runs at a reduced size because its properties span whole passes over every slot and line.
 
 ============== ========================================================================
 Unit           Size proved
@@ -15,6 +15,8 @@ ctc_mshr_quota 8 contexts, 64 entries, 7-bit quotas and floors
 ctc_mshr       64 entries, 256 target nodes, 8 contexts, retry store of 16 per context
 ctc_l2_tag     128 sets of 16 ways, version shadow of 1,024 slots
 ctc_l1_data    reorder queue of 64 quads, 256 lines, 32 miss IDs
+ctc_scrubber   4 slots, 3-bit versions, one L1, one slice, sweep of 4 indices, gap of 3
+               clocks
 ============== ========================================================================
 
 Method
@@ -40,9 +42,11 @@ ctc_mshr-release     ctc_mshr       release after reads    BMC 11     pass     1
 ctc_mshr-targets     ctc_mshr       targets served once    BMC 11     pass     266
 ctc_l2_tag           ctc_l2_tag     tag forwarding         induction  pass     53
 ctc_l1_data          ctc_l1_data    return order           induction  pass     208
+ctc_scrubber-safety  ctc_scrubber   aliasing, residency    BMC 30     pass     762
+ctc_scrubber-bound   ctc_scrubber   hold bound             BMC 50     pass     102
 ==================== ============== ====================== ========== ======== =======
 
-``ctc_mshr_quota-step`` is eight jobs (``step_0`` to ``step_7``), one per allocating context, which took 147 to 250 seconds, and its time is that of the slowest. The BMC depth is in clocks from the first reset. ``ctc_mshr-merge`` is the slowest job and varies most with the load of the machine, from 7 minutes with few other jobs running to the 19 minutes above.
+The two scrubber jobs were run on their own with ``make formal-ctc_scrubber-safety`` and ``make formal-ctc_scrubber-bound`` on an 8-core machine shared with other work (load average about 25). ``ctc_mshr_quota-step`` is eight jobs (``step_0`` to ``step_7``), one per allocating context, which took 147 to 250 seconds, and its time is that of the slowest. The BMC depth is in clocks from the first reset. ``ctc_mshr-merge`` is the slowest job and varies most with the load of the machine, from 7 minutes with few other jobs running to the 19 minutes above.
 
 MSHR quotas and floors
 ----------------------
@@ -222,46 +226,90 @@ l2_tag         ctc_l2_tag.v             ``r_forward`` tied to 0                 
                                                                                              read_stage_current at step 131
 l1_data        ctc_l1_data_rob.v        ``fetch_ptr`` no longer advances past the head       induction fails, BMC trace breaks
                                                                                              response_in_order at step 8
+scrubber       ctc_scrubber.v           ``check_aliases`` tied to 0                          BMC trace breaks no_alias_commit
+                                                                                             at step 23
+scrubber       ctc_scrubber.v           the walk sets ``o`` to ``c`` instead of ``s``        BMC trace breaks l1_in_interval
+                                                                                             at step 23
+bound          ctc_scrubber_props.sv    hold limit lowered from 28 to 20 clocks              BMC trace breaks held_released
+                                                                                             at step 42
 ============== ======================== ==================================================== ================================
 
 Version aliasing rule
 ---------------------
 
-The version scrubber is not built yet, so this proof is planned and has not been run. It will instantiate the scrubber with a small number of slots and its sweep of the L1 and L2 tags reduced to a counter, drive VERSION writes, commits and tag sweeps freely, and keep in the wrapper, for one chosen slot, the set of versions that may be resident.
+The job instantiates ``ctc_scrubber`` with 4 slots, 3-bit versions, one L1, one slice, a sweep of 4 indices and a gap of 3 clocks, so that a version value is reused after eight commits and a pass at full rate takes 12 clocks. The wrapper stands in for the descriptor table, one L1 line and one L2 line per slot, and the misses of each epoch.
+
+================== ==========================================================================
+Part               Behaviour in the wrapper
+================== ==========================================================================
+Descriptor table   Starts a VERSION write of any slot and value at any clock when none is in
+                   flight, shows it on ``pending_valid`` and applies it in the first clock in
+                   which ``commit_hold`` is low. The slice shadow takes it 4 clocks later and
+                   ``commit_done`` follows one clock after that. A write with ``wstrb[0]``
+                   clear is applied at once without ``pending_valid``. A slot is disabled
+                   until its first commit.
+L1 line            Line ``s`` belongs to slot ``s``. It is allocated at any clock for an
+                   enabled slot with the table's version, or with the version before the
+                   write in flight while that write is between apply and done (an L1 that
+                   has not yet seen the broadcast). It is evicted at any clock. A sweep
+                   request is answered in the next clock, and an invalidate clears the line
+                   only if it still holds the version named.
+L2 line            Installed at any clock with the shadow version of an enabled slot, evicted
+                   at any clock. A sweep step takes effect 3 clocks after it is taken,
+                   against the shadow in force then, which is the latest the gap allows.
+Misses             One pending flag per epoch. A miss is added with the current ``epoch`` and
+                   leaves at any clock.
+================== ==========================================================================
+
+``SCRUB_RATE`` is free in every clock within 1 to 256, and the slice is always ready for a sweep step. A reset may come at any clock and clears the wrapper's lines and table as the block's reset would.
 
 ===================== =========================================================================
 Assertion             Statement
 ===================== =========================================================================
-no_alias_commit       A VERSION write of ``n`` is committed only when ``n`` equals ``c`` or lies
-                      outside the circular interval from ``o`` to ``c``
-interval_covers       Every version that may be resident for the slot lies in the interval from
-                      ``o`` to ``c``
-held_released         A held write is committed once the interval has shrunk to ``c`` and every
-                      miss outstanding in an L1 when it was held has returned
+no_alias_commit       When the table applies a VERSION write of ``n``, the slot's record is
+                      unused, ``n`` equals ``c``, or ``n`` lies outside the circular interval
+                      from ``o`` to ``c``
+l1_in_interval        While no version write is in progress and the commit has reached the
+                      record, every valid L1 line of a slot belongs to a used slot and carries
+                      a version in the interval from ``o`` to ``c``
+l2_in_interval        The same for every valid L2 line
+held_released         A write is held at most 28 clocks, not counting clocks in which a miss of
+                      the old epoch is pending
 ===================== =========================================================================
+
+The bound of 28 clocks is two passes of 12 clocks plus 4 clocks for the check and the release. It follows the rule that gives the 8,192 clocks of the interface specification at the shipped size, where a pass takes at least 3,080 clocks and is allowed 4,096. A BMC of the same wrapper with a bound of 20 finds a hold of 21 clocks at step 42, so the bound is close to the worst case.
+
+The job runs as two BMC tasks, because k-induction would need invariants over the passes in flight and the ``abc pdr`` engine did not converge within 15 minutes. ``ctc_scrubber-safety`` checks the first three assertions to a depth of 30 clocks from the first reset, which covers the init walk of 4 clocks and two passes at full rate, enough for a first commit, a second commit and the walks that move ``o`` past the first. Each further clock of depth costs several minutes. ``ctc_scrubber-bound`` checks ``held_released`` alone to a depth of 50 clocks, enough for a write held in any phase of the first pass to be released.
 
 Concurrent forms
 ----------------
 
 The bound checkers in ``dv/checkers`` carry the simulation forms of these properties as concurrent assertions, checked in every Verilator test.
 
-====================== ===================================== =====================================
-Formal property        Checker assertion                     Notes
-====================== ===================================== =====================================
+====================== =========================================== =====================================
+Formal property        Checker assertion                           Notes
+====================== =========================================== =====================================
 unique_key             ``ctc_mshr_chk.unique_key``
 merge_into_key         ``ctc_mshr_chk.single_match``,
                        ``merge_needs_fresh_request``
 merge_taken            none
-targets served once    ``ctc_mshr_chk.targets_conserved``    counts targets, does not follow one
-free_after_beats       ``ctc_mshr_chk.free_after_reads``,    in terms of ``read_busy``
+targets served once    ``ctc_mshr_chk.targets_conserved``          counts targets, does not follow one
+free_after_beats       ``ctc_mshr_chk.free_after_reads``,          in terms of ``read_busy``
                        ``beat_for_open_read``
 read_not_reissued      ``ctc_mshr_chk.id_not_reissued``
 quota_kept             ``ctc_mshr_chk.quota_kept``
 floor_kept             ``ctc_mshr_chk.floor_kept``
 floor_reachable        none
 quota_held             none
-hit_resident           ``ctc_l2_tag_chk.hit_line_resident``  checks against its own tag copy
-response_in_order      ``ctc_l1_data_chk.response_lanes``,   by sequence number instead of a mark
+hit_resident           ``ctc_l2_tag_chk.hit_line_resident``        checks against its own tag copy
+response_in_order      ``ctc_l1_data_chk.response_lanes``,         by sequence number instead of a mark
                        ``retire_in_order``,
                        ``response_after_retire``
-====================== ===================================== =====================================
+no_alias_commit        ``ctc_scrubber_chk.commit_only_clear``,     through the check state and the
+                       ``release_not_aliasing``,                   held copy of ``o`` and ``c``
+                       ``held_only_aliasing``
+l1_in_interval         ``ctc_scrubber_chk.resident_in_interval``   for the L1 lines the sweep reads
+l2_in_interval         none                                        the slices compare against their own
+                                                                   shadows
+held_released          ``ctc_scrubber_chk.hold_bound``             8,192 clocks at the shipped size
+====================== =========================================== =====================================
