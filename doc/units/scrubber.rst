@@ -99,3 +99,19 @@ pass_bound             A pass that ran at full rate throughout took at most 4,09
 hold_bound             A write is held at most 8,192 clocks, not counting clocks in which an L1
                        reports a miss of the old epoch
 ====================== ===========================================================================
+
+The top-level tests exercise the scrubber with the sweep ports of the L1s and slices connected.
+
+============== ===========================================================================
+Target         Result
+============== ===========================================================================
+top-wrap       A version write that returns to the version of resident lines after 256
+               bumps at ``SCRUB_RATE`` 1 is held, ``STATUS.COMMIT_HELD`` reads 1, and the
+               write is answered 3,297 clocks after it was written. Quads then return the
+               new contents.
+top-throughput 4.000 lookups per clock on every L1 with the scrubber at its reset rate
+               (target 3.80)
+top-versions   Commits racing traffic, including 52 quads accepted within 4 clocks of a B
+               response, with the check of every version write
+============== ===========================================================================
+
