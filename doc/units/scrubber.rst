@@ -111,7 +111,7 @@ top-wrap       A version write that returns to the version of resident lines aft
                new contents.
 top-throughput 4.000 lookups per clock on every L1 with the scrubber at its reset rate
                (target 3.80)
-top-versions   Commits racing traffic, including 52 quads accepted within 4 clocks of a B
+top-versions   Commits racing traffic, including 79 quads accepted within 4 clocks of a B
                response, with the check of every version write
 ============== ===========================================================================
 
