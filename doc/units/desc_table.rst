@@ -88,7 +88,7 @@ Reset clears the control state. RAM contents are not reset. From the first clock
 Verification
 ------------
 
-The table and ``ctc_ctrl`` are tested together through the wrapper ``dv/desc/ctc_desc_harness.v``, which registers the table's ``init_done`` into ``enable`` as the top does. The C++ testbench in ``dv/desc`` keeps a reference model of the register file, the staging buffer and the committed descriptors written from the interface specification. It drives AW and W on independent random delays, so either may come first, applies random backpressure on B and R, drives eight refill requesters, and checks every response, every broadcast record and every refill answer against the model. A broadcast must belong to the oldest unanswered write, which must be a VERSION write of that slot, and its B must come at least three clocks later. A refill answer must equal the model's committed record of its slot at the clock of the answer, with broadcasts applied first, or the record of a commit of that slot already in flight. The bound checkers are compiled in with ``--assert``. ``make desc-unit`` and ``make desc-smoke`` run the tests. The smoke test checks a few of the same cases with literal values.
+The table and ``ctc_ctrl`` are tested together through the wrapper ``dv/desc/ctc_desc_harness.v``, which registers the table's ``init_done`` into ``enable`` as the top does. The C++ testbench in ``dv/desc`` keeps a reference model of the register file, the staging buffer and the committed descriptors written from the interface specification. It drives AW and W on independent random delays, so either may come first, applies random backpressure on B and R, drives eight refill requesters, and checks every response, every broadcast record and every refill answer against the model. A broadcast must belong to the oldest unanswered write, which must be a VERSION write of that slot, and its B must come at least three clocks later. A refill answer must equal the model's committed record of its slot at the clock of the answer, with broadcasts applied first, or the record of a commit of that slot already in flight. The bound checkers are compiled in with ``--assert``. The table's checker also requires that ``pending_valid`` shows the waiting version write with a stable slot and version while it is held, that no commit read is issued while ``commit_held`` is high, and that ``commit_done`` comes with ``m_dwr_done`` of every version write and carries the slot and version of its broadcast. ``make desc-unit`` and ``make desc-smoke`` run the tests. The smoke test checks a few of the same cases with literal values.
 
 =========================== =============================================================================
 Test                        Checks
