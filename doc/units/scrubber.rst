@@ -3,7 +3,7 @@ Version scrubber
 
 ``ctc_scrubber`` keeps three versions for every descriptor slot and uses them to decide when a VERSION write may be committed. The current version ``c`` is the last version acknowledged for the slot. The oldest version ``o`` is the oldest that a resident L1 line, L2 line or metadata line of the slot may carry. The snapshot ``s`` is the value of ``c`` at the last walk of the slot. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. A version write of ``n`` that differs from ``c`` and lies in that interval would make old lines hit again, so it is held through ``commit_hold`` of the descriptor table until background passes have shrunk the interval to ``c`` alone.
 
-The ports are exactly those of the architecture manual (Scrubber). The unit has one further parameter, ``SWEEP_STEPS`` (default ```CTC_SWEEP_STEPS``, 2,048), so that the formal proof can run with a short sweep. The other parameters default to the shipped sizes (``NUM_L1`` 8, ``NUM_SLICE`` 4, ``NUM_SLOT`` 1,024, ``VER_W`` 8).
+The ports are exactly those of the architecture manual (Scrubber). The unit has two further parameters, ``SWEEP_STEPS`` (default ```CTC_SWEEP_STEPS``, 2,048) and ``GAP_CLOCKS`` (default 8), so that the formal proof can run with short passes. The other parameters default to the shipped sizes (``NUM_L1`` 8, ``NUM_SLICE`` 4, ``NUM_SLOT`` 1,024, ``VER_W`` 8).
 
 Records
 -------
@@ -32,7 +32,7 @@ Priority Operation            Record change
 4        Walk step            ``o`` set to ``s``, then ``s`` set to ``c``
 ======== ==================== ============================================================
 
-Each operation reads its record in one clock and writes it back in the next. The record written in the previous clock is forwarded to a read of the same slot, because the RAM returns the old contents for a read of the address written in the same clock. An L1 answer always gets the port in the clock it arrives. A sweep step or walk step is not started while a commit or a write check waits, so the port is free for them at most two clocks later, once the answers of the sweep steps already started have been compared.
+Each operation reads its record in one clock, and a commit or walk step writes it back in the next. The record written in the previous clock is forwarded to a read of the same slot, because the RAM returns the old contents for a read of the address written in the same clock. An L1 answer always gets the port in the clock it arrives. A sweep step or walk step is not started while a commit or a write check waits, so the port is free for them at most two clocks later, once the answers of the sweep steps already started have been compared.
 
 Passes
 ------
