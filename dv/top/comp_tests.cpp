@@ -156,8 +156,7 @@ bool test_upscaler_compressed(TopEnv& env, const Options&, std::string* why) {
   return settle(env, why) && why->empty();
 }
 
-// Extra clocks of a compressed miss over a raw miss of the same tile position, one quad at a time
-// with a fixed memory latency. Both slots are bumped before every sample so that every line misses.
+// both slots are bumped before every sample, so every line and metadata line misses again
 bool test_fill_cost(TopEnv& env, const Options&, std::string* why) {
   if (!env.start()) return settle(env, why);
   env.set_backpressure(1.0, 1.0);
