@@ -572,8 +572,12 @@ void SliceEnv::issue_read(const ctc::AxiReadRecord& read) {
   info.issued = now;
   info.error_beat = read.error_beat;
 
+  // an entry that waits on another entry's metadata line has queued its whole-tile read before
+  // it knew the code, so that read may leave after a constant tile's requests were answered
   uint32_t tile = uint32_t(read.addr >> 8);
-  bool tile_read = (read.addr & 0xFF) == 0 && waiting_tiles_.count(tile);
+  auto known = tile_request_.find(tile);
+  bool trailing = (read.addr & 0xFF) == 0 && read.beats == 8 && known != tile_request_.end() && known->second.comp;
+  bool tile_read = (read.addr & 0xFF) == 0 && (waiting_tiles_.count(tile) || trailing);
   if (tile_read) {
     info.tile = tile;
     info.ctx = tile_ctx_[tile];

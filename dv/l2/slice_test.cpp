@@ -1303,10 +1303,9 @@ bool compressed_setup(Slice& slice) {
 void test_comp_raw(Slice& slice) {
   CompressedSurface surface(slice, 9);
   SliceEnv& env = slice.env;
+  for (uint32_t index = 0; index < 4; index++) surface.place(index, encode_tile(texels_for_width(env, 32)));
   if (!compressed_setup(slice)) return;
   for (uint32_t index = 0; index < 4; index++) {
-    TileBytes raw = texels_for_width(env, 32);
-    surface.place(index, encode_tile(raw));
     surface.ask_all(index, index);
     env.drain();
   }
@@ -1573,9 +1572,10 @@ void test_comp_meta_partition(Slice& slice) {
   env.commit(10, 1);
   env.run(4);
 
+  // few requests at a time, so every metadata line read has a place in flight and is installed
   auto stream = [&](uint32_t first) {
     for (uint32_t line = first; line < first + kStream && !env.stalled();) {
-      if (env.outstanding() < 48) {
+      if (env.outstanding() < 6) {
         streamer.ask(64 * line, env.below(4), 4 + line % 4);
         line++;
       }
