@@ -116,8 +116,9 @@ bool test_random_compressed(TopEnv& env, const Options& options, std::string* wh
   std::printf("%llu quads, %llu descriptor commits under traffic\n",
               static_cast<unsigned long long>(env.total_answered()), static_cast<unsigned long long>(commits));
 
+  // the quads held through the init walk name a slot not yet enabled
   uint32_t errors = read_errors(env);
-  uint32_t allowed = 1u << kErrConfig;
+  uint32_t allowed = (1u << kErrSlotDisabled) | (1u << kErrConfig);
   expect((errors & ~allowed) == 0, "ERR_STATUS " + hex(errors) + " with only valid tiles and no read error", why);
   return settle(env, why) && why->empty();
 }

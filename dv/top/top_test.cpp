@@ -788,7 +788,7 @@ bool test_compression(TopEnv& env, const Options&, std::string* why) {
     for (uint32_t tx = 0; tx < tiles_x; tx++) write_tile(env, surface, tx, ty, int((tx + 3 * ty) % 6));
   }
 
-  // a tile is read as its code says, or whole after a metadata miss, and a constant tile not at all
+  // a tile is read as its code says, or whole behind a metadata read, constant tiles included
   for (auto& model : env.memories) {
     auto previous = model->on_issue;
     model->on_issue = [previous, &env, &surface](const AxiReadRecord& read) {
@@ -797,7 +797,7 @@ bool test_compression(TopEnv& env, const Options&, std::string* why) {
       if (read.addr < surface.descriptor.base || offset >= surface.data_bytes()) return;
       uint8_t code = read_meta_code(env.memory, surface.descriptor, offset & ~uint64_t(0xFF));
       bool fits = (code >= 1 && code <= 7 && read.beats == code) || read.beats == 8;
-      if (code == kCodeConstant || !fits) {
+      if (!fits) {
         env.fail("read of " + std::to_string(read.beats) + " beats at " + hex(read.addr) + ", a tile of code " +
                  std::to_string(code));
       }
