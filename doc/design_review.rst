@@ -24,7 +24,7 @@ Findings
      - A tile with metadata code 0 needs no fetch, but no slice unit can reach the descriptor's clear value, so garbage is installed and returned.
      - Data corruption
      - The miss request carries the clear value captured at acceptance, and the MSHR entry keeps it.
-     - ``test-l1`` checks the clear value in every miss request. At the slice, ``test-l2`` (l2-comp-constant, l2-comp-constant-reads: constant tiles answered with the clear value and, with their metadata resident, no AR transfer), and ``top-compression``, ``top-random-compressed-14`` to ``-16``. These are known failures until the metadata cache and decompressor land.
+     - ``test-l1`` checks the clear value in every miss request. At the slice, ``test-l2`` (l2-comp-constant, l2-comp-constant-reads: constant tiles answered with the clear value and, with their metadata resident, no AR transfer), and ``top-compression``, ``top-random-compressed-14`` to ``-16``.
    * - DR-3
      - Beats 0 and 1 of a tile read return OK and sector 0 is served, then beat 2 returns SLVERR. The entry frees, its ID is reused, and beats 3 to 7 of the old burst are taken as the new tile, while the served target is answered a second time.
      - Data corruption, duplicated response
@@ -39,7 +39,7 @@ Findings
      - After a version bump every metadata line of the intermediate surface misses. Each compressed miss waits for the metadata read and then issues the tile read, about 128 clocks more than a raw miss.
      - Fill-cost target missed
      - On a metadata miss the entry issues the metadata read and an 8-beat tile read under the same ID. Entries waiting on that metadata line issue their tile reads at once.
-     - ``top-fill-cost`` (extra clocks of a compressed miss over a raw miss, with the metadata resident and missing, at most 4), ``top-upscaler-compressed`` (the intermediate surface read back compressed after its bump), ``test-l2`` (l2-comp-constant-reads: one metadata beat and the 8-beat tile read under the same ID). These are known failures until the metadata cache and decompressor land.
+     - ``top-fill-cost`` (a compressed miss costs at most 1 clock more than a raw miss, with the metadata resident or missing), ``top-upscaler-compressed`` (the intermediate surface read back compressed after its bump), ``test-l2`` (l2-comp-constant-reads: one metadata beat and the 8-beat tile read under the same ID)
    * - DR-6
      - Two contexts weighted 3:1 each issue 32 entries per slice at once. The queue forms inside memory, bandwidth splits 50:50, and a compositor read waits behind about 384 streamer beats.
      - Fairness and isolation targets missed
@@ -54,7 +54,7 @@ Findings
      - A compressed stream over 8 MiB needs twice the shared metadata cache and evicts every compositor metadata line, adding a round trip to about 6% of the compositor's misses and doubling its 99th-percentile latency.
      - Isolation target missed
      - The metadata cache is 16 sets by 16 ways and allocates under the L2 way masks and partition mode.
-     - ``test-l2`` (l2-comp-meta-partition: a 500-line compressed stream of one context evicts the other's metadata lines when shared and none under disjoint masks). A known failure until the metadata cache lands.
+     - ``test-l2`` (l2-comp-meta-partition: a 500-line compressed stream of one context evicts all four of the other's metadata lines when shared and none under disjoint masks)
    * - DR-9
      - With L2 tags in a one-port RAM, an install reads the 16 tags and writes the victim a few stages later, in the clock the next operation reads. Installs take two slots and the pipeline falls short of port rate.
      - Throughput

@@ -70,7 +70,7 @@ reset                31   Three resets in mid-traffic with reads, responses and 
 versions             41   24 bumps between passes over one surface, two of every three with new contents. 30 commits that swap a slot between two bases while four ports issue a quad per clock, with the count of quads accepted within 4 clocks of a B response. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
 wrap                 42   A surface read under version 7, 255 bumps without new contents, then new contents committed as version 7 again. The write must be held (STATUS.COMMIT_HELD), answered within 8,192 clocks plus slack, and the surface must then read back new.
 upscaler             51   Three frames of the two-pass upscaler (see below) on ports 6 and 7 while ports 0 to 3 carry random traffic.
-compression          61   A compressed surface with constant, near-constant, coded, raw and boundary tiles (widths 8, 8, 8, 3 coded as 7, and 8, 8, 8, 4 raw), read twice, then new codes under a new version. No read of a constant tile, and every tile read is as long as its code or 8 beats.
+compression          61   A compressed surface with constant, near-constant, coded, raw and boundary tiles (widths 8, 8, 8, 3 coded as 7, and 8, 8, 8, 4 raw), read twice, then new codes under a new version. Every tile read is as long as its code, or 8 beats. A constant tile is read only as the whole-tile read that follows a metadata read.
 compression-errors   62   Reserved codes 9 to 15, a width of 9 in each channel, payloads longer than their codes, then SLVERR on a metadata read, followed by a clean sweep.
 fill-cost            63   The fill-cost target (see Targets).
 random-compressed    14   Three compressed slots, every tile written by the reference encoder with constant, coded and raw tiles all present, beside three raw slots of any texel size, 1,000 quads per port. A compressed slot is swapped between two encoded copies (base and metadata base) under traffic, with the configuration writes of the random test. One compressed surface grows to 400 by 200 texels.
@@ -148,10 +148,10 @@ Isolation       L2 hit rate within 2 points of solo  87.50% with the streamer an
 Isolation       p99 latency within 10% of solo       536 clocks against 348 solo (+54.0%)          top-isolation
 Progress, port  at most 221 beats of other reads     200 beats                                     top-progress-memory
 Progress, xbar  at most 23 clocks                    25 clocks                                     top-progress-xbar
-Fill cost       at most 4 clocks more                not measured, compressed misses fail          top-fill-cost
+Fill cost       at most 4 clocks more                +1 clock at most, means -0.31 and -0.22       top-fill-cost
 =============== ==================================== ============================================= =================
 
-The isolation latency and the crossbar progress bound are missed and both tests are listed in ``dv/known_failures.txt``. The fill cost cannot be measured until the metadata cache and the decompressor are in the design, which answers every compressed request with an error, so top-fill-cost is listed there too.
+The isolation latency and the crossbar progress bound are missed and both tests are listed in ``dv/known_failures.txt``. A compressed miss costs at most one clock more than a raw miss of the same tile position, with its metadata resident (mean -0.31 clocks) or missing (mean -0.22), and a constant tile costs 3.7 clocks less on average.
 
 Quality of service
 ------------------
@@ -350,7 +350,7 @@ The slice holds ``s_req_ready`` low 6 and 8 clocks after a last beat, so in l2-m
 Compressed surfaces
 ~~~~~~~~~~~~~~~~~~~
 
-Compressed requests carry the metadata address and nibble of their tile, and the testbench writes codes and payloads into the memory image with the slice testbench's own encoder (``dv/l2/tile_codec.h``). A compressed request expects the decode of the tile as it stands in the image, so these tests change a tile only while no request of its slot is outstanding and then commit a new version. Besides the checks above, every compressed tile read must be 8 beats, or as long as its code. The memory model accepts a second read under an ID only behind a single metadata beat.
+Compressed requests carry the metadata address and nibble of their tile, and the testbench writes codes and payloads into the memory image with the slice testbench's own encoder (``dv/l2/tile_codec.h``). A compressed request expects the decode of the tile as it stands in the image, so these tests change a tile only while no request of its slot is outstanding and then commit a new version. Besides the checks above, every compressed tile read must be 8 beats, or as long as its code. The memory model accepts a second read under an ID only behind a single metadata beat. An entry that waits on another entry's metadata line queues its 8-beat tile read before it knows the code, so for a constant tile that read may leave after the requests were answered, and it is not counted as a read without a waiting request.
 
 ========================= =========================================================================================
 Test                      Stimulus and pass condition
@@ -374,9 +374,10 @@ l2-comp-version-race      A metadata read under one version, with a commit of th
                           version: exactly one metadata read per version, so the raced line never serves the new
                           version.
 l2-comp-meta-partition    Context 0 reads tiles on four metadata lines, context 1 then streams 500 constant tiles,
-                          each on its own metadata line, and context 0 reads other tiles of its four lines. In shared
-                          mode at least one of the four lines must be read again. Partitioned, with way masks 0x000F
-                          and 0xFFF0, none may be.
+                          each on its own metadata line, and context 0 reads other tiles of its four lines. The
+                          stream keeps at most six requests outstanding, so every metadata line it reads is
+                          followed in flight and installed. In shared mode at least one of the four lines must be
+                          read again. Partitioned, with way masks 0x000F and 0xFFF0, none may be.
 l2-comp-meta-error-shared SLVERR on every read of one metadata line while 30 requests of six tiles wait on it, with
                           80 raw requests beside them: every compressed request fails, no ID is issued again before
                           the last beat of its reads, and asking the six tiles again reads the metadata line and each
@@ -398,7 +399,7 @@ Token bucket at 32/256              0.1274 beat per clock
 Floor of 16 beside a streaming peer 42 entries for the peer, never blocked
 =================================== ===========================================
 
-The compressed-surface tests are listed as known failures until the metadata cache and decompressor are built. A quota lowered under load is not checked, and mask rewrites under load are checked for data only.
+Every compressed-surface test passes. In l2-comp-meta-partition the stream evicts all four of context 0's metadata lines in shared mode and none when partitioned. A quota lowered under load is not checked, and mask rewrites under load are checked for data only.
 
 Decompressor unit testbench
 ---------------------------
