@@ -148,10 +148,10 @@ Isolation       L2 hit rate within 2 points of solo  87.50% with the streamer an
 Isolation       p99 latency within 10% of solo       536 clocks against 348 solo (+54.0%)          top-isolation
 Progress, port  at most 221 beats of other reads     200 beats                                     top-progress-memory
 Progress, xbar  at most 23 clocks                    25 clocks                                     top-progress-xbar
-Fill cost       at most 4 clocks more                +1 clock at most, means -0.31 and -0.22       top-fill-cost
+Fill cost       at most 4 clocks more                +1 clock at most, means -6.97 and -0.47       top-fill-cost
 =============== ==================================== ============================================= =================
 
-The isolation latency and the crossbar progress bound are missed and both tests are listed in ``dv/known_failures.txt``. A compressed miss costs at most one clock more than a raw miss of the same tile position, with its metadata resident (mean -0.31 clocks) or missing (mean -0.22), and a constant tile costs 3.7 clocks less on average.
+The isolation latency and the crossbar progress bound are missed and both tests are listed in ``dv/known_failures.txt``. A compressed miss costs at most one clock more than a raw miss of the same tile position, with its metadata resident (mean -6.97 clocks) or missing (mean -0.47). The resident mean is low because a constant tile with resident metadata is answered without a memory read.
 
 Quality of service
 ------------------
