@@ -276,7 +276,7 @@ Reads never cross a 4 KiB boundary. An ID is issued again only after the last be
 
 An RRESP of SLVERR or DECERR on any beat of a data read fails the read: every request waiting on that tile and not yet answered completes with an error, nothing of the tile is installed, and ``ERR_STATUS.READ`` is set. Requests already answered keep their data. An error on a metadata read fails every entry waiting on that metadata line in the same way and sets ``ERR_STATUS.META_READ``. The entry and its ID are released only after the last beat of every read issued under the ID.
 
-Each port holds at most ``BEAT_CAP`` beats outstanding (issued and not yet received).
+Each port holds at most ``BEAT_CAP`` beats outstanding (issued and not yet received), part of which is reserved for contexts with an MSHR floor (see Beat reserve).
 
 Quality of service
 ------------------
@@ -305,12 +305,29 @@ Each context c has a quota ``q[c]`` (1 to 64) and a floor ``f[c]`` (0 to ``q[c]`
 Weights and bandwidth
 ~~~~~~~~~~~~~~~~~~~~~
 
-``WEIGHT[c]`` (1 to 15) drives two deficit-weighted round-robin arbiters: the crossbar's choice among contexts into each slice, charged in requests, and each memory port's choice among contexts, charged in beats. Each memory port also gates each context by a token bucket. The bucket gains ``TB_RATE[c] / 256`` beats of credit per clock up to ``TB_DEPTH[c]`` beats, and a read of ``n`` beats is issued only when the bucket holds at least ``n``, which it then loses. ``TB_RATE`` of 256 makes the bucket transparent. A bucket is empty in the first clock after reset and full from the second. The outstanding-beat cap counts a read's beats from the clock its address is issued, so the beats in flight never exceed ``BEAT_CAP``, and lowering the cap below the beats in flight stops issue until enough have returned.
+``WEIGHT[c]`` (1 to 15) drives two deficit-weighted round-robin arbiters: the crossbar's choice among contexts into each slice, charged in requests, and each memory port's choice among contexts, charged in beats. Each memory port also gates each context by a token bucket. The bucket gains ``TB_RATE[c] / 256`` beats of credit per clock up to ``TB_DEPTH[c]`` beats, and a read of ``n`` beats is issued only when the bucket holds at least ``n``, which it then loses. ``TB_RATE`` of 256 makes the bucket transparent. A bucket is empty in the first clock after reset and full from the second. The outstanding-beat cap counts a read's beats from the clock its address is issued, so the beats in flight never exceed ``BEAT_CAP``, and lowering the cap below the beats in flight stops issue until enough have returned. The reset cap of 128 beats is the 32 lines in flight that a port needs at 400 ns of memory latency.
+
+Beat reserve
+~~~~~~~~~~~~
+
+Part of each port's cap is reserved for the contexts that have an MSHR floor, in the same way as the floor reserves MSHR entries. While any context has a nonzero ``FLOOR``, the reserve is ``R = min(BEAT_CAP / 4, BEAT_CAP - 8)`` beats, rounded down, and otherwise it is 0. A context is counted as floored while its own ``FLOOR`` is nonzero.
+
+=============== ============================================================================
+Reads of        Issued when
+=============== ============================================================================
+any context     the beats in flight plus the read's beats are at most ``BEAT_CAP``
+no floor        also, the beats in flight of contexts without a floor plus the read's beats
+                are at most ``BEAT_CAP - R``
+=============== ============================================================================
+
+The weighted round robin chooses one read at a time, and a chosen read that does not fit waits until it does. A read of a floored context does not wait behind it when the beats in flight of floored contexts plus the read's beats are at most ``R``. It is issued past the waiting read, outside the round, and is not charged against the context's deficit. A floored context therefore never waits for other contexts' reads to return while its own reads stay inside the reserve. Beyond the reserve its reads take their turns in the round like any other. With the reset cap and a floor set, ``R`` is 32 beats (four tile reads) and the contexts without a floor share 96.
+
+Each beat counts against the reserve or the share from the grant of its read until two clocks after it is received, so both limits can leave up to two beats unused. While a ``FLOOR`` write moves a context between the two classes, its reads in flight count toward its new class.
 
 Progress bound
 ~~~~~~~~~~~~~~
 
-A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap to admit it. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. In the crossbar, once its request is at the head of its port's queue for that slice, it sends the request into the slice within ``sum of the other contexts' weights + 1`` clocks (at most 106).
+A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap (and for a context without a floor, its share of the cap) to admit it. Reads issued from the beat reserve are not part of the round. They pass only a read that waits for the cap, so they add to that wait and never to the beats counted in the bound. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. In the crossbar, once its request is at the head of its port's queue for that slice, it sends the request into the slice within ``sum of the other contexts' weights + 1`` clocks (at most 106).
 
 Register map
 ------------
@@ -328,7 +345,7 @@ Offset Name         Acc  Reset         Bits
 0x0008 CONTROL      RW   0             [1:0] PART_MODE, [6:4] STEREO_A, [10:8] STEREO_B
 0x000C ERR_STATUS   W1C  0             One sticky bit per error class (below)
 0x0010 ERR_IRQ_EN   RW   0             Interrupt enable per ERR_STATUS bit
-0x0014 BEAT_CAP     RW   256           [9:0] outstanding-beat cap per memory port, 8 to 512
+0x0014 BEAT_CAP     RW   128           [9:0] outstanding-beat cap per memory port, 8 to 512
 0x0018 SCRUB_RATE   RW   16            [8:0] scrub steps per 256 clocks while no write is held, 1 to 256
 0x001C STATS_CTRL   WO   0             [0] write 1 to clear every statistics counter
 ====== ============ ==== ============= ======================================================

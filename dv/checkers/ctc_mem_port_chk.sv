@@ -1,7 +1,8 @@
 `include "ctc_defs.vh"
 
 module ctc_mem_port_chk #(
-    parameter NUM_CTX = 8
+    parameter NUM_CTX = 8,
+    parameter COST_W  = 4
 ) (
     input                       clk,
     input                       rst_n,
@@ -9,6 +10,7 @@ module ctc_mem_port_chk #(
     input [`CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
     input                       s_rd_valid,
     input [        NUM_CTX-1:0] s_rd_ready,
+    input [  `CTC_AXI_ID_W-1:0] s_rd_id,
     input [               11:0] s_rd_page_addr,
     input [ `CTC_AXI_LEN_W-1:0] s_rd_len,
     input [     `CTC_CTX_W-1:0] s_rd_ctx,
@@ -32,7 +34,16 @@ module ctc_mem_port_chk #(
     input                       m_axi_rlast,
     input                       fill_stat_beat,
     input                       issue,
-    input [`CTC_BEAT_CAP_W-1:0] outstanding
+    input [`CTC_BEAT_CAP_W-1:0] outstanding,
+    input                       main_issue,
+    input                       bypass_issue,
+    input [        NUM_CTX-1:0] grant,
+    input [        NUM_CTX-1:0] issue_grant,
+    input [ NUM_CTX*COST_W-1:0] queue_cost,
+    input [        NUM_CTX-1:0] floored,
+    input                       reserve_on,
+    input [`CTC_BEAT_CAP_W-1:0] reserve,
+    input [`CTC_BEAT_CAP_W-1:0] share_limit
 );
 
   localparam int NUM_ID = 1 << `CTC_AXI_ID_W;
@@ -162,6 +173,62 @@ module ctc_mem_port_chk #(
     end
   end
 
+  // beats in flight per context, from the grant to the R handshake
+  int id_ctx[NUM_ID];
+  int ctx_beats[NUM_CTX];
+  int issue_cost;
+  int floored_beats;
+  int shared_beats;
+
+  always_comb begin
+    issue_cost = 0;
+    floored_beats = 0;
+    shared_beats = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (issue_grant[c]) issue_cost = int'(queue_cost[c*COST_W+:COST_W]);
+      if (floored[c]) floored_beats += ctx_beats[c];
+      else shared_beats += ctx_beats[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) ctx_beats[c] <= 0;
+    end else begin
+      if (s_rd_valid) id_ctx[s_rd_id] <= int'(s_rd_ctx);
+      for (int c = 0; c < NUM_CTX; c++) begin
+        ctx_beats[c] <= ctx_beats[c] + ((issue && issue_grant[c]) ? int'(queue_cost[c*COST_W+:COST_W]) : 0) -
+            ((r_fire && (id_ctx[m_axi_rid] == c)) ? 1 : 0);
+      end
+    end
+  end
+
+  // one read per clock, and only a context with a floor passes a held grant
+  issue_single :
+  assert property (issue |-> $onehot(issue_grant));
+  issue_paths :
+  assert property (issue == (main_issue || bypass_issue) && !(main_issue && bypass_issue));
+  main_granted :
+  assert property (main_issue |-> issue_grant == grant);
+  bypass_floored :
+  assert property (bypass_issue |-> (issue_grant & ~floored) == '0);
+
+  // the reserve and the share of contexts without a floor, checked while the floors are settled
+  bypass_within_reserve :
+  assert property (bypass_issue && $stable(
+      floored
+  ) |-> floored_beats + issue_cost <= int'(reserve));
+  share_within_limit :
+  assert property (main_issue && reserve_on && ((issue_grant & floored) == '0) && $stable(
+      floored
+  ) && $stable(
+      share_limit
+  ) |-> shared_beats + issue_cost <= int'(share_limit));
+  share_holds_burst :
+  assert property (reserve_on |-> int'(share_limit) >= TILE_BEATS);
+  context_count_positive :
+  assert property (r_fire |-> ctx_beats[id_ctx[m_axi_rid]] > 0);
+
   id_reuse :
   assert property (ar_fire |-> (reads[m_axi_arid] == 0) ||
                    ((reads[m_axi_arid] == 1) && (first_len[m_axi_arid] == 0) && (int'(m_axi_arlen) == TILE_BEATS - 1)));
@@ -173,7 +240,8 @@ module ctc_mem_port_chk #(
 endmodule
 
 bind ctc_mem_port ctc_mem_port_chk #(
-    .NUM_CTX(NUM_CTX)
+    .NUM_CTX(NUM_CTX),
+    .COST_W (COST_W)
 ) u_ctc_mem_port_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -181,6 +249,7 @@ bind ctc_mem_port ctc_mem_port_chk #(
     .cfg_beat_cap  (cfg_beat_cap),
     .s_rd_valid    (s_rd_valid),
     .s_rd_ready    (s_rd_ready),
+    .s_rd_id       (s_rd_id),
     .s_rd_page_addr(s_rd_addr[11:0]),
     .s_rd_len      (s_rd_len),
     .s_rd_ctx      (s_rd_ctx),
@@ -204,5 +273,14 @@ bind ctc_mem_port ctc_mem_port_chk #(
     .m_axi_rlast   (m_axi_rlast),
     .fill_stat_beat(fill_stat_beat),
     .issue         (issue),
-    .outstanding   (outstanding_reg)
+    .outstanding   (outstanding_reg),
+    .main_issue    (main_issue),
+    .bypass_issue  (bypass_issue),
+    .grant         (grant),
+    .issue_grant   (issue_grant),
+    .queue_cost    (queue_cost),
+    .floored       (floored_reg),
+    .reserve_on    (reserve_on_reg),
+    .reserve       (reserve_reg),
+    .share_limit   (share_limit_reg)
 );

@@ -43,6 +43,7 @@ struct Setup {
   int weight[kCtx] = {1, 1, 1, 1, 1, 1, 1, 1};
   int tb_rate[kCtx] = {256, 256, 256, 256, 256, 256, 256, 256};
   int tb_depth[kCtx] = {1024, 1024, 1024, 1024, 1024, 1024, 1024, 1024};
+  int floor[kCtx] = {0, 0, 0, 0, 0, 0, 0, 0};
   int beat_cap = 256;
   // ids a context may use, [first, last]
   int id_first[kCtx] = {0, 0, 0, 0, 0, 0, 0, 0};
@@ -54,6 +55,7 @@ struct Setup {
   int latency_high = 300;
   double error_rate = 0.0;
   bool raw_only = false;
+  int watch_beats = 0;
 };
 
 static uint32_t beat_word(const Read& read, int beat, int word) {
@@ -73,8 +75,13 @@ class PortBench {
     setup_ = setup;
     Vdut* dut = bench_.dut();
     uint32_t weights = 0;
-    for (int c = 0; c < kCtx; c++) weights |= static_cast<uint32_t>(setup.weight[c] & 15) << (4 * c);
+    uint64_t floors = 0;
+    for (int c = 0; c < kCtx; c++) {
+      weights |= static_cast<uint32_t>(setup.weight[c] & 15) << (4 * c);
+      floors |= static_cast<uint64_t>(setup.floor[c] & 127) << (7 * c);
+    }
     dut->cfg_weight = weights;
+    dut->cfg_floor = floors;
     for (int c = 0; c < kCtx; c++) {
       uint32_t rate = static_cast<uint32_t>(setup.tb_rate[c]);
       uint32_t depth = static_cast<uint32_t>(setup.tb_depth[c]);
@@ -103,10 +110,15 @@ class PortBench {
       id_busy_[id] = false;
       id_reads_[id] = 0;
       bus_[id].clear();
+      presented_[id].clear();
     }
     for (int c = 0; c < kCtx; c++) {
       pending_[c].clear();
       ctx_issued_[c] = 0.0;
+      ctx_bus_beats_[c] = 0;
+      ctx_bus_peak_[c] = 0;
+      ctx_presented_beats_[c] = 0;
+      issue_waits_[c].clear();
     }
     expected_.clear();
     presenting_ = false;
@@ -149,6 +161,10 @@ class PortBench {
       dut->s_rd_addr = read.addr;
       dut->s_rd_len = static_cast<uint8_t>(read.len);
       dut->s_rd_ctx = static_cast<uint8_t>(read.ctx);
+      // the port releases a beat up to two clocks late, so two beats of slack are left
+      int committed = ctx_bus_beats_[read.ctx] + ctx_presented_beats_[read.ctx] + read.len + 1;
+      presented_[read.id].push_back(Presented{bench_.cycle(), committed <= setup_.watch_beats - 2, read.len + 1});
+      ctx_presented_beats_[read.ctx] += read.len + 1;
     } else {
       dut->s_rd_valid = 0;
     }
@@ -212,6 +228,10 @@ class PortBench {
   int max_bus_beats() const { return max_bus_beats_; }
   uint64_t reads_done() const { return reads_done_; }
   uint64_t beats_seen() const { return beats_seen_; }
+  int ctx_bus_peak(int c) const { return ctx_bus_peak_[c]; }
+  // clocks from presenting a read to its AR handshake, for reads that fit in watch_beats with the
+  // context's earlier reads
+  const std::vector<uint64_t>& issue_waits(int c) const { return issue_waits_[c]; }
 
  private:
   void generate_reads() {
@@ -265,6 +285,14 @@ class PortBench {
     bus_beats_ += read.len + 1;
     issued_beats_ += read.len + 1;
     max_bus_beats_ = std::max(max_bus_beats_, bus_beats_);
+    ctx_bus_beats_[read.ctx] += read.len + 1;
+    ctx_bus_peak_[read.ctx] = std::max(ctx_bus_peak_[read.ctx], ctx_bus_beats_[read.ctx]);
+    if (!presented_[read.id].empty()) {
+      const Presented& offer = presented_[read.id].front();
+      if (offer.watched) issue_waits_[read.ctx].push_back(bench_.cycle() - offer.cycle);
+      ctx_presented_beats_[read.ctx] -= offer.beats;
+      presented_[read.id].pop_front();
+    }
     if (bus_beats_ > setup_.beat_cap) {
       fail("outstanding beats " + std::to_string(bus_beats_) + " above cap " + std::to_string(setup_.beat_cap));
       return false;
@@ -318,6 +346,7 @@ class PortBench {
     beat.ctx = bus.read.ctx;
     expected_.push_back(beat);
     bus_beats_--;
+    ctx_bus_beats_[bus.read.ctx]--;
     bus.next_beat++;
     if (beat.last) bus_[beat_id_].pop_front();
     presenting_ = false;
@@ -363,6 +392,16 @@ class PortBench {
   int beat_id_ = 0;
   int bus_beats_ = 0;
   int max_bus_beats_ = 0;
+  int ctx_bus_beats_[kCtx] = {};
+  int ctx_bus_peak_[kCtx] = {};
+  struct Presented {
+    uint64_t cycle;
+    bool watched;
+    int beats;
+  };
+  std::deque<Presented> presented_[kIds];
+  int ctx_presented_beats_[kCtx] = {};
+  std::vector<uint64_t> issue_waits_[kCtx];
   uint64_t issued_beats_ = 0;
   double ctx_issued_[kCtx] = {};
   uint64_t reset_cycle_ = 0;
@@ -465,6 +504,43 @@ int main(int argc, char** argv) {
 
   fairness(port, tally, 3, 1);
   fairness(port, tally, 1, 1);
+
+  // a light context with a floor beside a saturated one, without and with its floor
+  {
+    uint64_t longest[2] = {};
+    int peaks[2] = {};
+    for (int floored = 0; floored < 2; floored++) {
+      Setup setup;
+      for (int c = 0; c < kCtx; c++) setup.ctx_rate[c] = 0.0;
+      setup.ctx_rate[0] = 0.02;
+      setup.ctx_rate[1] = 1.0;
+      setup.floor[0] = floored ? 16 : 0;
+      setup.beat_cap = 128;
+      setup.raw_only = true;
+      setup.watch_beats = 32;
+      setup.id_first[0] = 0;
+      setup.id_last[0] = 15;
+      setup.id_first[1] = 16;
+      setup.id_last[1] = 63;
+      port.configure(setup);
+      bool ok = port.reset(3, 0);
+      ok = ok && run_for(port, 30000, true) && drain(port, 5000);
+      const std::vector<uint64_t>& waits = port.issue_waits(0);
+      for (uint64_t wait : waits) longest[floored] = std::max(longest[floored], wait);
+      peaks[floored] = port.ctx_bus_peak(1);
+      std::string name = floored ? "with a floor" : "without a floor";
+      tally.record("light context " + name + " delivered", ok && waits.size() >= 100,
+                   std::to_string(waits.size()) + " reads within 32 beats " + port.take_error());
+      std::printf("light context %s: %zu reads within 32 beats, longest wait for the bus %llu clocks, saturated "
+                  "context peak %d beats\n",
+                  name.c_str(), waits.size(), static_cast<unsigned long long>(longest[floored]), peaks[floored]);
+    }
+    // a quarter of 128 is held back, and a read that fits the reserve waits only for the read address register
+    tally.record("saturated context held to 96 beats beside a floor", peaks[1] <= 96 && peaks[0] > 96,
+                 "peaks " + std::to_string(peaks[0]) + " and " + std::to_string(peaks[1]));
+    tally.record("floored context never waits for the cap", longest[1] <= 4,
+                 "longest wait " + std::to_string(longest[1]) + " clocks");
+  }
 
   // token bucket at a quarter beat per clock, reset arriving in mid-traffic
   {

@@ -26,7 +26,7 @@ uint32_t merge_bytes(uint32_t old_value, uint32_t data, uint32_t strobe) {
 void RegisterModel::reset() {
   control_ = 0;
   err_irq_en_ = 0;
-  beat_cap_ = 256;
+  beat_cap_ = 128;
   scrub_rate_ = 16;
   for (int c = 0; c < kNumContexts; c++) {
     way_mask_[c] = 0xFFFF;

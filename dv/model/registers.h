@@ -83,7 +83,7 @@ class RegisterModel {
 
   uint32_t control_ = 0;
   uint32_t err_irq_en_ = 0;
-  uint32_t beat_cap_ = 256;
+  uint32_t beat_cap_ = 128;
   uint32_t scrub_rate_ = 16;
   uint32_t way_mask_[kNumContexts];
   uint32_t weight_[kNumContexts];

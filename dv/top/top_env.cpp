@@ -48,9 +48,9 @@ void TopEnv::begin_reset() {
   axil.clear();
   for (auto& model : memories) model->reset();
   registers.reset();
-  cap_now_ = cap_next_ = 256;
+  cap_now_ = cap_next_ = registers.beat_cap();
   cap_switch_ = 0;
-  for (auto& model : memories) model->config.beat_cap = 256;
+  for (auto& model : memories) model->config.beat_cap = cap_now_;
 }
 
 void TopEnv::release(bool hold_access) {

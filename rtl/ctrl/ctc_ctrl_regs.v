@@ -85,7 +85,7 @@ module ctc_ctrl_regs #(
   localparam [QUOTA_W-1:0] RESET_QUOTA = 7'd64;
   localparam [RATE_W-1:0] RESET_TB_RATE = 9'd256;
   localparam [DEPTH_W-1:0] RESET_TB_DEPTH = 16'd1024;
-  localparam [CAP_W-1:0] RESET_BEAT_CAP = 10'd256;
+  localparam [CAP_W-1:0] RESET_BEAT_CAP = 10'd128;
   localparam [SCRUB_W-1:0] RESET_SCRUB_RATE = 9'd16;
 
   reg [`CTC_PART_MODE_W-1:0] part_mode_reg;

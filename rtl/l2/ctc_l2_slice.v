@@ -187,6 +187,7 @@ module ctc_l2_slice (
       .cfg_weight    (cfg_weight),
       .cfg_tb_rate   (cfg_tb_rate),
       .cfg_tb_depth  (cfg_tb_depth),
+      .cfg_floor     (cfg_floor),
       .s_rd_valid    (rd_valid),
       .s_rd_ready    (rd_ready),
       .s_rd_id       (rd_id),

@@ -11,6 +11,7 @@ module ctc_mem_port #(
     input  [  NUM_CTX*`CTC_WEIGHT_W-1:0] cfg_weight,
     input  [ NUM_CTX*`CTC_TB_RATE_W-1:0] cfg_tb_rate,
     input  [NUM_CTX*`CTC_TB_DEPTH_W-1:0] cfg_tb_depth,
+    input  [   NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
     input                                s_rd_valid,
     output [                NUM_CTX-1:0] s_rd_ready,
     input  [          `CTC_AXI_ID_W-1:0] s_rd_id,
@@ -51,6 +52,8 @@ module ctc_mem_port #(
   localparam CTX_W = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
   localparam COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam CAP_W = `CTC_BEAT_CAP_W;
+  localparam SUM_W = CAP_W + 3;
+  localparam [CAP_W-1:0] MAX_BURST_BEATS = 10'd8;
 
   // beats are charged against the deficit, eight per weight unit per round
   localparam BEAT_QUANTUM = 8;
@@ -71,18 +74,41 @@ module ctc_mem_port #(
   wire [  NUM_CTX*CAP_W-1:0] queue_demand;
   wire [        NUM_CTX-1:0] bucket_ok;
   wire [        NUM_CTX-1:0] cap_ok;
+  wire [        NUM_CTX-1:0] share_ok;
+  wire [        NUM_CTX-1:0] reserve_ok;
+  wire [        NUM_CTX-1:0] fits;
+  wire [        NUM_CTX-1:0] bypass_req;
 
   wire [        NUM_CTX-1:0] grant;
   wire [          CTX_W-1:0] grant_idx;
   wire                       grant_valid;
+  wire [        NUM_CTX-1:0] bypass_grant;
+  wire [          CTX_W-1:0] bypass_idx;
+  wire                       bypass_valid;
   wire                       ar_ready;
+  wire                       main_issue;
+  wire                       bypass_issue;
   wire                       issue;
+  wire [        NUM_CTX-1:0] issue_grant;
+  wire [          CTX_W-1:0] issue_idx;
   wire [        ENTRY_W-1:0] issue_entry;
   wire [           ID_W-1:0] issue_id;
 
   wire                       r_beat = m_axi_rvalid && m_axi_rready;
   reg  [          CAP_W-1:0] outstanding_reg;
   reg  [          CAP_W-1:0] outstanding_next;
+
+  reg  [        NUM_CTX-1:0] floored_reg;
+  reg                        reserve_on_reg;
+  reg  [          CAP_W-1:0] reserve_reg;
+  reg  [          CAP_W-1:0] share_limit_reg;
+  reg  [          CAP_W-1:0] ctx_beats_reg                                    [0:NUM_CTX-1];
+  reg  [          SUM_W-1:0] reserved_sum_reg;
+  reg  [          SUM_W-1:0] shared_sum_reg;
+  reg  [         COST_W-1:0] last_cost_reg;
+  reg                        last_floored_reg;
+  wire [            SUM_W:0] reserve_room;
+  wire [            SUM_W:0] share_room;
 
   // address bits below a beat and length bits above a tile burst are zero by contract, and the bound
   // checker asserts it
@@ -142,6 +168,12 @@ module ctc_mem_port #(
       assign queue_cost[ctx*COST_W+:COST_W] = cost;
       assign queue_demand[ctx*CAP_W+:CAP_W] = demand_after;
       assign cap_ok[ctx] = (demand <= {1'b0, cfg_beat_cap});
+      assign share_ok[ctx] = !reserve_on_reg || (!share_room[SUM_W] && ({{(SUM_W + 1 - COST_W) {1'b0}}, cost} <= share_room));
+      assign reserve_ok[ctx] = !reserve_room[SUM_W] &&
+          ({{(SUM_W + 1 - COST_W) {1'b0}}, cost} <= reserve_room);
+      assign fits[ctx] = cap_ok[ctx] && (floored_reg[ctx] || share_ok[ctx]);
+      assign bypass_req[ctx] = floored_reg[ctx] && queue_valid[ctx] && bucket_ok[ctx] && cap_ok[ctx] &&
+          reserve_ok[ctx];
     end
   endgenerate
 
@@ -160,16 +192,37 @@ module ctc_mem_port #(
       .req        (queue_valid & bucket_ok),
       .weight     (cfg_weight),
       .cost       (queue_cost),
-      .advance    (issue),
+      .advance    (main_issue),
       .grant      (grant),
       .grant_idx  (grant_idx),
       .grant_valid(grant_valid)
   );
 
-  // the cap holds the granted context rather than skipping it, so short reads cannot starve long ones.
-  assign issue = enable && ar_ready && grant_valid && |(grant & cap_ok);
-  assign queue_pop = grant & {NUM_CTX{issue}};
-  assign issue_entry = queue_data[grant_idx*ENTRY_W+:ENTRY_W];
+  // reads that fit the reserve pass a held grant
+  ctc_rr_arb #(
+      .N    (NUM_CTX),
+      .IDX_W(CTX_W)
+  ) u_bypass_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (bypass_req),
+      .advance    (bypass_issue),
+      .grant      (bypass_grant),
+      .grant_idx  (bypass_idx),
+      .grant_valid(bypass_valid)
+  );
+
+  // a grant that does not fit is held rather than skipped, so short reads cannot starve long ones. Only a
+  // context with a floor may pass it, and only inside the reserve, which leaves the held read's room alone.
+  wire grant_fits = |(grant & fits);
+
+  assign main_issue = enable && ar_ready && grant_valid && grant_fits;
+  assign bypass_issue = enable && ar_ready && !grant_fits && bypass_valid;
+  assign issue = main_issue || bypass_issue;
+  assign issue_grant = main_issue ? grant : bypass_grant;
+  assign issue_idx = main_issue ? grant_idx : bypass_idx;
+  assign queue_pop = issue_grant & {NUM_CTX{issue}};
+  assign issue_entry = queue_data[issue_idx*ENTRY_W+:ENTRY_W];
   assign issue_id = issue_entry[ENTRY_W-1-:ID_W];
 
   // read address register
@@ -205,7 +258,8 @@ module ctc_mem_port #(
     if (issue) begin
       outstanding_next = {CAP_W{1'b0}};
       for (candidate = 0; candidate < NUM_CTX; candidate = candidate + 1) begin
-        outstanding_next = outstanding_next | ({CAP_W{grant[candidate]}} & queue_demand[candidate*CAP_W+:CAP_W]);
+        outstanding_next = outstanding_next | ({CAP_W{issue_grant[candidate]}} &
+            queue_demand[candidate*CAP_W+:CAP_W]);
       end
     end
   end
@@ -225,9 +279,9 @@ module ctc_mem_port #(
 
   generate
     if (CTX_W == `CTC_CTX_W) begin : g_ctx_full
-      assign issue_ctx = grant_idx;
+      assign issue_ctx = issue_idx;
     end else begin : g_ctx_narrow
-      assign issue_ctx = {{(`CTC_CTX_W - CTX_W) {1'b0}}, grant_idx};
+      assign issue_ctx = {{(`CTC_CTX_W - CTX_W) {1'b0}}, issue_idx};
     end
   endgenerate
 
@@ -287,6 +341,106 @@ module ctc_mem_port #(
       beat_ctx_reg <= id_ctx_reg[m_axi_rid];
     end
   end
+
+  // reserve for contexts with a floor
+  // a quarter of the cap is held back while any context has a floor, but never more than leaves room for
+  // one 8-beat read beside it, so a read held for the cap always fits once only the reserve is in flight.
+  reg                 any_floor;
+  reg     [CAP_W-1:0] quarter_cap;
+  reg     [CAP_W-1:0] spare_cap;
+  reg     [CAP_W-1:0] reserve_next;
+  integer             floor_ctx;
+
+  always @(*) begin
+    any_floor = 1'b0;
+    for (floor_ctx = 0; floor_ctx < NUM_CTX; floor_ctx = floor_ctx + 1) begin
+      any_floor = any_floor || (cfg_floor[floor_ctx*`CTC_QUOTA_W+:`CTC_QUOTA_W] != {`CTC_QUOTA_W{1'b0}});
+    end
+    quarter_cap = {2'b00, cfg_beat_cap[CAP_W-1:2]};
+    spare_cap   = cfg_beat_cap - MAX_BURST_BEATS;
+    if (!any_floor || (cfg_beat_cap < MAX_BURST_BEATS)) begin
+      reserve_next = {CAP_W{1'b0}};
+    end else if (quarter_cap <= spare_cap) begin
+      reserve_next = quarter_cap;
+    end else begin
+      reserve_next = spare_cap;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      floored_reg     <= {NUM_CTX{1'b0}};
+      reserve_on_reg  <= 1'b0;
+      reserve_reg     <= {CAP_W{1'b0}};
+      share_limit_reg <= {CAP_W{1'b0}};
+    end else begin
+      for (floor_ctx = 0; floor_ctx < NUM_CTX; floor_ctx = floor_ctx + 1) begin
+        floored_reg[floor_ctx] <= (cfg_floor[floor_ctx*`CTC_QUOTA_W+:`CTC_QUOTA_W] != {`CTC_QUOTA_W{1'b0}});
+      end
+      reserve_on_reg  <= (reserve_next != {CAP_W{1'b0}});
+      reserve_reg     <= reserve_next;
+      share_limit_reg <= cfg_beat_cap - reserve_next;
+    end
+  end
+
+  // beats in flight per context
+  // a beat is released from the beat register a clock late, so the counts never read low.
+  integer count_ctx;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (count_ctx = 0; count_ctx < NUM_CTX; count_ctx = count_ctx + 1) begin
+        ctx_beats_reg[count_ctx] <= {CAP_W{1'b0}};
+      end
+    end else begin
+      for (count_ctx = 0; count_ctx < NUM_CTX; count_ctx = count_ctx + 1) begin
+        ctx_beats_reg[count_ctx] <= ctx_beats_reg[count_ctx]
+            + ({CAP_W{queue_pop[count_ctx]}} & {{(CAP_W - COST_W) {1'b0}}, queue_cost[count_ctx*COST_W+:COST_W]})
+            - {{(CAP_W - 1) {1'b0}}, beat_valid_reg && (beat_ctx_reg == count_ctx[`CTC_CTX_W-1:0])};
+      end
+    end
+  end
+
+  // class sums, a clock behind the counts
+  // the read issued in that clock is added back through the last-issue registers.
+  reg [SUM_W-1:0] reserved_sum_next;
+  reg [SUM_W-1:0] shared_sum_next;
+
+  always @(*) begin
+    reserved_sum_next = {SUM_W{1'b0}};
+    shared_sum_next   = {SUM_W{1'b0}};
+    for (count_ctx = 0; count_ctx < NUM_CTX; count_ctx = count_ctx + 1) begin
+      if (floored_reg[count_ctx]) begin
+        reserved_sum_next = reserved_sum_next + {3'b000, ctx_beats_reg[count_ctx]};
+      end else begin
+        shared_sum_next = shared_sum_next + {3'b000, ctx_beats_reg[count_ctx]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_sum_reg <= {SUM_W{1'b0}};
+      shared_sum_reg   <= {SUM_W{1'b0}};
+      last_cost_reg    <= {COST_W{1'b0}};
+      last_floored_reg <= 1'b0;
+    end else begin
+      reserved_sum_reg <= reserved_sum_next;
+      shared_sum_reg   <= shared_sum_next;
+      last_cost_reg    <= issue ? queue_cost[issue_idx*COST_W+:COST_W] : {COST_W{1'b0}};
+      last_floored_reg <= |(issue_grant & floored_reg);
+    end
+  end
+
+  wire [SUM_W:0] last_reserved = {
+    {(SUM_W + 1 - COST_W) {1'b0}}, last_floored_reg ? last_cost_reg : {COST_W{1'b0}}
+  };
+  wire [SUM_W:0] last_shared = {
+    {(SUM_W + 1 - COST_W) {1'b0}}, last_floored_reg ? {COST_W{1'b0}} : last_cost_reg
+  };
+
+  assign reserve_room = {4'b0000, reserve_reg} - {1'b0, reserved_sum_reg} - last_reserved;
+  assign share_room = {4'b0000, share_limit_reg} - {1'b0, shared_sum_reg} - last_shared;
 
   assign m_axi_rready = enable;
   assign m_beat_valid = beat_valid_reg;
