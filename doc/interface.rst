@@ -327,7 +327,7 @@ Each beat counts against the reserve or the share from the grant of its read unt
 Progress bound
 ~~~~~~~~~~~~~~
 
-A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap (and for a context without a floor, its share of the cap) to admit it. Reads issued from the beat reserve are not part of the round. They pass only a read that waits for the cap, so they add to that wait and never to the beats counted in the bound. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. In the crossbar, once its request is at the head of its port's queue for that slice, it sends the request into the slice within ``sum of the other contexts' weights + 1`` clocks (at most 106).
+A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap (and for a context without a floor, its share of the cap) to admit it. Reads issued from the beat reserve are not part of the round. They pass only a read that waits for the cap, so they add to that wait and never to the beats counted in the bound. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. In the crossbar, once its request is at the head of its port's queue for that slice, it sends the request into the slice within ``sum of the other contexts' weights + 1`` clocks in which the slice takes requests (at most 106). A slice stops taking requests while its hit output is full, and its hit output waits whenever its fill meets a fill of another slice for the same L1, because an L1 takes one fill per clock. Those clocks are not part of the bound. With hits from one slice alone the bound holds in plain clocks.
 
 Register map
 ------------

@@ -57,7 +57,9 @@ Because a requester keeps its deficit while it is skipped and receives a new qua
 Progress bound
 ~~~~~~~~~~~~~~
 
-Let W be the sum of the weights of the other contexts. A context whose queue head waits at a slice and is not blocked is granted after at most W grants to other contexts. With the slice taking one request per clock, its request is presented to the slice within W + 1 clocks (at most 106) of reaching the head of its context queue. Because a request costs one, no deficit is carried over a visit in the crossbar. The bound does not include the wait behind requests of other contexts in the L1's own queue for that slice.
+Let W be the sum of the weights of the other contexts. A context whose queue head waits at a slice and is not blocked is granted after at most W grants to other contexts. Because a request costs one, no deficit is carried over a visit in the crossbar. The output register takes a grant in every clock in which it has room, so the request is presented to the slice within W + 1 clocks in which the slice takes requests (at most 106) of reaching the head of its context queue. The bound does not include the wait behind requests of other contexts in the L1's own queue for that slice.
+
+The slice is not always ready. Its tag pipeline issues a lookup only while the lookups in flight and the hit output queue leave room for another hit (6 places, of which 4 are pipeline stages), so with one hit per clock a single clock in which the slice's fill output is held stops its input for one clock. The fill output is held whenever the crossbar gives the fill's L1 to another slice, because each L1 takes one fill per clock and the fill arbiter serves the slices in turn. When the two heavy contexts of the crossbar progress test hit in all four slices, these meetings cost every slice about two clocks per round of the arbiter (25 clocks for 23 grants). The bound is therefore counted in clocks in which the output register takes a request, and the port checker asserts it in that form. In plain clocks it holds when one slice alone returns fills to the L1s involved.
 
 Over a period in which every context stays backlogged, each context receives exactly its weight in grants per round of W + w grants.
 
@@ -83,7 +85,7 @@ All arbiter and queue control state is reset. The data registers are not.
 Checks and results
 ------------------
 
-The bound checker (``ctc_xbar_chk``) asserts the handshake rules on every port, that every request leaves on the slice given by its tile hash, that every fill leaves on the L1 it names, and the two-request limit after a block. The arbiter checker (``ctc_dwrr_arb_chk``) asserts the grant shape, the deficit limit and the progress bound for every instance.
+The bound checker (``ctc_xbar_chk``) asserts the handshake rules on every port, that every request leaves on the slice given by its tile hash, that every fill leaves on the L1 it names, and the two-request limit after a block. Its port checker asserts the progress bound: a context queue head that is neither blocked nor granted may see at most W clocks in which the output register takes a request, with W taken from the largest weights seen since reset. The arbiter checker (``ctc_dwrr_arb_chk``) asserts the grant shape, the deficit limit and the progress bound for every instance.
 
 The smoke test (``make xbar-smoke``) drives eight L1s and four slices with a fixed seed.
 

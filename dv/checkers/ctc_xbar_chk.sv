@@ -145,10 +145,13 @@ bind ctc_xbar ctc_xbar_chk #(
 module ctc_xbar_port_chk #(
     parameter NUM_CTX = 8
 ) (
-    input               clk,
-    input               rst_n,
-    input [NUM_CTX-1:0] ctx_blocked,
-    input [NUM_CTX-1:0] ctx_pop
+    input                             clk,
+    input                             rst_n,
+    input [NUM_CTX*`CTC_WEIGHT_W-1:0] cfg_weight,
+    input [              NUM_CTX-1:0] ctx_valid,
+    input [              NUM_CTX-1:0] ctx_blocked,
+    input [              NUM_CTX-1:0] ctx_pop,
+    input                             out_ready
 );
 
   default clocking @(posedge clk);
@@ -162,6 +165,51 @@ module ctc_xbar_port_chk #(
   one_grant :
   assert property ($onehot0(ctx_pop));
 
+  // Progress bound. A waiting head that is not blocked leaves within the other contexts' weights plus one
+  // clocks in which the output register takes a request. Clocks in which the slice holds its input are
+  // not counted, because the slice stops taking requests while its fill output waits at an L1.
+  function automatic int weight_of(input logic [NUM_CTX*`CTC_WEIGHT_W-1:0] vector, input int index);
+    int value;
+    value = int'(vector[index*`CTC_WEIGHT_W+:`CTC_WEIGHT_W]);
+    return (value == 0) ? 1 : value;
+  endfunction
+
+  int peak_weight[NUM_CTX];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (!rst_n) peak_weight[c] <= 1;
+      else if (weight_of(cfg_weight, c) > peak_weight[c])
+        peak_weight[c] <= weight_of(cfg_weight, c);
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_CTX; g++) begin : g_ctx
+      int waited;
+      int others;
+
+      always_comb begin
+        others = 0;
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (c != g) others += peak_weight[c];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !ctx_valid[g] || ctx_blocked[g] || ctx_pop[g]) begin
+          waited <= 0;
+        end else if (out_ready) begin
+          waited <= waited + 1;
+        end
+      end
+
+      progress_bound :
+      assert property (ctx_valid[g] && !ctx_blocked[g] && out_ready |-> waited < others + 1);
+    end
+  endgenerate
+
 endmodule
 /* verilator lint_on DECLFILENAME */
 
@@ -170,6 +218,9 @@ bind ctc_xbar_port ctc_xbar_port_chk #(
 ) u_ctc_xbar_port_chk (
     .clk        (clk),
     .rst_n      (rst_n),
+    .cfg_weight (cfg_weight),
+    .ctx_valid  (ctx_valid),
     .ctx_blocked(ctx_blocked),
-    .ctx_pop    (ctx_pop)
+    .ctx_pop    (ctx_pop),
+    .out_ready  (out_ready)
 );

@@ -441,7 +441,8 @@ bool test_progress_xbar(TopEnv& env, const Options&, std::string* why) {
   // The light context sends single-lane quads that hit in the L2 at one slice, so each
   // response follows one request into that slice. Its port takes every response at once,
   // because a held response would delay the next one. The heavy contexts sweep loops larger
-  // than an L1 that stay in the L2, and keep every slice input busy.
+  // than an L1 that stay in the L2 of the same slice. No other slice sends fills, so no fill
+  // waits at an L1 for another slice's fill and the slice takes a request every clock.
   std::vector<std::pair<uint32_t, uint32_t>> writes = {{reg::kControl, 1},
                                                        {reg::context(0, reg::kWayMask), 0x00FF},
                                                        {reg::context(1, reg::kWayMask), 0xFF00},
@@ -462,7 +463,7 @@ bool test_progress_xbar(TopEnv& env, const Options&, std::string* why) {
     Surface surface = tile_surface(env, 931 + h, 1 + h, 6);
     if (!env.commit(surface.slot, surface.descriptor, true)) return settle(env, why);
     for (size_t i = 0; i < heavy_ports[h].size(); i++) {
-      sweeps.emplace_back(surface, i * region, region);
+      sweeps.emplace_back(surface, 0, region, slice);
       sweep_ports.push_back({heavy_ports[h][i]});
     }
   }
@@ -528,14 +529,13 @@ bool test_progress_xbar(TopEnv& env, const Options&, std::string* why) {
               "bound %llu clocks, at least %zu quads outstanding\n",
               slice, gaps.size() + 1, mean, static_cast<unsigned long long>(longest),
               static_cast<unsigned long long>(bound), fewest);
-  // the heavy loops hold as many tiles of every slice, so a quarter of their requests reach this one
   auto sent = [&requests](int c) {
     return double(requests[1][c][0] + requests[1][c][1] - requests[0][c][0] - requests[0][c][1]);
   };
   if (sent(0) > 0) {
     std::printf("per light request at slice %d: %.2f clocks, %.2f requests of weight 15, %.2f of weight 7, "
                 "%.0f light requests for %zu responses\n",
-                slice, double(window) / sent(0), sent(1) / 4 / sent(0), sent(2) / 4 / sent(0), sent(0),
+                slice, double(window) / sent(0), sent(1) / sent(0), sent(2) / sent(0), sent(0),
                 gaps.size() + 1);
   }
   std::printf("memory reads in the window: light context %llu, heavy contexts %llu\n",
