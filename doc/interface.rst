@@ -320,7 +320,7 @@ no floor        also, the beats in flight of contexts without a floor plus the r
                 are at most ``BEAT_CAP - R``
 =============== ============================================================================
 
-The weighted round robin chooses one read at a time, and a chosen read that does not fit waits until it does. A read of a floored context does not wait behind it when the beats in flight of floored contexts plus the read's beats are at most ``R``. It is issued past the waiting read, outside the round, and is not charged against the context's deficit. A floored context therefore never waits for other contexts' reads to return while its own reads stay inside the reserve. Beyond the reserve its reads take their turns in the round like any other. With the reset cap and a floor set, ``R`` is 32 beats (four tile reads) and the contexts without a floor share 96.
+The weighted round robin chooses one read at a time, and a chosen read that does not fit waits until it does. A read of a floored context whose bucket holds its beats does not wait behind it when the beats in flight of floored contexts plus the read's beats are at most ``R``. It is issued past the waiting read, outside the round, and is not charged against the context's deficit. A floored context therefore never waits for other contexts' reads to return while the reads of the floored contexts stay inside the reserve. Beyond the reserve its reads take their turns in the round like any other. With the reset cap and a floor set, ``R`` is 32 beats (four tile reads) and the contexts without a floor share 96.
 
 Each beat counts against the reserve or the share from the grant of its read until two clocks after it is received, so both limits can leave up to two beats unused. While a ``FLOOR`` write moves a context between the two classes, its reads in flight count toward its new class.
 

@@ -326,10 +326,12 @@ bool isolation_run(TopEnv& env, const IsolationSetup& setup, bool streamer, uint
 
 void print_isolation(const char* label, const IsolationFigures& figures) {
   std::printf(
-      "%s: %llu quads in %llu clocks, streamer fetched %.2f MiB, L1 %llu hits %llu misses, L2 %llu hits %llu "
-      "misses (%.2f%%), latency p50 %llu p99 %llu max %llu, fresh quads p99 %llu\n",
+      "%s: %llu quads in %llu clocks, streamer fetched %.2f MiB (%.1f bytes per clock), L1 %llu hits %llu misses, "
+      "L2 %llu hits %llu misses (%.2f%%), latency p50 %llu p99 %llu max %llu, fresh quads p99 %llu\n",
       label, static_cast<unsigned long long>(figures.quads), static_cast<unsigned long long>(figures.clocks),
-      double(figures.streamed_bytes) / double(kMiB), static_cast<unsigned long long>(figures.l1_hits),
+      double(figures.streamed_bytes) / double(kMiB),
+      figures.clocks ? double(figures.streamed_bytes) / double(figures.clocks) : 0.0,
+      static_cast<unsigned long long>(figures.l1_hits),
       static_cast<unsigned long long>(figures.l1_misses), static_cast<unsigned long long>(figures.l2_hits),
       static_cast<unsigned long long>(figures.l2_misses), figures.hit_rate(),
       static_cast<unsigned long long>(percentile(figures.latency, 0.5)),
