@@ -43,6 +43,8 @@
 #define CTC_BEAT_CAP_RESET 128u
 #define CTC_BEAT_CAP_MIN 8u
 #define CTC_BEAT_CAP_MAX 512u
+/* beats of BEAT_CAP that each memory port holds for contexts with a nonzero FLOOR, while any has one */
+#define CTC_BEAT_RESERVE(cap) ((cap) / 4u < (cap) - 8u ? (cap) / 4u : (cap) - 8u)
 
 #define CTC_SCRUB_RATE_MASK 0x000001FFu
 #define CTC_SCRUB_RATE_RESET 16u

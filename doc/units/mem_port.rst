@@ -47,6 +47,8 @@ The port counts beats from the grant, not from the AR handshake, and subtracts o
 Beat reserve
 ~~~~~~~~~~~~
 
+The reserve keeps a latency-critical context from waiting for the cap behind a streaming context. Without it a stream fills the cap, and each read of the other context first waits for the stream's beats to return and then shares the memory's read channel with every stream read in flight. The reserve removes the first wait, and the smaller reset cap shortens the second.
+
 The reserve and the share of the contexts without a floor are registered from ``cfg_beat_cap`` and ``cfg_floor`` (a quarter of the cap, at most the cap less 8, while any floor is nonzero). Each context also has a count of its own beats in flight. It rises by the read's beats at the grant and falls one clock after each beat, from the beat register, whose context is already looked up for the statistics. The counts of the floored and of the other contexts are summed into two registers, so the sums lag the counts by one clock, and the read granted in the previous clock is added back from a one-read record. The beats each limit leaves free are therefore formed from registers alone, and a grant only compares its read's length with them.
 
 =================== ==============================================================================
