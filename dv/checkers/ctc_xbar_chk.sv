@@ -165,9 +165,9 @@ module ctc_xbar_port_chk #(
   one_grant :
   assert property ($onehot0(ctx_pop));
 
-  // Progress bound. A waiting head that is not blocked leaves within the other contexts' weights plus one
-  // clocks in which the output register takes a request. Clocks in which the slice holds its input are
-  // not counted, because the slice stops taking requests while its fill output waits at an L1.
+  // progress bound
+  // only clocks in which the output register has room are counted, because the slice holds its input
+  // while its fill output waits behind another slice's fill for the same L1.
   function automatic int weight_of(input logic [NUM_CTX*`CTC_WEIGHT_W-1:0] vector, input int index);
     int value;
     value = int'(vector[index*`CTC_WEIGHT_W+:`CTC_WEIGHT_W]);
@@ -206,7 +206,7 @@ module ctc_xbar_port_chk #(
       end
 
       progress_bound :
-      assert property (ctx_valid[g] && !ctx_blocked[g] && out_ready |-> waited < others + 1);
+      assert property (ctx_valid[g] && !ctx_blocked[g] && out_ready |-> waited <= others);
     end
   endgenerate
 
