@@ -326,10 +326,12 @@ bool isolation_run(TopEnv& env, const IsolationSetup& setup, bool streamer, uint
 
 void print_isolation(const char* label, const IsolationFigures& figures) {
   std::printf(
-      "%s: %llu quads in %llu clocks, streamer fetched %.2f MiB, L1 %llu hits %llu misses, L2 %llu hits %llu "
-      "misses (%.2f%%), latency p50 %llu p99 %llu max %llu, fresh quads p99 %llu\n",
+      "%s: %llu quads in %llu clocks, streamer fetched %.2f MiB (%.1f bytes per clock), L1 %llu hits %llu misses, "
+      "L2 %llu hits %llu misses (%.2f%%), latency p50 %llu p99 %llu max %llu, fresh quads p99 %llu\n",
       label, static_cast<unsigned long long>(figures.quads), static_cast<unsigned long long>(figures.clocks),
-      double(figures.streamed_bytes) / double(kMiB), static_cast<unsigned long long>(figures.l1_hits),
+      double(figures.streamed_bytes) / double(kMiB),
+      figures.clocks ? double(figures.streamed_bytes) / double(figures.clocks) : 0.0,
+      static_cast<unsigned long long>(figures.l1_hits),
       static_cast<unsigned long long>(figures.l1_misses), static_cast<unsigned long long>(figures.l2_hits),
       static_cast<unsigned long long>(figures.l2_misses), figures.hit_rate(),
       static_cast<unsigned long long>(percentile(figures.latency, 0.5)),
@@ -441,7 +443,8 @@ bool test_progress_xbar(TopEnv& env, const Options&, std::string* why) {
   // The light context sends single-lane quads that hit in the L2 at one slice, so each
   // response follows one request into that slice. Its port takes every response at once,
   // because a held response would delay the next one. The heavy contexts sweep loops larger
-  // than an L1 that stay in the L2, and keep every slice input busy.
+  // than an L1 that stay in the L2 of the same slice. No other slice sends fills, so no fill
+  // waits at an L1 for another slice's fill and the slice takes a request every clock.
   std::vector<std::pair<uint32_t, uint32_t>> writes = {{reg::kControl, 1},
                                                        {reg::context(0, reg::kWayMask), 0x00FF},
                                                        {reg::context(1, reg::kWayMask), 0xFF00},
@@ -462,7 +465,7 @@ bool test_progress_xbar(TopEnv& env, const Options&, std::string* why) {
     Surface surface = tile_surface(env, 931 + h, 1 + h, 6);
     if (!env.commit(surface.slot, surface.descriptor, true)) return settle(env, why);
     for (size_t i = 0; i < heavy_ports[h].size(); i++) {
-      sweeps.emplace_back(surface, i * region, region);
+      sweeps.emplace_back(surface, 0, region, slice);
       sweep_ports.push_back({heavy_ports[h][i]});
     }
   }
@@ -528,14 +531,13 @@ bool test_progress_xbar(TopEnv& env, const Options&, std::string* why) {
               "bound %llu clocks, at least %zu quads outstanding\n",
               slice, gaps.size() + 1, mean, static_cast<unsigned long long>(longest),
               static_cast<unsigned long long>(bound), fewest);
-  // the heavy loops hold as many tiles of every slice, so a quarter of their requests reach this one
   auto sent = [&requests](int c) {
     return double(requests[1][c][0] + requests[1][c][1] - requests[0][c][0] - requests[0][c][1]);
   };
   if (sent(0) > 0) {
     std::printf("per light request at slice %d: %.2f clocks, %.2f requests of weight 15, %.2f of weight 7, "
                 "%.0f light requests for %zu responses\n",
-                slice, double(window) / sent(0), sent(1) / 4 / sent(0), sent(2) / 4 / sent(0), sent(0),
+                slice, double(window) / sent(0), sent(1) / sent(0), sent(2) / sent(0), sent(0),
                 gaps.size() + 1);
   }
   std::printf("memory reads in the window: light context %llu, heavy contexts %llu\n",
