@@ -227,7 +227,7 @@ class RegModel {
     control = 0;
     err_status = 0;
     irq_en = 0;
-    beat_cap = 256;
+    beat_cap = 128;
     scrub_rate = 16;
     for (int c = 0; c < kNumCtx; c++) {
       way_mask[c] = 0xFFFF;

@@ -83,7 +83,7 @@ bool test_reset_values(Tally& tally) {
   expect_read(env, kControl, 0);
   expect_read(env, kErrStatus, 0);
   expect_read(env, kErrIrqEn, 0);
-  expect_read(env, kBeatCap, 256);
+  expect_read(env, kBeatCap, 128);
   expect_read(env, kScrubRate, 16);
   expect_read(env, kStatsCtrl, 0);
   for (int c = 0; c < kNumCtx; c++) {

@@ -265,7 +265,7 @@ bool layout() {
 bool register_model() {
   RegisterModel model;
   check(model.read(reg::kId).data == kIdValue, "ID");
-  check(model.read(reg::kBeatCap).data == 256 && model.read(reg::kScrubRate).data == 16, "reset values");
+  check(model.read(reg::kBeatCap).data == 128 && model.read(reg::kScrubRate).data == 16, "reset values");
   check(model.read(reg::context(3, reg::kQuota)).data == 64, "quota reset");
   check(model.read(0x0020).resp == 2 && model.read(reg::stat(0, 6)).resp == 2, "unmapped reads");
 
