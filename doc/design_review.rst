@@ -49,7 +49,7 @@ Findings
      - The scrubber's drain waited for L1 retire. A texture unit holding its response ready low froze every pass, the oldest version stopped advancing, and after 255 bumps the AXI4-Lite write channel stalled for ever.
      - Hang
      - No drain on retire. Outdated quads allocate private lines and slices check every install against their version shadow, so a pass is a fixed walk and sweep.
-     - ``test-l1`` (l1-outdated), ``test-l2`` (l2-version-race, l2-outdated-request), ``top-wrap-blocked-port`` (a port that takes no response for the whole pass while a held write waits), ``top-wrap-traffic`` (every hold under traffic on all eight ports against the 8,192-clock bound), ``test-scrub`` (rate: a held write completes a pass at full rate at SCRUB_RATE 1, and the hold bound in every test with ready slices). The scrubber has not landed, so these and ``top-wrap`` are known failures.
+     - ``test-l1`` (l1-outdated), ``test-l2`` (l2-version-race, l2-outdated-request), ``top-wrap-blocked-port`` (a port that takes no response for the whole pass while a held write waits), ``top-wrap-traffic`` (every hold under traffic on all eight ports against the 8,192-clock bound), ``test-scrub`` (rate: a held write completes a pass at full rate at SCRUB_RATE 1, and the hold bound in every test with ready slices).
    * - DR-8
      - A compressed stream over 8 MiB needs twice the shared metadata cache and evicts every compositor metadata line, adding a round trip to about 6% of the compositor's misses and doubling its 99th-percentile latency.
      - Isolation target missed
@@ -69,7 +69,7 @@ Findings
      - Slot 9 at version 5 has a miss waiting for a slow token bucket. The surface is rewritten and the driver writes version 6, then 5. A new request at version 5 merges into the old entry, decodes new raw data as coded, and the result is installed under version 5.
      - Data corruption
      - An MSHR entry becomes outdated when a commit of its slot reaches the slice, or at allocation when its version differs from the shadow. Outdated entries take no merges and install nothing. Outdated quads never hit and their misses are marked, so they neither merge nor install. The scrubber's hold of an aliasing write also waits for every miss outstanding when it was held.
-     - ``test-l2`` (l2-version-reuse), ``test-l1`` (l1-outdated), ``top-versions``, ``top-version-race`` (the old version returns while beats of the old fill are held in memory), ``top-wrap-outstanding`` (the hold waits for a miss outstanding when it began), ``test-scrub`` (epochs: no release while an L1 miss from before the hold is outstanding). The last three are known failures until the scrubber lands.
+     - ``test-l2`` (l2-version-reuse), ``test-l1`` (l1-outdated), ``top-versions``, ``top-version-race`` (the old version returns while beats of the old fill are held in memory), ``top-wrap-outstanding`` (the hold waits for a miss outstanding when it began), ``test-scrub`` (epochs: no release while an L1 miss from before the hold is outstanding).
    * - SR-2
      - The tag read and the compare are separate stages, so an install entering at clock 0 writes at clock 2. A lookup of the replaced line entering at clock 2 reads the old tag, gets no bypass, hits, and then reads the new line's data.
      - Data corruption

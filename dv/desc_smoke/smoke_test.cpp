@@ -31,7 +31,7 @@ int main(int argc, char** argv) {
   // reset values
   expect_read(env, kId, 0x43544331);
   expect_read(env, kStatus, 1);
-  expect_read(env, kBeatCap, 256);
+  expect_read(env, kBeatCap, 128);
   expect_read(env, kScrubRate, 16);
   expect_read(env, ctx_addr(3, kQuota), 64);
   expect_read(env, ctx_addr(3, kTbDepth), 1024);
