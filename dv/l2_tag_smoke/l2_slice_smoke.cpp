@@ -111,6 +111,8 @@ class SliceSmoke {
 
   void idle_inputs() {
     Vdut* dut = bench_.dut();
+    dut->sweep_valid = 0;
+    dut->sweep_index = 0;
     dut->cfg_part_mode = 0;
     dut->cfg_stereo_a = 0;
     dut->cfg_stereo_b = 0;
