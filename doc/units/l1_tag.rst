@@ -175,6 +175,9 @@ push_error_lanes_valid                       Error lanes are valid lanes
 stat_sectors_bound                           At most four sectors are reported per quad
 miss_queue_has_room, miss_pipe_taken_at_once The request queue never refuses a miss
 push_has_room                                The push buffer never refuses a quad
+complete_rule                                A pass completes exactly when no bank is blocked,
+                                             at most one half is missing and it is sent now,
+                                             and the push buffer has room for a last pass
 line_before_miss                             ``miss_alloc`` follows ``line_alloc`` by one clock
 victim_unreferenced, victim_not_pending      A victim has a zero count and no pending half
 complete_has_line                            A completing lookup has found or allocated its line

@@ -74,7 +74,7 @@ Way ``w`` occupies bits ``[44*w +: 44]`` of a tag word and ``[4*w +: 4]`` of a s
 Pipeline
 --------
 
-Every operation passes through five stages, one clock each, and no stage after issue ever stalls. A sweep step uses the same stages but reads its shadow version at Compare (see Sweep steps).
+Every operation passes through five stages, one clock each, and a hit takes a sixth. No stage after issue ever stalls. A sweep step uses the same stages but reads its shadow version at Compare (see Sweep steps).
 
 ======= ==================================================================================
 Stage   Work
@@ -86,13 +86,16 @@ Read    The array outputs are taken, with the write of the previous clock forwar
         allocation mask of its context is formed.
 Compare The 16 ways are compared on address, slot and version. Each way is also compared
         with the shadow version for stale marking.
-Decide  Hit, stale marks, victim and the new tag and state words are decided, the arrays
-        are written, and the data bank is read (hit) or written (install).
-Output  A hit enters the output queue with the bank output. A miss is driven on ``m_miss``
-        and a finished install on ``m_inst_done``. Statistics are driven here.
+Decide  Hit, stale marks, victim and the new tag and state words are decided and the
+        arrays are written. The data access (hit way or victim, sector, set, line data)
+        is registered.
+Output  The data bank is read (hit) or written (install) from the access register. A miss
+        is driven on ``m_miss`` and a finished install on ``m_inst_done``. Statistics are
+        driven here.
+Data    A hit enters the output queue with the bank output.
 ======= ==================================================================================
 
-An operation accepted in clock ``t`` reaches Output in clock ``t + 4``, so ``m_miss`` and ``m_inst_done`` come in ``t + 4`` and a hit is first offered on ``m_fill`` in ``t + 5``. Back-to-back lookups run at one per clock while ``m_fill`` is taken.
+The way chosen at Decide drives only the access register, and the 32 data macros see a decode of flops, because the forwarding, the hit and victim choice and the way multiplexer together do not fit one clock ahead of the macro pins. An operation accepted in clock ``t`` reaches Output in clock ``t + 4``, so ``m_miss`` and ``m_inst_done`` come in ``t + 4`` and a hit is first offered on ``m_fill`` in ``t + 6``. Back-to-back lookups run at one per clock while ``m_fill`` is taken.
 
 Lookups
 -------
@@ -157,7 +160,7 @@ Accepted 1 clock later   Its compare ran while the write was decided, so Decide 
                          a compare with the installed tag, made a stage earlier
 ======================== ==================================================================
 
-Each case applies only when the sets are equal. Hits, stale marks and aging are forwarded the same way, because the whole state word is carried. The result equals running the operations one at a time in the order they were accepted. A lookup of a line that an install is replacing therefore misses at every distance, and the data bank, always used at Decide, is read after any earlier write to it.
+Each case applies only when the sets are equal. Hits, stale marks and aging are forwarded the same way, because the whole state word is carried. The result equals running the operations one at a time in the order they were accepted. A lookup of a line that an install is replacing therefore misses at every distance, and the data bank, always used at Output, is read after any earlier write to it.
 
 ``m_inst_done`` of an install accepted in clock ``t`` comes in ``t + 4``, after every lookup accepted before ``t`` has delivered its miss (at ``t + 3`` or earlier). Every lookup accepted after ``t`` sees the install's tags. An MSHR entry can therefore leave its CAM at ``m_inst_done`` without losing a request.
 
@@ -176,7 +179,7 @@ An install accepted earlier writes its line in clock ``T`` or before, ahead of t
 Output queue
 ------------
 
-Hits enter a six-entry queue (``ctc_fifo``) that drives ``m_fill``. A lookup is accepted only while the queue entries in use plus the lookups between Read and Decide and the hit at Output number fewer than six, so no hit is ever dropped. Installs need no credit and are taken whenever the unit runs.
+Hits enter a seven-entry queue (``ctc_fifo``) that drives ``m_fill``. A lookup is accepted only while the queue entries in use plus the lookups between Read and Decide and the hits at Output and Data number fewer than seven, so no hit is ever dropped. Installs need no credit and are taken whenever the unit runs.
 
 Initialization
 --------------

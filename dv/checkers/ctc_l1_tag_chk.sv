@@ -98,7 +98,13 @@ module ctc_l1_tag_commit_chk (
     input push_valid,
     input rob_room,
     input line_alloc_valid,
-    input miss_alloc_valid
+    input miss_alloc_valid,
+
+    input                       m_valid,
+    input                       m_last,
+    input                       complete,
+    input [`CTC_L1_BANKS*2-1:0] bank_miss_half,
+    input [  `CTC_L1_BANKS-1:0] bank_blocked
 );
 
   default clocking @(posedge clk);
@@ -113,6 +119,14 @@ module ctc_l1_tag_commit_chk (
   assert property (miss_pipe_valid |-> queue_count != 3'd4);
   push_has_room :
   assert property (push_valid |-> rob_room);
+
+  // a pass completes with every line found and at most the miss sent in this clock missing
+  int missing;
+  assign missing = $countones(bank_miss_half);
+  wire lines_found = m_valid && bank_blocked == '0;
+  complete_rule :
+  assert property (complete == (lines_found && (missing == 0 || (missing == 1 && miss_issue))
+      && (!m_last || rob_room)));
 
   // a new line reaches the data unit before its first miss
   line_before_miss :
@@ -303,7 +317,12 @@ bind ctc_l1_tag_commit ctc_l1_tag_commit_chk u_ctc_l1_tag_commit_chk (
     .push_valid      (push_valid),
     .rob_room        (rob_room),
     .line_alloc_valid(line_alloc_valid_reg),
-    .miss_alloc_valid(miss_alloc_valid_reg)
+    .miss_alloc_valid(miss_alloc_valid_reg),
+    .m_valid         (m_valid_reg),
+    .m_last          (m_last_reg),
+    .complete        (complete),
+    .bank_miss_half  (bank_miss_half),
+    .bank_blocked    (bank_blocked)
 );
 
 bind ctc_l1_tag_bank ctc_l1_tag_bank_chk #(

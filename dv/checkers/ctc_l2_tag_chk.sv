@@ -36,7 +36,7 @@ module ctc_l2_tag_chk (
     input [                 `CTC_FILL_W-1:0] m_fill_data,
     input                                    fifo_push,
     input                                    fifo_ready,
-    input [                             2:0] fifo_count,
+    input [                             3:0] fifo_count,
     input [                             3:0] in_flight,
     input [                  `CTC_CTX_W-1:0] r_ctx_reg,
     input                                    d_valid_reg,
@@ -60,7 +60,7 @@ module ctc_l2_tag_chk (
 
   localparam WAYS = 16;
   localparam TAG_W = 44;
-  localparam FIFO_DEPTH = 6;
+  localparam FIFO_DEPTH = 7;
 
   default clocking @(posedge clk);
   endclocking

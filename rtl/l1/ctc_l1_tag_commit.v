@@ -296,18 +296,22 @@ module ctc_l1_tag_commit #(
   // miss choice, one miss per clock
   reg select_found;
   reg any_blocked;
-  reg [3:0] miss_count;
+  reg any_missing;
+  reg several_missing;
 
   always @(*) begin
-    select_found = 1'b0;
-    select_bank  = 2'd0;
-    select_half  = 1'b0;
-    any_blocked  = 1'b0;
-    miss_count   = 4'd0;
+    select_found    = 1'b0;
+    select_bank     = 2'd0;
+    select_half     = 1'b0;
+    any_blocked     = 1'b0;
+    any_missing     = 1'b0;
+    several_missing = 1'b0;
+    for (half = 0; half < BANKS * 2; half = half + 1) begin
+      several_missing = several_missing || (any_missing && bank_miss_half[half]);
+      any_missing = any_missing || bank_miss_half[half];
+    end
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       any_blocked = any_blocked || bank_blocked[bank];
-      miss_count = miss_count + {3'b000, bank_miss_half[bank*2]} +
-          {3'b000, bank_miss_half[bank*2+1]};
       if (!select_found && !bank_blocked[bank] && (|bank_miss_half[bank*2+:2])) begin
         select_found = 1'b1;
         select_bank  = bank[1:0];
@@ -326,9 +330,10 @@ module ctc_l1_tag_commit #(
   assign miss_issue = m_valid_reg && select_found && miss_free_valid && queue_room;
 
   // The pass completes once every bank has its line and at most the miss sent this clock was
-  // missing.
-  assign complete = m_valid_reg && !any_blocked &&
-      ((miss_count == 4'd0) || ((miss_count == 4'd1) && miss_issue)) && (!m_last_reg || rob_room);
+  // missing. With no bank blocked a single missing half is always the one selected, so the
+  // miss choice is left out of this term to keep it off the stall path.
+  assign complete = m_valid_reg && !any_blocked && !several_missing &&
+      (!any_missing || (miss_free_valid && queue_room)) && (!m_last_reg || rob_room);
 
   wire m_free = !m_valid_reg || complete;
   wire m_load = c_valid_reg && m_free;

@@ -56,8 +56,8 @@ module ctc_l2_tag (
   localparam STATE_W = 4;
   localparam STATES_W = WAYS * STATE_W;
   localparam STATE_VALID = 3;
-  localparam FIFO_DEPTH = 6;
-  localparam FIFO_COUNT_W = 3;
+  localparam FIFO_DEPTH = 7;
+  localparam FIFO_COUNT_W = 4;
   localparam [SET_W-1:0] LAST_SET = 7'd127;
   localparam [3:0] FIFO_SLOTS = FIFO_DEPTH;
 
@@ -175,6 +175,10 @@ module ctc_l2_tag (
   reg [`CTC_SLOT_W-1:0] w1_slot_reg;
   reg [`CTC_VER_W-1:0] w1_version_reg;
 
+  reg q_hit_reg;
+  reg [`CTC_MISS_ID_W-1:0] q_miss_id_reg;
+  reg [`CTC_L1_ID_W-1:0] q_l1_reg;
+
   reg o_valid_reg;
   reg o_install_reg;
   reg o_sweep_reg;
@@ -193,8 +197,9 @@ module ctc_l2_tag (
   wire [3:0] in_flight = {3'b000, r_lookup}
       + {3'b000, c_lookup}
       + {3'b000, d_lookup}
-      + {3'b000, o_valid_reg && o_hit_reg};
-  wire credit_ok = ({1'b0, fifo_count} + in_flight) < FIFO_SLOTS;
+      + {3'b000, o_valid_reg && o_hit_reg}
+      + {3'b000, q_hit_reg};
+  wire credit_ok = (fifo_count + in_flight) < FIFO_SLOTS;
 
   // issue, installs first, then sweep steps, retries and new requests
   wire sweep_ok = run && !s_inst_valid;
@@ -518,6 +523,7 @@ module ctc_l2_tag (
 
   ctc_l2_tag_data u_data (
       .clk        (clk),
+      .rst_n      (rst_n),
       .read_valid (d_hit),
       .write_valid(d_fill),
       .way        (d_fill ? d_victim : d_hit_way),
@@ -576,7 +582,20 @@ module ctc_l2_tag (
   assign stat_ctx = o_ctx_reg;
 
   // hit output queue
-  wire fifo_push = o_lookup && o_hit_reg;
+  // the bank output of a hit arrives one clock after Output
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q_hit_reg <= 1'b0;
+    end else begin
+      q_hit_reg <= o_lookup && o_hit_reg;
+    end
+    if (o_lookup && o_hit_reg) begin
+      q_miss_id_reg <= o_packet_reg[`CTC_REQ_MISS_ID];
+      q_l1_reg      <= o_packet_reg[`CTC_REQ_L1];
+    end
+  end
+
+  wire fifo_push = q_hit_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   // the credit check keeps room for every hit, the bound checker watches this
   wire fifo_ready;
@@ -591,7 +610,7 @@ module ctc_l2_tag (
       .rst_n  (rst_n),
       .s_valid(fifo_push),
       .s_ready(fifo_ready),
-      .s_data ({sector_data, 1'b0, o_packet_reg[`CTC_REQ_MISS_ID], o_packet_reg[`CTC_REQ_L1]}),
+      .s_data ({sector_data, 1'b0, q_miss_id_reg, q_l1_reg}),
       .m_valid(m_fill_valid),
       .m_ready(m_fill_ready),
       .m_data (m_fill_data),
