@@ -129,7 +129,7 @@ The mask is taken from the configuration inputs in the Read stage, two clocks af
 Sweep steps
 -----------
 
-A sweep step names one way of one set. It is taken whenever no install is offered, ahead of retries and new requests, so ``sweep_ready`` is low only in a clock that takes an install. The step clears the way's state word (valid, stale and RRPV) when the way is valid and its version differs from the shadow version of its slot in force at Decide. It writes nothing else and produces no output. A step accepted in clock ``t`` writes in ``t + 3``.
+A sweep step names one way of one set. It is taken whenever no install is offered, ahead of retries and new requests, so once the unit runs ``sweep_ready`` is low only in a clock that takes an install. The step clears the way's state word (valid, stale and RRPV) when the way is valid and its version differs from the shadow version of its slot in force at Decide. It writes nothing else and produces no output. A step accepted in clock ``t`` writes in ``t + 3``.
 
 The slot is part of the way's tag, so the shadow can only be addressed once the tag is known. At Compare the tag word already holds every write up to the one being decided in that clock, and the way's slot addresses a third copy of the shadow that only sweep steps read. Decide then combines the sources below, the first that applies winning:
 
