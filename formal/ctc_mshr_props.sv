@@ -467,7 +467,7 @@ module ctc_mshr_props (
   logic [   7:0] node;
   logic [IW-1:0] node_entry;
   logic [   6:0] node_line;
-  logic          node_slot;
+  logic [   1:0] node_slot;
 
   wire           add_is_target = u_mshr.s2_add && u_mshr.s2_payload == target;
   wire           detach_line = u_mshr.pick_valid;
