@@ -100,7 +100,7 @@ module ctc_meta_cache #(
     end
   endfunction
 
-  // issue: install, then sweep, then lookup
+  // issue order install, sweep, lookup
   // A lookup that loses the slot reports no result and the MSHR file treats it as a miss.
   wire sweep_meta = (sweep_index[`CTC_SWEEP_INDEX_W-1:8] == 3'd0);
   assign s_inst_ready = run;
@@ -356,7 +356,7 @@ module ctc_meta_cache #(
   assign w_write = tag_we;
   assign w_write_way = victim_way;
 
-  // sweep: drop the line when its version is not the shadow's, unless it was just written
+  // sweep drops a line whose version is not the shadow's, unless it was just written
   wire [`CTC_VER_W-1:0] sweep_current = w_sweep_bump_reg ? w_sweep_bump_version_reg : shadow_version;
   wire sweep_bump_now = bump_valid && (bump_slot == w_sweep_slot_reg);
   wire [`CTC_VER_W-1:0] sweep_shadow = sweep_bump_now ? bump_version : sweep_current;
