@@ -139,6 +139,7 @@ class Smoke {
     quota_test();
     floor_test();
     random_test();
+    random_compressed_test();
     reset_test();
     leak_test();
     return tally_.finish();
@@ -231,10 +232,13 @@ class Smoke {
     return tile_byte(address);
   }
 
-  bool error_expected(const Request& request) const {
-    if (error_tiles_.count(request.tile)) return true;
+  bool error_required(const Request& request) const {
     if (!request.comp) return false;
     return code_of(request.tile) > 8 || meta_error_lines_.count(meta_addr_of(request.tile) & ~uint64_t(31));
+  }
+
+  bool error_expected(const Request& request) const {
+    return error_tiles_.count(request.tile) || error_required(request);
   }
 
   void fail(const std::string& message) {
@@ -563,8 +567,8 @@ class Smoke {
       if (planned != error_beat_plan_.end()) {
         read.error_beat = planned->second;
         error_beat_plan_.erase(planned);
-      } else if (bench_.chance(error_chance_)) {
-        read.error_beat = static_cast<int>(bench_.below(8));
+      } else if (!meta && bench_.chance(error_chance_)) {
+        read.error_beat = static_cast<int>(bench_.below(static_cast<uint32_t>(read.beats)));
       }
       if (read.error_beat >= 0 && !meta) error_tiles_.insert(read.tile);
       auto pause = pause_plan_.find(read.tile);
@@ -615,7 +619,7 @@ class Smoke {
         if (error) {
           if (!error_expected(request)) fail("error fill without a failed read or a bad code");
         } else {
-          if (request.comp && error_expected(request)) fail("compressed request answered with data");
+          if (error_required(request)) fail("compressed request answered with data");
           uint64_t base = (static_cast<uint64_t>(request.tile) << 8) + 128u * request.line + 64u * request.half;
           for (int b = 0; b < 64; b++) {
             if (data[b] != expected_byte(request.tile, request.comp, base + b)) {
@@ -1060,6 +1064,72 @@ class Smoke {
                     other_reads == (expect_other ? 1 : 0) && ctx2_blocked && idle_ok &&
                     answer_count_ == 73,
                 detail);
+  }
+
+  // compressed misses of every kind, half of them with resident metadata, mixed with raw
+  // misses, read errors, backpressure and commits
+  void random_compressed_test() {
+    clear_counts();
+    fill_ready_chance_ = 0.7;
+    inst_ready_chance_ = 0.8;
+    retry_ready_chance_ = 0.8;
+    error_chance_ = 0.02;
+    latency_min_ = 10;
+    latency_span_ = 120;
+    for (int c = 0; c < kContexts; c++) {
+      quota_[c] = 16;
+      floor_[c] = 0;
+    }
+    apply_config();
+    run(4);
+    const int kinds[] = {0, 1, 3, 4, 7, 8, 8, 9};
+    for (int ctx = 0; ctx < 4; ctx++) {
+      for (uint32_t index = 0; index < 48; index++) {
+        uint32_t tile = 0x05400000u + ctx * 0x1000 + index;
+        int kind = kinds[bench_.below(8)];
+        if (kind >= 1 && kind <= 7) {
+          place_coded(tile, kind);
+        } else {
+          codes_[tile] = kind;
+        }
+        if (bench_.chance(0.5)) meta_resident_.insert(tile);
+      }
+    }
+    int issued = 0;
+    int compressed = 0;
+    while (issued < 4000 && bench_.cycle() < kWatchdog) {
+      if (bench_.chance(0.6)) {
+        int l1 = static_cast<int>(bench_.below(kL1s));
+        int ctx = static_cast<int>(bench_.below(4));
+        int slot = 70 + ctx;
+        bool comp = bench_.chance(0.8);
+        uint32_t tile = comp ? 0x05400000u + ctx * 0x1000 + bench_.below(48) : 0x05300000u + ctx * 0x100 + bench_.below(16);
+        if (issue(l1, ctx, slot, shadow_[slot], tile, static_cast<int>(bench_.below(2)),
+                  static_cast<int>(bench_.below(2)), comp)) {
+          issued++;
+          compressed += comp;
+        }
+      }
+      if (bench_.chance(0.002)) {
+        int slot = 70 + static_cast<int>(bench_.below(4));
+        pending_bcast_slot_ = slot;
+        if (bench_.chance(0.5)) shadow_[slot] = (shadow_[slot] + 1) & 0xff;
+      }
+      step();
+    }
+    bool idle_ok = run_until_idle(100000);
+    fill_ready_chance_ = 1.0;
+    inst_ready_chance_ = 1.0;
+    retry_ready_chance_ = 1.0;
+    error_chance_ = 0.0;
+    latency_min_ = 4;
+    latency_span_ = 20;
+    for (int c = 0; c < kContexts; c++) quota_[c] = 64;
+    apply_config();
+    char detail[200];
+    std::snprintf(detail, sizeof(detail), "%d misses (%d compressed), %d answers, %d errors, %zu metadata reads",
+                  issued, compressed, answer_count_, error_count_, meta_read_count_.size());
+    finish_case("random_compressed_traffic", idle_ok && answer_count_ == issued, detail);
   }
 
   void random_test() {
