@@ -273,7 +273,7 @@ Each slice issues reads on its own AXI4 master. A read is an INCR burst of 32-by
 * On a metadata miss, the 32-byte metadata line is read as a 1-beat burst at ``(meta_base + (offset >> 9))`` rounded down to 32 bytes, followed under the same ID by an 8-beat read of the whole tile.
 * A metadata miss whose line is already being read in the slice for the same slot and version reads only the tile, as one 8-beat burst, and takes its code from that line when it arrives.
 
-A slice follows up to eight metadata lines in flight. A miss that finds all eight in use, and a miss of an outdated request, reads its metadata line itself. A metadata line that is resident is normally not read again, but a lookup that meets a metadata install or a metadata sweep step in the same clock counts as a miss, so the line can be read twice. The data returned never depends on these choices. The tile read that follows a metadata miss is issued before the code is known, so it is made even when the code turns out to be 0 or reserved. Its data is then not used, but the entry still waits for its last beat, and an error on it fails the requests of the tile that have not been answered.
+A slice tracks up to eight metadata lines in flight. A miss that finds all eight in use, and a miss of an outdated request, reads its metadata line itself. A metadata line that is resident is normally not read again, but a lookup that meets a metadata install or a metadata sweep step in the same clock counts as a miss, so the line can be read twice. The data returned never depends on these choices. The tile read that follows a metadata miss is issued before the code is known, so it is made even when the code turns out to be 0 or reserved. Its data is then not used, but the entry still waits for its last beat, and an error on it fails the requests of the tile that have not been answered.
 
 Reads never cross a 4 KiB boundary. An ID is issued again only after the last beat of every read previously issued under it has been received. Beats of different IDs may interleave in any order, as AXI4 allows, and are accepted. ``m_axi_rready`` is high whenever the block is out of reset and initialized.
 
