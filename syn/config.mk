@@ -43,6 +43,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_CANONICALIZE_TCL = $(CTC_ROOT)/syn/share_modules.tcl
 
 # floorplan and placement
 export CORE_UTILIZATION ?= 40
