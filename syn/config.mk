@@ -46,9 +46,17 @@ export SYNTH_HIERARCHICAL ?= 1
 export SYNTH_CANONICALIZE_TCL = $(CTC_ROOT)/syn/share_modules.tcl
 
 # floorplan and placement
-export CORE_UTILIZATION ?= 40
+# The slice packs 65 macros. At a halo of 2 um the placer abuts them 4 um
+# apart, the tap cell rows stop 2 um short of every macro, and the channels
+# are left without rows, so the buffers that repair_design puts on the wires
+# between the data macros cannot be legalized. A 10 um halo leaves 16 um of
+# rows in every channel, and the lower utilization pays for the halos.
+CTC_HALO_ctc_l2_slice = 10 10
+CTC_UTILIZATION_ctc_l2_slice = 35
+
+export CORE_UTILIZATION ?= $(or $(CTC_UTILIZATION_$(CTC_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(CTC_HALO_$(CTC_TOP)),2 2)
 export TNS_END_PERCENT ?= 100
