@@ -20,6 +20,8 @@ rtl/l1/ctc_l1_tag.v
 rtl/l1/ctc_l1_tag_bank.v
 rtl/l1/ctc_l1_tag_commit.v
 rtl/l1/ctc_l1_tag_split.v
+rtl/l2/ctc_decomp.v
+rtl/l2/ctc_decomp_locate.v
 rtl/l2/ctc_l2_slice.v
 rtl/l2/ctc_l2_tag.v
 rtl/l2/ctc_l2_tag_data.v
@@ -27,7 +29,10 @@ rtl/l2/ctc_l2_tag_decide.v
 rtl/l2/ctc_l2_tag_shadow.v
 rtl/l2/ctc_mem_port.v
 rtl/l2/ctc_mem_port_bucket.v
+rtl/l2/ctc_mshr_meta.v
+rtl/l2/ctc_mshr_window.v
 rtl/l2/ctc_mshr.v
+rtl/l2/ctc_meta_cache.v
 rtl/l2/ctc_mshr_cam.v
 rtl/l2/ctc_mshr_fill_store.v
 rtl/l2/ctc_mshr_quota.v
