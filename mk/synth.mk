@@ -1,7 +1,7 @@
 SYNTH_DIR := $(BUILD_DIR)/synth
 SYNTH_CONFIG := $(abspath syn/config.mk)
 SYNTH_CORES ?= 2
-SYNTH_UNITS := ctc_l1 ctc_xbar ctc_l2_slice ctc_desc_table ctc_ctrl
+SYNTH_UNITS := ctc_l1 ctc_xbar ctc_l2_slice ctc_desc_table ctc_ctrl ctc_meta_cache ctc_decomp ctc_scrubber
 SYNTH_PATHS ?= 20
 SYNTH_HEAVY_FANOUT ?= 32
 SYNTH_PLACE_STEP ?= 3_6_place_repair_timing

@@ -17,11 +17,13 @@ export SDC_FILE = $(CTC_ROOT)/syn/constraints.sdc
 # macros behind ctc_ram_sp and ctc_ram_1r1w
 CTC_MACROS_ctc_l1 = fakeram7_64x256
 CTC_MACROS_ctc_l1_data = fakeram7_64x256
-CTC_MACROS_ctc_l2_slice = fakeram7_256x256 fakeregfile_128x64
+CTC_MACROS_ctc_l2_slice = fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46
 CTC_MACROS_ctc_l2_tag = fakeram7_256x256 fakeregfile_128x64
 CTC_MACROS_ctc_mshr = fakeregfile_128x64
+CTC_MACROS_ctc_meta_cache = fakeregfile_128x64 fakeregfile_32x46
 CTC_MACROS_ctc_desc_table = fakeram_256x128
-CTC_MACROS_ctc_top = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeram_256x128
+CTC_MACROS_ctc_top = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46 \
+  fakeram_256x128
 CTC_MACROS ?= $(CTC_MACROS_$(CTC_TOP))
 
 export ADDITIONAL_LEFS = $(foreach macro,$(CTC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
@@ -46,13 +48,13 @@ export SYNTH_HIERARCHICAL ?= 1
 export SYNTH_CANONICALIZE_TCL = $(CTC_ROOT)/syn/share_modules.tcl
 
 # floorplan and placement
-# The slice packs 65 macros. At a halo of 2 um the placer abuts them 4 um
+# The slice packs 95 macros. At a halo of 2 um the placer abuts them 4 um
 # apart, the tap cell rows stop 2 um short of every macro, and the channels
 # are left without rows, so the buffers that repair_design puts on the wires
 # between the data macros cannot be legalized. A 10 um halo leaves 16 um of
 # rows in every channel, and the lower utilization pays for the halos.
 CTC_HALO_ctc_l2_slice = 10 10
-CTC_UTILIZATION_ctc_l2_slice = 35
+CTC_UTILIZATION_ctc_l2_slice = 30
 
 export CORE_UTILIZATION ?= $(or $(CTC_UTILIZATION_$(CTC_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
