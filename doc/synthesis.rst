@@ -3,6 +3,8 @@ Copan-TC synthesis and timing
 
 The design is synthesized with the OpenROAD flow scripts on the ASAP7 platform. One flow configuration (``syn/config.mk``) and one constraint file (``syn/constraints.sdc``) serve the whole top and every unit, and the variable ``CTC_TOP`` chooses the top module and its file list (``rtl/<top>.f``). Yosys reads the RTL through slang with ``CTC_ASAP7`` defined, so ``ctc_ram_sp`` and ``ctc_ram_1r1w`` instantiate the platform's fakeram and fakeregfile macros, which the flow keeps as black boxes with their LEF and Liberty views. Timing is checked at the slow corner (``WC``: SS cells, 0.63 V, 100 C) at 320 MHz.
 
+slang elaborates every instance into a module of its own, named after the instance path, even where the bodies are the same. ``syn/share_modules.tcl`` runs in the flow right after elaboration (``SYNTH_CANONICALIZE_TCL``). It numbers the private names of each module, compares the bodies leaves first, and points every instance at one module per distinct body, so the eight L1s, the four slices and every repeated FIFO and arbiter are synthesized once. A module left with one body takes its plain name (``ctc_l1_tag_bank``), and one with several keeps the instance path of its first instance (``ctc_fifo$ctc_top.u_ctrl.u_aw_queue``).
+
 The flow is not part of the repository. ``FLOW_HOME`` must point to an OpenROAD-flow-scripts tree with the ``asap7`` platform, and ``openroad`` and ``yosys`` with ``read_slang`` must be installed where that tree expects them.
 
 Running
@@ -16,7 +18,7 @@ Target                              Action
 ``make synth-place UNIT=<top>``     Synthesizes one unit if needed, then runs floorplan, global placement with ``repair_design``, detailed placement and ``repair_timing``, and reports timing with placement parasitics
 =================================== ====================================================================
 
-``UNIT`` is one of ``ctc_l1``, ``ctc_xbar``, ``ctc_l2_slice``, ``ctc_desc_table`` and ``ctc_ctrl``. Each target fails when the worst setup slack at ``WC`` is negative. The work area is ``build/synth``. The timing report is written to ``build/synth/logs/asap7/<top>/base/ctc_timing_synth.log`` (or ``ctc_timing_place.log``), and the flow's own logs and reports lie beside it.
+``UNIT`` is one of ``ctc_l1``, ``ctc_xbar``, ``ctc_l2_slice``, ``ctc_desc_table``, ``ctc_ctrl``, ``ctc_meta_cache``, ``ctc_decomp`` and ``ctc_scrubber``. Each target fails when the worst setup slack at ``WC`` is negative. The work area is ``build/synth``. The timing report is written to ``build/synth/logs/asap7/<top>/base/ctc_timing_synth.log`` (or ``ctc_timing_place.log``), and the flow's own logs and reports lie beside it.
 
 ======================== ============================= ==========================================================
 Variable                 Default                       Meaning
@@ -59,35 +61,40 @@ Setting                     Value                             Reason
 ``SYNTH_ARGS``              ``-noabc``                        Keeps the Kogge-Stone adder map instead of ripple chains
 ``ADDER_MAP_FILE``          empty                             The map targets ``FAx1`` and ``HAxp5``, which are slow and partly on the dont-use list
 ``SYNTH_HIERARCHICAL``      1                                 Modules above 1,000 gates are mapped one at a time, so reports keep module names and the large units map faster
+``SYNTH_CANONICALIZE_TCL``  ``syn/share_modules.tcl``         Merges identical instance bodies, so a repeated unit is synthesized once
 ``CORNER``                  ``WC``                            Synthesis and placement optimize for the slow corner
 ``CORNERS``                 ``WC BC``                         Both corners are loaded for the later steps
-``MACRO_PLACE_HALO``        2 2 (um)                          Macro keep-out
+``MACRO_PLACE_HALO``        2 2 (um), 10 10 on the slice      Macro keep-out, wider on the slice so that its macro channels hold rows (see Slice floorplan)
 ``GDS_ALLOW_EMPTY``         ``fake.*``                        The macros have no layout
-``CORE_UTILIZATION``        40%                               Default, can be overridden per run
+``CORE_UTILIZATION``        40%, 30% on the slice             Default, lower on the slice to pay for its halos (see Slice floorplan)
 ``PLACE_DENSITY``           0.60                              Platform default
 =========================== ================================= =====================================================================
 
-``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
+The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
 
 The fakeram Liberty views have a single typical corner (0.7 V, 25 C). The same view is used at both corners, so a macro has a clock-to-output time of 218 ps and a setup and hold time of 50 ps at ``WC`` and at ``BC`` alike.
 
 Macros
 ------
 
-================== ========================== ===== ===============================================================
-Top                Macro                      Count Use
-================== ========================== ===== ===============================================================
-``ctc_l1``         ``fakeram7_64x256``        16    Data banks (``ctc_l1_data``)
-``ctc_l2_slice``   ``fakeram7_256x256``       32    Data array (``ctc_l2_tag_data``)
-``ctc_l2_slice``   ``fakeregfile_128x64``     33    Tags (11), way state (1), version shadow copies (2), MSHR fill store (16), retry store (3)
-``ctc_desc_table`` ``fakeram_256x128``        4     Committed descriptors
-``ctc_top``        ``fakeram7_64x256``        128   Eight L1s
-``ctc_top``        ``fakeram7_256x256``       128   Four slices
-``ctc_top``        ``fakeregfile_128x64``     132   Four slices
-``ctc_top``        ``fakeram_256x128``        4     Descriptor table
-================== ========================== ===== ===============================================================
+==================== ========================== ===== ==========================================================================================
+Top                  Macro                      Count Use
+==================== ========================== ===== ==========================================================================================
+``ctc_l1``           ``fakeram7_64x256``        16    Data banks (``ctc_l1_data``)
+``ctc_l2_slice``     ``fakeram7_256x256``       32    Data array (``ctc_l2_tag_data``)
+``ctc_l2_slice``     ``fakeregfile_128x64``     45    Tags (11), way state (1), version shadow copies (3), MSHR window store (16), retry store (3), metadata data (8), metadata shadow copies (3)
+``ctc_l2_slice``     ``fakeregfile_32x46``      18    Metadata tags (``ctc_meta_cache``)
+``ctc_meta_cache``   ``fakeregfile_128x64``     11    Metadata data (8) and shadow copies (3)
+``ctc_meta_cache``   ``fakeregfile_32x46``      18    Metadata tags
+``ctc_desc_table``   ``fakeram_256x128``        4     Committed descriptors
+``ctc_top``          ``fakeram7_64x256``        128   Eight L1s
+``ctc_top``          ``fakeram7_256x256``       128   Four slices
+``ctc_top``          ``fakeregfile_128x64``     180   Four slices
+``ctc_top``          ``fakeregfile_32x46``      72    Four slices
+``ctc_top``          ``fakeram_256x128``        4     Descriptor table
+==================== ========================== ===== ==========================================================================================
 
-``ctc_xbar`` and ``ctc_ctrl`` have no macros. ``syn/config.mk`` lists the macros of each top (``CTC_MACROS_<top>``) and passes exactly those in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. A new RAM geometry or a new top needs a line there.
+``ctc_xbar``, ``ctc_ctrl`` and ``ctc_decomp`` have no macros. ``syn/config.mk`` lists the macros of each top (``CTC_MACROS_<top>``) and passes exactly those in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. A new RAM geometry or a new top needs a line there.
 
 Timing report
 -------------
@@ -104,12 +111,71 @@ heavy       Delay spent driving nets with at least ``SYNTH_HEAVY_FANOUT`` loads,
 paths       Members of the family among the ``100 x SYNTH_PATHS`` worst endpoints
 =========== ==========================================================================================
 
-Before placement, resets and other high-fanout nets that abc did not buffer (ports, nets into macro pins) have no repair, and wires have no delay. A path whose slack is mostly heavy delay is then a buffering question. After ``make synth-place`` the nets are buffered and the wires carry placement parasitics, which is the figure to fix RTL against. Hold is not reported before clock tree synthesis.
+Before placement ``rst_n`` reaches every flop of the design on one unbuffered net. The report then gives the worst slack from ``rst_n`` on a line of its own and leaves those paths out of everything else, including the pass or fail decision. After placement the reset tree is buffered and its paths are timed with the rest.
+
+Before placement, other high-fanout nets that abc did not buffer (ports, nets into macro pins) have no repair, and wires have no delay. A path whose slack is mostly heavy delay is then a buffering question. After ``make synth-place`` the nets are buffered and the wires carry placement parasitics, which is the figure to fix RTL against. Hold is not reported before clock tree synthesis.
 
 Results
 -------
 
-All figures are at ``WC`` with the constraints above. The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was run at ``f5005ad`` after a change to the MSHR file. Standard cells after placement include tap cells and the buffers added by repair.
+All figures are at ``WC`` with the constraints above.
+
+Full top
+~~~~~~~~
+
+``make synth SYNTH_CORES=4`` synthesized ``ctc_top`` at full size (eight L1s, four slices) with the RTL of commit ``edab645`` and the flow configuration of ``1e2ce14``. That RTL predates the metadata cache, the decompressor and the sweep ports.
+
+.. table:: ``ctc_top`` after synthesis
+
+   ================================== ==========================
+   Figure                             Value
+   ================================== ==========================
+   Standard cells                     2,896,988
+   Cell area                          386,256 um2
+   Macros                             392
+   Macro area                         599,381 um2
+   Worst setup slack                  +533.5 ps (from ``rst_n``)
+   Worst setup slack of a data path   +533.5 to +577.3 ps
+   Total negative setup slack         0 ps
+   Failing setup endpoints            0
+   ================================== ==========================
+
+The 615 modules that slang elaborated were merged into 60, and each was synthesized once. ``ctc_l1`` itself is below the 1,000-gate limit for keeping a module, so it is flattened into ``ctc_top``, while each of its kept submodules (``ctc_l1_tag_commit``, ``ctc_l1_data_out`` and the rest) appears once in ``synth_stat.txt`` with eight instances, and ``ctc_l1_tag_bank`` with 32.
+
+This run took the reset paths in the same ranking as the data paths, and the 2,000 worst endpoints were nearly all flops behind ``rst_n``. A data path into one of those flops has at least the slack of its reset path, so the worst data path lies between +533.5 ps and the +577.3 ps of the first data family below.
+
+.. table:: Worst path families of ``ctc_top`` after synthesis
+
+   ======= ====== ====== ========= =========================================================================================================
+   Slack   Levels Fanout Heavy     Path
+   ======= ====== ====== ========= =========================================================================================================
+   +533.5  4      648    1691      ``rst_n`` to ``sector_reg`` and ``refcount_reg`` of ``ctc_l1_tag_bank`` (1,856 endpoints over the eight L1s)
+   +577.3  16     49     1624      ``ctc_l2_tag`` ``d_forward_reg`` to ``addr_in`` of the data macros (128 endpoints over the four slices)
+   +594.0  3      648    1691      ``rst_n`` to the read queue of ``ctc_ctrl``
+   +613.5  2      648    1691      ``rst_n`` to the accept stage of ``ctc_l1_tag``
+   +622.4  5      648    1691      ``rst_n`` to the deficit counters of the ``ctc_mem_port`` arbiter
+   +670.1  3      648    1691      ``rst_n`` to the refill queues of ``ctc_desc_table``
+   ======= ====== ====== ========= =========================================================================================================
+
+The data family is the tag-to-data path that also leads the slice after placement. No path crosses a unit boundary among the families found, so the port budgets of the unit runs were not the limit at this size.
+
+.. table:: ``make synth`` run on ``ctc_top``
+
+   =========================================== =========== ============
+   Step                                        Time        Peak memory
+   =========================================== =========== ============
+   Elaboration and module sharing              1 min 18 s  0.9 GB
+   Synthesis (abc 16 min of it)                26 min 15 s 1.3 GB
+   Netlist to database (``1_synth.odb``)       2 min 43 s  6.9 GB
+   Timing report                               stopped     15 GB
+   =========================================== =========== ============
+
+The timing report was stopped after 13 minutes with 15 GB resident, while it listed the heavy nets, because the shared 24 GiB machine had run out of free memory. The figures above had been printed by then, and the heavy-net list and the worst path in full were not. A rerun should have about 16 GB to itself.
+
+Units
+~~~~~
+
+The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was run at ``f5005ad`` after a change to the MSHR file. Standard cells after placement include tap cells and the buffers added by repair.
 
 .. table:: After synthesis (``make synth-unit UNIT=<unit>``)
 
@@ -175,9 +241,10 @@ Flat synthesis (``SYNTH_HIERARCHICAL=0``) was compared on ``ctc_ctrl`` only. It 
 Not run
 -------
 
-* ``make synth`` on ``ctc_top``. From the unit figures the full-size top has about 2.9 million standard cells. Yosys used 15.3 GB during the generic mapping of the whole design and stopped on the 16 GiB memory limit set for the run, before abc. It needs a machine with more memory, or a flow that synthesizes the units once and joins their netlists (``SYNTH_NETLIST_FILES``).
+* ``make synth`` on ``ctc_top`` with the metadata cache, the decompressor and the sweep ports, which landed after the run above.
+* The heavy-net list and the full worst path of ``ctc_top`` (see Full top).
 * Clock tree synthesis, global and detailed routing, and ``make pnr``. Timing with a propagated clock, hold at either corner, and setup at ``BC`` were therefore not checked.
 * Detailed placement and ``repair_timing`` of ``ctc_l2_slice`` (see above).
 * Routability-driven placement, which ``make synth-place`` turns off.
 * A gate-level simulation of any netlist.
-* Paths that cross a unit boundary. They are covered at the unit level only by the port budgets, and no top-level netlist was timed.
+* Placement of ``ctc_top``. Paths that cross a unit boundary were timed only without wire delay and reset buffering, in the synthesized top.

@@ -44,6 +44,19 @@ puts ""
 puts "design $::env(DESIGN_NAME) from $::env(CTC_TIMING_DB), corner $corner"
 puts [format "standard cells %d, area %.1f um2" $cell_count $cell_area]
 puts [format "macros %d, area %.1f um2" $macro_count $macro_area]
+
+# Before placement rst_n reaches every flop through one unbuffered net, so
+# its paths are reported on their own line and left out of the rest of the
+# report. After placement the reset tree is buffered and timed like any net.
+set reset_port [get_ports -quiet rst_n]
+if { !$placed && $reset_port != "" } {
+  set reset_paths [find_timing_paths -path_delay max -scenes $corner -from $reset_port]
+  if { [llength $reset_paths] > 0 } {
+    puts [format "worst setup slack from rst_n %.1f ps (unbuffered)" \
+      [get_property [lindex $reset_paths 0] slack]]
+  }
+  set_false_path -from $reset_port
+}
 puts [format "worst setup slack %.1f ps" [sta::worst_slack -max -scene $corner]]
 puts [format "total negative setup slack %.1f ps" [sta::total_negative_slack -max -scene $corner]]
 puts "failing setup endpoints [sta::endpoint_violation_count max]"
