@@ -157,7 +157,7 @@ This run took the reset paths in the same ranking as the data paths, and the 2,0
    +670.1  3      648    1691      ``rst_n`` to the refill queues of ``ctc_desc_table``
    ======= ====== ====== ========= =========================================================================================================
 
-The data family is the tag-to-data path that also leads the slice after placement. No path crosses a unit boundary among the families found, so the port budgets of the unit runs were not the limit at this size.
+The data family is the tag-to-data path of the slice (see Worst paths). None of the families found crosses a unit boundary.
 
 .. table:: ``make synth`` run on ``ctc_top``
 
