@@ -22,6 +22,7 @@ CTC_MACROS_ctc_l2_tag = fakeram7_256x256 fakeregfile_128x64
 CTC_MACROS_ctc_mshr = fakeregfile_128x64
 CTC_MACROS_ctc_meta_cache = fakeregfile_128x64 fakeregfile_32x46
 CTC_MACROS_ctc_desc_table = fakeram_256x128
+CTC_MACROS_ctc_scrubber = fakeregfile_128x64
 CTC_MACROS_ctc_top = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46 \
   fakeram_256x128
 CTC_MACROS ?= $(CTC_MACROS_$(CTC_TOP))
