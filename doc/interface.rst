@@ -221,7 +221,9 @@ Every slice keeps a version shadow of all slots, updated by each commit before i
 Version reuse
 ~~~~~~~~~~~~~
 
-Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld, and the AXI4-Lite write channel takes at most two further address and data transfers, which wait behind it, until the interval has shrunk to ``c`` alone and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. At full scrub rate a pass takes at most 4,096 clocks, so a held write is answered at most 8,192 clocks after it is held, plus the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
+Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. After reset no line of a slot can be resident until its first commit, so the first commit of a slot sets both ``o`` and ``c`` to the committed version, and later commits change ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld, and the AXI4-Lite write channel takes at most two further address and data transfers, which wait behind it, until the interval has shrunk to ``c`` alone and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. At full scrub rate a pass takes at most 4,096 clocks, so a held write is answered at most 8,192 clocks after it is held, plus the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
+
+Every VERSION write with ``wstrb[0]`` set is checked against ``o`` and ``c`` before it commits. The check holds the write for two to four clocks, and ``STATUS.COMMIT_HELD`` reads 1 during them even when the write does not alias. A VERSION write with ``wstrb[0]`` clear keeps the version and is never held.
 
 Protocol rules
 ~~~~~~~~~~~~~~
@@ -269,17 +271,17 @@ Each slice issues reads on its own AXI4 master. A read is an INCR burst of 32-by
 
 * A raw tile is read as one 8-beat burst at the tile address.
 * A coded tile with known code ``n`` is read as one ``n``-beat burst at the tile address.
-* A constant tile is not read.
+* A constant tile is not read when its code is known from a resident metadata line.
 * On a metadata miss, the 32-byte metadata line is read as a 1-beat burst at ``(meta_base + (offset >> 9))`` rounded down to 32 bytes, followed under the same ID by an 8-beat read of the whole tile.
 * A metadata miss whose line is already being read in the slice for the same slot and version reads only the tile, as one 8-beat burst, and takes its code from that line when it arrives.
 
-A slice follows up to eight metadata lines in flight. A miss that finds all eight in use, and a miss of an outdated request, reads its metadata line itself. A metadata line that is resident is normally not read again, but a lookup that meets a metadata install or a metadata sweep step in the same clock counts as a miss, so the line can be read twice. The data returned never depends on these choices.
+A slice follows up to eight metadata lines in flight. A miss that finds all eight in use, and a miss of an outdated request, reads its metadata line itself. A metadata line that is resident is normally not read again, but a lookup that meets a metadata install or a metadata sweep step in the same clock counts as a miss, so the line can be read twice. The data returned never depends on these choices. The tile read that follows a metadata miss is issued before the code is known, so it is made even when the code turns out to be 0 or reserved. Its data is then not used, but the entry still waits for its last beat, and an error on it fails the requests of the tile that have not been answered.
 
 Reads never cross a 4 KiB boundary. An ID is issued again only after the last beat of every read previously issued under it has been received. Beats of different IDs may interleave in any order, as AXI4 allows, and are accepted. ``m_axi_rready`` is high whenever the block is out of reset and initialized.
 
 An RRESP of SLVERR or DECERR on any beat of a data read fails the read: every request waiting on that tile and not yet answered completes with an error, nothing of the tile is installed, and ``ERR_STATUS.READ`` is set. Requests already answered keep their data. An error on a metadata read fails every entry waiting on that metadata line in the same way and sets ``ERR_STATUS.META_READ``. The entry and its ID are released only after the last beat of every read issued under the ID.
 
-Each port holds at most ``BEAT_CAP`` beats outstanding (issued and not yet received).
+Each port holds at most ``BEAT_CAP`` beats outstanding (issued and not yet received), part of which is reserved for contexts with an MSHR floor (see Beat reserve).
 
 Quality of service
 ------------------
@@ -308,12 +310,29 @@ Each context c has a quota ``q[c]`` (1 to 64) and a floor ``f[c]`` (0 to ``q[c]`
 Weights and bandwidth
 ~~~~~~~~~~~~~~~~~~~~~
 
-``WEIGHT[c]`` (1 to 15) drives two deficit-weighted round-robin arbiters: the crossbar's choice among contexts into each slice, charged in requests, and each memory port's choice among contexts, charged in beats. Each memory port also gates each context by a token bucket. The bucket gains ``TB_RATE[c] / 256`` beats of credit per clock up to ``TB_DEPTH[c]`` beats, and a read of ``n`` beats is issued only when the bucket holds at least ``n``, which it then loses. ``TB_RATE`` of 256 makes the bucket transparent. A bucket is empty in the first clock after reset and full from the second. The outstanding-beat cap counts a read's beats from the clock its address is issued, so the beats in flight never exceed ``BEAT_CAP``, and lowering the cap below the beats in flight stops issue until enough have returned.
+``WEIGHT[c]`` (1 to 15) drives two deficit-weighted round-robin arbiters: the crossbar's choice among contexts into each slice, charged in requests, and each memory port's choice among contexts, charged in beats. Each memory port also gates each context by a token bucket. The bucket gains ``TB_RATE[c] / 256`` beats of credit per clock up to ``TB_DEPTH[c]`` beats, and a read of ``n`` beats is issued only when the bucket holds at least ``n``, which it then loses. ``TB_RATE`` of 256 makes the bucket transparent. A bucket is empty in the first clock after reset and full from the second. The outstanding-beat cap counts a read's beats from the clock its address is issued, so the beats in flight never exceed ``BEAT_CAP``, and lowering the cap below the beats in flight stops issue until enough have returned. The reset cap of 128 beats is the 32 lines in flight that a port needs at 400 ns of memory latency.
+
+Beat reserve
+~~~~~~~~~~~~
+
+Part of each port's cap is reserved for the contexts that have an MSHR floor, in the same way as the floor reserves MSHR entries. While any context has a nonzero ``FLOOR``, the reserve is ``R = min(BEAT_CAP / 4, BEAT_CAP - 8)`` beats, rounded down, and otherwise it is 0. A context is counted as floored while its own ``FLOOR`` is nonzero.
+
+=============== ============================================================================
+Reads of        Issued when
+=============== ============================================================================
+any context     the beats in flight plus the read's beats are at most ``BEAT_CAP``
+no floor        also, the beats in flight of contexts without a floor plus the read's beats
+                are at most ``BEAT_CAP - R``
+=============== ============================================================================
+
+The weighted round robin chooses one read at a time, and a chosen read that does not fit waits until it does. A read of a floored context whose bucket holds its beats does not wait behind it when the beats in flight of floored contexts plus the read's beats are at most ``R``. It is issued past the waiting read, outside the round, and is not charged against the context's deficit. A floored context therefore never waits for other contexts' reads to return while the reads of the floored contexts stay inside the reserve. Beyond the reserve its reads take their turns in the round like any other. With the reset cap and a floor set, ``R`` is 32 beats (four tile reads) and the contexts without a floor share 96.
+
+Each beat counts against the reserve or the share from the grant of its read until two clocks after it is received, so both limits can leave up to two beats unused. While a ``FLOOR`` write moves a context between the two classes, its reads in flight count toward its new class.
 
 Progress bound
 ~~~~~~~~~~~~~~
 
-A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap to admit it. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. In the crossbar, once its request is at the head of its port's queue for that slice, it sends the request into the slice within ``sum of the other contexts' weights + 1`` clocks (at most 106).
+A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap (and for a context without a floor, its share of the cap) to admit it. Reads issued from the beat reserve are not part of the round. They pass only a read that waits for the cap, so they add to that wait and never to the beats counted in the bound. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. In the crossbar, once its request is at the head of its port's queue for that slice, it sends the request into the slice within ``sum of the other contexts' weights + 1`` clocks in which the slice takes requests (at most 106). A slice stops taking requests while its hit output is full, and its hit output waits whenever its fill meets a fill of another slice for the same L1, because an L1 takes one fill per clock. Those clocks are not part of the bound. With hits from one slice alone the bound holds in plain clocks.
 
 Register map
 ------------
@@ -331,7 +350,7 @@ Offset Name         Acc  Reset         Bits
 0x0008 CONTROL      RW   0             [1:0] PART_MODE, [6:4] STEREO_A, [10:8] STEREO_B
 0x000C ERR_STATUS   W1C  0             One sticky bit per error class (below)
 0x0010 ERR_IRQ_EN   RW   0             Interrupt enable per ERR_STATUS bit
-0x0014 BEAT_CAP     RW   256           [9:0] outstanding-beat cap per memory port, 8 to 512
+0x0014 BEAT_CAP     RW   128           [9:0] outstanding-beat cap per memory port, 8 to 512
 0x0018 SCRUB_RATE   RW   16            [8:0] scrub steps per 256 clocks while no write is held, 1 to 256
 0x001C STATS_CTRL   WO   0             [0] write 1 to clear every statistics counter
 ====== ============ ==== ============= ======================================================

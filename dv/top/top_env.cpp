@@ -48,9 +48,9 @@ void TopEnv::begin_reset() {
   axil.clear();
   for (auto& model : memories) model->reset();
   registers.reset();
-  cap_now_ = cap_next_ = 256;
+  cap_now_ = cap_next_ = registers.beat_cap();
   cap_switch_ = 0;
-  for (auto& model : memories) model->config.beat_cap = 256;
+  for (auto& model : memories) model->config.beat_cap = cap_now_;
 }
 
 void TopEnv::release(bool hold_access) {
@@ -231,6 +231,7 @@ void TopEnv::drive() {
   d->s_axil_araddr = static_cast<uint16_t>(ar_valid ? axil.read_op.addr : random_word());
   d->s_axil_arprot = static_cast<uint8_t>(random_word() & 7);
   d->s_axil_rready = axil.r_ready;
+  if (axil_drive && !in_reset_) axil_drive(d);
 
   // memory ports
   uint32_t r_valid = 0;
@@ -321,7 +322,11 @@ void TopEnv::observe(uint64_t clock) {
 
   if (d->m_axi_rready != 0xF) fail("m_axi_rready low after the init walk");
   observe_texture(clock);
-  observe_axil(clock);
+  if (axil_observe) {
+    axil_observe(d, clock);
+  } else {
+    observe_axil(clock);
+  }
   observe_memory(clock);
 }
 

@@ -788,7 +788,7 @@ bool test_compression(TopEnv& env, const Options&, std::string* why) {
     for (uint32_t tx = 0; tx < tiles_x; tx++) write_tile(env, surface, tx, ty, int((tx + 3 * ty) % 6));
   }
 
-  // a tile is read as its code says, or whole after a metadata miss, and a constant tile not at all
+  // a tile is read as its code says, or whole behind a metadata read, constant tiles included
   for (auto& model : env.memories) {
     auto previous = model->on_issue;
     model->on_issue = [previous, &env, &surface](const AxiReadRecord& read) {
@@ -797,7 +797,7 @@ bool test_compression(TopEnv& env, const Options&, std::string* why) {
       if (read.addr < surface.descriptor.base || offset >= surface.data_bytes()) return;
       uint8_t code = read_meta_code(env.memory, surface.descriptor, offset & ~uint64_t(0xFF));
       bool fits = (code >= 1 && code <= 7 && read.beats == code) || read.beats == 8;
-      if (code == kCodeConstant || !fits) {
+      if (!fits) {
         env.fail("read of " + std::to_string(read.beats) + " beats at " + hex(read.addr) + ", a tile of code " +
                  std::to_string(code));
       }
@@ -890,6 +890,10 @@ bool test_compression_errors(TopEnv& env, const Options&, std::string* why) {
 
 bool test_throughput(TopEnv& env, const Options& options, std::string* why) {
   if (!env.start()) return settle(env, why);
+  return run_throughput(env, options, why);
+}
+
+bool run_throughput(TopEnv& env, const Options& options, std::string* why) {
   Surface surface = env.make_surface(500, 2, 32, 32, 0);
   env.commit(500, surface.descriptor, true);
   env.set_backpressure(1.0, 1.0);
@@ -1047,6 +1051,15 @@ const std::map<std::string, TestFunction>& tests() {
       {"quota", test_quota},
       {"progress-xbar", test_progress_xbar},
       {"progress-memory", test_progress_memory},
+      {"partition-rewrite", test_partition_rewrite},
+      {"wrap-traffic", test_wrap_traffic},
+      {"version-race", test_version_race},
+      {"wrap-outstanding", test_wrap_outstanding},
+      {"wrap-blocked-port", test_wrap_blocked_port},
+      {"scrub-reset", test_scrub_reset},
+      {"held-channel", test_held_channel},
+      {"scrub-rate", test_scrub_rate},
+      {"throughput-scrub", test_throughput_scrub},
       {"random-compressed", test_random_compressed},
       {"upscaler-compressed", test_upscaler_compressed},
       {"fill-cost", test_fill_cost},
