@@ -87,9 +87,10 @@ Top                  Macro                      Count Use
 ``ctc_meta_cache``   ``fakeregfile_128x64``     11    Metadata data (8) and shadow copies (3)
 ``ctc_meta_cache``   ``fakeregfile_32x46``      18    Metadata tags
 ``ctc_desc_table``   ``fakeram_256x128``        4     Committed descriptors
+``ctc_scrubber``     ``fakeregfile_128x64``     8     Slot records
 ``ctc_top``          ``fakeram7_64x256``        128   Eight L1s
 ``ctc_top``          ``fakeram7_256x256``       128   Four slices
-``ctc_top``          ``fakeregfile_128x64``     180   Four slices
+``ctc_top``          ``fakeregfile_128x64``     188   Four slices and the scrubber
 ``ctc_top``          ``fakeregfile_32x46``      72    Four slices
 ``ctc_top``          ``fakeram_256x128``        4     Descriptor table
 ==================== ========================== ===== ==========================================================================================
