@@ -57,9 +57,16 @@ export SYNTH_CANONICALIZE_TCL = $(CTC_ROOT)/syn/share_modules.tcl
 CTC_HALO_ctc_l2_slice = 10 10
 CTC_UTILIZATION_ctc_l2_slice = 30
 
+# Timing-driven global placement rebuffers every pin of the slice at each of
+# its timing iterations, at a rate of about 50 minutes an iteration on
+# 370,000 cells. The slice is placed for wire length, and repair_design and
+# repair_timing then fix its paths.
+CTC_GPL_TIMING_ctc_l2_slice = 0
+
 export CORE_UTILIZATION ?= $(or $(CTC_UTILIZATION_$(CTC_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = $(or $(CTC_HALO_$(CTC_TOP)),2 2)
 export TNS_END_PERCENT ?= 100
+export GPL_TIMING_DRIVEN ?= $(or $(CTC_GPL_TIMING_$(CTC_TOP)),1)
