@@ -17,11 +17,14 @@ export SDC_FILE = $(CTC_ROOT)/syn/constraints.sdc
 # macros behind ctc_ram_sp and ctc_ram_1r1w
 CTC_MACROS_ctc_l1 = fakeram7_64x256
 CTC_MACROS_ctc_l1_data = fakeram7_64x256
-CTC_MACROS_ctc_l2_slice = fakeram7_256x256 fakeregfile_128x64
+CTC_MACROS_ctc_l2_slice = fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46
 CTC_MACROS_ctc_l2_tag = fakeram7_256x256 fakeregfile_128x64
 CTC_MACROS_ctc_mshr = fakeregfile_128x64
+CTC_MACROS_ctc_meta_cache = fakeregfile_128x64 fakeregfile_32x46
 CTC_MACROS_ctc_desc_table = fakeram_256x128
-CTC_MACROS_ctc_top = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeram_256x128
+CTC_MACROS_ctc_scrubber = fakeregfile_128x64
+CTC_MACROS_ctc_top = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46 \
+  fakeram_256x128
 CTC_MACROS ?= $(CTC_MACROS_$(CTC_TOP))
 
 export ADDITIONAL_LEFS = $(foreach macro,$(CTC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
@@ -43,11 +46,27 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_CANONICALIZE_TCL = $(CTC_ROOT)/syn/share_modules.tcl
 
 # floorplan and placement
-export CORE_UTILIZATION ?= 40
+# The slice packs 95 macros. At a halo of 2 um the placer abuts them 4 um
+# apart, the tap cell rows stop 2 um short of every macro, and the channels
+# are left without rows, so the buffers that repair_design puts on the wires
+# between the data macros cannot be legalized. A 10 um halo leaves 16 um of
+# rows in every channel, and the lower utilization pays for the halos.
+CTC_HALO_ctc_l2_slice = 10 10
+CTC_UTILIZATION_ctc_l2_slice = 30
+
+# Timing-driven global placement rebuffers every pin of the slice at each of
+# its timing iterations, at a rate of about 50 minutes an iteration on
+# 370,000 cells. The slice is placed for wire length, and repair_design and
+# repair_timing then fix its paths.
+CTC_GPL_TIMING_ctc_l2_slice = 0
+
+export CORE_UTILIZATION ?= $(or $(CTC_UTILIZATION_$(CTC_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(CTC_HALO_$(CTC_TOP)),2 2)
 export TNS_END_PERCENT ?= 100
+export GPL_TIMING_DRIVEN ?= $(or $(CTC_GPL_TIMING_$(CTC_TOP)),1)
