@@ -18,8 +18,8 @@ std::string describe(uint32_t slot, uint32_t version) {
 
 ScrubEnv::ScrubEnv(uint32_t seed, const Knobs& settings) : bench(seed), knobs(settings) {
   history_.resize(kSlots);
-  shadow_.assign(kSlots, 0);
-  l1_view_.assign(kL1s, std::vector<uint32_t>(kSlots, 0));
+  shadow_.assign(kSlots, kNoVersion);
+  l1_view_.assign(kL1s, std::vector<uint32_t>(kSlots, kNoVersion));
   committed_at_.assign(kSlots, 0);
   l1_lines_.assign(kL1s, std::vector<Line>(kL1Lines));
   l2_lines_.assign(kSlices, std::vector<Line>(kL2Lines));
@@ -70,11 +70,11 @@ bool ScrubEnv::wait_init() {
 void ScrubEnv::reset_models(uint64_t clock) {
   reset_clock_ = clock;
   for (auto& slot : history_) {
-    slot.spans.assign(1, Span{0, clock, UINT64_MAX});
+    slot.spans.clear();
     slot.released = 0;
   }
-  std::fill(shadow_.begin(), shadow_.end(), 0);
-  for (auto& view : l1_view_) std::fill(view.begin(), view.end(), 0);
+  std::fill(shadow_.begin(), shadow_.end(), kNoVersion);
+  for (auto& view : l1_view_) std::fill(view.begin(), view.end(), kNoVersion);
   std::fill(committed_at_.begin(), committed_at_.end(), clock);
   for (auto& lines : l1_lines_) std::fill(lines.begin(), lines.end(), Line());
   for (auto& lines : l2_lines_) std::fill(lines.begin(), lines.end(), Line());
@@ -212,7 +212,7 @@ void ScrubEnv::observe(uint64_t clock) {
     last_held_clock_ = clock;
   }
   if (pending_ && !hold) on_commit_read(clock);
-  if (pending_ && !pending_may_hold_ && clock - pending_since_ > kLookupLimit) {
+  if (pending_ && !pending_may_hold_ && clock - pending_since_ >= kCheckLimit) {
     fail("write of " + describe(pending_slot_, pending_version_) + " held although it cannot alias (current " +
          std::to_string(current(pending_slot_)) + ")");
   }
@@ -256,7 +256,7 @@ void ScrubEnv::on_commit_read(uint64_t clock) {
     fail(what + " committed without a hold although it aliases (current " + std::to_string(now_current) + ")");
     return;
   }
-  bool real_hold = held_ && clock - held_since_ > kLookupLimit;
+  bool real_hold = held_ && clock - held_since_ > kCheckLimit;
   if (pending_must_hold_ || real_hold) {
     // released only once the interval is the current version alone and the old misses are back
     for (int k = 0; k < kL1s; k++) {
@@ -499,7 +499,7 @@ void ScrubEnv::update(uint64_t clock) {
       for (auto& view : l1_view_) view[commit_slot_] = commit_version_;
     } else if (age == 5) {
       auto& spans = history_[commit_slot_].spans;
-      spans.back().end = clock;
+      if (!spans.empty()) spans.back().end = clock;
       spans.push_back(Span{commit_version_, clock, UINT64_MAX});
       committed_at_[commit_slot_] = clock;
       commit_stage_ = -1;
@@ -528,12 +528,13 @@ void ScrubEnv::update(uint64_t clock) {
     list.erase(std::remove_if(list.begin(), list.end(), [clock](const Miss& miss) { return miss.returns <= clock; }),
                list.end());
   }
-  if (!traffic) return;
+  if (!traffic || !enable_) return;
 
   // lookups allocate lines under the L1's own view of the descriptor, some with a miss
   for (int k = 0; k < kL1s; k++) {
     if (!bench.chance(knobs.l1_alloc_rate)) continue;
     uint32_t slot = random_slot();
+    if (l1_view_[k][slot] == kNoVersion) continue;
     Line& line = l1_lines_[k][bench.below(kL1Lines)];
     line.valid = true;
     line.slot = slot;
@@ -555,6 +556,7 @@ void ScrubEnv::update(uint64_t clock) {
   for (int p = 0; p < kSlices; p++) {
     if (!bench.chance(knobs.slice_install_rate)) continue;
     uint32_t slot = random_slot();
+    if (shadow_[slot] == kNoVersion) continue;
     Line& line = bench.chance(0.125) ? meta_lines_[p][bench.below(kMetaLines)] : l2_lines_[p][bench.below(kL2Lines)];
     line.valid = true;
     line.slot = slot;
@@ -621,6 +623,7 @@ bool ScrubEnv::in_interval(uint32_t version, uint32_t oldest, uint32_t now_curre
 }
 
 bool ScrubEnv::must_hold(uint32_t slot, uint32_t version) const {
+  if (!used(slot)) return false;
   uint32_t now_current = current(slot);
   if (version == now_current) return false;
   for (uint32_t oldest : versions_between(slot, horizon(slot, 2), horizon(slot, 0))) {
@@ -630,6 +633,7 @@ bool ScrubEnv::must_hold(uint32_t slot, uint32_t version) const {
 }
 
 bool ScrubEnv::may_hold(uint32_t slot, uint32_t version) const {
+  if (!used(slot)) return false;
   uint32_t now_current = current(slot);
   if (version == now_current) return false;
   for (uint32_t oldest : versions_between(slot, horizon(slot, 2), now())) {

@@ -37,13 +37,14 @@ constexpr int kSteps = 2048;
 constexpr uint64_t kInitLimit = 2048;
 constexpr uint64_t kFullPass = 4096;
 constexpr uint64_t kHoldBound = 8192;
-// A write that does not alias is committed at most this many clocks after it is pending,
-// which leaves the scrubber time to read its records.
-constexpr uint64_t kLookupLimit = 16;
+// A write that cannot alias is released at most 4 clocks after pending_valid rises, when
+// L1 answers take the record port ahead of its check.
+constexpr uint64_t kCheckLimit = 4;
 // the scrubber's copy of a version lags the commit by the pipeline between done and compare
 constexpr uint64_t kSettle = 8;
 constexpr uint64_t kInvalidateLimit = 16;
 constexpr uint64_t kStepLimit = 8;
+constexpr uint32_t kNoVersion = UINT32_MAX;
 
 struct Line {
   bool valid = false;
@@ -111,7 +112,8 @@ class ScrubEnv {
   bool holding() const { return pending_ && held_; }
   bool enabled() const { return enable_; }
   void write_version(uint32_t slot, uint32_t version);
-  uint32_t current(uint32_t slot) const { return history_[slot].spans.back().version; }
+  bool used(uint32_t slot) const { return !history_[slot].spans.empty(); }
+  uint32_t current(uint32_t slot) const { return used(slot) ? history_[slot].spans.back().version : 0; }
   uint32_t aliasing_version(uint32_t slot);
   bool must_hold(uint32_t slot, uint32_t version) const;
   bool may_hold(uint32_t slot, uint32_t version) const;
@@ -197,7 +199,7 @@ class ScrubEnv {
   bool done_now_ = false;
   uint64_t last_held_clock_ = 0;
 
-  // reference of the scrubber's records
+  // reference of the scrubber's records; a slot has no span and no view before its first commit
   std::vector<SlotHistory> history_;
   std::vector<uint32_t> shadow_;
   std::vector<std::vector<uint32_t>> l1_view_;

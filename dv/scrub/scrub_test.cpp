@@ -128,7 +128,12 @@ bool test_rate(uint32_t seed, std::string* why) {
     if (rate >= 16) expect(env.passes() >= 1, "no pass completed at SCRUB_RATE " + std::to_string(rate), why);
     if (rate == 1) {
       // a held write runs at full rate although the setting is 1
+      // the first commit of a slot sets o to the committed version, so commit twice before going back
       uint32_t slot = env.random_slot();
+      if (!env.used(slot)) {
+        env.write_version(slot, 1);
+        env.run_until([&env] { return !env.write_pending(); }, 64, "first commit at rate 1");
+      }
       uint32_t old = env.current(slot);
       env.write_version(slot, old + 1);
       env.run_until([&env] { return !env.write_pending(); }, 64, "bump at rate 1");

@@ -6,11 +6,11 @@ SCRUB_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DI
   $(SCRUB_SOURCES) dv/scrub/scrub_env.h dv/common/harness.h dv/model/results.h
 SCRUB_LISTED = grep -q '^test-scrub ' dv/known_failures.txt
 
-# name, NUM_L1, NUM_SLICE, NUM_SLOT, VER_W
+# name, NUM_L1, NUM_SLICE, NUM_SLOT, VER_W, extra Verilator options
 define scrub_build
 $(SCRUB_BUILD)/$(1)/Vdut: $(SCRUB_DEPS)
 	$$(call verilate,$(SCRUB_BUILD)/$(1),ctc_scrubber,-f rtl/ctc_top.f $(SCRUB_CHECKERS) \
-	  -GNUM_L1=$(2) -GNUM_SLICE=$(3) -GNUM_SLOT=$(4) -GVER_W=$(5),$(SCRUB_SOURCES),-O2 -std=c++17 \
+	  -GNUM_L1=$(2) -GNUM_SLICE=$(3) -GNUM_SLOT=$(4) -GVER_W=$(5) $(6),$(SCRUB_SOURCES),-O2 -std=c++17 \
 	  -I$(abspath dv/model) -I$(abspath dv/common) -DNUM_L1=$(2) -DNUM_SLICE=$(3) -DNUM_SLOT=$(4) -DVER_W=$(5) \
 	  -DBUILD_NAME=\\\"scrub-$(1)\\\")
 
@@ -20,7 +20,8 @@ scrub-$(1): $(SCRUB_BUILD)/$(1)/Vdut
 .PHONY: scrub-$(1)
 endef
 
-$(eval $(call scrub_build,small,2,2,16,4))
+# With 16 slots the upper bits of the 10-bit slot ports are unused, which -Wall reports.
+$(eval $(call scrub_build,small,2,2,16,4,-Wno-UNUSEDSIGNAL))
 $(eval $(call scrub_build,shipped,8,4,1024,8))
 
 # Until the scrubber is on the branch the target cannot build, and fails unless the list of

@@ -32,10 +32,10 @@ uint32_t version_after(uint32_t version, int steps) { return (version + 256 + st
 // The versions a slot has held and when. The scrubber's interval runs upwards from its
 // oldest version o to the current one, wrapping. No pass completes in less than one pass
 // time at the set rate, so the version current one pass time ago, or at the last release
-// of a held write if that is later, is certainly no older than o.
+// of a held write if that is later, is certainly no older than o. The first commit after
+// reset sets o, so the history starts there and never at a version the slot did not hold.
 class VersionHistory {
  public:
-  explicit VersionHistory(uint64_t clock) { spans_.push_back({0, clock}); }
 
   void commit(uint32_t version, uint64_t clock, bool held) {
     if (held) released_ = clock;
@@ -43,6 +43,7 @@ class VersionHistory {
   }
 
   bool must_alias(uint32_t version, uint64_t now, uint32_t rate) const {
+    if (spans_.empty()) return false;
     uint32_t current = spans_.back().version;
     if (version == current) return false;
     uint64_t pass = (kSweepSteps / rate - 1) * 256;
@@ -452,7 +453,7 @@ bool test_wrap_traffic(TopEnv& env, const Options&, std::string* why) {
 
   Surface bumped = env.make_surface(240, 2, 48, 32, 1);
   std::vector<Surface> others = {env.make_surface(241, 1, 96, 48, 2), env.make_surface(242, 3, 32, 32, 3)};
-  VersionHistory history(env.init_clock);
+  VersionHistory history;
   if (!env.commit(bumped.slot, bumped.descriptor, true)) return settle(env, why);
   history.commit(bumped.descriptor.version, env.now(), false);
   for (const auto& surface : others) {
