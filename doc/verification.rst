@@ -103,7 +103,7 @@ In upscaler-compressed both surfaces are compressed, and the testbench encodes e
 Versions and partitions
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The version tests judge every held VERSION write by its hold, measured from the W transfer of the write to the first clock of its B response, while STATUS is read continuously. A write must be held when its version lies in the circular interval from the version that was current one pass time ago (2,048 steps at the set rate) or at the last release of a held write, whichever is later, up to the current version. Such a write must read STATUS.COMMIT_HELD as 1, take more than 32 clocks, and be answered within 8,192 clocks plus the time until every quad accepted before its W transfer has been answered, plus 64. A quad is answered only after its misses have returned, so this allowance covers the return of the misses outstanding at the hold. A write that need not be held and is answered within 32 clocks counts as not held. The setups run at SCRUB_RATE 1, where no pass completes, so the versions they leave behind stay in the interval, and a held write sweeps at full rate whatever the setting. Surface memory is rewritten only while no quad of the slot is outstanding or queued, and quads of the slot resume only after the B response that follows.
+The version tests judge every held VERSION write by its hold, measured from the W transfer of the write to the first clock of its B response, while STATUS is read continuously. A write must be held when its version lies in the circular interval from the version that was current one pass time ago (2,048 steps at the set rate), at the last release of a held write or at the first commit of the slot after reset, whichever is latest, up to the current version. The first commit sets ``o``, so no version written before it counts as resident. Such a write must read STATUS.COMMIT_HELD as 1, take more than 32 clocks, and be answered within 8,192 clocks plus the time until every quad accepted before its W transfer has been answered, plus 64. A quad is answered only after its misses have returned, so this allowance covers the return of the misses outstanding at the hold. A write that need not be held and is answered within 32 clocks counts as not held. COMMIT_HELD is not required of such a write, because its check of two to four clocks can fall between two reads of STATUS. The setups run at SCRUB_RATE 1, where no pass completes, so the versions they leave behind stay in the interval, and a held write sweeps at full rate whatever the setting. Surface memory is rewritten only while no quad of the slot is outstanding or queued, and quads of the slot resume only after the B response that follows.
 
 =================== ==============================================================================================
 Test                Stimulus and pass condition
@@ -490,22 +490,22 @@ Environment
 ================ ================================================================================================
 Part             Behaviour
 ================ ================================================================================================
-Descriptor table One version write at a time. ``pending_valid`` is high from the clock after the write, and the commit read happens in the first clock in which ``commit_hold`` is low. The slices' shadows take the new version 3 clocks later, L1 lookups 4 clocks later, and ``commit_done`` pulses 5 clocks after the commit read.
-L1s              256 lines each, with valid, slot and version. Lookups allocate lines at random under the L1's own copy of the descriptor, and half of them send a miss that returns after 5 to 400 clocks (12,000 to 13,000 for 1% of them in the epoch test) and records the ``epoch`` of its clock. ``epoch_pending`` is the OR of the outstanding misses of each epoch. A sweep read is answered in the next clock with the line as it was when read, and an invalidate clears a line only when it is valid with the named slot and version.
-Slices           2,048 L2 lines and 256 metadata lines each. Installs carry the slice's shadow version. ``sweep_ready`` is random per slice in the stall test and high otherwise. A taken step is applied 2 to 7 clocks later against the shadow of that clock, and invalidates an L2 line, and in the first 256 indices a metadata line, of another version.
+Descriptor table One version write at a time, offered only once ``enable`` is high. ``pending_valid`` is high from the clock after the write, and the commit read happens in the first clock in which ``commit_hold`` is low. The slices' shadows take the new version 3 clocks later, L1 lookups 4 clocks later, and ``commit_done`` pulses 5 clocks after the commit read.
+L1s              256 lines each, with valid, slot and version. Lookups allocate lines at random under the L1's own copy of the descriptor, only for slots that the L1 has seen committed since reset, and half of them send a miss that returns after 5 to 400 clocks (12,000 to 13,000 for 1% of them in the epoch test) and records the ``epoch`` of its clock. ``epoch_pending`` is the OR of the outstanding misses of each epoch. A sweep read is answered in the next clock with the line as it was when read, and an invalidate clears a line only when it is valid with the named slot and version.
+Slices           2,048 L2 lines and 256 metadata lines each. Installs carry the slice's shadow version and come only for slots committed since reset. ``sweep_ready`` is random per slice in the stall test and high otherwise. A taken step is applied 2 to 7 clocks later against the shadow of that clock, and invalidates an L2 line, and in the first 256 indices a metadata line, of another version.
 Software         Random version writes over a few slots, the last two of the table among them. A share of them is chosen among the versions that must alias, the rest are the next version or, one in ten, any version.
 ================ ================================================================================================
 
 Reference
 ~~~~~~~~~
 
-The reference keeps, for every slot, the current version ``c`` as taken at ``commit_done``, with the clock at which each version became current, and the clock of the last release of a held write. Passes are seen at the slice ports, from the first step offered until every slice has taken all 2,048 indices. The scrubber takes the snapshot ``s`` of a pass no later than the pass's first step, and moves ``o`` to it no earlier than the end of that pass and no later than the walk of the next one. ``o`` is therefore a version that was current at some clock between the end of the pass two before the last completed one and the start of the last completed one, or the version current at the last release if that is later. A write must be held when its version differs from ``c`` and lies in the circular interval from every such ``o`` to ``c``, and may be held when it lies in the interval from one of them.
+The reference keeps, for every slot, the current version ``c`` as taken at ``commit_done``, with the clock at which each version became current, and the clock of the last release of a held write. A slot has no version before its first commit after reset, and that commit sets ``o`` and ``c``, so a write to a slot not yet committed never aliases and the history of a slot starts at its first commit. Passes are seen at the slice ports, from the first step offered until every slice has taken all 2,048 indices. The scrubber takes the snapshot ``s`` of a pass no later than the pass's first step, and moves ``o`` to it no earlier than the end of that pass and no later than the walk of the next one. ``o`` is therefore a version that was current at some clock between the end of the pass two before the last completed one and the start of the last completed one, or the version current at the last release if that is later. A write must be held when its version differs from ``c`` and lies in the circular interval from every such ``o`` to ``c``, and may be held when it lies in the interval from one of them.
 
 ================ ================================================================================================
 Check            Rule
 ================ ================================================================================================
-Alias rule       A write that must be held is held. A write that may not be held is committed within 16 clocks of its ``pending_valid``, which leaves the scrubber time to read its records.
-Release          No commit names a version that a modelled L1, L2 or metadata line of the slot carries. When a write that must be held, or was held for more than 16 clocks, is released, every modelled line of the slot carries ``c``, and no L1 miss allocated before the first held clock is outstanding.
+Alias rule       A write that must be held is held. A write that cannot alias is committed at most 4 clocks after ``pending_valid`` rises, the longest check that the unit manual allows.
+Release          No commit names a version that a modelled L1, L2 or metadata line of the slot carries. When a write that must be held, or was held for more than 4 clocks, is released, every modelled line of the slot carries ``c``, and no L1 miss allocated before the first held clock is outstanding.
 Hold bound       With every slice ready, a held write is released at most 8,192 clocks after its first held clock, plus the time until the last miss outstanding then returns, plus 16.
 L1 sweep         A sweep answer whose version differs from ``c`` is followed by a matching invalidate within 16 clocks. No invalidate clears a line of the current version, and every L1 line is read between two pass ends. Both rules wait 8 clocks after a commit of the slot.
 Slice sweep      A step is held with its index until taken, a new index is offered only after every slice has taken the current one, and each slice takes every index once per pass.
@@ -524,7 +524,7 @@ alias       200,000 clocks at full rate with every slice ready, six slots, 40% o
 wrap        Every version of one slot in turn, three times over, at SCRUB_RATE 1. At least 2 holds.
 stalls      SCRUB_RATE 256, 100 and 16 with every slice ready half of the time. The bounds that assume ready slices are not judged.
 epochs      1% of the misses last 12,000 clocks, 70% of the writes alias. At least 3 holds.
-rate        SCRUB_RATE 1, 16, 100 and 256 without aliasing writes, a pass completed at 16 and above, and at 1 a held write that must complete a pass at full rate.
+rate        SCRUB_RATE 1, 16, 100 and 256 without aliasing writes, a pass completed at 16 and above, and at 1 a held write that must complete a pass at full rate. A slot not yet committed is committed once before that, because a first commit leaves nothing older in the interval.
 reset       Eight resets, every second one while a write is held (at least two), each followed by a version write in the first enabled clock.
 =========== ==================================================================================================
 

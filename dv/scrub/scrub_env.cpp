@@ -260,9 +260,12 @@ void ScrubEnv::on_commit_read(uint64_t clock) {
   if (pending_must_hold_ || real_hold) {
     // released only once the interval is the current version alone and the old misses are back
     for (int k = 0; k < kL1s; k++) {
-      for (const Line& line : l1_lines_[k]) {
+      for (int i = 0; i < kL1Lines; i++) {
+        const Line& line = l1_lines_[k][i];
         if (line.valid && line.slot == slot && line.version != now_current) {
-          fail(what + " released while L1 " + std::to_string(k) + " holds version " + std::to_string(line.version));
+          fail(what + " released while L1 " + std::to_string(k) + " line " + std::to_string(i) + " holds version " +
+               std::to_string(line.version) + " (allocated at clock " + std::to_string(line.created) +
+               ", last swept at clock " + std::to_string(l1_swept_[k][i]) + ")");
           return;
         }
       }
@@ -539,7 +542,7 @@ void ScrubEnv::update(uint64_t clock) {
     line.valid = true;
     line.slot = slot;
     line.version = l1_view_[k][slot];
-    line.generation = ++generation_;
+    line.created = clock;
     if (misses_[k].size() < 32 && bench.chance(knobs.miss_rate)) {
       Miss miss;
       miss.epoch = epoch_;
@@ -561,7 +564,7 @@ void ScrubEnv::update(uint64_t clock) {
     line.valid = true;
     line.slot = slot;
     line.version = shadow_[slot];
-    line.generation = ++generation_;
+    line.created = clock;
   }
 
   // software

@@ -50,7 +50,7 @@ struct Line {
   bool valid = false;
   uint32_t slot = 0;
   uint32_t version = 0;
-  uint64_t generation = 0;
+  uint64_t created = 0;
 };
 
 struct Miss {
@@ -215,7 +215,6 @@ class ScrubEnv {
   std::vector<std::vector<uint64_t>> l1_swept_;
   std::deque<ExpectedInvalidate> expected_;
   std::deque<SliceStep> steps_;
-  uint64_t generation_ = 0;
   uint32_t epoch_ = 0;
 
   // slice sweep handshake and passes
