@@ -123,11 +123,12 @@ throughput-scrub    A surface of another slot is read into every L1 and bumped b
 Run                Result                Figure
 ================== ===================== ==================================================================
 partition-rewrite  pass                  80 writes under load, 8 into stereo mode, no line of a working set lost in the three checks
+wrap-traffic       pass                  7 holds, worst 6,143 clocks (bound with miss return 8,361), the wrap onto the first version held 2,592 clocks with COMMIT_HELD read as 1, 299 bumps not held
 throughput-scrub   known failure         4.000 lookups per clock on every L1, no pass run, the old version of the other slot still hits
 every other test   known failure         no write is held (B 9 or 10 clocks after W), and old lines hit after their version returns
 ================== ===================== ==================================================================
 
-These results are from the design without ``ctc_scrubber``, whose sweep ports are tied off, so no hold has been measured yet.
+The wrap-traffic result is from the design with ``ctc_scrubber``. The other results are from the design without it, whose sweep ports were tied off.
 
 The bound checker of ``ctc_l2_tag``, compiled into the top build, judges each install against the mask that the tag pipeline computed two clocks before its write from the ``cfg_*`` vectors it receives. It does not check that those vectors follow a register write within the 8 clocks that the interface specification allows, which partition-rewrite covers only through the lines that survive.
 
@@ -528,7 +529,22 @@ rate        SCRUB_RATE 1, 16, 100 and 256 without aliasing writes, a pass comple
 reset       Eight resets, every second one while a write is held (at least two), each followed by a version write in the first enabled clock.
 =========== ==================================================================================================
 
-The testbench has not yet run against ``ctc_scrubber``. Until ``rtl/scrub/ctc_scrubber.v`` is on the branch the target cannot build. It then prints that the file is missing and fails, and ``dv/known_failures.txt`` names ``test-scrub`` so that CI reports it as a known failure. When the scrubber lands, the target runs both builds, and a listed target that passes counts as failed.
+Results
+~~~~~~~
+
+Each run is listed in ``dv/known_failures.txt`` by its own name when it fails, so ``test-scrub`` passes while the runs that pass keep passing.
+
+============= ======= ============== ====================================================================================
+Run           Small   Shipped        Figure or first failure
+============= ======= ============== ====================================================================================
+init          pass    pass           4 first commits, none held
+alias         fail    fail           A held write is released once its version leaves the interval, before the interval is ``c`` alone (shipped: slot 1023 version 112 at clock 42421, L1 0 line 160 still holds 110)
+wrap          pass    pass           768 commits and 3 holds at the shipped size, worst hold 6,136 clocks
+stalls        fail    fail           ``pass_bound`` and ``hold_bound`` of the bound checker count clocks in which a slice refuses a step
+epochs        pass    pass           14 holds at the shipped size, worst 12,883 clocks with misses of 12,000 clocks outstanding
+rate          fail    pass           Small: the release of the alias run (slot 0 version 1 at clock 60235, L1 0 line 0 still holds 4)
+reset         fail    fail           ``epoch_flips_on_hold`` and ``l1_answer_next_clock`` of the bound checker take ``$past`` from before a reset of one clock
+============= ======= ============== ====================================================================================
 
 Known failures
 --------------
