@@ -258,32 +258,39 @@ void ScrubEnv::on_commit_read(uint64_t clock) {
   }
   bool real_hold = held_ && clock - held_since_ > kCheckLimit;
   if (pending_must_hold_ || real_hold) {
-    // released only once the interval is the current version alone and the old misses are back
-    for (int k = 0; k < kL1s; k++) {
-      for (int i = 0; i < kL1Lines; i++) {
-        const Line& line = l1_lines_[k][i];
-        if (line.valid && line.slot == slot && line.version != now_current) {
-          fail(what + " released while L1 " + std::to_string(k) + " line " + std::to_string(i) + " holds version " +
-               std::to_string(line.version) + " (allocated at clock " + std::to_string(line.created) +
-               ", last swept at clock " + std::to_string(l1_swept_[k][i]) + ")");
-          return;
+    // released only once the write no longer aliases under an oldest version that the passes
+    // allow and that covers every resident line, and the old misses are back
+    bool clear = false;
+    for (uint32_t oldest : versions_between(slot, horizon(slot, 2), clock)) {
+      if (in_interval(version, oldest, now_current)) continue;
+      bool covers = true;
+      for (int k = 0; k < kL1s && covers; k++) {
+        for (const Line& line : l1_lines_[k]) {
+          if (line.valid && line.slot == slot && !in_interval(line.version, oldest, now_current)) covers = false;
         }
       }
+      for (int p = 0; p < kSlices && covers; p++) {
+        for (const auto* lines : {&l2_lines_[p], &meta_lines_[p]}) {
+          for (const Line& line : *lines) {
+            if (line.valid && line.slot == slot && !in_interval(line.version, oldest, now_current)) covers = false;
+          }
+        }
+      }
+      if (covers) {
+        clear = true;
+        break;
+      }
+    }
+    if (!clear) {
+      fail(what + " released while it still aliases every oldest version that the passes allow");
+      return;
+    }
+    for (int k = 0; k < kL1s; k++) {
       for (const Miss& miss : misses_[k]) {
         if (miss.allocated < held_since_) {
           fail(what + " released while L1 " + std::to_string(k) + " has a miss from clock " +
                std::to_string(miss.allocated) + " outstanding, held since " + std::to_string(held_since_));
           return;
-        }
-      }
-    }
-    for (int p = 0; p < kSlices; p++) {
-      for (const auto* lines : {&l2_lines_[p], &meta_lines_[p]}) {
-        for (const Line& line : *lines) {
-          if (line.valid && line.slot == slot && line.version != now_current) {
-            fail(what + " released while slice " + std::to_string(p) + " holds version " + std::to_string(line.version));
-            return;
-          }
         }
       }
     }
