@@ -36,8 +36,7 @@ Bank RAMs          8 x 64 x 512                 Sector data, index ``{bank, half
 Miss map           32 x 9                       Line and half of each miss ID
 Sector state       512 x 2                      Done and error per ``{line, half}``
 Reorder queue      64 x 44                      Lane valid, descriptor error, half, line
-Head register      1 quad + 3 bits per lane     Copy of the oldest queue entry, pending,
-                                                done and error bits of each lane
+Head register      1 quad + pending mask        Copy of the oldest queue entry
 Pass register      1 read pass                  Per-RAM enable and row, lane routing
 Data stage         1 read pass                  Lane routing for the bank outputs
 Response slots     2 x (2048 + 8)               Assembled quads, head drives ``m_tex_rsp``
@@ -56,9 +55,8 @@ Write       The fill register writes its bank half, sets the sector done (and er
 Push        ``rob_push`` writes the queue entry at the tail.
 Head        The oldest entry is copied into the head register. The next entry is fetched
             while the head is consumed, so the head changes every clock.
-Issue       When every pending lane is done, the lanes of one read pass are chosen and
-            moved into the pass register. The done and error bits of the head lanes are
-            flops, looked up in the clock before (see Hazards).
+Issue       Each pending lane looks up its sector state. When every pending lane is done,
+            the lanes of one read pass are chosen and moved into the pass register.
 Read        The pass register drives the bank RAMs. On the last pass ``retire`` is
             registered for the following clock.
 Data        Bank outputs are routed to lanes and written into the open response slot. The
@@ -83,7 +81,6 @@ Hazards
 
 * A fill and a read pass that need the same bank half in one clock are resolved in favour of the fill, and the pass waits one clock. Fills are never stalled.
 * The sector state is set at the edge that writes the bank, so a lane found ready is read at least one clock after its data landed and the response carries the filled data.
-* The head lanes' done and error bits are registered from a lookup of the quad that will be head in the next clock (the fetched entry when the head is replaced, else the head itself), so the 512-to-1 sector multiplexers end at flops and issue starts from them. The fill written in the lookup clock is compared with each lane and counts as landed, because its state bit is set only at that clock's edge. A lane therefore becomes ready in the same clock as with a direct lookup. The registered bits cannot go stale, because the lines of queued quads are never reallocated.
 * ``line_alloc`` and a fill of the same line in one clock leave both sectors not done, because the reallocation is newer than the fill.
 * ``retire`` is sent only after the last pass has read the banks. The tag unit can then reallocate the line and a new fill can overwrite the row without changing the response, whose data is already in the bank outputs or in a response slot.
 

@@ -13,13 +13,9 @@ module ctc_l1_data_rob (
     input  wire [`CTC_LANES*`CTC_L1_LINE_IDX_W-1:0] rob_push_lane_line,
     input  wire [                   `CTC_LANES-1:0] rob_push_lane_half,
 
-    // sector state, indexed by {line, half}, and the fill that sets it at the end of this clock
-    input wire [   2*`CTC_L1_LINES-1:0] sector_done,
-    input wire [   2*`CTC_L1_LINES-1:0] sector_error,
-    input wire                          fill_valid,
-    input wire [`CTC_L1_LINE_IDX_W-1:0] fill_line,
-    input wire                          fill_half,
-    input wire                          fill_error,
+    // sector state, indexed by {line, half}
+    input wire [2*`CTC_L1_LINES-1:0] sector_done,
+    input wire [2*`CTC_L1_LINES-1:0] sector_error,
 
     // bank half written by a fill in this clock
     input wire                                      write_valid,
@@ -76,8 +72,6 @@ module ctc_l1_data_rob (
   reg [LANES-1:0] head_half_reg;
   reg [LANES*LINE_W-1:0] head_line_reg;
   reg [LANES-1:0] head_pending_reg;
-  reg [LANES-1:0] head_done_reg;
-  reg [LANES-1:0] head_sector_error_reg;
 
   // read pass
   reg pass_valid_reg;
@@ -105,6 +99,8 @@ module ctc_l1_data_rob (
   wire [ENTRY_W-1:0] fetch_entry = entry_reg[fetch_ptr];
   wire fetch_available = count_reg > {{(COUNT_W - 1) {1'b0}}, head_valid_reg};
 
+  reg [LANES-1:0] lane_done;
+  reg [LANES-1:0] lane_sector_error;
   reg [LANES*RAM_W-1:0] lane_ram;
   reg [LANES*ROW_W-1:0] lane_row;
   reg [LANES-1:0] lane_go;
@@ -116,34 +112,13 @@ module ctc_l1_data_rob (
   integer other;
   integer ram;
 
-  // Sector state of the head lanes, looked up a clock ahead for the quad that is head next,
-  // so issue starts from flops. The fill of this clock is added, because its state bit is
-  // set only at the edge. Queued lines are never reallocated, so a bit seen set stays set.
-  reg [LINE_W:0] head_index;
-  reg [LINE_W:0] fetch_index;
-  reg [LANES-1:0] head_lookup_done;
-  reg [LANES-1:0] head_lookup_error;
-  reg [LANES-1:0] fetch_lookup_done;
-  reg [LANES-1:0] fetch_lookup_error;
-  wire [LINE_W:0] fill_index = {fill_line, fill_half};
-
+  // lane lookup
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      head_index = {head_line_reg[lane*LINE_W+:LINE_W], head_half_reg[lane]};
-      fetch_index = {fetch_entry[LINE_LSB+lane*LINE_W+:LINE_W], fetch_entry[HALF_LSB+lane]};
-      head_lookup_done[lane] = sector_done[head_index] || (fill_valid && fill_index == head_index);
-      head_lookup_error[lane] = (fill_valid && fill_index == head_index) ? fill_error :
-          sector_error[head_index];
-      fetch_lookup_done[lane] = sector_done[fetch_index] ||
-          (fill_valid && fill_index == fetch_index);
-      fetch_lookup_error[lane] = (fill_valid && fill_index == fetch_index) ? fill_error :
-          sector_error[fetch_index];
-    end
-  end
-
-  // lane banks and rows
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lane_done[lane] = sector_done[{head_line_reg[lane*LINE_W+:LINE_W], head_half_reg[lane]}];
+      lane_sector_error[lane] = sector_error[{
+        head_line_reg[lane*LINE_W+:LINE_W], head_half_reg[lane]
+      }];
       lane_ram[lane*RAM_W+:RAM_W] = {
         head_line_reg[lane*LINE_W+ROW_W+:LINE_W-ROW_W], head_half_reg[lane]
       };
@@ -184,7 +159,7 @@ module ctc_l1_data_rob (
   // issue
   wire [LANES-1:0] head_ref = head_lane_valid_reg & ~head_lane_error_reg;
   wire [LANES-1:0] head_remaining = head_pending_reg & ~lane_go;
-  wire head_ready = &(head_done_reg | ~head_pending_reg);
+  wire head_ready = &(lane_done | ~head_pending_reg);
   wire write_conflict = write_valid && pass_ram_enable_reg[write_ram];
   wire pass_fire = pass_valid_reg && !write_conflict && read_room;
   wire issue = head_valid_reg && head_ready && (!pass_valid_reg || pass_fire);
@@ -249,19 +224,6 @@ module ctc_l1_data_rob (
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      head_done_reg         <= {LANES{1'b0}};
-      head_sector_error_reg <= {LANES{1'b0}};
-    end else if (load) begin
-      head_done_reg         <= fetch_lookup_done;
-      head_sector_error_reg <= fetch_lookup_error;
-    end else begin
-      head_done_reg         <= head_lookup_done;
-      head_sector_error_reg <= head_lookup_error;
-    end
-  end
-
   // read pass
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -282,7 +244,7 @@ module ctc_l1_data_rob (
       pass_go_reg         <= lane_go;
       pass_lane_ram_reg   <= lane_ram;
       pass_lane_valid_reg <= head_lane_valid_reg;
-      pass_lane_error_reg <= head_lane_error_reg | (head_ref & head_sector_error_reg);
+      pass_lane_error_reg <= head_lane_error_reg | (head_ref & lane_sector_error);
       pass_ref_reg        <= head_ref;
       pass_line_reg       <= head_line_reg;
       pass_ram_row_reg    <= ram_row;
