@@ -221,7 +221,7 @@ Every slice keeps a version shadow of all slots, updated by each commit before i
 Version reuse
 ~~~~~~~~~~~~~
 
-Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. After reset no line of a slot can be resident until its first commit, so the first commit of a slot sets both ``o`` and ``c`` to the committed version, and later commits change ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld, and the AXI4-Lite write channel takes at most two further address and data transfers, which wait behind it, until ``n`` no longer lies in the interval, which is the case at the latest when the interval has shrunk to ``c`` alone, and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. At full scrub rate a pass takes at most 4,096 clocks, so a held write is answered at most 8,192 clocks after it is held, plus the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
+Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. After reset no line of a slot can be resident until its first commit, so the first commit of a slot sets both ``o`` and ``c`` to the committed version, and later commits change ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld, and the AXI4-Lite write channel takes at most two further address and data transfers, which wait behind it, until the interval has shrunk to ``c`` alone and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. At full scrub rate a pass takes at most 4,096 clocks, so a held write is answered at most 8,192 clocks after it is held, plus the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
 
 Every VERSION write with ``wstrb[0]`` set is checked against ``o`` and ``c`` before it commits. The check holds the write for two to four clocks, and ``STATUS.COMMIT_HELD`` reads 1 during them even when the write does not alias. A VERSION write with ``wstrb[0]`` clear keeps the version and is never held.
 

@@ -4,23 +4,29 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 
 ```
  s_axil --> ctc_ctrl --> ctc_desc_table --commit broadcast--> L1 descriptor caches, slice version shadows
+                              |  ^ commit hold
+                         ctc_scrubber --sweep--> L1 tags, L2 tags, metadata tags
  tex k  --> ctc_l1 (tag, miss table, data banks, 64-quad reorder queue) --> tex k response     k = 0..7
                |  ^
                v  |
            ctc_xbar   8x4 requests (per-context DWRR), 4x8 sector fills
                |  ^
                v  |
-           ctc_l2_slice: ctc_l2_tag <-> ctc_mshr <-> ctc_mem_port <--> m_axi p               p = 0..3
+           ctc_l2_slice: ctc_l2_tag <-> ctc_mshr <-> ctc_meta_cache
+                                           ^
+                              ctc_decomp <-+- fill storage <-- ctc_mem_port <--> m_axi p      p = 0..3
 ```
 
 ## Features
 
-- Eight L1s of 32 KiB: four tag banks chosen by Morton-tiled address bits, 16 sets by 4 ways per bank, 128-byte lines of two sectors, a 16-entry descriptor cache, hit under miss with 32 outstanding sector misses, and a 64-quad reorder queue that returns quads in request order.
+- Eight L1s of 32 KiB: four tag banks chosen by Morton-tiled address bits, 16 sets by 4 ways per bank, 128-byte lines of two sectors, a 16-entry descriptor cache, hit under miss with 32 outstanding sector misses, and a 64-quad reorder queue that returns quads in request order. The L1 number is a strapped input, so the eight L1s are one module.
 - An 8x4 crossbar with hashed slice selection, per-context queues and deficit-weighted round robin, and a 4x8 fill network.
 - Four L2 slices of 256 KiB, 16 ways, with a version check on every hit, stale lines evicted first, SRRIP within each context's allocation mask, and write forwarding over the whole tag pipeline.
 - 64 MSHR entries per slice with merging across L1s and across the two lines of a tile, per-context quotas and reserved floors, per-context retry stores, and fill storage addressed by read ID so that interleaved AXI4 returns are accepted.
-- An AXI4 read master per slice with 64 IDs, an outstanding-beat cap, per-context DWRR charged in beats and token buckets. SLVERR and DECERR answer every waiting request with an error and install nothing.
+- Compression on fill: an 8 KiB metadata cache per slice (16 sets by 16 ways, allocated under the way masks and partition mode), metadata and tile reads under one ID on a metadata miss, and a decompressor that expands one 64-byte sector per clock in three clocks for constant, coded and raw tiles.
+- An AXI4 read master per slice with 64 IDs, an outstanding-beat cap with a part reserved for contexts that have an MSHR floor, per-context DWRR charged in beats and token buckets. SLVERR and DECERR answer every waiting request with an error and install nothing.
 - Descriptors staged and committed atomically by the version write, whose acknowledge is the ordering point. Outdated requests never hit, merge or install.
+- A version scrubber that tracks the oldest resident version of every slot, sweeps every L1, L2 and metadata tag in the background, and holds a version write that would alias a resident line until the sweep has passed.
 - Run-time partitioning (shared, way-partitioned, stereo), weights, quotas, floors and token buckets, per-context statistics and an error interrupt.
 
 ## Layout
@@ -29,10 +35,11 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 |---|---|
 | `rtl/` | RTL by unit, `rtl/include/ctc_defs.vh`, and one `.f` file list per build (`rtl/ctc_top.f` is the shipped build) |
 | `dv/` | Bound checkers (`dv/checkers`), unit and top-level testbenches, the C++ reference model (`dv/model`), the mutation table (`dv/mutants`), known failures (`dv/known_failures.txt`) |
-| `doc/` | `interface.rst` (ports, registers, contract), `architecture.rst` with the unit manuals, `design_review.rst`, `verification.rst`, `protocol_models.rst`, `mutants.rst` |
+| `doc/` | `interface.rst` (ports, registers, contract), `architecture.rst` with the unit manuals, `design_review.rst`, `verification.rst`, `protocol_models.rst`, `formal.rst`, `mutants.rst`, `synthesis.rst` |
 | `sw/ctc_regs.h` | Register header |
 | `model/` | Murphi protocol models |
-| `syn/` | Elaboration script, ASAP7 synthesis configuration and constraints |
+| `formal/` | SymbiYosys jobs and their property wrappers |
+| `syn/` | Elaboration script, ASAP7 synthesis configuration, constraints and timing report script |
 | `scripts/mutants/` | Mutant draw and run scripts |
 
 ## Build and test
@@ -50,7 +57,8 @@ make lint elab test mutants
 | `test` | Every unit and top-level testbench, with assertions on, fixed seeds, backpressure and resets under traffic |
 | `mutants` | Plants each one-line fault of `dv/mutants/mutants.tsv` in a copy of the RTL and runs the test named for it |
 | `model` | Runs the Murphi protocol models (needs the Debian package `rumur`); outside CI |
-| `synth`, `synth-unit UNIT=<top>` | ASAP7 synthesis and a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, results in `doc/synthesis.rst` |
+| `formal` | Runs the SymbiYosys jobs of `formal/` (`doc/formal.rst`); outside CI |
+| `synth`, `synth-unit UNIT=<top>`, `synth-place UNIT=<top>` | ASAP7 synthesis, and placement for a unit, with a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, results in `doc/synthesis.rst` |
 
 The tools expected on the machine are Verilator 5.052, slang, Yosys with `read_slang`, Verible, eqy and g++. `.ci/run` installs the Debian build packages it needs and fails when one of these tools is missing.
 
