@@ -43,7 +43,7 @@ module ctc_mem_port_chk #(
     input [        NUM_CTX-1:0] floored,
     input                       reserve_on,
     input [`CTC_BEAT_CAP_W-1:0] reserve,
-    input [`CTC_BEAT_CAP_W-1:0] share_limit
+    input [`CTC_BEAT_CAP_W-1:0] part          [NUM_CTX]
 );
 
   localparam int NUM_ID = 1 << `CTC_AXI_ID_W;
@@ -177,29 +177,47 @@ module ctc_mem_port_chk #(
   int id_ctx[NUM_ID];
   int ctx_beats[NUM_CTX];
   int issue_cost;
-  int floored_beats;
-  int shared_beats;
+  int issue_beats;
+  int issue_part;
+  int held_beats;
+  int part_sum;
+  int parts_settled;
+  logic parts_same;
+  logic [`CTC_BEAT_CAP_W-1:0] part_previous[NUM_CTX];
+  logic [`CTC_BEAT_CAP_W-1:0] cap_previous;
 
   always_comb begin
     issue_cost = 0;
-    floored_beats = 0;
-    shared_beats = 0;
+    issue_beats = 0;
+    issue_part = 0;
+    held_beats = 0;
+    part_sum = 0;
+    parts_same = (cfg_beat_cap == cap_previous);
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (issue_grant[c]) issue_cost = int'(queue_cost[c*COST_W+:COST_W]);
-      if (floored[c]) floored_beats += ctx_beats[c];
-      else shared_beats += ctx_beats[c];
+      if (part[c] != part_previous[c]) parts_same = 1'b0;
+      if (issue_grant[c]) begin
+        issue_cost  = int'(queue_cost[c*COST_W+:COST_W]);
+        issue_beats = ctx_beats[c];
+        issue_part  = int'(part[c]);
+      end
+      held_beats += (ctx_beats[c] > int'(part[c])) ? ctx_beats[c] : int'(part[c]);
+      part_sum += int'(part[c]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_CTX; c++) ctx_beats[c] <= 0;
+      parts_settled <= 0;
     end else begin
       if (s_rd_valid) id_ctx[s_rd_id] <= int'(s_rd_ctx);
+      cap_previous <= cfg_beat_cap;
       for (int c = 0; c < NUM_CTX; c++) begin
+        part_previous[c] <= part[c];
         ctx_beats[c] <= ctx_beats[c] + ((issue && issue_grant[c]) ? int'(queue_cost[c*COST_W+:COST_W]) : 0) -
             ((r_fire && (id_ctx[m_axi_rid] == c)) ? 1 : 0);
       end
+      parts_settled <= parts_same ? ((parts_settled < 4) ? parts_settled + 1 : 4) : 0;
     end
   end
 
@@ -213,19 +231,17 @@ module ctc_mem_port_chk #(
   bypass_floored :
   assert property (bypass_issue |-> (issue_grant & ~floored) == '0);
 
-  // the reserve and the share of contexts without a floor, checked while the floors are settled
-  bypass_within_reserve :
-  assert property (bypass_issue && $stable(
-      floored
-  ) |-> floored_beats + issue_cost <= int'(reserve));
-  share_within_limit :
-  assert property (main_issue && reserve_on && ((issue_grant & floored) == '0) && $stable(
-      floored
-  ) && $stable(
-      share_limit
-  ) |-> shared_beats + issue_cost <= int'(share_limit));
-  share_holds_burst :
-  assert property (reserve_on |-> int'(share_limit) >= TILE_BEATS);
+  // a reserve pick stays inside its own part, and a grant in the round never takes beats that a context's
+  // unused part holds, checked once the parts and the cap have been settled for four clocks
+  bypass_within_part :
+  assert property (bypass_issue && (parts_settled == 4) |-> issue_beats + issue_cost <= issue_part);
+  round_outside_parts :
+  assert property (main_issue && reserve_on && (parts_settled == 4) |->
+                   held_beats + issue_cost <= int'(cfg_beat_cap));
+  parts_within_reserve :
+  assert property (part_sum <= int'(reserve));
+  reserve_holds_burst :
+  assert property (reserve_on && (parts_settled == 4) |-> int'(reserve) + TILE_BEATS <= int'(cfg_beat_cap));
   context_count_positive :
   assert property (r_fire |-> ctx_beats[id_ctx[m_axi_rid]] > 0);
 
@@ -280,7 +296,7 @@ bind ctc_mem_port ctc_mem_port_chk #(
     .issue_grant   (issue_grant),
     .queue_cost    (queue_cost),
     .floored       (floored_reg),
-    .reserve_on    (reserve_on_reg),
+    .reserve_on    (reserve_reg != '0),
     .reserve       (reserve_reg),
-    .share_limit   (share_limit_reg)
+    .part          (part_reg)
 );

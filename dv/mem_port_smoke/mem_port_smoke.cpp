@@ -432,10 +432,12 @@ static bool drain(PortBench& port, uint64_t limit) {
 }
 
 // share of beats between two saturated contexts
-static void fairness(PortBench& port, Tally& tally, int weight0, int weight1) {
+static void fairness(PortBench& port, Tally& tally, int weight0, int weight1, int floor1 = 0, int beat_cap = 256) {
   Setup setup;
   setup.weight[0] = weight0;
   setup.weight[1] = weight1;
+  setup.floor[1] = floor1;
+  setup.beat_cap = beat_cap;
   for (int c = 0; c < kCtx; c++) setup.ctx_rate[c] = 0.0;
   setup.ctx_rate[0] = 1.0;
   setup.ctx_rate[1] = 1.0;
@@ -454,10 +456,11 @@ static void fairness(PortBench& port, Tally& tally, int weight0, int weight1) {
   double want0 = static_cast<double>(weight0) / (weight0 + weight1);
   double rate = (beats0 + beats1) / static_cast<double>(port.window());
   std::string name = "weights " + std::to_string(weight0) + ":" + std::to_string(weight1);
+  if (floor1) name += ", context 1 floor " + std::to_string(floor1) + ", cap " + std::to_string(beat_cap);
   tally.record(name + " beats within 5% of shares",
                ok && std::fabs(share0 - want0) <= 0.05 * want0 && std::fabs((1 - share0) - (1 - want0)) <= 0.05 * (1 - want0),
                "share " + std::to_string(share0) + " expected " + std::to_string(want0) + " " + port.take_error());
-  tally.record(name + " port saturated", rate >= 0.9, "beats per clock " + std::to_string(rate));
+  tally.record(name + " port saturated", floor1 || rate >= 0.9, "beats per clock " + std::to_string(rate));
   std::printf("%s: context 0 share %.4f (expected %.4f), %.3f beats per clock, peak outstanding %d\n", name.c_str(),
               share0, want0, rate, port.max_bus_beats());
 }
@@ -507,40 +510,49 @@ int main(int argc, char** argv) {
 
   // a light context with a floor beside a saturated one, without and with its floor
   {
-    uint64_t longest[2] = {};
-    int peaks[2] = {};
-    for (int floored = 0; floored < 2; floored++) {
+    uint64_t longest[3] = {};
+    int peaks[3] = {};
+    for (int floored = 0; floored < 3; floored++) {
       Setup setup;
       for (int c = 0; c < kCtx; c++) setup.ctx_rate[c] = 0.0;
       setup.ctx_rate[0] = 0.02;
       setup.ctx_rate[1] = 1.0;
       setup.floor[0] = floored ? 16 : 0;
+      // with the streamer floored too, the light context owns 32 * 16 / 17 beats of the reserve, rounded to 30
+      setup.floor[1] = floored == 2 ? 1 : 0;
       setup.beat_cap = 128;
       setup.raw_only = true;
-      setup.watch_beats = 32;
+      setup.watch_beats = floored == 2 ? 30 : 32;
       setup.id_first[0] = 0;
       setup.id_last[0] = 15;
       setup.id_first[1] = 16;
       setup.id_last[1] = 63;
       port.configure(setup);
       bool ok = port.reset(3, 0);
-      ok = ok && run_for(port, 30000, true) && drain(port, 5000);
+      ok = ok && run_for(port, floored == 2 ? 40000 : 30000, true) && drain(port, 5000);
       const std::vector<uint64_t>& waits = port.issue_waits(0);
       for (uint64_t wait : waits) longest[floored] = std::max(longest[floored], wait);
       peaks[floored] = port.ctx_bus_peak(1);
-      std::string name = floored ? "with a floor" : "without a floor";
+      std::string name = floored == 2 ? "with a floor beside a floored stream" : floored ? "with a floor" : "without a floor";
+      std::string within = std::to_string(setup.watch_beats);
       tally.record("light context " + name + " delivered", ok && waits.size() >= 100,
-                   std::to_string(waits.size()) + " reads within 32 beats " + port.take_error());
-      std::printf("light context %s: %zu reads within 32 beats, longest wait for the bus %llu clocks, saturated "
+                   std::to_string(waits.size()) + " reads within " + within + " beats " + port.take_error());
+      std::printf("light context %s: %zu reads within %s beats, longest wait for the bus %llu clocks, saturated "
                   "context peak %d beats\n",
-                  name.c_str(), waits.size(), static_cast<unsigned long long>(longest[floored]), peaks[floored]);
+                  name.c_str(), waits.size(), within.c_str(), static_cast<unsigned long long>(longest[floored]),
+                  peaks[floored]);
     }
     // a quarter of 128 is held back, and a read that fits the reserve waits only for the read address register
     tally.record("saturated context held to 96 beats beside a floor", peaks[1] <= 96 && peaks[0] > 96,
                  "peaks " + std::to_string(peaks[0]) + " and " + std::to_string(peaks[1]));
     tally.record("floored context never waits for the cap", longest[1] <= 4,
                  "longest wait " + std::to_string(longest[1]) + " clocks");
+    tally.record("floored stream leaves the light context its part", longest[2] <= 4 && peaks[2] <= 98,
+                 "longest wait " + std::to_string(longest[2]) + " clocks, stream peak " + std::to_string(peaks[2]));
   }
+
+  // the floored context has the lower weight, so its reserve picks are charged to its deficit
+  fairness(port, tally, 3, 1, 1, 128);
 
   // token bucket at a quarter beat per clock, reset arriving in mid-traffic
   {

@@ -5,7 +5,9 @@ module ctc_dwrr_arb #(
     parameter COST_W    = 4,
     parameter QUANTUM   = 8,
     parameter MAX_COST  = 8,
-    parameter DEFICIT_W = 7
+    parameter DEFICIT_W = 7,
+    parameter DEBT_MAX  = 0,
+    parameter DEBT_W    = 1
 ) (
     input                       clk,
     input                       rst_n,
@@ -13,16 +15,21 @@ module ctc_dwrr_arb #(
     input      [N*WEIGHT_W-1:0] weight,
     input      [  N*COST_W-1:0] cost,
     input                       advance,
+    input                       charge,
+    input      [         N-1:0] charge_grant,
+    input      [  N*DEBT_W-1:0] debt_limit,
     output reg [         N-1:0] grant,
     output reg [     IDX_W-1:0] grant_idx,
-    output                      grant_valid
+    output                      grant_valid,
+    output                      grant_paid,
+    output reg [         N-1:0] debt_ok
 );
 
+  localparam SIGNED_W = ((DEFICIT_W > DEBT_W) ? DEFICIT_W : DEBT_W) + 2;
   localparam [31:0] LARGEST_DEFICIT = QUANTUM * ((1 << WEIGHT_W) - 1) + MAX_COST - 1;
-  localparam [31:0] QUANTUM_WORD = QUANTUM;
-  localparam [31:0] MAX_COST_WORD = MAX_COST;
-  localparam [DEFICIT_W-1:0] QUANTUM_D = QUANTUM_WORD[DEFICIT_W-1:0];
-  localparam [DEFICIT_W-1:0] MAX_COST_D = MAX_COST_WORD[DEFICIT_W-1:0];
+  localparam signed [SIGNED_W-1:0] QUANTUM_S = QUANTUM;
+  localparam signed [SIGNED_W-1:0] MAX_COST_S = MAX_COST;
+  localparam signed [SIGNED_W-1:0] ZERO_S = 0;
 
   // elaboration checks
   generate
@@ -38,23 +45,33 @@ module ctc_dwrr_arb #(
     if (LARGEST_DEFICIT >= (1 << DEFICIT_W)) begin : g_deficit_check
       ctc_dwrr_arb_deficit_too_narrow u_error ();
     end
+    if (DEBT_MAX >= (1 << DEBT_W)) begin : g_debt_check
+      ctc_dwrr_arb_debt_too_narrow u_error ();
+    end
   endgenerate
 
   reg [IDX_W-1:0] pointer_reg;
-  reg [DEFICIT_W-1:0] deficit_reg[0:N-1];
+  reg signed [SIGNED_W-1:0] deficit_reg[0:N-1];
 
   reg [N-1:0] afford;
-  reg [DEFICIT_W-1:0] stay_value[0:N-1];
-  reg [DEFICIT_W-1:0] arrive_value[0:N-1];
+  reg [N-1:0] arrive_afford;
+  reg signed [SIGNED_W-1:0] credit[0:N-1];
+  reg signed [SIGNED_W-1:0] cost_value[0:N-1];
+  reg signed [SIGNED_W-1:0] stay_value[0:N-1];
+  reg signed [SIGNED_W-1:0] arrive_value[0:N-1];
+  reg signed [SIGNED_W-1:0] repaid_value[0:N-1];
   reg [WEIGHT_W-1:0] weight_one;
-  reg [DEFICIT_W-1:0] weight_wide;
-  reg [DEFICIT_W-1:0] cost_one;
-  reg [DEFICIT_W-1:0] credit;
+  reg signed [SIGNED_W-1:0] quantum;
+  reg signed [SIGNED_W-1:0] limit_one;
+  reg signed [SIGNED_W-1:0] refilled;
   reg [N-1:0] pointer_onehot;
   reg [N-1:0] upper_mask;
+  reg [N-1:0] lower_mask;
+  reg [N-1:0] skipped;
   reg [N-1:0] upper_req;
   reg [N-1:0] pick_req;
   reg [N-1:0] next_grant;
+  reg [IDX_W-1:0] next_idx;
   reg stay;
   integer i;
 
@@ -67,14 +84,21 @@ module ctc_dwrr_arb #(
       if (weight_one == {WEIGHT_W{1'b0}}) begin
         weight_one = {{(WEIGHT_W - 1) {1'b0}}, 1'b1};
       end
-      weight_wide = {DEFICIT_W{1'b0}};
-      weight_wide[WEIGHT_W-1:0] = weight_one;
-      cost_one = {DEFICIT_W{1'b0}};
-      cost_one[COST_W-1:0] = cost[i*COST_W+:COST_W];
-      credit = (deficit_reg[i] >= MAX_COST_D) ? deficit_reg[i] : deficit_reg[i] + weight_wide * QUANTUM_D;
-      afford[i] = (deficit_reg[i] >= cost_one);
-      stay_value[i] = deficit_reg[i] - cost_one;
-      arrive_value[i] = credit - cost_one;
+      quantum = {SIGNED_W{1'b0}};
+      quantum[WEIGHT_W-1:0] = weight_one;
+      quantum = quantum * QUANTUM_S;
+      cost_value[i] = {SIGNED_W{1'b0}};
+      cost_value[i][COST_W-1:0] = cost[i*COST_W+:COST_W];
+      limit_one = {SIGNED_W{1'b0}};
+      limit_one[DEBT_W-1:0] = debt_limit[i*DEBT_W+:DEBT_W];
+      refilled = deficit_reg[i] + quantum;
+      credit[i] = (deficit_reg[i] >= MAX_COST_S) ? deficit_reg[i] : refilled;
+      afford[i] = (deficit_reg[i] >= cost_value[i]);
+      arrive_afford[i] = (credit[i] >= cost_value[i]);
+      stay_value[i] = deficit_reg[i] - cost_value[i];
+      arrive_value[i] = credit[i] - cost_value[i];
+      repaid_value[i] = (refilled > ZERO_S) ? ZERO_S : refilled;
+      debt_ok[i] = (stay_value[i] + limit_one >= ZERO_S);
     end
   end
 
@@ -93,28 +117,71 @@ module ctc_dwrr_arb #(
 
   always @(*) begin
     grant_idx = {IDX_W{1'b0}};
+    next_idx  = {IDX_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       if (grant[i]) begin
         grant_idx = grant_idx | i[IDX_W-1:0];
       end
+      if (next_grant[i]) begin
+        next_idx = next_idx | i[IDX_W-1:0];
+      end
+    end
+  end
+
+  // requesters passed over on the way to the next one, circularly after the pointer
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      lower_mask[i] = (i[IDX_W-1:0] < next_idx);
+    end
+    if (next_idx > pointer_reg) begin
+      skipped = upper_mask & lower_mask;
+    end else begin
+      skipped = upper_mask | lower_mask;
     end
   end
 
   assign grant_valid = |req;
 
+  // an arrival that cannot pay for its head even with a new quantum is a visit without a grant. It
+  // only repays debt left by charges from outside the round.
+  wire arrival = grant_valid && !stay;
+  wire repay_visit = arrival && !(|(next_grant & arrive_afford));
+  wire moved = (advance && arrival) || repay_visit;
+
+  assign grant_paid = grant_valid && !repay_visit;
+
   // pointer and deficits
+  // a requester that is passed over while idle gets its quantum toward any debt, never beyond zero.
+  reg signed [SIGNED_W-1:0] deficit_next[0:N-1];
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      deficit_next[i] = deficit_reg[i];
+      if (grant[i] && advance) begin
+        deficit_next[i] = stay ? stay_value[i] : arrive_value[i];
+      end else if (grant[i] && repay_visit) begin
+        deficit_next[i] = credit[i];
+      end else if (moved && skipped[i] && (deficit_reg[i] < ZERO_S)) begin
+        deficit_next[i] = repaid_value[i];
+      end
+      if (charge && charge_grant[i]) begin
+        deficit_next[i] = deficit_next[i] - cost_value[i];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pointer_reg <= {IDX_W{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
-        deficit_reg[i] <= {DEFICIT_W{1'b0}};
+        deficit_reg[i] <= {SIGNED_W{1'b0}};
       end
-    end else if (advance && grant_valid) begin
-      pointer_reg <= grant_idx;
+    end else begin
+      if (moved) begin
+        pointer_reg <= grant_idx;
+      end
       for (i = 0; i < N; i = i + 1) begin
-        if (grant[i]) begin
-          deficit_reg[i] <= stay ? stay_value[i] : arrive_value[i];
-        end
+        deficit_reg[i] <= deficit_next[i];
       end
     end
   end

@@ -54,6 +54,16 @@ module ctc_mem_port #(
   localparam CAP_W = `CTC_BEAT_CAP_W;
   localparam SUM_W = CAP_W + 3;
   localparam [CAP_W-1:0] MAX_BURST_BEATS = 10'd8;
+  localparam FLOOR_W = `CTC_QUOTA_W;
+  localparam FLOOR_SUM_W = FLOOR_W + 3;
+  localparam RECIPROCAL_SHIFT = 10;
+  localparam RECIPROCAL_W = RECIPROCAL_SHIFT + 1;
+  localparam MAX_FLOOR_SUM = 64;
+  localparam UNIT_W = CAP_W + RECIPROCAL_W;
+  localparam PART_PRODUCT_W = UNIT_W + FLOOR_W;
+  localparam [COST_W:0] TILE_AFTER_META = 5'd9;
+  localparam DEBT_MAX = 255;
+  localparam DEBT_W = 8;
 
   // beats are charged against the deficit, eight per weight unit per round
   localparam BEAT_QUANTUM = 8;
@@ -74,14 +84,17 @@ module ctc_mem_port #(
   wire [  NUM_CTX*CAP_W-1:0] queue_demand;
   wire [        NUM_CTX-1:0] bucket_ok;
   wire [        NUM_CTX-1:0] cap_ok;
-  wire [        NUM_CTX-1:0] share_ok;
-  wire [        NUM_CTX-1:0] reserve_ok;
+  wire [        NUM_CTX-1:0] part_ok;
+  wire [        NUM_CTX-1:0] debt_ok;
+  wire [ NUM_CTX*DEBT_W-1:0] debt_limit;
+  wire                       round_ok;
   wire [        NUM_CTX-1:0] fits;
   wire [        NUM_CTX-1:0] bypass_req;
 
   wire [        NUM_CTX-1:0] grant;
   wire [          CTX_W-1:0] grant_idx;
   wire                       grant_valid;
+  wire                       grant_paid;
   wire [        NUM_CTX-1:0] bypass_grant;
   wire [          CTX_W-1:0] bypass_idx;
   wire                       bypass_valid;
@@ -99,16 +112,12 @@ module ctc_mem_port #(
   reg  [          CAP_W-1:0] outstanding_next;
 
   reg  [        NUM_CTX-1:0] floored_reg;
-  reg                        reserve_on_reg;
   reg  [          CAP_W-1:0] reserve_reg;
-  reg  [          CAP_W-1:0] share_limit_reg;
+  reg  [          CAP_W-1:0] part_reg                                         [0:NUM_CTX-1];
   reg  [          CAP_W-1:0] ctx_beats_reg                                    [0:NUM_CTX-1];
-  reg  [          SUM_W-1:0] reserved_sum_reg;
-  reg  [          SUM_W-1:0] shared_sum_reg;
+  reg  [          SUM_W-1:0] held_sum_reg;
   reg  [         COST_W-1:0] last_cost_reg;
-  reg                        last_floored_reg;
-  wire [            SUM_W:0] reserve_room;
-  wire [            SUM_W:0] share_room;
+  wire [            SUM_W:0] round_room;
 
   // address bits below a beat and length bits above a tile burst are zero by contract, and the bound
   // checker asserts it
@@ -165,15 +174,24 @@ module ctc_mem_port #(
       );
 
       assign queue_data[ctx*ENTRY_W+:ENTRY_W] = head;
-      assign queue_cost[ctx*COST_W+:COST_W] = cost;
-      assign queue_demand[ctx*CAP_W+:CAP_W] = demand_after;
+      assign queue_cost[ctx*COST_W+:COST_W]   = cost;
+      assign queue_demand[ctx*CAP_W+:CAP_W]   = demand_after;
+      // a one-beat read is admitted to the part only with room for the 8-beat tile read that follows a
+      // metadata read under the same id. The tile read is the next head of this queue, so nothing else can
+      // take that room before it.
+      wire one_beat = (head[BURST_W-1:0] == {BURST_W{1'b0}});
+      wire [COST_W:0] admit_cost = one_beat ? TILE_AFTER_META : {1'b0, cost};
+      wire [CAP_W:0] own_demand = {1'b0, ctx_beats_reg[ctx]} + {{(CAP_W - COST_W) {1'b0}}, admit_cost};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CAP_W-1:0] admit_limit = one_beat ? part_reg[ctx] - MAX_BURST_BEATS : part_reg[ctx];
+      /* verilator lint_on UNUSEDSIGNAL */
+
       assign cap_ok[ctx] = (demand <= {1'b0, cfg_beat_cap});
-      assign share_ok[ctx] = !reserve_on_reg || (!share_room[SUM_W] && ({{(SUM_W + 1 - COST_W) {1'b0}}, cost} <= share_room));
-      assign reserve_ok[ctx] = !reserve_room[SUM_W] &&
-          ({{(SUM_W + 1 - COST_W) {1'b0}}, cost} <= reserve_room);
-      assign fits[ctx] = cap_ok[ctx] && (floored_reg[ctx] || share_ok[ctx]);
+      assign part_ok[ctx] = (own_demand <= {1'b0, part_reg[ctx]});
+      assign debt_limit[ctx*DEBT_W+:DEBT_W] = admit_limit[DEBT_W-1:0];
+      assign fits[ctx] = cap_ok[ctx] && round_ok;
       assign bypass_req[ctx] = floored_reg[ctx] && queue_valid[ctx] && bucket_ok[ctx] && cap_ok[ctx] &&
-          reserve_ok[ctx];
+          part_ok[ctx] && debt_ok[ctx];
     end
   endgenerate
 
@@ -185,20 +203,27 @@ module ctc_mem_port #(
       .COST_W   (COST_W),
       .QUANTUM  (BEAT_QUANTUM),
       .MAX_COST (MAX_BURST),
-      .DEFICIT_W(BEAT_DEFICIT_W)
+      .DEFICIT_W(BEAT_DEFICIT_W),
+      .DEBT_MAX (DEBT_MAX),
+      .DEBT_W   (DEBT_W)
   ) u_ctx_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (queue_valid & bucket_ok),
-      .weight     (cfg_weight),
-      .cost       (queue_cost),
-      .advance    (main_issue),
-      .grant      (grant),
-      .grant_idx  (grant_idx),
-      .grant_valid(grant_valid)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (queue_valid & bucket_ok),
+      .weight      (cfg_weight),
+      .cost        (queue_cost),
+      .advance     (main_issue),
+      .charge      (bypass_issue),
+      .charge_grant(bypass_grant),
+      .debt_limit  (debt_limit),
+      .grant       (grant),
+      .grant_idx   (grant_idx),
+      .grant_valid (grant_valid),
+      .grant_paid  (grant_paid),
+      .debt_ok     (debt_ok)
   );
 
-  // reads that fit the reserve pass a held grant
+  // reads that fit their own part of the reserve pass a held grant
   ctc_rr_arb #(
       .N    (NUM_CTX),
       .IDX_W(CTX_W)
@@ -213,8 +238,9 @@ module ctc_mem_port #(
   );
 
   // a grant that does not fit is held rather than skipped, so short reads cannot starve long ones. Only a
-  // context with a floor may pass it, and only inside the reserve, which leaves the held read's room alone.
-  wire grant_fits = |(grant & fits);
+  // context with a floor may pass it, and only inside its own part of the reserve, which the held read's
+  // room never includes.
+  wire grant_fits = grant_paid && |(grant & fits);
 
   assign main_issue = enable && ar_ready && grant_valid && grant_fits;
   assign bypass_issue = enable && ar_ready && !grant_fits && bypass_valid;
@@ -345,16 +371,19 @@ module ctc_mem_port #(
   // reserve for contexts with a floor
   // a quarter of the cap is held back while any context has a floor, but never more than leaves room for
   // one 8-beat read beside it, so a read held for the cap always fits once only the reserve is in flight.
-  reg                 any_floor;
-  reg     [CAP_W-1:0] quarter_cap;
-  reg     [CAP_W-1:0] spare_cap;
-  reg     [CAP_W-1:0] reserve_next;
-  integer             floor_ctx;
+  reg                       any_floor;
+  reg     [      CAP_W-1:0] quarter_cap;
+  reg     [      CAP_W-1:0] spare_cap;
+  reg     [      CAP_W-1:0] reserve_next;
+  reg     [FLOOR_SUM_W-1:0] floor_sum_next;
+  integer                   floor_ctx;
 
   always @(*) begin
     any_floor = 1'b0;
+    floor_sum_next = {FLOOR_SUM_W{1'b0}};
     for (floor_ctx = 0; floor_ctx < NUM_CTX; floor_ctx = floor_ctx + 1) begin
-      any_floor = any_floor || (cfg_floor[floor_ctx*`CTC_QUOTA_W+:`CTC_QUOTA_W] != {`CTC_QUOTA_W{1'b0}});
+      any_floor = any_floor || (cfg_floor[floor_ctx*FLOOR_W+:FLOOR_W] != {FLOOR_W{1'b0}});
+      floor_sum_next = floor_sum_next + {3'b000, cfg_floor[floor_ctx*FLOOR_W+:FLOOR_W]};
     end
     quarter_cap = {2'b00, cfg_beat_cap[CAP_W-1:2]};
     spare_cap   = cfg_beat_cap - MAX_BURST_BEATS;
@@ -367,19 +396,70 @@ module ctc_mem_port #(
     end
   end
 
+  // parts of the reserve
+  // each floored context owns R * f / sum f beats, rounded down, formed as R * (1024 / sum f) * f / 1024 from a
+  // constant table of reciprocals. The rounding never hands out more than R in all. The three stages
+  // follow a FLOOR or BEAT_CAP write by three clocks, and the floored flags move with the parts.
+  wire [RECIPROCAL_W-1:0] reciprocal_table[0:MAX_FLOOR_SUM];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry <= MAX_FLOOR_SUM; entry = entry + 1) begin : g_reciprocal
+      localparam [31:0] RECIPROCAL = (entry == 0) ? 0 : (1 << RECIPROCAL_SHIFT) / entry;
+      assign reciprocal_table[entry] = RECIPROCAL[RECIPROCAL_W-1:0];
+    end
+  endgenerate
+
+  reg  [   FLOOR_SUM_W-1:0] floor_sum_reg;
+  reg  [         CAP_W-1:0] staged_reserve_reg;
+  reg  [       FLOOR_W-1:0] staged_floor_reg                            [0:NUM_CTX-1];
+  reg  [        UNIT_W-1:0] unit_reg;
+  reg  [         CAP_W-1:0] unit_reserve_reg;
+  reg  [       FLOOR_W-1:0] unit_floor_reg                              [0:NUM_CTX-1];
+  reg  [  RECIPROCAL_W-1:0] reciprocal;
+  wire [        UNIT_W-1:0] unit_next = staged_reserve_reg * reciprocal;
+
+  // the product keeps its upper bits only for the width rules, a part never exceeds the reserve
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [PART_PRODUCT_W-1:0] part_product                                [0:NUM_CTX-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    if (floor_sum_reg > MAX_FLOOR_SUM[FLOOR_SUM_W-1:0]) begin
+      reciprocal = {RECIPROCAL_W{1'b0}};
+    end else begin
+      reciprocal = reciprocal_table[floor_sum_reg[6:0]];
+    end
+    for (floor_ctx = 0; floor_ctx < NUM_CTX; floor_ctx = floor_ctx + 1) begin
+      part_product[floor_ctx] = unit_reg * {{(UNIT_W - FLOOR_W) {1'b0}}, unit_floor_reg[floor_ctx]};
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      floored_reg     <= {NUM_CTX{1'b0}};
-      reserve_on_reg  <= 1'b0;
-      reserve_reg     <= {CAP_W{1'b0}};
-      share_limit_reg <= {CAP_W{1'b0}};
-    end else begin
+      floor_sum_reg      <= {FLOOR_SUM_W{1'b0}};
+      staged_reserve_reg <= {CAP_W{1'b0}};
+      unit_reg           <= {UNIT_W{1'b0}};
+      unit_reserve_reg   <= {CAP_W{1'b0}};
+      floored_reg        <= {NUM_CTX{1'b0}};
+      reserve_reg        <= {CAP_W{1'b0}};
       for (floor_ctx = 0; floor_ctx < NUM_CTX; floor_ctx = floor_ctx + 1) begin
-        floored_reg[floor_ctx] <= (cfg_floor[floor_ctx*`CTC_QUOTA_W+:`CTC_QUOTA_W] != {`CTC_QUOTA_W{1'b0}});
+        staged_floor_reg[floor_ctx] <= {FLOOR_W{1'b0}};
+        unit_floor_reg[floor_ctx]   <= {FLOOR_W{1'b0}};
+        part_reg[floor_ctx]         <= {CAP_W{1'b0}};
       end
-      reserve_on_reg  <= (reserve_next != {CAP_W{1'b0}});
-      reserve_reg     <= reserve_next;
-      share_limit_reg <= cfg_beat_cap - reserve_next;
+    end else begin
+      floor_sum_reg      <= floor_sum_next;
+      staged_reserve_reg <= reserve_next;
+      unit_reg           <= unit_next;
+      unit_reserve_reg   <= staged_reserve_reg;
+      reserve_reg        <= unit_reserve_reg;
+      for (floor_ctx = 0; floor_ctx < NUM_CTX; floor_ctx = floor_ctx + 1) begin
+        staged_floor_reg[floor_ctx] <= cfg_floor[floor_ctx*FLOOR_W+:FLOOR_W];
+        unit_floor_reg[floor_ctx]   <= staged_floor_reg[floor_ctx];
+        floored_reg[floor_ctx]      <= (unit_floor_reg[floor_ctx] != {FLOOR_W{1'b0}});
+        part_reg[floor_ctx]         <= part_product[floor_ctx][RECIPROCAL_SHIFT+:CAP_W];
+      end
     end
   end
 
@@ -401,46 +481,39 @@ module ctc_mem_port #(
     end
   end
 
-  // class sums, a clock behind the counts
-  // the read issued in that clock is added back through the last-issue registers.
-  reg [SUM_W-1:0] reserved_sum_next;
-  reg [SUM_W-1:0] shared_sum_next;
+  // beats held, a clock behind the counts
+  // every context holds its beats in flight or its part of the reserve, whichever is larger. The read
+  // issued in that clock is added back from the last-issue register, which can only overstate the sum.
+  reg [SUM_W-1:0] held_sum_next;
 
   always @(*) begin
-    reserved_sum_next = {SUM_W{1'b0}};
-    shared_sum_next   = {SUM_W{1'b0}};
+    held_sum_next = {SUM_W{1'b0}};
     for (count_ctx = 0; count_ctx < NUM_CTX; count_ctx = count_ctx + 1) begin
-      if (floored_reg[count_ctx]) begin
-        reserved_sum_next = reserved_sum_next + {3'b000, ctx_beats_reg[count_ctx]};
+      if (ctx_beats_reg[count_ctx] > part_reg[count_ctx]) begin
+        held_sum_next = held_sum_next + {3'b000, ctx_beats_reg[count_ctx]};
       end else begin
-        shared_sum_next = shared_sum_next + {3'b000, ctx_beats_reg[count_ctx]};
+        held_sum_next = held_sum_next + {3'b000, part_reg[count_ctx]};
       end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reserved_sum_reg <= {SUM_W{1'b0}};
-      shared_sum_reg   <= {SUM_W{1'b0}};
-      last_cost_reg    <= {COST_W{1'b0}};
-      last_floored_reg <= 1'b0;
+      held_sum_reg  <= {SUM_W{1'b0}};
+      last_cost_reg <= {COST_W{1'b0}};
     end else begin
-      reserved_sum_reg <= reserved_sum_next;
-      shared_sum_reg   <= shared_sum_next;
-      last_cost_reg    <= issue ? queue_cost[issue_idx*COST_W+:COST_W] : {COST_W{1'b0}};
-      last_floored_reg <= |(issue_grant & floored_reg);
+      held_sum_reg  <= held_sum_next;
+      last_cost_reg <= issue ? queue_cost[issue_idx*COST_W+:COST_W] : {COST_W{1'b0}};
     end
   end
 
-  wire [SUM_W:0] last_reserved = {
-    {(SUM_W + 1 - COST_W) {1'b0}}, last_floored_reg ? last_cost_reg : {COST_W{1'b0}}
-  };
-  wire [SUM_W:0] last_shared = {
-    {(SUM_W + 1 - COST_W) {1'b0}}, last_floored_reg ? {COST_W{1'b0}} : last_cost_reg
-  };
+  // a grant in the round may take only what no context holds
+  wire [COST_W-1:0] grant_cost = queue_cost[grant_idx*COST_W+:COST_W];
 
-  assign reserve_room = {4'b0000, reserve_reg} - {1'b0, reserved_sum_reg} - last_reserved;
-  assign share_room = {4'b0000, share_limit_reg} - {1'b0, shared_sum_reg} - last_shared;
+  assign round_room = {4'b0000, cfg_beat_cap} - {1'b0, held_sum_reg} -
+      {{(SUM_W + 1 - COST_W) {1'b0}}, last_cost_reg};
+  assign round_ok = (reserve_reg == {CAP_W{1'b0}}) ||
+      (!round_room[SUM_W] && ({{(SUM_W + 1 - COST_W) {1'b0}}, grant_cost} <= round_room));
 
   assign m_axi_rready = enable;
   assign m_beat_valid = beat_valid_reg;

@@ -36,6 +36,12 @@ module ctc_xbar_port #(
   wire [       NUM_CTX-1:0] ctx_grant;
   wire [         CTX_W-1:0] ctx_grant_idx;
   wire                      ctx_grant_valid;
+
+  // without charges from outside the round every grant is paid
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      ctx_grant_paid;
+  wire [       NUM_CTX-1:0] ctx_debt_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                      out_ready;
 
   genvar l1, ctx;
@@ -113,15 +119,20 @@ module ctc_xbar_port #(
       .MAX_COST (REQ_QUANTUM),
       .DEFICIT_W(REQ_DEFICIT_W)
   ) u_ctx_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (ctx_valid & ~ctx_blocked),
-      .weight     (cfg_weight),
-      .cost       ({NUM_CTX{1'b1}}),
-      .advance    (ctx_grant_valid && out_ready),
-      .grant      (ctx_grant),
-      .grant_idx  (ctx_grant_idx),
-      .grant_valid(ctx_grant_valid)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (ctx_valid & ~ctx_blocked),
+      .weight      (cfg_weight),
+      .cost        ({NUM_CTX{1'b1}}),
+      .advance     (ctx_grant_valid && out_ready),
+      .charge      (1'b0),
+      .charge_grant({NUM_CTX{1'b0}}),
+      .debt_limit  ({NUM_CTX{1'b0}}),
+      .grant       (ctx_grant),
+      .grant_idx   (ctx_grant_idx),
+      .grant_valid (ctx_grant_valid),
+      .grant_paid  (ctx_grant_paid),
+      .debt_ok     (ctx_debt_ok)
   );
 
   assign ctx_pop = ctx_grant & {NUM_CTX{out_ready}};
