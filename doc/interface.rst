@@ -315,24 +315,45 @@ Weights and bandwidth
 Beat reserve
 ~~~~~~~~~~~~
 
-Part of each port's cap is reserved for the contexts that have an MSHR floor, in the same way as the floor reserves MSHR entries. While any context has a nonzero ``FLOOR``, the reserve is ``R = min(BEAT_CAP / 4, BEAT_CAP - 8)`` beats, rounded down, and otherwise it is 0. A context is counted as floored while its own ``FLOOR`` is nonzero.
+Part of each port's cap is reserved for the contexts that have an MSHR floor, in the same way as the floor reserves MSHR entries. While any context has a nonzero ``FLOOR``, the reserve is ``R = min(BEAT_CAP / 4, BEAT_CAP - 8)`` beats, rounded down, and otherwise it is 0. A context is counted as floored while its own ``FLOOR`` is nonzero. Each floored context c owns the part ``p[c] = floor(floor(R * floor(1024 / S)) * FLOOR[c] / 1024)`` of the reserve, where ``S`` is the sum of the ``FLOOR`` values. A context without a floor owns nothing. With the reset cap, ``R`` is 32 beats, and a compositor with ``FLOOR`` 16 beside a context with ``FLOOR`` 1 owns 30 beats against 1.
+
+At each port a context holds the larger of its own beats in flight and its part.
 
 =============== ============================================================================
 Reads of        Issued when
 =============== ============================================================================
 any context     the beats in flight plus the read's beats are at most ``BEAT_CAP``
-no floor        also, the beats in flight of contexts without a floor plus the read's beats
-                are at most ``BEAT_CAP - R``
+any context,    also, while ``R`` is nonzero, the beats held by all contexts plus the read's
+in the round    beats are at most ``BEAT_CAP``
+reserve pick    the context is floored, its own beats in flight plus the read's beats are at
+                most ``p[c]`` (plus 8 for a one-beat read), and its deficit after the read is
+                at least ``-p[c]`` (``-(p[c] - 8)`` for a one-beat read)
 =============== ============================================================================
 
-The weighted round robin chooses one read at a time, and a chosen read that does not fit waits until it does. A read of a floored context whose bucket holds its beats does not wait behind it when the beats in flight of floored contexts plus the read's beats are at most ``R``. It is issued past the waiting read, outside the round, and is not charged against the context's deficit. A floored context therefore never waits for other contexts' reads to return while the reads of the floored contexts stay inside the reserve. Beyond the reserve its reads take their turns in the round like any other. With the reset cap and a floor set, ``R`` is 32 beats (four tile reads) and the contexts without a floor share 96.
+The weighted round robin chooses one read at a time, and a chosen read that does not fit waits until it does. A read of a floored context whose bucket holds its beats does not wait behind it when it fits the context's own part. It is issued past the waiting read, outside the round, and its beats are charged against the context's deficit, which may go negative by at most ``p[c]`` and is repaid by the quanta of later visits. A floored context therefore never waits for other contexts' reads to return while its own reads stay inside its part, and no other context, floored or not, can take that part from it. Beyond its part its reads take their turns in the round like any other. A one-beat read is admitted only with room for 9 beats, so a metadata read and the 8-beat tile read that follows it under the same ID are issued from the part together.
 
-Each beat counts against the reserve or the share from the grant of its read until two clocks after it is received, so both limits can leave up to two beats unused. While a ``FLOOR`` write moves a context between the two classes, its reads in flight count toward its new class.
+Each beat counts against its context from the grant of its read until two clocks after it is received, so both limits can leave up to two beats unused. A ``FLOOR`` or ``BEAT_CAP`` write changes the parts 3 clocks after it reaches the port. A ``FLOOR`` write to 0 removes the context's part while its reads are in flight, and those beats then count as held by a context without a floor. For at most one memory latency after such a write, a read of another floored context can wait for them.
 
 Progress bound
 ~~~~~~~~~~~~~~
 
-A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap (and for a context without a floor, its share of the cap) to admit it. Reads issued from the beat reserve are not part of the round. They pass only a read that waits for the cap, so they add to that wait and never to the beats counted in the bound. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. In the crossbar, once its request is at the head of its port's queue for that slice, it sends the request into the slice within ``sum of the other contexts' weights + 1`` clocks in which the slice takes requests (at most 106). A slice stops taking requests while its hit output is full, and its hit output waits whenever its fill meets a fill of another slice for the same L1, because an L1 takes one fill per clock. Those clocks are not part of the bound. With hits from one slice alone the bound holds in plain clocks.
+A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap (and, while the reserve is nonzero, for the beats held by all contexts) to admit it. A floored context that owes ``d`` beats from reserve picks needs up to ``ceil(d / 8)`` further turns, each within the same number of beats of other reads. Reads issued from the beat reserve are not part of the round. They pass only a read that waits for the cap or share, so they add to that wait and never to the beats counted in the bound. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix.
+
+In the crossbar, once its request is at the head of its port's queue for that slice, it sends the request into the slice within ``W + 1`` clocks in which the slice takes requests (at most 106), where ``W`` is the sum of the other contexts' weights. In plain clocks the bound is ``W + 1`` plus the clocks in which the slice refuses requests in that interval. The slice refuses requests in a clock for one of these reasons, in the priority order of its tag pipeline:
+
+================= ===============================================================================
+Refusal           Clocks in the interval, at most
+================= ===============================================================================
+install           2 per MSHR entry whose fill installs in the interval (64 entries, plus one per
+                  miss taken in the interval)
+sweep step        ``SCRUB_RATE`` per 256 clocks, or one every clock while a write is held for a
+                  sweep (two passes of 2,048 steps)
+retry             one per clock while a context of the slice has requests in its retry store
+hit output full   3 per request taken, because an L1 takes one fill per clock and serves the
+                  four slices in turn
+================= ===============================================================================
+
+With only hits, no context blocked in the slice and no write held, the bound is ``4 * (W + 1) + 128`` clocks plus the sweep steps at ``SCRUB_RATE``, which is 236 clocks for ``W`` = 22 at the reset rate. The retry store and a held write have no bound of their own in this form; a blocked context's retries are paced as described in the architecture manual, and a held write lasts at most two full-rate passes.
 
 Register map
 ------------
@@ -350,7 +371,8 @@ Offset Name         Acc  Reset         Bits
 0x0008 CONTROL      RW   0             [1:0] PART_MODE, [6:4] STEREO_A, [10:8] STEREO_B
 0x000C ERR_STATUS   W1C  0             One sticky bit per error class (below)
 0x0010 ERR_IRQ_EN   RW   0             Interrupt enable per ERR_STATUS bit
-0x0014 BEAT_CAP     RW   128           [9:0] outstanding-beat cap per memory port, 8 to 512
+0x0014 BEAT_CAP     RW   128           [9:0] outstanding-beat cap per memory port, 8 to 512, also
+                                         sets the beat reserve ``min(BEAT_CAP / 4, BEAT_CAP - 8)``
 0x0018 SCRUB_RATE   RW   16            [8:0] scrub steps per 256 clocks while no write is held, 1 to 256
 0x001C STATS_CTRL   WO   0             [0] write 1 to clear every statistics counter
 ====== ============ ==== ============= ======================================================
@@ -379,7 +401,8 @@ Offset Name         Acc  Reset  Bits
 0x00   WAY_MASK     RW   0xFFFF [15:0] L2 and metadata ways c may allocate in when partitioned
 0x04   WEIGHT       RW   1      [3:0] arbitration weight, 1 to 15
 0x08   QUOTA        RW   64     [6:0] MSHR entries per slice, 1 to 64
-0x0C   FLOOR        RW   0      [6:0] reserved MSHR entries per slice, 0 to QUOTA
+0x0C   FLOOR        RW   0      [6:0] reserved MSHR entries per slice, 0 to QUOTA, also
+                                 sizes the context's part of the beat reserve
 0x10   TB_RATE      RW   256    [8:0] token bucket credit per clock in 1/256 beat, 1 to 256
 0x14   TB_DEPTH     RW   1024   [15:0] token bucket depth in beats, 8 to 65535
 0x18   reserved

@@ -1,7 +1,7 @@
 Memory port
 ===========
 
-``ctc_mem_port`` is the AXI4 read master of one slice. Read requests from the MSHR file wait in one queue per context. Each clock a deficit-weighted round robin, charged in beats, picks one head among the contexts whose token bucket holds the beats of their head read. The pick is issued when the outstanding-beat cap admits it. While it waits, a context with an MSHR floor may issue past it from a reserved part of the cap. Issued reads leave through a registered read address channel. Read data is accepted whenever ``enable`` is high and every beat is passed to the MSHR file one clock later.
+``ctc_mem_port`` is the AXI4 read master of one slice. Read requests from the MSHR file wait in one queue per context. Each clock a deficit-weighted round robin, charged in beats, picks one head among the contexts whose token bucket holds the beats of their head read. The pick is issued when the outstanding-beat cap admits it. While it waits, a context with an MSHR floor may issue past it from its own part of a reserve held back from the cap. Issued reads leave through a registered read address channel. Read data is accepted whenever ``enable`` is high and every beat is passed to the MSHR file one clock later.
 
 The port has the MSHR-side ports of the architecture manual and the ports below. ``NUM_CTX`` (up to 8) and ``QUEUE_DEPTH`` (8) are parameters.
 
@@ -13,7 +13,7 @@ cfg_beat_cap        in  10           ``BEAT_CAP``
 cfg_weight          in  NUM_CTX x 4  ``WEIGHT[c]``
 cfg_tb_rate         in  NUM_CTX x 9  ``TB_RATE[c]``
 cfg_tb_depth        in  NUM_CTX x 16 ``TB_DEPTH[c]``
-cfg_floor           in  NUM_CTX x 7  ``FLOOR[c]``, only compared with zero
+cfg_floor           in  NUM_CTX x 7  ``FLOOR[c]``, sizes each context's part of the reserve
 m_axi_ar*           out AXI4         Read address channel, fields of the interface specification
 m_axi_r*            in  AXI4         Read data channel, with ``m_axi_rready`` as an output
 fill_stat_beat      out 1            A beat was passed on, in the clock of ``m_beat_valid``
@@ -25,7 +25,7 @@ Read issue
 
 ``s_rd_ready[c]`` is high while the queue of context c has room. A read is stored as its ID, address bits 39:5 and three length bits, so the MSHR file must present 32-byte aligned reads of at most 8 beats that stay inside 4 KiB. The bound checker asserts all three.
 
-The arbiter (``ctc_dwrr_arb``, described with the crossbar) sees a context as eligible when its queue is not empty and its bucket holds at least the beats of its head read. A context without credit is skipped and keeps its deficit and its place in the round. The cap does not make a context ineligible. When the granted read does not fit, the grant waits, so a stream of short reads cannot keep a tile read out. In that clock a second arbiter (``ctc_rr_arb``) may issue the head of a floored context that fits in the reserve instead, without advancing the round.
+The arbiter (``ctc_dwrr_arb``, described with the crossbar) sees a context as eligible when its queue is not empty and its bucket holds at least the beats of its head read. A context without credit is skipped and keeps its deficit and its place in the round. The cap does not make a context ineligible. When the granted read does not fit, the grant waits, so a stream of short reads cannot keep a tile read out. In that clock a second arbiter (``ctc_rr_arb``) may issue the head of a floored context that fits in its part of the reserve instead. Such a reserve pick does not move the round, but its beats are charged to the context's deficit.
 
 .. table:: Issue pipeline
 
@@ -47,20 +47,47 @@ The port counts beats from the grant, not from the AR handshake, and subtracts o
 Beat reserve
 ~~~~~~~~~~~~
 
-The reserve keeps a latency-critical context from waiting for the cap behind a streaming context. Without it a stream fills the cap, and each read of the other context first waits for the stream's beats to return and then shares the memory's read channel with every stream read in flight. The reserve removes the first wait, and the smaller reset cap shortens the second.
+The reserve keeps a latency-critical context from waiting for the cap behind a streaming context. Without it a stream fills the cap, and each read of the other context first waits for the stream's beats to return and then shares the memory's read channel with every stream read in flight. The reserve removes the first wait.
 
-The reserve and the share of the contexts without a floor are registered from ``cfg_beat_cap`` and ``cfg_floor`` (a quarter of the cap, at most the cap less 8, while any floor is nonzero). Each context also has a count of its own beats in flight. It rises by the read's beats at the grant and falls one clock after each beat, from the beat register, whose context is already looked up for the statistics. The counts of the floored and of the other contexts are summed into two registers, so the sums lag the counts by one clock, and the read granted in the previous clock is added back from a one-read record. The beats each limit leaves free are therefore formed from registers alone, and a grant only compares its read's length with them.
+While any ``FLOOR`` is nonzero the reserve is ``R = min(BEAT_CAP / 4, BEAT_CAP - 8)``, and each floored context c owns the part
+
+``p[c] = floor(floor(R * floor(1024 / S)) * f[c] / 1024)``
+
+where ``f[c]`` is its ``FLOOR`` and ``S`` is the sum of the floors (at most 64 by the register rules). The quotient ``1024 / S`` comes from a constant table, so no divide is made on signals, and the parts never add up to more than R. Contexts without a floor own nothing. The parts are formed in three register stages from ``cfg_floor`` and ``cfg_beat_cap``.
+
+.. table:: Parts of the reserve at the reset cap (R = 32)
+
+   ===================================== ===================
+   Floors                                Parts in beats
+   ===================================== ===================
+   one context, floor 1 or 16            32
+   one context, floor 3                  31
+   16 and 1                              30 and 1
+   16, 16                                16 and 16
+   8, 24, 16, 12 (cap 32, R = 8)         1, 3, 2, 1
+   ===================================== ===================
+
+Each context also has a count of its own beats in flight. It rises by the read's beats at the grant and falls one clock after each beat, from the beat register, whose context is already looked up for the statistics. A context holds the larger of its count and its part. The sum of what all contexts hold is registered, so it lags the counts by one clock, and the read granted in the previous clock is added to it from a one-read record.
 
 =================== ==============================================================================
 Read                Issued in the clock when
 =================== ==============================================================================
-DWRR grant          the total count plus its beats fits the cap and, for a context without a floor
-                    while the reserve is nonzero, the unfloored sum plus its beats fits the share
-reserve pick        the DWRR grant cannot issue, and for a floored context the total fits the cap
-                    and the floored sum plus its beats fits the reserve
+DWRR grant          the total count plus its beats fits the cap and, while the reserve is nonzero,
+                    the held sum plus its beats fits the cap
+reserve pick        the DWRR grant cannot issue, the context is floored, the total fits the cap,
+                    its own count plus its beats fits its part, and its deficit after the charge
+                    is at least minus its part
 =================== ==============================================================================
 
-A reserve pick is chosen round-robin among floored contexts, pops its queue and charges its bucket, but leaves the DWRR pointer and deficits unchanged. Because a reserve pick keeps the floored sum within the reserve and the share leaves the reserve free, a reserve pick never delays a waiting grant of a context without a floor. The reserve leaves room for one 8-beat read beside it, so a floored context's grant that waits for the cap is issued once no more than the reserve is in flight, even while short reserve picks continue.
+A grant in the round can therefore use no context's unused part, whether the granted context has a floor or not, and a floored context that streams through the round cannot take the part of another floored context. An unfloored read is limited by ``BEAT_CAP`` less the floored beats in flight and the unused parts, so a part that its context fills with its own reads costs the others nothing.
+
+A reserve pick is chosen round-robin among floored contexts, pops its queue, charges its bucket and is charged to the context's deficit in the DWRR arbiter. The deficit may go negative by at most the context's part. The debt is repaid by the quanta of later visits, and a context that is passed over while idle also has its quantum applied toward the debt, never beyond zero. An arrival at a context whose deficit plus one quantum cannot pay for its head read is a visit without a grant, and in that clock a reserve pick may issue. The beats a context receives through both paths are thus counted once against its weight, and the shares of the round stay exact whatever the floors.
+
+A one-beat read is admitted to the part only when 9 beats fit, with the deficit limit lowered by 8 to match. A metadata read is followed under the same ID by its 8-beat tile read, which is the next head of the same queue because the MSHR file holds its context's reads until the tile read is presented. Nothing else can take that room first, so a compressed miss that is admitted to the reserve issues its tile read from the reserve as well. A one-beat coded tile read is admitted under the same rule, at the cost of 8 beats of headroom.
+
+Because the parts and the round limit are kept from registered counts that never read low, a reserve pick never delays a waiting grant of another context. The reserve leaves room for one 8-beat read beside it, so a grant that waits for the cap is issued once no more than the parts are in flight, even while short reserve picks continue.
+
+A ``FLOOR`` write to 0 takes the context's part away while its beats are still in flight. Those beats are then held by the context as unfloored beats, and for at most one memory latency a floored read can wait for them. Raising a floor works the other way and frees room.
 
 Token buckets
 ~~~~~~~~~~~~~
@@ -72,7 +99,7 @@ Fairness and progress bound
 
 A visit gives a context ``8 x WEIGHT`` beats of credit, and what the context cannot spend on its next read is carried to its next visit. A context that stays backlogged and eligible is visited once per round, so over n rounds it receives ``8 x n x WEIGHT`` beats, give or take 7.
 
-A single visit can spend up to 7 carried beats beyond its quantum. A backlogged context that holds credit in its bucket therefore has its next read issued after at most the sum over the other contexts of ``8 x WEIGHT + 7`` beats of other contexts, that is within 889 beats, plus the wait for the outstanding-beat cap to admit it. Reserve picks are not counted in the round. They are issued only in clocks in which the granted read waits for the cap.
+A single visit can spend up to 7 carried beats beyond its quantum. A backlogged context that holds credit in its bucket and owes no debt therefore has its next read issued after at most the sum over the other contexts of ``8 x WEIGHT + 7`` beats of other contexts, that is within 889 beats, plus the wait for the outstanding-beat cap to admit it. A floored context that owes d beats from reserve picks needs up to ``ceil(d / 8)`` further visits, each after at most the same beats of others. Reserve picks of other contexts are not counted in the round. They are issued only in clocks in which the granted read waits for the cap or its share, or cannot pay.
 
 Read data
 ---------
@@ -92,12 +119,13 @@ Register group                Instances Contents
 ============================= ========= ==============================================
 context queue (``ctc_fifo``)  per ctx   8 reads of 44 bits (ID, address 39:5, length)
 token bucket                  per ctx   24-bit level, primed flag
-DWRR pointer and deficits     1         context index, 7-bit deficit per context
+DWRR pointer and deficits     1         context index, 10-bit signed deficit per context
 reserve pick pointer          1         context index
 outstanding-beat count        1         10 bits
 context beat count            per ctx   10 bits
-floored and unfloored sums    2         13 bits each, with the last grant's length and class
-reserve settings              1         floored flag per context, reserve and share (10 bits each)
+held sum                      1         13 bits, with the last grant's length
+reserve settings              1         three stages: floor sum, unit ``R * 1024 / S``, parts (10 bits
+                                        per context), floored flag per context, reserve
 read address register         1         ``ctc_skid``, two reads
 ID context table              64        3 bits each, written from a one-clock record
 beat register                 1         valid, ID, data, error, last, context
@@ -115,7 +143,7 @@ The bound checker (``ctc_mem_port_chk``) asserts:
 * at most two reads outstanding per ID, the second only as an 8-beat read behind a 1-beat read,
 * a beat only for an ID with a read outstanding, and RLAST exactly on the last beat of the oldest read of its ID,
 * every grant within the cap, and the bus count never above the port's own count,
-* one read per clock, a reserve pick only for a floored context, and, with the floors unchanged since the previous clock, a reserve pick within the reserve and an unfloored grant within the share, both against the checker's own per-context counts from grant to R handshake,
+* one read per clock, a reserve pick only for a floored context, the parts within the reserve and the reserve at most the cap less 8, and, with the parts and the cap unchanged for four clocks, a reserve pick within its own part and a grant in the round within the cap less the unused parts, both against the checker's own per-context counts from grant to R handshake,
 * ``m_beat_*`` one clock after each R handshake with the same fields, and ``m_axi_rready`` equal to ``enable``.
 
 The smoke test (``make mem-port-smoke``) drives an MSHR model and a C++ AXI slave that returns reads after random latency, interleaves beats of different IDs and answers some beats with SLVERR or DECERR.

@@ -39,27 +39,36 @@ Each slice's fill enters an input register. For each L1 a round-robin arbiter pi
 Deficit round robin
 -------------------
 
-``ctc_dwrr_arb`` is shared with the memory port. It has a pointer to the requester being visited and one deficit counter per requester, and it decides within the clock from these registers and its ``req``, ``weight`` and ``cost`` inputs. A requester is eligible when its ``req`` bit is high. The caller clears that bit for a requester that is blocked or has no tokens.
+``ctc_dwrr_arb`` is shared with the memory port. It has a pointer to the requester being visited and one signed deficit counter per requester, and it decides within the clock from these registers and its ``req``, ``weight`` and ``cost`` inputs. A requester is eligible when its ``req`` bit is high. The caller clears that bit for a requester that is blocked or has no tokens.
 
 The visited requester is granted again while it is eligible and its deficit covers the cost of its head. Otherwise the next eligible requester after the pointer is granted and becomes the visited one. On that arrival it receives a quantum of ``weight x QUANTUM`` unless its deficit already covers the largest cost. A grant that is taken (``advance``) subtracts the cost from the deficit. A weight of 0 counts as 1.
 
 Because a requester keeps its deficit while it is skipped and receives a new quantum only when the old one is spent, a requester that becomes ineligible in the middle of its visit resumes later with the credit it had left, and no requester accumulates more than ``QUANTUM x weight + MAX_COST - 1``.
 
+The memory port also charges grants made outside the round through ``charge`` and ``charge_grant``. Such a charge may take a deficit below zero, but only while ``debt_ok`` shows that the deficit after it stays at or above minus the requester's ``debt_limit`` (at most ``DEBT_MAX``). An arrival at a requester whose deficit plus one quantum does not cover its head is a visit without a grant: the pointer moves, the quantum is added, and ``grant_paid`` is low for that clock. When the pointer moves past requesters that are not eligible, each of them with a negative deficit gets one quantum toward it, never beyond zero. The crossbar ties the charge inputs low, so its deficits never go negative and every grant is paid.
+
 .. table:: Arbiter parameters per use
 
-   ============ ======= ======== ======== ========= =========================
-   Use          QUANTUM MAX_COST COST_W   DEFICIT_W Cost of a grant
-   ============ ======= ======== ======== ========= =========================
-   crossbar     1       1        1        4         one request
-   memory port  8       8        4        7         beats of the read (1 to 8)
-   ============ ======= ======== ======== ========= =========================
+   ============ ======= ======== ======== ========= ======== =========================
+   Use          QUANTUM MAX_COST COST_W   DEFICIT_W DEBT_MAX Cost of a grant
+   ============ ======= ======== ======== ========= ======== =========================
+   crossbar     1       1        1        4         0        one request
+   memory port  8       8        4        7         255      beats of the read (1 to 8)
+   ============ ======= ======== ======== ========= ======== =========================
 
 Progress bound
 ~~~~~~~~~~~~~~
 
 Let W be the sum of the weights of the other contexts. A context whose queue head waits at a slice and is not blocked is granted after at most W grants to other contexts. Because a request costs one, no deficit is carried over a visit in the crossbar. The output register takes a grant in every clock in which it has room, so the request is presented to the slice within W + 1 clocks in which the slice takes requests (at most 106) of reaching the head of its context queue. The bound does not include the wait behind requests of other contexts in the L1's own queue for that slice.
 
-The slice is not always ready. Its tag pipeline issues a lookup only while the lookups in flight and the hit output queue leave room for another hit (6 places, of which 4 are pipeline stages), so with one hit per clock a single clock in which the slice's fill output is held stops its input for one clock. The fill output is held whenever the crossbar gives the fill's L1 to another slice, because each L1 takes one fill per clock and the fill arbiter serves the slices in turn. When the two heavy contexts of the crossbar progress test hit in all four slices, these meetings cost every slice about two clocks per round of the arbiter (25 clocks for 23 grants). The bound is therefore counted in clocks in which the output register takes a request, and the port checker asserts it in that form. In plain clocks it holds when one slice alone returns fills to the L1s involved.
+In plain clocks the bound is W + 1 plus the clocks in which the slice refuses requests. The tag pipeline issues, in this order of priority, an install, a sweep step, a retry and a new request, and it takes a lookup only while the lookups in flight and the hit output queue leave room for another hit (6 places, of which 4 are pipeline stages). Each refusal therefore has one of four causes:
+
+* An install takes one clock per line. A slice has 64 MSHR entries, and each fill installs at most both lines of its tile, so the installs in the interval are at most 2 x (64 + the misses taken in it). Installs of 64 coded one-beat tiles take 128 clocks in a row.
+* A sweep step takes one clock. The scrubber takes ``SCRUB_RATE`` steps per 256 clocks, but while a write is held for aliasing it takes one every clock, so a held write can refuse requests for two passes of 2,048 steps.
+* A retry takes one clock and is issued ahead of new requests while any context of the slice has requests in its retry store. Retries are paced per context by its headroom.
+* With one hit per clock, each clock in which the slice's fill output is held stops its input for one clock. An L1 takes one fill per clock and the fill arbiter serves the slices in turn, so a fill waits at most 3 clocks for fills of the other three slices.
+
+With only hits, no context of the slice blocked and no write held, the first and last causes give at most 4 x (W + 1) + 128 clocks, and the sweep adds ``SCRUB_RATE`` steps for every 256 clocks of the interval. For W = 22 at the reset rate of 16 that is 236 clocks. The retry store and a held write are not bounded in this form. The port checker asserts the bound in taken clocks.
 
 Over a period in which every context stays backlogged, each context receives exactly its weight in grants per round of W + w grants.
 
@@ -73,7 +82,7 @@ input register (``ctc_skid``)  one per L1             two requests with their sl
 L1 queue (``ctc_fifo``)        one per L1 and slice   two requests
 context arbiter pointer        one per slice, context L1 index
 context queue (``ctc_fifo``)   one per slice, context two requests
-DWRR pointer and deficits      one per slice          context index, 4-bit deficit each
+DWRR pointer and deficits      one per slice          context index, 6-bit signed deficit each
 output register (``ctc_skid``) one per slice          two requests
 fill input register            one per slice          two fills
 fill arbiter pointer           one per L1             slice index
@@ -85,7 +94,7 @@ All arbiter and queue control state is reset. The data registers are not.
 Checks and results
 ------------------
 
-The bound checker (``ctc_xbar_chk``) asserts the handshake rules on every port, that every request leaves on the slice given by its tile hash, that every fill leaves on the L1 it names, and the two-request limit after a block. Its port checker asserts the progress bound: a context queue head that is neither blocked nor granted may see at most W clocks in which the output register takes a request, with W taken from the largest weights seen since reset. The arbiter checker (``ctc_dwrr_arb_chk``) asserts the grant shape, the deficit limit and the progress bound for every instance.
+The bound checker (``ctc_xbar_chk``) asserts the handshake rules on every port, that every request leaves on the slice given by its tile hash, that every fill leaves on the L1 it names, and the two-request limit after a block. Its port checker asserts the progress bound: a context queue head that is neither blocked nor granted may see at most W clocks in which the output register takes a request, with W taken from the largest weights seen since reset. The arbiter checker (``ctc_dwrr_arb_chk``) asserts the grant shape, the deficit and debt limits, that charges stay within ``debt_ok``, and the progress bound for every instance, widened by one round for every ``QUANTUM`` of the largest debt seen.
 
 The smoke test (``make xbar-smoke``) drives eight L1s and four slices with a fixed seed.
 

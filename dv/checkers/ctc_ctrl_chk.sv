@@ -1,41 +1,47 @@
 `include "ctc_defs.vh"
 
-module ctc_ctrl_chk (
-    input                        clk,
-    input                        rst_n,
-    input                        enable,
-    input                        commit_held,
-    input                        s_axil_awvalid,
-    input                        s_axil_awready,
-    input [`CTC_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input                        s_axil_wvalid,
-    input                        s_axil_wready,
-    input [`CTC_AXIL_DATA_W-1:0] s_axil_wdata,
-    input [                 3:0] s_axil_wstrb,
-    input                        s_axil_bvalid,
-    input                        s_axil_bready,
-    input [                 1:0] s_axil_bresp,
-    input                        s_axil_arvalid,
-    input                        s_axil_arready,
-    input [`CTC_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input                        s_axil_rvalid,
-    input                        s_axil_rready,
-    input [`CTC_AXIL_DATA_W-1:0] s_axil_rdata,
-    input [                 1:0] s_axil_rresp,
-    input                        m_dwr_valid,
-    input                        m_dwr_ready,
-    input [     `CTC_SLOT_W-1:0] m_dwr_slot,
-    input [                 2:0] m_dwr_word,
-    input [                31:0] m_dwr_data,
-    input [                 3:0] m_dwr_strb,
-    input                        s_dwr_done,
-    input                        s_dwr_error,
-    input                        m_drd_valid,
-    input                        m_drd_ready,
-    input [     `CTC_SLOT_W-1:0] m_drd_slot,
-    input [                 2:0] m_drd_word,
-    input                        s_drd_done,
-    input [                31:0] s_drd_data
+module ctc_ctrl_chk #(
+    parameter NUM_CTX = `CTC_NUM_CTX
+) (
+    input                               clk,
+    input                               rst_n,
+    input                               enable,
+    input                               commit_held,
+    input                               s_axil_awvalid,
+    input                               s_axil_awready,
+    input [       `CTC_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input                               s_axil_wvalid,
+    input                               s_axil_wready,
+    input [       `CTC_AXIL_DATA_W-1:0] s_axil_wdata,
+    input [                        3:0] s_axil_wstrb,
+    input                               s_axil_bvalid,
+    input                               s_axil_bready,
+    input [                        1:0] s_axil_bresp,
+    input                               s_axil_arvalid,
+    input                               s_axil_arready,
+    input [       `CTC_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input                               s_axil_rvalid,
+    input                               s_axil_rready,
+    input [       `CTC_AXIL_DATA_W-1:0] s_axil_rdata,
+    input [                        1:0] s_axil_rresp,
+    input                               m_dwr_valid,
+    input                               m_dwr_ready,
+    input [            `CTC_SLOT_W-1:0] m_dwr_slot,
+    input [                        2:0] m_dwr_word,
+    input [                       31:0] m_dwr_data,
+    input [                        3:0] m_dwr_strb,
+    input                               s_dwr_done,
+    input                               s_dwr_error,
+    input                               m_drd_valid,
+    input                               m_drd_ready,
+    input [            `CTC_SLOT_W-1:0] m_drd_slot,
+    input [                        2:0] m_drd_word,
+    input                               s_drd_done,
+    input [                       31:0] s_drd_data,
+    input [       `CTC_PART_MODE_W-1:0] cfg_part_mode,
+    input [             `CTC_CTX_W-1:0] cfg_stereo_a,
+    input [             `CTC_CTX_W-1:0] cfg_stereo_b,
+    input [NUM_CTX*`CTC_WAY_MASK_W-1:0] cfg_way_mask
 );
 
   default clocking @(posedge clk);
@@ -147,6 +153,84 @@ module ctc_ctrl_chk (
       s_drd_data
   )));
 
+  // partition settings, modelled from the writes in the order of their B responses
+  localparam int CONTROL_ADDR = 'h008;
+  localparam int CONTEXT_BASE = 'h100;
+  localparam int SETTLE_CLOCKS = 6;
+
+  logic [`CTC_AXIL_ADDR_W-1:0] aw_queue[$];
+  logic [`CTC_AXIL_DATA_W-1:0] w_queue[$];
+  logic [3:0] strb_queue[$];
+  logic [31:0] control_model;
+  logic [15:0] mask_model[NUM_CTX];
+  int settle_count;
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] value;
+    value = old;
+    for (int b = 0; b < 4; b++) begin
+      if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    end
+    return value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_queue.delete();
+      w_queue.delete();
+      strb_queue.delete();
+      control_model <= '0;
+      for (int c = 0; c < NUM_CTX; c++) mask_model[c] <= 16'hffff;
+      settle_count <= 0;
+    end else begin
+      logic [`CTC_AXIL_ADDR_W-1:0] address;
+      logic [31:0] data;
+      logic [3:0] strb;
+      int word;
+      if (aw_fire) aw_queue.push_back(s_axil_awaddr);
+      if (w_fire) begin
+        w_queue.push_back(s_axil_wdata);
+        strb_queue.push_back(s_axil_wstrb);
+      end
+      if (settle_count < SETTLE_CLOCKS) settle_count <= settle_count + 1;
+      if (b_fire && (aw_queue.size() > 0) && (w_queue.size() > 0)) begin
+        address = aw_queue.pop_front();
+        data = w_queue.pop_front();
+        strb = strb_queue.pop_front();
+        word = int'(address) & ~3;
+        if (s_axil_bresp == `CTC_AXI_RESP_OKAY) begin
+          if (word == CONTROL_ADDR) begin
+            control_model <= merge(control_model, data, strb);
+            settle_count  <= 0;
+          end else if ((word >= CONTEXT_BASE) && (word < CONTEXT_BASE + 32 * NUM_CTX) &&
+                       (word % 32 == 0)) begin
+            mask_model[(word-CONTEXT_BASE)/32] <= 16'(merge(
+                {16'h0000, mask_model[(word-CONTEXT_BASE)/32]}, data, strb
+            ));
+            settle_count <= 0;
+          end
+        end
+      end
+    end
+  end
+
+  // a write already accepted may have reached the registers before its B response, so the check waits
+  // while any write is open
+  logic partition_match;
+
+  always_comb begin
+    partition_match = (cfg_part_mode == control_model[`CTC_PART_MODE_W-1:0]) &&
+        (cfg_stereo_a == control_model[4+:`CTC_CTX_W]) && (cfg_stereo_b == control_model[8+:`CTC_CTX_W]);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (cfg_way_mask[c*`CTC_WAY_MASK_W+:`CTC_WAY_MASK_W] != mask_model[c]) partition_match = 1'b0;
+    end
+  end
+
+  partition_settled :
+  assert property ((settle_count >= SETTLE_CLOCKS) && (aw_open_reg == 4'd0) && (w_open_reg == 4'd0) |->
+                   partition_match);
+
 endmodule
 
 // the register file checker shares the unit's checker file
@@ -224,7 +308,9 @@ module ctc_ctrl_regs_chk #(
 endmodule
 /* verilator lint_on DECLFILENAME */
 
-bind ctc_ctrl ctc_ctrl_chk u_ctc_ctrl_chk (
+bind ctc_ctrl ctc_ctrl_chk #(
+    .NUM_CTX(NUM_CTX)
+) u_ctc_ctrl_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .enable        (enable),
@@ -259,7 +345,11 @@ bind ctc_ctrl ctc_ctrl_chk u_ctc_ctrl_chk (
     .m_drd_slot    (m_drd_slot),
     .m_drd_word    (m_drd_word),
     .s_drd_done    (s_drd_done),
-    .s_drd_data    (s_drd_data)
+    .s_drd_data    (s_drd_data),
+    .cfg_part_mode (cfg_part_mode),
+    .cfg_stereo_a  (cfg_stereo_a),
+    .cfg_stereo_b  (cfg_stereo_b),
+    .cfg_way_mask  (cfg_way_mask)
 );
 
 bind ctc_ctrl_regs ctc_ctrl_regs_chk #(

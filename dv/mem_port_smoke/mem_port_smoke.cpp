@@ -465,6 +465,34 @@ static void fairness(PortBench& port, Tally& tally, int weight0, int weight1, in
               share0, want0, rate, port.max_bus_beats());
 }
 
+// port bandwidth at the reset cap and a fixed latency, with and without floors
+static void bandwidth(PortBench& port, Tally& tally, int busy_floor, int idle_floor) {
+  Setup setup;
+  for (int c = 0; c < kCtx; c++) setup.ctx_rate[c] = 0.0;
+  setup.ctx_rate[0] = 1.0;
+  setup.ctx_rate[1] = 1.0;
+  setup.floor[1] = busy_floor;
+  setup.floor[2] = idle_floor;
+  setup.beat_cap = 128;
+  setup.latency_low = 128;
+  setup.latency_high = 128;
+  setup.raw_only = true;
+  setup.id_first[0] = 0;
+  setup.id_last[0] = 31;
+  setup.id_first[1] = 32;
+  setup.id_last[1] = 63;
+  port.configure(setup);
+  bool ok = port.reset(3, 0);
+  ok = ok && run_for(port, 5000, true);
+  port.clear_counts();
+  ok = ok && run_for(port, 20000, true);
+  double rate = static_cast<double>(port.ctx_beats(0) + port.ctx_beats(1)) / static_cast<double>(port.window());
+  std::string name = "cap 128, latency 128, floors: busy context " + std::to_string(busy_floor) + ", idle context " +
+                     std::to_string(idle_floor);
+  tally.record(name + " delivered", ok && drain(port, 5000), port.take_error());
+  std::printf("%s: %.3f beats per clock\n", name.c_str(), rate);
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Tally tally;
@@ -553,6 +581,10 @@ int main(int argc, char** argv) {
 
   // the floored context has the lower weight, so its reserve picks are charged to its deficit
   fairness(port, tally, 3, 1, 1, 128);
+
+  bandwidth(port, tally, 0, 0);
+  bandwidth(port, tally, 16, 0);
+  bandwidth(port, tally, 0, 16);
 
   // token bucket at a quarter beat per clock, reset arriving in mid-traffic
   {

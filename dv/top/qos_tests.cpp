@@ -134,6 +134,7 @@ bool test_fairness(TopEnv& env, const Options& options, std::string* why) {
   if (!env.start()) return settle(env, why);
   const int contexts = 2;
   const uint32_t weights[contexts] = {1, options.weight};
+  const bool floored = options.name.find("-floor") != std::string::npos;
   const uint64_t warm = 5000;
   const uint64_t window = 100000;
   env.set_backpressure(0.9, 0.9);
@@ -146,6 +147,7 @@ bool test_fairness(TopEnv& env, const Options& options, std::string* why) {
   for (int k = 0; k < kPorts; k++) ports[k < light_ports ? 0 : 1].push_back(k);
   std::vector<std::pair<uint32_t, uint32_t>> writes;
   for (int c = 0; c < contexts; c++) writes.push_back({reg::context(c, reg::kWeight), weights[c]});
+  if (floored) writes.push_back({reg::context(0, reg::kFloor), 1});
   if (!configure(env, writes)) return settle(env, why);
   std::vector<TileLoop> loops;
   for (int c = 0; c < contexts; c++) {
@@ -190,7 +192,8 @@ bool test_fairness(TopEnv& env, const Options& options, std::string* why) {
     double share = total ? double(board.window_beats(c)) / double(total) : 0.0;
     double target = double(weights[c]) / double(weight_sum);
     double tolerance = 0.05 * target;
-    std::printf("context %d weight %u: %llu beats, share %.4f, target %.4f +/- %.4f\n", c, weights[c],
+    std::printf("context %d weight %u floor %d: %llu beats, share %.4f, target %.4f +/- %.4f\n", c, weights[c],
+                (floored && c == 0) ? 1 : 0,
                 static_cast<unsigned long long>(board.window_beats(c)), share, target, tolerance);
     expect(std::fabs(share - target) <= tolerance,
            "context " + std::to_string(c) + " received " + figure("%.4f", share) + " of the fill beats, outside " +
@@ -223,6 +226,7 @@ struct IsolationSetup {
   Surface fresh;
   Surface stream;
   uint32_t beat_cap = 0;
+  uint32_t streamer_floor = 0;
 };
 
 constexpr int kCompositorPort = 0;
@@ -256,6 +260,7 @@ bool isolation_run(TopEnv& env, const IsolationSetup& setup, bool streamer, uint
       {reg::context(kCompositor, reg::kFloor), 16},
   };
   if (setup.beat_cap) writes.push_back({reg::kBeatCap, setup.beat_cap});
+  if (setup.streamer_floor) writes.push_back({reg::context(kStreamer, reg::kFloor), setup.streamer_floor});
   if (!configure(env, writes)) return false;
   for (const Surface* surface : {&setup.working, &setup.fresh, &setup.stream}) {
     if (!env.commit(surface->slot, surface->descriptor, true)) return false;
@@ -348,6 +353,8 @@ bool test_isolation(TopEnv& env, const Options& options, std::string* why) {
   setup.fresh = tile_surface(env, 801, kCompositor, 64);
   setup.stream = tile_surface(env, 802, kStreamer, kStreamBytes / (kTilesAcross * kTileBytes));
   setup.beat_cap = options.beat_cap;
+  // a streamer with a floor of its own must not reach the compositor's part of the beat reserve
+  if (options.name.find("-floored-streamer") != std::string::npos) setup.streamer_floor = 1;
 
   // the shared run first, as it sets the number of quads for the solo run
   IsolationFigures shared;
@@ -430,8 +437,11 @@ bool test_quota(TopEnv& env, const Options&, std::string* why) {
 
 // progress of the lowest weight in the crossbar
 
-bool test_progress_xbar(TopEnv& env, const Options&, std::string* why) {
+bool test_progress_xbar(TopEnv& env, const Options& options, std::string* why) {
   if (!env.start()) return settle(env, why);
+  // with the heavy loops spread over every slice, fills of other slices meet at the L1s and the bound
+  // is judged in plain clocks with the slice's refusals added
+  const bool all_slices = options.name.find("-slices") != std::string::npos;
   const int slice = 0;
   const uint64_t warm = 3000;
   const uint64_t window = 30000;
@@ -465,7 +475,11 @@ bool test_progress_xbar(TopEnv& env, const Options&, std::string* why) {
     Surface surface = tile_surface(env, 931 + h, 1 + h, 6);
     if (!env.commit(surface.slot, surface.descriptor, true)) return settle(env, why);
     for (size_t i = 0; i < heavy_ports[h].size(); i++) {
-      sweeps.emplace_back(surface, 0, region, slice);
+      if (all_slices) {
+        sweeps.emplace_back(surface, i * region, region);
+      } else {
+        sweeps.emplace_back(surface, 0, region, slice);
+      }
       sweep_ports.push_back({heavy_ports[h][i]});
     }
   }
@@ -518,7 +532,16 @@ bool test_progress_xbar(TopEnv& env, const Options&, std::string* why) {
   stop_traffic(env);
   if (!env.drain()) return settle(env, why);
 
-  uint64_t bound = weights[1] + weights[2] + 1;
+  uint64_t taken = weights[1] + weights[2] + 1;
+  uint64_t bound = taken;
+  if (all_slices) {
+    // three clocks of fill wait per taken request, two installs for each of 64 entries, and sweep steps
+    // at the reset SCRUB_RATE of 16 per 256 clocks
+    const uint64_t scrub_rate = 16;
+    uint64_t fixed = taken + 3 * taken + 2 * 64;
+    bound = fixed;
+    for (int pass = 0; pass < 4; pass++) bound = fixed + scrub_rate * ((bound + 255) / 256);
+  }
   uint64_t longest = 0;
   double mean = 0;
   for (uint64_t gap : gaps) {
@@ -527,9 +550,9 @@ bool test_progress_xbar(TopEnv& env, const Options&, std::string* why) {
   }
   mean = gaps.empty() ? 0.0 : mean / double(gaps.size());
   std::printf("gaps in clocks (count): %s\n", distribution(gaps).c_str());
-  std::printf("weight 1 against 15 and 7 at slice %d: %zu responses, mean gap %.2f clocks, longest %llu clocks, "
-              "bound %llu clocks, at least %zu quads outstanding\n",
-              slice, gaps.size() + 1, mean, static_cast<unsigned long long>(longest),
+  std::printf("weight 1 against 15 and 7 at slice %d, heavy loops in %s: %zu responses, mean gap %.2f clocks, "
+              "longest %llu clocks, bound %llu clocks, at least %zu quads outstanding\n",
+              slice, all_slices ? "every slice" : "that slice", gaps.size() + 1, mean, static_cast<unsigned long long>(longest),
               static_cast<unsigned long long>(bound), fewest);
   auto sent = [&requests](int c) {
     return double(requests[1][c][0] + requests[1][c][1] - requests[0][c][0] - requests[0][c][1]);

@@ -63,6 +63,9 @@ $(eval $(call top_run,isolation-3,isolation,98))
 $(eval $(call top_run,quota,quota,94))
 $(eval $(call top_run,progress-xbar,progress-xbar,95))
 $(eval $(call top_run,progress-memory,progress-memory,96))
+$(eval $(call top_run,fairness-3to1-floor,fairness,111,--weight 3))
+$(eval $(call top_run,isolation-floored-streamer,isolation,112))
+$(eval $(call top_run,progress-xbar-slices,progress-xbar,113))
 
 # versions, the scrubber and partition rewrites
 $(eval $(call top_run,partition-rewrite,partition-rewrite,101))
