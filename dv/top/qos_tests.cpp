@@ -532,16 +532,14 @@ bool test_progress_xbar(TopEnv& env, const Options& options, std::string* why) {
   stop_traffic(env);
   if (!env.drain()) return settle(env, why);
 
+  // the plain-clock bound: the taken clocks, three clocks of fill wait per taken request when other slices
+  // send fills to the same L1s, and sweep steps at the reset SCRUB_RATE of 16 per 256 clocks. No memory
+  // read is made in the window, so no install refuses a request.
+  const uint64_t scrub_rate = 16;
   uint64_t taken = weights[1] + weights[2] + 1;
-  uint64_t bound = taken;
-  if (all_slices) {
-    // three clocks of fill wait per taken request, two installs for each of 64 entries, and sweep steps
-    // at the reset SCRUB_RATE of 16 per 256 clocks
-    const uint64_t scrub_rate = 16;
-    uint64_t fixed = taken + 3 * taken + 2 * 64;
-    bound = fixed;
-    for (int pass = 0; pass < 4; pass++) bound = fixed + scrub_rate * ((bound + 255) / 256);
-  }
+  uint64_t fixed = all_slices ? 4 * taken : taken;
+  uint64_t bound = fixed;
+  for (int pass = 0; pass < 4; pass++) bound = fixed + scrub_rate * ((bound + 255) / 256);
   uint64_t longest = 0;
   double mean = 0;
   for (uint64_t gap : gaps) {
