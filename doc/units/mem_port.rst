@@ -106,6 +106,21 @@ Read data
 
 ``m_axi_rready`` equals ``enable``. A beat accepted in clock t appears on ``m_beat_*`` in clock t + 1 with RID, RDATA and RLAST unchanged, and ``m_beat_error`` is high when RRESP is SLVERR or DECERR. Beats of different IDs may interleave and are passed on in arrival order. The context of each ID is recorded in the clock after its grant, before any beat of the read can arrive, and is reported with each beat on ``fill_stat_ctx``.
 
+Reset cap
+~~~~~~~~~
+
+The reset ``BEAT_CAP`` of 128 is the 32 tile reads a port needs in flight at 400 ns of memory latency. The smoke test measures what the reserve costs at that cap, with two saturated contexts issuing 8-beat reads and a fixed latency of 128 clocks.
+
+=============================================== ===============
+Floors                                          Beats per clock
+=============================================== ===============
+none                                            0.934
+``FLOOR`` 16 on one of the saturated contexts   0.921
+``FLOOR`` 16 on a third context that is idle    0.691
+=============================================== ===============
+
+A part that its own context keeps full costs nothing. The part of an idle floored context is held back from the others, so 32 of the 128 beats stand unused, which is the price of the floored context's latency.
+
 Queue depth
 -----------
 
@@ -157,8 +172,11 @@ weights 3:1, two saturated contexts             context 0 share 0.7500, 0.998 be
 weights 1:1, two saturated contexts             context 0 share 0.5055, 0.999 beats per clock
 one context, ``TB_RATE`` 64, ``TB_DEPTH`` 16    0.2505 beats per clock, never above the bucket
 light context beside a saturated one, cap 128   no floor: waits up to 118 clocks, other context 128 beats
-light context with ``FLOOR`` 16, cap 128        waits at most 3 clocks, other context at most 96 beats
+light context with ``FLOOR`` 16, cap 128        waits at most 2 clocks, other context at most 96 beats
+the same, other context with ``FLOOR`` 1        waits at most 2 clocks, other context at most 98 beats
+weights 3:1, weight-1 context ``FLOOR`` 1,      context 0 share 0.7501, 0.554 beats per clock
+cap 128
 reset in mid-traffic                            outputs quiet, traffic resumes
 =============================================== =================================================
 
-The saturated cases use a latency of 100 to 300 clocks and a cap of 256 beats. In the two light-context cases the light context presents a tile read in 2% of clocks, and the wait runs from presenting a read to its AR handshake, taken over the reads that fit in 30 beats together with the context's earlier reads still in flight or queued, two beats short of the reserve because the port releases beats late. The 1:1 share is measured against contexts with 40 and 24 IDs, and the context with fewer IDs is not always backlogged at the port.
+The saturated cases use a latency of 100 to 300 clocks and a cap of 256 beats, except the floored 3:1 case, which uses the reset cap and is therefore limited by the cap. In the two light-context cases the light context presents a tile read in 2% of clocks, and the wait runs from presenting a read to its AR handshake, taken over the reads that fit in 30 beats together with the context's earlier reads still in flight or queued, two beats short of the light context's part because the port releases beats late. The 1:1 share is measured against contexts with 40 and 24 IDs, and the context with fewer IDs is not always backlogged at the port.
