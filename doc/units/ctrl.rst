@@ -87,6 +87,8 @@ ID, STATUS   Writes are ignored and return OKAY
 
 The floor rule uses a register holding the sum over contexts of ``max(FLOOR, 1)``, which starts at ``NUM_CTX`` and is updated with every accepted FLOOR write, so the check costs one subtract, one add and one compare. The register checker recomputes the sum every clock and compares.
 
+The unit checker keeps its own copy of ``CONTROL`` and of every ``WAY_MASK``, applies each write with its strobes in the order of the B responses, and counts only writes answered OKAY. From 6 clocks after the B response of such a write to ``CONTROL`` or a ``WAY_MASK``, and while no other write is open, it asserts that ``cfg_part_mode``, ``cfg_stereo_a``, ``cfg_stereo_b`` and ``cfg_way_mask`` equal the copy. Together with the tag checker's assertion that every install lies in the installing context's mask, this checks the 8-clock rule for partition writes.
+
 ``ERR_STATUS`` bits are set by the one-clock ``err_event`` pulses and by the block's own SLVERRs. A set and a W1C clear of the same bit in one clock leave the bit set, so no event is lost. ``irq`` is registered and follows ``ERR_STATUS & ERR_IRQ_EN`` one clock later.
 
 Statistics

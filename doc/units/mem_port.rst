@@ -107,7 +107,7 @@ Read data
 ``m_axi_rready`` equals ``enable``. A beat accepted in clock t appears on ``m_beat_*`` in clock t + 1 with RID, RDATA and RLAST unchanged, and ``m_beat_error`` is high when RRESP is SLVERR or DECERR. Beats of different IDs may interleave and are passed on in arrival order. The context of each ID is recorded in the clock after its grant, before any beat of the read can arrive, and is reported with each beat on ``fill_stat_ctx``.
 
 Reset cap
-~~~~~~~~~
+---------
 
 The reset ``BEAT_CAP`` of 128 is the 32 tile reads a port needs in flight at 400 ns of memory latency. The smoke test measures what the reserve costs at that cap, with two saturated contexts issuing 8-beat reads and a fixed latency of 128 clocks.
 
