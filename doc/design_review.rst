@@ -111,6 +111,51 @@ The protocol models and a review of the integrated RTL found three more cases.
      - None in the RTL. Miss requests of one port leave it in order, as the plan intended, and the specification now states this head-of-line blocking. Clients of different ports are not affected.
      - Not covered by a test
 
+Review of the quality-of-service change
+---------------------------------------
+
+The isolation target was first met by lowering the reset ``BEAT_CAP`` to 128 beats and reserving part of it for contexts with an MSHR floor, and the crossbar progress bound was recounted in clocks in which the slice takes requests. That change was reviewed by a reviewer with no part in it, who worked cases through the changed specification and the memory-port RTL with a port-level testbench. The findings and their outcome follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - QR-1
+     - Weights 3:1 with FLOOR 1 on the weight-1 context, both saturated. Its reserve reads are not charged to its deficit, so it takes 0.284 to 0.286 of the bandwidth against a share of 0.25.
+     - Fairness target missed
+     - Reserve reads are charged to the deficit, which may go negative by at most the context's part of the reserve and is repaid at later visits. A read in the round takes only beats that no context holds in flight or in its unused part.
+     - ``top-fairness-3to1-floor`` (0.2510 and 0.7490), ``mem-port-smoke``
+   * - QR-2
+     - The cap counts each beat for the whole loop (issue register, latency, place in the burst), so 128 beats carry about 0.94 beat per clock at 400 ns, and an idle reserve leaves a quarter of the port unused.
+     - Port bandwidth below the sizing
+     - None in the RTL. The reset cap stays at the requirements' sizing of 32 lines at 400 ns, and the unit manual states the bandwidth measured with and without floors (0.934, 0.921 and 0.691 beat per clock at a fixed latency of 128 clocks).
+     - ``mem-port-smoke`` (bandwidth cases)
+   * - QR-3
+     - Compositor FLOOR 16 beside a streamer with FLOOR 1. The streamer's round grants fill the whole cap, the reserve is used up, and compositor reads wait up to 69 clocks.
+     - Isolation target missed
+     - Each floored context gets its own part of the reserve in proportion to its floor, from a constant table of reciprocals, and a reserve read must fit its own part.
+     - ``top-isolation-floored-streamer`` (p99 +3.0%), ``mem-port-smoke``
+   * - QR-4
+     - The crossbar bound counted only clocks in which the slice takes requests, while installs, retries, fill waits and sweep steps (2,048 in a row while an aliasing write is held) can keep the slice from taking any.
+     - Bound unstated
+     - The bound is stated in clocks as W + 1 taken clocks plus the slice's refusals in tag-pipeline priority order. Retries have no bound in this form, and the specification says so.
+     - ``top-progress-xbar`` (25 clocks against 39), ``top-progress-xbar-slices`` (31 against 108), the ``progress_bound`` assertion of ``ctc_xbar_chk``
+   * - QR-5
+     - A compressed miss whose metadata read fits the reserve but whose 8-beat tile read no longer fits waits in the round for the cap, tens of clocks more than a raw miss.
+     - Fill-cost target missed under load
+     - A one-beat read enters the reserve only when 9 beats fit in its context's part, so the tile read behind it also leaves from the reserve.
+     - Not covered by a directed test; ``top-fill-cost`` stays at +3 clocks at most
+   * - QR-6
+     - A FLOOR write to zero moves a context's beats in flight to the unfloored class, the interface said reserve reads pass only a read waiting for the cap, and the register map did not say that a floor enrols a context in the reserve.
+     - Documentation
+     - The exception, the "cap or share" wording and the reserve effect of FLOOR and BEAT_CAP are stated in the interface specification.
+     - None needed
+
 Cases that held
 ---------------
 
