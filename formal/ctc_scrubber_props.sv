@@ -284,6 +284,14 @@ module ctc_scrubber_props #(
     else if (!old_pending && hold_count_reg != 8'hFF) hold_count_reg <= hold_count_reg + 8'd1;
   end
 
+  // the write in flight was held by the scrubber
+  logic held_seen_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (write_state_reg != WRITE_PENDING)) held_seen_reg <= 1'b0;
+    else if (u_dut.full_rate) held_seen_reg <= 1'b1;
+  end
+
   // records as the scrubber holds them
   wire write_active = (write_state_reg != WRITE_IDLE) || u_dut.commit_wait_reg ||
       u_dut.op_commit_reg;
@@ -301,6 +309,11 @@ module ctc_scrubber_props #(
         assert (!pending_used || (write_version_reg == pending_current) || !in_interval(
             write_version_reg, pending_oldest, pending_current
         ));
+      end
+
+      // a held write waits until the interval is the current version alone
+      if (apply && held_seen_reg) begin
+        held_closed : assert (pending_used && (pending_oldest == pending_current));
       end
 
 `else

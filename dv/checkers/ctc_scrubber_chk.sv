@@ -12,7 +12,11 @@ module ctc_scrubber_chk #(
     input                          rst_n,
     input                          init_done,
     input                          pending_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slot bits above NUM_SLOT are unused at reduced sizes
     input [       `CTC_SLOT_W-1:0] pending_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input [             VER_W-1:0] pending_version,
     input                          commit_hold,
     input                          commit_done,
     input                          epoch,
@@ -41,7 +45,6 @@ module ctc_scrubber_chk #(
     input                          record_used,
     input [             VER_W-1:0] record_current,
     input [             VER_W-1:0] record_oldest,
-    input [             VER_W-1:0] held_version,
     input [             VER_W-1:0] held_oldest,
     input [             VER_W-1:0] held_current
 );
@@ -70,9 +73,13 @@ module ctc_scrubber_chk #(
   endfunction
 
   wire commit_held = pending_valid && commit_hold;
-  wire held_aliases = (held_version != held_current) && in_interval(
-      held_version, held_oldest, held_current
+  wire held_aliases = (pending_version != held_current) && in_interval(
+      pending_version, held_oldest, held_current
   );
+  wire held_closed = (held_oldest == held_current);
+
+  // a slice that has not taken its step stretches passes and holds alike
+  wire slice_stalled = |(m_slice_sweep_valid & ~s_slice_sweep_ready);
 
   reg [NUM_L1-1:0] old_pending;
   integer k;
@@ -83,6 +90,7 @@ module ctc_scrubber_chk #(
   end
 
   // checker state
+  reg [1:0] out_of_reset_reg;
   reg [15:0] hold_count_reg;
   reg [15:0] pass_count_reg;
   reg pass_full_reg;
@@ -93,6 +101,7 @@ module ctc_scrubber_chk #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      out_of_reset_reg   <= 2'b00;
       hold_count_reg     <= 16'd0;
       pass_count_reg     <= 16'd0;
       pass_full_reg      <= 1'b0;
@@ -100,9 +109,11 @@ module ctc_scrubber_chk #(
       slice_age_reg      <= 4'd15;
       progress_valid_reg <= 1'b0;
     end else begin
+      out_of_reset_reg <= {out_of_reset_reg[0], 1'b1};
+
       if (!commit_held) begin
         hold_count_reg <= 16'd0;
-      end else if (old_pending == {NUM_L1{1'b0}}) begin
+      end else if ((old_pending == {NUM_L1{1'b0}}) && !slice_stalled) begin
         hold_count_reg <= hold_count_reg + 16'd1;
       end
 
@@ -112,7 +123,7 @@ module ctc_scrubber_chk #(
         pass_count_reg <= 16'd1;
         pass_full_reg  <= full_rate;
       end else begin
-        if (pass_count_reg != 16'hFFFF) begin
+        if ((pass_count_reg != 16'hFFFF) && !slice_stalled) begin
           pass_count_reg <= pass_count_reg + 16'd1;
         end
         pass_full_reg <= pass_full_reg && full_rate;
@@ -150,14 +161,14 @@ module ctc_scrubber_chk #(
   l1_sweep_one :
   assert property ($onehot0(m_l1_sweep_valid));
   l1_answer_next_clock :
-  assert property (s_l1_sweep_rsp_valid == $past(m_l1_sweep_valid));
+  assert property (out_of_reset_reg[0] |-> s_l1_sweep_rsp_valid == $past(m_l1_sweep_valid));
   l1_inv_one :
   assert property ($onehot0(m_l1_inv_valid));
 
   generate
     for (p = 0; p < NUM_L1; p = p + 1) begin : g_l1
       l1_inv_matches_answer :
-      assert property (m_l1_inv_valid[p] |-> $past(
+      assert property (m_l1_inv_valid[p] && out_of_reset_reg[1] |-> $past(
           s_l1_sweep_rsp_valid[p] && s_l1_sweep_rsp_tag_valid[p], 2
       ) && ($past(
           s_l1_sweep_rsp_slot[p*SLOT_W+:SLOT_W], 2
@@ -178,16 +189,16 @@ module ctc_scrubber_chk #(
   // a write is committed only once checked and found clear
   commit_only_clear :
   assert property (pending_valid && !commit_hold |-> check_state == CHECK_CLEAR);
-  release_not_aliasing :
-  assert property ($past(
+  release_interval_closed :
+  assert property (out_of_reset_reg[0] && $past(
       check_state == CHECK_HELD
   ) && (check_state == CHECK_CLEAR) |-> $past(
-      !held_aliases && (old_pending == {NUM_L1{1'b0}})
+      held_closed && (old_pending == {NUM_L1{1'b0}})
   ));
   held_only_aliasing :
-  assert property ($rose(check_state == CHECK_HELD) |-> held_aliases);
+  assert property (out_of_reset_reg[0] && $rose(check_state == CHECK_HELD) |-> held_aliases);
   epoch_flips_on_hold :
-  assert property ($changed(epoch) |-> check_state == CHECK_HELD);
+  assert property (out_of_reset_reg[0] && $changed(epoch) |-> check_state == CHECK_HELD);
   commit_single :
   assert property (commit_done |-> !commit_wait);
 
@@ -218,6 +229,7 @@ bind ctc_scrubber ctc_scrubber_chk #(
     .init_done               (init_done),
     .pending_valid           (pending_valid),
     .pending_slot            (pending_slot),
+    .pending_version         (pending_version),
     .commit_hold             (commit_hold),
     .commit_done             (commit_done),
     .epoch                   (epoch),
@@ -246,7 +258,6 @@ bind ctc_scrubber ctc_scrubber_chk #(
     .record_used             (record_used),
     .record_current          (record_current),
     .record_oldest           (record_oldest),
-    .held_version            (held_version_reg),
     .held_oldest             (held_oldest_reg),
     .held_current            (held_current_reg)
 );

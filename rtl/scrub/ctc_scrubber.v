@@ -20,7 +20,10 @@ module ctc_scrubber #(
     output wire                          commit_hold,
     // version write acknowledged
     input  wire                          commit_done,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slot bits above NUM_SLOT are unused at reduced sizes
     input  wire [       `CTC_SLOT_W-1:0] commit_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [             VER_W-1:0] commit_version,
     // l1 miss epoch
     output wire                          epoch,
@@ -141,7 +144,6 @@ module ctc_scrubber #(
   // version write state
   reg [1:0] check_reg;
   reg [SLOT_IDX_W-1:0] held_slot_reg;
-  reg [VER_W-1:0] held_version_reg;
   reg [VER_W-1:0] held_oldest_reg;
   reg [VER_W-1:0] held_current_reg;
   reg epoch_reg;
@@ -408,8 +410,9 @@ module ctc_scrubber #(
   end
 
   // version write check and hold
-  wire held_aliases = aliases(held_version_reg, held_oldest_reg, held_current_reg);
-  wire release_ready = (settle_reg == 2'd2) && !old_pending_reg && !held_aliases;
+  // the interval must shrink to the current version alone, not merely drop the held one
+  wire held_closed = (held_oldest_reg == held_current_reg);
+  wire release_ready = (settle_reg == 2'd2) && !old_pending_reg && held_closed;
 
   reg [NUM_L1-1:0] old_epoch_pending;
   integer l1_index;
@@ -465,7 +468,6 @@ module ctc_scrubber #(
   always @(posedge clk) begin
     if (op_check_reg) begin
       held_slot_reg    <= op_slot_reg;
-      held_version_reg <= op_version_reg;
       held_oldest_reg  <= record_oldest;
       held_current_reg <= record_current;
     end else if (op_walk_reg && (op_slot_reg == held_slot_reg)) begin
