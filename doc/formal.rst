@@ -273,6 +273,8 @@ l1_in_interval        While no version write is in progress and the commit has r
                       record, every valid L1 line of a slot belongs to a used slot and carries
                       a version in the interval from ``o`` to ``c``
 l2_in_interval        The same for every valid L2 line
+held_closed           When the table applies a write that was held, the slot's record is used
+                      and ``o`` equals ``c``
 held_released         A write is held at most 28 clocks, not counting clocks in which a miss of
                       the old epoch is pending
 ===================== =========================================================================
@@ -306,8 +308,8 @@ response_in_order      ``ctc_l1_data_chk.response_lanes``,         by sequence n
                        ``retire_in_order``,
                        ``response_after_retire``
 no_alias_commit        ``ctc_scrubber_chk.commit_only_clear``,     through the check state and the
-                       ``release_not_aliasing``,                   held copy of ``o`` and ``c``
-                       ``held_only_aliasing``
+                       ``held_only_aliasing``                      held copy of ``o`` and ``c``
+held_closed            ``ctc_scrubber_chk.release_when_closed``    on the held copy of ``o`` and ``c``
 l1_in_interval         ``ctc_scrubber_chk.resident_in_interval``   for the L1 lines the sweep reads
 l2_in_interval         none                                        the slices compare against their own
                                                                    shadows

@@ -61,9 +61,13 @@ Clear        The write may commit. The state returns to Idle when ``pending_vali
 
 The check compares ``pending_version`` with the record. A write aliases when the slot is used, ``pending_version`` differs from ``c``, and it lies in the circular interval from ``o`` to ``c``. A write that does not alias goes to Clear, and ``commit_hold`` falls two clocks after ``pending_valid`` rises, or up to four clocks when L1 answers hold the port. ``STATUS.COMMIT_HELD`` reads 1 during those clocks, as it does for every version write that waits on the scrubber.
 
-A write that aliases is held. The scrubber keeps a copy of ``o`` and ``c`` of the held slot and updates ``o`` when the walk passes the slot. No other commit can arrive while the write waits, because ``ctc_ctrl`` keeps one descriptor write in flight, so ``c`` does not change. The write is released when the copy no longer aliases, which needs at most two walks of the slot, and when no L1 reports a miss of the old epoch.
+A write that aliases is held. The scrubber keeps a copy of ``o`` and ``c`` of the held slot and updates ``o`` when the walk passes the slot. No other commit can arrive while the write waits, because ``ctc_ctrl`` keeps one descriptor write in flight, so ``c`` does not change. The write is released when the copy of ``o`` equals ``c`` and no L1 reports a miss of the old epoch. The first walk of the slot after the hold sets ``o`` to ``s`` and ``s`` to ``c``, and the second sets ``o`` to ``c``.
+
+Note that the write must wait for the interval to shrink to ``c`` alone, as the interface specification requires, and not merely until ``pending_version`` has left it. Lines of the versions between ``o`` and ``c`` may still be resident when the held version leaves the interval, and the interval from ``o`` to the new ``c`` would then also span versions that no line carries.
 
 The miss epoch is a single bit driven to every L1, which tags each miss with it. On entering Held the scrubber flips ``epoch``, and the misses outstanding at that moment are exactly those of the old epoch. ``epoch_pending`` of each L1 is registered, and the scrubber waits two clocks after the flip before it trusts the registered value, so a miss allocated in the clock of the flip is counted. The release also needs no L1 to report a pending miss of the old epoch. A held write is therefore committed at most two full-rate passes after it is held (8,192 clocks by the stated limit) plus the time its outstanding misses take to return.
+
+A write shown on ``pending_valid`` before ``enable`` rises is held until the record clearing walk has ended and is then checked. In the block this cannot happen, because the descriptor table takes no write during the walk.
 
 A version write with ``wstrb[0]`` clear keeps the committed version. The descriptor table does not show it on ``pending_valid`` and does not apply ``commit_hold`` to it.
 
@@ -75,7 +79,7 @@ Commits
 Verification
 ------------
 
-The bound checker ``dv/checkers/ctc_scrubber_chk.sv`` is compiled into every top-level test. The formal proof of the aliasing rule is described in the formal verification manual.
+The bound checker ``dv/checkers/ctc_scrubber_chk.sv`` is compiled into every top-level test and into the unit testbench in ``dv/scrub``. The formal proof of the aliasing rule is described in the formal verification manual. Assertions that look back one clock are checked from the second clock after a reset, and ``l1_inv_matches_answer`` from the third, because a reset of one clock clears the scrubber and the L1s together.
 
 ====================== ===========================================================================
 Assertion              Statement
@@ -87,17 +91,18 @@ l1_inv_matches_answer  An invalidate carries the slot and version of a valid ans
 init_quiet             Nothing is swept before the records are cleared
 walk_after_gap         A walk step comes at least 8 clocks after the last slice step was taken
 commit_only_clear      A write is committed only after its check found it clear
-release_not_aliasing   A held write is released only when its copy no longer aliases and no L1
-                       reports a miss of the old epoch
+release_when_closed    A held write is released only when its copy of ``o`` equals ``c`` and no
+                       L1 reports a miss of the old epoch
 held_only_aliasing     A write is held only when it aliases
 epoch_flips_on_hold    ``epoch`` changes only when a write is held
 commit_single          A commit is never reported while the previous one waits for the port
 resident_in_interval   Every valid L1 line that a sweep finds, of a slot with no version write in
                        progress, belongs to a used slot and carries a version between ``o`` and
                        ``c``
-pass_bound             A pass that ran at full rate throughout took at most 4,096 clocks
+pass_bound             A pass that ran at full rate throughout took at most 4,096 clocks, not
+                       counting clocks in which a slice has not taken an offered step
 hold_bound             A write is held at most 8,192 clocks, not counting clocks in which an L1
-                       reports a miss of the old epoch
+                       reports a miss of the old epoch or a slice has not taken an offered step
 ====================== ===========================================================================
 
 The top-level tests exercise the scrubber with the sweep ports of the L1s and slices connected.

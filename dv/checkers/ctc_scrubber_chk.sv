@@ -189,7 +189,7 @@ module ctc_scrubber_chk #(
   // a write is committed only once checked and found clear
   commit_only_clear :
   assert property (pending_valid && !commit_hold |-> check_state == CHECK_CLEAR);
-  release_interval_closed :
+  release_when_closed :
   assert property (out_of_reset_reg[0] && $past(
       check_state == CHECK_HELD
   ) && (check_state == CHECK_CLEAR) |-> $past(
