@@ -43,7 +43,7 @@ ctc_mshr-targets     ctc_mshr       targets served once    BMC 11     pass     2
 ctc_l2_tag           ctc_l2_tag     tag forwarding         induction  pass     53
 ctc_l1_data          ctc_l1_data    return order           induction  pass     208
 ctc_scrubber-safety  ctc_scrubber   aliasing, residency    BMC 30     pass     824
-ctc_scrubber-bound   ctc_scrubber   hold bound             BMC 50     pass     68
+ctc_scrubber-bound   ctc_scrubber   hold bound             BMC 70     pass     200
 ==================== ============== ====================== ========== ======== =======
 
 The two scrubber jobs were run on their own with ``make formal-ctc_scrubber-safety`` and ``make formal-ctc_scrubber-bound`` on an 8-core machine shared with other work (load average about 20). ``ctc_mshr_quota-step`` is eight jobs (``step_0`` to ``step_7``), one per allocating context, which took 147 to 250 seconds, and its time is that of the slowest. The BMC depth is in clocks from the first reset. ``ctc_mshr-merge`` is the slowest job and varies most with the load of the machine, from 7 minutes with few other jobs running to the 19 minutes above.
@@ -230,6 +230,9 @@ scrubber       ctc_scrubber.v           ``check_aliases`` tied to 0             
                                                                                              at step 23
 scrubber       ctc_scrubber.v           the walk sets ``o`` to ``c`` instead of ``s``        BMC trace breaks l1_in_interval
                                                                                              at step 23
+scrubber       ctc_scrubber.v           a held write released once ``pending_version``       not found by BMC to depth 30,
+                                        leaves the interval instead of once ``o`` equals     release_when_closed fails in
+                                        ``c``                                                scrub-small-stalls
 bound          ctc_scrubber_props.sv    hold limit lowered from 28 to 20 clocks              BMC trace breaks held_released
                                                                                              at step 42
 ============== ======================== ==================================================== ================================
@@ -281,7 +284,7 @@ held_released         A write is held at most 28 clocks, not counting clocks in 
 
 The bound of 28 clocks is two passes of 12 clocks plus 4 clocks for the check and the release. It follows the rule that gives the 8,192 clocks of the interface specification at the shipped size, where a pass takes at least 3,080 clocks and is allowed 4,096. A BMC of the same wrapper with a bound of 20 finds a hold of 21 clocks at step 42, so the bound is close to the worst case.
 
-The job runs as two BMC tasks, because k-induction would need invariants over the passes in flight and the ``abc pdr`` engine did not converge within 15 minutes. The ``abc bmc3`` engine goes no deeper either: it reached a depth of 21 clocks of the safety task in 17 seconds, and each further clock took about 1.7 times as long as the one before. ``ctc_scrubber-safety`` checks the first four assertions to a depth of 30 clocks from the first reset, which covers the init walk of 4 clocks and two passes at full rate, enough for a first commit, a second commit and the walks that move ``o`` past the first. Each further clock of depth costs several minutes. ``ctc_scrubber-bound`` checks ``held_released`` alone to a depth of 50 clocks, enough for a write held in any phase of the first pass to be released.
+The job runs as two BMC tasks, because k-induction would need invariants over the passes in flight and the ``abc pdr`` engine did not converge within 15 minutes. The ``abc bmc3`` engine goes no deeper either: it reached a depth of 21 clocks of the safety task in 17 seconds, and each further clock took about 1.7 times as long as the one before. ``ctc_scrubber-safety`` checks the first four assertions to a depth of 30 clocks from the first reset, which covers the init walk of 4 clocks and two passes at full rate, enough for a first commit, a second commit and the walks that move ``o`` past the first. Each further clock of depth costs several minutes. ``ctc_scrubber-bound`` checks ``held_released`` alone to a depth of 70 clocks, so a hold that starts in any of the first 41 clocks is followed past its limit of 28 clocks. At full rate that covers a write held in any phase of the first three passes.
 
 Concurrent forms
 ----------------

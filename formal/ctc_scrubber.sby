@@ -5,7 +5,7 @@ bound
 [options]
 mode bmc
 safety: depth 30
-bound: depth 50
+bound: depth 70
 
 [engines]
 smtbmc bitwuzla
