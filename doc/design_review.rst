@@ -24,7 +24,7 @@ Findings
      - A tile with metadata code 0 needs no fetch, but no slice unit can reach the descriptor's clear value, so garbage is installed and returned.
      - Data corruption
      - The miss request carries the clear value captured at acceptance, and the MSHR entry keeps it.
-     - ``test-l1`` checks the clear value in every miss request. At the slice, ``test-l2`` (l2-comp-constant, l2-comp-constant-reads: constant tiles answered with the clear value and, with their metadata resident, no AR transfer), and ``top-compression``, ``top-random-compressed-14`` to ``-16``. These are known failures until the metadata cache and decompressor land.
+     - ``test-l1`` checks the clear value in every miss request. At the slice, ``test-l2`` (l2-comp-constant, l2-comp-constant-reads: constant tiles answered with the clear value and, with their metadata resident, no AR transfer), and ``top-compression``, ``top-random-compressed-14`` to ``-16``.
    * - DR-3
      - Beats 0 and 1 of a tile read return OK and sector 0 is served, then beat 2 returns SLVERR. The entry frees, its ID is reused, and beats 3 to 7 of the old burst are taken as the new tile, while the served target is answered a second time.
      - Data corruption, duplicated response
@@ -39,7 +39,7 @@ Findings
      - After a version bump every metadata line of the intermediate surface misses. Each compressed miss waits for the metadata read and then issues the tile read, about 128 clocks more than a raw miss.
      - Fill-cost target missed
      - On a metadata miss the entry issues the metadata read and an 8-beat tile read under the same ID. Entries waiting on that metadata line issue their tile reads at once.
-     - ``top-fill-cost`` (extra clocks of a compressed miss over a raw miss, with the metadata resident and missing, at most 4), ``top-upscaler-compressed`` (the intermediate surface read back compressed after its bump), ``test-l2`` (l2-comp-constant-reads: one metadata beat and the 8-beat tile read under the same ID). These are known failures until the metadata cache and decompressor land.
+     - ``top-fill-cost`` (a compressed miss costs at most 1 clock more than a raw miss, with the metadata resident or missing), ``top-upscaler-compressed`` (the intermediate surface read back compressed after its bump), ``test-l2`` (l2-comp-constant-reads: one metadata beat and the 8-beat tile read under the same ID)
    * - DR-6
      - Two contexts weighted 3:1 each issue 32 entries per slice at once. The queue forms inside memory, bandwidth splits 50:50, and a compositor read waits behind about 384 streamer beats.
      - Fairness and isolation targets missed
@@ -49,12 +49,12 @@ Findings
      - The scrubber's drain waited for L1 retire. A texture unit holding its response ready low froze every pass, the oldest version stopped advancing, and after 255 bumps the AXI4-Lite write channel stalled for ever.
      - Hang
      - No drain on retire. Outdated quads allocate private lines and slices check every install against their version shadow, so a pass is a fixed walk and sweep.
-     - ``test-l1`` (l1-outdated), ``test-l2`` (l2-version-race, l2-outdated-request), ``top-wrap-blocked-port`` (a port that takes no response for the whole pass while a held write waits), ``top-wrap-traffic`` (every hold under traffic on all eight ports against the 8,192-clock bound), ``test-scrub`` (rate: a held write completes a pass at full rate at SCRUB_RATE 1, and the hold bound in every test with ready slices). The scrubber has not landed, so these and ``top-wrap`` are known failures.
+     - ``test-l1`` (l1-outdated), ``test-l2`` (l2-version-race, l2-outdated-request), ``top-wrap-blocked-port`` (a port that takes no response for the whole pass while a held write waits), ``top-wrap-traffic`` (every hold under traffic on all eight ports against the 8,192-clock bound), ``test-scrub`` (rate: a held write completes a pass at full rate at SCRUB_RATE 1, and the hold bound in every test with ready slices).
    * - DR-8
      - A compressed stream over 8 MiB needs twice the shared metadata cache and evicts every compositor metadata line, adding a round trip to about 6% of the compositor's misses and doubling its 99th-percentile latency.
      - Isolation target missed
      - The metadata cache is 16 sets by 16 ways and allocates under the L2 way masks and partition mode.
-     - ``test-l2`` (l2-comp-meta-partition: a 500-line compressed stream of one context evicts the other's metadata lines when shared and none under disjoint masks). A known failure until the metadata cache lands.
+     - ``test-l2`` (l2-comp-meta-partition: a 500-line compressed stream of one context evicts all four of the other's metadata lines when shared and none under disjoint masks)
    * - DR-9
      - With L2 tags in a one-port RAM, an install reads the 16 tags and writes the victim a few stages later, in the clock the next operation reads. Installs take two slots and the pipeline falls short of port rate.
      - Throughput
@@ -69,7 +69,7 @@ Findings
      - Slot 9 at version 5 has a miss waiting for a slow token bucket. The surface is rewritten and the driver writes version 6, then 5. A new request at version 5 merges into the old entry, decodes new raw data as coded, and the result is installed under version 5.
      - Data corruption
      - An MSHR entry becomes outdated when a commit of its slot reaches the slice, or at allocation when its version differs from the shadow. Outdated entries take no merges and install nothing. Outdated quads never hit and their misses are marked, so they neither merge nor install. The scrubber's hold of an aliasing write also waits for every miss outstanding when it was held.
-     - ``test-l2`` (l2-version-reuse), ``test-l1`` (l1-outdated), ``top-versions``, ``top-version-race`` (the old version returns while beats of the old fill are held in memory), ``top-wrap-outstanding`` (the hold waits for a miss outstanding when it began), ``test-scrub`` (epochs: no release while an L1 miss from before the hold is outstanding). The last three are known failures until the scrubber lands.
+     - ``test-l2`` (l2-version-reuse), ``test-l1`` (l1-outdated), ``top-versions``, ``top-version-race`` (the old version returns while beats of the old fill are held in memory), ``top-wrap-outstanding`` (the hold waits for a miss outstanding when it began), ``test-scrub`` (epochs: no release while an L1 miss from before the hold is outstanding).
    * - SR-2
      - The tag read and the compare are separate stages, so an install entering at clock 0 writes at clock 2. A lookup of the replaced line entering at clock 2 reads the old tag, gets no bypass, hits, and then reads the new line's data.
      - Data corruption
