@@ -3,7 +3,7 @@ Mutation testing
 
 The mutation table holds one-line faults that are planted on purpose, each in a private copy of the RTL, to show that a unit's own tests notice a broken line. These are deliberate test bugs. None of them is ever present in ``rtl/``, and the product has no switch that enables one. The table is ``dv/mutants/mutants.tsv`` and is run by ``make mutants``.
 
-The table has room for 30 rows. Each of the eight units built so far has three, and two are kept for each of the metadata cache, the fill decompressor and the version scrubber, to be drawn when their tests first pass. Half of the rows are in control logic and half in data paths.
+The table holds 30 rows that apply to the current RTL, 15 in control logic and 15 in data paths. The metadata cache, the fill decompressor and the version scrubber have two rows each, and the other eight units share the rest.
 
 Table
 -----
@@ -30,19 +30,24 @@ Units
 
 ``dv/mutants/units.tsv`` names the RTL files of each unit and the test that its rows run. The test is the strongest test of the unit that passes at the time of the draw.
 
-========= ================================================================ ===============
-Unit      RTL files                                                        Test
-========= ================================================================ ===============
-desc      ``rtl/desc/ctc_desc_table.v``                                    desc-unit
-l1_tag    ``rtl/l1/ctc_l1_tag*.v``, ``ctc_l1_addr_gen.v``,                 l1-tag-smoke
-          ``ctc_l1_desc_cache.v``, ``ctc_l1_miss_table.v``
-l1_data   ``rtl/l1/ctc_l1_data*.v``                                        l1-data-smoke
-xbar      ``rtl/xbar/*.v``                                                 xbar-smoke
-l2_tag    ``rtl/l2/ctc_l2_tag*.v``                                         l2-tag-smoke
-mshr      ``rtl/l2/ctc_mshr*.v``                                           mshr-smoke
-mem_port  ``rtl/l2/ctc_mem_port*.v``                                       mem-port-smoke
-ctrl      ``rtl/ctrl/*.v``                                                 desc-unit
-========= ================================================================ ===============
+========== ================================================================ ================
+Unit       RTL files                                                        Test
+========== ================================================================ ================
+desc       ``rtl/desc/ctc_desc_table.v``                                    desc-unit
+l1_tag     ``rtl/l1/ctc_l1_tag*.v``, ``ctc_l1_addr_gen.v``,                 l1-tag-smoke
+           ``ctc_l1_desc_cache.v``, ``ctc_l1_miss_table.v``
+l1_data    ``rtl/l1/ctc_l1_data*.v``                                        l1-data-smoke
+xbar       ``rtl/xbar/*.v``                                                 xbar-smoke
+l2_tag     ``rtl/l2/ctc_l2_tag*.v``                                         l2-tag-smoke
+mshr       ``rtl/l2/ctc_mshr*.v``                                           mshr-smoke
+mem_port   ``rtl/l2/ctc_mem_port*.v``                                       mem-port-smoke
+ctrl       ``rtl/ctrl/*.v``                                                 desc-unit
+meta_cache ``rtl/l2/ctc_meta_cache*.v``                                     meta-cache-smoke
+decomp     ``rtl/l2/ctc_decomp*.v``                                         test-decomp
+scrubber   ``rtl/scrub/ctc_scrubber*.v``                                    top-wrap
+========== ================================================================ ================
+
+The scrubber unit testbench (``test-scrub``) did not pass when the scrubber rows were drawn, so they name ``top-wrap``, the strongest scrubber test that passed. ``scrub-smoke`` is a directed test of ``ctc_scrubber`` alone that checks the sweep order and the pacing of passes against ``SCRUB_RATE``.
 
 The common cells in ``rtl/common`` and the wrappers ``ctc_l1``, ``ctc_l2_slice`` and ``ctc_top`` belong to no unit.
 
@@ -57,7 +62,22 @@ A line is eligible when it is logic: a continuous or procedural assignment, a ne
 
 A line is control when it is a condition, when the assigned name ends in a handshake or state word (such as ``valid``, ``ready``, ``grant``, ``pop`` or ``state``), or when its value is a logical or compare expression. Names that end in a data word (such as ``addr``, ``line``, ``data``, ``count`` or ``payload``) are data. Every other line is data.
 
-The first draw used seed 4242 over the units in build order. A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
+The first draw used seed 4242 over the units in build order (M01 to M24). The second used seed 5150, first with ``--count 2`` over ``meta_cache decomp`` and then over ``scrubber`` (M25 to M30), and then for the replacements of the removed rows, ``--count 1`` over ``desc`` (M31) and ``--count 2`` over ``mshr`` (M32 and M33). A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
+
+Three rows of the first draw were removed because their lines are gone, and ``run.sh`` reports them as ``line-gone``:
+
+==== ======== ===========================================================================
+Id   Unit     Reason
+==== ======== ===========================================================================
+M03  desc     ``commit_held`` is now formed from ``pending_valid``, the version write that
+              is shown to the scrubber, so the old line no longer exists
+M16  mshr     The read row of the fill service was split into ``read_entry`` and
+              ``read_sector`` when the compressed fill path was added
+M17  mshr     ``err_decode`` now comes from the metadata unit and from decoded fills, so
+              the old assignment no longer exists
+==== ======== ===========================================================================
+
+Their replacements were drawn in the same units, so the unit shares and the balance of classes are unchanged.
 
 Operators
 ---------

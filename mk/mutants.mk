@@ -3,6 +3,9 @@ MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_DIR := $(BUILD_DIR)/mutants
 MUTANT_JOBS ?= $(shell nproc)
 
+# a top-level build with one build job takes 10 to 20 minutes on a loaded machine
+MUTANT_TIMEOUT ?= 2700
+
 # units whose own tests pass, so that their rows run
 MUTANT_UNITS ?= desc ctrl l1_tag l1_data xbar l2_tag mshr mem_port meta_cache decomp scrubber
 
@@ -10,11 +13,13 @@ mutant_rows = awk -F'\t' -v units=" $(MUTANT_UNITS) " '$$1 ~ /^M[0-9]+$$/ && ind
 
 .PHONY: mutants
 
+# top-level runs start first, because their builds are the longest
 mutants:
 	@rm -rf $(MUTANT_DIR)
 	@mkdir -p $(MUTANT_DIR)
-	@{ $(mutant_rows) | cut -f9 | sort -u | sed 's/^/--base /'; $(mutant_rows) | cut -f1; } \
-	  | xargs -P $(MUTANT_JOBS) -L 1 scripts/mutants/run.sh > $(MUTANT_DIR)/runs.log 2>&1 || true
+	@{ $(mutant_rows) | cut -f9 | sort -u | awk '{ print ($$1 ~ /^top-/) ? 0 : 1, "--base", $$1 }'; \
+	  $(mutant_rows) | awk -F'\t' '{ print ($$9 ~ /^top-/) ? 0 : 1, $$1 }'; } | sort -s -n -k1,1 | cut -d' ' -f2- \
+	  | MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) xargs -P $(MUTANT_JOBS) -L 1 scripts/mutants/run.sh > $(MUTANT_DIR)/runs.log 2>&1 || true
 	@$(mutant_rows) | awk -F'\t' \
 	  -v baseline=$(MUTANT_DIR)/baseline.tsv -v results=$(MUTANT_DIR)/results.tsv -v waivers=$(MUTANT_WAIVERS) ' \
 	  BEGIN { \
