@@ -110,64 +110,71 @@ Outcome      Meaning
 ============ ===================================================================
 killed       The test failed, an assertion fired or the cycle watchdog expired
 survived     The test passed with the fault in place
-timeout      The run passed ``MUTANT_TIMEOUT`` seconds (900 by default)
+timeout      The run passed ``MUTANT_TIMEOUT`` seconds (2,700 in ``make mutants``)
 no-build     The copy did not build
 line-gone    The old text is not in the file, or is there more than once
 ============ ===================================================================
 
 A time-out, a build error or a missing line is never a kill. A mutant that does not build or whose line is gone leaves the table, and a later draw adds its replacement.
 
-``make mutants`` first runs every named test unmodified, then every row whose unit is listed in ``MUTANT_UNITS``, up to ``MUTANT_JOBS`` runs at once (``nproc`` by default). A unit joins ``MUTANT_UNITS`` in the change where its own tests first pass. The target prints one line per row and ``N passed, N failed``. A row passes when it is killed and its test passes unmodified, when it survived and is waived, or when it survived and the eqy job ``dv/mutants/<id>.eqy`` proves the mutated copy equal to the product (outcome ``equivalent``). Every other row fails. ``dv/mutants/waivers.tsv`` holds the waivers with their reasons, and it may hold at most two. Any other survivor must get a test that kills it or be proved equivalent with eqy or mcy.
+``make mutants`` first runs every named test unmodified, then every row whose unit is listed in ``MUTANT_UNITS``, up to ``MUTANT_JOBS`` runs at once (``nproc`` by default). Runs whose test is a top-level run start first, because their build of ``ctc_top`` with one build job takes 10 to 20 minutes on a shared machine, and ``run.sh`` alone stops a run after 900 seconds. A unit joins ``MUTANT_UNITS`` in the change where its own tests first pass. The target prints one line per row and ``N passed, N failed``. A row passes when it is killed and its test passes unmodified, when it survived and is waived, or when it survived and the eqy job ``dv/mutants/<id>.eqy`` proves the mutated copy equal to the product (outcome ``equivalent``). Every other row fails. ``dv/mutants/waivers.tsv`` holds the waivers with their reasons, and it may hold at most two. Any other survivor must get a test that kills it or be proved equivalent with eqy or mcy.
 
 Results
 -------
 
-The results below were measured by ``make mutants`` with all eight units listed, on a machine with 8 cores that was running other jobs at a load average of about 21 to 36. The whole run took 752 seconds, and one row took 74 to 290 seconds with its build.
+The table was run after main was merged, on a machine with 8 cores that was shared with other jobs at a load average of about 20. ``make mutants MUTANT_JOBS=3`` ran every unmodified test, and all of them passed, and then M01 and M02. It was stopped there so that the new rows could run first, and the other rows were run by ``scripts/mutants/run.sh``, three at a time, against the baselines of that run. The scrubber rows were left out, as explained below. One row took 25 to 528 seconds with its build.
 
-==== ======== ======= ================ ==================== =================
-Id   Unit     Class   Operator         Test                 Outcome
-==== ======== ======= ================ ==================== =================
-M01  desc     control swap-mux         desc-unit            killed
-M02  desc     data    bit-index        desc-unit            killed
-M03  desc     control swap-and-or      desc-unit            killed
-M04  l1_tag   data    drop-not         l1-tag-smoke         killed
-M05  l1_tag   control swap-and-or      l1-tag-smoke         killed
-M06  l1_tag   data    swap-and-or      l1-tag-smoke         killed
-M07  l1_data  control swap-and-or      l1-data-smoke        killed
-M08  l1_data  data    const-off-by-one l1-data-smoke        killed
-M09  l1_data  control tie-enable       l1-data-smoke        killed
-M10  xbar     data    const-off-by-one xbar-smoke           killed
-M11  xbar     control tie-enable       xbar-smoke           killed
-M12  xbar     data    const-off-by-one xbar-smoke-one-slice killed
-M13  l2_tag   control swap-and-or      l2-tag-smoke         survived, waived
-M14  l2_tag   data    const-off-by-one l2-tag-smoke         survived, waived
-M15  l2_tag   control drop-not         l2-tag-smoke         killed
-M16  mshr     data    const-off-by-one mshr-smoke           killed
-M17  mshr     control swap-and-or      mshr-smoke           killed
-M18  mshr     data    swap-mux         mshr-smoke           killed
-M19  mem_port control const-off-by-one mem-port-smoke       killed
-M20  mem_port data    const-off-by-one mem-port-smoke       killed
-M21  mem_port control invert-condition mem-port-smoke       killed
-M22  ctrl     data    const-off-by-one desc-unit            equivalent
-M23  ctrl     control swap-eq          desc-unit            killed
-M24  ctrl     data    const-off-by-one desc-unit            killed
-==== ======== ======= ================ ==================== =================
+==== ========== ======= ================ ==================== ================
+Id   Unit       Class   Operator         Test                 Outcome
+==== ========== ======= ================ ==================== ================
+M01  desc       control swap-mux         desc-unit            killed
+M02  desc       data    bit-index        desc-unit            killed
+M04  l1_tag     data    drop-not         l1-tag-smoke         killed
+M05  l1_tag     control swap-and-or      l1-tag-smoke         killed
+M06  l1_tag     data    swap-and-or      l1-tag-smoke         killed
+M07  l1_data    control swap-and-or      l1-data-smoke        killed
+M08  l1_data    data    const-off-by-one l1-data-smoke        killed
+M09  l1_data    control tie-enable       l1-data-smoke        killed
+M10  xbar       data    const-off-by-one xbar-smoke           killed
+M11  xbar       control tie-enable       xbar-smoke           killed
+M12  xbar       data    const-off-by-one xbar-smoke-one-slice killed
+M13  l2_tag     control swap-and-or      l2-tag-smoke         survived, waived
+M14  l2_tag     data    const-off-by-one l2-tag-smoke         survived, waived
+M15  l2_tag     control drop-not         l2-tag-smoke         killed
+M18  mshr       data    swap-mux         mshr-smoke           killed
+M19  mem_port   control const-off-by-one mem-port-smoke       killed
+M20  mem_port   data    const-off-by-one mem-port-smoke       killed
+M21  mem_port   control invert-condition mem-port-smoke       killed
+M22  ctrl       data    const-off-by-one desc-unit            equivalent
+M23  ctrl       control swap-eq          desc-unit            killed
+M24  ctrl       data    const-off-by-one desc-unit            killed
+M25  meta_cache control swap-eq          meta-cache-smoke     killed
+M26  meta_cache data    bit-index        meta-cache-smoke     killed
+M27  decomp     control relational-bound test-decomp          killed
+M28  decomp     data    bit-index        test-decomp          killed
+M29  scrubber   control invert-condition top-wrap             not run
+M30  scrubber   data    drop-term        top-wrap             not run
+M31  desc       control const-off-by-one desc-unit            killed
+M32  mshr       control tie-enable       mshr-smoke           killed
+M33  mshr       data    swap-mux         mshr-smoke           killed
+==== ========== ======= ================ ==================== ================
 
-``make mutants`` reports 23 passed and 1 failed. The line of M04 had moved up by one line since the draw and was followed.
+Of the 30 rows, 28 were run. 25 were killed, M22 was proved equivalent by its eqy job, and M13 and M14 survived and are waived, so all 28 count as passed. M29 and M30 were not run. Changes that reached main after this merge (the L1 tag commit stage, the slice tag pipeline and data array, the memory port, the metadata cache, the crossbar port and the deficit arbiter) were not run, and in them the line of M13 is gone.
 
-Three rows that survived the first run are killed by checks added to their tests:
+The scrubber rows were not run against ``top-wrap``. In an earlier run each build of ``ctc_top`` with one build job had compiled 15 of its 77 objects after 16 minutes, so these rows need the time of a CI run, and ``make mutants`` allows 2,700 seconds for them. With each fault planted by hand, ``scrub-smoke`` fails: M29 sends 4,107 L1 invalidates with no line resident and trips ``l1_inv_matches_answer``, and M30 takes 1,367 clocks for a walk of 1,024 steps at ``SCRUB_RATE`` 256.
+
+The lines of M01, M02, M04, M14, M15, M20 and M21 had moved since their draws and were followed. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog.
+
+Rows that survived an earlier run are killed by checks added to their tests:
 
 ==== ============================================================================================
 Id   Check
 ==== ============================================================================================
-M03  While ``commit_hold`` is high and no version write waits, ``STATUS.COMMIT_HELD`` reads 0 and
-     register and staged descriptor writes complete. A version write is then held, with
-     ``COMMIT_HELD`` reading 1 and no B response, until ``commit_hold`` falls.
 M12  With one slice, every request reaches slice 0 exactly once.
-M17  ``err_decode`` never pulses more often than compressed misses were sent, so uncompressed
-     misses never raise it.
 ==== ============================================================================================
 
-The L1 and slice testbenches were also run against the rows of their units, ``test-l1`` against M04 to M09 and ``test-l2`` against M13 to M21. They kill every row that the smoke tests kill, and M13 and M14 survive them as well. The rows keep the smoke tests, which are faster.
+The checks added for M03 (``STATUS.COMMIT_HELD`` and a held version write in ``desc-unit``) and for M17 (``err_decode`` never pulsing more often than compressed misses were sent, in ``mshr-smoke``) stay in their tests, although their rows have left the table.
+
+The L1 and slice testbenches were also run against the rows of the first draw, ``test-l1`` against M04 to M09 and ``test-l2`` against M13 to M21. They kill every row that the smoke tests kill, and M13 and M14 survive them as well. The rows keep the smoke tests, which are faster.
 
 M22 cannot be killed by any test. Its line is in the generate branch for contexts at or above ``NUM_CTX``, so the shipped build (``NUM_CTX`` = 8) does not contain it. In a reduced build the words of an absent context are selected only when the address decodes to a present context, so a read of an absent WEIGHT word returns SLVERR with zero data and a write is refused, whatever the word holds. ``desc-unit-ctx4`` checks exactly this and M22 survives it. An eqy run on ``ctc_ctrl_regs`` with ``NUM_CTX`` = 4, comparing ports and registers only, proves the mutant equivalent, and the same run with M23 planted finds the difference. ``make mutants`` runs this proof from ``dv/mutants/M22.eqy`` whenever M22 survives its test, and counts the row as passed only when eqy finishes with PASS.
