@@ -68,9 +68,10 @@ Setting                     Value                             Reason
 ``GDS_ALLOW_EMPTY``         ``fake.*``                        The macros have no layout
 ``CORE_UTILIZATION``        40%, 30% on the slice             Default, lower on the slice to pay for its halos (see Slice floorplan)
 ``PLACE_DENSITY``           0.60                              Platform default
+``GPL_TIMING_DRIVEN``       1, 0 on the slice                 Timing-driven global placement, too slow on the slice (see Slice floorplan)
 =========================== ================================= =====================================================================
 
-The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
+The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``, ``CTC_GPL_TIMING_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
 
 The fakeram Liberty views have a single typical corner (0.7 V, 25 C). The same view is used at both corners, so a macro has a clock-to-output time of 218 ps and a setup and hold time of 50 ps at ``WC`` and at ``BC`` alike.
 
@@ -96,6 +97,21 @@ Top                  Macro                      Count Use
 ==================== ========================== ===== ==========================================================================================
 
 ``ctc_xbar``, ``ctc_ctrl`` and ``ctc_decomp`` have no macros. ``syn/config.mk`` lists the macros of each top (``CTC_MACROS_<top>``) and passes exactly those in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. A new RAM geometry or a new top needs a line there.
+
+Slice floorplan
+---------------
+
+The slice holds 95 macros, 32 data macros of 33.25 by 84 um and 63 register files. With the shared halo of 2 um the macro placer set the data macros 4 um apart. The tap cell step ends the rows 2 um short of every macro (the platform's ``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y``), so those channels had no rows at all, yet global placement and ``repair_design`` put buffers into them on the long wires between the data macros. Detailed placement then failed (DPL-0036). The slice is therefore placed with the settings below, and every other unit keeps the defaults.
+
+===================== ========= ========= ==========================================================================================================
+Setting               Slice     Default   Reason
+===================== ========= ========= ==========================================================================================================
+``MACRO_PLACE_HALO``  10 10 um  2 2 um    Every macro channel is at least 20 um wide and keeps 16 um of rows for the buffers between the macros
+``CORE_UTILIZATION``  30%       40%       The macros with their halos take 262,106 um2 of the 503,169 um2 core, and the standard cells fill 23% of the rest
+``GPL_TIMING_DRIVEN`` 0         1         Each timing iteration of global placement rebuffers every pin of the slice, at a rate of about 50 minutes an iteration
+===================== ========= ========= ==========================================================================================================
+
+Without timing-driven placement the slice is placed for wire length only, and ``repair_design`` and ``repair_timing`` fix its paths afterwards. The other units were placed timing-driven, so their figures are not exactly comparable with the slice.
 
 Timing report
 -------------
