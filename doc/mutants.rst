@@ -62,9 +62,9 @@ A line is eligible when it is logic: a continuous or procedural assignment, a ne
 
 A line is control when it is a condition, when the assigned name ends in a handshake or state word (such as ``valid``, ``ready``, ``grant``, ``pop`` or ``state``), or when its value is a logical or compare expression. Names that end in a data word (such as ``addr``, ``line``, ``data``, ``count`` or ``payload``) are data. Every other line is data.
 
-The first draw used seed 4242 over the units in build order (M01 to M24). The second used seed 5150, first with ``--count 2`` over ``meta_cache decomp`` and then over ``scrubber`` (M25 to M30), and then for the replacements of the removed rows, ``--count 1`` over ``desc`` (M31) and ``--count 2`` over ``mshr`` (M32 and M33). A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
+The first draw used seed 4242 over the units in build order (M01 to M24). The second used seed 5150, first with ``--count 2`` over ``meta_cache decomp`` and then over ``scrubber`` (M25 to M30), and then for the replacements of the removed rows, ``--count 1`` over ``desc`` (M31) and ``--count 2`` over ``mshr`` (M32 and M33). A third draw with seed 6060 and ``--count 1`` over ``l2_tag`` replaced M13 (M34). A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
 
-Three rows of the first draw were removed because their lines are gone, and ``run.sh`` reports them as ``line-gone``:
+Four rows of the first draw were removed because their lines are gone, and ``run.sh`` reports them as ``line-gone``:
 
 ==== ======== ===========================================================================
 Id   Unit     Reason
@@ -75,6 +75,8 @@ M16  mshr     The read row of the fill service was split into ``read_entry`` and
               ``read_sector`` when the compressed fill path was added
 M17  mshr     ``err_decode`` now comes from the metadata unit and from decoded fills, so
               the old assignment no longer exists
+M13  l2_tag   The data array access is now registered, so the bank read select of the
+              old line no longer exists, and its waiver left with it
 ==== ======== ===========================================================================
 
 Their replacements were drawn in the same units, so the unit shares and the balance of classes are unchanged.
@@ -117,7 +119,7 @@ line-gone    The old text is not in the file, or is there more than once
 
 A time-out, a build error or a missing line is never a kill. A mutant that does not build or whose line is gone leaves the table, and a later draw adds its replacement.
 
-``make mutants`` first runs every named test unmodified, then every row whose unit is listed in ``MUTANT_UNITS``, up to ``MUTANT_JOBS`` runs at once (``nproc`` by default). Runs whose test is a top-level run start first, because their build of ``ctc_top`` with one build job takes 10 to 20 minutes on a shared machine, and ``run.sh`` alone stops a run after 900 seconds. A unit joins ``MUTANT_UNITS`` in the change where its own tests first pass. The target prints one line per row and ``N passed, N failed``. A row passes when it is killed and its test passes unmodified, when it survived and is waived, or when it survived and the eqy job ``dv/mutants/<id>.eqy`` proves the mutated copy equal to the product (outcome ``equivalent``). Every other row fails. ``dv/mutants/waivers.tsv`` holds the waivers with their reasons, and it may hold at most two. Any other survivor must get a test that kills it or be proved equivalent with eqy or mcy.
+``make mutants`` first runs every named test unmodified, then every row whose unit is listed in ``MUTANT_UNITS``, up to ``MUTANT_JOBS`` runs at once (``nproc`` by default). Runs whose test is a top-level run start first, because a build of ``ctc_top`` with one build job takes 10 to 20 minutes on a shared machine, and ``run.sh`` alone stops a run after 900 seconds. No row names a top-level run at present. The scrubber rows M29 and M30 name ``scrub-smoke``, the scrubber's own test, which checks the sweep order and the pacing of passes and kills both rows within a minute, where ``top-wrap`` needs a build of the whole top and does not measure the pace of a pass. A unit joins ``MUTANT_UNITS`` in the change where its own tests first pass. The target prints one line per row and ``N passed, N failed``. A row passes when it is killed and its test passes unmodified, when it survived and is waived, or when it survived and the eqy job ``dv/mutants/<id>.eqy`` proves the mutated copy equal to the product (outcome ``equivalent``). Every other row fails. ``dv/mutants/waivers.tsv`` holds the waivers with their reasons, and it may hold at most two. Any other survivor must get a test that kills it or be proved equivalent with eqy or mcy.
 
 Results
 -------

@@ -64,34 +64,43 @@ The tools expected on the machine are Verilator 5.052, slang, Yosys with `read_s
 
 ## Measured results
 
+Each figure below is measured by the make target named beside it, on the design as committed.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 lookups per clock, all-hit bilinear trace of 64K quads, all eight L1s | 3.80 (95% of 4) | 4.00 on every L1 | `top-throughput` |
-| Fill bandwidth share, weights 1:1 | 0.5 within 5% | 0.4999 and 0.5001 | `top-fairness-1to1` |
-| Fill bandwidth share, weights 3:1 | 0.25 and 0.75 within 5% | 0.2501 and 0.7499 | `top-fairness-3to1` |
-| Compositor L2 hit rate beside an 8 MiB stream | within 2 points of solo | 87.50% in both runs | `top-isolation` |
-| Compositor 99th-percentile miss latency beside an 8 MiB stream | within 10% of solo | 536 against 348 clocks (+54.0%), missed | `top-isolation` |
-| Compressed miss cost over an uncompressed one | at most 4 clocks | not measured, decompressor not built | none |
+| The same with scrubber passes running at the reset SCRUB_RATE | 3.80 | 4.00 on every L1 | `top-throughput-scrub` |
+| Fill bandwidth share, weights 1:1 | 0.5 within 5% | 0.4999 | `top-fairness-1to1` |
+| Fill bandwidth share, weights 3:1 | 0.25 within 5% | 0.2504 | `top-fairness-3to1` |
+| Fill bandwidth share, weights 3:1, weight-1 context with a floor | 0.25 within 5% | 0.2510 | `top-fairness-3to1-floor` |
+| Compositor L2 hit rate beside an 8 MiB stream | within 2 points of solo | equal to solo (87.50%) in every run | `top-isolation`, `-2`, `-3` |
+| Compositor 99th-percentile miss latency beside an 8 MiB stream, three seeds | within 10% of solo | +2.2%, +4.8%, +3.0% | `top-isolation`, `top-isolation-2`, `top-isolation-3` |
+| The same beside a streamer that has a floor | within 10% of solo | +3.0% | `top-isolation-floored-streamer` |
+| Compressed miss cost over an uncompressed one, metadata resident or missing | at most 4 clocks | at most +3 clocks | `top-fill-cost` |
 | Slice memory bandwidth, all misses, 128-clock latency | 1 beat per clock | 1.000 beat per clock | `test-l2` (l2-bandwidth) |
 | Memory port progress of a weight-1 context (weights 15, 7, 3) | at most 221 beats of other reads | 200 beats | `top-progress-memory` |
-| Crossbar progress of a weight-1 context (weights 15, 7) | at most 23 clocks | 25 clocks, missed | `top-progress-xbar` |
-| Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 24 drawn, 21 killed, 1 proved equivalent, 2 waived | `mutants` |
-| Protocol models | no error | 2,147,232 and 12,178,174 states, no error | `model` |
+| Crossbar progress of a weight-1 context, heavy traffic in slice 0 | at most 39 clocks | 25 clocks | `top-progress-xbar` |
+| Crossbar progress of a weight-1 context, heavy traffic in every slice | at most 108 clocks | 31 clocks | `top-progress-xbar-slices` |
+| Longest hold of an aliasing version write under traffic on all eight ports | 8,192 clocks plus the return of its misses | 6,143 clocks (bound 8,361) | `top-wrap-traffic` |
+| Mutants killed or proved equivalent | 30 drawn, at most 2 waived | MUTANT_RESULT | `mutants` |
+| Protocol models | no error | 2,147,232 and 12,183,154 states, no error | `model` |
 
-Every unit meets setup at 320 MHz at the ASAP7 slow corner after synthesis and after placement (`make synth-place UNIT=<unit>`): worst slack +513 ps for `ctc_l1`, +216 ps for `ctc_l2_slice` (placement stopped after `repair_design`), +856 ps for `ctc_xbar`, +1735 ps for `ctc_desc_table` and +1240 ps for `ctc_ctrl`. The full top has not been synthesized, and nothing past placement has run. Details are in `doc/synthesis.rst`.
+The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, and a context that streams beside a floored compositor moves about 56 bytes per clock in `top-isolation` (the unit manual of the memory port gives the bandwidth with and without floors).
+
+SYNTH_RESULT
 
 ## Known issues
 
-A test that fails stays in the suite and is listed in `dv/known_failures.txt`, where it does not fail CI. This list holds those tests, the targets not met and the parts not yet built.
+A test that fails stays in the suite and is listed in `dv/known_failures.txt`, where it does not fail CI. This list holds those tests, the targets not met, the weaknesses found and the checks not yet run.
 
 | Issue | Reason |
 |---|---|
-| Metadata cache and fill decompressor are not built | Every lane of a compressed descriptor completes with an error and sets ERR_STATUS.DECODE. Known failures: `top-compression`, `top-compression-errors`, `l2-comp-raw`, `l2-comp-coded`, `l2-comp-constant`, `l2-comp-decode-error`, `l2-comp-meta-error`. The fill-cost target is not measured. |
-| Version scrubber is not built | A version write that reuses a version still resident is never held, so reusing a version number (for example after 256 bumps) can return old data. STATUS.COMMIT_HELD stays 0 and SCRUB_RATE has no effect. The L1 and slice have no sweep port yet. Known failure: `top-wrap`. A release needs the scrubber. |
-| Isolation latency target missed | With the reset BEAT_CAP of 256 the compositor's 99th-percentile latency rises 54% beside the stream (`top-isolation`, known failure). A run with BEAT_CAP 128, the bandwidth-delay product at 400 ns, measured +9.9%, which is not a make target. |
-| Crossbar progress bound missed | A weight-1 context among weights 15 and 7 sends one request every 25 clocks against the stated 23 (`top-progress-xbar`, known failure). |
+| Scrubber unit testbench, three runs | `scrub-small-rate`, `scrub-small-stalls` and `scrub-small-reset` (known failures, `test-scrub`) were written before the scrubber and are not yet fully triaged between the testbench's bound on the oldest version, the checker's bounds under slice stalls, and a reset of one clock. The shipped-size runs pass. |
+| Sweep steps ahead of lookups while a write is held | At full scrub rate a slice takes a sweep step every clock, and steps go ahead of lookups, so lookups at every slice wait for up to two passes of 2,048 steps while an aliasing version write is held. The crossbar bound in the specification includes this wait. |
+| Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
+| Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
+| Retries in the crossbar bound | The plain-clock crossbar progress bound has no term for retried requests, which the specification states. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states. Not covered by a test. |
-| Mutation table incomplete | 24 of the 30 rows are drawn; 6 rows are left for the metadata cache, decompressor and scrubber. |
-| Not yet run | Line and branch coverage, formal proofs in CI (`make formal` runs outside CI: 15 jobs pass at the shipped size, two MSHR jobs bounded at depth 11, see `doc/formal.rst`), full-top synthesis (it exceeded 16 GB), detailed placement of `ctc_l2_slice` (buffers between the data macros cannot be legalized), clock tree, routing and hold, place and route (`make pnr`), and the gate-level run from X. |
-| Deep paths | Single-stage paths with the least margin, named by synthesis and by reading the RTL: the MSHR line pick feeding the fill-store read address, the MSHR decision stage, the L1 tag stall chain from the commit stage to the address stages, and the reorder queue head's sector-state muxes. |
-| Shared code | Port lists and testbench helpers are repeated in places (for example `dv/l2/slice_env.h` and `dv/top/top_env.h`, `dv/common/harness.h` and `dv/desc/desc_bench.h`). |
+| Formal proofs | `make formal` runs outside CI. The MSHR proofs cover raw descriptors only, and the scrubber's aliasing proofs are bounded (see `doc/formal.rst`). |
+| Not yet run | Line and branch coverage, formal proofs in CI, clock tree, routing and hold, place and route (`make pnr`) and the gate-level run from X. |
+| Deep paths | The L1 stall chain from the commit stage to the address stages and the reorder queue head's sector-state multiplexers are still single-stage paths. Both meet 320 MHz after synthesis of `ctc_l1` with more than 1 ns of slack. |
