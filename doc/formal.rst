@@ -37,7 +37,7 @@ Job                  Unit           Properties             Mode       Result   S
 ctc_mshr_quota-base  ctc_mshr_quota quotas and floors      BMC 3      pass     2
 ctc_mshr_quota-step  ctc_mshr_quota quotas and floors      induction  pass     250
 ctc_mshr-visible     ctc_mshr       entry lemmas           induction  pass     39
-ctc_mshr-merge       ctc_mshr       merging                induction  pass     1127
+ctc_mshr-merge       ctc_mshr       merging                induction  pass     2028
 ctc_mshr-release     ctc_mshr       release after reads    BMC 11     pass     192
 ctc_mshr-targets     ctc_mshr       targets served once    BMC 11     pass     266
 ctc_l2_tag           ctc_l2_tag     tag forwarding         induction  pass     53
@@ -89,7 +89,7 @@ The induction step does not finish within 15 minutes with the allocating context
 MSHR merging
 ------------
 
-The MSHR jobs instantiate ``ctc_mshr`` with all its submodules. For ``ctc_mshr-visible`` and ``ctc_mshr-merge`` the outputs of the line service and the target pool (``pick_valid``, ``pick_line``, ``pick_inst_taken``, ``fill_done_*``, ``list_nonempty``, ``node_available``) are cut with ``cutpoint`` and become free inputs. This admits every behaviour of the real units and more, so a pass still holds for the RTL. Two assumptions keep the cut outputs to what the RTL can do: an install is taken only for a line whose install is ready, as the service's pick input is wired, and an install completion arrives only for an install the service has taken.
+The MSHR jobs instantiate ``ctc_mshr`` with all its submodules and cover raw descriptors only: the compressed path (metadata lines in flight and the decompressor) is held at reset by assumptions, so it is covered by simulation alone. The figures of the MSHR jobs are from a run after the compressed path was added, one job at a time (visible 180 s, release 460 s, targets 405 s, merge 2,028 s). For ``ctc_mshr-visible`` and ``ctc_mshr-merge`` the outputs of the line service and the target pool (``pick_valid``, ``pick_line``, ``pick_inst_taken``, ``fill_done_*``, ``list_nonempty``, ``node_available``) are cut with ``cutpoint`` and become free inputs. This admits every behaviour of the real units and more, so a pass still holds for the RTL. Two assumptions keep the cut outputs to what the RTL can do: an install is taken only for a line whose install is ready, as the service's pick input is wired, and an install completion arrives only for an install the service has taken.
 
 ===================== =========================================================================
 Assertion             Statement
