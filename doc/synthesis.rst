@@ -212,18 +212,22 @@ The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was r
    Unit               Last step                      Standard cells Cell area (um2)    Worst slack (ps)
    ================== ============================== ============== ================== ==================
    ``ctc_l1``         ``3_6_place_repair_timing``    228,754        30,167             +513
-   ``ctc_l2_slice``   ``3_4_place_resized``          266,983        36,032             +216
+   ``ctc_l2_slice``   ``3_5_place_dp``               467,342        57,131             -813
    ``ctc_xbar``       ``3_6_place_repair_timing``    240,542        31,583             +856
    ``ctc_desc_table`` ``3_6_place_repair_timing``    6,632          710                +1735
    ``ctc_ctrl``       ``3_6_place_repair_timing``    23,708         3,294              +1240
    ================== ============================== ============== ================== ==================
 
-No unit has a failing setup endpoint at either step, so every total negative slack is 0. The ``ctc_l2_slice`` figure was taken with ``SYNTH_PLACE_STEP=3_4_place_resized``, after global placement and ``repair_design``, because detailed placement of that unit fails (see below). At positive slack ``repair_timing`` has nothing to change, so the two steps give the same slack. An earlier run of the same step on the slice at ``d5a9fe6`` ended at -879 ps (total -38 ns), and its paths were not kept. The slice margin should therefore be taken as sensitive to the macro placement.
+Apart from the slice, no unit has a failing setup endpoint at either step, so their total negative slack is 0.
+
+The slice row is the slice with the metadata cache and the decompressor (merge commit ``56602c6``), placed with the settings of Slice floorplan. Its 367,383 cells after synthesis had +636 ps at the floorplan step. Detailed placement legalized every cell, so the floorplan fault is fixed. ``repair_timing`` then started from a worst slack of -813 ps, a total of -1,588 ns and 2,780 failing endpoints, and it was stopped after 5 minutes without a finished pass, so the figure is that of ``3_5_place_dp``. The earlier slice at ``f5005ad`` without the new units had +216 ps after ``repair_design``.
+
+The 2,000 worst endpoints of the slice form one family: input ``enable`` through three wire buffers (330 ps) to the read issue logic of ``ctc_mshr_reads`` (14 levels), then ``ctc_mshr`` (20 levels) and ``ctc_mem_port`` (8 levels), to the storage of the per-context request queues of the memory port (46 levels). The path is combinational from the port to the queue write, so it needs a register stage in the RTL, at the output of ``ctc_mshr`` toward ``ctc_mem_port`` or after ``enable``.
 
 Worst paths
 ~~~~~~~~~~~
 
-The slack and levels are those after placement.
+The slack and levels are those after placement. The slice rows from +216 ps down are those of ``f5005ad``, before the metadata cache and the decompressor.
 
 .. table:: Worst path families
 
@@ -232,6 +236,7 @@ The slack and levels are those after placement.
    ================== ======= ====== ================================================================================================
    ``ctc_l1``         +513    33     ``ctc_l1_tag_commit`` ``m_look_set_reg`` through the tag bank compare, ``complete`` and ``p_ready``, then ``ctc_l1_tag_split`` ``s_ready`` and ``ctc_l1_addr_gen`` ``m_ready``, to the load enables of ``spare_quad_reg`` and ``out_quad_reg``
    ``ctc_l1``         +672    32     Same start, through the split, to ``ctc_l1_tag_split`` ``r_meta_addr_reg``
+   ``ctc_l2_slice``   -813    46     Input ``enable`` through ``ctc_mshr_reads``, ``ctc_mshr`` and ``ctc_mem_port`` to the per-context request queues (slice at ``56602c6``, after detailed placement)
    ``ctc_l2_slice``   +216    35     ``ctc_mshr_service`` round-robin pointer over 128 lines, ``grant_idx``, the target-list detach in ``ctc_mshr_targets``, ``slot_alloc``, to ``read_valid`` and ``read_row`` at the fill store macros (``ren_in``, ``raddr_in``)
    ``ctc_l2_slice``   +302    34     ``ctc_l2_tag`` ``d_forward_reg`` through the forwarded tags, ``ctc_l2_tag_decide`` (hit way, victim), and the way multiplexer, whose bits drive ``ce_in`` and ``addr_in`` of all 32 data macros
    ``ctc_l2_slice``   +429    27     ``ctc_l2_tag_data`` ``read_bank_reg`` through the 16-to-1 sector multiplexer to the fill FIFO storage
@@ -247,9 +252,11 @@ The heavy delay (nets of 32 loads or more) of every path above is below 40% of i
 Flow issues
 ~~~~~~~~~~~
 
-Detailed placement of ``ctc_l2_slice`` fails at ``3_5_place_dp`` (DPL-0036). Eleven buffers that ``repair_design`` placed on long wires between the data-array macros cannot be legalized within the default displacement, and with a displacement of 2000 um legalization did not finish in 50 minutes. The layout run of the slice will need wider macro channels than ``MACRO_PLACE_HALO = 2 2`` gives, a lower utilization, or a macro placement of its own.
+Detailed placement of ``ctc_l2_slice`` failed at ``3_5_place_dp`` (DPL-0036) with the shared 2 um halo, on eleven buffers between the data macros. With the slice settings it passes (see Slice floorplan).
 
 On ``ctc_l1`` at 40% utilization the routability-driven placer reverted its snapshot 20 times in half an hour, with a weighted routing congestion of 1.22 to 1.76, and did not converge. The L1 layout will need a lower utilization or a lower placement density.
+
+The slice run at ``56602c6`` took 16 minutes for synthesis, 12 minutes for the floorplan, 14 minutes for global placement without timing, 8 minutes for ``repair_design`` and 8 minutes for detailed placement, with at most 3.6 GB resident, on a machine with a load of about 20. A first attempt with timing-driven global placement was stopped at its first timing iteration after 27 minutes, when the rebuffering had covered 68,400 of 342,080 pins.
 
 Synthesis took about 10 minutes for ``ctc_l1`` and 5 to 6 minutes for ``ctc_l2_slice`` and ``ctc_xbar`` with two threads on a shared machine. Placement took 47 minutes for ``ctc_l1`` and 70 minutes for ``ctc_xbar``.
 
@@ -261,7 +268,8 @@ Not run
 * ``make synth`` on ``ctc_top`` with the metadata cache, the decompressor and the sweep ports, which landed after the run above.
 * The heavy-net list and the full worst path of ``ctc_top`` (see Full top).
 * Clock tree synthesis, global and detailed routing, and ``make pnr``. Timing with a propagated clock, hold at either corner, and setup at ``BC`` were therefore not checked.
-* Detailed placement and ``repair_timing`` of ``ctc_l2_slice`` (see above).
+* A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice fails setup by 813 ps after detailed placement.
+* ``make synth-place`` on ``ctc_meta_cache``, ``ctc_decomp`` and ``ctc_scrubber``, which are in ``SYNTH_UNITS`` with their macro lists, and a rerun of the slice at the current RTL, which has changed since ``56602c6``.
 * Routability-driven placement, which ``make synth-place`` turns off.
 * A gate-level simulation of any netlist.
 * Placement of ``ctc_top``. Paths that cross a unit boundary were timed only without wire delay and reset buffering, in the synthesized top.
