@@ -87,7 +87,7 @@ Each figure below is measured by the make target named beside it, on the design 
 
 The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, and a context that streams beside a floored compositor moves about 56 bytes per clock in `top-isolation` (the unit manual of the memory port gives the bandwidth with and without floors).
 
-SYNTH_RESULT
+The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 2.9 million standard cells and 392 macros, worst setup slack +533 ps, with the RTL before the metadata cache, decompressor and scrubber were added. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. After synthesis every unit meets 320 MHz (`make synth-unit`), for example +1,490 ps on `ctc_l1`, +636 ps on `ctc_l2_slice` with the metadata cache and decompressor, and +1,831 ps on `ctc_decomp`. After detailed placement (`make synth-place UNIT=ctc_l2_slice`) the slice misses setup by 813 ps on one path family, listed below. Details are in `doc/synthesis.rst`.
 
 ## Known issues
 
@@ -103,4 +103,6 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states. Not covered by a test. |
 | Formal proofs | `make formal` runs outside CI. The MSHR proofs cover raw descriptors only, and the scrubber's aliasing proofs are bounded (see `doc/formal.rst`). |
 | Not yet run | Line and branch coverage, formal proofs in CI, clock tree, routing and hold, place and route (`make pnr`) and the gate-level run from X. |
+| Slice timing after placement | `ctc_l2_slice` misses 320 MHz after detailed placement by 813 ps (`make synth-place UNIT=ctc_l2_slice`, RTL before the last changes to the memory port). The path runs from the `enable` input through the MSHR read selection (`ctc_mshr_reads`, `ctc_mshr`) into the per-context request queues of `ctc_mem_port`, 46 levels in one clock, and needs a register stage. `repair_timing` was not run to its end. |
+| Full top after the new units | The full-top synthesis predates the metadata cache, the decompressor, the scrubber and the sweep ports, and its timing report ran short of memory on a shared machine before the list of heavy nets. |
 | Deep paths | The L1 stall chain from the commit stage to the address stages and the reorder queue head's sector-state multiplexers are still single-stage paths. Both meet 320 MHz after synthesis of `ctc_l1` with more than 1 ns of slack. |
