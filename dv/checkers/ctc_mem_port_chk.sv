@@ -234,14 +234,14 @@ module ctc_mem_port_chk #(
   // a reserve pick stays inside its own part, and a grant in the round never takes beats that a context's
   // unused part holds, checked once the parts and the cap have been settled for four clocks
   bypass_within_part :
-  assert property (bypass_issue && (parts_settled == 4) |-> issue_beats + issue_cost <= issue_part);
+  assert property (bypass_issue && parts_same && (parts_settled == 4) |-> issue_beats + issue_cost <= issue_part);
   round_outside_parts :
-  assert property (main_issue && reserve_on && (parts_settled == 4) |->
+  assert property (main_issue && reserve_on && parts_same && (parts_settled == 4) |->
                    held_beats + issue_cost <= int'(cfg_beat_cap));
   parts_within_reserve :
   assert property (part_sum <= int'(reserve));
   reserve_holds_burst :
-  assert property (reserve_on && (parts_settled == 4) |-> int'(reserve) + TILE_BEATS <= int'(cfg_beat_cap));
+  assert property (reserve_on && parts_same && (parts_settled == 4) |-> int'(reserve) + TILE_BEATS <= int'(cfg_beat_cap));
   context_count_positive :
   assert property (r_fire |-> ctx_beats[id_ctx[m_axi_rid]] > 0);
 

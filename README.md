@@ -73,7 +73,7 @@ Each figure below is measured by the make target named beside it, on the design 
 | Fill bandwidth share, weights 1:1 | 0.5 within 5% | 0.4999 | `top-fairness-1to1` |
 | Fill bandwidth share, weights 3:1 | 0.25 within 5% | 0.2504 | `top-fairness-3to1` |
 | Fill bandwidth share, weights 3:1, weight-1 context with a floor | 0.25 within 5% | 0.2510 | `top-fairness-3to1-floor` |
-| Compositor L2 hit rate beside an 8 MiB stream | within 2 points of solo | equal to solo (87.50%) in every run | `top-isolation`, `-2`, `-3` |
+| Compositor L2 hit rate beside an 8 MiB stream | within 2 points of solo | equal to solo in every run | `top-isolation`, `-2`, `-3` |
 | Compositor 99th-percentile miss latency beside an 8 MiB stream, three seeds | within 10% of solo | +2.2%, +4.8%, +3.0% | `top-isolation`, `top-isolation-2`, `top-isolation-3` |
 | The same beside a streamer that has a floor | within 10% of solo | +3.0% | `top-isolation-floored-streamer` |
 | Compressed miss cost over an uncompressed one, metadata resident or missing | at most 4 clocks | at most +3 clocks | `top-fill-cost` |
@@ -85,17 +85,16 @@ Each figure below is measured by the make target named beside it, on the design 
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | MUTANT_RESULT | `mutants` |
 | Protocol models | no error | 2,147,232 and 12,183,154 states, no error | `model` |
 
-The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, and a context that streams beside a floored compositor moves about 56 bytes per clock in `top-isolation` (the unit manual of the memory port gives the bandwidth with and without floors).
+The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, so a streaming context gets less than the port's 32 bytes per clock. The unit manual of the memory port gives the bandwidth with and without floors.
 
 The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 2.9 million standard cells and 392 macros, worst setup slack +533 ps, with the RTL before the metadata cache, decompressor and scrubber were added. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. After synthesis every unit meets 320 MHz (`make synth-unit`), for example +1,490 ps on `ctc_l1`, +636 ps on `ctc_l2_slice` with the metadata cache and decompressor, and +1,831 ps on `ctc_decomp`. After detailed placement (`make synth-place UNIT=ctc_l2_slice`) the slice misses setup by 813 ps on one path family, listed below. Details are in `doc/synthesis.rst`.
 
 ## Known issues
 
-A test that fails stays in the suite and is listed in `dv/known_failures.txt`, where it does not fail CI. This list holds those tests, the targets not met, the weaknesses found and the checks not yet run.
+A test that fails stays in the suite and is listed in `dv/known_failures.txt`, where it does not fail CI. That list is empty at present. This list holds the weaknesses found, the timing not yet met and the checks not yet run.
 
 | Issue | Reason |
 |---|---|
-| Scrubber unit testbench, three runs | `scrub-small-rate`, `scrub-small-stalls` and `scrub-small-reset` (known failures, `test-scrub`) were written before the scrubber and are not yet fully triaged between the testbench's bound on the oldest version, the checker's bounds under slice stalls, and a reset of one clock. The shipped-size runs pass. |
 | Sweep steps ahead of lookups while a write is held | At full scrub rate a slice takes a sweep step every clock, and steps go ahead of lookups, so lookups at every slice wait for up to two passes of 2,048 steps while an aliasing version write is held. The crossbar bound in the specification includes this wait. |
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
