@@ -124,46 +124,42 @@ A time-out, a build error or a missing line is never a kill. A mutant that does 
 Results
 -------
 
-The table was run after main was merged, on a machine with 8 cores that was shared with other jobs at a load average of about 20. ``make mutants MUTANT_JOBS=3`` ran every unmodified test, and all of them passed, and then M01 and M02. It was stopped there so that the new rows could run first, and the other rows were run by ``scripts/mutants/run.sh``, three at a time, against the baselines of that run. The scrubber rows were left out, as explained below. One row took 25 to 528 seconds with its build.
+The last run of ``make mutants`` (all 30 rows, one job per core on an 8-core machine) printed ``mutants: 30 passed, 0 failed``. Every unmodified test passed. 28 rows were killed, M22 was proved equivalent by its eqy job, and M14 survived and is waived. One row took 20 to 431 seconds with its build.
 
-==== ========== ======= ================ ==================== ================
-Id   Unit       Class   Operator         Test                 Outcome
-==== ========== ======= ================ ==================== ================
-M01  desc       control swap-mux         desc-unit            killed
-M02  desc       data    bit-index        desc-unit            killed
-M04  l1_tag     data    drop-not         l1-tag-smoke         killed
-M05  l1_tag     control swap-and-or      l1-tag-smoke         killed
-M06  l1_tag     data    swap-and-or      l1-tag-smoke         killed
-M07  l1_data    control swap-and-or      l1-data-smoke        killed
-M08  l1_data    data    const-off-by-one l1-data-smoke        killed
-M09  l1_data    control tie-enable       l1-data-smoke        killed
-M10  xbar       data    const-off-by-one xbar-smoke           killed
-M11  xbar       control tie-enable       xbar-smoke           killed
-M12  xbar       data    const-off-by-one xbar-smoke-one-slice killed
-M13  l2_tag     control swap-and-or      l2-tag-smoke         survived, waived
-M14  l2_tag     data    const-off-by-one l2-tag-smoke         survived, waived
-M15  l2_tag     control drop-not         l2-tag-smoke         killed
-M18  mshr       data    swap-mux         mshr-smoke           killed
-M19  mem_port   control const-off-by-one mem-port-smoke       killed
-M20  mem_port   data    const-off-by-one mem-port-smoke       killed
-M21  mem_port   control invert-condition mem-port-smoke       killed
-M22  ctrl       data    const-off-by-one desc-unit            equivalent
-M23  ctrl       control swap-eq          desc-unit            killed
-M24  ctrl       data    const-off-by-one desc-unit            killed
-M25  meta_cache control swap-eq          meta-cache-smoke     killed
-M26  meta_cache data    bit-index        meta-cache-smoke     killed
-M27  decomp     control relational-bound test-decomp          killed
-M28  decomp     data    bit-index        test-decomp          killed
-M29  scrubber   control invert-condition top-wrap             not run
-M30  scrubber   data    drop-term        top-wrap             not run
-M31  desc       control const-off-by-one desc-unit            killed
-M32  mshr       control tie-enable       mshr-smoke           killed
-M33  mshr       data    swap-mux         mshr-smoke           killed
-==== ========== ======= ================ ==================== ================
-
-Of the 30 rows, 28 were run. 25 were killed, M22 was proved equivalent by its eqy job, and M13 and M14 survived and are waived, so all 28 count as passed. M29 and M30 were not run. Changes that reached main after this merge (the L1 tag commit stage, the slice tag pipeline and data array, the memory port, the metadata cache, the crossbar port and the deficit arbiter) were not run, and in them the line of M13 is gone.
-
-The scrubber rows were not run against ``top-wrap``. In an earlier run each build of ``ctc_top`` with one build job had compiled 15 of its 77 objects after 16 minutes, so these rows need the time of a CI run, and ``make mutants`` allows 2,700 seconds for them. With each fault planted by hand, ``scrub-smoke`` fails: M29 sends 4,107 L1 invalidates with no line resident and trips ``l1_inv_matches_answer``, and M30 takes 1,367 clocks for a walk of 1,024 steps at ``SCRUB_RATE`` 256.
+==== ========== ================ ==================== ================
+Id   Unit       Operator         Test                 Outcome
+==== ========== ================ ==================== ================
+M01  desc       swap-mux         desc-unit            killed
+M02  desc       bit-index        desc-unit            killed
+M04  l1_tag     drop-not         l1-tag-smoke         killed
+M05  l1_tag     swap-and-or      l1-tag-smoke         killed
+M06  l1_tag     swap-and-or      l1-tag-smoke         killed
+M07  l1_data    swap-and-or      l1-data-smoke        killed
+M08  l1_data    const-off-by-one l1-data-smoke        killed
+M09  l1_data    tie-enable       l1-data-smoke        killed
+M10  xbar       const-off-by-one xbar-smoke           killed
+M11  xbar       tie-enable       xbar-smoke           killed
+M12  xbar       const-off-by-one xbar-smoke-one-slice killed
+M14  l2_tag     const-off-by-one l2-tag-smoke         survived, waived
+M15  l2_tag     drop-not         l2-tag-smoke         killed
+M18  mshr       swap-mux         mshr-smoke           killed
+M19  mem_port   const-off-by-one mem-port-smoke       killed
+M20  mem_port   const-off-by-one mem-port-smoke       killed
+M21  mem_port   invert-condition mem-port-smoke       killed
+M22  ctrl       const-off-by-one desc-unit            equivalent
+M23  ctrl       swap-eq          desc-unit            killed
+M24  ctrl       const-off-by-one desc-unit            killed
+M25  meta_cache swap-eq          meta-cache-smoke     killed
+M26  meta_cache bit-index        meta-cache-smoke     killed
+M27  decomp     relational-bound test-decomp          killed
+M28  decomp     bit-index        test-decomp          killed
+M29  scrubber   invert-condition scrub-smoke          killed
+M30  scrubber   drop-term        scrub-smoke          killed
+M31  desc       const-off-by-one desc-unit            killed
+M32  mshr       tie-enable       mshr-smoke           killed
+M33  mshr       swap-mux         mshr-smoke           killed
+M34  l2_tag     swap-and-or      l2-tag-smoke         killed
+==== ========== ================ ==================== ================
 
 The lines of M01, M02, M04, M14, M15, M20 and M21 had moved since their draws and were followed. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog.
 
