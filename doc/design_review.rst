@@ -139,12 +139,12 @@ The isolation target was first met by lowering the reset ``BEAT_CAP`` to 128 bea
      - Compositor FLOOR 16 beside a streamer with FLOOR 1. The streamer's round grants fill the whole cap, the reserve is used up, and compositor reads wait up to 69 clocks.
      - Isolation target missed
      - Each floored context gets its own part of the reserve in proportion to its floor, from a constant table of reciprocals, and a reserve read must fit its own part.
-     - ``top-isolation-floored-streamer`` (p99 +3.0%), ``mem-port-smoke``
+     - ``top-isolation-floored-streamer`` (p99 +4.7%), ``mem-port-smoke``
    * - QR-4
      - The crossbar bound counted only clocks in which the slice takes requests, while installs, retries, fill waits and sweep steps (2,048 in a row while an aliasing write is held) can keep the slice from taking any.
      - Bound unstated
      - The bound is stated in clocks as W + 1 taken clocks plus the slice's refusals in tag-pipeline priority order. Retries have no bound in this form, and the specification says so.
-     - ``top-progress-xbar`` (25 clocks against 39), ``top-progress-xbar-slices`` (31 against 108), the ``progress_bound`` assertion of ``ctc_xbar_chk``
+     - ``top-progress-xbar`` (25 clocks against 39), ``top-progress-xbar-slices`` (27 against 108), the ``progress_bound`` assertion of ``ctc_xbar_chk``
    * - QR-5
      - A compressed miss whose metadata read fits the reserve but whose 8-beat tile read no longer fits waits in the round for the cap, tens of clocks more than a raw miss.
      - Fill-cost target missed under load

@@ -208,14 +208,14 @@ The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was r
 
 Later runs of ``make synth-unit`` on changed units gave these figures after synthesis:
 
-================== =================================================================== ============== ==================
-Unit               RTL                                                                 Standard cells Worst slack (ps)
-================== =================================================================== ============== ==================
-``ctc_l1``         sweep ports and the shortened completion term (``3f81b89``)         235,614        +1490
-``ctc_l2_slice``   sweep ports and the registered data access, no metadata cache yet   220,547        +1135
-``ctc_l2_slice``   metadata cache and decompressor (``56602c6``), at the floorplan step 367,383        +636
-``ctc_decomp``     first version of the decompressor                                   43,044         +1831
-================== =================================================================== ============== ==================
+================ ==================================================================== ============== ================
+Unit             RTL                                                                  Standard cells Worst slack (ps)
+================ ==================================================================== ============== ================
+``ctc_l1``       sweep ports and the shortened completion term (``3f81b89``)          235,614        +1490
+``ctc_l2_slice`` sweep ports and the registered data access, no metadata cache yet    220,547        +1135
+``ctc_l2_slice`` metadata cache and decompressor (``56602c6``), at the floorplan step 367,383        +636
+``ctc_decomp``   first version of the decompressor                                    43,044         +1831
+================ ==================================================================== ============== ================
 
 .. table:: After placement (``make synth-place UNIT=<unit>``)
 

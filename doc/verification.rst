@@ -187,15 +187,15 @@ The fairness and isolation targets and the progress bound are described under Qu
 Target          Required                             Measured                                      Run
 =============== ==================================== ============================================= ===============================
 Throughput      3.80 lookups per clock per L1        4.00 on every L1 (65,536 quads per port)      top-throughput
-Fairness 1:1    0.5 +/- 0.025 for each context       0.4999                                        top-fairness-1to1
-Fairness 3:1    0.25 +/- 0.0125 and 0.75 +/- 0.0375  0.2504                                        top-fairness-3to1
+Fairness 1:1    0.5 +/- 0.025 for each context       0.4999 and 0.5001                             top-fairness-1to1
+Fairness 3:1    0.25 +/- 0.0125 and 0.75 +/- 0.0375  0.2504 and 0.7496                             top-fairness-3to1
 Fairness 3:1    the same, weight-1 context floored   0.2510 and 0.7490                             top-fairness-3to1-floor
 Isolation       L2 hit rate within 2 points of solo  equal to solo in every run (+0.00)            top-isolation, -2, -3
-Isolation       p99 latency within 10% of solo       +2.2%, +4.8% and +3.0% over three seeds       top-isolation, -2, -3
-Isolation       the same beside a floored streamer   +3.0%                                         top-isolation-floored-streamer
+Isolation       p99 latency within 10% of solo       +4.2%, +0.5% and +7.2% over three seeds       top-isolation, -2, -3
+Isolation       the same beside a floored streamer   +4.7%                                         top-isolation-floored-streamer
 Progress, port  at most 221 beats of other reads     200 beats                                     top-progress-memory
 Progress, xbar  at most 39 clocks (slice 0)          25 clocks                                     top-progress-xbar
-Progress, xbar  at most 108 clocks (every slice)     31 clocks                                     top-progress-xbar-slices
+Progress, xbar  at most 108 clocks (every slice)     27 clocks                                     top-progress-xbar-slices
 Fill cost       at most 4 clocks more                +3 clocks at most                             top-fill-cost
 =============== ==================================== ============================================= ===============================
 

@@ -139,6 +139,6 @@ Case             Stimulus                                                       
 l1_first_touch   2x2 footprints covering a 32 x 32 texel region, all misses      pass, 64 miss requests
 l1_mixed_quads   Partial quads, a disabled slot, scattered lanes, 50% ready      pass
 l1_all_hit_rate  2,000 bilinear footprints in the resident region                0.993 quads per clock
-l1_scrub_under_  1,500 quads with 70% ready while a stand-in scrubber reads one  pass, 315 invalidates,
+l1_scrub_under\_ 1,500 quads with 70% ready while a stand-in scrubber reads one  pass, 315 invalidates,
 traffic          line per clock and invalidates every valid line it reads        506 miss requests
 ================ =============================================================== =====================

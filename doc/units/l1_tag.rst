@@ -220,13 +220,13 @@ reset_in_traffic    Reset with quads and fills in flight, a quad offered from th
                     first clock after reset                                          101 reports
 sweep_answers       Every line after reset, a resident line, the same line after an  tags and valid bits
                     invalidate, and a read every clock while it is allocated again
-invalidate_wrong_   Invalidates naming another version and another slot              line kept, a hit
+invalidate_wrong\_  Invalidates naming another version and another slot              line kept, a hit
 version
-invalidate_racing_  An invalidate 0 to 14 clocks after a quad that hits the line is  1 request per pair
+invalidate_racing\_ An invalidate 0 to 14 clocks after a quad that hits the line is  1 request per pair
 hit                 offered, then the quad again
-invalidate_racing_  An invalidate 0 to 35 clocks after a quad that allocates the     cleared from the
+invalidate_racing\_ An invalidate 0 to 35 clocks after a quad that allocates the     cleared from the
 fill                line again is offered, fills 20 clocks after the request         allocation on,
                                                                                      filled data
-invalidate_random_  1,500 quads under backpressure while lines are read at random    data and rules
+invalidate_random\_ 1,500 quads under backpressure while lines are read at random    data and rules
 traffic             and half of the valid ones read are invalidated
 =================== ================================================================ =============

@@ -74,14 +74,14 @@ Each figure below is measured by the make target named beside it, on the design 
 | Fill bandwidth share, weights 3:1 | 0.25 within 5% | 0.2504 | `top-fairness-3to1` |
 | Fill bandwidth share, weights 3:1, weight-1 context with a floor | 0.25 within 5% | 0.2510 | `top-fairness-3to1-floor` |
 | Compositor L2 hit rate beside an 8 MiB stream | within 2 points of solo | equal to solo in every run | `top-isolation`, `-2`, `-3` |
-| Compositor 99th-percentile miss latency beside an 8 MiB stream, three seeds | within 10% of solo | +2.2%, +4.8%, +3.0% | `top-isolation`, `top-isolation-2`, `top-isolation-3` |
-| The same beside a streamer that has a floor | within 10% of solo | +3.0% | `top-isolation-floored-streamer` |
+| Compositor 99th-percentile miss latency beside an 8 MiB stream, three seeds | within 10% of solo | +4.2%, +0.5%, +7.2% | `top-isolation`, `top-isolation-2`, `top-isolation-3` |
+| The same beside a streamer that has a floor | within 10% of solo | +4.7% | `top-isolation-floored-streamer` |
 | Compressed miss cost over an uncompressed one, metadata resident or missing | at most 4 clocks | at most +3 clocks | `top-fill-cost` |
 | Slice memory bandwidth, all misses, 128-clock latency | 1 beat per clock | 1.000 beat per clock | `test-l2` (l2-bandwidth) |
 | Memory port progress of a weight-1 context (weights 15, 7, 3) | at most 221 beats of other reads | 200 beats | `top-progress-memory` |
 | Crossbar progress of a weight-1 context, heavy traffic in slice 0 | at most 39 clocks | 25 clocks | `top-progress-xbar` |
-| Crossbar progress of a weight-1 context, heavy traffic in every slice | at most 108 clocks | 31 clocks | `top-progress-xbar-slices` |
-| Longest hold of an aliasing version write under traffic on all eight ports | 8,192 clocks plus the return of its misses | 6,143 clocks (bound 8,361) | `top-wrap-traffic` |
+| Crossbar progress of a weight-1 context, heavy traffic in every slice | at most 108 clocks | 27 clocks | `top-progress-xbar-slices` |
+| Longest hold of an aliasing version write under traffic on all eight ports | 8,192 clocks plus the return of its misses | 6,144 clocks (bound 8,364) | `top-wrap-traffic` |
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 28 killed, 1 proved equivalent (M22), 1 waived (M14) | `mutants` |
 | Protocol models | no error | 2,147,232 and 12,183,154 states, no error | `model` |
 
