@@ -123,14 +123,14 @@ throughput-scrub    A surface of another slot is read into every L1 and bumped b
 Run                Result                Figure
 ================== ===================== ==================================================================
 partition-rewrite  pass                  80 writes under load, 8 into stereo mode, no line of a working set lost in the three checks
-wrap-traffic       pass                  7 holds, worst 6,143 clocks (bound with miss return 8,361), the wrap onto the first version held 2,592 clocks with COMMIT_HELD read as 1, 299 bumps not held
-throughput-scrub   known failure         4.000 lookups per clock on every L1, no pass run, the old version of the other slot still hits
-every other test   known failure         no write is held (B 9 or 10 clocks after W), and old lines hit after their version returns
+wrap-traffic       pass                  7 holds, worst 6,144 clocks (bound with miss return 8,364)
+throughput-scrub   pass                  4.000 lookups per clock on every L1 with a pass completed during the trace
+every other test   pass
 ================== ===================== ==================================================================
 
-The wrap-traffic result is from the design with ``ctc_scrubber``. The other results are from the design without it, whose sweep ports were tied off.
+These results are from the last full run of ``make test`` on the design with ``ctc_scrubber``.
 
-The bound checker of ``ctc_l2_tag``, compiled into the top build, judges each install against the mask that the tag pipeline computed two clocks before its write from the ``cfg_*`` vectors it receives. It does not check that those vectors follow a register write within the 8 clocks that the interface specification allows, which partition-rewrite covers only through the lines that survive.
+The bound checker of ``ctc_l2_tag``, compiled into the top build, judges each install against the mask that the tag pipeline computed two clocks before its write from the ``cfg_*`` vectors it receives. The bound checker of ``ctc_ctrl`` checks that those vectors equal the register values from 6 clocks after the B response of a write to WAY_MASK or CONTROL, so together the two checkers cover the 8-clock rule of the interface specification.
 
 Cover points
 ------------
