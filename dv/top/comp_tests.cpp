@@ -55,13 +55,7 @@ struct Figures {
 // random traffic with compressed and raw slots side by side
 bool test_random_compressed(TopEnv& env, const Options& options, std::string* why) {
   if (!env.start(6, true)) return settle(env, why);
-  int profile = options.seed % 3;
-  env.set_backpressure(0.75, 0.7);
-  if (profile == 1) {
-    env.set_backpressure(0.95, 0.3);
-    env.set_memory(100, 300, 0.3, 0.5);
-    env.axil.b_ready_rate = env.axil.r_ready_rate = 0.3;
-  }
+  int profile = set_random_profile(env, options.seed);
   uint32_t largest = profile == 2 ? 384 : 144;
 
   std::vector<Surface> surfaces;
@@ -91,30 +85,7 @@ bool test_random_compressed(TopEnv& env, const Options& options, std::string* wh
     for (uint32_t i = 0; i < per_port; i++) env.issue(k, random_quad(env, surfaces));
   }
 
-  bool swapped = false;
-  Descriptor current = surfaces[0].descriptor;
-  uint64_t commits = 0;
-  while (env.ok()) {
-    bool busy = false;
-    for (const auto& client : env.port) busy |= client.busy();
-    if (!busy) break;
-    if (env.axil.idle() && env.chance(0.01)) {
-      if (env.chance(0.3)) {
-        swapped = !swapped;
-        current.base = swapped ? twin.descriptor.base : surfaces[0].descriptor.base;
-        current.meta = swapped ? twin.descriptor.meta : surfaces[0].descriptor.meta;
-        current.version = (current.version + 1) & 0xFF;
-        env.queue_commit(surfaces[0].slot, current);
-        commits++;
-      } else {
-        queue_random_config(env);
-      }
-    }
-    env.step();
-  }
-  if (!env.drain()) return settle(env, why);
-  std::printf("%llu quads, %llu descriptor commits under traffic\n",
-              static_cast<unsigned long long>(env.total_answered()), static_cast<unsigned long long>(commits));
+  if (!swap_under_traffic(env, surfaces[0], twin)) return settle(env, why);
 
   // the quads held through the init walk name a slot not yet enabled
   uint32_t errors = read_errors(env);

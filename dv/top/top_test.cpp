@@ -244,19 +244,54 @@ bool test_registers(TopEnv& env, const Options&, std::string* why) {
   return settle(env, why) && why->empty();
 }
 
-// random traffic
-
-bool test_random(TopEnv& env, const Options& options, std::string* why) {
-  if (!env.start(6, true)) return settle(env, why);
-
-  // three profiles by seed: moderate, heavy backpressure, and surfaces far larger than an L1
-  int profile = options.seed % 3;
+// three profiles by seed: moderate, heavy backpressure, and surfaces far larger than an L1
+int set_random_profile(TopEnv& env, uint64_t seed) {
+  int profile = static_cast<int>(seed % 3);
   env.set_backpressure(0.75, 0.7);
   if (profile == 1) {
     env.set_backpressure(0.95, 0.3);
     env.set_memory(100, 300, 0.3, 0.5);
     env.axil.b_ready_rate = env.axil.r_ready_rate = 0.3;
   }
+  return profile;
+}
+
+// runs the issued quads to the end while the first surface is swapped with its twin, by base and
+// metadata base under a new version, and random configuration is written
+bool swap_under_traffic(TopEnv& env, const Surface& first, const Surface& twin) {
+  bool swapped = false;
+  Descriptor current = first.descriptor;
+  uint64_t commits = 0;
+  while (env.ok()) {
+    bool busy = false;
+    for (const auto& client : env.port) busy |= client.busy();
+    if (!busy) break;
+    if (env.axil.idle() && env.chance(0.01)) {
+      if (env.chance(0.3)) {
+        swapped = !swapped;
+        current.base = swapped ? twin.descriptor.base : first.descriptor.base;
+        current.meta = swapped ? twin.descriptor.meta : first.descriptor.meta;
+        current.version = (current.version + 1) & 0xFF;
+        env.queue_commit(first.slot, current);
+        commits++;
+      } else {
+        queue_random_config(env);
+      }
+    }
+    env.step();
+  }
+  if (!env.drain()) return false;
+  std::printf("%llu quads, %llu descriptor commits under traffic\n",
+              static_cast<unsigned long long>(env.total_answered()), static_cast<unsigned long long>(commits));
+  return true;
+}
+
+// random traffic
+
+bool test_random(TopEnv& env, const Options& options, std::string* why) {
+  if (!env.start(6, true)) return settle(env, why);
+
+  int profile = set_random_profile(env, options.seed);
   uint32_t largest = profile == 2 ? 512 : 160;
 
   uint32_t disabled_slot = 1 + 37 * 1;
@@ -286,29 +321,7 @@ bool test_random(TopEnv& env, const Options& options, std::string* why) {
     }
   }
 
-  bool swapped = false;
-  Descriptor current = surfaces[0].descriptor;
-  uint64_t commits = 0;
-  while (env.ok()) {
-    bool busy = false;
-    for (const auto& client : env.port) busy |= client.busy();
-    if (!busy) break;
-    if (env.axil.idle() && env.chance(0.01)) {
-      if (env.chance(0.3)) {
-        swapped = !swapped;
-        current.base = swapped ? twin.descriptor.base : surfaces[0].descriptor.base;
-        current.version = (current.version + 1) & 0xFF;
-        env.queue_commit(surfaces[0].slot, current);
-        commits++;
-      } else {
-        queue_random_config(env);
-      }
-    }
-    env.step();
-  }
-  if (!env.drain()) return settle(env, why);
-  std::printf("%llu quads, %llu descriptor commits under traffic\n",
-              static_cast<unsigned long long>(env.total_answered()), static_cast<unsigned long long>(commits));
+  if (!swap_under_traffic(env, surfaces[0], twin)) return settle(env, why);
 
   uint32_t errors = read_errors(env);
   uint32_t allowed = (1u << kErrSlotDisabled) | (1u << kErrConfig);
