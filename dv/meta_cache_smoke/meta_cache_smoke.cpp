@@ -49,6 +49,7 @@ class Smoke {
     sweep_test();
     displaced_test();
     random_test();
+    model_test();
     return tally_.finish();
   }
 
@@ -387,6 +388,286 @@ class Smoke {
     run(kResultDelay + 2);
     finish_case("lookup_displaced_by_install", dropped_ == dropped_before + 1 && hits(key),
                 "dropped " + std::to_string(dropped_ - dropped_before));
+  }
+
+  // way state of the reference model, run one operation at a time in issue order
+  struct ModelWay {
+    bool valid = false;
+    bool stale = false;
+    uint32_t rrpv = 0;
+    uint64_t addr = 0;
+    uint32_t slot = 0;
+    uint32_t version = 0;
+    Line data{};
+  };
+
+  struct ModelOp {
+    int kind = 0;
+    Key key;
+    int nibble = 0;
+    uint32_t ctx = 0;
+    uint32_t set = 0;
+    uint32_t way = 0;
+    bool looked = false;
+  };
+
+  struct Broadcast {
+    uint64_t clock;
+    uint32_t slot;
+    uint32_t version;
+  };
+
+  ModelWay model_[kSets][kWays];
+  std::vector<Broadcast> broadcasts_;
+
+  uint32_t mask_of(uint32_t ctx) const {
+    if (part_mode_ == 0) return 0xffff;
+    return way_mask_[ctx] & 0xffff;
+  }
+
+  // the shadow version of a slot counting broadcasts up to a clock
+  uint32_t model_shadow(uint32_t slot, uint64_t limit) const {
+    uint32_t version = 0;
+    for (const Broadcast& b : broadcasts_) {
+      if (b.slot == slot && b.clock <= limit) version = b.version;
+    }
+    return version;
+  }
+
+  // broadcasts from two clocks before the issue to one clock after it refuse an install
+  bool model_killed(uint32_t slot, uint64_t issue) const {
+    for (const Broadcast& b : broadcasts_) {
+      if (b.slot == slot && b.clock + 2 >= issue && b.clock <= issue + 1) return true;
+    }
+    return false;
+  }
+
+  // result of a lookup: hit and code, or -1 for a miss
+  int model_apply(const ModelOp& op, uint64_t issue, bool* filled, uint32_t* filled_way) {
+    *filled = false;
+    if (op.kind == 3) {
+      ModelWay& way = model_[op.set][op.way];
+      if (way.valid && way.version != model_shadow(way.slot, issue + 1)) way.valid = false;
+      return -1;
+    }
+    uint32_t set = set_of(op.key);
+    uint64_t addr = op.key.line >> 4;
+    if (op.kind == 2 && model_killed(op.key.slot, issue)) return -1;
+    int hit_way = -1;
+    uint32_t marks = 0;
+    for (int w = 0; w < kWays; w++) {
+      ModelWay& way = model_[set][w];
+      if (!way.valid || way.addr != addr || way.slot != op.key.slot) continue;
+      if (way.version == op.key.version) {
+        if (hit_way < 0) hit_way = w;
+      } else {
+        marks |= 1u << w;
+      }
+    }
+    int result = -1;
+    if (op.kind == 1 && hit_way >= 0) {
+      model_[set][hit_way].rrpv = 0;
+      result = code_of(model_[set][hit_way].data, op.nibble);
+    }
+    uint32_t mask = mask_of(op.ctx);
+    if (op.kind == 2 && hit_way < 0 && mask != 0) {
+      uint32_t invalid = 0;
+      uint32_t stale = 0;
+      uint32_t at_rrpv[4] = {0, 0, 0, 0};
+      for (int w = 0; w < kWays; w++) {
+        const ModelWay& way = model_[set][w];
+        if (!((mask >> w) & 1)) continue;
+        if (!way.valid) invalid |= 1u << w;
+        if (way.valid && (way.stale || ((marks >> w) & 1))) stale |= 1u << w;
+        at_rrpv[way.rrpv] |= 1u << w;
+      }
+      uint32_t pick = 0;
+      uint32_t age = 0;
+      if (invalid) {
+        pick = invalid;
+      } else if (stale) {
+        pick = stale;
+      } else {
+        for (int level = 3; level >= 0 && !pick; level--) {
+          if (at_rrpv[level]) {
+            pick = at_rrpv[level];
+            age = 3 - level;
+          }
+        }
+      }
+      uint32_t victim = 0;
+      while (!((pick >> victim) & 1)) victim++;
+      for (int w = 0; w < kWays; w++) {
+        if ((mask >> w) & 1) model_[set][w].rrpv = (model_[set][w].rrpv + age) & 3;
+      }
+      for (int w = 0; w < kWays; w++) {
+        if ((marks >> w) & 1) model_[set][w].stale = true;
+      }
+      ModelWay& way = model_[set][victim];
+      way.valid = true;
+      way.stale = false;
+      way.rrpv = 2;
+      way.addr = addr;
+      way.slot = op.key.slot;
+      way.version = op.key.version;
+      way.data = line_for(op.key);
+      *filled = true;
+      *filled_way = victim;
+      return -1;
+    }
+    for (int w = 0; w < kWays; w++) {
+      if ((marks >> w) & 1) model_[set][w].stale = true;
+    }
+    return result;
+  }
+
+  // random operations on two sets against the reference model: every lookup result, hit or
+  // miss, and every code must match
+  void model_test() {
+    Vdut* dut = bench_.dut();
+    part_mode_ = 1;
+    way_mask_[0] = 0x00ff;
+    way_mask_[1] = 0xff00;
+    way_mask_[2] = 0xffff;
+    way_mask_[3] = 0x0000;
+    drive_config();
+
+    // start from empty sets and a cleared shadow
+    idle_inputs();
+    bench_.settle();
+    dut->rst_n = 0;
+    for (int i = 0; i < 4; i++) bench_.tick();
+    dut->rst_n = 1;
+    for (int i = 0; i < 400 && !dut->init_done; i++) bench_.tick();
+    for (auto& version : shadow_) version = 0;
+    looks_.assign(kResultDelay - 1, Lookup());
+    broadcasts_.clear();
+    for (auto& set : model_) {
+      for (auto& way : set) way = ModelWay();
+    }
+
+    std::deque<ModelOp> issued;
+    std::deque<int> expected;
+    int mismatches = 0;
+    int compared = 0;
+    int model_hits = 0;
+    std::string first;
+    bool sweep_held = false;
+    uint32_t held_index = 0;
+    uint64_t last_fill_clock = ~0ull;
+    uint32_t last_fill_set = 0;
+    uint32_t last_fill_way = 0;
+    uint64_t clock = 0;
+    for (int cycle = 0; cycle < 40000; cycle++) {
+      idle_inputs();
+      uint32_t slot = 90 + bench_.below(3);
+      uint32_t current = model_shadow(slot, ~0ull);
+      ModelOp op;
+      bool installing = bench_.chance(0.25);
+      if (installing) {
+        Key key = key_in_set(bench_.below(2), slot, bench_.chance(0.15) ? (current + 255) & 255 : current,
+                             bench_.below(20));
+        uint32_t ctx = bench_.below(4);
+        install(key, ctx);
+        op.kind = 2;
+        op.key = key;
+        op.ctx = ctx;
+      }
+      if (!sweep_held && bench_.chance(0.08)) {
+        sweep_held = true;
+        held_index = bench_.chance(0.9) ? (bench_.below(kWays) << 4) | bench_.below(2) : 256 + bench_.below(1792);
+      }
+      if (sweep_held) {
+        dut->sweep_valid = 1;
+        dut->sweep_index = held_index;
+      }
+      bool looking = bench_.chance(0.7);
+      Key look_key = key_in_set(bench_.below(2), slot, bench_.chance(0.2) ? (current + 255) & 255 : current,
+                                bench_.below(20));
+      int nibble = static_cast<int>(bench_.below(64));
+      if (looking) look(look_key, nibble);
+      if (bench_.chance(0.03)) {
+        commit(slot, (current + 1) & 255);
+        broadcasts_.push_back({clock, slot, (current + 1) & 255});
+      }
+      bool sweep_taken = sweep_held && !installing;
+      if (sweep_taken) {
+        sweep_held = false;
+        if (held_index < 256) {
+          op.kind = 3;
+          op.set = held_index & 15;
+          op.way = held_index >> 4;
+        }
+      }
+      if (op.kind == 0 && looking) {
+        op.kind = 1;
+        op.key = look_key;
+        op.nibble = nibble;
+      }
+      op.looked = op.kind == 1;
+      issued.push_back(op);
+
+      bench_.settle();
+      if (!bench_.tick()) assertions_clean_ = false;
+      clock++;
+
+      // the operation issued a clock ago, now that the broadcasts of this clock are known
+      if (issued.size() >= 2) {
+        const ModelOp& due = issued.front();
+        uint64_t issue = clock - 2;
+        bool filled = false;
+        uint32_t filled_way = 0;
+        int result = -1;
+        if (due.kind == 3 && last_fill_clock + 1 == issue && last_fill_set == due.set && last_fill_way == due.way) {
+          result = -1;
+        } else if (due.kind != 0) {
+          result = model_apply(due, issue, &filled, &filled_way);
+        }
+        if (filled) {
+          last_fill_clock = issue;
+          last_fill_set = set_of(due.key);
+          last_fill_way = filled_way;
+        }
+        expected.push_back(due.looked ? result : -2);
+        issued.pop_front();
+      }
+
+      // the answer of the operation issued three clocks ago
+      if (expected.size() >= 2) {
+        int want = expected.front();
+        expected.pop_front();
+        bool looked = want != -2;
+        bool seen_hit = dut->m_look_valid && dut->m_look_hit;
+        bool ok = bool(dut->m_look_valid) == looked;
+        if (ok && looked) {
+          ok = seen_hit == (want >= 0) && (!seen_hit || int(dut->m_look_code) == want);
+          compared++;
+          model_hits += want >= 0;
+        }
+        if (!ok) {
+          if (mismatches == 0) {
+            char text[200];
+            std::snprintf(text, sizeof text, "clock %llu: model %s, cache valid %d hit %d code %d",
+                          static_cast<unsigned long long>(clock - 3),
+                          want == -2 ? "no lookup" : want < 0 ? "miss" : ("hit code " + std::to_string(want)).c_str(),
+                          int(dut->m_look_valid), int(dut->m_look_hit), int(dut->m_look_code));
+            first = text;
+          }
+          mismatches++;
+        }
+      }
+    }
+    idle_inputs();
+    for (int i = 0; i < 8; i++) {
+      bench_.settle();
+      if (!bench_.tick()) assertions_clean_ = false;
+    }
+    part_mode_ = 0;
+    for (int ctx = 0; ctx < kContexts; ctx++) way_mask_[ctx] = 0xffff;
+    drive_config();
+    std::printf("model: %d lookups compared, %d hits, %d mismatches\n", compared, model_hits, mismatches);
+    finish_case("model_lookups", mismatches == 0 && model_hits > 0,
+                std::to_string(mismatches) + " mismatches of " + std::to_string(compared) + (first.empty() ? "" : ", first at " + first));
   }
 
   // random lookups, installs, sweeps and broadcasts over a few sets; every hit must carry
