@@ -35,3 +35,9 @@ l2-slice-smoke: $(L2_SLICE_SMOKE_BUILD)/Vdut
 
 .PHONY: l2-slice-smoke
 TEST_TARGETS += l2-slice-smoke
+
+l2-slice-errors: $(L2_SLICE_SMOKE_BUILD)/Vdut
+	$(call run_test,l2-slice-errors,$(L2_SLICE_SMOKE_BUILD)/Vdut --errors --known dv/known_failures.txt)
+
+.PHONY: l2-slice-errors
+TEST_TARGETS += l2-slice-errors
