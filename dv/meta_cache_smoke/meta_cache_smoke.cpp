@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "../common/harness.h"
+#include "../model/results.h"
 
 namespace {
 
@@ -39,13 +40,18 @@ class Smoke {
  public:
   explicit Smoke(uint32_t seed) : bench_(seed) {}
 
-  int run() {
+  int run(const std::string& known) {
+    if (!known.empty() && !tally_.load(known)) {
+      std::printf("FAIL cannot read %s\n", known.c_str());
+      return 1;
+    }
     reset();
     forwarding_test();
     full_set_test();
     partition_test();
     stale_first_test();
     broadcast_test();
+    refuse_window_test();
     sweep_test();
     displaced_test();
     random_test();
@@ -55,7 +61,7 @@ class Smoke {
 
  private:
   Bench bench_;
-  Tally tally_;
+  ctc::Verdict tally_;
   std::map<Key, Line> lines_;
   std::deque<Lookup> looks_;
   uint32_t shadow_[1024] = {};
@@ -341,6 +347,18 @@ class Smoke {
       }
     }
     finish_case("broadcast_refuses_installs", ok, detail);
+  }
+
+  // a broadcast applied two clocks before an install is issued refuses it
+  void refuse_window_test() {
+    Key key = key_in_set(7, 58, 0, 850);
+    commit(key.slot, 0);
+    for (int i = 0; i < 3; i++) step();
+    install(key);
+    run(5);
+    bool present = hits(key);
+    finish_case("meta-cache-refuse-window", !present,
+                "an install issued three clocks after the broadcast, two after it was applied, was written");
   }
 
   // a pass over every metadata line drops old versions and keeps current ones
@@ -699,6 +717,10 @@ class Smoke {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  std::string known;
+  for (int i = 1; i + 1 < argc; i++) {
+    if (std::string(argv[i]) == "--known") known = argv[i + 1];
+  }
   Smoke smoke(20261220u);
-  return smoke.run();
+  return smoke.run(known);
 }

@@ -6,7 +6,7 @@ $(META_CACHE_SMOKE_BUILD)/Vdut: $(META_CACHE_SMOKE_DEPS)
 	$(call verilate,$(META_CACHE_SMOKE_BUILD),ctc_meta_cache,-f rtl/ctc_meta_cache.f dv/checkers/ctc_meta_cache_chk.sv,dv/meta_cache_smoke/meta_cache_smoke.cpp,)
 
 meta-cache-smoke: $(META_CACHE_SMOKE_BUILD)/Vdut
-	$(call run_test,meta-cache-smoke,$(META_CACHE_SMOKE_BUILD)/Vdut)
+	$(call run_test,meta-cache-smoke,$(META_CACHE_SMOKE_BUILD)/Vdut --known dv/known_failures.txt)
 
 .PHONY: meta-cache-smoke
 TEST_TARGETS += meta-cache-smoke
@@ -15,7 +15,7 @@ $(META_CACHE_SMOKE_BUILD)-asap7/Vdut: $(META_CACHE_SMOKE_DEPS) rtl/ctc_asap7_mod
 	$(call verilate,$(META_CACHE_SMOKE_BUILD)-asap7,ctc_meta_cache,+define+CTC_ASAP7 -f rtl/ctc_asap7_models.f -f rtl/ctc_meta_cache.f dv/checkers/ctc_meta_cache_chk.sv,dv/meta_cache_smoke/meta_cache_smoke.cpp,)
 
 meta-cache-smoke-asap7: $(META_CACHE_SMOKE_BUILD)-asap7/Vdut
-	$(call run_test,meta-cache-smoke-asap7,$(META_CACHE_SMOKE_BUILD)-asap7/Vdut)
+	$(call run_test,meta-cache-smoke-asap7,$(META_CACHE_SMOKE_BUILD)-asap7/Vdut --known dv/known_failures.txt)
 
 .PHONY: meta-cache-smoke-asap7
 TEST_TARGETS += meta-cache-smoke-asap7
