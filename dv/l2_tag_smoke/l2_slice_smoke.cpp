@@ -1,20 +1,25 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <deque>
+#include <algorithm>
 #include <map>
 #include <string>
 #include <vector>
 
 #include "../common/harness.h"
+#include "../model/lossless.h"
 #include "../model/results.h"
 
 namespace {
 
 constexpr uint64_t kWatchdog = 400000;
 constexpr int kReqTile = 62, kReqLine = 94, kReqSector = 95;
-constexpr int kReqComp = 29, kReqMetaAddr = 96, kReqMetaNibble = 136;
+constexpr int kReqComp = 29, kReqMetaAddr = 96, kReqMetaNibble = 136, kReqClear = 30;
 constexpr int kRespSlvErr = 2;
+constexpr uint64_t kCompBase = 0x6000000ull;
+constexpr uint32_t kClear = 0x5a3c1e0fu;
 constexpr int kDescVersion = 111;
 
 template <typename W>
@@ -62,6 +67,8 @@ struct Pending {
   uint64_t meta_addr = 0;
   int nibble = 0;
   bool expect_error = false;
+  uint32_t clear = 0;
+  int tile_index = -1;
 };
 
 // a byte range of memory that answers with SLVERR
@@ -72,7 +79,7 @@ struct ErrorRange {
 
 class SliceSmoke {
  public:
-  SliceSmoke() : bench_(7) {}
+  explicit SliceSmoke(uint32_t seed = 7) : bench_(seed) {}
 
   void start() {
     Vdut* dut = bench_.dut();
@@ -96,6 +103,108 @@ class SliceSmoke {
     error_status_cases();
     if (failed_) verdict_.record("l2-slice-error-harness", false, std::to_string(failed_) + " checks failed");
     return verdict_.finish();
+  }
+
+  // random sectors of compressed tiles of every kind, with commits of the slot, sweep steps and
+  // failing reads racing the misses, against the reference decoder
+  int run_compressed(const std::string& name, bool sweeps, const std::string& known) {
+    if (!known.empty() && !verdict_.load(known)) {
+      std::printf("FAIL cannot read %s\n", known.c_str());
+      return 1;
+    }
+    start();
+    build_tiles();
+    out_of_order_ = true;
+    sweeping_ = sweeps;
+    const int slot = 6;
+    int version = 0;
+    uint64_t meta_base = 0x50000000ull;
+    for (int burst = 0; burst < 60; ++burst) {
+      for (int i = 0; i < 64; ++i) {
+        int index = int(bench_.below(uint32_t(tiles_.size())));
+        const CompTile& tile = tiles_[index];
+        uint64_t offset = tile.addr - kCompBase;
+        Pending p{slot, version, tile.addr, int(bench_.below(2)), int(bench_.below(2))};
+        if (bench_.chance(0.1)) p.version = (version + 255) & 255;
+        p.comp = true;
+        p.meta_addr = meta_base + (offset >> 9);
+        p.nibble = int((offset >> 8) & 1);
+        p.clear = kClear;
+        p.tile_index = index;
+        issue_.push_back(p);
+      }
+      // a commit lands while the burst is in flight
+      for (int wait = int(bench_.below(200)); wait > 0 && !issue_.empty(); --wait) step();
+      if (bench_.chance(0.5)) {
+        version = (version + 1) & 255;
+        commit(slot, version);
+      }
+      drain();
+    }
+    char text[160];
+    std::snprintf(text, sizeof text, "%d of %d compressed sectors wrong, %d checks failed", comp_wrong_,
+                  comp_answered_, failed_);
+    std::printf("%s: %d sectors, %d hits, %d misses, %d reads\n", name.c_str(), comp_answered_, hits_, misses_,
+                reads_);
+    verdict_.record(name, comp_wrong_ == 0 && failed_ == 0 && comp_answered_ == 60 * 64, text);
+    return verdict_.finish();
+  }
+
+  // 512 tiles in one row of a surface: constant, coded, raw, reserved and oversized payloads
+  void build_tiles() {
+    uint64_t meta_base = 0x50000000ull;
+    for (int index = 0; index < 512; ++index) {
+      CompTile tile;
+      tile.addr = kCompBase + uint64_t(index) * 256;
+      uint8_t raw[ctc::kTileBytes];
+      uint32_t kind = bench_.below(20);
+      uint32_t spread = 1u << bench_.below(6);
+      for (int texel = 0; texel < ctc::kTileTexels; ++texel) {
+        uint32_t value = 0;
+        for (int channel = 0; channel < 4; ++channel) {
+          uint32_t byte = kind < 3 ? (kClear >> (8 * channel)) & 255 : (0x40 + 17 * channel + bench_.below(spread)) & 255;
+          if (kind >= 15) byte = bench_.below(256);
+          value |= byte << (8 * channel);
+        }
+        std::memcpy(raw + 4 * texel, &value, 4);
+      }
+      std::vector<uint8_t> payload(ctc::kTileBytes);
+      if (kind == 19) {
+        // a reserved code
+        tile.code = 12;
+        for (auto& byte : payload) byte = uint8_t(bench_.below(256));
+      } else if (kind == 18) {
+        // a payload larger than its code
+        ctc::CodedHeader header;
+        for (int channel = 0; channel < 4; ++channel) header.width[channel] = 6;
+        std::vector<uint8_t> packed = ctc::pack_payload(header, raw, 96);
+        tile.code = 3;
+        std::copy(packed.begin(), packed.end(), payload.begin());
+      } else {
+        ctc::EncodedTile encoded = ctc::encode_tile(raw, kClear, uint8_t(bench_.below(256)));
+        tile.code = encoded.code;
+        std::copy(encoded.payload.begin(), encoded.payload.end(), payload.begin());
+      }
+      for (int b = 0; b < ctc::kTileBytes; ++b) image_[tile.addr + b] = payload[b];
+      tile.error = !ctc::decode_tile(tile.code, payload.data(), ctc::kTileBytes, kClear, tile.decoded);
+      if (bench_.chance(0.04)) {
+        errors_.push_back({tile.addr, tile.addr + 255});
+        tile.may_fail = true;
+      }
+
+      uint64_t offset = tile.addr - kCompBase;
+      uint64_t meta_addr = meta_base + (offset >> 9);
+      uint64_t line = meta_addr & ~31ull;
+      auto& bytes = meta_lines_[line];
+      if (bytes.empty()) bytes.assign(32, 0);
+      int shift = ((offset >> 8) & 1) ? 4 : 0;
+      bytes[meta_addr - line] = uint8_t((bytes[meta_addr - line] & ~(15 << shift)) | (tile.code << shift));
+      tiles_.push_back(tile);
+    }
+    // the metadata line of the tiles 128 to 191 answers with SLVERR
+    uint64_t failing_line = meta_base + ((128ull * 256) >> 9);
+    errors_.push_back({failing_line, failing_line + 31});
+    for (int index = 128; index < 192; ++index) tiles_[index].may_fail = true;
   }
 
   int run() {
@@ -243,26 +352,47 @@ class SliceSmoke {
       put_bits(dut->s_req_data, kReqComp, 1, p.comp);
       put_bits(dut->s_req_data, kReqMetaAddr, 40, p.meta_addr);
       put_bits(dut->s_req_data, kReqMetaNibble, 1, p.nibble);
+      put_bits(dut->s_req_data, kReqClear, 32, p.clear);
     }
     dut->m_fill_ready = bench_.chance(0.7);
+    if (sweeping_) {
+      if (!sweep_offered_ && bench_.chance(0.2)) {
+        sweep_offered_ = true;
+        sweep_index_ = bench_.below(2048);
+      }
+      dut->sweep_valid = sweep_offered_;
+      dut->sweep_index = sweep_index_;
+    }
 
-    // memory: one beat per clock from the oldest due read
+    // memory: one beat per clock, from the oldest due read or, out of order, from any due read
+    // that no older read of its ID is ahead of
     dut->m_axi_rvalid = 0;
-    if (!reads_open_.empty() && reads_open_.front().due <= cycle_) {
-      Read& r = reads_open_.front();
+    int chosen = -1;
+    int eligible = 0;
+    for (size_t i = 0; i < reads_open_.size() && (chosen < 0 || out_of_order_); ++i) {
+      const Read& r = reads_open_[i];
+      bool older_same_id = false;
+      for (size_t j = 0; j < i && !older_same_id; ++j) older_same_id = reads_open_[j].id == r.id;
+      if (r.due > cycle_ || older_same_id) continue;
+      if (!out_of_order_ && i > 0) break;
+      ++eligible;
+      if (!out_of_order_ || bench_.below(uint32_t(eligible)) == 0) chosen = int(i);
+    }
+    if (chosen >= 0) {
+      const Read& r = reads_open_[chosen];
       dut->m_axi_rvalid = 1;
       dut->m_axi_rid = r.id;
       dut->m_axi_rresp = failing(r.addr) ? kRespSlvErr : 0;
       dut->m_axi_rlast = r.beats == 1;
-      auto meta = meta_lines_.find(r.addr);
-      for (int b = 0; b < 32; ++b) {
-        put_bits(dut->m_axi_rdata, 8 * b, 8, meta != meta_lines_.end() ? meta->second[b] : memory_byte(r.addr + b));
-      }
+      for (int b = 0; b < 32; ++b) put_bits(dut->m_axi_rdata, 8 * b, 8, read_byte(r.addr + b));
     }
     bench_.settle();
 
+    // outputs are undefined until the first reset edge
+    bool running = dut->rst_n;
+    if (sweeping_ && sweep_offered_ && dut->sweep_ready) sweep_offered_ = false;
     bool req_take = offer && dut->s_req_ready;
-    if (dut->m_axi_arvalid && dut->m_axi_arready) {
+    if (running && dut->m_axi_arvalid && dut->m_axi_arready) {
       int beats = int(dut->m_axi_arlen) + 1;
       uint64_t delay = beats == 8 ? uint64_t(tile_delay_) : 0;
       reads_open_.push_back({int(dut->m_axi_arid), uint64_t(dut->m_axi_araddr), beats,
@@ -270,11 +400,11 @@ class SliceSmoke {
       ++reads_;
     }
     if (dut->m_axi_rvalid && dut->m_axi_rready) {
-      Read& r = reads_open_.front();
+      Read& r = reads_open_[chosen];
       r.addr += 32;
-      if (--r.beats == 0) reads_open_.pop_front();
+      if (--r.beats == 0) reads_open_.erase(reads_open_.begin() + chosen);
     }
-    if (dut->m_fill_valid && dut->m_fill_ready) {
+    if (running && dut->m_fill_valid && dut->m_fill_ready) {
       int id = int(get_bits(dut->m_fill_data, 3, 5));
       auto it = waiting_.find(id);
       if (it == waiting_.end()) {
@@ -282,7 +412,17 @@ class SliceSmoke {
       } else {
         const Pending& p = it->second;
         uint64_t base = p.tile + p.line * 128 + p.sector * 64;
-        if (p.expect_error) {
+        if (p.tile_index >= 0) {
+          const CompTile& tile = tiles_[p.tile_index];
+          bool failed = get_bits(dut->m_fill_data, 8, 1);
+          bool ok = failed ? tile.error || tile.may_fail : !tile.error;
+          int offset = p.line * 128 + p.sector * 64;
+          for (int b = 0; b < 64 && ok && !failed; ++b) {
+            ok = get_bits(dut->m_fill_data, 9 + 8 * b, 8) == tile.decoded[offset + b];
+          }
+          if (!ok) ++comp_wrong_;
+          ++comp_answered_;
+        } else if (p.expect_error) {
           check(get_bits(dut->m_fill_data, 8, 1) == 1, "fill of a failed tile carries an error");
         } else {
           bool ok = get_bits(dut->m_fill_data, 8, 1) == 0;
@@ -332,6 +472,32 @@ class SliceSmoke {
   int err_decode_ = 0;
   int tile_delay_ = 0;
 
+  // a compressed tile: its metadata code, its bytes in memory and the sector data expected
+  struct CompTile {
+    uint64_t addr = 0;
+    uint8_t code = 0;
+    bool error = false;
+    bool may_fail = false;
+    uint8_t decoded[ctc::kTileBytes] = {};
+  };
+
+  std::vector<CompTile> tiles_;
+  std::map<uint64_t, uint8_t> image_;
+  bool out_of_order_ = false;
+  bool sweeping_ = false;
+  bool sweep_offered_ = false;
+  uint32_t sweep_index_ = 0;
+  int comp_wrong_ = 0;
+  int comp_answered_ = 0;
+
+  uint8_t read_byte(uint64_t addr) const {
+    uint64_t line = addr & ~31ull;
+    auto meta = meta_lines_.find(line);
+    if (meta != meta_lines_.end()) return meta->second[addr - line];
+    auto byte = image_.find(addr);
+    return byte != image_.end() ? byte->second : memory_byte(addr);
+  }
+
   bool failing(uint64_t addr) const {
     for (const ErrorRange& range : errors_) {
       if (addr >= range.first && addr <= range.last) return true;
@@ -345,14 +511,25 @@ class SliceSmoke {
 int main(int argc, char** argv) {
   SliceSmoke smoke;
   bool errors = false;
+  bool compressed = false;
   std::string known;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     if (arg == "--errors") {
       errors = true;
+    } else if (arg == "--compressed") {
+      compressed = true;
     } else if (arg == "--known" && i + 1 < argc) {
       known = argv[++i];
     }
+  }
+  if (compressed) {
+    // the second run holds a sweep step while the tag pipeline and the metadata cache take installs
+    // in alternate clocks
+    SliceSmoke swept(5);
+    int plain = smoke.run_compressed("l2-slice-compressed-random", false, known);
+    int with_sweeps = swept.run_compressed("l2-slice-compressed-sweeps", true, known);
+    return plain | with_sweeps;
   }
   return errors ? smoke.run_errors(known) : smoke.run();
 }

@@ -25,10 +25,11 @@ L2_SLICE_SMOKE_CHECKERS := dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_mshr_ch
   dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv dv/checkers/ctc_rr_arb_chk.sv \
   dv/checkers/ctc_meta_cache_chk.sv dv/checkers/ctc_decomp_chk.sv dv/checkers/ctc_dwrr_arb_chk.sv
 L2_SLICE_SMOKE_DEPS := rtl/ctc_l2_slice.f $(shell cat rtl/ctc_l2_slice.f) rtl/include/ctc_defs.vh \
-  $(L2_SLICE_SMOKE_CHECKERS) dv/l2_tag_smoke/l2_slice_smoke.cpp dv/common/harness.h
+  $(L2_SLICE_SMOKE_CHECKERS) dv/l2_tag_smoke/l2_slice_smoke.cpp dv/common/harness.h dv/model/lossless.cpp \
+  dv/model/lossless.h dv/model/results.h
 
 $(L2_SLICE_SMOKE_BUILD)/Vdut: $(L2_SLICE_SMOKE_DEPS)
-	$(call verilate,$(L2_SLICE_SMOKE_BUILD),ctc_l2_slice,-f rtl/ctc_l2_slice.f $(L2_SLICE_SMOKE_CHECKERS),dv/l2_tag_smoke/l2_slice_smoke.cpp,)
+	$(call verilate,$(L2_SLICE_SMOKE_BUILD),ctc_l2_slice,-f rtl/ctc_l2_slice.f $(L2_SLICE_SMOKE_CHECKERS),dv/l2_tag_smoke/l2_slice_smoke.cpp dv/model/lossless.cpp,)
 
 l2-slice-smoke: $(L2_SLICE_SMOKE_BUILD)/Vdut
 	$(call run_test,l2-slice-smoke,$(L2_SLICE_SMOKE_BUILD)/Vdut)
@@ -41,3 +42,9 @@ l2-slice-errors: $(L2_SLICE_SMOKE_BUILD)/Vdut
 
 .PHONY: l2-slice-errors
 TEST_TARGETS += l2-slice-errors
+
+l2-slice-compressed: $(L2_SLICE_SMOKE_BUILD)/Vdut
+	$(call run_test,l2-slice-compressed,$(L2_SLICE_SMOKE_BUILD)/Vdut --compressed --known dv/known_failures.txt)
+
+.PHONY: l2-slice-compressed
+TEST_TARGETS += l2-slice-compressed
