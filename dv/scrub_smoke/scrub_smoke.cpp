@@ -30,6 +30,7 @@ class Smoke {
   int run() {
     order_test();
     for (uint32_t rate : {16u, 100u, 256u}) pace_test(rate);
+    hold_test();
     return tally_.finish();
   }
 
@@ -39,6 +40,7 @@ class Smoke {
   bool clean_ = true;
   std::vector<std::vector<uint32_t>> swept_ = std::vector<std::vector<uint32_t>>(kL1s);
   int invalidates_ = 0;
+  uint32_t old_misses_ = 0;
 
   void idle_inputs(uint32_t rate) {
     Vdut* dut = bench_.dut();
@@ -69,6 +71,38 @@ class Smoke {
     if (dut->m_l1_inv_valid) invalidates_++;
     if (!bench_.tick()) clean_ = false;
     dut->s_l1_sweep_rsp_valid = requests;
+    dut->epoch_pending = old_misses_;
+  }
+
+  // a version write as the descriptor table presents it: shown on pending_valid until the
+  // hold falls, then committed and acknowledged two clocks after its commit read; returns the
+  // clocks it was held
+  uint64_t write_version(uint32_t slot, uint32_t version, uint64_t limit, uint64_t miss_clocks = 0,
+                         uint32_t miss_bits = 0) {
+    Vdut* dut = bench_.dut();
+    dut->pending_valid = 1;
+    dut->pending_slot = slot;
+    dut->pending_version = version;
+    uint64_t begin = bench_.cycle();
+    old_misses_ = miss_bits;
+    while (bench_.cycle() - begin < limit) {
+      if (bench_.cycle() - begin >= miss_clocks) old_misses_ = 0;
+      bench_.settle();
+      if (!dut->commit_hold) break;
+      step();
+    }
+    uint64_t held = bench_.cycle() - begin;
+    step();
+    dut->pending_valid = 0;
+    step();
+    step();
+    dut->commit_done = 1;
+    dut->commit_slot = slot;
+    dut->commit_version = version;
+    step();
+    dut->commit_done = 0;
+    step();
+    return held;
   }
 
   bool start(uint32_t rate) {
@@ -136,6 +170,37 @@ class Smoke {
       }
     }
     finish_case("sweep_order", detail.empty(), detail);
+  }
+
+  // A slot committed at 0 and at 1, then written back to 0 at the shortest spacing, is held
+  // until a full-rate walk has closed the interval and the miss that was outstanding at the
+  // hold has returned. The interval then runs from 1 round to 0, so only a write of 0 itself
+  // passes without a hold.
+  void hold_test() {
+    Vdut* dut = bench_.dut();
+    if (!start(16)) {
+      finish_case("hold_release", false, "init_done never rose");
+      return;
+    }
+    const uint32_t slot = 5;
+    const uint64_t miss_clocks = 9000;
+    uint64_t first = write_version(slot, 0, 64);
+    uint64_t second = write_version(slot, 1, 64);
+    uint32_t epoch_before = dut->epoch;
+    // L1 3 has a miss of the epoch in force when the write is held
+    uint32_t miss_bit = 1u << (2 * 3 + epoch_before);
+    uint64_t held = write_version(slot, 0, 20000, miss_clocks, miss_bit);
+    bool flipped = dut->epoch != epoch_before;
+    uint64_t after = write_version(slot, 0, 64);
+    char detail[200];
+    std::snprintf(detail, sizeof detail,
+                  "held %llu, %llu, %llu and %llu clocks; expected at most 4, 4, then %llu to %llu, then at most 4",
+                  static_cast<unsigned long long>(first), static_cast<unsigned long long>(second),
+                  static_cast<unsigned long long>(held), static_cast<unsigned long long>(after),
+                  static_cast<unsigned long long>(miss_clocks), static_cast<unsigned long long>(miss_clocks + 8));
+    std::printf("hold: %s\n", detail);
+    bool ok = first <= 4 && second <= 4 && held >= miss_clocks && held <= miss_clocks + 8 && flipped && after <= 4;
+    finish_case("hold_release", ok, std::string(detail) + (flipped ? "" : ", epoch did not flip"));
   }
 
   // SCRUB_RATE steps per 256 clocks through the walk and the sweep, and a gap of 8 clocks
