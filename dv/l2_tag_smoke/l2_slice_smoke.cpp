@@ -529,6 +529,8 @@ int main(int argc, char** argv) {
     SliceSmoke swept(5);
     int plain = smoke.run_compressed("l2-slice-compressed-random", false, known);
     int with_sweeps = swept.run_compressed("l2-slice-compressed-sweeps", true, known);
+    std::printf("compressed runs: plain %s, with sweeps %s\n", plain ? "failed" : "as listed",
+                with_sweeps ? "failed" : "as listed");
     return plain | with_sweeps;
   }
   return errors ? smoke.run_errors(known) : smoke.run();
