@@ -452,7 +452,7 @@ class Smoke {
     return version;
   }
 
-  // broadcasts from two clocks before the issue to one clock after it refuse an install
+  // the refusal window the cache implements, broadcasts from two clocks before the issue to one after
   bool model_killed(uint32_t slot, uint64_t issue) const {
     for (const Broadcast& b : broadcasts_) {
       if (b.slot == slot && b.clock + 2 >= issue && b.clock <= issue + 1) return true;

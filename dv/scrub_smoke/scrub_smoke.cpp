@@ -74,9 +74,8 @@ class Smoke {
     dut->epoch_pending = old_misses_;
   }
 
-  // a version write as the descriptor table presents it: shown on pending_valid until the
-  // hold falls, then committed and acknowledged two clocks after its commit read; returns the
-  // clocks it was held
+  // a version write as the descriptor table presents it, shown on pending_valid until the hold
+  // falls and acknowledged two clocks after its commit read, with the clocks it was held returned
   uint64_t write_version(uint32_t slot, uint32_t version, uint64_t limit, uint64_t miss_clocks = 0,
                          uint32_t miss_bits = 0) {
     Vdut* dut = bench_.dut();
@@ -172,10 +171,9 @@ class Smoke {
     finish_case("sweep_order", detail.empty(), detail);
   }
 
-  // A slot committed at 0 and at 1, then written back to 0 at the shortest spacing, is held
-  // until a full-rate walk has closed the interval and the miss that was outstanding at the
-  // hold has returned. The interval then runs from 1 round to 0, so only a write of 0 itself
-  // passes without a hold.
+  // a slot committed at 0 and at 1, then written back to 0 at the shortest spacing, is held until
+  // the interval is closed and the miss outstanding at the hold has returned. The interval then
+  // runs from 1 round to 0, and only a write of 0 itself passes without a hold.
   void hold_test() {
     Vdut* dut = bench_.dut();
     if (!start(16)) {
