@@ -107,11 +107,17 @@ class SliceSmoke {
 
   // random sectors of compressed tiles of every kind, with commits of the slot, sweep steps and
   // failing reads racing the misses, against the reference decoder
-  int run_compressed(const std::string& name, bool sweeps, const std::string& known) {
+  int run_compressed(const std::string& name, bool sweeps, bool contexts, const std::string& known) {
     if (!known.empty() && !verdict_.load(known)) {
       std::printf("FAIL cannot read %s\n", known.c_str());
       return 1;
     }
+    if (contexts) {
+      l1_count_ = 8;
+      context_count_ = 4;
+      quota_ = 8;
+    }
+    const int burst_size = contexts ? 256 : 64;
     start();
     build_tiles();
     out_of_order_ = true;
@@ -120,7 +126,7 @@ class SliceSmoke {
     int version = 0;
     uint64_t meta_base = 0x50000000ull;
     for (int burst = 0; burst < 60; ++burst) {
-      for (int i = 0; i < 64; ++i) {
+      for (int i = 0; i < burst_size; ++i) {
         int index = int(bench_.below(uint32_t(tiles_.size())));
         const CompTile& tile = tiles_[index];
         uint64_t offset = tile.addr - kCompBase;
@@ -146,7 +152,7 @@ class SliceSmoke {
                   comp_answered_, failed_);
     std::printf("%s: %d sectors, %d hits, %d misses, %d reads\n", name.c_str(), comp_answered_, hits_, misses_,
                 reads_);
-    verdict_.record(name, comp_wrong_ == 0 && failed_ == 0 && comp_answered_ == 60 * 64, text);
+    verdict_.record(name, comp_wrong_ == 0 && failed_ == 0 && comp_answered_ == 60 * burst_size, text);
     return verdict_.finish();
   }
 
@@ -308,6 +314,11 @@ class SliceSmoke {
     }
     dut->cfg_weight = weights;
     dut->cfg_quota = quotas;
+    if (quota_ != 64) {
+      uint64_t limited = 0;
+      for (int c = 0; c < 8; ++c) limited |= uint64_t(quota_) << (7 * c);
+      dut->cfg_quota = limited;
+    }
     dut->cfg_floor = 0;
     dut->cfg_beat_cap = 256;
     dut->bcast_valid = 0;
@@ -337,13 +348,21 @@ class SliceSmoke {
 
   void step() {
     Vdut* dut = bench_.dut();
-    uint32_t miss_id = next_id_ % 32;
-    bool offer = !issue_.empty() && waiting_.count(miss_id) == 0;
+    // a request is named by its L1 and miss ID, and a new one is held back while its context is
+    // blocked, as the crossbar does
+    uint32_t miss_id = (next_id_ % 32) | ((next_id_ / 32) % l1_count_) << 5;
+    uint32_t offer_ctx = (miss_id >> 5) % context_count_;
+    bench_.settle();
+    bool offer = !issue_.empty() && waiting_.count(miss_id) == 0 &&
+                 (offered_ || !((dut->ctx_blocked >> offer_ctx) & 1));
+    offered_ = offer;
     dut->s_req_valid = offer;
     if (offer) {
       const Pending& p = issue_.front();
       for (int i = 0; i < 5; ++i) dut->s_req_data[i] = 0;
-      put_bits(dut->s_req_data, 3, 5, miss_id);
+      put_bits(dut->s_req_data, 0, 3, miss_id >> 5);
+      put_bits(dut->s_req_data, 3, 5, miss_id & 31);
+      put_bits(dut->s_req_data, 26, 3, offer_ctx);
       put_bits(dut->s_req_data, 8, 10, p.slot);
       put_bits(dut->s_req_data, 18, 8, p.version);
       put_bits(dut->s_req_data, kReqTile, 32, p.tile >> 8);
@@ -405,7 +424,7 @@ class SliceSmoke {
       if (--r.beats == 0) reads_open_.erase(reads_open_.begin() + chosen);
     }
     if (running && dut->m_fill_valid && dut->m_fill_ready) {
-      int id = int(get_bits(dut->m_fill_data, 3, 5));
+      int id = int(get_bits(dut->m_fill_data, 3, 5) | get_bits(dut->m_fill_data, 0, 3) << 5);
       auto it = waiting_.find(id);
       if (it == waiting_.end()) {
         check(false, "fill without a request");
@@ -442,6 +461,7 @@ class SliceSmoke {
     if (!bench_.tick()) check(false, "bound checker assertions");
     ++cycle_;
     if (req_take) {
+      offered_ = false;
       waiting_[miss_id] = issue_.front();
       issue_.pop_front();
       ++next_id_;
@@ -485,6 +505,10 @@ class SliceSmoke {
   std::map<uint64_t, uint8_t> image_;
   bool out_of_order_ = false;
   bool sweeping_ = false;
+  bool offered_ = false;
+  uint32_t l1_count_ = 1;
+  uint32_t context_count_ = 1;
+  uint32_t quota_ = 64;
   bool sweep_offered_ = false;
   uint32_t sweep_index_ = 0;
   int comp_wrong_ = 0;
@@ -509,7 +533,6 @@ class SliceSmoke {
 }  // namespace
 
 int main(int argc, char** argv) {
-  SliceSmoke smoke;
   bool errors = false;
   bool compressed = false;
   std::string known;
@@ -524,14 +547,30 @@ int main(int argc, char** argv) {
     }
   }
   if (compressed) {
-    // the second run holds a sweep step while the tag pipeline and the metadata cache take installs
-    // in alternate clocks
-    SliceSmoke swept(5);
-    int plain = smoke.run_compressed("l2-slice-compressed-random", false, known);
-    int with_sweeps = swept.run_compressed("l2-slice-compressed-sweeps", true, known);
-    std::printf("compressed runs: plain %s, with sweeps %s\n", plain ? "failed" : "as listed",
-                with_sweeps ? "failed" : "as listed");
-    return plain | with_sweeps;
+    // Each run builds its own model only when the previous one is gone, because assertion
+    // failures are counted in the simulation context created last.
+    int plain = 0;
+    int with_sweeps = 0;
+    int with_contexts = 0;
+    {
+      SliceSmoke smoke(7);
+      plain = smoke.run_compressed("l2-slice-compressed-random", false, false, known);
+    }
+    {
+      // a sweep step is held while the tag pipeline and the metadata cache take installs in
+      // alternate clocks
+      SliceSmoke smoke(5);
+      with_sweeps = smoke.run_compressed("l2-slice-compressed-sweeps", true, false, known);
+    }
+    {
+      // eight L1s and four contexts with a quota of 8, so misses wait in the retry store
+      SliceSmoke smoke(1);
+      with_contexts = smoke.run_compressed("l2-slice-compressed-contexts", false, true, known);
+    }
+    std::printf("compressed runs: plain %s, with sweeps %s, with contexts %s\n", plain ? "failed" : "as listed",
+                with_sweeps ? "failed" : "as listed", with_contexts ? "failed" : "as listed");
+    return plain | with_sweeps | with_contexts;
   }
+  SliceSmoke smoke;
   return errors ? smoke.run_errors(known) : smoke.run();
 }
