@@ -94,6 +94,10 @@ scrub-reset          47   Resets in mid-pass and during a held write, and a vers
 held-channel         48   Reads and queued writes on the AXI4-Lite port while a version write is held.
 scrub-rate           49   SCRUB_RATE out of range, and at 256 and 1.
 throughput-scrub     72   The throughput target with passes running at the reset rate (``--quads 98304``).
+head-of-line         121  A context blocked at one slice on a port that mixes contexts, beside a port of another context (see Blocked contexts and rewrites under load).
+stats-exact          82   Every statistics counter against exact counts, merged reads across L1s, and STALL_CYCLES at QUOTA 1.
+qos-rewrite          122  The memory port progress bound and token buckets while weights, buckets and BEAT_CAP are rewritten under saturated traffic.
+quota-rewrite        123  QUOTA lowered and raised under load at one slice.
 ==================== ==== ==========================================================================
 
 The upscaler client follows the access pattern of the two-pass edge-directed interpolation in *An iterative enhanced super-resolution system with edge-dominated interpolation and adaptive enhancements* (section 3, "Two-pass edge-dominated interpolation"). The testbench generates a 24 by 16 source frame of 32-bit pixels. Pass one reads, for every diagonal target, the 2 by 2 known pixels and the eight pixels around them, with mirrored borders, as three quads. The testbench then writes the 48 by 32 intermediate surface (known pixels, diagonal pixels and zeros) into the memory image and commits a new version of its slot. Pass two reads, for every remaining target, its four direct neighbours and eight pixels at a knight's move, again as three quads. Nothing is flushed between the passes, and every sector of both passes is checked.
@@ -245,6 +249,109 @@ At the memory ports, context 0 with weight 1 streams misses from port 0 against 
 The crossbar cannot be seen at the ports, so its bound is measured through a path that adds a constant delay. Context 0 with weight 1 sends single-lane quads from port 0, which offers and takes at 100% because a held response would delay the next one. Its lanes fall on 192 tiles of slice 0 that stay in the L2 under WAY_MASK 0x00FF, so each response follows exactly one request into slice 0. Contexts with weights 15 and 7 on ports 1 to 4 and 5 to 7 sweep loops of 192 tiles each over all slices under WAY_MASK 0xFF00. Their loops stay in the L2 and are larger than an L1, so they keep every slice input busy. The wait of context 0 is the gap between the first valid clocks of two consecutive responses on port 0, and the bound is the sum of the other weights plus one, 23 clocks. At least 20 quads of port 0 are outstanding at every response, and the test requires that context 0 made no memory read in the window. L2_HITS and L2_MISSES read at both ends of the window give the requests of every context per request of context 0. A heavy loop holds 48 tiles of each slice, so a quarter of its requests reach slice 0.
 
 In 30,000 clocks every one of the 1,199 gaps is 25 clocks, and each round carries exactly 15, 7 and 1 requests. The arbiter's shares are therefore exact, but every round takes 2 clocks more than the bound, either as clocks without a grant in the crossbar or as clocks in which slice 0 takes no request. The ports cannot tell these apart.
+
+Blocked contexts and rewrites under load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests follow the memory ports with the QoS scoreboard or with a log of every read (its first offer, its issue and its last beat), and read the statistics counters over AXI4-Lite between phases.
+
+``head-of-line`` runs in partitioned mode with WAY_MASK 0x000F for context 4 and 0xFFF0 for context 5. Context 5 owns a working set of 384 tiles, three times an L1, which is first read into the L2, so its lanes miss the L1 and hit the L2. Port 0 alternates a single-lane quad of context 4 on a fresh tile of slice 0 with a quad of the working set, and port 1, offering and taking every clock, sweeps the working set alone. The run has two phases of 12,000 measured clocks, first with QUOTA 64 for context 4 and then with QUOTA 1, so in the second phase context 4 is blocked at slice 0 for most of every memory read. Besides the scoreboard, which rejects a lost, duplicated or reordered response on either port, the test requires:
+
+* STALL_CYCLES of context 4 to stay at zero in the first phase, where it holds at most the 32 entries of one L1, and to rise in the second, and STALL_CYCLES of context 5 to stay at zero,
+* context 4 to make at least 10 reads in the second phase, one at a time, which the board checks against QUOTA,
+* port 1 to take at least 90% of the quads in the second phase that it took in the first, because requests of other contexts that enter through other ports are not delayed by a blocked context.
+
+The latency of the working-set quads of port 0 is printed for both phases. It shows the head-of-line blocking that the interface specification allows, and is not judged.
+
+``stats-exact`` compares every counter of every context with counts that the testbench derives exactly. Two surfaces of eight tiles each (32-bit texels for context 2, 1-byte texels for context 6) are read by one L1 per surface pair at a time, so no line of either can be evicted from an L1 (four lines per bank at most) or from the L2. In the first phase ports 0 and 1 read one surface and ports 2 and 3 the other, 150 random quads each, one in 15 of port 0's quads on a disabled slot. L1_MISSES must equal the distinct sectors that each L1 saw, summed over the L1s of the context, L1_HITS the distinct sectors of every quad less L1_MISSES, FILL_BYTES 256 bytes per tile and 32 bytes per beat returned, and every tile must be read exactly once, because the misses of two L1s and of both lines of a tile merge into one read. L2_HITS plus L2_MISSES must equal L1_MISSES, with L2_MISSES at least the tiles read. In the second phase ports 4 to 7 read the same surfaces, and every miss must hit the L2 (L2_MISSES and FILL_BYTES zero). STALL_CYCLES stays zero throughout, since no more than 16 entries are ever in use. In the last phase context 3 has QUOTA 1 and port 0 sends 24 single-lane quads on fresh tiles of slice 1 with a fixed memory latency of 200 clocks. Its reads must be issued one at a time, its counters must read 0, 24, 0, 24 and 6,144 bytes, and STALL_CYCLES must lie between a floor and a ceiling. The floor sums, over each read after the first, the clocks from 32 clocks after the later of the last acceptance and the previous read's issue up to the previous read's last beat, because a request of the context waits for the one entry over that interval. The ceiling is the span from the first acceptance to the last response.
+
+``qos-rewrite`` runs the traffic and settings of ``progress-memory`` (weights 1, 15, 7 and 3, floors 8, 24, 16 and 12, quotas 16, 24, 16 and 12) for 60,000 measured clocks while, every 300 to 900 clocks, one of the heavier contexts gets a new WEIGHT (1 to 15), a new TB_RATE (16 to 256) and TB_DEPTH (8 to 1,024), or BEAT_CAP is set to 8, 16, 24, 32, 48, 64 or 80. Caps up to 80 keep every part of the beat reserve below 8 beats, so no raw read can be a reserve pick and every beat of another context belongs to the round. Each gap of context 0 at a port is judged against the sum over the other contexts of ``8 * weight + 7``, taking the largest weight a context had from the start of the gap to its end, where a setting counts until 8 clocks after the B response that replaced it. The reads of each heavier context at each port are also replayed against an upper bound of its token bucket, which starts full at 1,024 beats, gains the larger of the old and new TB_RATE per clock up to the larger TB_DEPTH while a write takes effect, and loses the beats of each read at its first offer. The bound may not fall below -16 beats, which allows for a read granted a few clocks before its offer. The testbench checks the beats outstanding against BEAT_CAP as in every test.
+
+``quota-rewrite`` sends every lane of context 2 from all eight ports to fresh tiles of slice 0 with BEAT_CAP 512 and ARREADY always high, so a read leaves the port a few clocks after its entry is allocated. QUOTA of context 2 is then written 8, 3, 40, 1, 64 and 12, 5,000 clocks apart under load. The entries of the context with a read outstanding at slice 0 never exceed the larger of the old and new quota. From 72 clocks after a B response (8 for the write to take effect and 64 for a read to leave), a newly issued read may raise the count only up to the larger of the new quota and the entries issued before then that are still outstanding, since an allocation needs fewer entries in use than the quota and entries in use are never taken away. After each write the context must still make reads.
+
+Test plan
+---------
+
+Each requirement, invariant and ordering rule below is mapped to the top-level run that covers it. A rule that is only seen inside the block is covered by the bound checkers or by a unit testbench, named in the table. The scoreboard column means the per-port scoreboard and the reference model, which judge every response of every run.
+
+Corner cases, invariants and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ===================================== ====================================================================
+Requirement or rule                              Test                                  How it checks
+================================================ ===================================== ====================================================================
+Version bump races a fill for the old version    version-race, versions                Beats of the old fill are held past the commit and the old version is written again. Both lines must read the new contents and the tile must be read again
+Sibling line resident or in flight under         versions                              Line 0 resident or in flight under one version while line 1 is read
+another version                                                                        under the next, data judged by the scoreboard
+Constant tile, no data fetched                   compression, fill-cost                Every tile read is as long as its code or the whole tile behind a metadata read. That a resident code causes no read is checked only by ``l2-comp-constant-reads``
+Version counter wraps with old lines resident    wrap, wrap-traffic, wrap-outstanding, The aliasing write must be held, answered within its bound, and the
+                                                 wrap-blocked-port, scrub-reset        surface must then read new on every port
+Partition masks rewritten under load             partition-rewrite, random             80 mask and mode writes under a streamer, survival of lines outside every other mask after three writes, and the bound checkers of ``ctc_l2_tag`` and ``ctc_ctrl`` on every install
+Texel equals the decode under the version        every run                             Scoreboard, with the candidate descriptors of the reference model
+current at acceptance
+Responses in request order, none lost or         every run, head-of-line               Scoreboard, drain at the end of every phase, watchdog
+duplicated
+No allocation outside the way mask               partition-rewrite, isolation          Survival of the compositor's lines, and the mask check of the ``ctc_l2_tag`` checker
+No allocation beyond the quota                   quota, fairness, isolation,           Entries with reads outstanding per slice and context against QUOTA
+                                                 progress-memory, quota-rewrite        and the sum of floors, with the quota written under load in quota-rewrite
+Lowest weight progresses within its bound        progress-memory, progress-xbar,       Beats of other reads between two reads of the weight-1 context at a
+                                                 progress-xbar-slices, qos-rewrite     port, and clocks between two of its responses. In qos-rewrite with weights, buckets and the cap rewritten
+Reset alone, in mid-traffic                      reset, scrub-reset                    Three resets with reads, responses and a commit in flight, one inside
+                                                                                       the walk, and resets during a pass and a held write. Outputs quiet from the first edge, nothing answered afterwards, registers at reset values
+Access in the first clock after each reset       smoke, reset, scrub-reset             A quad held on every texture port and an AXI4-Lite write and read
+                                                                                       held from reset, after every reset of reset and scrub-reset. The quads name disabled slots, because the walk clears every slot
+Throughput, isolation, fairness, fill cost       throughput, throughput-scrub,         The targets of the requirements, measured as under Targets
+                                                 isolation (three seeds and a floored
+                                                 streamer), fairness (three runs),
+                                                 fill-cost
+================================================ ===================================== ====================================================================
+
+Ordering rules of the interface specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ===================================== ====================================================================
+Rule                                             Test                                  How it checks
+================================================ ===================================== ====================================================================
+Two lanes of one quad in one sector              random                                Repeated lanes judged by the scoreboard, one lookup by ``l1-lane-merge``
+Two quads or two ports on one sector             stats-exact, errors                   Exactly one read per tile for misses of two L1s on both lines. The errors run prints the reads of its merged tiles
+Same tile and slot under two versions            versions, version-race                Scoreboard, and a second read of the tile in version-race
+Commit against a fill for the old version        version-race                          As above
+Ordering point of a commit                       versions                              30 commits while four ports issue a quad per clock, at least 50 quads accepted within 4 clocks of a B response
+Outdated quads never hit, merge or install       every run with commits                 Data only at the top. The misses are counted by ``l1-outdated`` and the merges by ``l2-merge-late``
+Staged write to a second slot                    registers                             SLVERR and no effect, against the register model
+Descriptor read against a commit (order free)    registers, held-channel               The register model accepts the value from before or after the write
+Mask or mode write against allocation            partition-rewrite                     As above
+Quota or floor write against allocation          random, quota-rewrite                 Data under random writes. In quota-rewrite the entries in use are kept and new ones obey the new quota from 72 clocks after the B response
+Error on a read against merged targets           errors                                Every sector at or after the failing beat fails, the others may keep data
+Fill error against a later lookup                errors                                The failed tiles are read again cleanly. ``l1-error-sibling`` covers note (1)
+Blocked context, requests of other ports         head-of-line                          A port of another context keeps at least 90% of its rate while a context is blocked at one slice
+Head-of-line blocking within one port            head-of-line                          Allowed. Latency printed, every response in order and none lost
+Two contexts blocked at one slice                quota                                 Three contexts compete for one slice, and each reaches its quota or floor
+Reset against traffic                            reset, scrub-reset                    As above
+Beats outstanding at most BEAT_CAP               every run, qos-rewrite                Testbench check with the cap in force 9 clocks after its B response, with caps from 8 to 80 written under saturated traffic in qos-rewrite
+Token bucket                                     qos-rewrite                           Reads of each context at each port against an upper bound of its bucket
+Statistics                                       stats, stats-exact, head-of-line      Sums over random traffic, then exact values of every counter, and STALL_CYCLES zero or within derived bounds
+================================================ ===================================== ====================================================================
+
+Gaps
+~~~~
+
+The audit found these gaps. The first five are closed by the runs named.
+
+* Head-of-line blocking within a texture port had no test (head-of-line).
+* STALL_CYCLES was never compared with anything, and L1_HITS, L1_MISSES and L2 counters were checked only as sums (stats-exact, head-of-line).
+* The merge of misses from several L1s into one memory read was not asserted at the top (stats-exact).
+* QUOTA writes under load were judged for data only (quota-rewrite).
+* Weights, token buckets and BEAT_CAP were written under load only in the random runs, where no progress bound is judged, and no top-level run checked a token bucket (qos-rewrite).
+
+These remain open:
+
+* A partition mode write is not placed on the clock of a burst of installs. The writes of partition-rewrite fall at random clocks under a streamer, and the 8-clock rule is judged on every install by the bound checkers.
+* A constant tile whose code is resident is not checked for the absence of a read at the top, because a lookup that meets a metadata install or sweep step may read the line again. ``l2-comp-constant-reads`` checks it at the slice.
+* Outdated quads are judged for data only at the top.
+* The crossbar progress bound is measured only with fixed weights.
+* The capture register of the statistics counters and their saturation need more than 2\ :sup:`32` events and are not reached.
+* An error in the clock of a write-one-to-clear of ERR_STATUS, and the one-clock delay of ``irq``, are not checked.
 
 L1 unit testbench
 -----------------

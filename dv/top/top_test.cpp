@@ -1076,6 +1076,10 @@ const std::map<std::string, TestFunction>& tests() {
       {"random-compressed", test_random_compressed},
       {"upscaler-compressed", test_upscaler_compressed},
       {"fill-cost", test_fill_cost},
+      {"head-of-line", test_head_of_line},
+      {"stats-exact", test_stats_exact},
+      {"qos-rewrite", test_qos_rewrite},
+      {"quota-rewrite", test_quota_rewrite},
   };
   return table;
 }

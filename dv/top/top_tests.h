@@ -56,4 +56,10 @@ bool test_random_compressed(TopEnv& env, const Options& options, std::string* wh
 bool test_upscaler_compressed(TopEnv& env, const Options& options, std::string* why);
 bool test_fill_cost(TopEnv& env, const Options& options, std::string* why);
 
+// contention: blocked contexts, statistics and settings rewritten under load
+bool test_head_of_line(TopEnv& env, const Options& options, std::string* why);
+bool test_stats_exact(TopEnv& env, const Options& options, std::string* why);
+bool test_qos_rewrite(TopEnv& env, const Options& options, std::string* why);
+bool test_quota_rewrite(TopEnv& env, const Options& options, std::string* why);
+
 }  // namespace top

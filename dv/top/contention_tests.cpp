@@ -1,0 +1,788 @@
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "qos_board.h"
+#include "top_tests.h"
+
+namespace top {
+
+namespace {
+
+constexpr uint32_t kTilesAcross = 128;
+constexpr uint32_t kTexelsPerTile = 8;
+
+// 32-bit texels, 128 tiles across, never written, so a read returns the image's address hash
+Surface hash_surface(TopEnv& env, uint32_t slot, uint32_t context, uint32_t tile_rows) {
+  Surface surface;
+  surface.slot = slot;
+  surface.width = kTilesAcross * kTexelsPerTile;
+  surface.height = tile_rows * kTexelsPerTile;
+  Descriptor& descriptor = surface.descriptor;
+  descriptor.enable = true;
+  descriptor.texel = 2;
+  descriptor.pitch = kTilesAcross * kTileBytes / 512;
+  descriptor.context = context;
+  descriptor.clear = env.random_word();
+  descriptor.version = env.below(200);
+  descriptor.base = env.allocate(surface.data_bytes());
+  env.add_region(descriptor.base, surface.data_bytes(), static_cast<int>(context), TopEnv::kRawData);
+  return surface;
+}
+
+// One lane per tile over a list of tiles. Each pass reads the next sector of every tile,
+// so a list of more lines than an L1 holds keeps missing it.
+class TileWalk {
+ public:
+  TileWalk(const Surface& surface, uint64_t first, uint64_t count, int slice = -1) : surface_(surface) {
+    uint64_t total = uint64_t(surface.height / kTexelsPerTile) * kTilesAcross;
+    for (uint64_t index = first; index < total && tiles_.size() < count; index++) {
+      uint64_t address = surface.descriptor.base + tile_offset(surface.descriptor, index % kTilesAcross,
+                                                               static_cast<uint32_t>(index / kTilesAcross));
+      if (slice < 0 || slice_of(address) == uint32_t(slice)) tiles_.push_back(static_cast<uint32_t>(index));
+    }
+  }
+
+  size_t tiles() const { return tiles_.size(); }
+
+  Quad next(TopEnv& env, int lanes = kLanes) {
+    Quad quad;
+    quad.slot = surface_.slot;
+    quad.lane_valid = static_cast<uint8_t>((1u << lanes) - 1);
+    for (int lane = 0; lane < lanes; lane++) {
+      uint32_t index = tiles_[position_ % tiles_.size()];
+      uint32_t sector = static_cast<uint32_t>((position_ / tiles_.size()) % 4);
+      position_++;
+      quad.x[lane] = static_cast<uint16_t>((index % kTilesAcross) * kTexelsPerTile + (sector & 1) * 4 + env.below(4));
+      quad.y[lane] = static_cast<uint16_t>((index / kTilesAcross) * kTexelsPerTile + (sector >> 1) * 4 + env.below(4));
+    }
+    return quad;
+  }
+
+ private:
+  Surface surface_;
+  std::vector<uint32_t> tiles_;
+  uint64_t position_ = 0;
+};
+
+bool configure(TopEnv& env, const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
+  for (const auto& write : writes) env.queue_write(write.first, write.second);
+  return env.run([&env] { return env.axil.idle(); }, 20000, "configuration");
+}
+
+bool read_all_stats(TopEnv& env, uint64_t values[kNumContexts][kNumStats]) {
+  for (int c = 0; c < kNumContexts; c++) {
+    for (int counter = 0; counter < kNumStats; counter++) {
+      if (!env.read_stat(c, counter, &values[c][counter])) return false;
+    }
+  }
+  return true;
+}
+
+const char* const kCounterNames[kNumStats] = {"L1_HITS", "L1_MISSES", "L2_HITS", "L2_MISSES", "FILL_BYTES",
+                                              "STALL_CYCLES"};
+
+std::string count_text(uint64_t value) { return std::to_string(static_cast<unsigned long long>(value)); }
+
+std::string beats_text(double value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "%.1f", value);
+  return text;
+}
+
+// Memory reads seen at the ports while it lives, with the first offer, issue and last beat
+// of each. The hooks of the memory models are chained and restored.
+class ReadLog {
+ public:
+  struct Read {
+    int slice = 0;
+    int context = -1;
+    uint64_t addr = 0;
+    uint32_t beats = 0;
+    uint64_t offered = 0;
+    uint64_t issued = 0;
+    uint64_t last = 0;
+  };
+
+  explicit ReadLog(TopEnv& env) : env_(env) {
+    for (int p = 0; p < kSlices; p++) {
+      AxiMemory& model = *env_.memories[p];
+      saved_issue_.push_back(model.on_issue);
+      saved_beat_.push_back(model.on_beat);
+      auto previous_issue = model.on_issue;
+      auto previous_beat = model.on_beat;
+      model.on_issue = [this, p, previous_issue](const AxiReadRecord& record) {
+        if (previous_issue) previous_issue(record);
+        Read read;
+        read.slice = p;
+        read.context = env_.context_of(record.addr);
+        read.addr = record.addr;
+        read.beats = record.beats;
+        read.offered = record.offered;
+        read.issued = record.issued;
+        open_[p][record.serial] = reads_.size();
+        reads_.push_back(read);
+      };
+      model.on_beat = [this, p, previous_beat](const AxiReadRecord& record, uint32_t index) {
+        if (previous_beat) previous_beat(record, index);
+        if (index + 1 < record.beats) return;
+        auto found = open_[p].find(record.serial);
+        if (found == open_[p].end()) return;
+        reads_[found->second].last = env_.now();
+        open_[p].erase(found);
+      };
+    }
+  }
+
+  ~ReadLog() {
+    for (int p = 0; p < kSlices; p++) {
+      env_.memories[p]->on_issue = saved_issue_[p];
+      env_.memories[p]->on_beat = saved_beat_[p];
+    }
+  }
+
+  const std::vector<Read>& reads() const { return reads_; }
+
+ private:
+  TopEnv& env_;
+  std::vector<std::function<void(const AxiReadRecord&)>> saved_issue_;
+  std::vector<std::function<void(const AxiReadRecord&, uint32_t)>> saved_beat_;
+  std::map<uint64_t, size_t> open_[kSlices];
+  std::vector<Read> reads_;
+};
+
+}  // namespace
+
+// head-of-line blocking within a texture port
+
+bool test_head_of_line(TopEnv& env, const Options&, std::string* why) {
+  if (!env.start()) return settle(env, why);
+  const int blocked = 4;
+  const int resident = 5;
+  const int mixed_port = 0;
+  const int clean_port = 1;
+  const int blocked_slice = 0;
+  const uint64_t settle_clocks = 1000;
+  const uint64_t window = 12000;
+  env.set_backpressure(0.9, 0.9);
+  env.set_memory(100, 300, 0.8, 0.9);
+  env.port[clean_port].valid_rate = 1.0;
+  env.port[clean_port].ready_rate = 1.0;
+
+  // A working set three times an L1 stays in the L2 under its own ways, so every lane of it
+  // is an L2 hit whatever the fresh tiles of the other context evict.
+  if (!configure(env, {{reg::kControl, 1},
+                       {uint32_t(reg::context(blocked, reg::kWayMask)), 0x000F},
+                       {uint32_t(reg::context(resident, reg::kWayMask)), 0xFFF0}})) {
+    return settle(env, why);
+  }
+  Surface working = hash_surface(env, 701, resident, 3);
+  Surface fresh_open = hash_surface(env, 700, blocked, 64);
+  Surface fresh_blocked = hash_surface(env, 702, blocked, 16);
+  for (const Surface* surface : {&working, &fresh_open, &fresh_blocked}) {
+    if (!env.commit(surface->slot, surface->descriptor, true)) return settle(env, why);
+  }
+  TileWalk warm(working, 0, 384);
+  for (int pass = 0; pass < 4; pass++) {
+    for (size_t i = 0; i < warm.tiles() / kLanes; i++) env.issue(4 + pass, warm.next(env));
+  }
+  if (!env.drain()) return settle(env, why);
+
+  struct Phase {
+    const char* label;
+    uint32_t quota;
+    const Surface* fresh;
+    uint64_t clean_quads = 0;
+    uint64_t blocked_reads = 0;
+    uint64_t mixed_resident = 0;
+    double mixed_resident_latency = 0;
+    uint64_t mixed_resident_worst = 0;
+    uint64_t clean_worst = 0;
+    uint64_t stalls[2] = {};
+  };
+  Phase phases[2] = {{"quota 64", 64, &fresh_open}, {"quota 1", 1, &fresh_blocked}};
+
+  TileWalk clean_walk(working, 0, 384);
+  TileWalk mixed_walk(working, 192, 192);
+  QosBoard board(env);
+  for (Phase& phase : phases) {
+    if (!configure(env, {{uint32_t(reg::context(blocked, reg::kQuota)), phase.quota}})) return settle(env, why);
+    TileWalk fresh(*phase.fresh, 0, uint64_t(phase.fresh->height / kTexelsPerTile) * kTilesAcross, blocked_slice);
+    uint64_t before[kNumContexts][kNumStats];
+    if (!read_all_stats(env, before)) return settle(env, why);
+
+    // port 0 alternates a fresh tile of the blocked context with a quad of the resident set
+    bool measuring = false;
+    uint64_t fresh_used = 0;
+    env.on_answer = [&](int k, const Pending& pending, const QuadResponse&, uint64_t) {
+      if (!measuring) return;
+      uint64_t latency = env.port[k].presented - pending.accepted;
+      if (k == clean_port) {
+        phase.clean_quads++;
+        phase.clean_worst = std::max(phase.clean_worst, latency);
+      } else if (k == mixed_port && pending.quad.slot == working.slot) {
+        phase.mixed_resident++;
+        phase.mixed_resident_latency += double(latency);
+        phase.mixed_resident_worst = std::max(phase.mixed_resident_worst, latency);
+      }
+    };
+    uint64_t begin = env.now();
+    board.open_window();
+    while (env.ok() && env.now() - begin < settle_clocks + window) {
+      measuring = env.now() - begin >= settle_clocks;
+      while (env.port[mixed_port].queue.size() < 8 && fresh_used < fresh.tiles()) {
+        env.issue(mixed_port, fresh.next(env, 1));
+        env.issue(mixed_port, mixed_walk.next(env));
+        fresh_used++;
+      }
+      while (env.port[clean_port].queue.size() < 16) env.issue(clean_port, clean_walk.next(env));
+      env.step();
+    }
+    board.close_window();
+    measuring = false;
+    phase.blocked_reads = board.window_reads(blocked);
+    for (auto& client : env.port) client.queue.clear();
+    if (!env.drain()) return settle(env, why);
+    env.on_answer = nullptr;
+
+    uint64_t after[kNumContexts][kNumStats];
+    if (!read_all_stats(env, after)) return settle(env, why);
+    phase.stalls[0] = after[blocked][kStallCycles] - before[blocked][kStallCycles];
+    phase.stalls[1] = after[resident][kStallCycles] - before[resident][kStallCycles];
+    std::printf("%s: port %d took %llu quads in %llu clocks, worst latency %llu; %llu reads of context %d; port %d "
+                "answered %llu quads of the resident set, mean latency %.1f, worst %llu; STALL_CYCLES %llu and %llu\n",
+                phase.label, clean_port, (unsigned long long)phase.clean_quads, (unsigned long long)window,
+                (unsigned long long)phase.clean_worst, (unsigned long long)phase.blocked_reads, blocked, mixed_port,
+                (unsigned long long)phase.mixed_resident,
+                phase.mixed_resident ? phase.mixed_resident_latency / double(phase.mixed_resident) : 0.0,
+                (unsigned long long)phase.mixed_resident_worst, (unsigned long long)phase.stalls[0],
+                (unsigned long long)phase.stalls[1]);
+    expect(fresh_used < fresh.tiles(), std::string(phase.label) + ": the fresh tiles ran out", why);
+  }
+
+  const Phase& open = phases[0];
+  const Phase& closed = phases[1];
+  std::printf("blocked context held at most %u entries with reads outstanding at slice %d\n",
+              board.peak(blocked_slice, blocked), blocked_slice);
+  expect(open.stalls[0] == 0, "context 4 counted stall cycles with 32 entries at most in use", why);
+  expect(open.stalls[1] == 0 && closed.stalls[1] == 0, "the resident context counted stall cycles", why);
+  expect(closed.stalls[0] > 0, "context 4 at QUOTA 1 was never counted as blocked", why);
+  expect(closed.blocked_reads >= 10, "the blocked context made fewer than 10 reads in the window", why);
+  expect(double(closed.clean_quads) >= 0.9 * double(open.clean_quads),
+         "port 1 took " + count_text(closed.clean_quads) + " quads while context 4 was blocked, against " +
+             count_text(open.clean_quads) + " while it was not",
+         why);
+  return settle(env, why) && why->empty();
+}
+
+// statistics against counts taken at the ports
+
+bool test_stats_exact(TopEnv& env, const Options&, std::string* why) {
+  if (!env.start()) return settle(env, why);
+  env.set_backpressure(0.8, 0.7);
+
+  // eight tiles per surface, and one surface per L1, so no L1 or L2 line is ever evicted
+  Surface a = env.make_surface(610, 2, 64, 8, 2);
+  Surface b = env.make_surface(611, 0, 128, 16, 6);
+  Descriptor disabled = a.descriptor;
+  disabled.enable = false;
+  for (const Surface* surface : {&a, &b}) {
+    if (!env.commit(surface->slot, surface->descriptor, true)) return settle(env, why);
+  }
+  if (!env.commit(612, disabled, true)) return settle(env, why);
+
+  std::map<uint64_t, int> tile_reads;
+  ReadLog log(env);
+  uint64_t totals[kNumContexts][kNumStats] = {};
+  uint64_t beats_before[kNumContexts] = {};
+
+  struct Expected {
+    uint64_t sectors = 0;
+    uint64_t l1_misses = 0;
+    std::set<uint64_t> tiles;
+  };
+  auto run_phase = [&](const std::vector<std::pair<int, const Surface*>>& plan, int quads, bool first,
+                       const std::string& label) {
+    Expected expected[kNumContexts];
+    std::set<uint64_t> seen[kPorts];
+    for (const auto& item : plan) {
+      int k = item.first;
+      const Surface& surface = *item.second;
+      for (int i = 0; i < quads; i++) {
+        Quad quad = env.chance(0.5) ? env.bilinear(surface, env.below(surface.width), env.below(surface.height))
+                                    : env.scattered(surface);
+        if (k == 0 && i % 15 == 0) quad.slot = 612;
+        env.issue(k, quad);
+        if (quad.slot == 612) continue;
+        std::set<uint64_t> distinct;
+        for (int lane = 0; lane < kLanes; lane++) {
+          if (!((quad.lane_valid >> lane) & 1)) continue;
+          Location where = locate(surface.descriptor, quad.x[lane], quad.y[lane]);
+          distinct.insert(where.sector);
+          seen[k].insert(where.sector);
+          expected[surface.descriptor.context].tiles.insert(where.tile);
+        }
+        expected[surface.descriptor.context].sectors += distinct.size();
+      }
+    }
+    for (const auto& item : plan) {
+      expected[item.second->descriptor.context].l1_misses += seen[item.first].size();
+      seen[item.first].clear();
+    }
+    size_t reads_before = log.reads().size();
+    if (!env.drain()) return false;
+
+    uint64_t counters[kNumContexts][kNumStats];
+    if (!read_all_stats(env, counters)) return false;
+    for (size_t i = reads_before; i < log.reads().size(); i++) tile_reads[log.reads()[i].addr]++;
+    for (int c = 0; c < kNumContexts; c++) {
+      uint64_t delta[kNumStats];
+      for (int counter = 0; counter < kNumStats; counter++) {
+        delta[counter] = counters[c][counter] - totals[c][counter];
+        totals[c][counter] = counters[c][counter];
+      }
+      uint64_t beats = env.counts.fill_beats[c] - beats_before[c];
+      beats_before[c] = env.counts.fill_beats[c];
+      const Expected& want = expected[c];
+      uint64_t tiles = first ? want.tiles.size() : 0;
+      uint64_t l1_hits = want.sectors - want.l1_misses;
+      uint64_t l2_misses_floor = tiles;
+      std::string where = label + " context " + std::to_string(c) + ": ";
+      if (want.sectors) {
+        std::printf("%sL1 %llu hits %llu misses (expected %llu and %llu), L2 %llu hits %llu misses, %llu fill "
+                    "bytes, %llu tiles read\n",
+                    where.c_str(), (unsigned long long)delta[kL1Hits], (unsigned long long)delta[kL1Misses],
+                    (unsigned long long)l1_hits, (unsigned long long)want.l1_misses,
+                    (unsigned long long)delta[kL2Hits], (unsigned long long)delta[kL2Misses],
+                    (unsigned long long)delta[kFillBytes], (unsigned long long)tiles);
+      }
+      auto check = [&](int counter, uint64_t value) {
+        expect(delta[counter] == value,
+               where + kCounterNames[counter] + " " + count_text(delta[counter]) + ", expected " + count_text(value),
+               why);
+      };
+      check(kL1Hits, l1_hits);
+      check(kL1Misses, want.l1_misses);
+      check(kFillBytes, 32 * beats);
+      check(kFillBytes, uint64_t(kTileBytes) * tiles);
+      check(kStallCycles, 0);
+      expect(delta[kL2Hits] + delta[kL2Misses] == delta[kL1Misses],
+             where + "L2_HITS + L2_MISSES differ from L1_MISSES", why);
+      expect(delta[kL2Misses] >= l2_misses_floor,
+             where + "L2_MISSES " + count_text(delta[kL2Misses]) + " below the " + count_text(tiles) +
+                 " tiles read",
+             why);
+      if (!first) check(kL2Misses, 0);
+    }
+    return env.ok();
+  };
+
+  // four L1s fetch both surfaces, so every tile read is shared by two L1s
+  if (!run_phase({{0, &a}, {1, &a}, {2, &b}, {3, &b}}, 150, true, "first fetch")) return settle(env, why);
+  for (const auto& entry : tile_reads) {
+    expect(entry.second == 1, "tile " + hex(entry.first) + " read " + std::to_string(entry.second) +
+                                  " times, the L1 misses of one tile and version merge into one read",
+           why);
+  }
+  // four other L1s read the same tiles, which must all hit in the L2
+  if (!run_phase({{4, &a}, {5, &a}, {6, &b}, {7, &b}}, 100, false, "from the L2")) return settle(env, why);
+
+  // context 3 at QUOTA 1 with single-lane quads on fresh tiles of one slice
+  const int limited = 3;
+  const int slice = 1;
+  const uint64_t slack = 32;
+  const int count = 24;
+  if (!configure(env, {{uint32_t(reg::context(limited, reg::kQuota)), 1}})) return settle(env, why);
+  env.set_memory(200, 200, 1.0, 1.0);
+  env.set_backpressure(1.0, 1.0);
+  Surface serial = hash_surface(env, 613, limited, 8);
+  if (!env.commit(serial.slot, serial.descriptor, true)) return settle(env, why);
+  TileWalk walk(serial, 0, count, slice);
+  uint64_t first_accepted = UINT64_MAX;
+  uint64_t last_accepted = 0;
+  uint64_t last_answered = 0;
+  env.on_answer = [&](int, const Pending& pending, const QuadResponse&, uint64_t clock) {
+    first_accepted = std::min(first_accepted, pending.accepted);
+    last_accepted = std::max(last_accepted, pending.accepted);
+    last_answered = std::max(last_answered, clock);
+  };
+  size_t reads_before = log.reads().size();
+  for (int i = 0; i < count; i++) env.issue(0, walk.next(env, 1));
+  if (!env.drain()) return settle(env, why);
+  env.on_answer = nullptr;
+
+  std::vector<ReadLog::Read> reads;
+  for (size_t i = reads_before; i < log.reads().size(); i++) {
+    if (log.reads()[i].context == limited) reads.push_back(log.reads()[i]);
+  }
+  std::sort(reads.begin(), reads.end(),
+            [](const ReadLog::Read& x, const ReadLog::Read& y) { return x.issued < y.issued; });
+  expect(reads.size() == size_t(count), "context 3 made " + std::to_string(reads.size()) + " reads for " +
+                                            std::to_string(count) + " fresh tiles",
+         why);
+
+  // Each read after the first has a request of the context waiting for the one entry from
+  // at most slack clocks after the later of the last acceptance and the previous issue
+  // until the previous read's last beat. These intervals do not overlap.
+  uint64_t least = 0;
+  for (size_t i = 1; i < reads.size(); i++) {
+    expect(reads[i].issued > reads[i - 1].last,
+           "context 3 at QUOTA 1 had two reads outstanding at slice 1 (" + hex(reads[i - 1].addr) + " and " +
+               hex(reads[i].addr) + ")",
+           why);
+    uint64_t waiting = std::max(last_accepted, reads[i - 1].issued) + slack;
+    if (reads[i - 1].last > waiting) least += reads[i - 1].last - waiting;
+  }
+  uint64_t ceiling = last_answered - first_accepted + 1;
+  uint64_t counters[kNumContexts][kNumStats];
+  if (!read_all_stats(env, counters)) return settle(env, why);
+  uint64_t stalls = counters[limited][kStallCycles] - totals[limited][kStallCycles];
+  std::printf("context 3 at QUOTA 1: STALL_CYCLES %llu, at least %llu and at most %llu\n", (unsigned long long)stalls,
+              (unsigned long long)least, (unsigned long long)ceiling);
+  expect(stalls >= least && stalls <= ceiling,
+         "STALL_CYCLES of context 3 is " + count_text(stalls) + ", outside " + count_text(least) + " to " +
+             count_text(ceiling),
+         why);
+  const uint64_t serial_expected[kFillBytes + 1] = {0, uint64_t(count), 0, uint64_t(count),
+                                                    uint64_t(count) * kTileBytes};
+  for (int counter = 0; counter <= kFillBytes; counter++) {
+    uint64_t value = counters[limited][counter] - totals[limited][counter];
+    expect(value == serial_expected[counter], "context 3: " + std::string(kCounterNames[counter]) + " " +
+                                                  count_text(value) + ", expected " +
+                                                  count_text(serial_expected[counter]),
+           why);
+  }
+  for (int c = 0; c < kNumContexts; c++) {
+    if (c == limited) continue;
+    for (int counter = 0; counter < kNumStats; counter++) {
+      expect(counters[c][counter] == totals[c][counter],
+             "context " + std::to_string(c) + " " + kCounterNames[counter] + " moved without traffic", why);
+    }
+  }
+  return settle(env, why) && why->empty();
+}
+
+// weights, token buckets and BEAT_CAP rewritten under saturated traffic
+
+bool test_qos_rewrite(TopEnv& env, const Options&, std::string* why) {
+  if (!env.start()) return settle(env, why);
+  const uint64_t warm = 5000;
+  const uint64_t window = 60000;
+  const int contexts = 4;
+  const uint32_t floors[contexts] = {8, 24, 16, 12};
+  const uint32_t quotas[contexts] = {16, 24, 16, 12};
+  const std::vector<int> ports[contexts] = {{0}, {1, 2, 3}, {4, 5}, {6, 7}};
+  // Caps up to 80 keep every part of the beat reserve below 8 beats, so no raw read is a
+  // reserve pick and every beat of another context counts in the round.
+  const uint32_t caps[] = {8, 16, 24, 32, 48, 64, 80};
+  const uint64_t config_delay = 8;
+  const double bucket_slack = 16;
+  env.set_backpressure(0.9, 0.9);
+  env.set_memory(100, 300, 0.8, 0.9);
+
+  struct Setting {
+    uint64_t clock;
+    uint32_t weight;
+    uint32_t rate;
+    uint32_t depth;
+  };
+  std::vector<Setting> history[contexts];
+  const uint32_t start_weights[contexts] = {1, 15, 7, 3};
+  std::vector<std::pair<uint32_t, uint32_t>> writes = {{reg::kBeatCap, 32}};
+  for (int c = 0; c < contexts; c++) {
+    writes.push_back({reg::context(c, reg::kWeight), start_weights[c]});
+    writes.push_back({reg::context(c, reg::kFloor), floors[c]});
+  }
+  for (int c = 0; c < contexts; c++) writes.push_back({reg::context(c, reg::kQuota), quotas[c]});
+  if (!configure(env, writes)) return settle(env, why);
+  for (int c = 0; c < contexts; c++) history[c].push_back({0, start_weights[c], 256, 1024});
+
+  std::vector<TileWalk> walks;
+  for (int c = 0; c < contexts; c++) {
+    Surface surface = hash_surface(env, 950 + c, c, 64);
+    if (!env.commit(surface.slot, surface.descriptor, true)) return settle(env, why);
+    walks.emplace_back(surface, 0, uint64_t(64) * kTilesAcross);
+  }
+
+  env.on_b = [&](const AxilOp& op, uint64_t clock) {
+    for (int c = 1; c < contexts; c++) {
+      Setting next = history[c].back();
+      next.clock = clock;
+      if (op.addr == reg::context(c, reg::kWeight)) {
+        next.weight = op.data & 0xF;
+      } else if (op.addr == reg::context(c, reg::kTbRate)) {
+        next.rate = op.data & 0x1FF;
+      } else if (op.addr == reg::context(c, reg::kTbDepth)) {
+        next.depth = op.data & 0xFFFF;
+      } else {
+        continue;
+      }
+      history[c].push_back(next);
+    }
+  };
+
+  // gaps of context 0: beats of other reads issued between two of its reads at a port
+  struct Gap {
+    uint64_t from;
+    uint64_t to;
+    uint64_t beats;
+  };
+  std::vector<Gap> gaps;
+  bool open = false;
+  bool seen[kSlices] = {};
+  uint64_t since[kSlices] = {};
+  uint64_t last_offer[kSlices] = {};
+  std::vector<std::pair<uint64_t, uint32_t>> offers[kSlices][contexts];
+  QosBoard board(env);
+  std::vector<std::function<void(const AxiReadRecord&)>> saved;
+  for (int p = 0; p < kSlices; p++) {
+    auto previous = env.memories[p]->on_issue;
+    saved.push_back(previous);
+    env.memories[p]->on_issue = [&, p, previous](const AxiReadRecord& read) {
+      if (previous) previous(read);
+      int context = env.context_of(read.addr);
+      if (!open || context < 0 || context >= contexts) return;
+      offers[p][context].push_back({read.offered, read.beats});
+      if (context != 0) {
+        since[p] += read.beats;
+        return;
+      }
+      if (seen[p]) gaps.push_back({last_offer[p], read.offered, since[p]});
+      seen[p] = true;
+      since[p] = 0;
+      last_offer[p] = read.offered;
+    };
+  }
+
+  uint64_t begin = env.now();
+  uint64_t next_write = begin + warm;
+  int rewrites[3] = {};
+  while (env.ok() && env.now() - begin < warm + window) {
+    if (env.now() - begin == warm) open = true;
+    for (int c = 0; c < contexts; c++) {
+      for (int k : ports[c]) {
+        while (env.port[k].queue.size() < 16) env.issue(k, walks[c].next(env));
+      }
+    }
+    if (env.now() >= next_write && env.axil.idle() && env.now() - begin < warm + window - 2000) {
+      int context = 1 + static_cast<int>(env.below(contexts - 1));
+      uint32_t pick = env.below(3);
+      if (pick == 0) {
+        env.queue_write(reg::context(context, reg::kWeight), 1 + env.below(15));
+      } else if (pick == 1) {
+        env.queue_write(reg::context(context, reg::kTbRate), 16 + env.below(241));
+        env.queue_write(reg::context(context, reg::kTbDepth), 8 + env.below(1017));
+      } else {
+        env.queue_write(reg::kBeatCap, caps[env.below(sizeof caps / sizeof caps[0])]);
+      }
+      rewrites[pick]++;
+      next_write = env.now() + 300 + env.below(600);
+    }
+    env.step();
+  }
+  open = false;
+  uint64_t end = env.now();
+  for (int p = 0; p < kSlices; p++) env.memories[p]->on_issue = saved[p];
+  env.on_b = nullptr;
+  for (auto& client : env.port) client.queue.clear();
+  if (!env.drain()) return settle(env, why);
+
+  // The largest weight each context may have had in a gap. A write takes effect at most
+  // config_delay clocks after its B response, so the setting before it counts until then.
+  auto largest_weight = [&](int c, uint64_t from, uint64_t to) {
+    uint32_t largest = 0;
+    const auto& list = history[c];
+    for (size_t i = 0; i < list.size(); i++) {
+      uint64_t start = list[i].clock;
+      uint64_t stop = i + 1 < list.size() ? list[i + 1].clock + config_delay : UINT64_MAX;
+      if (start <= to && stop >= from) largest = std::max(largest, list[i].weight);
+    }
+    return largest;
+  };
+  uint64_t worst = 0;
+  uint64_t worst_bound = 0;
+  size_t over = 0;
+  for (const Gap& gap : gaps) {
+    uint64_t bound = 0;
+    for (int c = 1; c < contexts; c++) bound += 8 * largest_weight(c, gap.from, gap.to) + 7;
+    if (gap.beats > bound && over++ == 0) {
+      expect(false, "context 0 waited for " + count_text(gap.beats) + " beats of other reads between clocks " +
+                        count_text(gap.from) + " and " + count_text(gap.to) + ", above " + count_text(bound),
+             why);
+    }
+    if (gap.beats >= worst) {
+      worst = gap.beats;
+      worst_bound = bound;
+    }
+  }
+
+  // each port's reads of a context against an upper bound of its token bucket, with the
+  // larger of the old and new setting in force until config_delay clocks after a write
+  double lowest = 1e9;
+  for (int c = 1; c < contexts; c++) {
+    const auto& list = history[c];
+    for (int p = 0; p < kSlices; p++) {
+      const auto& issued = offers[p][c];
+      double level = 1024;
+      size_t next = 0;
+      for (uint64_t clock = begin + warm; clock <= end && next < issued.size(); clock++) {
+        uint32_t rate = 0;
+        uint32_t depth = 0;
+        for (size_t i = 0; i < list.size(); i++) {
+          uint64_t stop = i + 1 < list.size() ? list[i + 1].clock + config_delay : UINT64_MAX;
+          if (list[i].clock <= clock && stop >= clock) {
+            rate = std::max(rate, list[i].rate);
+            depth = std::max(depth, list[i].depth);
+          }
+        }
+        if (level < double(depth)) level = std::min(double(depth), level + double(rate) / 256.0);
+        while (next < issued.size() && issued[next].first <= clock) level -= issued[next++].second;
+        lowest = std::min(lowest, level);
+        if (level < -bucket_slack) {
+          expect(false, "context " + std::to_string(c) + " took " + beats_text(-level) +
+                            " beats more than its token bucket allows at port " + std::to_string(p) +
+                            " by clock " + count_text(clock),
+                 why);
+          break;
+        }
+      }
+    }
+  }
+
+  std::printf("%d weight, %d token bucket and %d BEAT_CAP writes under traffic\n", rewrites[0], rewrites[1],
+              rewrites[2]);
+  std::printf("%zu gaps of context 0, %zu above their bound, longest %llu beats against a bound of %llu\n",
+              gaps.size(), over, (unsigned long long)worst, (unsigned long long)worst_bound);
+  std::printf("lowest token bucket bound reached %.1f beats\n", lowest);
+  for (int c = 0; c < contexts; c++) {
+    std::printf("context %d: %llu beats in the window\n", c, (unsigned long long)board.window_beats(c));
+  }
+  expect(gaps.size() >= 40, "too few reads of context 0 to measure", why);
+  return settle(env, why) && why->empty();
+}
+
+// quota lowered and raised under load
+
+bool test_quota_rewrite(TopEnv& env, const Options&, std::string* why) {
+  if (!env.start()) return settle(env, why);
+  const int streamer = 2;
+  const int slice = 0;
+  // reads leave the port at once with the largest cap and ARREADY high, so an entry
+  // allocated before a write has its read issued well within this many clocks
+  const uint64_t issue_allowance = 64;
+  const uint64_t config_delay = 8;
+  env.set_backpressure(0.95, 0.95);
+  env.set_memory(100, 300, 1.0, 0.9);
+  if (!configure(env, {{reg::kBeatCap, 512}})) return settle(env, why);
+  Surface surface = hash_surface(env, 960, streamer, 128);
+  if (!env.commit(surface.slot, surface.descriptor, true)) return settle(env, why);
+  TileWalk walk(surface, 0, uint64_t(128) * kTilesAcross, slice);
+
+  // entries of the streamer with reads outstanding at the slice, by ID, with their issue clock
+  std::map<uint32_t, std::pair<uint64_t, int>> entries;
+  uint32_t in_flight = 0;
+  uint32_t peak_after = 0;
+  auto previous_issue = env.memories[slice]->on_issue;
+  auto previous_beat = env.memories[slice]->on_beat;
+  uint64_t write_clock = 0;
+  uint32_t quota_before = 64;
+  uint32_t quota_after = 64;
+  bool judging = false;
+  std::string label;
+  env.memories[slice]->on_issue = [&](const AxiReadRecord& read) {
+    if (previous_issue) previous_issue(read);
+    if (env.context_of(read.addr) != streamer) return;
+    auto found = entries.find(read.id);
+    if (found != entries.end()) {
+      found->second.second++;
+      return;
+    }
+    entries[read.id] = {env.now(), 1};
+    in_flight++;
+    uint32_t limit = std::max(quota_before, quota_after);
+    if (in_flight > limit) {
+      env.fail(label + ": " + std::to_string(in_flight) + " entries of the streamer with reads outstanding, above " +
+               std::to_string(limit));
+    }
+    if (!judging) return;
+
+    // entries issued by the settle clock may predate the write, later ones obey the new quota
+    uint64_t settled = write_clock + config_delay + issue_allowance;
+    uint32_t old_entries = 0;
+    for (const auto& entry : entries) old_entries += entry.second.first <= settled;
+    if (env.now() > settled) peak_after = std::max(peak_after, in_flight);
+    if (env.now() > settled && in_flight > std::max(quota_after, old_entries)) {
+      env.fail(label + ": " + std::to_string(in_flight) + " entries of the streamer with reads outstanding, " +
+               std::to_string(old_entries) + " of them from before the write, above QUOTA " +
+               std::to_string(quota_after));
+    }
+  };
+  env.memories[slice]->on_beat = [&](const AxiReadRecord& read, uint32_t index) {
+    if (previous_beat) previous_beat(read, index);
+    if (index + 1 < read.beats) return;
+    auto found = entries.find(read.id);
+    if (found == entries.end()) return;
+    if (--found->second.second == 0) {
+      entries.erase(found);
+      in_flight--;
+    }
+  };
+
+  auto traffic = [&] {
+    for (int k = 0; k < kPorts; k++) {
+      while (env.port[k].queue.size() < 16) env.issue(k, walk.next(env));
+    }
+  };
+  auto run_for = [&](uint64_t clocks) {
+    uint64_t until = env.now() + clocks;
+    while (env.ok() && env.now() < until) {
+      traffic();
+      env.step();
+    }
+    return env.ok();
+  };
+
+  // The streamer fills the slice, then its quota is lowered and raised while it stays backlogged.
+  if (!run_for(4000)) return settle(env, why);
+  std::printf("streamer holds %u entries with reads outstanding at slice %d before the first write\n", in_flight, slice);
+  const uint32_t steps[] = {8, 3, 40, 1, 64, 12};
+  for (uint32_t quota : steps) {
+    label = "QUOTA " + std::to_string(quota_after) + " to " + std::to_string(quota);
+    quota_before = quota_after;
+    quota_after = quota;
+    uint32_t at_write = in_flight;
+    bool done = false;
+    judging = false;
+    env.queue_write(reg::context(streamer, reg::kQuota), quota, 0xF, true,
+                    [&done](uint32_t, uint32_t) { done = true; });
+    env.on_b = [&](const AxilOp& op, uint64_t clock) {
+      if (op.addr == reg::context(streamer, reg::kQuota)) {
+        write_clock = clock;
+        judging = true;
+      }
+    };
+    while (env.ok() && !done) {
+      traffic();
+      env.step();
+    }
+    env.on_b = nullptr;
+    peak_after = 0;
+    if (!run_for(5000)) return settle(env, why);
+    std::printf("%s: %u entries in flight at the write, at most %u from %llu clocks after it, %u at the end\n",
+                label.c_str(), at_write, peak_after, (unsigned long long)(config_delay + issue_allowance),
+                in_flight);
+    quota_before = quota_after;
+    expect(peak_after > 0, label + ": the streamer made no read after the write", why);
+  }
+  for (auto& client : env.port) client.queue.clear();
+  if (!env.drain()) return settle(env, why);
+  env.memories[slice]->on_issue = previous_issue;
+  env.memories[slice]->on_beat = previous_beat;
+  return settle(env, why) && why->empty();
+}
+
+}  // namespace top
