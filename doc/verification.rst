@@ -94,6 +94,7 @@ scrub-reset          47   Resets in mid-pass and during a held write, and a vers
 held-channel         48   Reads and queued writes on the AXI4-Lite port while a version write is held.
 scrub-rate           49   SCRUB_RATE out of range, and at 256 and 1.
 throughput-scrub     72   The throughput target with passes running at the reset rate (``--quads 98304``).
+partition-burst      102  Partition mode changes while misses of a streamer wait for their data, then survival of the compositor's lines.
 head-of-line         121  A context blocked at one slice on a port that mixes contexts, beside a port of another context (see Blocked contexts and rewrites under load).
 stats-exact          82   Every statistics counter against exact counts, merged reads across L1s, and STALL_CYCLES at QUOTA 1.
 qos-rewrite          122  The memory port progress bound and token buckets while weights, buckets and BEAT_CAP are rewritten under saturated traffic.
@@ -261,13 +262,15 @@ These tests follow the memory ports with the QoS scoreboard or with a log of eve
 * context 4 to make at least 10 reads in the second phase, one at a time, which the board checks against QUOTA,
 * port 1 to take at least 90% of the quads in the second phase that it took in the first, because requests of other contexts that enter through other ports are not delayed by a blocked context.
 
-The latency of the working-set quads of port 0 is printed for both phases. It shows the head-of-line blocking that the interface specification allows, and is not judged.
+The latency of the working-set quads of port 0 is printed for both phases and not judged. It includes the wait for the blocked quads ahead of them, which responses in request order require, and any head-of-line blocking of their requests, which the interface specification allows.
 
 ``stats-exact`` compares every counter of every context with counts that the testbench derives exactly. Two surfaces of eight tiles each (32-bit texels for context 2, 1-byte texels for context 6) are read by one L1 per surface pair at a time, so no line of either can be evicted from an L1 (four lines per bank at most) or from the L2. In the first phase ports 0 and 1 read one surface and ports 2 and 3 the other, 150 random quads each, one in 15 of port 0's quads on a disabled slot. L1_MISSES must equal the distinct sectors that each L1 saw, summed over the L1s of the context, L1_HITS the distinct sectors of every quad less L1_MISSES, FILL_BYTES 256 bytes per tile and 32 bytes per beat returned, and every tile must be read exactly once, because the misses of two L1s and of both lines of a tile merge into one read. L2_HITS plus L2_MISSES must equal L1_MISSES, with L2_MISSES at least the tiles read. In the second phase ports 4 to 7 read the same surfaces, and every miss must hit the L2 (L2_MISSES and FILL_BYTES zero). STALL_CYCLES stays zero throughout, since no more than 16 entries are ever in use. In the last phase context 3 has QUOTA 1 and port 0 sends 24 single-lane quads on fresh tiles of slice 1 with a fixed memory latency of 200 clocks. Its reads must be issued one at a time, its counters must read 0, 24, 0, 24 and 6,144 bytes, and STALL_CYCLES must lie between a floor and a ceiling. The floor sums, over each read after the first, the clocks from 32 clocks after the later of the last acceptance and the previous read's issue up to the previous read's last beat, because a request of the context waits for the one entry over that interval. The ceiling is the span from the first acceptance to the last response.
 
-``qos-rewrite`` runs the traffic and settings of ``progress-memory`` (weights 1, 15, 7 and 3, floors 8, 24, 16 and 12, quotas 16, 24, 16 and 12) for 60,000 measured clocks while, every 300 to 900 clocks, one of the heavier contexts gets a new WEIGHT (1 to 15), a new TB_RATE (16 to 256) and TB_DEPTH (8 to 1,024), or BEAT_CAP is set to 8, 16, 24, 32, 48, 64 or 80. Caps up to 80 keep every part of the beat reserve below 8 beats, so no raw read can be a reserve pick and every beat of another context belongs to the round. Each gap of context 0 at a port is judged against the sum over the other contexts of ``8 * weight + 7``, taking the largest weight a context had from the start of the gap to its end, where a setting counts until 8 clocks after the B response that replaced it. The reads of each heavier context at each port are also replayed against an upper bound of its token bucket, which starts full at 1,024 beats, gains the larger of the old and new TB_RATE per clock up to the larger TB_DEPTH while a write takes effect, and loses the beats of each read at its first offer. The bound may not fall below -16 beats, which allows for a read granted a few clocks before its offer. The testbench checks the beats outstanding against BEAT_CAP as in every test.
+``qos-rewrite`` runs the traffic and settings of ``progress-memory`` (weights 1, 15, 7 and 3, floors 8, 24, 16 and 12, quotas 16, 24, 16 and 12) for 60,000 measured clocks while, every 300 to 900 clocks, one of the heavier contexts gets a new WEIGHT (1 to 15), a new TB_RATE (2 to 64) and TB_DEPTH (8 to 256), low enough that the buckets limit the heavier contexts,, or BEAT_CAP is set to 8, 16, 24, 32, 48, 64 or 80. Caps up to 80 keep every part of the beat reserve below 8 beats, so no raw read can be a reserve pick and every beat of another context belongs to the round. Each gap of context 0 at a port is judged against the sum over the other contexts of ``8 * weight + 7``, taking the largest weight a context had from the start of the gap to its end, where a setting counts until 8 clocks after the B response that replaced it. The reads of each heavier context at each port are also replayed against an upper bound of its token bucket, which starts full at 1,024 beats, gains the larger of the old and new TB_RATE per clock up to the larger TB_DEPTH while a write takes effect, and loses the beats of each read at its first offer. The bound may not fall below -16 beats, which allows for a read granted a few clocks before its offer. The testbench checks the beats outstanding against BEAT_CAP as in every test.
 
 ``quota-rewrite`` sends every lane of context 2 from all eight ports to fresh tiles of slice 0 with BEAT_CAP 512 and ARREADY always high, so a read leaves the port a few clocks after its entry is allocated. QUOTA of context 2 is then written 8, 3, 40, 1, 64 and 12, 5,000 clocks apart under load. The entries of the context with a read outstanding at slice 0 never exceed the larger of the old and new quota. From 72 clocks after a B response (8 for the write to take effect and 64 for a read to leave), a newly issued read may raise the count only up to the larger of the new quota and the entries issued before then that are still outstanding, since an allocation needs fewer entries in use than the quota and entries in use are never taken away. After each write the context must still make reads.
+
+``partition-burst`` runs the compositor (context 0, WAY_MASK 0x000F) and a streamer (context 1, WAY_MASK 0xFFF0, ports 1 to 7, fresh tiles on every lane) with BEAT_CAP 512. The compositor first reads 128 tiles, which installs both lines of each in ways 0 to 3. Twelve cycles follow. In each, CONTROL is set to a setting under which the streamer may allocate in ways 0 to 3 (shared mode, or stereo mode pairing contexts 0 and 1), and the streamer runs for 1,500 clocks while the memory models return no beat, so its entries fill the slices with their reads issued. CONTROL is then written to partitioned mode, or to stereo mode pairing contexts 2 and 3, while the streamer keeps sending misses. The memory models return data from 9 clocks after the B response of that write, so every install of the waiting entries, and of everything after them, is an allocation that starts more than 8 clocks after the write and must use the new setting. After 3,000 clocks of streaming and a drain the next cycle starts. At the end the 128 tiles are read from an L1 that never held them and must cause no L2 miss of context 0. That read protects them under RRIP, so the control uses 128 other tiles of the compositor, read once in its ways, then streamed over for 16,000 clocks in shared mode and read from another L1. They must cause L2 misses, which shows that the check can see a wrong setting.
 
 Test plan
 ---------
@@ -286,7 +289,8 @@ another version                                                                 
 Constant tile, no data fetched                   compression, fill-cost                Every tile read is as long as its code or the whole tile behind a metadata read. That a resident code causes no read is checked only by ``l2-comp-constant-reads``
 Version counter wraps with old lines resident    wrap, wrap-traffic, wrap-outstanding, The aliasing write must be held, answered within its bound, and the
                                                  wrap-blocked-port, scrub-reset        surface must then read new on every port
-Partition masks rewritten under load             partition-rewrite, random             80 mask and mode writes under a streamer, survival of lines outside every other mask after three writes, and the bound checkers of ``ctc_l2_tag`` and ``ctc_ctrl`` on every install
+Partition masks rewritten under load             partition-rewrite, partition-burst,   80 mask and mode writes under a streamer, survival of lines outside
+                                                 random                                every other mask after three writes and after twelve mode changes over waiting misses, and the bound checkers of ``ctc_l2_tag`` and ``ctc_ctrl`` on every install
 Texel equals the decode under the version        every run                             Scoreboard, with the candidate descriptors of the reference model
 current at acceptance
 Responses in request order, none lost or         every run, head-of-line               Scoreboard, drain at the end of every phase, watchdog
@@ -320,7 +324,7 @@ Ordering point of a commit                       versions                       
 Outdated quads never hit, merge or install       every run with commits                 Data only at the top. The misses are counted by ``l1-outdated`` and the merges by ``l2-merge-late``
 Staged write to a second slot                    registers                             SLVERR and no effect, against the register model
 Descriptor read against a commit (order free)    registers, held-channel               The register model accepts the value from before or after the write
-Mask or mode write against allocation            partition-rewrite                     As above
+Mask or mode write against allocation            partition-rewrite, partition-burst    As above
 Quota or floor write against allocation          random, quota-rewrite                 Data under random writes. In quota-rewrite the entries in use are kept and new ones obey the new quota from 72 clocks after the B response
 Error on a read against merged targets           errors                                Every sector at or after the failing beat fails, the others may keep data
 Fill error against a later lookup                errors                                The failed tiles are read again cleanly. ``l1-error-sibling`` covers note (1)
@@ -336,17 +340,17 @@ Statistics                                       stats, stats-exact, head-of-lin
 Gaps
 ~~~~
 
-The audit found these gaps. The first five are closed by the runs named.
+The audit found these gaps. The first six are closed by the runs named.
 
 * Head-of-line blocking within a texture port had no test (head-of-line).
 * STALL_CYCLES was never compared with anything, and L1_HITS, L1_MISSES and L2 counters were checked only as sums (stats-exact, head-of-line).
 * The merge of misses from several L1s into one memory read was not asserted at the top (stats-exact).
 * QUOTA writes under load were judged for data only (quota-rewrite).
 * Weights, token buckets and BEAT_CAP were written under load only in the random runs, where no progress bound is judged, and no top-level run checked a token bucket (qos-rewrite).
+* No mode write met misses whose installs were still to come (partition-burst).
 
 These remain open:
 
-* A partition mode write is not placed on the clock of a burst of installs. The writes of partition-rewrite fall at random clocks under a streamer, and the 8-clock rule is judged on every install by the bound checkers.
 * A constant tile whose code is resident is not checked for the absence of a read at the top, because a lookup that meets a metadata install or sweep step may read the line again. ``l2-comp-constant-reads`` checks it at the slice.
 * Outdated quads are judged for data only at the top.
 * The crossbar progress bound is measured only with fixed weights.

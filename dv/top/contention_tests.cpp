@@ -527,14 +527,17 @@ bool test_qos_rewrite(TopEnv& env, const Options&, std::string* why) {
 
   // gaps of context 0: beats of other reads issued between two of its reads at a port
   struct Gap {
+    int port;
     uint64_t from;
     uint64_t to;
     uint64_t beats;
+    uint64_t by_context[contexts];
   };
   std::vector<Gap> gaps;
   bool open = false;
   bool seen[kSlices] = {};
   uint64_t since[kSlices] = {};
+  uint64_t since_by[kSlices][contexts] = {};
   uint64_t last_offer[kSlices] = {};
   std::vector<std::pair<uint64_t, uint32_t>> offers[kSlices][contexts];
   QosBoard board(env);
@@ -549,11 +552,17 @@ bool test_qos_rewrite(TopEnv& env, const Options&, std::string* why) {
       offers[p][context].push_back({read.offered, read.beats});
       if (context != 0) {
         since[p] += read.beats;
+        since_by[p][context] += read.beats;
         return;
       }
-      if (seen[p]) gaps.push_back({last_offer[p], read.offered, since[p]});
+      if (seen[p]) {
+        Gap gap = {p, last_offer[p], read.offered, since[p], {}};
+        for (int c = 0; c < contexts; c++) gap.by_context[c] = since_by[p][c];
+        gaps.push_back(gap);
+      }
       seen[p] = true;
       since[p] = 0;
+      for (int c = 0; c < contexts; c++) since_by[p][c] = 0;
       last_offer[p] = read.offered;
     };
   }
@@ -562,7 +571,10 @@ bool test_qos_rewrite(TopEnv& env, const Options&, std::string* why) {
   uint64_t next_write = begin + warm;
   int rewrites[3] = {};
   while (env.ok() && env.now() - begin < warm + window) {
-    if (env.now() - begin == warm) open = true;
+    if (env.now() - begin == warm) {
+      open = true;
+      board.open_window();
+    }
     for (int c = 0; c < contexts; c++) {
       for (int k : ports[c]) {
         while (env.port[k].queue.size() < 16) env.issue(k, walks[c].next(env));
@@ -574,8 +586,8 @@ bool test_qos_rewrite(TopEnv& env, const Options&, std::string* why) {
       if (pick == 0) {
         env.queue_write(reg::context(context, reg::kWeight), 1 + env.below(15));
       } else if (pick == 1) {
-        env.queue_write(reg::context(context, reg::kTbRate), 16 + env.below(241));
-        env.queue_write(reg::context(context, reg::kTbDepth), 8 + env.below(1017));
+        env.queue_write(reg::context(context, reg::kTbRate), 2 + env.below(63));
+        env.queue_write(reg::context(context, reg::kTbDepth), 8 + env.below(249));
       } else {
         env.queue_write(reg::kBeatCap, caps[env.below(sizeof caps / sizeof caps[0])]);
       }
@@ -585,6 +597,7 @@ bool test_qos_rewrite(TopEnv& env, const Options&, std::string* why) {
     env.step();
   }
   open = false;
+  board.close_window();
   uint64_t end = env.now();
   for (int p = 0; p < kSlices; p++) env.memories[p]->on_issue = saved[p];
   env.on_b = nullptr;
@@ -608,10 +621,22 @@ bool test_qos_rewrite(TopEnv& env, const Options&, std::string* why) {
   size_t over = 0;
   for (const Gap& gap : gaps) {
     uint64_t bound = 0;
-    for (int c = 1; c < contexts; c++) bound += 8 * largest_weight(c, gap.from, gap.to) + 7;
+    std::string shares;
+    for (int c = 1; c < contexts; c++) {
+      uint32_t weight = largest_weight(c, gap.from, gap.to);
+      bound += 8 * weight + 7;
+      shares += " context " + std::to_string(c) + " " + count_text(gap.by_context[c]) + " beats at weight " +
+                std::to_string(weight) + ";";
+    }
+    if (gap.beats > bound) {
+      std::printf("port %d, clocks %llu to %llu: %llu beats, bound %llu:%s\n", gap.port, (unsigned long long)gap.from,
+                  (unsigned long long)gap.to, (unsigned long long)gap.beats, (unsigned long long)bound,
+                  shares.c_str());
+    }
     if (gap.beats > bound && over++ == 0) {
-      expect(false, "context 0 waited for " + count_text(gap.beats) + " beats of other reads between clocks " +
-                        count_text(gap.from) + " and " + count_text(gap.to) + ", above " + count_text(bound),
+      expect(false, "context 0 waited for " + count_text(gap.beats) + " beats of other reads at port " +
+                        std::to_string(gap.port) + " between clocks " + count_text(gap.from) + " and " +
+                        count_text(gap.to) + ", above " + count_text(bound),
              why);
     }
     if (gap.beats >= worst) {
@@ -657,7 +682,7 @@ bool test_qos_rewrite(TopEnv& env, const Options&, std::string* why) {
               rewrites[2]);
   std::printf("%zu gaps of context 0, %zu above their bound, longest %llu beats against a bound of %llu\n",
               gaps.size(), over, (unsigned long long)worst, (unsigned long long)worst_bound);
-  std::printf("lowest token bucket bound reached %.1f beats\n", lowest);
+  std::printf("lowest level of the token bucket bound %.1f beats\n", lowest);
   for (int c = 0; c < contexts; c++) {
     std::printf("context %d: %llu beats in the window\n", c, (unsigned long long)board.window_beats(c));
   }
@@ -748,7 +773,8 @@ bool test_quota_rewrite(TopEnv& env, const Options&, std::string* why) {
 
   // The streamer fills the slice, then its quota is lowered and raised while it stays backlogged.
   if (!run_for(4000)) return settle(env, why);
-  std::printf("streamer holds %u entries with reads outstanding at slice %d before the first write\n", in_flight, slice);
+  std::printf("streamer holds %u entries with reads outstanding at slice %d before the first write\n", in_flight,
+              slice);
   const uint32_t steps[] = {8, 3, 40, 1, 64, 12};
   for (uint32_t quota : steps) {
     label = "QUOTA " + std::to_string(quota_after) + " to " + std::to_string(quota);
@@ -782,6 +808,125 @@ bool test_quota_rewrite(TopEnv& env, const Options&, std::string* why) {
   if (!env.drain()) return settle(env, why);
   env.memories[slice]->on_issue = previous_issue;
   env.memories[slice]->on_beat = previous_beat;
+  return settle(env, why) && why->empty();
+}
+
+// partition mode changed while misses of another context wait for their data
+
+bool test_partition_burst(TopEnv& env, const Options&, std::string* why) {
+  if (!env.start()) return settle(env, why);
+  const int compositor = 0;
+  const int streamer = 1;
+  const std::vector<int> stream_ports = {1, 2, 3, 4, 5, 6, 7};
+  const int cycles = 12;
+  const uint64_t held_clocks = 1500;
+  const uint64_t released_clocks = 3000;
+  const uint64_t config_delay = 8;
+  env.set_backpressure(0.9, 0.9);
+  env.set_memory(100, 300, 0.8, 0.9);
+  if (!configure(env, {{reg::kBeatCap, 512},
+                       {reg::kControl, 1},
+                       {uint32_t(reg::context(compositor, reg::kWayMask)), 0x000F},
+                       {uint32_t(reg::context(streamer, reg::kWayMask)), 0xFFF0}})) {
+    return settle(env, why);
+  }
+  Surface working = hash_surface(env, 40, compositor, 1);
+  Surface streamed = hash_surface(env, 41, streamer, 192);
+  Surface control = hash_surface(env, 42, compositor, 1);
+  for (const Surface* surface : {&working, &streamed, &control}) {
+    if (!env.commit(surface->slot, surface->descriptor, true)) return settle(env, why);
+  }
+  TileWalk stream(streamed, 0, uint64_t(192) * kTilesAcross);
+
+  // both lines of every working tile are installed in ways 0 to 3
+  TileWalk first_read(working, 0, kTilesAcross);
+  for (int i = 0; i < int(kTilesAcross) / kLanes; i++) env.issue(0, first_read.next(env));
+  if (!env.drain()) return settle(env, why);
+
+  auto run_stream = [&](uint64_t clocks, const std::function<void()>& each_clock) {
+    uint64_t until = env.now() + clocks;
+    while (env.ok() && env.now() < until) {
+      for (int k : stream_ports) {
+        while (env.port[k].queue.size() < 8) env.issue(k, stream.next(env));
+      }
+      if (each_clock) each_clock();
+      env.step();
+    }
+    for (int k : stream_ports) env.port[k].queue.clear();
+    return env.ok();
+  };
+  auto working_misses = [&](const Surface& surface, int port, uint64_t* misses) {
+    uint64_t before = 0;
+    uint64_t after = 0;
+    if (!env.read_stat(compositor, kL2Misses, &before)) return false;
+    TileWalk again(surface, 0, kTilesAcross);
+    for (int i = 0; i < int(kTilesAcross); i++) env.issue(port, again.next(env));
+    if (!env.drain()) return false;
+    if (!env.read_stat(compositor, kL2Misses, &after)) return false;
+    *misses = after - before;
+    return true;
+  };
+
+  // The streamer may allocate in ways 0 to 3 under the old setting and not under the new.
+  // Its misses are taken and their reads issued under the old setting, the write lands
+  // while more are taken, and the data returns from 9 clocks after the B response, so
+  // every install of those entries is an allocation under the new setting.
+  for (int cycle = 0; cycle < cycles && env.ok(); cycle++) {
+    bool stereo = cycle % 2;
+    uint32_t old_setting = stereo ? (2u | uint32_t(compositor) << 4 | uint32_t(streamer) << 8) : 0u;
+    uint32_t new_setting = stereo ? (2u | 2u << 4 | 3u << 8) : 1u;
+    if (!configure(env, {{reg::kControl, old_setting}})) return settle(env, why);
+    env.set_memory(100, 300, 0.8, 0.0);
+    if (!run_stream(held_clocks, nullptr)) return settle(env, why);
+
+    uint64_t outstanding = 0;
+    for (auto& model : env.memories) outstanding += model->outstanding_beats();
+    uint64_t release = UINT64_MAX;
+    env.on_b = [&](const AxilOp& op, uint64_t clock) {
+      if (op.addr == reg::kControl) release = clock + config_delay + 1;
+    };
+    env.queue_write(reg::kControl, new_setting);
+    bool released = false;
+    auto each_clock = [&] {
+      if (!released && env.now() >= release) {
+        env.set_memory(100, 300, 0.8, 0.9);
+        released = true;
+      }
+    };
+    if (!run_stream(released_clocks, each_clock)) return settle(env, why);
+    env.on_b = nullptr;
+    expect(released, "the mode write was not answered within the cycle", why);
+    if (!env.drain()) return settle(env, why);
+    if (cycle == 0 || cycle == cycles - 1) {
+      std::printf("cycle %d: %llu beats held at the write of CONTROL %s to %s\n", cycle,
+                  (unsigned long long)outstanding, hex(old_setting).c_str(), hex(new_setting).c_str());
+    }
+  }
+
+  uint64_t lost = 0;
+  if (!working_misses(working, 1, &lost)) return settle(env, why);
+  std::printf("working set after %d mode changes over held misses: %llu L2 misses\n", cycles,
+              (unsigned long long)lost);
+  expect(lost == 0, std::to_string(lost) + " lines of the compositor were evicted by installs that followed a mode "
+                    "change by more than 8 clocks",
+         why);
+
+  // Tiles read once in the compositor's ways and then streamed over in shared mode must lose
+  // some lines, or the check above could not see a wrong setting. The working set itself has
+  // just been read again, which protects it under RRIP, so a second set is used.
+  TileWalk control_read(control, 0, kTilesAcross);
+  for (int i = 0; i < int(kTilesAcross) / kLanes; i++) env.issue(3, control_read.next(env));
+  if (!env.drain()) return settle(env, why);
+  if (!configure(env, {{reg::kControl, 0}})) return settle(env, why);
+  if (!run_stream(16000, nullptr)) return settle(env, why);
+  if (!env.drain()) return settle(env, why);
+  uint64_t shared_lost = 0;
+  if (!working_misses(control, 2, &shared_lost)) return settle(env, why);
+  std::printf("second working set after streaming in shared mode: %llu L2 misses\n",
+              (unsigned long long)shared_lost);
+  expect(shared_lost > 0, "streaming in shared mode evicted no line of the compositor, so the check cannot see a "
+                          "wrong setting",
+         why);
   return settle(env, why) && why->empty();
 }
 

@@ -83,6 +83,7 @@ $(eval $(call top_run,head-of-line,head-of-line,121))
 $(eval $(call top_run,stats-exact,stats-exact,82))
 $(eval $(call top_run,qos-rewrite,qos-rewrite,122))
 $(eval $(call top_run,quota-rewrite,quota-rewrite,123))
+$(eval $(call top_run,partition-burst,partition-burst,102))
 
 test-top: $(TOP_RUNS)
 	@mkdir -p $(RESULTS_DIR)

@@ -1080,6 +1080,7 @@ const std::map<std::string, TestFunction>& tests() {
       {"stats-exact", test_stats_exact},
       {"qos-rewrite", test_qos_rewrite},
       {"quota-rewrite", test_quota_rewrite},
+      {"partition-burst", test_partition_burst},
   };
   return table;
 }
