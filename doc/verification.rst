@@ -272,10 +272,22 @@ The latency of the working-set quads of port 0 is printed for both phases and no
 
 ``partition-burst`` runs the compositor (context 0, WAY_MASK 0x000F) and a streamer (context 1, WAY_MASK 0xFFF0, ports 1 to 7, fresh tiles on every lane) with BEAT_CAP 512. The compositor first reads 128 tiles, which installs both lines of each in ways 0 to 3. Twelve cycles follow. In each, CONTROL is set to a setting under which the streamer may allocate in ways 0 to 3 (shared mode, or stereo mode pairing contexts 0 and 1), and the streamer runs for 1,500 clocks while the memory models return no beat, so its entries fill the slices with their reads issued. CONTROL is then written to partitioned mode, or to stereo mode pairing contexts 2 and 3, while the streamer keeps sending misses. The memory models return data from 9 clocks after the B response of that write, so every install of the waiting entries, and of everything after them, is an allocation that starts more than 8 clocks after the write and must use the new setting. After 3,000 clocks of streaming and a drain the next cycle starts. At the end the 128 tiles are read from an L1 that never held them and must cause no L2 miss of context 0. That read protects them under RRIP, so the control uses 128 other tiles of the compositor, read once in its ways, then streamed over for 16,000 clocks in shared mode and read from another L1. They must cause L2 misses, which shows that the check can see a wrong setting.
 
+================ ============= ==========================================================================================
+Run              Result        Figure
+================ ============= ==========================================================================================
+head-of-line     pass          Port 1 took 2,191 quads in 12,000 clocks with QUOTA 64 and 2,186 with QUOTA 1. At QUOTA 1 context 4 made 53 reads and counted 16,186 stall clocks, and the working-set quads of port 0 waited 2,904 clocks on average against 391
+stats-exact      pass          Every counter exact in both phases, every tile read once, STALL_CYCLES 5,493 within 4,025 to 5,771
+qos-rewrite      known failure 36 weight, 27 bucket and 31 BEAT_CAP writes. One of 466 gaps is above its bound (see below), and the token bucket bound came within 0.1 beats of zero without passing -16
+quota-rewrite    pass          After every write the entries in flight came down to the new quota, and after the raise to 64 they reached 57, the most that the floors of the seven idle contexts leave
+partition-burst  pass          No line of the working set lost after twelve mode changes over 1,024 held beats each. The control set lost lines in shared mode (128 L2 misses)
+================ ============= ==========================================================================================
+
+In qos-rewrite the weight of context 1 was written 15, 12, 7 and 1 at clocks 7,323, 8,084 and 8,668 while its TB_RATE was 17. Between the reads of context 0 at port 2 offered at clocks 8,807 and 9,146, context 1 was issued four reads (32 beats) with weight 1 in force since clock 8,676, where the bound allows it 15, so the gap came to 112 beats against 109. The same run with only weight writes, and with only bucket and cap writes, passes. The interface specification does not say how the deficit of a context is treated when its weight is lowered, and this has to be settled in the specification or the design.
+
 Test plan
 ---------
 
-Each requirement, invariant and ordering rule below is mapped to the top-level run that covers it. A rule that is only seen inside the block is covered by the bound checkers or by a unit testbench, named in the table. The scoreboard column means the per-port scoreboard and the reference model, which judge every response of every run.
+Each requirement, invariant and ordering rule below is mapped to the top-level run that covers it. A rule that is only seen inside the block is covered by the bound checkers or by a unit testbench, named in the table. The scoreboard is the per-port scoreboard with the reference model, which judge every response of every run.
 
 Corner cases, invariants and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -351,6 +363,7 @@ The audit found these gaps. The first six are closed by the runs named.
 
 These remain open:
 
+* The progress bound fails after a weight is lowered under load (qos-rewrite, a known failure).
 * A constant tile whose code is resident is not checked for the absence of a read at the top, because a lookup that meets a metadata install or sweep step may read the line again. ``l2-comp-constant-reads`` checks it at the slice.
 * Outdated quads are judged for data only at the top.
 * The crossbar progress bound is measured only with fixed weights.
