@@ -256,11 +256,12 @@ Blocked contexts and rewrites under load
 
 These tests follow the memory ports with the QoS scoreboard or with a log of every read (its first offer, its issue and its last beat), and read the statistics counters over AXI4-Lite between phases.
 
-``head-of-line`` runs in partitioned mode with WAY_MASK 0x000F for context 4 and 0xFFF0 for context 5. Context 5 owns a working set of 384 tiles, three times an L1, which is first read into the L2, so its lanes miss the L1 and hit the L2. Port 0 alternates a single-lane quad of context 4 on a fresh tile of slice 0 with a quad of the working set, and port 1, offering and taking every clock, sweeps the working set alone. The run has two phases of 12,000 measured clocks, first with QUOTA 64 for context 4 and then with QUOTA 1, so in the second phase context 4 is blocked at slice 0 for most of every memory read. Besides the scoreboard, which rejects a lost, duplicated or reordered response on either port, the test requires:
+``head-of-line`` runs in partitioned mode with WAY_MASK 0x000F for contexts 4 and 6 and 0xFFF0 for context 5. Context 5 owns a working set of 384 tiles, three times an L1, which is first read into the L2, so its lanes miss the L1 and hit the L2. Port 0 alternates a single-lane quad of context 4 on a fresh tile of slice 0 with a quad of the working set, and port 1, offering and taking every clock, sweeps the working set alone. The run has three phases of 12,000 measured clocks, first with QUOTA 64 for context 4, then with QUOTA 1, so that context 4 is blocked at slice 0 for most of every memory read, and last with QUOTA 1 for contexts 4 and 6 while port 2 does for context 6 what port 0 does for context 4. Besides the scoreboard, which rejects a lost, duplicated or reordered response on every port, the test requires:
 
-* STALL_CYCLES of context 4 to stay at zero in the first phase, where it holds at most the 32 entries of one L1, and to rise in the second, and STALL_CYCLES of context 5 to stay at zero,
-* context 4 to make at least 10 reads in the second phase, one at a time, which the board checks against QUOTA,
-* port 1 to take at least 90% of the quads in the second phase that it took in the first, because requests of other contexts that enter through other ports are not delayed by a blocked context.
+* STALL_CYCLES of context 4 to stay at zero in the first phase, where it holds at most the 32 entries of one L1, and to rise in the others, STALL_CYCLES of context 6 to rise in the last, and STALL_CYCLES of context 5 to stay at zero,
+* each blocked context to make at least 10 reads in a phase, one at a time, which the board checks against QUOTA,
+* at least half of the reads of context 6 in the last phase to be issued while a read of context 4 is outstanding, because each blocked context waits for its own entries,
+* port 1 to take at least 90% as many quads in each later phase as in the first, because requests of other contexts that enter through other ports are not delayed by a blocked context.
 
 The latency of the working-set quads of port 0 is printed for both phases and not judged. It includes the wait for the blocked quads ahead of them, which responses in request order require, and any head-of-line blocking of their requests, which the interface specification allows.
 
@@ -275,7 +276,7 @@ The latency of the working-set quads of port 0 is printed for both phases and no
 ================ ============= ==========================================================================================
 Run              Result        Figure
 ================ ============= ==========================================================================================
-head-of-line     pass          Port 1 took 2,191 quads in 12,000 clocks with QUOTA 64 and 2,186 with QUOTA 1. At QUOTA 1 context 4 made 53 reads and counted 16,186 stall clocks, and the working-set quads of port 0 waited 2,904 clocks on average against 391
+head-of-line     pass          Port 1 took 2,192, 2,187 and 2,184 quads in the three phases. At QUOTA 1 context 4 made 54 reads and counted 15,401 stall clocks, and the working-set quads of port 0 waited 2,868 clocks on average against 396. With two blocked contexts, 45 of the 53 reads of context 6 overlapped a read of context 4
 stats-exact      pass          Every counter exact in both phases, every tile read once, STALL_CYCLES 5,493 within 4,025 to 5,771
 qos-rewrite      known failure 36 weight, 27 bucket and 31 BEAT_CAP writes. One of 466 gaps is above its bound (see below), and the token bucket bound came within 0.1 beats of zero without passing -16
 quota-rewrite    pass          After every write the entries in flight came down to the new quota, and after the raise to 64 they reached 57, the most that the floors of the seven idle contexts leave
@@ -342,7 +343,7 @@ Error on a read against merged targets           errors                         
 Fill error against a later lookup                errors                                The failed tiles are read again cleanly. ``l1-error-sibling`` covers note (1)
 Blocked context, requests of other ports         head-of-line                          A port of another context keeps at least 90% of its rate while a context is blocked at one slice
 Head-of-line blocking within one port            head-of-line                          Allowed. Latency printed, every response in order and none lost
-Two contexts blocked at one slice                quota                                 Three contexts compete for one slice, and each reaches its quota or floor
+Two contexts blocked at one slice                head-of-line, quota                   Two contexts at QUOTA 1 at one slice overlap their reads and both count stall clocks. In quota three contexts compete for one slice
 Reset against traffic                            reset, scrub-reset                    As above
 Beats outstanding at most BEAT_CAP               every run, qos-rewrite                Testbench check with the cap in force 9 clocks after its B response, with caps from 8 to 80 written under saturated traffic in qos-rewrite
 Token bucket                                     qos-rewrite                           Reads of each context at each port against an upper bound of its bucket

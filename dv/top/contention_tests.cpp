@@ -163,8 +163,10 @@ bool test_head_of_line(TopEnv& env, const Options&, std::string* why) {
   if (!env.start()) return settle(env, why);
   const int blocked = 4;
   const int resident = 5;
+  const int second = 6;
   const int mixed_port = 0;
   const int clean_port = 1;
+  const int second_port = 2;
   const int blocked_slice = 0;
   const uint64_t settle_clocks = 1000;
   const uint64_t window = 12000;
@@ -174,16 +176,19 @@ bool test_head_of_line(TopEnv& env, const Options&, std::string* why) {
   env.port[clean_port].ready_rate = 1.0;
 
   // A working set three times an L1 stays in the L2 under its own ways, so every lane of it
-  // is an L2 hit whatever the fresh tiles of the other context evict.
+  // is an L2 hit whatever the fresh tiles of the other contexts evict.
   if (!configure(env, {{reg::kControl, 1},
                        {uint32_t(reg::context(blocked, reg::kWayMask)), 0x000F},
+                       {uint32_t(reg::context(second, reg::kWayMask)), 0x000F},
                        {uint32_t(reg::context(resident, reg::kWayMask)), 0xFFF0}})) {
     return settle(env, why);
   }
   Surface working = hash_surface(env, 701, resident, 3);
   Surface fresh_open = hash_surface(env, 700, blocked, 64);
   Surface fresh_blocked = hash_surface(env, 702, blocked, 16);
-  for (const Surface* surface : {&working, &fresh_open, &fresh_blocked}) {
+  Surface fresh_both = hash_surface(env, 703, blocked, 16);
+  Surface fresh_second = hash_surface(env, 704, second, 16);
+  for (const Surface* surface : {&working, &fresh_open, &fresh_blocked, &fresh_both, &fresh_second}) {
     if (!env.commit(surface->slot, surface->descriptor, true)) return settle(env, why);
   }
   TileWalk warm(working, 0, 384);
@@ -196,28 +201,43 @@ bool test_head_of_line(TopEnv& env, const Options&, std::string* why) {
     const char* label;
     uint32_t quota;
     const Surface* fresh;
+    const Surface* second_fresh;
     uint64_t clean_quads = 0;
-    uint64_t blocked_reads = 0;
+    uint64_t reads[2] = {};
+    uint64_t overlapped = 0;
     uint64_t mixed_resident = 0;
     double mixed_resident_latency = 0;
     uint64_t mixed_resident_worst = 0;
     uint64_t clean_worst = 0;
-    uint64_t stalls[2] = {};
+    uint64_t stalls[3] = {};
   };
-  Phase phases[2] = {{"quota 64", 64, &fresh_open}, {"quota 1", 1, &fresh_blocked}};
+  Phase phases[3] = {{"quota 64", 64, &fresh_open, nullptr},
+                     {"quota 1", 1, &fresh_blocked, nullptr},
+                     {"two contexts at quota 1", 1, &fresh_both, &fresh_second}};
 
   TileWalk clean_walk(working, 0, 384);
   TileWalk mixed_walk(working, 192, 192);
+  TileWalk second_walk(working, 96, 192);
   QosBoard board(env);
+  ReadLog log(env);
   for (Phase& phase : phases) {
-    if (!configure(env, {{uint32_t(reg::context(blocked, reg::kQuota)), phase.quota}})) return settle(env, why);
-    TileWalk fresh(*phase.fresh, 0, uint64_t(phase.fresh->height / kTexelsPerTile) * kTilesAcross, blocked_slice);
+    if (!configure(env, {{uint32_t(reg::context(blocked, reg::kQuota)), phase.quota},
+                         {uint32_t(reg::context(second, reg::kQuota)), phase.quota}})) {
+      return settle(env, why);
+    }
+    auto fresh_walk = [&](const Surface* surface) {
+      const Surface& chosen = surface ? *surface : *phase.fresh;
+      return TileWalk(chosen, 0, uint64_t(chosen.height / kTexelsPerTile) * kTilesAcross, blocked_slice);
+    };
+    TileWalk fresh = fresh_walk(phase.fresh);
+    TileWalk fresh_other = fresh_walk(phase.second_fresh);
     uint64_t before[kNumContexts][kNumStats];
     if (!read_all_stats(env, before)) return settle(env, why);
 
-    // port 0 alternates a fresh tile of the blocked context with a quad of the resident set
+    // ports 0 and 2 alternate a fresh tile of a blocked context with a quad of the resident set
     bool measuring = false;
     uint64_t fresh_used = 0;
+    uint64_t other_used = 0;
     env.on_answer = [&](int k, const Pending& pending, const QuadResponse&, uint64_t) {
       if (!measuring) return;
       uint64_t latency = env.port[k].presented - pending.accepted;
@@ -231,7 +251,7 @@ bool test_head_of_line(TopEnv& env, const Options&, std::string* why) {
       }
     };
     uint64_t begin = env.now();
-    board.open_window();
+    size_t first_read = log.reads().size();
     while (env.ok() && env.now() - begin < settle_clocks + window) {
       measuring = env.now() - begin >= settle_clocks;
       while (env.port[mixed_port].queue.size() < 8 && fresh_used < fresh.tiles()) {
@@ -239,42 +259,82 @@ bool test_head_of_line(TopEnv& env, const Options&, std::string* why) {
         env.issue(mixed_port, mixed_walk.next(env));
         fresh_used++;
       }
+      while (phase.second_fresh && env.port[second_port].queue.size() < 8 && other_used < fresh_other.tiles()) {
+        env.issue(second_port, fresh_other.next(env, 1));
+        env.issue(second_port, second_walk.next(env));
+        other_used++;
+      }
       while (env.port[clean_port].queue.size() < 16) env.issue(clean_port, clean_walk.next(env));
       env.step();
     }
-    board.close_window();
     measuring = false;
-    phase.blocked_reads = board.window_reads(blocked);
+    uint64_t end = env.now();
     for (auto& client : env.port) client.queue.clear();
     if (!env.drain()) return settle(env, why);
     env.on_answer = nullptr;
 
+    // reads of the blocked contexts in the phase, and those of the second one issued while
+    // a read of the first was outstanding
+    std::vector<const ReadLog::Read*> of_blocked;
+    for (size_t i = first_read; i < log.reads().size(); i++) {
+      const ReadLog::Read& read = log.reads()[i];
+      if (read.issued >= end) continue;
+      if (read.context == blocked) phase.reads[0]++;
+      if (read.context == second) phase.reads[1]++;
+      if (read.context == blocked) of_blocked.push_back(&read);
+    }
+    for (size_t i = first_read; i < log.reads().size(); i++) {
+      const ReadLog::Read& read = log.reads()[i];
+      if (read.context != second || read.issued >= end) continue;
+      for (const ReadLog::Read* other : of_blocked) {
+        if (other->issued < read.issued && other->last >= read.issued) {
+          phase.overlapped++;
+          break;
+        }
+      }
+    }
+
     uint64_t after[kNumContexts][kNumStats];
     if (!read_all_stats(env, after)) return settle(env, why);
-    phase.stalls[0] = after[blocked][kStallCycles] - before[blocked][kStallCycles];
-    phase.stalls[1] = after[resident][kStallCycles] - before[resident][kStallCycles];
-    std::printf("%s: port %d took %llu quads in %llu clocks, worst latency %llu; %llu reads of context %d; port %d "
-                "answered %llu quads of the resident set, mean latency %.1f, worst %llu; STALL_CYCLES %llu and %llu\n",
+    const int counted[3] = {blocked, second, resident};
+    for (int i = 0; i < 3; i++) {
+      phase.stalls[i] = after[counted[i]][kStallCycles] - before[counted[i]][kStallCycles];
+    }
+    std::printf("%s: port %d took %llu quads in %llu clocks, worst latency %llu; reads of contexts %d and %d: %llu "
+                "and %llu, %llu of the second issued while a read of the first was outstanding; port %d answered %llu "
+                "quads of the resident set, mean latency %.1f, worst %llu; STALL_CYCLES of contexts %d, %d and %d: "
+                "%llu, %llu and %llu\n",
                 phase.label, clean_port, (unsigned long long)phase.clean_quads, (unsigned long long)window,
-                (unsigned long long)phase.clean_worst, (unsigned long long)phase.blocked_reads, blocked, mixed_port,
+                (unsigned long long)phase.clean_worst, blocked, second, (unsigned long long)phase.reads[0],
+                (unsigned long long)phase.reads[1], (unsigned long long)phase.overlapped, mixed_port,
                 (unsigned long long)phase.mixed_resident,
                 phase.mixed_resident ? phase.mixed_resident_latency / double(phase.mixed_resident) : 0.0,
-                (unsigned long long)phase.mixed_resident_worst, (unsigned long long)phase.stalls[0],
-                (unsigned long long)phase.stalls[1]);
-    expect(fresh_used < fresh.tiles(), std::string(phase.label) + ": the fresh tiles ran out", why);
+                (unsigned long long)phase.mixed_resident_worst, blocked, second, resident,
+                (unsigned long long)phase.stalls[0], (unsigned long long)phase.stalls[1],
+                (unsigned long long)phase.stalls[2]);
+    expect(fresh_used < fresh.tiles() && other_used < fresh_other.tiles(),
+           std::string(phase.label) + ": the fresh tiles ran out", why);
+    expect(phase.stalls[2] == 0, std::string(phase.label) + ": the resident context counted stall cycles", why);
+    expect(double(phase.clean_quads) >= 0.9 * double(phases[0].clean_quads),
+           std::string(phase.label) + ": port 1 took " + count_text(phase.clean_quads) + " quads, against " +
+               count_text(phases[0].clean_quads) + " while no context was blocked",
+           why);
   }
 
   const Phase& open = phases[0];
   const Phase& closed = phases[1];
-  std::printf("blocked context held at most %u entries with reads outstanding at slice %d\n",
-              board.peak(blocked_slice, blocked), blocked_slice);
+  const Phase& both = phases[2];
+  std::printf("contexts %d and %d held at most %u and %u entries with reads outstanding at slice %d\n", blocked,
+              second, board.peak(blocked_slice, blocked), board.peak(blocked_slice, second), blocked_slice);
   expect(open.stalls[0] == 0, "context 4 counted stall cycles with 32 entries at most in use", why);
-  expect(open.stalls[1] == 0 && closed.stalls[1] == 0, "the resident context counted stall cycles", why);
   expect(closed.stalls[0] > 0, "context 4 at QUOTA 1 was never counted as blocked", why);
-  expect(closed.blocked_reads >= 10, "the blocked context made fewer than 10 reads in the window", why);
-  expect(double(closed.clean_quads) >= 0.9 * double(open.clean_quads),
-         "port 1 took " + count_text(closed.clean_quads) + " quads while context 4 was blocked, against " +
-             count_text(open.clean_quads) + " while it was not",
+  expect(closed.reads[0] >= 10, "context 4 made fewer than 10 reads at QUOTA 1", why);
+  expect(both.stalls[0] > 0 && both.stalls[1] > 0, "contexts 4 and 6 at QUOTA 1 were not both counted as blocked",
+         why);
+  expect(both.reads[0] >= 10 && both.reads[1] >= 10, "contexts 4 and 6 did not both make 10 reads at QUOTA 1", why);
+  expect(2 * both.overlapped >= both.reads[1],
+         "context 6 made " + count_text(both.overlapped) + " of its " + count_text(both.reads[1]) +
+             " reads while context 4 had one outstanding, so one blocked context waited for the other",
          why);
   return settle(env, why) && why->empty();
 }
