@@ -99,6 +99,7 @@ head-of-line         121  A context blocked at one slice on a port that mixes co
 stats-exact          82   Every statistics counter against exact counts, merged reads across L1s, and STALL_CYCLES at QUOTA 1.
 qos-rewrite          122  The memory port progress bound and token buckets while weights, buckets and BEAT_CAP are rewritten under saturated traffic.
 quota-rewrite        123  QUOTA lowered and raised under load at one slice.
+xbar-rewrite         124  The crossbar progress bound while the other contexts' weights are rewritten.
 ==================== ==== ==========================================================================
 
 The upscaler client follows the access pattern of the two-pass edge-directed interpolation in *An iterative enhanced super-resolution system with edge-dominated interpolation and adaptive enhancements* (section 3, "Two-pass edge-dominated interpolation"). The testbench generates a 24 by 16 source frame of 32-bit pixels. Pass one reads, for every diagonal target, the 2 by 2 known pixels and the eight pixels around them, with mirrored borders, as three quads. The testbench then writes the 48 by 32 intermediate surface (known pixels, diagonal pixels and zeros) into the memory image and commits a new version of its slot. Pass two reads, for every remaining target, its four direct neighbours and eight pixels at a knight's move, again as three quads. Nothing is flushed between the passes, and every sector of both passes is checked.
@@ -273,6 +274,8 @@ The latency of the working-set quads of port 0 is printed for both phases and no
 
 ``partition-burst`` runs the compositor (context 0, WAY_MASK 0x000F) and a streamer (context 1, WAY_MASK 0xFFF0, ports 1 to 7, fresh tiles on every lane) with BEAT_CAP 512. The compositor first reads 128 tiles, which installs both lines of each in ways 0 to 3. Twelve cycles follow. In each, CONTROL is set to a setting under which the streamer may allocate in ways 0 to 3 (shared mode, or stereo mode pairing contexts 0 and 1), and the streamer runs for 1,500 clocks while the memory models return no beat, so its entries fill the slices with their reads issued. CONTROL is then written to partitioned mode, or to stereo mode pairing contexts 2 and 3, while the streamer keeps sending misses. The memory models return data from 9 clocks after the B response of that write, so every install of the waiting entries, and of everything after them, is an allocation that starts more than 8 clocks after the write and must use the new setting. After 3,000 clocks of streaming and a drain the next cycle starts. At the end the 128 tiles are read from an L1 that never held them and must cause no L2 miss of context 0. That read protects them under RRIP, so the control uses 128 other tiles of the compositor, read once in its ways, then streamed over for 16,000 clocks in shared mode and read from another L1. They must cause L2 misses, which shows that the check can see a wrong setting.
 
+``xbar-rewrite`` runs the stimulus of ``progress-xbar`` (weight 1 against 15 and 7, every lane in slice 0 and resident in the L2) for 30,000 measured clocks while WEIGHT of context 1 or 2 is written to a value from 1 to 15 every 300 to 900 clocks. Each gap between the responses of port 0 is judged against the plain-clock bound of progress-xbar, ``W + 1`` plus the sweep steps at the reset SCRUB_RATE, where W sums the largest weights in force from 64 clocks before the gap to its end. The 64 clocks cover the delay from a grant in the crossbar to the response at the port.
+
 ================ ============= ==========================================================================================
 Run              Result        Figure
 ================ ============= ==========================================================================================
@@ -280,6 +283,7 @@ head-of-line     pass          Port 1 took 2,192, 2,187 and 2,184 quads in the t
 stats-exact      pass          Every counter exact in both phases, every tile read once, STALL_CYCLES 5,493 within 4,025 to 5,771
 qos-rewrite      known failure 36 weight, 27 bucket and 31 BEAT_CAP writes. One of 466 gaps is above its bound (see below), and the token bucket bound came within 0.1 beats of zero without passing -16
 quota-rewrite    pass          After every write the entries in flight came down to the new quota, and after the raise to 64 they reached 57, the most that the floors of the seven idle contexts leave
+xbar-rewrite     pass          47 weight writes, 2,043 gaps, the longest 34 clocks against its bound of 47
 partition-burst  pass          No line of the working set lost after twelve mode changes over 1,024 held beats each. The control set lost lines in shared mode (128 L2 misses)
 ================ ============= ==========================================================================================
 
@@ -312,7 +316,8 @@ No allocation outside the way mask               partition-rewrite, isolation   
 No allocation beyond the quota                   quota, fairness, isolation,           Entries with reads outstanding per slice and context against QUOTA
                                                  progress-memory, quota-rewrite        and the sum of floors, with the quota written under load in quota-rewrite
 Lowest weight progresses within its bound        progress-memory, progress-xbar,       Beats of other reads between two reads of the weight-1 context at a
-                                                 progress-xbar-slices, qos-rewrite     port, and clocks between two of its responses. In qos-rewrite with weights, buckets and the cap rewritten
+                                                 progress-xbar-slices, qos-rewrite,    port, and clocks between two of its responses. In qos-rewrite and
+                                                 xbar-rewrite                          xbar-rewrite with weights, buckets and the cap rewritten under load
 Reset alone, in mid-traffic                      reset, scrub-reset                    Three resets with reads, responses and a commit in flight, one inside
                                                                                        the walk, and resets during a pass and a held write. Outputs quiet from the first edge, nothing answered afterwards, registers at reset values
 Access in the first clock after each reset       smoke, reset, scrub-reset             A quad held on every texture port and an AXI4-Lite write and read
@@ -353,7 +358,7 @@ Statistics                                       stats, stats-exact, head-of-lin
 Gaps
 ~~~~
 
-The audit found these gaps. The first six are closed by the runs named.
+The audit found these gaps. The first seven are closed by the runs named.
 
 * Head-of-line blocking within a texture port had no test (head-of-line).
 * STALL_CYCLES was never compared with anything, and L1_HITS, L1_MISSES and L2 counters were checked only as sums (stats-exact, head-of-line).
@@ -361,13 +366,13 @@ The audit found these gaps. The first six are closed by the runs named.
 * QUOTA writes under load were judged for data only (quota-rewrite).
 * Weights, token buckets and BEAT_CAP were written under load only in the random runs, where no progress bound is judged, and no top-level run checked a token bucket (qos-rewrite).
 * No mode write met misses whose installs were still to come (partition-burst).
+* The crossbar progress bound was measured only with fixed weights (xbar-rewrite).
 
 These remain open:
 
 * The progress bound fails after a weight is lowered under load (qos-rewrite, a known failure).
 * A constant tile whose code is resident is not checked for the absence of a read at the top, because a lookup that meets a metadata install or sweep step may read the line again. ``l2-comp-constant-reads`` checks it at the slice.
 * Outdated quads are judged for data only at the top.
-* The crossbar progress bound is measured only with fixed weights.
 * The capture register of the statistics counters and their saturation need more than 2\ :sup:`32` events and are not reached.
 * An error in the clock of a write-one-to-clear of ERR_STATUS, and the one-clock delay of ``irq``, are not checked.
 

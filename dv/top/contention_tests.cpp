@@ -990,4 +990,136 @@ bool test_partition_burst(TopEnv& env, const Options&, std::string* why) {
   return settle(env, why) && why->empty();
 }
 
+// crossbar progress of the lowest weight while the other weights are rewritten
+
+bool test_xbar_rewrite(TopEnv& env, const Options&, std::string* why) {
+  if (!env.start()) return settle(env, why);
+  const int slice = 0;
+  const uint64_t warm = 3000;
+  const uint64_t window = 30000;
+  const uint64_t region = 192;
+  const uint64_t config_delay = 8;
+  // a weight reaches the crossbar's grants some clocks before they show as responses at the port
+  const uint64_t pipeline = 64;
+  const uint64_t scrub_rate = 16;
+  const uint32_t start_weights[3] = {1, 15, 7};
+  env.set_backpressure(0.9, 0.9);
+  env.set_memory(100, 300, 0.8, 0.9);
+
+  // The settings of progress-xbar: every lane of every context falls in slice 0 and stays in
+  // the L2, so each response of port 0 follows one request of context 0 into that slice.
+  std::vector<std::pair<uint32_t, uint32_t>> writes = {{reg::kControl, 1},
+                                                       {reg::context(0, reg::kWayMask), 0x00FF},
+                                                       {reg::context(1, reg::kWayMask), 0xFF00},
+                                                       {reg::context(2, reg::kWayMask), 0xFF00}};
+  for (int c = 0; c < 3; c++) writes.push_back({reg::context(c, reg::kWeight), start_weights[c]});
+  if (!configure(env, writes)) return settle(env, why);
+  env.port[0].valid_rate = 1.0;
+  env.port[0].ready_rate = 1.0;
+  Surface light = hash_surface(env, 970, 0, 16);
+  if (!env.commit(light.slot, light.descriptor, true)) return settle(env, why);
+  TileWalk loop(light, 0, region, slice);
+  const std::vector<int> heavy_ports[2] = {{1, 2, 3, 4}, {5, 6, 7}};
+  std::vector<TileWalk> sweeps;
+  std::vector<int> sweep_ports;
+  for (int h = 0; h < 2; h++) {
+    Surface surface = hash_surface(env, 971 + h, 1 + h, 6);
+    if (!env.commit(surface.slot, surface.descriptor, true)) return settle(env, why);
+    for (int k : heavy_ports[h]) {
+      sweeps.emplace_back(surface, 0, region, slice);
+      sweep_ports.push_back(k);
+    }
+  }
+  for (uint64_t quad = 0; quad < region; quad++) env.issue(0, loop.next(env, 1));
+  for (size_t i = 0; i < sweeps.size(); i++) {
+    for (uint64_t quad = 0; quad < region / kLanes; quad++) env.issue(sweep_ports[i], sweeps[i].next(env));
+  }
+  if (!env.drain()) return settle(env, why);
+
+  struct Setting {
+    uint64_t clock;
+    uint32_t weight;
+  };
+  std::vector<Setting> history[3];
+  for (int c = 0; c < 3; c++) history[c].push_back({0, start_weights[c]});
+  env.on_b = [&](const AxilOp& op, uint64_t clock) {
+    for (int c = 1; c < 3; c++) {
+      if (op.addr == reg::context(c, reg::kWeight)) history[c].push_back({clock, op.data & 0xF});
+    }
+  };
+
+  QosBoard board(env);
+  bool open = false;
+  uint64_t previous = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> gaps;
+  env.on_answer = [&](int k, const Pending&, const QuadResponse&, uint64_t) {
+    if (k != 0 || !open) return;
+    uint64_t presented = env.port[0].presented;
+    if (previous) gaps.push_back({previous, presented});
+    previous = presented;
+  };
+  uint64_t begin = env.now();
+  uint64_t next_write = begin + warm;
+  int rewrites = 0;
+  while (env.ok() && env.now() - begin < warm + window) {
+    if (env.now() - begin == warm) {
+      board.open_window();
+      open = true;
+    }
+    while (env.port[0].queue.size() < 16) env.issue(0, loop.next(env, 1));
+    for (size_t i = 0; i < sweeps.size(); i++) {
+      while (env.port[sweep_ports[i]].queue.size() < 16) env.issue(sweep_ports[i], sweeps[i].next(env));
+    }
+    if (env.now() >= next_write && env.axil.idle() && env.now() - begin < warm + window - 1000) {
+      env.queue_write(reg::context(1 + static_cast<int>(env.below(2)), reg::kWeight), 1 + env.below(15));
+      rewrites++;
+      next_write = env.now() + 300 + env.below(600);
+    }
+    env.step();
+  }
+  open = false;
+  board.close_window();
+  env.on_answer = nullptr;
+  env.on_b = nullptr;
+  for (auto& client : env.port) client.queue.clear();
+  if (!env.drain()) return settle(env, why);
+
+  // Each gap is judged against the plain-clock bound of progress-xbar with the largest weight
+  // that each other context had from pipeline clocks before the gap to its end.
+  auto largest_weight = [&](int c, uint64_t from, uint64_t to) {
+    uint32_t largest = 0;
+    const auto& list = history[c];
+    for (size_t i = 0; i < list.size(); i++) {
+      uint64_t stop = i + 1 < list.size() ? list[i + 1].clock + config_delay : UINT64_MAX;
+      if (list[i].clock <= to && stop >= from) largest = std::max(largest, list[i].weight);
+    }
+    return largest;
+  };
+  uint64_t longest = 0;
+  uint64_t longest_bound = 0;
+  size_t over = 0;
+  for (const auto& gap : gaps) {
+    uint64_t from = gap.first > pipeline ? gap.first - pipeline : 0;
+    uint64_t fixed = largest_weight(1, from, gap.second) + largest_weight(2, from, gap.second) + 1;
+    uint64_t bound = fixed;
+    for (int pass = 0; pass < 4; pass++) bound = fixed + scrub_rate * ((bound + 255) / 256);
+    uint64_t length = gap.second - gap.first;
+    if (length > bound && over++ == 0) {
+      expect(false, "the light context waited " + count_text(length) + " clocks between responses at clocks " +
+                        count_text(gap.first) + " and " + count_text(gap.second) + ", above " + count_text(bound),
+             why);
+    }
+    if (length >= longest) {
+      longest = length;
+      longest_bound = bound;
+    }
+  }
+  std::printf("%d weight writes under traffic, %zu gaps, %zu above their bound, longest %llu clocks against a "
+              "bound of %llu\n",
+              rewrites, gaps.size(), over, (unsigned long long)longest, (unsigned long long)longest_bound);
+  expect(board.window_reads(0) == 0, "the light context missed the L2, so its gaps include memory reads", why);
+  expect(gaps.size() >= 100, "too few responses of the light context to measure", why);
+  return settle(env, why) && why->empty();
+}
+
 }  // namespace top

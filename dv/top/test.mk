@@ -84,6 +84,7 @@ $(eval $(call top_run,stats-exact,stats-exact,82))
 $(eval $(call top_run,qos-rewrite,qos-rewrite,122))
 $(eval $(call top_run,quota-rewrite,quota-rewrite,123))
 $(eval $(call top_run,partition-burst,partition-burst,102))
+$(eval $(call top_run,xbar-rewrite,xbar-rewrite,124))
 
 test-top: $(TOP_RUNS)
 	@mkdir -p $(RESULTS_DIR)

@@ -1081,6 +1081,7 @@ const std::map<std::string, TestFunction>& tests() {
       {"qos-rewrite", test_qos_rewrite},
       {"quota-rewrite", test_quota_rewrite},
       {"partition-burst", test_partition_burst},
+      {"xbar-rewrite", test_xbar_rewrite},
   };
   return table;
 }

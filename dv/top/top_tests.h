@@ -62,5 +62,6 @@ bool test_stats_exact(TopEnv& env, const Options& options, std::string* why);
 bool test_qos_rewrite(TopEnv& env, const Options& options, std::string* why);
 bool test_quota_rewrite(TopEnv& env, const Options& options, std::string* why);
 bool test_partition_burst(TopEnv& env, const Options& options, std::string* why);
+bool test_xbar_rewrite(TopEnv& env, const Options& options, std::string* why);
 
 }  // namespace top
