@@ -284,7 +284,7 @@ stats-exact      pass          Every counter exact in both phases, every tile re
 qos-rewrite      known failure 36 weight, 27 bucket and 31 BEAT_CAP writes. One of 466 gaps is above its bound (see below), and the token bucket bound came within 0.1 beats of zero without passing -16
 quota-rewrite    pass          After every write the entries in flight came down to the new quota, and after the raise to 64 they reached 57, the most that the floors of the seven idle contexts leave
 xbar-rewrite     pass          47 weight writes, 2,043 gaps, the longest 34 clocks against its bound of 47
-partition-burst  pass          No line of the working set lost after twelve mode changes over 1,024 held beats each. The control set lost lines in shared mode (128 L2 misses)
+partition-burst  pass          No line of the working set lost after twelve mode changes over 1,792 held beats each. The control set lost lines in shared mode (128 L2 misses)
 ================ ============= ==========================================================================================
 
 In qos-rewrite the weight of context 1 was written 15, 12, 7 and 1 at clocks 7,323, 8,084 and 8,668 while its TB_RATE was 17. Between the reads of context 0 at port 2 offered at clocks 8,807 and 9,146, context 1 was issued four reads (32 beats) with weight 1 in force since clock 8,676, where the bound allows it 15, so the gap came to 112 beats against 109. The same run with only weight writes, and with only bucket and cap writes, passes. The interface specification does not say how the deficit of a context is treated when its weight is lowered, and this has to be settled in the specification or the design.
