@@ -1,7 +1,11 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+
+# The report times one corner, so only its libraries are read. The second
+# corner would double the timing data of the full top for nothing.
+set corner WC
+set ::env(CORNERS) $corner
 load_design $::env(CTC_TIMING_DB) $::env(CTC_TIMING_SDC)
 
-set corner WC
 set path_count $::env(CTC_TIMING_PATHS)
 set heavy_fanout $::env(CTC_TIMING_FANOUT)
 set placed [expr {[string index [file tail $::env(CTC_TIMING_DB)] 0] >= 3}]
@@ -18,27 +22,27 @@ proc net_fanout { pin } {
   if { $net == "" } {
     return 0
   }
-  return [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+  return [expr {[[sta::sta_to_db_net $net] getTermCount] - 1}]
 }
 
 # size
-set block [ord::get_db_block]
-set cell_count 0
-set macro_count 0
-set macro_area 0.0
-set cell_area 0.0
-set dbu [expr {double([$block getDbUnitsPerMicron])}]
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  set area [expr {[$master getWidth] * [$master getHeight] / $dbu / $dbu}]
-  if { [$master isBlock] } {
-    incr macro_count
-    set macro_area [expr {$macro_area + $area}]
-  } else {
-    incr cell_count
-    set cell_area [expr {$cell_area + $area}]
+# report_cell_usage walks the instances in C++. A Tcl loop over getInsts
+# creates a command for every instance, which runs to gigabytes on the top.
+sta::redirect_string_begin
+report_cell_usage
+set usage [sta::redirect_string_end]
+set usage_count {}
+set usage_area {}
+foreach line [split $usage "\n"] {
+  if { [regexp {^\s*(Macro|Total)\s+([0-9]+)\s+([0-9.]+)} $line -> kind count area] } {
+    dict set usage_count $kind $count
+    dict set usage_area $kind $area
   }
 }
+set macro_count [expr {[dict exists $usage_count Macro] ? [dict get $usage_count Macro] : 0}]
+set macro_area [expr {[dict exists $usage_area Macro] ? [dict get $usage_area Macro] : 0.0}]
+set cell_count [expr {[dict get $usage_count Total] - $macro_count}]
+set cell_area [expr {[dict get $usage_area Total] - $macro_area}]
 
 puts ""
 puts "design $::env(DESIGN_NAME) from $::env(CTC_TIMING_DB), corner $corner"
@@ -126,25 +130,30 @@ foreach path_end $path_ends {
     $worst_fanout $heavy_delay]
   dict set names $family "$start -> $end"
 }
+unset path_ends
 puts [format "%9s %6s %7s %9s %6s  %s" slack levels fanout heavy paths "startpoint -> endpoint"]
 dict for {family row} $rows {
   puts [format "%s %6d  %s" $row [dict get $families $family] [dict get $names $family]]
 }
 
 # heavy nets
-puts ""
-puts "nets with $heavy_fanout loads or more"
+# The fanout check of the timer walks the drivers in C++ and leaves out
+# constant and clock nets. It flags fanout above the limit, hence the limit
+# of one less than the heavy fanout. A Tcl walk over every net and its
+# terminals created a command per object and outgrew 15 GB on the top.
+set_max_fanout [expr {$heavy_fanout - 1}] [current_design]
+sta::redirect_string_begin
+report_check_types -max_fanout -violators
+set fanout_report [sta::redirect_string_end]
 set heavy_nets {}
-foreach net [$block getNets] {
-  if { [$net getSigType] != "SIGNAL" } {
-    continue
-  }
-  set loads [expr {[llength [$net getITerms]] + [llength [$net getBTerms]] - 1}]
-  if { $loads >= $heavy_fanout } {
-    lappend heavy_nets [list $loads [$net getName]]
+foreach line [split $fanout_report "\n"] {
+  if { [regexp {^(\S+)\s+[0-9]+\s+([0-9]+)\s} $line -> driver loads] } {
+    lappend heavy_nets [list $loads $driver]
   }
 }
-set heavy_nets [lsort -integer -decreasing -index 0 $heavy_nets]
+unset fanout_report
+puts ""
+puts "nets with $heavy_fanout loads or more, by driver pin, constant and clock nets left out"
 puts "[llength $heavy_nets] nets"
 foreach entry [lrange $heavy_nets 0 29] {
   puts [format "%7d  %s" {*}$entry]
