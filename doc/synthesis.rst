@@ -118,6 +118,8 @@ Timing report
 
 The report gives the cell and macro counts and areas, the worst and total negative setup slack at ``WC``, the number of failing endpoints, the worst path families, the nets with at least ``SYNTH_HEAVY_FANOUT`` loads, and the worst path in full. Bit and array indices are folded in the path list, so one line stands for the worst path of a group of parallel paths.
 
+Only the libraries of ``WC`` are read for the report. The cell counts come from ``report_cell_usage``, and the heavy nets from the fanout check of the timer, with a limit of one less than ``SYNTH_HEAVY_FANOUT``. Both walk the netlist inside the tool, because a Tcl loop over the nets and their pins creates a command for every object and did not fit in memory on ``ctc_top``. The heavy-net list names each net by its driver pin, gives the 30 with the most loads, and leaves out constant nets (tie cells into macro pins) and the clock.
+
 =========== ==========================================================================================
 Column      Meaning
 =========== ==========================================================================================
@@ -192,7 +194,7 @@ The timing report was stopped after 13 minutes with 15 GB resident, while it lis
 Units
 ~~~~~
 
-The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was run at ``f5005ad`` after a change to the MSHR file. Standard cells after placement include tap cells and the buffers added by repair.
+The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was run at ``f5005ad`` after a change to the MSHR file, and for ``ctc_meta_cache``, ``ctc_decomp`` and ``ctc_scrubber``, which were run at ``a193a74``. Standard cells after placement include tap cells and the buffers added by repair.
 
 .. table:: After synthesis (``make synth-unit UNIT=<unit>``)
 
@@ -204,6 +206,9 @@ The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was r
    ``ctc_xbar``       239,037        31,612             0                       0                  +1694
    ``ctc_desc_table`` 4,822          641                4                       5,618              +1825
    ``ctc_ctrl``       23,153         3,303              0                       0                  +1615
+   ``ctc_meta_cache`` 20,563         2,664              28                      4,648              +1198
+   ``ctc_decomp``     42,614         4,648              0                       0                  +1828
+   ``ctc_scrubber``   1,975          255                8                       2,247              +1823
    ================== ============== ================== ======================= ================== ==================
 
 Later runs of ``make synth-unit`` on changed units gave these figures after synthesis:
@@ -214,7 +219,6 @@ Unit             RTL                                                            
 ``ctc_l1``       sweep ports and the shortened completion term (``3f81b89``)          235,614        +1490
 ``ctc_l2_slice`` sweep ports and the registered data access, no metadata cache yet    220,547        +1135
 ``ctc_l2_slice`` metadata cache and decompressor (``56602c6``), at the floorplan step 367,383        +636
-``ctc_decomp``   first version of the decompressor                                    43,044         +1831
 ================ ==================================================================== ============== ================
 
 .. table:: After placement (``make synth-place UNIT=<unit>``)
@@ -227,9 +231,13 @@ Unit             RTL                                                            
    ``ctc_xbar``       ``3_6_place_repair_timing``    240,542        31,583             +856
    ``ctc_desc_table`` ``3_6_place_repair_timing``    6,632          710                +1735
    ``ctc_ctrl``       ``3_6_place_repair_timing``    23,708         3,294              +1240
+   ``ctc_meta_cache`` ``3_6_place_repair_timing``    23,282         2,736              +779
+   ``ctc_scrubber``   ``3_6_place_repair_timing``    3,804          334                +1753
    ================== ============================== ============== ================== ==================
 
 Apart from the slice, no unit has a failing setup endpoint at either step, so their total negative slack is 0.
+
+``ctc_meta_cache`` instantiates 29 macros and keeps 28. Its sweep port of the version shadow is tied off, because the sweep reads the shadow through the lookup port, so synthesis removes the sweep copy (one ``fakeregfile_128x64``). The slice loses the same macro.
 
 The slice row is the slice with the metadata cache and the decompressor (merge commit ``56602c6``), placed with the settings of Slice floorplan. Its 367,383 cells after synthesis had +636 ps at the floorplan step. Detailed placement legalized every cell, so the floorplan fault is fixed. ``repair_timing`` then started from a worst slack of -813 ps, a total of -1,588 ns and 2,780 failing endpoints, and it was stopped after 5 minutes without a finished pass, so the figure is that of ``3_5_place_dp``. The earlier slice at ``f5005ad`` without the new units had +216 ps after ``repair_design``.
 
@@ -255,6 +263,10 @@ The slack and levels are those after placement. The slice rows from +216 ps down
    ``ctc_xbar``       +1390   12     Input ``s_fill_valid`` to the skid register of the fill input stage
    ``ctc_desc_table`` +1735   11     Input ``s_dwr_slot`` through the staging slot compare to ``stage_data_reg``
    ``ctc_desc_table`` +1763   4      Input ``commit_hold`` to output ``commit_held``, a combinational path through the unit
+   ``ctc_meta_cache`` +779    23     Input ``cfg_stereo_b`` through the stereo way mask (``w_mask``) and the victim choice of ``ctc_l2_tag_decide`` to the tag write data (``wdata_in`` of the 18 tag macros)
+   ``ctc_meta_cache`` +847    23     Same start, through ``state_next`` of ``ctc_l2_tag_decide``, to the way state flops (``state_reg``)
+   ``ctc_scrubber``   +1753   4      Input ``pending_valid`` to output ``commit_hold``, a combinational path through the unit
+   ``ctc_scrubber``   +1812   12     Input ``enable`` to the sweep index (``index_reg``)
    ``ctc_ctrl``       +1240   23     A write-channel flop of ``ctc_ctrl`` (its name is lost in synthesis) through the write decode of ``ctc_ctrl_regs`` and the floor check (``new_reserve_sum``, ``floor_ok``) to ``cfg_floor``
    ================== ======= ====== ================================================================================================
 
