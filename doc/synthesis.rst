@@ -237,7 +237,7 @@ Unit             RTL                                                            
 
 Apart from the slice, no unit has a failing setup endpoint at either step, so their total negative slack is 0.
 
-``ctc_meta_cache`` instantiates 29 macros and keeps 28. Its sweep port of the version shadow is tied off, because the sweep reads the shadow through the lookup port, so synthesis removes the sweep copy (one ``fakeregfile_128x64``). The slice loses the same macro.
+``ctc_meta_cache`` instantiates 29 macros and keeps 28. Its sweep port of the version shadow is tied off, because the sweep reads the shadow through the lookup port, so synthesis removes the sweep copy (one ``fakeregfile_128x64``).
 
 The slice row is the slice with the metadata cache and the decompressor (merge commit ``56602c6``), placed with the settings of Slice floorplan. Its 367,383 cells after synthesis had +636 ps at the floorplan step. Detailed placement legalized every cell, so the floorplan fault is fixed. ``repair_timing`` then started from a worst slack of -813 ps, a total of -1,588 ns and 2,780 failing endpoints, and it was stopped after 5 minutes without a finished pass, so the figure is that of ``3_5_place_dp``. The earlier slice at ``f5005ad`` without the new units had +216 ps after ``repair_design``.
 
