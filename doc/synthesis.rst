@@ -232,6 +232,7 @@ Unit             RTL                                                            
    ``ctc_desc_table`` ``3_6_place_repair_timing``    6,632          710                +1735
    ``ctc_ctrl``       ``3_6_place_repair_timing``    23,708         3,294              +1240
    ``ctc_meta_cache`` ``3_6_place_repair_timing``    23,282         2,736              +779
+   ``ctc_decomp``     ``3_6_place_repair_timing``    42,041         4,564              +1556
    ``ctc_scrubber``   ``3_6_place_repair_timing``    3,804          334                +1753
    ================== ============================== ============== ================== ==================
 
@@ -265,6 +266,8 @@ The slack and levels are those after placement. The slice rows from +216 ps down
    ``ctc_desc_table`` +1763   4      Input ``commit_hold`` to output ``commit_held``, a combinational path through the unit
    ``ctc_meta_cache`` +779    23     Input ``cfg_stereo_b`` through the stereo way mask (``w_mask``) and the victim choice of ``ctc_l2_tag_decide`` to the tag write data (``wdata_in`` of the 18 tag macros)
    ``ctc_meta_cache`` +847    23     Same start, through ``state_next`` of ``ctc_l2_tag_decide``, to the way state flops (``state_reg``)
+   ``ctc_decomp``     +1556   13     Input ``s_header`` through the header decode to the first-stage field registers (``stage1_mask_reg``, ``stage1_offsets_reg``, ``stage1_base_reg``)
+   ``ctc_decomp``     +1560   19     ``stage2_offsets_reg`` through the residual unpacking to the output register of the skid stage (``m_data``)
    ``ctc_scrubber``   +1753   4      Input ``pending_valid`` to output ``commit_hold``, a combinational path through the unit
    ``ctc_scrubber``   +1812   12     Input ``enable`` to the sweep index (``index_reg``)
    ``ctc_ctrl``       +1240   23     A write-channel flop of ``ctc_ctrl`` (its name is lost in synthesis) through the write decode of ``ctc_ctrl_regs`` and the floor check (``new_reserve_sum``, ``floor_ok``) to ``cfg_floor``
