@@ -142,54 +142,59 @@ All figures are at ``WC`` with the constraints above.
 Full top
 ~~~~~~~~
 
-``make synth SYNTH_CORES=4`` synthesized ``ctc_top`` at full size (eight L1s, four slices) with the RTL of commit ``edab645`` and the flow configuration of ``1e2ce14``. That RTL predates the metadata cache, the decompressor and the sweep ports.
+``make synth SYNTH_CORES=4`` synthesized ``ctc_top`` at full size (eight L1s, four slices) with the RTL and flow configuration of commit ``a193a74``, which contains the metadata cache, the decompressor, the scrubber and the sweep ports. The timing report ran with the counting described in Timing report.
 
 .. table:: ``ctc_top`` after synthesis
 
    ================================== ==========================
    Figure                             Value
    ================================== ==========================
-   Standard cells                     2,896,988
-   Cell area                          386,256 um2
-   Macros                             392
-   Macro area                         599,381 um2
-   Worst setup slack                  +533.5 ps (from ``rst_n``)
-   Worst setup slack of a data path   +533.5 to +577.3 ps
+   Standard cells                     3,812,207
+   Cell area                          494,999 um2
+   Macros                             516
+   Macro area                         621,342 um2
+   Worst setup slack                  +351.9 ps (from ``rst_n``)
+   Worst setup slack of a data path   +730.7 ps
    Total negative setup slack         0 ps
    Failing setup endpoints            0
    ================================== ==========================
 
-The 615 modules that slang elaborated were merged into 60, and each was synthesized once. ``ctc_l1`` itself is below the 1,000-gate limit for keeping a module, so it is flattened into ``ctc_top``, while each of its kept submodules (``ctc_l1_tag_commit``, ``ctc_l1_data_out`` and the rest) appears once in ``synth_stat.txt`` with eight instances, and ``ctc_l1_tag_bank`` with 32.
+The 705 modules that slang elaborated were merged into 72, and each was synthesized once. ``ctc_l1`` and ``ctc_l2_slice`` are flattened into ``ctc_top``, while each of their kept submodules appears once in ``synth_stat.txt``. Synthesis keeps 516 of the 520 macros of the Macros table, one fewer in each slice, which matches the unused sweep copy of the metadata cache (see Units). The earlier run at ``edab645``, before the metadata cache, the decompressor and the sweep ports, had 2,896,988 cells and 392 macros.
 
-This run took the reset paths in the same ranking as the data paths, and the 2,000 worst endpoints were nearly all flops behind ``rst_n``. A data path into one of those flops has at least the slack of its reset path, so the worst data path lies between +533.5 ps and the +577.3 ps of the first data family below.
+The 2,000 worst endpoints all lie in ``ctc_mem_port`` and form the 16 families below, all from one start. That start is a duplicate that synthesis made of bit 2 of the read pointer of the context 3 request queue (``g_ctx[3].u_queue.read_ptr_reg``, instance ``_49027_``). The path runs from the pointer through the queue head, the token check of ``ctc_mem_port_bucket`` and the deficit round robin (``u_ctx_arb``, ``ctc_dwrr_arb``) in one cycle. No family crosses a unit boundary, and no net of 32 loads or more lies on any of them.
 
 .. table:: Worst path families of ``ctc_top`` after synthesis
 
    ======= ====== ====== ========= =========================================================================================================
    Slack   Levels Fanout Heavy     Path
    ======= ====== ====== ========= =========================================================================================================
-   +533.5  4      648    1691      ``rst_n`` to ``sector_reg`` and ``refcount_reg`` of ``ctc_l1_tag_bank`` (1,856 endpoints over the eight L1s)
-   +577.3  16     49     1624      ``ctc_l2_tag`` ``d_forward_reg`` to ``addr_in`` of the data macros (128 endpoints over the four slices)
-   +594.0  3      648    1691      ``rst_n`` to the read queue of ``ctc_ctrl``
-   +613.5  2      648    1691      ``rst_n`` to the accept stage of ``ctc_l1_tag``
-   +622.4  5      648    1691      ``rst_n`` to the deficit counters of the ``ctc_mem_port`` arbiter
-   +670.1  3      648    1691      ``rst_n`` to the refill queues of ``ctc_desc_table``
+   +730.7  53     14     0         Queue read pointer to the deficit counters of ``u_ctx_arb`` (``deficit_reg``, 320 endpoints)
+   +765.7  56     11     0         Same start to the per-context beat counters (``ctx_beats_reg``, 268 endpoints)
+   +773.9  53     14     0         Same start to the token levels of ``ctc_mem_port_bucket`` (``level_reg``, 748 endpoints in two families)
+   +854.3  51     14     0         Same start to ``last_cost_reg``
+   +855.8  52     14     0         Same start to the skid stage of the AR channel (``u_ar``, 352 endpoints in two families)
+   +863.0  52     14     0         Same start to the ID records (``record_id_reg``, ``record_ctx_reg``)
+   +864.9  51     14     0         Same start to the state of the request queues (``s_ready``, ``m_valid``, ``count``, ``read_ptr_reg``)
+   +912.8  49     14     0         Same start to the round-robin pointer of ``u_ctx_arb``
+   +913.3  50     14     0         Same start to the outstanding counter (``outstanding_reg``)
    ======= ====== ====== ========= =========================================================================================================
 
-The data family is the tag-to-data path of the slice (see Worst paths). None of the families found crosses a unit boundary.
+The path lies inside the memory port, after its request queues, so a register stage between ``ctc_mshr`` and ``ctc_mem_port`` (see Units) does not shorten it. With 53 levels it arrives at 2375 ps on ideal wires, and placement will add wire delay to it.
+
+The report found 102 nets with 32 loads or more. ``rst_n`` leads with 791 loads. The others are bit 1 of the slice sweep index of the scrubber (259), ``enable_reg`` (108), the arbitration weights and stereo contexts of ``ctc_ctrl_regs`` (39 to 67 each), ``m_bcast_valid`` of ``ctc_desc_table`` (55), and ``tag_waddr`` of each metadata cache (37 to 40). None of them lies on the worst paths.
 
 .. table:: ``make synth`` run on ``ctc_top``
 
    =========================================== =========== ============
    Step                                        Time        Peak memory
    =========================================== =========== ============
-   Elaboration and module sharing              1 min 18 s  0.9 GB
-   Synthesis (abc 16 min of it)                26 min 15 s 1.3 GB
-   Netlist to database (``1_synth.odb``)       2 min 43 s  6.9 GB
-   Timing report                               stopped     15 GB
+   Elaboration and module sharing              1 min 13 s  1.2 GB
+   Synthesis (abc 28 min of it)                43 min 3 s  1.7 GB
+   Netlist to database (``1_synth.odb``)       11 min 15 s 9.0 GB
+   Timing report                               12 min 53 s 11.3 GB
    =========================================== =========== ============
 
-The timing report was stopped after 13 minutes with 15 GB resident, while it listed the heavy nets, because the shared 24 GiB machine had run out of free memory. The figures above had been printed by then, and the heavy-net list and the worst path in full were not. A rerun should have about 16 GB to itself.
+``link_design`` took 8 min 51 s of the database step. The peak of the timing report was sampled every 15 s. The earlier report of the top was stopped at 15 GB, with 24% fewer cells, while its Tcl loop listed the heavy nets. The machine was shared with Verilator builds and two other flow runs during this run, and its available memory never fell below 5.2 GB while the report ran.
 
 Units
 ~~~~~
