@@ -291,16 +291,17 @@ The slice run at ``56602c6`` took 16 minutes for synthesis, 12 minutes for the f
 
 Synthesis took about 10 minutes for ``ctc_l1`` and 5 to 6 minutes for ``ctc_l2_slice`` and ``ctc_xbar`` with two threads on a shared machine. Placement took 47 minutes for ``ctc_l1`` and 70 minutes for ``ctc_xbar``.
 
+``make synth-place`` took 5 minutes for ``ctc_scrubber``, 15 minutes for ``ctc_meta_cache`` (macro placement 5 minutes of it) and 21 minutes for ``ctc_decomp`` (global placement 8 minutes of it), with two threads and at most 0.8 GB resident.
+
 Flat synthesis (``SYNTH_HIERARCHICAL=0``) was compared on ``ctc_ctrl`` only. It gave 21,788 cells and +1672 ps against 23,153 cells and +1615 ps. The large units were run hierarchically only.
 
 Not run
 -------
 
-* ``make synth`` on ``ctc_top`` with the metadata cache, the decompressor and the sweep ports, which landed after the run above.
-* The heavy-net list and the full worst path of ``ctc_top`` (see Full top).
 * Clock tree synthesis, global and detailed routing, and ``make pnr``. Timing with a propagated clock, hold at either corner, and setup at ``BC`` were therefore not checked.
 * A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice fails setup by 813 ps after detailed placement.
-* ``make synth-place`` on ``ctc_meta_cache``, ``ctc_decomp`` and ``ctc_scrubber``, which are in ``SYNTH_UNITS`` with their macro lists, and a rerun of the slice at the current RTL, which has changed since ``56602c6``.
+* ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at ``a193a74``. The slice has changed since ``56602c6`` and the L1 since ``d5a9fe6``.
+* Path families of ``ctc_top`` outside ``ctc_mem_port``. The 2,000 worst endpoints of the report all lie in the memory port (see Full top).
 * Routability-driven placement, which ``make synth-place`` turns off.
 * A gate-level simulation of any netlist.
 * Placement of ``ctc_top``. Paths that cross a unit boundary were timed only without wire delay and reset buffering, in the synthesized top.
