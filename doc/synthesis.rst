@@ -142,7 +142,7 @@ All figures are at ``WC`` with the constraints above.
 Full top
 ~~~~~~~~
 
-``make synth SYNTH_CORES=4`` synthesized ``ctc_top`` at full size (eight L1s, four slices) with the RTL and flow configuration of commit ``a193a74``, which contains the metadata cache, the decompressor, the scrubber and the sweep ports. The timing report ran with the counting described in Timing report.
+``make synth SYNTH_CORES=4`` synthesized ``ctc_top`` at full size (eight L1s, four slices) with the RTL and flow configuration of commit ``a193a74``, which contains the metadata cache, the decompressor, the scrubber and the sweep ports. The timing report ran with the later report script, which counts cells and heavy nets as described in Timing report.
 
 .. table:: ``ctc_top`` after synthesis
 
@@ -269,13 +269,13 @@ The slack and levels are those after placement. The slice rows from +216 ps down
    ``ctc_xbar``       +1390   12     Input ``s_fill_valid`` to the skid register of the fill input stage
    ``ctc_desc_table`` +1735   11     Input ``s_dwr_slot`` through the staging slot compare to ``stage_data_reg``
    ``ctc_desc_table`` +1763   4      Input ``commit_hold`` to output ``commit_held``, a combinational path through the unit
+   ``ctc_ctrl``       +1240   23     A write-channel flop of ``ctc_ctrl`` (its name is lost in synthesis) through the write decode of ``ctc_ctrl_regs`` and the floor check (``new_reserve_sum``, ``floor_ok``) to ``cfg_floor``
    ``ctc_meta_cache`` +779    23     Input ``cfg_stereo_b`` through the stereo way mask (``w_mask``) and the victim choice of ``ctc_l2_tag_decide`` to the tag write data (``wdata_in`` of the 18 tag macros)
    ``ctc_meta_cache`` +847    23     Same start, through ``state_next`` of ``ctc_l2_tag_decide``, to the way state flops (``state_reg``)
    ``ctc_decomp``     +1556   13     Input ``s_header`` through the header decode to the first-stage field registers (``stage1_mask_reg``, ``stage1_offsets_reg``, ``stage1_base_reg``)
-   ``ctc_decomp``     +1560   19     ``stage2_offsets_reg`` through the residual unpacking to the output register of the skid stage (``m_data``)
+   ``ctc_decomp``     +1560   19     ``stage2_offsets_reg`` through the channel field shift, the mask and the base add to the output skid stage (``u_output``)
    ``ctc_scrubber``   +1753   4      Input ``pending_valid`` to output ``commit_hold``, a combinational path through the unit
    ``ctc_scrubber``   +1812   12     Input ``enable`` to the sweep index (``index_reg``)
-   ``ctc_ctrl``       +1240   23     A write-channel flop of ``ctc_ctrl`` (its name is lost in synthesis) through the write decode of ``ctc_ctrl_regs`` and the floor check (``new_reserve_sum``, ``floor_ok``) to ``cfg_floor``
    ================== ======= ====== ================================================================================================
 
 The heavy delay (nets of 32 loads or more) of every path above is below 40% of its arrival time after placement, so each is set by its logic depth and not by one unbuffered net. Before placement the tag-to-data path of the slice is the exception: 1623 ps of its 2571 ps arrive on the two nets that drive 32 macro pins and 49 loads.
