@@ -278,7 +278,7 @@ The slack and levels are those after placement. The slice rows from +216 ps down
    ``ctc_scrubber``   +1812   12     Input ``enable`` to the sweep index (``index_reg``)
    ================== ======= ====== ================================================================================================
 
-The heavy delay (nets of 32 loads or more) of every path above is below 40% of its arrival time after placement, so each is set by its logic depth and not by one unbuffered net. Before placement the tag-to-data path of the slice is the exception: 1623 ps of its 2571 ps arrive on the two nets that drive 32 macro pins and 49 loads.
+The heavy delay (nets of 32 loads or more) of every path above is below 40% of its arrival time after placement, so each is set by its logic depth and not by one unbuffered net. The second row of ``ctc_decomp`` is the exception: 774 ps of its 1555 ps pass through a chain of five buffers that carries each bit of ``stage2_offsets_reg`` to the channel shifters of all 16 texels. With +1560 ps of slack it needs no change. Before placement the tag-to-data path of the slice is the exception: 1623 ps of its 2571 ps arrive on the two nets that drive 32 macro pins and 49 loads.
 
 Flow issues
 ~~~~~~~~~~~
