@@ -1,7 +1,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
-# The report times one corner, so only its libraries are read. The second
-# corner would double the timing data of the full top for nothing.
+# Only the reported corner is loaded, so the timer keeps one set of arrivals
+# for the full top instead of two.
 set corner WC
 set ::env(CORNERS) $corner
 load_design $::env(CTC_TIMING_DB) $::env(CTC_TIMING_SDC)
@@ -137,10 +137,9 @@ dict for {family row} $rows {
 }
 
 # heavy nets
-# The fanout check of the timer walks the drivers in C++ and leaves out
-# constant and clock nets. It flags fanout above the limit, hence the limit
-# of one less than the heavy fanout. A Tcl walk over every net and its
-# terminals created a command per object and outgrew 15 GB on the top.
+# The fanout check of the timer flags loads above the limit, so the limit is
+# one below the heavy fanout. It walks the drivers in C++, where a Tcl walk
+# over every net made a command per object and outgrew 15 GB on the top.
 set_max_fanout [expr {$heavy_fanout - 1}] [current_design]
 sta::redirect_string_begin
 report_check_types -max_fanout -violators
