@@ -116,7 +116,9 @@ Without timing-driven placement the slice is placed for wire length only, and ``
 Timing report
 -------------
 
-The report gives the cell and macro counts and areas, the worst and total negative setup slack at ``WC``, the number of failing endpoints, the worst path families, the nets with at least ``SYNTH_HEAVY_FANOUT`` loads, and the worst path in full. Bit and array indices are folded in the path list, so one line stands for the worst path of a group of parallel paths.
+The report gives the cell and macro counts and areas, the worst and total negative setup slack at ``WC``, the number of failing endpoints, the worst path families, the worst path of each pair of top-level instances, the nets with at least ``SYNTH_HEAVY_FANOUT`` loads, and the worst path in full. Bit and array indices are folded in the path lists, so one line stands for the worst path of a group of parallel paths.
+
+The families are drawn from the ``100 x SYNTH_PATHS`` worst endpoints, and the instance pairs from 50 times as many. A pair is named by the first level of hierarchy at the start and at the end of a path, with ``port`` for a port and ``top`` for a cell of the top module itself, so a pair of two different instances is a path that crosses a unit boundary.
 
 Only the libraries of ``WC`` are read for the report. The cell counts come from ``report_cell_usage``, and the heavy nets from the fanout check of the timer, with a limit of one less than ``SYNTH_HEAVY_FANOUT``. Both walk the netlist inside the tool, because a Tcl loop over the nets and their pins creates a command for every object and did not fit in memory on ``ctc_top``. The heavy-net list names each net by its driver pin, gives the 30 with the most loads, and leaves out constant nets (tie cells into macro pins) and the clock.
 
@@ -180,6 +182,22 @@ The 2,000 worst endpoints all lie in ``ctc_mem_port`` and form the 16 families b
    ======= ====== ====== ========= =========================================================================================================
 
 The path lies inside the memory port, after its request queues, so a register stage between ``ctc_mshr`` and ``ctc_mem_port`` (see Units) does not shorten it. With 53 levels it arrives at 2375 ps on ideal wires, and placement will add wire delay to it.
+
+The pair list was taken in a second pass over the same database with the report settings, before it became part of the report. The 100,000 worst endpoints reach down to +1789.6 ps and fall into five pairs of top-level instances. Three of them cross a unit boundary, the worst with +1526.8 ps. Every path of ``ctc_xbar``, ``ctc_desc_table``, ``ctc_ctrl`` and ``ctc_scrubber`` therefore has more than +1789 ps in the top.
+
+.. table:: Worst path per pair of top-level instances of ``ctc_top``
+
+   ======= ========= ==================================================================================================
+   Slack   Endpoints Path
+   ======= ========= ==================================================================================================
+   +730.7  33,728    Within a slice, the memory port family above
+   +1437.2 54,914    Within an L1, ``ctc_l1_tag_commit`` ``m_look_set_reg`` to ``spare_quad_reg`` of ``ctc_l1_addr_gen``
+   +1526.8 46        Slice to scrubber, ``o_entry_reg`` of ``ctc_mshr_meta`` to the sweep index (``index_reg``)
+   +1601.5 10,208    ``enable_reg`` of the top to the slices, ending at the read issue heads of ``ctc_mshr_reads`` (``head_reg``)
+   +1629.7 1,104     Slice to crossbar, ``o_entry_reg`` of ``ctc_mshr_meta`` to the output skid stage of ``ctc_xbar_port``
+   ======= ========= ==================================================================================================
+
+Within the slices the worst families outside the memory port are the MSHR service (``oldest_reg`` to ``r_set_reg`` of ``ctc_l2_tag``, +1048.2 ps) and the metadata cache (``tag_waddr`` to ``last_way_reg``, +1210.0 ps).
 
 The report found 102 nets with 32 loads or more. ``rst_n`` leads with 791 loads. The others are bit 1 of the slice sweep index of the scrubber (259), ``enable_reg`` (108), the arbitration weights and stereo contexts of ``ctc_ctrl_regs`` (39 to 67 each), ``m_bcast_valid`` of ``ctc_desc_table`` (55), and ``tag_waddr`` of each metadata cache (37 to 40). None of them lies on the worst paths.
 
@@ -301,7 +319,6 @@ Not run
 * Clock tree synthesis, global and detailed routing, and ``make pnr``. Timing with a propagated clock, hold at either corner, and setup at ``BC`` were therefore not checked.
 * A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice fails setup by 813 ps after detailed placement.
 * ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at ``a193a74``. The slice has changed since ``56602c6`` and the L1 since ``d5a9fe6``.
-* Path families of ``ctc_top`` outside ``ctc_mem_port``. The 2,000 worst endpoints of the report all lie in the memory port (see Full top).
 * Routability-driven placement, which ``make synth-place`` turns off.
 * A gate-level simulation of any netlist.
 * Placement of ``ctc_top``. Paths that cross a unit boundary were timed only without wire delay and reset buffering, in the synthesized top.

@@ -77,14 +77,20 @@ proc fold_indices { name } {
   return $name
 }
 
+# One search serves both lists below. The families come from the first
+# 100 x CTC_TIMING_PATHS endpoints, and the instance pairs from 50 times more,
+# because on the top the worst families can all fall in one unit.
+set family_count [expr {$path_count * 100}]
+set pair_count [expr {$family_count * 50}]
+set path_ends [find_timing_paths -path_delay max -scenes $corner \
+  -group_path_count $pair_count -endpoint_path_count 1 -sort_by_slack]
+
 puts ""
 puts "worst $path_count setup path families (heavy fanout is $heavy_fanout loads or more)"
-set path_ends [find_timing_paths -path_delay max -scenes $corner \
-  -group_path_count [expr {$path_count * 100}] -endpoint_path_count 1 -sort_by_slack]
 set families {}
 set rows {}
 set names {}
-foreach path_end $path_ends {
+foreach path_end [lrange $path_ends 0 [expr {$family_count - 1}]] {
   set start [get_full_name [get_property $path_end startpoint]]
   set end [get_full_name [get_property $path_end endpoint]]
   set family "[fold_indices $start] [fold_indices $end]"
@@ -130,10 +136,46 @@ foreach path_end $path_ends {
     $worst_fanout $heavy_delay]
   dict set names $family "$start -> $end"
 }
-unset path_ends
 puts [format "%9s %6s %7s %9s %6s  %s" slack levels fanout heavy paths "startpoint -> endpoint"]
 dict for {family row} $rows {
   puts [format "%s %6d  %s" $row [dict get $families $family] [dict get $names $family]]
+}
+
+# worst path per pair of top-level instances
+# A pin of a cell in the top itself has no hierarchy in its instance name.
+proc top_instance { pin_name } {
+  set cut [string last "/" $pin_name]
+  if { $cut < 0 } {
+    return "port"
+  }
+  if { [regexp {^([^./]+)[./]} [string range $pin_name 0 [expr {$cut - 1}]] -> instance] } {
+    return [fold_indices $instance]
+  }
+  return "top"
+}
+
+puts ""
+puts "worst setup path per pair of top-level instances among the [llength $path_ends] worst endpoints"
+if { [llength $path_ends] > 0 } {
+  puts [format "down to %.1f ps" [get_property [lindex $path_ends end] slack]]
+}
+set pairs {}
+foreach path_end $path_ends {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  set pair "[top_instance $start] -> [top_instance $end]"
+  if { [dict exists $pairs $pair] } {
+    dict set pairs $pair count [expr {[dict get $pairs $pair count] + 1}]
+  } else {
+    dict set pairs $pair [dict create slack [get_property $path_end slack] count 1 \
+      path "$start -> $end"]
+  }
+}
+unset path_ends
+puts [format "%9s %6s  %s" slack paths "instances: worst path"]
+dict for {pair entry} $pairs {
+  puts [format "%9.1f %6d  %s: %s" [dict get $entry slack] [dict get $entry count] $pair \
+    [dict get $entry path]]
 }
 
 # heavy nets
