@@ -183,7 +183,7 @@ The 2,000 worst endpoints all lie in ``ctc_mem_port`` and form the 16 families b
 
 The path lies inside the memory port, after its request queues, so a register stage between ``ctc_mshr`` and ``ctc_mem_port`` (see Units) does not shorten it. With 53 levels it arrives at 2375 ps on ideal wires, and placement will add wire delay to it.
 
-The pair list was taken in a second pass over the same database with the report settings, before it became part of the report. The 100,000 worst endpoints reach down to +1789.6 ps and fall into five pairs of top-level instances. Three of them cross a unit boundary, the worst with +1526.8 ps. Every path of ``ctc_xbar``, ``ctc_desc_table``, ``ctc_ctrl`` and ``ctc_scrubber`` therefore has more than +1789 ps in the top.
+The pair list was taken in a second pass over the same database with the report settings, before it became part of the report. The 100,000 worst endpoints reach down to +1789.6 ps and fall into five pairs of top-level instances. Three of them cross a unit boundary, the worst with +1526.8 ps. Paths that start and end within ``ctc_xbar``, ``ctc_desc_table``, ``ctc_ctrl`` or ``ctc_scrubber`` therefore have more than +1789 ps in the top.
 
 .. table:: Worst path per pair of top-level instances of ``ctc_top``
 
