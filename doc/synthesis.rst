@@ -116,7 +116,11 @@ Without timing-driven placement the slice is placed for wire length only, and ``
 Timing report
 -------------
 
-The report gives the cell and macro counts and areas, the worst and total negative setup slack at ``WC``, the number of failing endpoints, the worst path families, the nets with at least ``SYNTH_HEAVY_FANOUT`` loads, and the worst path in full. Bit and array indices are folded in the path list, so one line stands for the worst path of a group of parallel paths.
+The report gives the cell and macro counts and areas, the worst and total negative setup slack at ``WC``, the number of failing endpoints, the worst path families, the worst path of each pair of top-level instances, the nets with at least ``SYNTH_HEAVY_FANOUT`` loads, and the worst path in full. Bit and array indices are folded in the path lists, so one line stands for the worst path of a group of parallel paths.
+
+The families are drawn from the ``100 x SYNTH_PATHS`` worst endpoints, and the instance pairs from 50 times as many. A pair is named by the first level of hierarchy at the start and at the end of a path, with ``port`` for a port and ``top`` for a cell of the top module itself, so a pair of two different instances is a path that crosses a unit boundary.
+
+Only the libraries of ``WC`` are read for the report. The cell counts come from ``report_cell_usage``, and the heavy nets from the fanout check of the timer, with a limit of one less than ``SYNTH_HEAVY_FANOUT``. Both walk the netlist inside the tool, because a Tcl loop over the nets and their pins creates a command for every object and did not fit in memory on ``ctc_top``. The heavy-net list names each net by its driver pin, gives the 30 with the most loads, and leaves out constant nets (tie cells into macro pins) and the clock.
 
 =========== ==========================================================================================
 Column      Meaning
@@ -140,59 +144,80 @@ All figures are at ``WC`` with the constraints above.
 Full top
 ~~~~~~~~
 
-``make synth SYNTH_CORES=4`` synthesized ``ctc_top`` at full size (eight L1s, four slices) with the RTL of commit ``edab645`` and the flow configuration of ``1e2ce14``. That RTL predates the metadata cache, the decompressor and the sweep ports.
+``make synth SYNTH_CORES=4`` synthesized ``ctc_top`` at full size (eight L1s, four slices) with the RTL and flow configuration of commit ``a193a74``, which contains the metadata cache, the decompressor, the scrubber and the sweep ports. The timing report ran with the later report script, which counts cells and heavy nets as described in Timing report.
 
 .. table:: ``ctc_top`` after synthesis
 
    ================================== ==========================
    Figure                             Value
    ================================== ==========================
-   Standard cells                     2,896,988
-   Cell area                          386,256 um2
-   Macros                             392
-   Macro area                         599,381 um2
-   Worst setup slack                  +533.5 ps (from ``rst_n``)
-   Worst setup slack of a data path   +533.5 to +577.3 ps
+   Standard cells                     3,812,207
+   Cell area                          494,999 um2
+   Macros                             516
+   Macro area                         621,342 um2
+   Worst setup slack                  +351.9 ps (from ``rst_n``)
+   Worst setup slack of a data path   +730.7 ps
    Total negative setup slack         0 ps
    Failing setup endpoints            0
    ================================== ==========================
 
-The 615 modules that slang elaborated were merged into 60, and each was synthesized once. ``ctc_l1`` itself is below the 1,000-gate limit for keeping a module, so it is flattened into ``ctc_top``, while each of its kept submodules (``ctc_l1_tag_commit``, ``ctc_l1_data_out`` and the rest) appears once in ``synth_stat.txt`` with eight instances, and ``ctc_l1_tag_bank`` with 32.
+The 705 modules that slang elaborated were merged into 72, and each was synthesized once. ``ctc_l1`` and ``ctc_l2_slice`` are flattened into ``ctc_top``, while each of their kept submodules appears once in ``synth_stat.txt``. Synthesis keeps 516 of the 520 macros of the Macros table, one fewer in each slice, which matches the unused sweep copy of the metadata cache (see Units). The earlier run at ``edab645``, before the metadata cache, the decompressor and the sweep ports, had 2,896,988 cells and 392 macros.
 
-This run took the reset paths in the same ranking as the data paths, and the 2,000 worst endpoints were nearly all flops behind ``rst_n``. A data path into one of those flops has at least the slack of its reset path, so the worst data path lies between +533.5 ps and the +577.3 ps of the first data family below.
+The 2,000 worst endpoints all lie in ``ctc_mem_port`` and form the 16 families below, all from one start. That start is a duplicate that synthesis made of bit 2 of the read pointer of the context 3 request queue (``g_ctx[3].u_queue.read_ptr_reg``, instance ``_49027_``). The path runs from the pointer through the queue head, the token check of ``ctc_mem_port_bucket`` and the deficit round robin (``u_ctx_arb``, ``ctc_dwrr_arb``) in one cycle. No family crosses a unit boundary, and no net of 32 loads or more lies on any of them.
 
 .. table:: Worst path families of ``ctc_top`` after synthesis
 
    ======= ====== ====== ========= =========================================================================================================
    Slack   Levels Fanout Heavy     Path
    ======= ====== ====== ========= =========================================================================================================
-   +533.5  4      648    1691      ``rst_n`` to ``sector_reg`` and ``refcount_reg`` of ``ctc_l1_tag_bank`` (1,856 endpoints over the eight L1s)
-   +577.3  16     49     1624      ``ctc_l2_tag`` ``d_forward_reg`` to ``addr_in`` of the data macros (128 endpoints over the four slices)
-   +594.0  3      648    1691      ``rst_n`` to the read queue of ``ctc_ctrl``
-   +613.5  2      648    1691      ``rst_n`` to the accept stage of ``ctc_l1_tag``
-   +622.4  5      648    1691      ``rst_n`` to the deficit counters of the ``ctc_mem_port`` arbiter
-   +670.1  3      648    1691      ``rst_n`` to the refill queues of ``ctc_desc_table``
+   +730.7  53     14     0         Queue read pointer to the deficit counters of ``u_ctx_arb`` (``deficit_reg``, 320 endpoints)
+   +765.7  56     11     0         Same start to the per-context beat counters (``ctx_beats_reg``, 268 endpoints)
+   +773.9  53     14     0         Same start to the token levels of ``ctc_mem_port_bucket`` (``level_reg``, 748 endpoints in two families)
+   +854.3  51     14     0         Same start to ``last_cost_reg``
+   +855.8  52     14     0         Same start to the skid stage of the AR channel (``u_ar``, 352 endpoints in two families)
+   +863.0  52     14     0         Same start to the ID records (``record_id_reg``, ``record_ctx_reg``)
+   +864.9  51     14     0         Same start to the state of the request queues (``s_ready``, ``m_valid``, ``count``, ``read_ptr_reg``)
+   +912.8  49     14     0         Same start to the round-robin pointer of ``u_ctx_arb``
+   +913.3  50     14     0         Same start to the outstanding counter (``outstanding_reg``)
    ======= ====== ====== ========= =========================================================================================================
 
-The data family is the tag-to-data path of the slice (see Worst paths). None of the families found crosses a unit boundary.
+The path lies inside the memory port, after its request queues, so a register stage between ``ctc_mshr`` and ``ctc_mem_port`` (see Units) does not shorten it. With 53 levels it arrives at 2375 ps on ideal wires, and placement will add wire delay to it.
+
+The pair list was taken in a second pass over the same database with the report settings, before it became part of the report. The 100,000 worst endpoints reach down to +1789.6 ps and fall into five pairs of top-level instances. Three of them cross a unit boundary, the worst with +1526.8 ps. Paths that start and end within ``ctc_xbar``, ``ctc_desc_table``, ``ctc_ctrl`` or ``ctc_scrubber`` therefore have more than +1789 ps in the top.
+
+.. table:: Worst path per pair of top-level instances of ``ctc_top``
+
+   ======= ========= ==================================================================================================
+   Slack   Endpoints Path
+   ======= ========= ==================================================================================================
+   +730.7  33,728    Within a slice, the memory port family above
+   +1437.2 54,914    Within an L1, ``ctc_l1_tag_commit`` ``m_look_set_reg`` to ``spare_quad_reg`` of ``ctc_l1_addr_gen``
+   +1526.8 46        Slice to scrubber, ``o_entry_reg`` of ``ctc_mshr_meta`` to the sweep index (``index_reg``)
+   +1601.5 10,208    ``enable_reg`` of the top to the slices, ending at the read issue heads of ``ctc_mshr_reads`` (``head_reg``)
+   +1629.7 1,104     Slice to crossbar, ``o_entry_reg`` of ``ctc_mshr_meta`` to the output skid stage of ``ctc_xbar_port``
+   ======= ========= ==================================================================================================
+
+Within the slices the worst families outside the memory port are the MSHR service (``oldest_reg`` to ``r_set_reg`` of ``ctc_l2_tag``, +1048.2 ps) and the metadata cache (``tag_waddr`` to ``last_way_reg``, +1210.0 ps).
+
+The report found 102 nets with 32 loads or more. ``rst_n`` leads with 791 loads. The others are bit 1 of the slice sweep index of the scrubber (259), ``enable_reg`` (108), the arbitration weights and stereo contexts of ``ctc_ctrl_regs`` (39 to 67 each), ``m_bcast_valid`` of ``ctc_desc_table`` (55), and ``tag_waddr`` of each metadata cache (37 to 40). None of them lies on the worst paths.
 
 .. table:: ``make synth`` run on ``ctc_top``
 
    =========================================== =========== ============
    Step                                        Time        Peak memory
    =========================================== =========== ============
-   Elaboration and module sharing              1 min 18 s  0.9 GB
-   Synthesis (abc 16 min of it)                26 min 15 s 1.3 GB
-   Netlist to database (``1_synth.odb``)       2 min 43 s  6.9 GB
-   Timing report                               stopped     15 GB
+   Elaboration and module sharing              1 min 13 s  1.2 GB
+   Synthesis (abc 28 min of it)                43 min 3 s  1.7 GB
+   Netlist to database (``1_synth.odb``)       11 min 15 s 9.0 GB
+   Timing report                               12 min 53 s 11.3 GB
    =========================================== =========== ============
 
-The timing report was stopped after 13 minutes with 15 GB resident, while it listed the heavy nets, because the shared 24 GiB machine had run out of free memory. The figures above had been printed by then, and the heavy-net list and the worst path in full were not. A rerun should have about 16 GB to itself.
+``link_design`` took 8 min 51 s of the database step. The peak of the timing report was sampled every 15 s. The earlier report of the top was stopped at 15 GB, with 24% fewer cells, while its Tcl loop listed the heavy nets. The machine was shared with Verilator builds and two other flow runs during this run, and its available memory never fell below 5.2 GB while the report ran.
 
 Units
 ~~~~~
 
-The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was run at ``f5005ad`` after a change to the MSHR file. Standard cells after placement include tap cells and the buffers added by repair.
+The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was run at ``f5005ad`` after a change to the MSHR file, and for ``ctc_meta_cache``, ``ctc_decomp`` and ``ctc_scrubber``, which were run at ``a193a74``. Standard cells after placement include tap cells and the buffers added by repair.
 
 .. table:: After synthesis (``make synth-unit UNIT=<unit>``)
 
@@ -204,6 +229,9 @@ The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was r
    ``ctc_xbar``       239,037        31,612             0                       0                  +1694
    ``ctc_desc_table`` 4,822          641                4                       5,618              +1825
    ``ctc_ctrl``       23,153         3,303              0                       0                  +1615
+   ``ctc_meta_cache`` 20,563         2,664              28                      4,648              +1198
+   ``ctc_decomp``     42,614         4,648              0                       0                  +1828
+   ``ctc_scrubber``   1,975          255                8                       2,247              +1823
    ================== ============== ================== ======================= ================== ==================
 
 Later runs of ``make synth-unit`` on changed units gave these figures after synthesis:
@@ -214,7 +242,6 @@ Unit             RTL                                                            
 ``ctc_l1``       sweep ports and the shortened completion term (``3f81b89``)          235,614        +1490
 ``ctc_l2_slice`` sweep ports and the registered data access, no metadata cache yet    220,547        +1135
 ``ctc_l2_slice`` metadata cache and decompressor (``56602c6``), at the floorplan step 367,383        +636
-``ctc_decomp``   first version of the decompressor                                    43,044         +1831
 ================ ==================================================================== ============== ================
 
 .. table:: After placement (``make synth-place UNIT=<unit>``)
@@ -227,9 +254,14 @@ Unit             RTL                                                            
    ``ctc_xbar``       ``3_6_place_repair_timing``    240,542        31,583             +856
    ``ctc_desc_table`` ``3_6_place_repair_timing``    6,632          710                +1735
    ``ctc_ctrl``       ``3_6_place_repair_timing``    23,708         3,294              +1240
+   ``ctc_meta_cache`` ``3_6_place_repair_timing``    23,282         2,736              +779
+   ``ctc_decomp``     ``3_6_place_repair_timing``    42,041         4,564              +1556
+   ``ctc_scrubber``   ``3_6_place_repair_timing``    3,804          334                +1753
    ================== ============================== ============== ================== ==================
 
 Apart from the slice, no unit has a failing setup endpoint at either step, so their total negative slack is 0.
+
+``ctc_meta_cache`` instantiates 29 macros and keeps 28. Its sweep port of the version shadow is tied off, because the sweep reads the shadow through the lookup port, so synthesis removes the sweep copy (one ``fakeregfile_128x64``).
 
 The slice row is the slice with the metadata cache and the decompressor (merge commit ``56602c6``), placed with the settings of Slice floorplan. Its 367,383 cells after synthesis had +636 ps at the floorplan step. Detailed placement legalized every cell, so the floorplan fault is fixed. ``repair_timing`` then started from a worst slack of -813 ps, a total of -1,588 ns and 2,780 failing endpoints, and it was stopped after 5 minutes without a finished pass, so the figure is that of ``3_5_place_dp``. The earlier slice at ``f5005ad`` without the new units had +216 ps after ``repair_design``.
 
@@ -256,9 +288,15 @@ The slack and levels are those after placement. The slice rows from +216 ps down
    ``ctc_desc_table`` +1735   11     Input ``s_dwr_slot`` through the staging slot compare to ``stage_data_reg``
    ``ctc_desc_table`` +1763   4      Input ``commit_hold`` to output ``commit_held``, a combinational path through the unit
    ``ctc_ctrl``       +1240   23     A write-channel flop of ``ctc_ctrl`` (its name is lost in synthesis) through the write decode of ``ctc_ctrl_regs`` and the floor check (``new_reserve_sum``, ``floor_ok``) to ``cfg_floor``
+   ``ctc_meta_cache`` +779    23     Input ``cfg_stereo_b`` through the stereo way mask (``w_mask``) and the victim choice of ``ctc_l2_tag_decide`` to the tag write data (``wdata_in`` of the 18 tag macros)
+   ``ctc_meta_cache`` +847    23     Same start, through ``state_next`` of ``ctc_l2_tag_decide``, to the way state flops (``state_reg``)
+   ``ctc_decomp``     +1556   13     Input ``s_header`` through the header decode to the first-stage field registers (``stage1_mask_reg``, ``stage1_offsets_reg``, ``stage1_base_reg``)
+   ``ctc_decomp``     +1560   19     ``stage2_offsets_reg`` through the channel field shift, the mask and the base add to the output skid stage (``u_output``)
+   ``ctc_scrubber``   +1753   4      Input ``pending_valid`` to output ``commit_hold``, a combinational path through the unit
+   ``ctc_scrubber``   +1812   12     Input ``enable`` to the sweep index (``index_reg``)
    ================== ======= ====== ================================================================================================
 
-The heavy delay (nets of 32 loads or more) of every path above is below 40% of its arrival time after placement, so each is set by its logic depth and not by one unbuffered net. Before placement the tag-to-data path of the slice is the exception: 1623 ps of its 2571 ps arrive on the two nets that drive 32 macro pins and 49 loads.
+The heavy delay (nets of 32 loads or more) of every path above is below 40% of its arrival time after placement, so each is set by its logic depth and not by one unbuffered net. The second row of ``ctc_decomp`` is the exception: 774 ps of its 1555 ps pass through a chain of five buffers that carries each bit of ``stage2_offsets_reg`` to the channel shifters of all 16 texels. With +1560 ps of slack it needs no change. Before placement the tag-to-data path of the slice is the exception: 1623 ps of its 2571 ps arrive on the two nets that drive 32 macro pins and 49 loads.
 
 Flow issues
 ~~~~~~~~~~~
@@ -271,16 +309,16 @@ The slice run at ``56602c6`` took 16 minutes for synthesis, 12 minutes for the f
 
 Synthesis took about 10 minutes for ``ctc_l1`` and 5 to 6 minutes for ``ctc_l2_slice`` and ``ctc_xbar`` with two threads on a shared machine. Placement took 47 minutes for ``ctc_l1`` and 70 minutes for ``ctc_xbar``.
 
+``make synth-place`` took 5 minutes for ``ctc_scrubber``, 15 minutes for ``ctc_meta_cache`` (macro placement 5 minutes of it) and 21 minutes for ``ctc_decomp`` (global placement 8 minutes of it), with two threads and at most 0.8 GB resident.
+
 Flat synthesis (``SYNTH_HIERARCHICAL=0``) was compared on ``ctc_ctrl`` only. It gave 21,788 cells and +1672 ps against 23,153 cells and +1615 ps. The large units were run hierarchically only.
 
 Not run
 -------
 
-* ``make synth`` on ``ctc_top`` with the metadata cache, the decompressor and the sweep ports, which landed after the run above.
-* The heavy-net list and the full worst path of ``ctc_top`` (see Full top).
 * Clock tree synthesis, global and detailed routing, and ``make pnr``. Timing with a propagated clock, hold at either corner, and setup at ``BC`` were therefore not checked.
 * A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice fails setup by 813 ps after detailed placement.
-* ``make synth-place`` on ``ctc_meta_cache``, ``ctc_decomp`` and ``ctc_scrubber``, which are in ``SYNTH_UNITS`` with their macro lists, and a rerun of the slice at the current RTL, which has changed since ``56602c6``.
+* ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at ``a193a74``. The slice has changed since ``56602c6`` and the L1 since ``d5a9fe6``.
 * Routability-driven placement, which ``make synth-place`` turns off.
 * A gate-level simulation of any netlist.
 * Placement of ``ctc_top``. Paths that cross a unit boundary were timed only without wire delay and reset buffering, in the synthesized top.

@@ -1,7 +1,11 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+
+# Only the reported corner is loaded, so the timer keeps one set of arrivals
+# for the full top instead of two.
+set corner WC
+set ::env(CORNERS) $corner
 load_design $::env(CTC_TIMING_DB) $::env(CTC_TIMING_SDC)
 
-set corner WC
 set path_count $::env(CTC_TIMING_PATHS)
 set heavy_fanout $::env(CTC_TIMING_FANOUT)
 set placed [expr {[string index [file tail $::env(CTC_TIMING_DB)] 0] >= 3}]
@@ -18,27 +22,27 @@ proc net_fanout { pin } {
   if { $net == "" } {
     return 0
   }
-  return [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+  return [expr {[[sta::sta_to_db_net $net] getTermCount] - 1}]
 }
 
 # size
-set block [ord::get_db_block]
-set cell_count 0
-set macro_count 0
-set macro_area 0.0
-set cell_area 0.0
-set dbu [expr {double([$block getDbUnitsPerMicron])}]
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  set area [expr {[$master getWidth] * [$master getHeight] / $dbu / $dbu}]
-  if { [$master isBlock] } {
-    incr macro_count
-    set macro_area [expr {$macro_area + $area}]
-  } else {
-    incr cell_count
-    set cell_area [expr {$cell_area + $area}]
+# report_cell_usage walks the instances in C++. A Tcl loop over getInsts
+# creates a command for every instance, which runs to gigabytes on the top.
+sta::redirect_string_begin
+report_cell_usage
+set usage [sta::redirect_string_end]
+set usage_count {}
+set usage_area {}
+foreach line [split $usage "\n"] {
+  if { [regexp {^\s*(Macro|Total)\s+([0-9]+)\s+([0-9.]+)} $line -> kind count area] } {
+    dict set usage_count $kind $count
+    dict set usage_area $kind $area
   }
 }
+set macro_count [expr {[dict exists $usage_count Macro] ? [dict get $usage_count Macro] : 0}]
+set macro_area [expr {[dict exists $usage_area Macro] ? [dict get $usage_area Macro] : 0.0}]
+set cell_count [expr {[dict get $usage_count Total] - $macro_count}]
+set cell_area [expr {[dict get $usage_area Total] - $macro_area}]
 
 puts ""
 puts "design $::env(DESIGN_NAME) from $::env(CTC_TIMING_DB), corner $corner"
@@ -73,14 +77,20 @@ proc fold_indices { name } {
   return $name
 }
 
+# One search serves both lists below. The families come from the first
+# 100 x CTC_TIMING_PATHS endpoints, and the instance pairs from 50 times more,
+# because on the top the worst families can all fall in one unit.
+set family_count [expr {$path_count * 100}]
+set pair_count [expr {$family_count * 50}]
+set path_ends [find_timing_paths -path_delay max -scenes $corner \
+  -group_path_count $pair_count -endpoint_path_count 1 -sort_by_slack]
+
 puts ""
 puts "worst $path_count setup path families (heavy fanout is $heavy_fanout loads or more)"
-set path_ends [find_timing_paths -path_delay max -scenes $corner \
-  -group_path_count [expr {$path_count * 100}] -endpoint_path_count 1 -sort_by_slack]
 set families {}
 set rows {}
 set names {}
-foreach path_end $path_ends {
+foreach path_end [lrange $path_ends 0 [expr {$family_count - 1}]] {
   set start [get_full_name [get_property $path_end startpoint]]
   set end [get_full_name [get_property $path_end endpoint]]
   set family "[fold_indices $start] [fold_indices $end]"
@@ -131,20 +141,60 @@ dict for {family row} $rows {
   puts [format "%s %6d  %s" $row [dict get $families $family] [dict get $names $family]]
 }
 
-# heavy nets
-puts ""
-puts "nets with $heavy_fanout loads or more"
-set heavy_nets {}
-foreach net [$block getNets] {
-  if { [$net getSigType] != "SIGNAL" } {
-    continue
+# worst path per pair of top-level instances
+# A pin of a cell in the top itself has no hierarchy in its instance name.
+proc top_instance { pin_name } {
+  set cut [string last "/" $pin_name]
+  if { $cut < 0 } {
+    return "port"
   }
-  set loads [expr {[llength [$net getITerms]] + [llength [$net getBTerms]] - 1}]
-  if { $loads >= $heavy_fanout } {
-    lappend heavy_nets [list $loads [$net getName]]
+  if { [regexp {^([^./]+)[./]} [string range $pin_name 0 [expr {$cut - 1}]] -> instance] } {
+    return [fold_indices $instance]
+  }
+  return "top"
+}
+
+puts ""
+puts "worst setup path per pair of top-level instances among the [llength $path_ends] worst endpoints"
+if { [llength $path_ends] > 0 } {
+  puts [format "down to %.1f ps" [get_property [lindex $path_ends end] slack]]
+}
+set pairs {}
+foreach path_end $path_ends {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  set pair "[top_instance $start] -> [top_instance $end]"
+  if { [dict exists $pairs $pair] } {
+    dict set pairs $pair count [expr {[dict get $pairs $pair count] + 1}]
+  } else {
+    dict set pairs $pair [dict create slack [get_property $path_end slack] count 1 \
+      path "$start -> $end"]
   }
 }
-set heavy_nets [lsort -integer -decreasing -index 0 $heavy_nets]
+unset path_ends
+puts [format "%9s %6s  %s" slack paths "instances: worst path"]
+dict for {pair entry} $pairs {
+  puts [format "%9.1f %6d  %s: %s" [dict get $entry slack] [dict get $entry count] $pair \
+    [dict get $entry path]]
+}
+
+# heavy nets
+# The fanout check of the timer flags loads above the limit, so the limit is
+# one below the heavy fanout. It walks the drivers in C++, where a Tcl walk
+# over every net made a command per object and outgrew 15 GB on the top.
+set_max_fanout [expr {$heavy_fanout - 1}] [current_design]
+sta::redirect_string_begin
+report_check_types -max_fanout -violators
+set fanout_report [sta::redirect_string_end]
+set heavy_nets {}
+foreach line [split $fanout_report "\n"] {
+  if { [regexp {^(\S+)\s+[0-9]+\s+([0-9]+)\s} $line -> driver loads] } {
+    lappend heavy_nets [list $loads $driver]
+  }
+}
+unset fanout_report
+puts ""
+puts "nets with $heavy_fanout loads or more, by driver pin, constant and clock nets left out"
 puts "[llength $heavy_nets] nets"
 foreach entry [lrange $heavy_nets 0 29] {
   puts [format "%7d  %s" {*}$entry]
