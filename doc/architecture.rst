@@ -298,7 +298,7 @@ inv_slot            in        10      Cleared only if the line is valid with thi
 inv_version         in        8       and this version
 =================== ========= ======= =============================================================
 
-A slice sweeps against its own version shadow, so the four slices sweep in parallel without the scrubber. One step names one L2 line and, in the first 256 steps of a pass, one metadata line. The slice takes a step when ``sweep_ready`` is high. The step enters the tag pipeline (and the metadata tag pipeline) as an operation of its own, under the pipeline's forwarding rules, and invalidates the line if it is valid and its version differs from the shadow of its slot in the write stage. Every accepted step has written its result within 8 clocks of being taken.
+A slice sweeps against its own version shadow, so the four slices sweep in parallel without the scrubber. One step names one L2 line and, in the first 256 steps of a pass, one metadata line. The slice offers a step to the tag pipeline and the metadata tag pipeline at once, keeps it offered to each until that pipeline has taken it, and raises ``sweep_ready`` in the clock in which the last of the two takes it, because either pipeline may be busy with an install. The step enters the tag pipeline (and the metadata tag pipeline) as an operation of its own, under the pipeline's forwarding rules, and invalidates the line if it is valid and its version differs from the shadow of its slot in the write stage. Every accepted step has written its result within 8 clocks of being taken.
 
 =================== ========= ======= =============================================================
 Signal              Direction Width   Meaning (``ctc_l2_slice``, seen from the slice)

@@ -88,7 +88,7 @@ An install is skipped when the line is already present. It is refused, and write
 Sweep
 -----
 
-A sweep step with ``sweep_index[10:8]`` equal to 0 names metadata line ``sweep_index[7:0]``, set ``[3:0]`` and way ``[7:4]``. At Write the line is invalidated when it is valid and its version differs from the shadow version of its slot. The shadow is read at Compare, and a broadcast of the same slot that lands at Compare or Write replaces the value read. A step whose way was written by the install one clock ahead does nothing, because that line was checked against the shadow when it was installed. Other steps are taken and do nothing. ``sweep_ready`` is high whenever the cache runs and no install is offered, and every accepted step has written its result three clocks after it was taken.
+A sweep step with ``sweep_index[10:8]`` equal to 0 names metadata line ``sweep_index[7:0]``, set ``[3:0]`` and way ``[7:4]``. At Write the line is invalidated when it is valid and its version differs from the shadow version of its slot. The shadow is read at Compare, and a broadcast of the same slot that lands at Compare or Write replaces the value read. A step whose way was written by the install one clock ahead does nothing, because that install would have been refused under a broadcast of its slot, so the line holds the current version. Other steps are taken and do nothing. ``sweep_ready`` is high whenever the cache runs and no install is offered, and every accepted step has written its result three clocks after it was taken.
 
 Initialization
 --------------

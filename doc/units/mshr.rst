@@ -180,7 +180,7 @@ Four line slots of 1,024 bits each hold the picked lines. They are taken in ring
 Errors
 ------
 
-A tile beat with ``s_beat_error`` fails its entry and pulses ``err_read`` once per read. Every target not yet taken from a list is answered with ``CTC_FILL_ERROR`` set. Installs wait for the whole tile, so a failed tile installs nothing, even when an error arrives after its first line has served targets. A failed entry leaves the CAM at once, so later misses on the tile allocate a new entry and fetch again. The entry is released only after the last beat of its burst.
+A tile beat with ``s_beat_error`` fails its entry and pulses ``err_read``, also when the entry had already failed on its metadata read or its code. Every target not yet taken from a list is answered with ``CTC_FILL_ERROR`` set. Installs wait for the whole tile, so a failed tile installs nothing, even when an error arrives after its first line has served targets. A failed entry leaves the CAM at once, so later misses on the tile allocate a new entry and fetch again. The entry is released only after the last beat of its burst.
 
 An error on the metadata beat fails the entry that read it and every entry waiting on that line, pulses ``err_meta_read``, and installs nothing. The place stays dead, so later misses on the line read it again. A reserved code (9 to 15) fails the entry when the code is learned and pulses ``err_decode``. A payload that does not fit its code is found by the decompressor, which returns the sector with ``m_error``. Its targets are answered with errors, the line's install is dropped, and ``err_decode`` pulses. Every sector of such a tile fails the same way. In every case the entry and its ID are released only after the last beat of every read under the ID.
 

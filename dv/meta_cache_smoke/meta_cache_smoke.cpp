@@ -452,10 +452,11 @@ class Smoke {
     return version;
   }
 
-  // the refusal window the cache implements, broadcasts from two clocks before the issue to one after
+  // refusal window of the unit manual, broadcasts applied in the two clocks before the issue
+  // (offered three and two clocks before it) up to one offered a clock after the issue
   bool model_killed(uint32_t slot, uint64_t issue) const {
     for (const Broadcast& b : broadcasts_) {
-      if (b.slot == slot && b.clock + 2 >= issue && b.clock <= issue + 1) return true;
+      if (b.slot == slot && b.clock + 3 >= issue && b.clock <= issue + 1) return true;
     }
     return false;
   }

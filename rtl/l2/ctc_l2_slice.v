@@ -86,11 +86,31 @@ module ctc_l2_slice (
   wire [`CTC_FILL_W-1:0] tag_fill_data;
   wire [`CTC_FILL_W-1:0] mshr_fill_data;
 
-  // sweep steps, taken by both tag pipelines in the same clock
+  // sweep step fork
+  // Each pipeline keeps its valid until it has taken the step, and the step completes once
+  // both have taken it, because either one may be busy with an install in any clock.
   wire tag_sweep_ready;
   wire meta_sweep_ready;
+  reg tag_swept_reg;
+  reg meta_swept_reg;
 
-  assign sweep_ready = tag_sweep_ready && meta_sweep_ready;
+  wire tag_sweep_valid = sweep_valid && !tag_swept_reg;
+  wire meta_sweep_valid = sweep_valid && !meta_swept_reg;
+
+  assign sweep_ready = (tag_swept_reg || tag_sweep_ready) && (meta_swept_reg || meta_sweep_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_swept_reg  <= 1'b0;
+      meta_swept_reg <= 1'b0;
+    end else if (sweep_valid && sweep_ready) begin
+      tag_swept_reg  <= 1'b0;
+      meta_swept_reg <= 1'b0;
+    end else begin
+      tag_swept_reg  <= tag_swept_reg || (tag_sweep_valid && tag_sweep_ready);
+      meta_swept_reg <= meta_swept_reg || (meta_sweep_valid && meta_sweep_ready);
+    end
+  end
 
   ctc_l2_tag u_tag (
       .clk              (clk),
@@ -130,7 +150,7 @@ module ctc_l2_slice (
       .stat_hit         (stat_hit),
       .stat_miss        (stat_miss),
       .stat_ctx         (stat_ctx),
-      .sweep_valid      (sweep_valid && meta_sweep_ready),
+      .sweep_valid      (tag_sweep_valid),
       .sweep_ready      (tag_sweep_ready),
       .sweep_index      (sweep_index)
   );
@@ -204,7 +224,7 @@ module ctc_l2_slice (
       .s_inst_tag       (meta_inst_tag),
       .m_inst_done_valid(meta_inst_done_valid),
       .m_inst_done_tag  (meta_inst_done_tag),
-      .sweep_valid      (sweep_valid && tag_sweep_ready),
+      .sweep_valid      (meta_sweep_valid),
       .sweep_ready      (meta_sweep_ready),
       .sweep_index      (sweep_index)
   );

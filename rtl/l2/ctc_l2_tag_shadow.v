@@ -1,6 +1,8 @@
 `include "ctc_defs.vh"
 
-module ctc_l2_tag_shadow (
+module ctc_l2_tag_shadow #(
+    parameter SWEEP_COPY = 1
+) (
     input                    clk,
     input                    rst_n,
     input                    init_valid,
@@ -134,34 +136,44 @@ module ctc_l2_tag_shadow (
 
   // A sweep learns its slot only from the tags, a stage after the pipeline read, so it has a
   // copy of its own.
-  wire [WORD_W-1:0] sweep_rdata;
+  generate
+    if (SWEEP_COPY != 0) begin : g_sweep
+      wire [WORD_W-1:0] sweep_rdata;
 
-  ctc_ram_1r1w #(
-      .WIDTH (WORD_W),
-      .DEPTH (128),
-      .ADDR_W(ROW_W)
-  ) u_sweep_copy (
-      .clk  (clk),
-      .we   (write_valid),
-      .waddr(write_addr),
-      .wdata(write_data),
-      .re   (sweep_read_valid),
-      .raddr(sweep_read_slot[`CTC_SLOT_W-1:LANE_W]),
-      .rdata(sweep_rdata)
-  );
+      ctc_ram_1r1w #(
+          .WIDTH (WORD_W),
+          .DEPTH (128),
+          .ADDR_W(ROW_W)
+      ) u_sweep_copy (
+          .clk  (clk),
+          .we   (write_valid),
+          .waddr(write_addr),
+          .wdata(write_data),
+          .re   (sweep_read_valid),
+          .raddr(sweep_read_slot[`CTC_SLOT_W-1:LANE_W]),
+          .rdata(sweep_rdata)
+      );
 
-  reg [`CTC_SLOT_W-1:0] sweep_slot_reg;
+      reg [`CTC_SLOT_W-1:0] sweep_slot_reg;
 
-  always @(posedge clk) begin
-    if (sweep_read_valid) begin
-      sweep_slot_reg <= sweep_read_slot;
+      always @(posedge clk) begin
+        if (sweep_read_valid) begin
+          sweep_slot_reg <= sweep_read_slot;
+        end
+      end
+
+      wire sweep_bypass = last_valid_reg && (last_addr_reg == sweep_slot_reg[`CTC_SLOT_W-1:LANE_W]);
+      wire [WORD_W-1:0] sweep_word = sweep_bypass ? last_data_reg : sweep_rdata;
+
+      assign sweep_read_version = sweep_word[sweep_slot_reg[LANE_W-1:0]*`CTC_VER_W+:`CTC_VER_W];
+    end else begin : g_no_sweep
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_sweep = sweep_read_valid || (|sweep_read_slot);
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign sweep_read_version = {`CTC_VER_W{1'b0}};
     end
-  end
-
-  wire sweep_bypass = last_valid_reg && (last_addr_reg == sweep_slot_reg[`CTC_SLOT_W-1:LANE_W]);
-  wire [WORD_W-1:0] sweep_word = sweep_bypass ? last_data_reg : sweep_rdata;
-
-  assign sweep_read_version = sweep_word[sweep_slot_reg[LANE_W-1:0]*`CTC_VER_W+:`CTC_VER_W];
+  endgenerate
 
   assign bump_valid   = bcast_valid_reg;
   assign bump_slot    = bcast_slot_reg;

@@ -79,17 +79,18 @@ module ctc_meta_cache #(
   wire run = enable && init_done_reg;
 
   // broadcast history for installs in flight
-  reg [1:0] bcast_hist_reg;
-  reg [`CTC_SLOT_W-1:0] bcast_slot_hist_reg[0:1];
+  reg [2:0] bcast_hist_reg;
+  reg [`CTC_SLOT_W-1:0] bcast_slot_hist_reg[0:2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bcast_hist_reg <= 2'b00;
+      bcast_hist_reg <= 3'b000;
     end else begin
-      bcast_hist_reg <= {bcast_hist_reg[0], bcast_valid};
+      bcast_hist_reg <= {bcast_hist_reg[1:0], bcast_valid};
     end
     bcast_slot_hist_reg[0] <= bcast_slot;
     bcast_slot_hist_reg[1] <= bcast_slot_hist_reg[0];
+    bcast_slot_hist_reg[2] <= bcast_slot_hist_reg[1];
   end
 
   function bcast_kills;
@@ -97,6 +98,7 @@ module ctc_meta_cache #(
     begin
       bcast_kills = (bcast_hist_reg[0] && (bcast_slot_hist_reg[0] == slot)) ||
           (bcast_hist_reg[1] && (bcast_slot_hist_reg[1] == slot));
+      bcast_kills = bcast_kills || (bcast_hist_reg[2] && (bcast_slot_hist_reg[2] == slot));
     end
   endfunction
 
@@ -213,7 +215,9 @@ module ctc_meta_cache #(
   wire [`CTC_VER_W-1:0] unused_sweep_version;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ctc_l2_tag_shadow u_shadow (
+  ctc_l2_tag_shadow #(
+      .SWEEP_COPY(0)
+  ) u_shadow (
       .clk               (clk),
       .rst_n             (rst_n),
       .init_valid        (init_busy_reg),

@@ -813,7 +813,7 @@ module ctc_mshr #(
     end else begin
       init_done_reg <= 1'b1;
       err_decode_reg <= meta_err_decode || (decoded_valid && decoded_error && decoded_tag[SERVICE_SLOT_W+1]);
-      err_read_reg <= beat_tile && s_beat_error && !failed_reg[s_beat_id];
+      err_read_reg <= beat_tile && s_beat_error;
     end
   end
 
