@@ -113,6 +113,8 @@ module ctc_dwrr_arb_chk #(
       assert property (int'(deficit[g]) <= PER_VISIT_LIMIT);
       debt_limit :
       assert property (int'(deficit[g]) >= -DEBT_MAX);
+      deficit_follows_weight :
+      assert property (int'(deficit[g]) <= QUANTUM * weight_of($past(weight), g) + MAX_COST - 1);
 
       // a continuously eligible requester is served within one round
       progress_bound :

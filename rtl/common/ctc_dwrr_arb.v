@@ -60,6 +60,7 @@ module ctc_dwrr_arb #(
   reg signed [SIGNED_W-1:0] stay_value[0:N-1];
   reg signed [SIGNED_W-1:0] arrive_value[0:N-1];
   reg signed [SIGNED_W-1:0] repaid_value[0:N-1];
+  reg signed [SIGNED_W-1:0] ceiling[0:N-1];
   reg [WEIGHT_W-1:0] weight_one;
   reg signed [SIGNED_W-1:0] quantum;
   reg signed [SIGNED_W-1:0] limit_one;
@@ -91,6 +92,7 @@ module ctc_dwrr_arb #(
       cost_value[i][COST_W-1:0] = cost[i*COST_W+:COST_W];
       limit_one = {SIGNED_W{1'b0}};
       limit_one[DEBT_W-1:0] = debt_limit[i*DEBT_W+:DEBT_W];
+      ceiling[i] = quantum + MAX_COST_S - 1;
       refilled = deficit_reg[i] + quantum;
       credit[i] = (deficit_reg[i] >= MAX_COST_S) ? deficit_reg[i] : refilled;
       afford[i] = (deficit_reg[i] >= cost_value[i]);
@@ -152,6 +154,8 @@ module ctc_dwrr_arb #(
 
   // pointer and deficits
   // a requester that is passed over while idle gets its quantum toward any debt, never beyond zero.
+  // A credit carried past a weight decrease is cut to the new weight's quantum plus the largest
+  // carry, so the progress bound of the other requesters follows the new weight a clock later.
   reg signed [SIGNED_W-1:0] deficit_next[0:N-1];
 
   always @(*) begin
@@ -166,6 +170,9 @@ module ctc_dwrr_arb #(
       end
       if (charge && charge_grant[i]) begin
         deficit_next[i] = deficit_next[i] - cost_value[i];
+      end
+      if (deficit_next[i] > ceiling[i]) begin
+        deficit_next[i] = ceiling[i];
       end
     end
   end
