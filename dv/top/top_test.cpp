@@ -1118,9 +1118,10 @@ int main(int argc, char** argv) {
     return verdict.finish();
   }
   auto found = top::tests().find(options.test);
+  // a missing test fails even when its name is on the known-failure list
   if (found == top::tests().end()) {
-    verdict.record(options.name, false, "no test named '" + options.test + "'");
-    return verdict.finish();
+    std::printf("FAIL %s: no test named '%s'\n", options.name.c_str(), options.test.c_str());
+    return 1;
   }
 
   std::printf("test %s seed %u\n", options.test.c_str(), options.seed);
