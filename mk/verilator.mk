@@ -8,14 +8,15 @@ VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
 define verilate
 	@mkdir -p $(1)
 	@echo "verilate $(1)"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(1) --top-module $(2) $(if $(5),-CFLAGS "$(5)") $(3) $(abspath $(4)) > $(1)/verilate.log 2>&1 || (cat $(1)/verilate.log; exit 1)
+	$(call verilate_setup,$(1),$(2))
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilate_extra,$(1),$(2)) --Mdir $(1) --top-module $(2) $(if $(5),-CFLAGS "$(5)") $(3) $(abspath $(4)) > $(1)/verilate.log 2>&1 || (cat $(1)/verilate.log; exit 1)
 endef
 
 # result name, command; the last line of the log is the test's own count
 define run_test
 	@mkdir -p $(RESULTS_DIR)
 	@rm -f $(RESULTS_DIR)/$(1).pass
-	@if $(2) > $(RESULTS_DIR)/$(1).log 2>&1; then \
+	@if $(call run_setup,$(1)) $(2) > $(RESULTS_DIR)/$(1).log 2>&1; then \
 	  touch $(RESULTS_DIR)/$(1).pass; echo "PASS $(1): $$(tail -n 1 $(RESULTS_DIR)/$(1).log)"; \
 	else \
 	  tail -n 20 $(RESULTS_DIR)/$(1).log; echo "FAIL $(1): see $(RESULTS_DIR)/$(1).log"; exit 1; \

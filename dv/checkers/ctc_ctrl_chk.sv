@@ -231,6 +231,21 @@ module ctc_ctrl_chk #(
   assert property ((settle_count >= SETTLE_CLOCKS) && (aw_open_reg == 4'd0) && (w_open_reg == 4'd0) |->
                    partition_match);
 
+
+  // cover points
+  access_after_walk :
+  cover property (enable && !$past(enable) && (aw_fire || ar_fire));
+  reset_with_access_open :
+  cover property (@(posedge clk) disable iff (1'b0) !rst_n && $past(
+      rst_n
+  ) && $past(
+      (aw_open_reg != 4'd0) || (ar_open_reg != 4'd0)
+  ));
+  write_while_held :
+  cover property (commit_held && aw_fire);
+  read_while_held :
+  cover property (commit_held && r_fire);
+
 endmodule
 
 // the register file checker shares the unit's checker file

@@ -112,6 +112,19 @@ module ctc_decomp_chk #(
   latency_bound :
   assert property (m_fire |-> (now - entry_time[head]) - (stalls - entry_stalls[head]) <= LATENCY);
 
+
+  // cover points
+  constant_sector :
+  cover property (s_fire && (s_kind == `CTC_DECOMP_CONSTANT));
+  coded_sector :
+  cover property (s_fire && (s_kind == `CTC_DECOMP_CODED));
+  raw_sector :
+  cover property (s_fire && (s_kind == `CTC_DECOMP_RAW));
+  failed_sector :
+  cover property (s_fire && (s_kind == `CTC_DECOMP_FAILED));
+  decode_error :
+  cover property (m_fire && m_error && !entry_failed[head]);
+
 endmodule
 
 bind ctc_decomp ctc_decomp_chk #(

@@ -208,6 +208,28 @@ module ctc_desc_table_chk #(
   init_stays_done :
   assert property (init_done |=> init_done);
 
+
+  // cover points
+  wire [1:0] bcast_texel = m_bcast_desc[`CTC_DESC_TEXEL];
+  wire bcast_enabled = m_bcast_valid && m_bcast_desc[`CTC_DESC_ENABLE];
+
+  reset_in_walk :
+  cover property (@(posedge clk) disable iff (1'b0) !rst_n && $past(rst_n) && !$past(init_done));
+  staging_conflict :
+  cover property (m_dwr_error);
+  version_only_commit :
+  cover property (version_fire && (stage_words == 7'd0));
+  partial_strobes :
+  cover property (dwr_fire && (s_dwr_strb != 4'hf) && (s_dwr_strb != 4'h0));
+  texel_1_byte :
+  cover property (bcast_enabled && (bcast_texel == `CTC_TEXEL_1B));
+  texel_2_bytes :
+  cover property (bcast_enabled && (bcast_texel == `CTC_TEXEL_2B));
+  texel_4_bytes :
+  cover property (bcast_enabled && (bcast_texel == `CTC_TEXEL_4B));
+  texel_8_bytes :
+  cover property (bcast_enabled && (bcast_texel == `CTC_TEXEL_8B));
+
 endmodule
 
 bind ctc_desc_table ctc_desc_table_chk #(

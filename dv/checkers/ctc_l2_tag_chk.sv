@@ -246,6 +246,65 @@ module ctc_l2_tag_chk (
   install_is_install :
   assert property (tag_we |-> d_install_reg);
 
+
+  // cover points
+  wire decide_lookup = d_valid_reg && !d_install_reg && !d_sweep_reg;
+  logic [15:0] other_version;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      other_version[w] = valid_copy[d_set_reg][w] &&
+          (tag_copy[d_set_reg][w*TAG_W+`CTC_VER_W+:TAG_W-`CTC_VER_W] == {d_addr_reg, d_slot_reg}) &&
+          (tag_copy[d_set_reg][w*TAG_W+:`CTC_VER_W] != d_version_reg);
+    end
+  end
+
+  // last install seen for each of 64 tile groups
+  logic sibling_valid[64];
+  logic [`CTC_SLOT_W-1:0] sibling_slot[64];
+  logic [`CTC_TILE_ADDR_W-1:0] sibling_tile[64];
+  logic sibling_line[64];
+  logic [`CTC_VER_W-1:0] sibling_version[64];
+  wire [5:0] tile_group = s_inst_tile[5:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 64; i++) sibling_valid[i] <= 1'b0;
+    end else if (inst_take) begin
+      sibling_valid[tile_group]   <= 1'b1;
+      sibling_slot[tile_group]    <= s_inst_slot;
+      sibling_tile[tile_group]    <= s_inst_tile;
+      sibling_line[tile_group]    <= s_inst_line;
+      sibling_version[tile_group] <= s_inst_version;
+    end
+  end
+
+  wire [`CTC_CTX_W-1:0] request_ctx = s_req_data[`CTC_REQ_CTX];
+  wire [2+2*`CTC_CTX_W-1:0] mode = {cfg_part_mode, cfg_stereo_a, cfg_stereo_b};
+
+  install_after_commit :
+  cover property (inst_take && (s_inst_version != shadow_copy[s_inst_slot]));
+  other_version_resident :
+  cover property (decide_lookup && (other_version != 16'd0));
+  sibling_other_version :
+  cover property (inst_take && sibling_valid[tile_group] && (sibling_slot[tile_group] == s_inst_slot) &&
+                  (sibling_tile[tile_group] == s_inst_tile) && (sibling_line[tile_group] != s_inst_line) &&
+                  (sibling_version[tile_group] != s_inst_version));
+  way_mask_under_load :
+  cover property ((in_flight != 4'd0) && (cfg_way_mask != $past(cfg_way_mask)));
+  mode_under_load :
+  cover property ((in_flight != 4'd0) && (mode != $past(mode)));
+  stereo_pair_changed :
+  cover property ((cfg_part_mode == `CTC_PART_STEREO) && ($past(
+      cfg_part_mode
+  ) == `CTC_PART_STEREO) && ({cfg_stereo_a, cfg_stereo_b} != $past(
+      {cfg_stereo_a, cfg_stereo_b}
+  )));
+  empty_allocation_mask :
+  cover property (req_take && (allocation_mask(request_ctx) == 16'd0));
+  hit_queue_full :
+  cover property (s_req_valid && (32'(fifo_count) + 32'(in_flight) == FIFO_DEPTH));
+
 endmodule
 
 bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (

@@ -216,6 +216,23 @@ module ctc_scrubber_chk #(
   hold_bound :
   assert property (hold_count_reg <= HOLD_BOUND[15:0]);
 
+
+  // cover points
+  write_held :
+  cover property ($rose(check_state == CHECK_HELD));
+  held_write_released :
+  cover property ($past(check_state == CHECK_HELD) && (check_state == CHECK_CLEAR));
+  l1_line_invalidated :
+  cover property (|m_l1_inv_valid);
+  reset_in_pass :
+  cover property (@(posedge clk) disable iff (1'b0) !rst_n && $past(
+      rst_n
+  ) && $past(
+      |m_slice_sweep_valid
+  ));
+  reset_while_held :
+  cover property (@(posedge clk) disable iff (1'b0) !rst_n && $past(rst_n) && $past(commit_held));
+
 endmodule
 
 bind ctc_scrubber ctc_scrubber_chk #(

@@ -116,6 +116,19 @@ module ctc_xbar_chk #(
     end
   endgenerate
 
+
+  // cover points
+  wire traffic = (|s_req_valid) || (|m_req_valid) || (|s_fill_valid) || (|m_fill_valid);
+
+  reset_under_traffic :
+  cover property (@(posedge clk) disable iff (1'b0) !rst_n && $past(rst_n) && $past(traffic));
+  request_input_full :
+  cover property (|(s_req_valid & ~s_req_ready));
+  fill_input_held :
+  cover property (|(s_fill_valid & ~s_fill_ready));
+  context_blocked :
+  cover property (|s_ctx_blocked);
+
 endmodule
 
 bind ctc_xbar ctc_xbar_chk #(
