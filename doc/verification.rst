@@ -549,6 +549,108 @@ rate          fail    pass           Small: the release of the alias run (slot 0
 reset         fail    fail           ``epoch_flips_on_hold`` and ``l1_answer_next_clock`` of the bound checker take ``$past`` from before a reset of one clock
 ============= ======= ============== ====================================================================================
 
+Coverage
+--------
+
+``make coverage`` builds every test of ``make test`` a second time in ``build/coverage`` with Verilator's line and user coverage (``--coverage-line --coverage-user``), runs each with its own seeds and arguments, and merges the counts with ``verilator_coverage``. It then reports lines and branches per unit (the folder under ``rtl/``) and overall, and the count of every cover property of the test plan. The reference model test (model-unit) is left out because it runs no RTL. Each coverage build binds a small module (``dv/coverage``) into its top, and its final block writes the counts of that model when the test ends. A test that builds several models writes one file per model.
+
+The merged data is left in ``build/coverage/merged.dat``, the report in ``build/coverage/report.txt``, and every source file annotated with the count of each of its points in ``build/coverage/annotated``.
+
+Counting
+~~~~~~~~
+
+Verilator 5.052 places these points for ``--coverage-line`` and ``--coverage-user``. The type and the comment are fields of each point in ``coverage.dat``.
+
+============ ============== ====================================================================
+Type         Comment        Placed on
+============ ============== ====================================================================
+``line``     ``block``      The statements of a process, task or function that run whenever it runs
+``branch``   ``if``,        Each arm of an ``if`` that is not part of an ``else if`` chain, the
+             ``else``       missing ``else`` included
+``line``     ``elsif``      Each arm of an ``else if`` chain that is followed by another ``else if``
+``line``     ``if``,        The last ``if`` of a chain and its final ``else``
+             ``else``
+``line``     ``case``       Each ``case`` item, the ``default`` included when it is written
+``branch``   ``cond_then``, Each arm of a ``?:`` on the right of an assignment, continuous
+             ``cond_else``  assignments included
+``user``     label          Each ``cover property``
+============ ============== ====================================================================
+
+Verilator therefore does not separate lines and branches by type, because case items and the arms of ``else if`` chains are typed as lines. The report takes the two figures as follows.
+
+* Lines. Every point names the source lines that it spans, and a source line counts as covered when every point attached to it was hit. This is the rule of ``verilator_coverage --annotate`` ("lines with all attached points covered"), so an arm that was never taken leaves its own lines uncovered and also the line of its condition.
+* Branches. Every point except ``block`` counts as one branch, whatever its type. These are the arms of every ``if``, ``case`` and ``?:``.
+
+Points are merged over instances and builds by file, line, column and comment, so a point counts as hit when any instance in any test hit it. A case without a ``default`` has no point for the values that no item names.
+
+Only files under ``rtl/`` are counted. The testbench wrappers, the checkers, the coverage module and the C++ are not, and neither are the ASAP7 macro models in ``rtl/common/asap7``, which stand in for PDK macros. Verilator places points only in code that a build elaborates. The macro branches of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` are selected by ``CTC_ASAP7``, which only the five ASAP7 smoke builds define, so their figures come from those tests alone, and a macro geometry that no instance uses has no points at all. The same holds for any generate branch that no build selects.
+
+Exclusions
+~~~~~~~~~~
+
+EXCLUSIONS
+
+Cover points
+~~~~~~~~~~~~
+
+The cover properties below stand for the corner cases of the requirements and for the cover points of the test plan that a checker can see. Each is reported by its checker and label.
+
+======================================== ==================================================================
+Cover point (checker.label)              Reached when
+======================================== ==================================================================
+ctc_l2_tag_chk.install_after_commit      A fill is installed after its slot was committed to another version (a version bump races a fill)
+ctc_l2_tag_chk.other_version_resident    A lookup finds its line resident under another version
+ctc_l2_tag_chk.sibling_other_version     A line is installed while the last install of the other line of its tile carried another version
+ctc_mshr_chk.sibling_in_flight           A request for one line of a tile while a read of that tile under another version is in flight
+ctc_decomp_chk.constant_sector           A sector of a constant tile is decoded
+ctc_decomp_chk.coded_sector              A sector of a coded tile is decoded
+ctc_decomp_chk.raw_sector                A sector of a raw tile is passed through
+ctc_decomp_chk.failed_sector             A sector whose tile or metadata read failed is offered
+ctc_decomp_chk.decode_error              A reserved code, a width above 8 or a payload too long for its code is refused
+ctc_scrubber_chk.write_held              A version write is held because its version may still be resident (the counter wraps with lines resident)
+ctc_scrubber_chk.held_write_released     A held version write is released
+ctc_scrubber_chk.l1_line_invalidated     A sweep invalidates an L1 line of an old version
+ctc_l2_tag_chk.way_mask_under_load       WAY_MASK changes while lookups are in the tag pipeline
+ctc_l2_tag_chk.mode_under_load           The partition mode or a stereo pair changes while lookups are in the tag pipeline
+ctc_l2_tag_chk.stereo_pair_changed       The stereo pair changes while stereo mode stays on
+ctc_l2_tag_chk.empty_allocation_mask     A request is taken whose context may allocate in no way
+ctc_mshr_chk.error_several_targets       A tile read ends in SLVERR or DECERR while two or more targets wait on its entry
+ctc_xbar_chk.reset_under_traffic         Reset is asserted in the clock after a request or fill was valid at the crossbar
+ctc_ctrl_chk.reset_with_access_open      Reset is asserted with an AXI4-Lite write or read accepted and not answered
+ctc_desc_table_chk.reset_in_walk         Reset is asserted during the init walk
+ctc_scrubber_chk.reset_in_pass           Reset is asserted during a sweep pass
+ctc_scrubber_chk.reset_while_held        Reset is asserted while a version write is held
+ctc_ctrl_chk.access_after_walk           An AXI4-Lite write or read is accepted in the first clock after the init walk
+ctc_xbar_chk.request_input_full          An L1 request waits at a full crossbar input
+ctc_xbar_chk.fill_input_held             A slice fill waits at the crossbar
+ctc_l2_tag_chk.hit_queue_full            A request waits because the hit queue has no credit
+ctc_mshr_chk.file_full                   All 64 entries of a slice are in use while a miss waits
+ctc_xbar_chk.context_blocked             A slice blocks a context at the crossbar (quota reached or entries kept for floors)
+ctc_mshr_chk.quota_reached               A miss is refused because its context holds QUOTA entries
+ctc_mshr_chk.floor_reached               A miss is refused because the free entries are kept for the floors of other contexts
+ctc_ctrl_chk.write_while_held            An AXI4-Lite write is accepted while a version write is held
+ctc_ctrl_chk.read_while_held             An AXI4-Lite read is answered while a version write is held
+ctc_desc_table_chk.staging_conflict      A descriptor word is written for one slot while another slot is staged
+ctc_desc_table_chk.version_only_commit   A VERSION write commits with nothing staged
+ctc_desc_table_chk.partial_strobes       A descriptor word is written with some byte strobes low
+ctc_desc_table_chk.texel_1_byte          An enabled descriptor of 1-byte texels is committed
+ctc_desc_table_chk.texel_2_bytes         An enabled descriptor of 2-byte texels is committed
+ctc_desc_table_chk.texel_4_bytes         An enabled descriptor of 4-byte texels is committed
+ctc_desc_table_chk.texel_8_bytes         An enabled descriptor of 8-byte texels is committed
+======================================== ==================================================================
+
+The points of ``ctc_mshr_chk`` are not written yet, because that checker is being changed at the same time. They are listed in ``dv/known_failures.txt`` until they are. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties yet. They are reached by construction in the tests named in the plan.
+
+Pass rule
+~~~~~~~~~
+
+``make coverage`` fails when a test fails, when a test leaves no coverage file, or when a line of the merged data cannot be parsed. The target is 90% of lines and 90% of branches for every unit and overall, and every cover point hit. A missed target is reported and fails the run unless ``dv/known_failures.txt`` lists it, with the names ``coverage-<unit>-lines``, ``coverage-<unit>-branches`` (``overall`` for the whole design) and ``coverage-<checker>.<label>``. A listed target that is met fails as well, so the list stays true. A cover point that no build compiles counts as not hit.
+
+Results
+~~~~~~~
+
+RESULTS
+
 Known failures
 --------------
 

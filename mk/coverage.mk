@@ -2,8 +2,28 @@ COVERAGE_BUILD := build/coverage
 COVERAGE_DATA := $(COVERAGE_BUILD)/data
 COVERAGE_RESULTS := $(COVERAGE_BUILD)/results
 
-# the reference model test runs no RTL, so it is the one test left out
-COVERAGE_TESTS = $(filter-out model-unit,$(TEST_TARGETS))
+# The reference model test runs no RTL, so it is the one test left out. The top-level runs
+# are named first, because make starts builds in goal order and theirs is the longest.
+COVERAGE_TESTS = test-top $(filter-out test-top model-unit,$(TEST_TARGETS))
+
+# cover properties of the test plan, as checker.label
+COVER_POINTS := \
+  ctc_ctrl_chk.access_after_walk ctc_ctrl_chk.reset_with_access_open ctc_ctrl_chk.write_while_held \
+  ctc_ctrl_chk.read_while_held \
+  ctc_desc_table_chk.reset_in_walk ctc_desc_table_chk.staging_conflict ctc_desc_table_chk.version_only_commit \
+  ctc_desc_table_chk.partial_strobes ctc_desc_table_chk.texel_1_byte ctc_desc_table_chk.texel_2_bytes \
+  ctc_desc_table_chk.texel_4_bytes ctc_desc_table_chk.texel_8_bytes \
+  ctc_scrubber_chk.write_held ctc_scrubber_chk.held_write_released ctc_scrubber_chk.l1_line_invalidated \
+  ctc_scrubber_chk.reset_in_pass ctc_scrubber_chk.reset_while_held \
+  ctc_xbar_chk.reset_under_traffic ctc_xbar_chk.request_input_full ctc_xbar_chk.fill_input_held \
+  ctc_xbar_chk.context_blocked \
+  ctc_l2_tag_chk.install_after_commit ctc_l2_tag_chk.other_version_resident ctc_l2_tag_chk.sibling_other_version \
+  ctc_l2_tag_chk.way_mask_under_load ctc_l2_tag_chk.mode_under_load ctc_l2_tag_chk.stereo_pair_changed \
+  ctc_l2_tag_chk.empty_allocation_mask ctc_l2_tag_chk.hit_queue_full \
+  ctc_decomp_chk.constant_sector ctc_decomp_chk.coded_sector ctc_decomp_chk.raw_sector \
+  ctc_decomp_chk.failed_sector ctc_decomp_chk.decode_error \
+  ctc_mshr_chk.error_several_targets ctc_mshr_chk.file_full ctc_mshr_chk.quota_reached \
+  ctc_mshr_chk.floor_reached ctc_mshr_chk.sibling_in_flight
 
 # Coverage builds bind a module into each top that writes the counts when the model ends.
 # With branch counters on the ?: of the shift levels in ctc_decomp, Verilator no longer splits

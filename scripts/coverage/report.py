@@ -68,12 +68,13 @@ for (path, _, _, kind, comment, page), entry in points.items():
     if kind == "user":
         name = page.split("/", 1)[-1] + "." + comment
         cover_points[name] = cover_points.get(name, 0) + entry["count"]
-    if not path.startswith("rtl/") or kind not in ("line", "branch"):
+    if not path.startswith("rtl/") or path.startswith("rtl/common/asap7/") or kind not in ("line", "branch"):
         continue
     unit = path.split("/")[1]
     for line in entry["lines"]:
         line_hits[(unit, path, line)] &= entry["count"] > 0
-    if kind == "branch":
+    # case items and the arms of an else-if chain are typed as lines, so arms are taken by comment
+    if kind == "branch" or comment in ("if", "else", "elsif", "case"):
         branches[unit][0] += entry["count"] > 0
         branches[unit][1] += 1
 
