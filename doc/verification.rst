@@ -581,7 +581,7 @@ Verilator therefore does not separate lines and branches by type, because case i
 * Lines. Every point names the source lines that it spans, and a source line counts as covered when every point attached to it was hit. This is the rule of ``verilator_coverage --annotate`` ("lines with all attached points covered"), so an arm that was never taken leaves its own lines uncovered and also the line of its condition.
 * Branches. Every point except ``block`` counts as one branch, whatever its type. These are the arms of every ``if``, ``case`` and ``?:``.
 
-Points are merged over instances and builds by file, line, column and comment, so a point counts as hit when any instance in any test hit it. A case without a ``default`` has no point for the values that no item names.
+Points are merged over instances and builds by file, line, column and comment, so a point counts as hit when any instance in any test hit it. Continuous assignments without a ``?:``, declarations and port lists carry no point, so they count in neither figure, and a case without a ``default`` has no point for the values that no item names.
 
 Only files under ``rtl/`` are counted. The testbench wrappers, the checkers, the coverage module and the C++ are not, and neither are the ASAP7 macro models in ``rtl/common/asap7``, which stand in for PDK macros. Verilator places points only in code that a build elaborates. The macro branches of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` are selected by ``CTC_ASAP7``, which only the five ASAP7 smoke builds define, so their figures come from those tests alone, and a macro geometry that no instance uses has no points at all. The same holds for any generate branch that no build selects.
 

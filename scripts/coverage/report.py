@@ -66,7 +66,8 @@ branches = collections.defaultdict(lambda: [0, 0])
 cover_points = {}
 for (path, _, _, kind, comment, page), entry in points.items():
     if kind == "user":
-        name = page.split("/", 1)[-1] + "." + comment
+        # a parameterized checker carries its parameters after "__" in the page name
+        name = page.split("/", 1)[-1].split("__")[0] + "." + comment
         cover_points[name] = cover_points.get(name, 0) + entry["count"]
     if not path.startswith("rtl/") or path.startswith("rtl/common/asap7/") or kind not in ("line", "branch"):
         continue
