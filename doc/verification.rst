@@ -554,7 +554,7 @@ Coverage
 
 ``make coverage`` builds every test of ``make test`` a second time in ``build/coverage`` with Verilator's line and user coverage (``--coverage-line --coverage-user``), runs each with its own seeds and arguments, and merges the counts with ``verilator_coverage``. It then reports lines and branches per unit (the folder under ``rtl/``) and overall, and the count of every cover property of the test plan. The reference model test (model-unit) is left out because it runs no RTL. Each coverage build binds a small module (``dv/coverage``) into its top, and its final block writes the counts of that model when the test ends. A test that builds several models writes one file per model.
 
-The merged data is left in ``build/coverage/merged.dat``, the report in ``build/coverage/report.txt``, and every source file annotated with the count of each of its points in ``build/coverage/annotated``.
+The merged data is left in ``build/coverage/merged.dat``, the report in ``build/coverage/report.txt``, and every source file annotated with the count of each of its points in ``build/coverage/annotated``. ``make coverage-report`` judges the data of the last run again without running the tests.
 
 Counting
 ~~~~~~~~
@@ -588,7 +588,7 @@ Only files under ``rtl/`` are counted. The testbench wrappers, the checkers, the
 Exclusions
 ~~~~~~~~~~
 
-EXCLUSIONS
+No line or region is excluded. The one point found unreachable is listed under Results, and it is left in the figures until the RTL marks it with ``// verilator coverage_off`` and ``// verilator coverage_on``.
 
 Cover points
 ~~~~~~~~~~~~
@@ -628,7 +628,7 @@ ctc_mshr_chk.file_full                   All 64 entries of a slice are in use wh
 ctc_xbar_chk.context_blocked             A slice blocks a context at the crossbar (quota reached or entries kept for floors)
 ctc_mshr_chk.quota_reached               A miss is refused because its context holds QUOTA entries
 ctc_mshr_chk.floor_reached               A miss is refused because the free entries are kept for the floors of other contexts
-ctc_ctrl_chk.write_while_held            An AXI4-Lite write is accepted while a version write is held
+ctc_ctrl_chk.write_waits_while_held      An AXI4-Lite write is offered while a version write is held
 ctc_ctrl_chk.read_while_held             An AXI4-Lite read is answered while a version write is held
 ctc_desc_table_chk.staging_conflict      A descriptor word is written for one slot while another slot is staged
 ctc_desc_table_chk.version_only_commit   A VERSION write commits with nothing staged
@@ -649,7 +649,35 @@ Pass rule
 Results
 ~~~~~~~
 
-RESULTS
+The figures below are from one run of ``make -j3 coverage`` on a shared 8-core machine with a load average of about 20. All 33 test targets passed (every run of ``test-top`` and ``test-scrub`` included).
+
+========= ============= ======= ============= =======
+Unit      Lines         %       Branches      %
+========= ============= ======= ============= =======
+common    151 / 151     100.0   78 / 78       100.0
+ctrl      220 / 221     99.5    116 / 117     99.1
+desc      152 / 152     100.0   59 / 59       100.0
+l1        772 / 772     100.0   252 / 252     100.0
+l2        1,202 / 1,204 99.8    491 / 492     99.8
+scrub     170 / 171     99.4    96 / 97       99.0
+top       5 / 5         100.0   2 / 2         100.0
+xbar      17 / 17       100.0   2 / 2         100.0
+Overall   2,689 / 2,693 99.9    1,096 / 1,099 99.7
+========= ============= ======= ============= =======
+
+Three branches were never taken.
+
+===================================== ==================================================================
+Point                                 Reason
+===================================== ==================================================================
+``ctc_ctrl_regs.v`` line 285          ``default`` of the context register write. Words 6 and 7 of a context block set ``write_error``, so no context write reaches the case with them.
+``ctc_mem_port.v`` lines 392 to 395   The beat reserve limited by BEAT_CAP minus 8, which needs a floor and a BEAT_CAP of 8 to 10 at the same time. No test runs with both.
+``ctc_scrubber.v`` line 445           The missing ``else`` of the check read, a clock in CHECK_READ without the check operation.
+===================================== ==================================================================
+
+Every cover point that is written was hit, except ``ctc_ctrl_chk.write_waits_while_held``. In this run it was written as a write accepted while a version write is held, which the same checker asserts never happens, so it could not be hit. It now covers a write offered while a version write is held, which held-channel should reach, and it has not been run since. The five points of ``ctc_mshr_chk`` are not written yet. The counts of the other points range from 17 (``reset_in_walk``) to over a million (``request_input_full``), and ``build/coverage/report.txt`` lists them all.
+
+The run took 84 minutes: 51 minutes to build, 28 of them for the top-level build alone, and 33 minutes to run. The 72 runs took 5,606 seconds together, and the four isolation runs were the longest, at 9 to 12.5 minutes each, followed by partition-rewrite at 8 minutes. Make starts every build before the first run, and the top-level build uses two compile jobs (``VERILATOR_BUILD_JOBS``). Scaled by the share of the machine the run had (about 0.4 of a core per job), ``make -j8 coverage`` on an idle 8-core machine should take about 16 to 20 minutes, bounded by the top-level build and then the isolation runs. This is an estimate and was not measured on an idle machine. How much slower a coverage run is than the same run in ``make test`` was not measured either.
 
 Known failures
 --------------

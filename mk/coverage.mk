@@ -8,7 +8,7 @@ COVERAGE_TESTS = test-top $(filter-out test-top model-unit,$(TEST_TARGETS))
 
 # cover properties of the test plan, as checker.label
 COVER_POINTS := \
-  ctc_ctrl_chk.access_after_walk ctc_ctrl_chk.reset_with_access_open ctc_ctrl_chk.write_while_held \
+  ctc_ctrl_chk.access_after_walk ctc_ctrl_chk.reset_with_access_open ctc_ctrl_chk.write_waits_while_held \
   ctc_ctrl_chk.read_while_held \
   ctc_desc_table_chk.reset_in_walk ctc_desc_table_chk.staging_conflict ctc_desc_table_chk.version_only_commit \
   ctc_desc_table_chk.partial_strobes ctc_desc_table_chk.texel_1_byte ctc_desc_table_chk.texel_2_bytes \
@@ -36,7 +36,11 @@ verilate_extra = --coverage-line --coverage-user -Wno-UNOPTFLAT dv/coverage/cove
 run_setup = CTC_COVERAGE_FILE=$(abspath $(COVERAGE_DATA))/$(1)
 endif
 
-.PHONY: coverage
+.PHONY: coverage coverage-report
+
+coverage-report:
+	python3 scripts/coverage/report.py --data $(COVERAGE_DATA) --results $(COVERAGE_RESULTS) \
+	  --known dv/known_failures.txt --out $(COVERAGE_BUILD) --expect $(COVER_POINTS)
 
 coverage:
 	@rm -rf $(COVERAGE_DATA) $(COVERAGE_RESULTS)

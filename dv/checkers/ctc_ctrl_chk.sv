@@ -241,8 +241,8 @@ module ctc_ctrl_chk #(
   ) && $past(
       (aw_open_reg != 4'd0) || (ar_open_reg != 4'd0)
   ));
-  write_while_held :
-  cover property (commit_held && aw_fire);
+  write_waits_while_held :
+  cover property (commit_held && s_axil_awvalid);
   read_while_held :
   cover property (commit_held && r_fire);
 

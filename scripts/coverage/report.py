@@ -36,7 +36,7 @@ subprocess.run(["verilator_coverage", "--write", merged] + files, check=True, st
 subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-all", "--annotate-points",
                 "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
 
-# points merged over instances and builds, keyed by file, line, column and comment
+# points merged over instances, parameters and builds, keyed by file, line, column and comment
 points = {}
 record = re.compile(r"^C '(.*)' (\d+)$")
 with open(merged) as stream:
@@ -52,8 +52,9 @@ with open(merged) as stream:
         if not {"f", "l", "t", "page"} <= fields.keys():
             errors.append(f"{merged}:{number}: point without file, line or type")
             continue
-        key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""),
-               fields["page"])
+        # the page names the module with its parameters, so it is left out of the key of code points
+        page = fields["page"] if fields["t"] == "user" else ""
+        key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""), page)
         entry = points.setdefault(key, {"count": 0, "lines": set()})
         entry["count"] += int(match.group(2))
         for part in fields.get("S", fields["l"]).split(","):
