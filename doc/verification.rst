@@ -718,7 +718,14 @@ Only files under ``rtl/`` are counted. The testbench wrappers, the checkers, the
 Exclusions
 ~~~~~~~~~~
 
-No line or region is excluded. The one point found unreachable is listed under Results, and it is left in the figures until the RTL marks it with ``// verilator coverage_off`` and ``// verilator coverage_on``.
+One region is excluded, marked in the RTL with ``// verilator coverage_off`` and ``// verilator coverage_on``.
+
+=============================== ===================================================================================
+Region                          Reason
+=============================== ===================================================================================
+``ctc_ctrl_regs``, ``default``  Context register words 6 and 7 set ``write_error`` and never reach the write
+of the context register write   ``case``, so its ``default`` item cannot be taken
+=============================== ===================================================================================
 
 Cover points
 ~~~~~~~~~~~~

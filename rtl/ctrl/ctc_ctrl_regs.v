@@ -282,7 +282,9 @@ module ctc_ctrl_regs #(
             CTX_FLOOR:    floor_reg[i*QUOTA_W+:QUOTA_W] <= new_count;
             CTX_TB_RATE:  tb_rate_reg[i*RATE_W+:RATE_W] <= new_word[RATE_W-1:0];
             CTX_TB_DEPTH: tb_depth_reg[i*DEPTH_W+:DEPTH_W] <= new_word[DEPTH_W-1:0];
+            // verilator coverage_off
             default:      ;
+            // verilator coverage_on
           endcase
         end
       end
