@@ -36,7 +36,9 @@ Bank RAMs          8 x 64 x 512                 Sector data, index ``{bank, half
 Miss map           32 x 9                       Line and half of each miss ID
 Sector state       512 x 2                      Done and error per ``{line, half}``
 Reorder queue      64 x 44                      Lane valid, descriptor error, half, line
-Head register      1 quad + pending mask        Copy of the oldest queue entry
+Next register      1 quad                       Copy of the entry behind the head
+Head register      1 quad + pending, done and   Copy of the oldest queue entry and of its
+                   error masks                  lanes' sector state
 Pass register      1 read pass                  Per-RAM enable and row, lane routing
 Data stage         1 read pass                  Lane routing for the bank outputs
 Response slots     2 x (2048 + 8)               Assembled quads, head drives ``m_tex_rsp``
@@ -53,10 +55,13 @@ Fill        ``s_fill`` is taken and its miss ID looks up the miss map. The fill 
 Write       The fill register writes its bank half, sets the sector done (and error) bit at
             the same edge, and drives ``fill_done`` for that clock.
 Push        ``rob_push`` writes the queue entry at the tail.
-Head        The oldest entry is copied into the head register. The next entry is fetched
-            while the head is consumed, so the head changes every clock.
-Issue       Each pending lane looks up its sector state. When every pending lane is done,
-            the lanes of one read pass are chosen and moved into the pass register.
+Next        The entry behind the head is copied into the next register, straight from
+            ``rob_push`` when the queue holds nothing else.
+Head        The next register moves into the head register, and in the same clock the
+            sector state of its lanes is copied into the head. The head changes every
+            clock while it is consumed.
+Issue       When the copied state shows every pending lane done, the lanes of one read
+            pass are chosen and moved into the pass register.
 Read        The pass register drives the bank RAMs. On the last pass ``retire`` is
             registered for the following clock.
 Data        Bank outputs are routed to lanes and written into the open response slot. The
@@ -64,7 +69,9 @@ Data        Bank outputs are routed to lanes and written into the open response 
 Response    The oldest closed slot drives ``m_tex_rsp``.
 =========== ================================================================================
 
-An all-hit quad pushed in clock ``t`` is offered on ``m_tex_rsp`` in clock ``t + 5``, and a fill taken in clock ``t`` answers a waiting head quad in clock ``t + 5``. One quad leaves per clock when every quad needs a single pass and responses are taken.
+An all-hit quad pushed in clock ``t`` is offered on ``m_tex_rsp`` in clock ``t + 5``, and a fill taken in clock ``t`` answers a waiting head quad in clock ``t + 6``. One quad leaves per clock when every quad needs a single pass and responses are taken.
+
+The head copies the done and error bits of its lanes every clock, one clock behind the sector state, so the issue decision does not pass through the 512-to-1 sector multiplexers. The copy for a new head is taken from the next register in the clock before it moves up.
 
 Read passes
 -----------
@@ -82,6 +89,7 @@ Hazards
 * A fill and a read pass that need the same bank half in one clock are resolved in favour of the fill, and the pass waits one clock. Fills are never stalled.
 * The sector state is set at the edge that writes the bank, so a lane found ready is read at least one clock after its data landed and the response carries the filled data.
 * ``line_alloc`` and a fill of the same line in one clock leave both sectors not done, because the reallocation is newer than the fill.
+* The head's copy of the sector state is one clock late. A sector that a queued lane names only goes from not done to done, and its done and error bits are copied together, so the late copy only delays the read. ``line_alloc`` comes no later than the push of a quad on the new line, so even a quad pushed into an empty queue is copied from the cleared state.
 * ``retire`` is sent only after the last pass has read the banks. The tag unit can then reallocate the line and a new fill can overwrite the row without changing the response, whose data is already in the bank outputs or in a response slot.
 
 Rules on the tag side

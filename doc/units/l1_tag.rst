@@ -10,6 +10,8 @@ Pipeline
 
 An all-hit quad accepted in clock ``a`` is pushed into the reorder queue in clock ``a + 9``. The front stages (D, P, B) move together and stop only when the buffer E is full. E has a registered room flag, so no stall travels from the tag stage to the port in one clock.
 
+The split stage R sees a registered ready as well. A pass that R hands over while C is held goes into a one-entry spare in front of C, and R stops from the next clock until the spare has moved into C. C takes the spare before any new pass, so passes keep their order and a held M costs no clock once it moves again. The completion of M therefore reaches only the load enables of C and of the spare.
+
 ======= ====================== ===================================================================
 Stage   Register               Work
 ======= ====================== ===================================================================
@@ -21,7 +23,8 @@ P       ``p_*``                Per lane ``ty * pitch`` (13 x 16 bits), tile colu
 B       ``b_*``                Per lane tile address and metadata address (two three-input adds).
 E       ``out_*``, ``spare_*`` Set hash and the six lane-pair line compares, two entries.
 R       ``r_*``                One bank pass per clock from the remaining lanes.
-C       ``c_*``                Four-way tag compare in each bank, with forwarding from M.
+C       ``c_*``, ``spare_*``   Four-way tag compare in each bank, with forwarding from M.
+                               One spare pass.
 M       ``m_*``                Hit, victim, miss, line state and reference count update, push.
 ======= ====================== ===================================================================
 
@@ -104,7 +107,7 @@ Push            ``m + 1`` or later ``rob_push_valid`` of the quad's last pass
 Outdated quads
 --------------
 
-The descriptor cache reports each broadcast in the clock it is written. Every quad in D to M whose slot matches is then marked outdated, including a pass stalled in M. The quad reading the cache in that clock takes the new descriptor and is not marked. An outdated pass never hits. Each of its lookups allocates a line with its valid bit clear, which no other lookup can find, and its requests carry ``CTC_REQ_OUTDATED``. Lanes of one outdated quad that share a line share that private line. Passes of a quad that completed before the broadcast keep their lines.
+The descriptor cache reports each broadcast in the clock it is written. Every quad in D to M whose slot matches is then marked outdated, including a pass in the spare entry and a pass stalled in M. The quad reading the cache in that clock takes the new descriptor and is not marked. An outdated pass never hits. Each of its lookups allocates a line with its valid bit clear, which no other lookup can find, and its requests carry ``CTC_REQ_OUTDATED``. Lanes of one outdated quad that share a line share that private line. Passes of a quad that completed before the broadcast keep their lines.
 
 Sweep reads and invalidates
 ---------------------------
@@ -148,6 +151,11 @@ Broadcast and refill of one slot         The broadcast content is installed.
 Broadcast while a quad reads the cache   The quad takes the broadcast descriptor.
 Fill error on a line a pass has found    A pass that sent no miss on it looks up again and
                                          allocates; one that did keeps it and takes the error.
+Commit just after a fill error           A pass that commits in the clock of ``fill_done_error``
+                                         or the next one still finds the line and may request its
+                                         other half. That miss belongs to the abandoned line, so
+                                         a later lookup requests the same half again while the
+                                         first request is pending.
 Invalidate of a line a pass has found    As for a fill error. A pass that completes in the clock
                                          the bit is cleared keeps the hit and counts its lanes.
 Invalidate and allocation of one line in The allocation is newer and sets the valid bit.

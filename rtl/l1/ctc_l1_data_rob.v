@@ -65,6 +65,10 @@ module ctc_l1_data_rob (
   reg [COUNT_W-1:0] count_next;
   reg push_ready_reg;
 
+  // next quad, read from the queue one clock ahead of the head
+  reg next_valid_reg;
+  reg [ENTRY_W-1:0] next_entry_reg;
+
   // head quad
   reg head_valid_reg;
   reg [LANES-1:0] head_lane_valid_reg;
@@ -72,6 +76,8 @@ module ctc_l1_data_rob (
   reg [LANES-1:0] head_half_reg;
   reg [LANES*LINE_W-1:0] head_line_reg;
   reg [LANES-1:0] head_pending_reg;
+  reg [LANES-1:0] head_done_reg;
+  reg [LANES-1:0] head_error_reg;
 
   // read pass
   reg pass_valid_reg;
@@ -95,12 +101,19 @@ module ctc_l1_data_rob (
     rob_push_lane_line, rob_push_lane_half, rob_push_lane_error, rob_push_lane_valid
   };
 
-  wire [PTR_W-1:0] fetch_ptr = head_ptr_reg + {{(PTR_W - 1) {1'b0}}, head_valid_reg};
-  wire [ENTRY_W-1:0] fetch_entry = entry_reg[fetch_ptr];
-  wire fetch_available = count_reg > {{(COUNT_W - 1) {1'b0}}, head_valid_reg};
+  wire [1:0] held = {1'b0, head_valid_reg} + {1'b0, next_valid_reg};
+  wire [PTR_W-1:0] fetch_ptr = head_ptr_reg + {{(PTR_W - 2) {1'b0}}, held};
+  wire queued_available = count_reg > {{(COUNT_W - 2) {1'b0}}, held};
+  wire fetch_available = queued_available || push;
+  wire [ENTRY_W-1:0] fetch_entry = queued_available ? entry_reg[fetch_ptr] : push_entry;
+
+  wire [LANES-1:0] next_half = next_entry_reg[HALF_LSB+:LANES];
+  wire [LANES*LINE_W-1:0] next_line = next_entry_reg[LINE_LSB+:LANES*LINE_W];
 
   reg [LANES-1:0] lane_done;
   reg [LANES-1:0] lane_sector_error;
+  reg [LANES-1:0] next_done;
+  reg [LANES-1:0] next_sector_error;
   reg [LANES*RAM_W-1:0] lane_ram;
   reg [LANES*ROW_W-1:0] lane_row;
   reg [LANES-1:0] lane_go;
@@ -112,13 +125,15 @@ module ctc_l1_data_rob (
   integer other;
   integer ram;
 
-  // lane lookup
+  // sector state of the head and of the next quad
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_done[lane] = sector_done[{head_line_reg[lane*LINE_W+:LINE_W], head_half_reg[lane]}];
       lane_sector_error[lane] = sector_error[{
         head_line_reg[lane*LINE_W+:LINE_W], head_half_reg[lane]
       }];
+      next_done[lane] = sector_done[{next_line[lane*LINE_W+:LINE_W], next_half[lane]}];
+      next_sector_error[lane] = sector_error[{next_line[lane*LINE_W+:LINE_W], next_half[lane]}];
       lane_ram[lane*RAM_W+:RAM_W] = {
         head_line_reg[lane*LINE_W+ROW_W+:LINE_W-ROW_W], head_half_reg[lane]
       };
@@ -159,12 +174,13 @@ module ctc_l1_data_rob (
   // issue
   wire [LANES-1:0] head_ref = head_lane_valid_reg & ~head_lane_error_reg;
   wire [LANES-1:0] head_remaining = head_pending_reg & ~lane_go;
-  wire head_ready = &(lane_done | ~head_pending_reg);
+  wire head_ready = &(head_done_reg | ~head_pending_reg);
   wire write_conflict = write_valid && pass_ram_enable_reg[write_ram];
   wire pass_fire = pass_valid_reg && !write_conflict && read_room;
   wire issue = head_valid_reg && head_ready && (!pass_valid_reg || pass_fire);
   wire consume = issue && (head_remaining == {LANES{1'b0}});
-  wire load = (!head_valid_reg || consume) && fetch_available;
+  wire load = (!head_valid_reg || consume) && next_valid_reg;
+  wire fetch = (!next_valid_reg || load) && fetch_available;
 
   always @(*) begin
     count_next = count_reg;
@@ -183,18 +199,18 @@ module ctc_l1_data_rob (
       count_reg      <= {COUNT_W{1'b0}};
       push_ready_reg <= 1'b0;
       head_valid_reg <= 1'b0;
+      next_valid_reg <= 1'b0;
     end else begin
       if (push) begin
         push_ptr_reg <= push_ptr_reg + 1'b1;
       end
-      if (load) begin
-        head_ptr_reg <= fetch_ptr;
-      end else if (consume) begin
+      if (consume) begin
         head_ptr_reg <= head_ptr_reg + 1'b1;
       end
       count_reg      <= count_next;
       push_ready_reg <= enable && (count_next != FULL_COUNT);
       head_valid_reg <= load || (head_valid_reg && !consume);
+      next_valid_reg <= fetch || (next_valid_reg && !load);
     end
   end
 
@@ -204,12 +220,18 @@ module ctc_l1_data_rob (
     end
   end
 
+  always @(posedge clk) begin
+    if (fetch) begin
+      next_entry_reg <= fetch_entry;
+    end
+  end
+
   // head quad
   always @(posedge clk) begin
     if (!rst_n) begin
       head_pending_reg <= {LANES{1'b0}};
     end else if (load) begin
-      head_pending_reg <= fetch_entry[VALID_LSB+:LANES] & ~fetch_entry[ERROR_LSB+:LANES];
+      head_pending_reg <= next_entry_reg[VALID_LSB+:LANES] & ~next_entry_reg[ERROR_LSB+:LANES];
     end else if (issue) begin
       head_pending_reg <= head_remaining;
     end
@@ -217,10 +239,26 @@ module ctc_l1_data_rob (
 
   always @(posedge clk) begin
     if (load) begin
-      head_lane_valid_reg <= fetch_entry[VALID_LSB+:LANES];
-      head_lane_error_reg <= fetch_entry[ERROR_LSB+:LANES];
-      head_half_reg       <= fetch_entry[HALF_LSB+:LANES];
-      head_line_reg       <= fetch_entry[LINE_LSB+:LANES*LINE_W];
+      head_lane_valid_reg <= next_entry_reg[VALID_LSB+:LANES];
+      head_lane_error_reg <= next_entry_reg[ERROR_LSB+:LANES];
+      head_half_reg       <= next_half;
+      head_line_reg       <= next_line;
+    end
+  end
+
+  // The sector state of the head is kept one clock behind the fill unit to take the sector
+  // multiplexers off the issue path. A referenced sector only goes from pending to done, so a
+  // late copy only delays the read, and its done and error bits are always taken together.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_done_reg  <= {LANES{1'b0}};
+      head_error_reg <= {LANES{1'b0}};
+    end else if (load) begin
+      head_done_reg  <= next_done;
+      head_error_reg <= next_sector_error;
+    end else begin
+      head_done_reg  <= lane_done;
+      head_error_reg <= lane_sector_error;
     end
   end
 
@@ -244,7 +282,7 @@ module ctc_l1_data_rob (
       pass_go_reg         <= lane_go;
       pass_lane_ram_reg   <= lane_ram;
       pass_lane_valid_reg <= head_lane_valid_reg;
-      pass_lane_error_reg <= head_lane_error_reg | (head_ref & lane_sector_error);
+      pass_lane_error_reg <= head_lane_error_reg | (head_ref & head_error_reg);
       pass_ref_reg        <= head_ref;
       pass_line_reg       <= head_line_reg;
       pass_ram_row_reg    <= ram_row;

@@ -110,6 +110,13 @@ module ctc_l1_tag_commit #(
   localparam QUEUE_COUNT_W = 3;
   localparam PUSH_W = LANES * (LINE_W + 3);
   localparam QUAD_W = SLOT_W + VER_W + CTX_W + 1 + TEXEL_W + LANES * (3 + SET_W + 2) + 2;
+  localparam LOOK_W = 1 + SET_W + 2 + LANES + TILE_W + 1 + ADDR_W + 1;
+  localparam PASS_W = 1 + LANES + BANKS * LOOK_W + QUAD_W;
+
+  // spare entry in front of the compare stage
+  reg spare_valid_reg;
+  reg spare_outdated_reg;
+  reg [PASS_W-1:0] spare_pass_reg;
 
   // compare stage
   reg c_valid_reg;
@@ -158,6 +165,20 @@ module ctc_l1_tag_commit #(
     p_ctx,
     p_version,
     p_slot
+  };
+
+  wire [PASS_W-1:0] p_pass = {
+    p_last,
+    p_pass_lanes,
+    p_look_valid,
+    p_look_set,
+    p_look_need_half,
+    p_look_lanes,
+    p_look_tile,
+    p_look_line,
+    p_look_meta_addr,
+    p_look_meta_nibble,
+    p_quad
   };
 
   wire [SLOT_W-1:0] c_slot = c_quad_reg[0+:SLOT_W];
@@ -337,19 +358,48 @@ module ctc_l1_tag_commit #(
 
   wire m_free = !m_valid_reg || complete;
   wire m_load = c_valid_reg && m_free;
-  wire c_load = p_valid && p_ready;
+  wire c_free = !c_valid_reg || m_free;
+  wire p_take = p_valid && p_ready;
+  wire c_load = c_free && (spare_valid_reg || p_take);
+  wire [SLOT_W-1:0] spare_slot = spare_pass_reg[0+:SLOT_W];
+  wire spare_update_hit = update_valid && (spare_slot == update_slot);
   wire c_update_hit = update_valid && (c_slot == update_slot);
   wire m_update_hit = update_valid && (m_slot == update_slot);
+  wire [PASS_W-1:0] c_pass = spare_valid_reg ? spare_pass_reg : p_pass;
 
-  assign p_ready = !c_valid_reg || m_free;
+  // The split stage sees a registered ready. A pass it hands over while the compare stage is
+  // held waits in the spare entry, so the split never waits on the tag compare of this clock.
+  assign p_ready = !spare_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spare_valid_reg    <= 1'b0;
+      spare_outdated_reg <= 1'b0;
+    end else if (c_free) begin
+      spare_valid_reg    <= 1'b0;
+      spare_outdated_reg <= 1'b0;
+    end else if (p_take) begin
+      spare_valid_reg    <= 1'b1;
+      spare_outdated_reg <= p_outdated;
+    end else begin
+      spare_outdated_reg <= spare_outdated_reg || spare_update_hit;
+    end
+  end
+
+  // the spare copies every pass taken, so its data enable stays off the completion path
+  always @(posedge clk) begin
+    if (p_take) begin
+      spare_pass_reg <= p_pass;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       c_valid_reg    <= 1'b0;
       c_outdated_reg <= 1'b0;
-    end else if (p_ready) begin
-      c_valid_reg    <= p_valid;
-      c_outdated_reg <= p_outdated;
+    end else if (c_free) begin
+      c_valid_reg    <= spare_valid_reg || p_take;
+      c_outdated_reg <= spare_valid_reg ? (spare_outdated_reg || spare_update_hit) : p_outdated;
     end else begin
       c_outdated_reg <= c_outdated_reg || c_update_hit;
     end
@@ -357,17 +407,19 @@ module ctc_l1_tag_commit #(
 
   always @(posedge clk) begin
     if (c_load) begin
-      c_last_reg             <= p_last;
-      c_pass_lanes_reg       <= p_pass_lanes;
-      c_look_valid_reg       <= p_look_valid;
-      c_look_set_reg         <= p_look_set;
-      c_look_need_half_reg   <= p_look_need_half;
-      c_look_lanes_reg       <= p_look_lanes;
-      c_look_tile_reg        <= p_look_tile;
-      c_look_line_reg        <= p_look_line;
-      c_look_meta_addr_reg   <= p_look_meta_addr;
-      c_look_meta_nibble_reg <= p_look_meta_nibble;
-      c_quad_reg             <= p_quad;
+      {
+        c_last_reg,
+        c_pass_lanes_reg,
+        c_look_valid_reg,
+        c_look_set_reg,
+        c_look_need_half_reg,
+        c_look_lanes_reg,
+        c_look_tile_reg,
+        c_look_line_reg,
+        c_look_meta_addr_reg,
+        c_look_meta_nibble_reg,
+        c_quad_reg
+      } <= c_pass;
     end
   end
 
