@@ -113,6 +113,8 @@ Assertion                             Rule
 ===================================== ===========================================================
 push, fill, rsp valid held / stable   Valid stays high and the payload stable until taken
 rob_count_bound, no_push_when_full    The queue holds 0 to 64 quads and refuses a push when full
+rob_copies_queued, rob_next_moves_up  Head and next hold queued entries, and next moves into an
+                                      empty head in the following clock
 no_read_under_fill                    A bank half is never read in a clock its fill is written
 line_free, line_not_pending           Reallocation rules of the tag side
 miss_id_free, fill_id_allocated       A fill answers an allocated miss ID, IDs are not reused early

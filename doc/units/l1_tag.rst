@@ -183,6 +183,10 @@ push_error_lanes_valid                       Error lanes are valid lanes
 stat_sectors_bound                           At most four sectors are reported per quad
 miss_queue_has_room, miss_pipe_taken_at_once The request queue never refuses a miss
 push_has_room                                The push buffer never refuses a quad
+pass_held, pass_stable                       A pass the commit unit refuses stays offered
+                                             and unchanged
+spare_behind_compare                         The spare entry holds a pass only while the
+                                             compare stage is full
 complete_rule                                A pass completes exactly when no bank is blocked,
                                              at most one half is missing and it is sent now,
                                              and the push buffer has room for a last pass

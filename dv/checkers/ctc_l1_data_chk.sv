@@ -39,6 +39,8 @@ module ctc_l1_data_chk (
     input wire [`CTC_LANES*`CTC_SECTOR_W-1:0] m_tex_rsp_data,
 
     input wire [          $clog2(`CTC_ROB_DEPTH):0] rob_count,
+    input wire                                      rob_next_valid,
+    input wire                                      rob_head_valid,
     input wire [               2*`CTC_L1_BANKS-1:0] read_enable,
     input wire                                      write_valid,
     input wire [`CTC_L1_LINE_IDX_W-`CTC_L1_ROW_W:0] write_ram
@@ -86,6 +88,12 @@ module ctc_l1_data_chk (
   assert property (rob_count == `CTC_ROB_DEPTH |-> !rob_push_ready);
   rob_count_step :
   assert property (rob_push_valid && rob_push_ready |=> rob_count != 7'd0);
+
+  // head and next registers are copies of queued entries
+  rob_copies_queued :
+  assert property (rob_count >= {6'd0, rob_head_valid} + {6'd0, rob_next_valid});
+  rob_next_moves_up :
+  assert property (rob_next_valid && !rob_head_valid |=> rob_head_valid);
 
   // a fill owns its bank half
   no_read_under_fill :
@@ -315,6 +323,8 @@ bind ctc_l1_data ctc_l1_data_chk u_ctc_l1_data_chk (
     .m_tex_rsp_lane_error(m_tex_rsp_lane_error),
     .m_tex_rsp_data      (m_tex_rsp_data),
     .rob_count           (u_rob.count_reg),
+    .rob_next_valid      (u_rob.next_valid_reg),
+    .rob_head_valid      (u_rob.head_valid_reg),
     .read_enable         (read_enable),
     .write_valid         (write_valid),
     .write_ram           (write_ram)

@@ -87,7 +87,9 @@ module ctc_l1_tag_chk (
 
 endmodule
 
-module ctc_l1_tag_commit_chk (
+module ctc_l1_tag_commit_chk #(
+    parameter PASS_W = 8
+) (
     input clk,
     input rst_n,
 
@@ -104,13 +106,27 @@ module ctc_l1_tag_commit_chk (
     input                       m_last,
     input                       complete,
     input [`CTC_L1_BANKS*2-1:0] bank_miss_half,
-    input [  `CTC_L1_BANKS-1:0] bank_blocked
+    input [  `CTC_L1_BANKS-1:0] bank_blocked,
+
+    input              p_valid,
+    input              p_ready,
+    input [PASS_W-1:0] pass,
+    input              spare_valid,
+    input              c_valid
 );
 
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  // split handshake and spare entry
+  pass_held :
+  assert property (p_valid && !p_ready |=> p_valid);
+  pass_stable :
+  assert property (p_valid && !p_ready |=> $stable(pass));
+  spare_behind_compare :
+  assert property (spare_valid |-> c_valid);
 
   // the request queue and the push buffer never refuse
   miss_queue_has_room :
@@ -307,7 +323,9 @@ bind ctc_l1_tag ctc_l1_tag_chk u_ctc_l1_tag_chk (
     .sweep_rsp_valid     (sweep_rsp_valid)
 );
 
-bind ctc_l1_tag_commit ctc_l1_tag_commit_chk u_ctc_l1_tag_commit_chk (
+bind ctc_l1_tag_commit ctc_l1_tag_commit_chk #(
+    .PASS_W(PASS_W)
+) u_ctc_l1_tag_commit_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .miss_issue      (miss_issue),
@@ -322,7 +340,12 @@ bind ctc_l1_tag_commit ctc_l1_tag_commit_chk u_ctc_l1_tag_commit_chk (
     .m_last          (m_last_reg),
     .complete        (complete),
     .bank_miss_half  (bank_miss_half),
-    .bank_blocked    (bank_blocked)
+    .bank_blocked    (bank_blocked),
+    .p_valid         (p_valid),
+    .p_ready         (p_ready),
+    .pass            (p_pass),
+    .spare_valid     (spare_valid_reg),
+    .c_valid         (c_valid_reg)
 );
 
 bind ctc_l1_tag_bank ctc_l1_tag_bank_chk #(
