@@ -8,7 +8,7 @@ The port has the MSHR-side ports of the architecture manual and the ports below.
 =================== === ============ =====================================================
 Port                Dir Width        Meaning
 =================== === ============ =====================================================
-enable              in  1            Block initialized, gates issue and ``m_axi_rready``
+enable              in  1            Block initialized, gates ``m_axi_rready`` and, a clock later, issue
 cfg_beat_cap        in  10           ``BEAT_CAP``
 cfg_weight          in  NUM_CTX x 4  ``WEIGHT[c]``
 cfg_tb_rate         in  NUM_CTX x 9  ``TB_RATE[c]``
@@ -23,7 +23,11 @@ fill_stat_ctx       out 3            Context of that beat
 Read issue
 ----------
 
-``s_rd_ready[c]`` is high while the queue of context c has room. A read is stored as its ID, address bits 39:5 and three length bits, so the MSHR file must present 32-byte aligned reads of at most 8 beats that stay inside 4 KiB. The bound checker asserts all three.
+A read presented on ``s_rd`` is first registered in a request stage, together with a one-hot flag of its context, and is written into its context queue in the next clock. The stage keeps the MSHR read pick and its ``enable`` gating off the queue storage, whose write enables would otherwise end a path through both units in one clock. The stage is the head of an empty queue, so a read that finds its queue empty can be granted in the clock after it was presented, exactly as without the stage, and a read issued from the stage is not written into the queue. A read is stored as its ID, address bits 39:5 and three length bits, so the MSHR file must present 32-byte aligned reads of at most 8 beats that stay inside 4 KiB. The bound checker asserts all three.
+
+``s_rd_ready[c]`` is a register. Each context keeps an occupancy that counts the reads in its queue and the read in the stage, rises when a read is taken from ``s_rd`` and falls when one is issued. ``s_rd_ready[c]`` is high while the next occupancy is below ``QUEUE_DEPTH``, so a context can present a read every clock until its queue holds 8 reads, and the stage never meets a full queue.
+
+Issue is gated by ``enable`` registered once, so that the enable input does not reach the queue write through a read issued from the stage. Issue can start one clock after ``enable`` rises, before which no read is presented.
 
 The arbiter (``ctc_dwrr_arb``, described with the crossbar) sees a context as eligible when its queue is not empty and its bucket holds at least the beats of its head read. A context without credit is skipped and keeps its deficit and its place in the round. The cap does not make a context ineligible. When the granted read does not fit, the grant waits, so a stream of short reads cannot keep a tile read out. In that clock a second arbiter (``ctc_rr_arb``) may issue the head of a floored context that fits in its part of the reserve instead. Such a reserve pick does not move the round, but its beats are charged to the context's deficit.
 
@@ -32,8 +36,8 @@ The arbiter (``ctc_dwrr_arb``, described with the crossbar) sees a context as el
    ===== ======================= ==================================================
    Clock Stage                   Action
    ===== ======================= ==================================================
-   0     request                 ``s_rd`` pushed into the context queue
-   1     grant                   DWRR or reserve pick, bucket and cap checks, queue pop and charge
+   0     request                 ``s_rd`` registered in the request stage
+   1     grant                   DWRR or reserve pick, bucket and cap checks, queue or stage pop and charge. A stage not popped is written into its queue
    2     read address register   ``m_axi_arvalid`` with ARID, ARADDR and ARLEN
    ===== ======================= ==================================================
 
@@ -124,7 +128,7 @@ A part that its own context keeps full costs nothing. The part of an idle floore
 Queue depth
 -----------
 
-Each context queue holds 8 reads. Holding every read of 64 MSHR entries would take 128 reads per context, but only the head of a queue takes part in arbitration. Under load the port issues about one read every eight clocks, and the MSHR file can refill a queue one read per clock, so 8 reads keep a backlogged context's head present. A read that finds its queue full waits in its MSHR entry, and only its own context sees ``s_rd_ready`` low.
+Each context holds up to 8 reads in its queue and the request stage together. Holding every read of 64 MSHR entries would take 128 reads per context, but only the head of a queue takes part in arbitration. Under load the port issues about one read every eight clocks, and the MSHR file can refill a queue one read per clock, so 8 reads keep a backlogged context's head present. A read that finds its queue full waits in its MSHR entry, and only its own context sees ``s_rd_ready`` low.
 
 State
 -----
@@ -132,10 +136,13 @@ State
 ============================= ========= ==============================================
 Register group                Instances Contents
 ============================= ========= ==============================================
+request stage                 1         one read of 44 bits, one-hot context flag
+context occupancy             per ctx   4 bits, ``s_rd_ready`` flag
 context queue (``ctc_fifo``)  per ctx   8 reads of 44 bits (ID, address 39:5, length)
 token bucket                  per ctx   24-bit level, primed flag
 DWRR pointer and deficits     1         context index, 10-bit signed deficit per context
 reserve pick pointer          1         context index
+issue enable                  1         ``enable`` one clock late
 outstanding-beat count        1         10 bits
 context beat count            per ctx   10 bits
 held sum                      1         13 bits, with the last grant's length
@@ -154,6 +161,7 @@ Checks and results
 The bound checker (``ctc_mem_port_chk``) asserts:
 
 * the MSHR contract on ``s_rd`` (presented only when ready for its context, aligned, at most 8 beats, inside 4 KiB),
+* a read taken on ``s_rd`` in the stage in the next clock with its payload and only its context's flag, the stage written into a queue with room unless it is issued, a read issued from the stage never written, a pop only from a queue or a stage holding a read, each occupancy equal to the queue count plus the stage flag and at most ``QUEUE_DEPTH``, ``s_rd_ready[c]`` high exactly while the occupancy is below ``QUEUE_DEPTH``, and issue only when ``enable`` was high in the previous clock,
 * ARVALID held with a stable payload until ARREADY, the fixed AR fields, and no burst across 4 KiB,
 * at most two reads outstanding per ID, the second only as an 8-beat read behind a 1-beat read,
 * a beat only for an ID with a read outstanding, and RLAST exactly on the last beat of the oldest read of its ID,

@@ -128,7 +128,7 @@ A target is the L1 number and miss ID of a request, held in a pool of 256 nodes 
 Memory reads
 ------------
 
-An entry joins its context's read queue, a list linked through the entries, in the Resolve stage. A read is presented on ``m_rd`` only for a context whose ``m_rd_ready`` bit is high, chosen round-robin, so every read presented is taken.
+An entry joins its context's read queue, a list linked through the entries, in the Resolve stage. A read is presented on ``m_rd`` only for a context whose ``m_rd_ready`` bit is high, chosen round-robin, so every read presented is taken. The pick uses ``enable`` registered once in ``ctc_mshr_reads``, which keeps the wiring of the enable input off the pick. Reads can therefore start one clock after ``enable`` rises, which costs nothing because no entry is allocated before then.
 
 ============================================= ===================================================
 Entry                                         Reads under its ID

@@ -1,8 +1,11 @@
 `include "ctc_defs.vh"
 
 module ctc_mem_port_chk #(
-    parameter NUM_CTX = 8,
-    parameter COST_W  = 4
+    parameter NUM_CTX     = 8,
+    parameter COST_W      = 4,
+    parameter QUEUE_DEPTH = 8,
+    parameter COUNT_W     = 4,
+    parameter ENTRY_W     = 36
 ) (
     input                       clk,
     input                       rst_n,
@@ -43,7 +46,14 @@ module ctc_mem_port_chk #(
     input [        NUM_CTX-1:0] floored,
     input                       reserve_on,
     input [`CTC_BEAT_CAP_W-1:0] reserve,
-    input [`CTC_BEAT_CAP_W-1:0] part          [NUM_CTX]
+    input [`CTC_BEAT_CAP_W-1:0] part          [NUM_CTX],
+    input [        ENTRY_W-1:0] rd_entry,
+    input [        NUM_CTX-1:0] stage_take,
+    input [        ENTRY_W-1:0] stage_entry,
+    input [        NUM_CTX-1:0] queue_ready,
+    input [        NUM_CTX-1:0] queue_pop,
+    input [NUM_CTX*COUNT_W-1:0] queue_count,
+    input [NUM_CTX*COUNT_W-1:0] occupancy
 );
 
   localparam int NUM_ID = 1 << `CTC_AXI_ID_W;
@@ -77,6 +87,52 @@ module ctc_mem_port_chk #(
   assert property (s_rd_valid |-> int'(s_rd_len) < TILE_BEATS);
   s_rd_page :
   assert property (s_rd_valid |-> int'(s_rd_page_addr[11:5]) + int'(s_rd_len) < 128);
+
+  // request stage, holding one read on its way into its context queue
+  stage_single :
+  assert property ($onehot0(stage_take));
+  stage_from_request :
+  assert property ($past(rst_n) |-> (stage_take != '0) == $past(s_rd_valid));
+  stage_context :
+  assert property (s_rd_valid |=> stage_take[$past(s_rd_ctx)]);
+  stage_payload :
+  assert property (s_rd_valid |=> stage_entry == $past(rd_entry));
+
+  logic [NUM_CTX-1:0] queue_empty;
+  logic [NUM_CTX-1:0] direct;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      queue_empty[c] = queue_count[c*COUNT_W+:COUNT_W] == '0;
+    end
+    direct = stage_take & queue_empty & queue_pop;
+  end
+
+  stage_into_queue :
+  assert property ((stage_take & ~direct) == (stage_take & ~direct & queue_ready));
+  stage_issued_unwritten :
+  assert property (direct != '0 |=> (queue_empty & $past(direct)) == $past(direct));
+  pop_from_head :
+  assert property ((queue_pop & queue_empty) == (queue_pop & queue_empty & stage_take));
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_occupancy
+    wire [COUNT_W-1:0] count = queue_count[c*COUNT_W+:COUNT_W];
+    wire [COUNT_W-1:0] held = occupancy[c*COUNT_W+:COUNT_W];
+
+    occupancy_counts_stage :
+    assert property (int'(held) == int'(count) + int'(stage_take[c]));
+    occupancy_bound :
+    assert property (int'(held) <= QUEUE_DEPTH);
+    ready_from_occupancy :
+    assert property ($past(rst_n) |-> s_rd_ready[c] == (int'(held) != QUEUE_DEPTH));
+  end
+
+  // one read per clock is taken while the queue has room
+  rd_back_to_back :
+  assert property (s_rd_valid && (int'(occupancy[s_rd_ctx*COUNT_W+:COUNT_W]) < QUEUE_DEPTH - 1) |=>
+                   s_rd_ready[$past(
+      s_rd_ctx
+  )]);
 
   // read address channel
   ar_held :
@@ -222,6 +278,8 @@ module ctc_mem_port_chk #(
   end
 
   // one read per clock, and only a context with a floor passes a held grant
+  issue_after_enable :
+  assert property (issue |-> $past(enable));
   issue_single :
   assert property (issue |-> $onehot(issue_grant));
   issue_paths :
@@ -256,8 +314,11 @@ module ctc_mem_port_chk #(
 endmodule
 
 bind ctc_mem_port ctc_mem_port_chk #(
-    .NUM_CTX(NUM_CTX),
-    .COST_W (COST_W)
+    .NUM_CTX    (NUM_CTX),
+    .COST_W     (COST_W),
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .COUNT_W    (COUNT_W),
+    .ENTRY_W    (ENTRY_W)
 ) u_ctc_mem_port_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -298,5 +359,12 @@ bind ctc_mem_port ctc_mem_port_chk #(
     .floored       (floored_reg),
     .reserve_on    (reserve_reg != '0),
     .reserve       (reserve_reg),
-    .part          (part_reg)
+    .part          (part_reg),
+    .rd_entry      ({s_rd_id, rd_beat_addr, rd_burst}),
+    .stage_take    (stage_take_reg),
+    .stage_entry   (stage_entry_reg),
+    .queue_ready   (queue_ready),
+    .queue_pop     (queue_pop),
+    .queue_count   (queue_count),
+    .occupancy     (occupancy)
 );

@@ -11,6 +11,7 @@ module ctc_mshr_chk #(
     input logic                                    clk,
     input logic                                    rst_n,
     // ports
+    input logic                                    enable,
     input logic                                    m_fill_valid,
     input logic                                    m_fill_ready,
     input logic [                 `CTC_FILL_W-1:0] m_fill_data,
@@ -177,6 +178,8 @@ module ctc_mshr_chk #(
   // reads
   read_only_when_ready :
   assert property (m_rd_valid |-> m_rd_ready[m_rd_ctx]);
+  read_after_enable :
+  assert property (m_rd_valid |-> $past(enable));
   id_not_reissued :
   assert property (m_rd_valid |-> valid[m_rd_id] && read_queued[m_rd_id] && !read_busy[m_rd_id]);
   beat_for_open_read :
@@ -226,6 +229,7 @@ bind ctc_mshr ctc_mshr_chk #(
 ) u_ctc_mshr_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .enable           (enable),
     .m_fill_valid     (m_fill_valid),
     .m_fill_ready     (m_fill_ready),
     .m_fill_data      (m_fill_data),

@@ -51,6 +51,8 @@ module ctc_mem_port #(
   localparam ENTRY_W = ID_W + BEAT_ADDR_W + BURST_W;
   localparam CTX_W = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
   localparam COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam [31:0] QUEUE_DEPTH_WORD = QUEUE_DEPTH;
+  localparam [COUNT_W-1:0] FULL_COUNT = QUEUE_DEPTH_WORD[COUNT_W-1:0];
   localparam CAP_W = `CTC_BEAT_CAP_W;
   localparam SUM_W = CAP_W + 3;
   localparam [CAP_W-1:0] MAX_BURST_BEATS = 10'd8;
@@ -128,6 +130,36 @@ module ctc_mem_port #(
   wire [    BEAT_ADDR_W-1:0] rd_beat_addr = rd_addr[`CTC_ADDR_W-1:BEAT_SHIFT];
   wire [        BURST_W-1:0] rd_burst = rd_len[BURST_W-1:0];
 
+  // request stage
+  // a read is registered before it reaches its queue, to keep the MSHR read pick off the queue storage.
+  // Ready is registered from an occupancy that counts the stage with the queue, so reads are still taken
+  // one per clock.
+  wire [        NUM_CTX-1:0] take;
+  reg  [        NUM_CTX-1:0] stage_take_reg;
+  reg  [        ENTRY_W-1:0] stage_entry_reg;
+  wire [        NUM_CTX-1:0] rd_ready;
+
+  // the occupancy and the queue flags are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_CTX*COUNT_W-1:0] occupancy;
+  wire [        NUM_CTX-1:0] queue_ready;
+  wire [NUM_CTX*COUNT_W-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_take_reg <= {NUM_CTX{1'b0}};
+    end else begin
+      stage_take_reg <= take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_rd_valid) begin
+      stage_entry_reg <= {s_rd_id, rd_beat_addr, rd_burst};
+    end
+  end
+
   // context read queues
   genvar ctx;
   generate
@@ -135,15 +167,40 @@ module ctc_mem_port #(
       localparam [31:0] CTX_WORD = ctx;
       localparam [`CTC_CTX_W-1:0] CTX_ID = CTX_WORD[`CTC_CTX_W-1:0];
 
+      wire stored_valid;
+      wire [ENTRY_W-1:0] stored_head;
       wire [ENTRY_W-1:0] head;
       wire [COST_W-1:0] cost = {1'b0, head[BURST_W-1:0]} + 1'b1;
       wire [CAP_W:0] demand = {1'b0, outstanding_reg} + {{(CAP_W + 1 - COST_W) {1'b0}}, cost};
       wire [CAP_W-1:0] demand_after = demand[CAP_W-1:0] - {{(CAP_W - 1) {1'b0}}, r_beat};
 
-      // occupancy is not needed, s_ready already says full
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [COUNT_W-1:0] count;
-      /* verilator lint_on UNUSEDSIGNAL */
+      reg [COUNT_W-1:0] occupancy_reg;
+      reg [COUNT_W-1:0] occupancy_next;
+      reg ready_reg;
+
+      assign take[ctx] = s_rd_valid && (s_rd_ctx == CTX_ID) && ready_reg;
+
+      always @(*) begin
+        occupancy_next = occupancy_reg;
+        if (take[ctx] && !queue_pop[ctx]) begin
+          occupancy_next = occupancy_reg + 1'b1;
+        end else if (queue_pop[ctx] && !take[ctx]) begin
+          occupancy_next = occupancy_reg - 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          occupancy_reg <= {COUNT_W{1'b0}};
+          ready_reg     <= 1'b0;
+        end else begin
+          occupancy_reg <= occupancy_next;
+          ready_reg     <= (occupancy_next != FULL_COUNT);
+        end
+      end
+
+      assign rd_ready[ctx] = ready_reg;
+      assign occupancy[ctx*COUNT_W+:COUNT_W] = occupancy_reg;
 
       ctc_fifo #(
           .WIDTH  (ENTRY_W),
@@ -152,14 +209,19 @@ module ctc_mem_port #(
       ) u_queue (
           .clk    (clk),
           .rst_n  (rst_n),
-          .s_valid(s_rd_valid && (s_rd_ctx == CTX_ID) && s_rd_ready[ctx]),
-          .s_ready(s_rd_ready[ctx]),
-          .s_data ({s_rd_id, rd_beat_addr, rd_burst}),
-          .m_valid(queue_valid[ctx]),
-          .m_ready(queue_pop[ctx]),
-          .m_data (head),
-          .count  (count)
+          .s_valid(stage_take_reg[ctx] && (stored_valid || !queue_pop[ctx])),
+          .s_ready(queue_ready[ctx]),
+          .s_data (stage_entry_reg),
+          .m_valid(stored_valid),
+          .m_ready(queue_pop[ctx] && stored_valid),
+          .m_data (stored_head),
+          .count  (queue_count[ctx*COUNT_W+:COUNT_W])
       );
+
+      // the stage is the head of an empty queue, so it adds no clock to a read that finds its queue empty.
+      // A read issued from the stage is not written.
+      assign queue_valid[ctx] = stored_valid || stage_take_reg[ctx];
+      assign head = stored_valid ? stored_head : stage_entry_reg;
 
       ctc_mem_port_bucket #(
           .COST_W(COST_W)
@@ -237,13 +299,25 @@ module ctc_mem_port #(
       .grant_valid(bypass_valid)
   );
 
+  // issue starts a clock after enable rises, to keep the enable input off the queue storage, which a read
+  // taken straight from the stage leaves unwritten
+  reg issue_enable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_enable_reg <= 1'b0;
+    end else begin
+      issue_enable_reg <= enable;
+    end
+  end
+
   // a grant that does not fit is held rather than skipped, so short reads cannot starve long ones. Only a
   // context with a floor may pass it, and only inside its own part of the reserve, which the held read's
   // room never includes.
   wire grant_fits = grant_paid && |(grant & fits);
 
-  assign main_issue = enable && ar_ready && grant_valid && grant_fits;
-  assign bypass_issue = enable && ar_ready && !grant_fits && bypass_valid;
+  assign main_issue = issue_enable_reg && ar_ready && grant_valid && grant_fits;
+  assign bypass_issue = issue_enable_reg && ar_ready && !grant_fits && bypass_valid;
   assign issue = main_issue || bypass_issue;
   assign issue_grant = main_issue ? grant : bypass_grant;
   assign issue_idx = main_issue ? grant_idx : bypass_idx;
@@ -515,6 +589,7 @@ module ctc_mem_port #(
   assign round_ok = (reserve_reg == {CAP_W{1'b0}}) ||
       (!round_room[SUM_W] && ({{(SUM_W + 1 - COST_W) {1'b0}}, grant_cost} <= round_room));
 
+  assign s_rd_ready = rd_ready;
   assign m_axi_rready = enable;
   assign m_beat_valid = beat_valid_reg;
   assign m_beat_id = beat_id_reg;

@@ -31,8 +31,19 @@ module ctc_mshr_reads (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CW-1:0] grant_idx;
   wire grant_valid;
-  wire [NUM_CTX-1:0] request = nonempty_reg & m_rd_ready & {NUM_CTX{enable}};
+  reg enable_reg;
+  wire [NUM_CTX-1:0] request = nonempty_reg & m_rd_ready & {NUM_CTX{enable_reg}};
   integer c;
+
+  // enable is taken a clock late to keep its input wiring off the read pick. It rises once after
+  // reset and falls only with reset, and no entry is queued before it rises.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg <= 1'b0;
+    end else begin
+      enable_reg <= enable;
+    end
+  end
 
   ctc_rr_arb #(
       .N    (NUM_CTX),
