@@ -23,7 +23,7 @@ fill_stat_ctx       out 3            Context of that beat
 Read issue
 ----------
 
-A read presented on ``s_rd`` is first registered in a request stage, together with a one-hot flag of its context, and is written into its context queue in the next clock. The stage keeps the MSHR read pick and its ``enable`` gating off the queue storage, whose write enables would otherwise end a path through both units in one clock. The stage is the head of an empty queue, so a read that finds its queue empty can be granted in the clock after it was presented, exactly as without the stage, and a read issued from the stage is not written into the queue. A read is stored as its ID, address bits 39:5 and three length bits, so the MSHR file must present 32-byte aligned reads of at most 8 beats that stay inside 4 KiB. The bound checker asserts all three.
+A read presented on ``s_rd`` is first registered in a request stage, together with a one-hot flag of its context, and is written into its context queue in the next clock. The stage keeps the MSHR read pick off the queue storage, so no path runs from the MSHR file into the queue write enables in one clock. The stage is the head of an empty queue. A read that finds its queue empty can therefore be granted in the clock after it is presented, and a read issued from the stage is not written into the queue. A read is stored as its ID, address bits 39:5 and three length bits, so the MSHR file must present 32-byte aligned reads of at most 8 beats that stay inside 4 KiB. The bound checker asserts all three.
 
 ``s_rd_ready[c]`` is a register. Each context keeps an occupancy that counts the reads in its queue and the read in the stage, rises when a read is taken from ``s_rd`` and falls when one is issued. ``s_rd_ready[c]`` is high while the next occupancy is below ``QUEUE_DEPTH``, so a context can present a read every clock until its queue holds 8 reads, and the stage never meets a full queue.
 
@@ -161,7 +161,9 @@ Checks and results
 The bound checker (``ctc_mem_port_chk``) asserts:
 
 * the MSHR contract on ``s_rd`` (presented only when ready for its context, aligned, at most 8 beats, inside 4 KiB),
-* a read taken on ``s_rd`` in the stage in the next clock with its payload and only its context's flag, the stage written into a queue with room unless it is issued, a read issued from the stage never written, a pop only from a queue or a stage holding a read, each occupancy equal to the queue count plus the stage flag and at most ``QUEUE_DEPTH``, ``s_rd_ready[c]`` high exactly while the occupancy is below ``QUEUE_DEPTH``, and issue only when ``enable`` was high in the previous clock,
+* a read taken on ``s_rd`` held in the stage in the next clock with its payload and only its context's flag, the stage written into a queue with room unless it is issued, and a read issued from the stage never written,
+* a pop only from a queue or a stage that holds a read, each occupancy equal to the queue count plus the stage flag and at most ``QUEUE_DEPTH``, and ``s_rd_ready[c]`` high exactly while the occupancy is below ``QUEUE_DEPTH``,
+* issue only when ``enable`` was high in the previous clock,
 * ARVALID held with a stable payload until ARREADY, the fixed AR fields, and no burst across 4 KiB,
 * at most two reads outstanding per ID, the second only as an 8-beat read behind a 1-beat read,
 * a beat only for an ID with a read outstanding, and RLAST exactly on the last beat of the oldest read of its ID,

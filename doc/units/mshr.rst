@@ -227,6 +227,7 @@ free_after_targets           An entry is released with no target or install pend
 quota_kept                   An allocation finds its context below its quota
 floor_kept                   An allocation keeps every other context's reserve reachable
 id_not_reissued              A read is issued only for a queued entry with no read in flight
+read_after_enable            A read is presented only when ``enable`` was high in the previous clock
 retry_no_overflow            A park never finds its context's store full
 fill, inst and retry         Valid held and payload stable until taken
 ============================ ==============================================================
