@@ -96,7 +96,7 @@ A ``FLOOR`` write to 0 takes the context's part away while its beats are still i
 Token buckets
 ~~~~~~~~~~~~~
 
-Each context has a level of 16 integer and 8 fraction bits. Every clock it gains ``TB_RATE / 256`` beats, up to ``TB_DEPTH``, and a grant takes the read's beats. A read needs as many whole beats of credit as it has beats. A ``TB_RATE`` of 256 makes the bucket transparent and holds it full. A bucket is empty in the first clock after reset and full from the second.
+Each context has a level of 16 integer and 8 fraction bits. Every clock it gains ``TB_RATE / 256`` beats, up to ``TB_DEPTH``, and a grant takes the read's beats. A read needs as many whole beats of credit as it has beats. A ``TB_RATE`` of 256 makes the bucket transparent and holds it full. Whether the rate is full is registered, which keeps the ``cfg_tb_rate`` input off the issue path, so a ``TB_RATE`` write reaches the bucket one clock later. A bucket is empty in the first clock after reset and full from the second.
 
 Fairness and progress bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -139,7 +139,7 @@ Register group                Instances Contents
 request stage                 1         one read of 44 bits, one-hot context flag
 context occupancy             per ctx   4 bits, ``s_rd_ready`` flag
 context queue (``ctc_fifo``)  per ctx   8 reads of 44 bits (ID, address 39:5, length)
-token bucket                  per ctx   24-bit level, primed flag
+token bucket                  per ctx   24-bit level, primed flag, full-rate flag
 DWRR pointer and deficits     1         context index, 10-bit signed deficit per context
 reserve pick pointer          1         context index
 issue enable                  1         ``enable`` one clock late

@@ -18,8 +18,7 @@ module ctc_mem_port_bucket #(
 
   reg [LEVEL_W-1:0] level_reg;
   reg primed_reg;
-
-  wire transparent = (rate == FULL_RATE);
+  reg transparent_reg;
   wire [LEVEL_W:0] full = {1'b0, depth, {FRACTION_W{1'b0}}};
   wire [LEVEL_W:0] rate_wide = {{(LEVEL_W + 1 - `CTC_TB_RATE_W) {1'b0}}, rate};
   wire [LEVEL_W:0] cost_wide = {
@@ -34,13 +33,23 @@ module ctc_mem_port_bucket #(
 
   // the level reads empty in the first clock after reset and is loaded full in the next, because the
   // depth is a configuration input that is itself only valid once reset has been seen.
+  // a full rate is registered to keep the rate input off the issue path, so a TB_RATE write reaches the
+  // bucket a clock later
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      transparent_reg <= 1'b0;
+    end else begin
+      transparent_reg <= (rate == FULL_RATE);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       level_reg  <= {LEVEL_W{1'b0}};
       primed_reg <= 1'b0;
     end else begin
       primed_reg <= 1'b1;
-      if (!primed_reg || transparent) begin
+      if (!primed_reg || transparent_reg) begin
         level_reg <= full[LEVEL_W-1:0];
       end else if (charge) begin
         level_reg <= spent_level;
@@ -50,6 +59,6 @@ module ctc_mem_port_bucket #(
     end
   end
 
-  assign ok = transparent || (level_reg[LEVEL_W-1:FRACTION_W] >= {{(`CTC_TB_DEPTH_W - COST_W) {1'b0}}, cost});
+  assign ok = transparent_reg || (level_reg[LEVEL_W-1:FRACTION_W] >= {{(`CTC_TB_DEPTH_W - COST_W) {1'b0}}, cost});
 
 endmodule
