@@ -62,9 +62,9 @@ A line is eligible when it is logic: a continuous or procedural assignment, a ne
 
 A line is control when it is a condition, when the assigned name ends in a handshake or state word (such as ``valid``, ``ready``, ``grant``, ``pop`` or ``state``), or when its value is a logical or compare expression. Names that end in a data word (such as ``addr``, ``line``, ``data``, ``count`` or ``payload``) are data. Every other line is data.
 
-The first draw used seed 4242 over the units in build order (M01 to M24). The second used seed 5150, first with ``--count 2`` over ``meta_cache decomp`` and then over ``scrubber`` (M25 to M30), and then for the replacements of the removed rows, ``--count 1`` over ``desc`` (M31) and ``--count 2`` over ``mshr`` (M32 and M33). A third draw with seed 6060 and ``--count 1`` over ``l2_tag`` replaced M13 (M34). A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
+The first draw used seed 4242 over the units in build order (M01 to M24). The second used seed 5150, first with ``--count 2`` over ``meta_cache decomp`` and then over ``scrubber`` (M25 to M30), and then for the replacements of the removed rows, ``--count 1`` over ``desc`` (M31) and ``--count 2`` over ``mshr`` (M32 and M33). A third draw with seed 6060 and ``--count 1`` over ``l2_tag`` replaced M13 (M34), and a fourth with seed 7070 and ``--count 1`` over ``l1_data`` replaced M08 (M35). A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
 
-Four rows of the first draw were removed because their lines are gone, and ``run.sh`` reports them as ``line-gone``:
+Five rows of the first draw were removed because their lines are gone, and ``run.sh`` reports them as ``line-gone``:
 
 ==== ======== ===========================================================================
 Id   Unit     Reason
@@ -77,6 +77,8 @@ M17  mshr     ``err_decode`` now comes from the metadata unit and from decoded f
               the old assignment no longer exists
 M13  l2_tag   The data array access is now registered, so the bank read select of the
               old line no longer exists, and its waiver left with it
+M08  l1_data  The reorder queue head now keeps a register of the entry behind it, so the
+              fetch pointer of the old line no longer exists
 ==== ======== ===========================================================================
 
 Their replacements were drawn in the same units, so the unit shares and the balance of classes are unchanged.
@@ -135,7 +137,6 @@ M04  l1_tag     drop-not         l1-tag-smoke         killed
 M05  l1_tag     swap-and-or      l1-tag-smoke         killed
 M06  l1_tag     swap-and-or      l1-tag-smoke         killed
 M07  l1_data    swap-and-or      l1-data-smoke        killed
-M08  l1_data    const-off-by-one l1-data-smoke        killed
 M09  l1_data    tie-enable       l1-data-smoke        killed
 M10  xbar       const-off-by-one xbar-smoke           killed
 M11  xbar       tie-enable       xbar-smoke           killed
@@ -159,6 +160,7 @@ M31  desc       const-off-by-one desc-unit            killed
 M32  mshr       tie-enable       mshr-smoke           killed
 M33  mshr       swap-mux         mshr-smoke           killed
 M34  l2_tag     swap-and-or      l2-tag-smoke         killed
+M35  l1_data    const-off-by-one l1-data-smoke        survived, waived
 ==== ========== ================ ==================== ================
 
 The lines of M01, M02, M04, M14, M15, M20 and M21 had moved since their draws and were followed. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog.

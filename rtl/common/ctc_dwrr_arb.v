@@ -61,6 +61,7 @@ module ctc_dwrr_arb #(
   reg signed [SIGNED_W-1:0] arrive_value[0:N-1];
   reg signed [SIGNED_W-1:0] repaid_value[0:N-1];
   reg signed [SIGNED_W-1:0] ceiling[0:N-1];
+  reg signed [SIGNED_W-1:0] deficit[0:N-1];
   reg [WEIGHT_W-1:0] weight_one;
   reg signed [SIGNED_W-1:0] quantum;
   reg signed [SIGNED_W-1:0] limit_one;
@@ -77,6 +78,8 @@ module ctc_dwrr_arb #(
   integer i;
 
   // per requester credit
+  // A credit carried past a weight decrease is cut to the new weight's quantum plus the largest
+  // carry from the clock the new weight arrives, so the other requesters' bound follows it at once.
   // a requester gets a new quantum on arrival only when its deficit is below the largest cost, so one
   // that was left mid-visit (blocked, out of tokens) resumes with the credit it had and never hoards.
   always @(*) begin
@@ -93,11 +96,12 @@ module ctc_dwrr_arb #(
       limit_one = {SIGNED_W{1'b0}};
       limit_one[DEBT_W-1:0] = debt_limit[i*DEBT_W+:DEBT_W];
       ceiling[i] = quantum + MAX_COST_S - 1;
-      refilled = deficit_reg[i] + quantum;
-      credit[i] = (deficit_reg[i] >= MAX_COST_S) ? deficit_reg[i] : refilled;
-      afford[i] = (deficit_reg[i] >= cost_value[i]);
+      deficit[i] = (deficit_reg[i] > ceiling[i]) ? ceiling[i] : deficit_reg[i];
+      refilled = deficit[i] + quantum;
+      credit[i] = (deficit[i] >= MAX_COST_S) ? deficit[i] : refilled;
+      afford[i] = (deficit[i] >= cost_value[i]);
       arrive_afford[i] = (credit[i] >= cost_value[i]);
-      stay_value[i] = deficit_reg[i] - cost_value[i];
+      stay_value[i] = deficit[i] - cost_value[i];
       arrive_value[i] = credit[i] - cost_value[i];
       repaid_value[i] = (refilled > ZERO_S) ? ZERO_S : refilled;
       debt_ok[i] = (stay_value[i] + limit_one >= ZERO_S);
@@ -154,13 +158,11 @@ module ctc_dwrr_arb #(
 
   // pointer and deficits
   // a requester that is passed over while idle gets its quantum toward any debt, never beyond zero.
-  // A credit carried past a weight decrease is cut to the new weight's quantum plus the largest
-  // carry, so the progress bound of the other requesters follows the new weight a clock later.
   reg signed [SIGNED_W-1:0] deficit_next[0:N-1];
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      deficit_next[i] = deficit_reg[i];
+      deficit_next[i] = deficit[i];
       if (grant[i] && advance) begin
         deficit_next[i] = stay ? stay_value[i] : arrive_value[i];
       end else if (grant[i] && repay_visit) begin
@@ -170,9 +172,6 @@ module ctc_dwrr_arb #(
       end
       if (charge && charge_grant[i]) begin
         deficit_next[i] = deficit_next[i] - cost_value[i];
-      end
-      if (deficit_next[i] > ceiling[i]) begin
-        deficit_next[i] = ceiling[i];
       end
     end
   end
