@@ -55,7 +55,24 @@ module ctc_l2_tag_chk (
     input                                    state_we,
     input [                            63:0] state_next,
     input                                    init_busy_reg,
-    input [                             6:0] init_addr_reg
+    input [                             6:0] init_addr_reg,
+    input                                    r_valid_reg,
+    input [                             6:0] r_set_reg,
+    input [                           703:0] r_tags,
+    input [                            63:0] r_state,
+    input                                    c_valid_reg,
+    input [                             6:0] c_set_reg,
+    input [                           703:0] c_tags,
+    input [                            63:0] c_state,
+    input [                           703:0] d_tags,
+    input [                            63:0] d_state,
+    input [                            15:0] d_exact,
+    input [                 `CTC_SLOT_W-1:0] d_sweep_slot,
+    input [                  `CTC_VER_W-1:0] d_sweep_line_version,
+    input                                    w1_valid_reg,
+    input [                             6:0] w1_set_reg,
+    input [                           703:0] w1_tags_reg,
+    input [                            63:0] w1_state_reg
 );
 
   localparam WAYS = 16;
@@ -195,6 +212,8 @@ module ctc_l2_tag_chk (
   wire swept_valid_before = valid_copy[d_set_reg][d_way_reg];
   wire swept_valid_after = state_we ? state_next[d_way_reg*4+3] : swept_valid_before;
   wire sweep_step = d_valid_reg && d_sweep_reg;
+  wire [`CTC_SLOT_W+`CTC_VER_W-1:0] swept_key =
+      tag_copy[d_set_reg][d_way_reg*TAG_W+:`CTC_SLOT_W+`CTC_VER_W];
 
   always_ff @(posedge clk) begin
     if (init_busy_reg) begin
@@ -232,6 +251,54 @@ module ctc_l2_tag_chk (
   assert property (d_hit |-> valid_copy[d_set_reg][d_hit_way]
       && tag_copy[d_set_reg][d_hit_way*TAG_W+:TAG_W] == {d_addr_reg, d_slot_reg, d_version_reg});
 
+  // The tag array is not cleared by the init walk, so a set is compared only once a write has
+  // given the copy and the array the same contents. The state array is cleared by the walk.
+  logic [ 63:0] state_copy[128];
+  logic [127:0] tag_known;
+
+  always_ff @(posedge clk) begin
+    if (init_busy_reg) begin
+      state_copy[init_addr_reg] <= '0;
+      tag_known[init_addr_reg]  <= 1'b0;
+    end else if (state_we) begin
+      state_copy[d_set_reg] <= state_next;
+    end
+    if (tag_we) begin
+      tag_known[d_set_reg] <= 1'b1;
+    end
+  end
+
+  function automatic logic set_current(input logic [6:0] set, input logic [703:0] tags,
+                                       input logic [63:0] state);
+    set_current = state == state_copy[set] && (!tag_known[set] || tags == tag_copy[set]);
+  endfunction
+
+  logic [15:0] d_copy_exact;
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      d_copy_exact[w] =
+          tag_copy[d_set_reg][w*TAG_W+:TAG_W] == {d_addr_reg, d_slot_reg, d_version_reg};
+    end
+  end
+
+  // every stage sees its set as if the operations ahead of it had run one at a time
+  read_stage_current :
+  assert property (r_valid_reg |-> set_current(r_set_reg, r_tags, r_state));
+  compare_stage_current :
+  assert property (c_valid_reg |-> set_current(c_set_reg, c_tags, c_state));
+  decide_stage_current :
+  assert property (d_valid_reg |-> set_current(d_set_reg, d_tags, d_state));
+  decide_compare_current :
+  assert property (d_valid_reg && tag_known[d_set_reg] |-> d_exact == d_copy_exact);
+  sweep_line_current :
+  assert property (d_valid_reg && d_sweep_reg && tag_known[d_set_reg] |->
+                   {d_sweep_slot, d_sweep_line_version} == swept_key);
+  last_write_current :
+  assert property (w1_valid_reg |-> set_current(w1_set_reg, w1_tags_reg, w1_state_reg));
+  walk_idle :
+  assert property (init_busy_reg |-> !(r_valid_reg || c_valid_reg || d_valid_reg ||
+                                       w1_valid_reg || init_done));
+
   // installs stay inside the mask computed when the install was in the read stage
   logic [15:0] compare_mask;
   logic [15:0] decision_mask;
@@ -249,59 +316,76 @@ module ctc_l2_tag_chk (
 endmodule
 
 bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .enable           (enable),
-    .init_done        (init_done),
-    .cfg_part_mode    (cfg_part_mode),
-    .cfg_stereo_a     (cfg_stereo_a),
-    .cfg_stereo_b     (cfg_stereo_b),
-    .cfg_way_mask     (cfg_way_mask),
-    .bcast_valid      (bcast_valid),
-    .bcast_slot       (bcast_slot),
-    .bcast_version    (bcast_desc[`CTC_DESC_VERSION]),
-    .sweep_valid      (sweep_valid),
-    .sweep_ready      (sweep_ready),
-    .sweep_index      (sweep_index),
-    .s_req_valid      (s_req_valid),
-    .s_req_ready      (s_req_ready),
-    .s_req_data       (s_req_data),
-    .s_retry_valid    (s_retry_valid),
-    .s_retry_ready    (s_retry_ready),
-    .s_retry_data     (s_retry_data),
-    .s_inst_valid     (s_inst_valid),
-    .s_inst_ready     (s_inst_ready),
-    .s_inst_entry     (s_inst_entry),
-    .s_inst_slot      (s_inst_slot),
-    .s_inst_version   (s_inst_version),
-    .s_inst_tile      (s_inst_tile),
-    .s_inst_line      (s_inst_line),
-    .s_inst_data      (s_inst_data),
-    .m_inst_done_valid(m_inst_done_valid),
-    .m_miss_valid     (m_miss_valid),
-    .m_fill_valid     (m_fill_valid),
-    .m_fill_ready     (m_fill_ready),
-    .m_fill_data      (m_fill_data),
-    .fifo_push        (fifo_push),
-    .fifo_ready       (fifo_ready),
-    .fifo_count       (fifo_count),
-    .in_flight        (in_flight),
-    .r_ctx_reg        (r_ctx_reg),
-    .d_valid_reg      (d_valid_reg),
-    .d_install_reg    (d_install_reg),
-    .d_sweep_reg      (d_sweep_reg),
-    .d_way_reg        (d_way_reg),
-    .d_set_reg        (d_set_reg),
-    .d_addr_reg       (d_addr_reg),
-    .d_slot_reg       (d_slot_reg),
-    .d_version_reg    (d_version_reg),
-    .d_hit            (d_hit),
-    .d_hit_way        (d_hit_way),
-    .d_victim         (d_victim),
-    .tag_we           (tag_we),
-    .tags_next        (tags_next),
-    .state_we         (state_we),
-    .state_next       (state_next),
-    .init_busy_reg    (init_busy_reg),
-    .init_addr_reg    (init_addr_reg)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .enable              (enable),
+    .init_done           (init_done),
+    .cfg_part_mode       (cfg_part_mode),
+    .cfg_stereo_a        (cfg_stereo_a),
+    .cfg_stereo_b        (cfg_stereo_b),
+    .cfg_way_mask        (cfg_way_mask),
+    .bcast_valid         (bcast_valid),
+    .bcast_slot          (bcast_slot),
+    .bcast_version       (bcast_desc[`CTC_DESC_VERSION]),
+    .sweep_valid         (sweep_valid),
+    .sweep_ready         (sweep_ready),
+    .sweep_index         (sweep_index),
+    .s_req_valid         (s_req_valid),
+    .s_req_ready         (s_req_ready),
+    .s_req_data          (s_req_data),
+    .s_retry_valid       (s_retry_valid),
+    .s_retry_ready       (s_retry_ready),
+    .s_retry_data        (s_retry_data),
+    .s_inst_valid        (s_inst_valid),
+    .s_inst_ready        (s_inst_ready),
+    .s_inst_entry        (s_inst_entry),
+    .s_inst_slot         (s_inst_slot),
+    .s_inst_version      (s_inst_version),
+    .s_inst_tile         (s_inst_tile),
+    .s_inst_line         (s_inst_line),
+    .s_inst_data         (s_inst_data),
+    .m_inst_done_valid   (m_inst_done_valid),
+    .m_miss_valid        (m_miss_valid),
+    .m_fill_valid        (m_fill_valid),
+    .m_fill_ready        (m_fill_ready),
+    .m_fill_data         (m_fill_data),
+    .fifo_push           (fifo_push),
+    .fifo_ready          (fifo_ready),
+    .fifo_count          (fifo_count),
+    .in_flight           (in_flight),
+    .r_ctx_reg           (r_ctx_reg),
+    .d_valid_reg         (d_valid_reg),
+    .d_install_reg       (d_install_reg),
+    .d_sweep_reg         (d_sweep_reg),
+    .d_way_reg           (d_way_reg),
+    .d_set_reg           (d_set_reg),
+    .d_addr_reg          (d_addr_reg),
+    .d_slot_reg          (d_slot_reg),
+    .d_version_reg       (d_version_reg),
+    .d_hit               (d_hit),
+    .d_hit_way           (d_hit_way),
+    .d_victim            (d_victim),
+    .tag_we              (tag_we),
+    .tags_next           (tags_next),
+    .state_we            (state_we),
+    .state_next          (state_next),
+    .init_busy_reg       (init_busy_reg),
+    .init_addr_reg       (init_addr_reg),
+    .r_valid_reg         (r_valid_reg),
+    .r_set_reg           (r_set_reg),
+    .r_tags              (r_tags),
+    .r_state             (r_state),
+    .c_valid_reg         (c_valid_reg),
+    .c_set_reg           (c_set_reg),
+    .c_tags              (c_tags),
+    .c_state             (c_state),
+    .d_tags              (d_tags),
+    .d_state             (d_state),
+    .d_exact             (d_exact),
+    .d_sweep_slot        (d_sweep_slot),
+    .d_sweep_line_version(d_sweep_line_version),
+    .w1_valid_reg        (w1_valid_reg),
+    .w1_set_reg          (w1_set_reg),
+    .w1_tags_reg         (w1_tags_reg),
+    .w1_state_reg        (w1_state_reg)
 );

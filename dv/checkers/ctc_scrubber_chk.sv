@@ -1,12 +1,13 @@
 `include "ctc_defs.vh"
 
 module ctc_scrubber_chk #(
-    parameter NUM_L1     = `CTC_NUM_L1,
-    parameter NUM_SLICE  = `CTC_NUM_SLICE,
-    parameter VER_W      = `CTC_VER_W,
-    parameter SLOT_IDX_W = 10,
-    parameter PASS_BOUND = 4096,
-    parameter HOLD_BOUND = 8192
+    parameter NUM_L1      = `CTC_NUM_L1,
+    parameter NUM_SLICE   = `CTC_NUM_SLICE,
+    parameter VER_W       = `CTC_VER_W,
+    parameter SLOT_IDX_W  = 10,
+    parameter SWEEP_STEPS = `CTC_SWEEP_STEPS,
+    parameter PASS_BOUND  = 4096,
+    parameter HOLD_BOUND  = 8192
 ) (
     input                          clk,
     input                          rst_n,
@@ -210,6 +211,30 @@ module ctc_scrubber_chk #(
       op_version, record_oldest, record_current
   ));
 
+  // Every slice takes each index of a pass once and in order before the next walk, so the
+  // oldest version moves only behind a complete sweep of the L2 lines.
+  wire pass_begins = (phase == PHASE_WALK) && (phase_last_reg != PHASE_WALK);
+
+  generate
+    for (p = 0; p < NUM_SLICE; p = p + 1) begin : g_pass
+      reg [15:0] steps_taken_reg;
+      wire step_take = m_slice_sweep_valid[p] && s_slice_sweep_ready[p];
+
+      always @(posedge clk) begin
+        if (!rst_n || pass_begins) begin
+          steps_taken_reg <= 16'd0;
+        end else if (step_take) begin
+          steps_taken_reg <= steps_taken_reg + 16'd1;
+        end
+      end
+
+      sweep_step_in_order :
+      assert property (step_take |-> 16'(m_slice_sweep_index) == steps_taken_reg);
+      sweep_pass_complete :
+      assert property (pass_begins |-> steps_taken_reg == SWEEP_STEPS[15:0]);
+    end
+  endgenerate
+
   // bounds at full rate
   pass_bound :
   assert property (pass_full_reg |-> pass_count_reg <= PASS_BOUND[15:0]);
@@ -219,10 +244,11 @@ module ctc_scrubber_chk #(
 endmodule
 
 bind ctc_scrubber ctc_scrubber_chk #(
-    .NUM_L1    (NUM_L1),
-    .NUM_SLICE (NUM_SLICE),
-    .VER_W     (VER_W),
-    .SLOT_IDX_W(SLOT_IDX_W)
+    .NUM_L1     (NUM_L1),
+    .NUM_SLICE  (NUM_SLICE),
+    .VER_W      (VER_W),
+    .SLOT_IDX_W (SLOT_IDX_W),
+    .SWEEP_STEPS(SWEEP_STEPS)
 ) u_ctc_scrubber_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
