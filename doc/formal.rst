@@ -1,7 +1,7 @@
 Formal verification
 ===================
 
-The properties that simulation misses most easily are proved with SymbiYosys on the RTL as shipped. Each job in ``formal/`` reads the unit's sources unchanged, instantiates the unit in a wrapper (``formal/<unit>_props.sv``), drives every input freely under the assumptions stated below, and checks immediate assertions in the wrapper. The wrapper reads internal state through hierarchical references. Yosys reads the sources with ``read_slang``, and every job uses the ``smtbmc`` engine with the Bitwuzla solver. ``make formal`` runs all jobs in parallel under ``build/formal`` and prints one line per job with its status and wall-clock seconds, followed by a count of passed and failed jobs. An undecided job counts as failed.
+The properties that simulation misses most easily are proved with SymbiYosys on the RTL as shipped. Each job in ``formal/`` reads the unit's sources unchanged, instantiates the unit in a wrapper (``formal/<unit>_props.sv``), drives every input freely under the assumptions stated below, and checks immediate assertions in the wrapper. The wrapper reads internal state through hierarchical references. Yosys reads the sources with ``read_slang``, and every job uses the ``smtbmc`` engine with the Bitwuzla solver.
 
 Sizes
 -----
@@ -26,27 +26,38 @@ A job in ``prove`` mode runs k-induction with a depth of 1. The assertions are e
 
 Every wrapper holds ``rst_n`` low in the first clock and lets it fall again at any later clock. Assertions are checked from the clock after the first reset. A chosen entry, target or quad is taken from a free input in the first clock and then held.
 
+Running in CI
+-------------
+
+``make formal`` is one of the CI targets. It runs every job of ``FORMAL_JOBS`` in ``mk/formal.mk`` under ``build/formal``, prints one line per job with its status and wall-clock seconds, and ends with a count of passed and failed jobs. A job that fails or is undecided fails the target. The recipe of each job is marked recursive, so ``sby`` takes a slot from the make job server for every process it starts (Yosys and each solver), and ``make -jN formal`` runs at most N of them over all jobs. The jobs are listed longest first so that a small N packs well. ``make formal-long`` runs the jobs of ``FORMAL_LONG_JOBS``, which are kept out of CI because of their run time.
+
+CI allows ``make formal`` about 25 minutes of wall clock on 8 cores and 60 minutes of CPU time in total, and a CI machine may have as few as 2 cores.
+
 Results
 -------
 
-The times below are wall-clock seconds of one ``make -j8 formal`` on an 8-core machine, with all jobs running at once.
+The figures below are from one ``make -j3 formal`` from a clean ``build/formal`` on an 8-core machine shared with synthesis runs and Verilator builds (load average 16 to 21). The run was started while ``ctc_mshr-merge`` and the quota step jobs were still in ``FORMAL_JOBS``. The job server held it to three processes at a time, and each solver received a quarter to a half of a core, so the wall-clock seconds are two to four times those of an idle machine. CPU seconds are the process time that ``sby`` reports for the job and depend far less on the load. Memory is the largest resident size of one process of the job, in MB. The BMC depth is in clocks from the first reset.
 
-==================== ============== ====================== ========== ======== =======
-Job                  Unit           Properties             Mode       Result   Seconds
-==================== ============== ====================== ========== ======== =======
-ctc_mshr_quota-base  ctc_mshr_quota quotas and floors      BMC 3      pass     2
-ctc_mshr_quota-step  ctc_mshr_quota quotas and floors      induction  pass     250
-ctc_mshr-visible     ctc_mshr       entry lemmas           induction  pass     39
-ctc_mshr-merge       ctc_mshr       merging                induction  pass     2028
-ctc_mshr-release     ctc_mshr       release after reads    BMC 11     pass     192
-ctc_mshr-targets     ctc_mshr       targets served once    BMC 11     pass     266
-ctc_l2_tag           ctc_l2_tag     tag forwarding         induction  pass     53
-ctc_l1_data          ctc_l1_data    return order           induction  pass     208
-ctc_scrubber-safety  ctc_scrubber   aliasing, residency    BMC 30     pass     824
-ctc_scrubber-bound   ctc_scrubber   hold bound             BMC 70     pass     200
-==================== ============== ====================== ========== ======== =======
+====================== =============== ===================== ========== ======= ====== ====== ======
+Job                    Unit            Properties            Mode       Result  CPU s  Wall s MB
+====================== =============== ===================== ========== ======= ====== ====== ======
+ctc_scrubber-safety    ctc_scrubber    aliasing, residency   BMC 30     pass    451    1608   103
+ctc_l1_data            ctc_l1_data     return order          induction  pass    342    1348   99
+ctc_mshr-targets       ctc_mshr        targets served once   BMC 11     pass    465    918    1555
+ctc_mshr-release       ctc_mshr        release after reads   BMC 11     pass    366    769    734
+ctc_scrubber-bound     ctc_scrubber    hold bound            BMC 70     pass    150    348    131
+ctc_mshr-visible       ctc_mshr        entry lemmas          induction  pass    113    225    563
+ctc_l2_tag             ctc_l2_tag      tag forwarding        induction  pass    80     175    162
+ctc_mshr_quota-base    ctc_mshr_quota  quotas and floors     BMC 3      pass    1      4      -
+ctc_mshr-merge         ctc_mshr        merging               induction  running >1,700 >3,900 514
+ctc_mshr_quota-step_0  ctc_mshr_quota  quotas and floors     induction  pass    297    608    56
+====================== =============== ===================== ========== ======= ====== ====== ======
 
-The two scrubber jobs were run on their own with ``make formal-ctc_scrubber-safety`` and ``make formal-ctc_scrubber-bound`` on an 8-core machine shared with other work (load average about 20). ``ctc_mshr_quota-step`` is eight jobs (``step_0`` to ``step_7``), one per allocating context, which took 147 to 250 seconds, and its time is that of the slowest. The BMC depth is in clocks from the first reset. ``ctc_mshr-merge`` is the slowest job and varies most with the load of the machine, from 7 minutes with few other jobs running to the 19 minutes above.
+The eight jobs of ``make formal`` passed and took 1,968 seconds of CPU time (33 minutes). They were all done 55 minutes after the start, while ``ctc_mshr-merge`` and ``ctc_mshr_quota-step_0`` held one or two of the three slots. The longest of them, ``ctc_mshr-targets``, took 465 seconds of CPU time, so on 8 idle cores the target needs about as long as that job, and on 2 cores about half its CPU time.
+
+``ctc_mshr-merge`` had not finished after 1,700 seconds of CPU time, more than the wall-clock budget of the whole target, and earlier runs took from 7 to 34 minutes of wall clock depending on the other work on the machine. ``ctc_mshr_quota-step_0`` took 297 seconds of CPU time, and the eight step jobs together need about 40 minutes. With either of them the target exceeds its budget, so both run in ``make formal-long``, outside CI. The other seven step jobs were stopped in this run when they were moved, so their lines read as failed. ``step_1`` and ``step_2``, run afterwards with ``make -j2 formal-ctc_mshr_quota-step_1 formal-ctc_mshr_quota-step_2``, passed in 285 and 258 seconds of CPU time.
+
+Before the job server was used, every ``prove`` job started its base case and its induction step at once, so ``make -j8 formal`` ran up to twice as many solvers as cores. Yices was tried in place of Bitwuzla on ``ctc_scrubber-safety`` and was slower. It needed 158 seconds of wall clock to reach step 22, which Bitwuzla passed in under a minute on the same machine. A trial on ``ctc_mshr_quota-step_0`` was stopped after 136 seconds of CPU time, before it finished, so it decides nothing.
 
 MSHR quotas and floors
 ----------------------
@@ -84,7 +95,7 @@ Release of a held entry    ``ctc_mshr`` frees an entry of the context recorded a
                            allocation, so the context holds at least one entry
 ========================== ==================================================================
 
-The induction step does not finish within 15 minutes with the allocating context left free, because the solver then has to relate the shortfall sums before and after an allocation at an unknown context. The step is therefore split into eight jobs, each assuming that the allocation of the previous clock, if any, came from one context. The eight cases cover every transition, and ``ctc_mshr_quota-base`` checks the reset state without the split.
+The induction step does not finish within 15 minutes with the allocating context left free, because the solver then has to relate the shortfall sums before and after an allocation at an unknown context. The step is therefore split into eight jobs, each assuming that the allocation of the previous clock, if any, came from one context. The eight cases cover every transition, and ``ctc_mshr_quota-base`` checks the reset state without the split. The eight step jobs together need more CPU time than CI allows beside the other jobs, so they run in ``make formal-long``, while ``ctc_mshr_quota-base`` stays in ``make formal``. Simulation still checks ``quota_kept`` and ``floor_kept`` in every CI run (see Concurrent forms).
 
 MSHR merging
 ------------
@@ -110,7 +121,7 @@ installs_bounded      Lemma: an entry has at most one install per line in flight
                       failed, and no completion is applied to an entry without an install
 ===================== =========================================================================
 
-The lemmas are proved by ``ctc_mshr-visible`` and assumed by ``ctc_mshr-merge``. The lemma job assumes nothing that the merge job proves, so the two form one sound proof. Visibility follows the unit manual: valid, not outdated, not failed, and an install still to do or in flight. An outdated miss never merges, and the entry it allocates is never visible.
+The lemmas are proved by ``ctc_mshr-visible`` and assumed by ``ctc_mshr-merge``. ``ctc_mshr-visible`` runs in ``make formal`` and ``ctc_mshr-merge`` in ``make formal-long``. The lemma job assumes nothing that the merge job proves, so the two form one sound proof. Visibility follows the unit manual: valid, not outdated, not failed, and an install still to do or in flight. An outdated miss never merges, and the entry it allocates is never visible.
 
 ============================ ============================================================
 Assumption                   Reason
@@ -159,6 +170,20 @@ installs_match_port   Helper: installs in flight equal those taken on ``m_inst``
 
 Together these show that an added target leaves exactly once, as data or error, or returns once through the retry store. A target that stays in a chain forever without being walked is not caught by a safety property, and the bounded depth leaves longer traces unchecked. The job assumes that an L1 does not reuse a miss ID before its fill, that beats follow the rule of the merge jobs, and that the tag pipeline completes only installs taken on ``m_inst``. The release job uses the beat rule and the install assumption of the merge jobs.
 
+Compressed descriptors
+----------------------
+
+The MSHR jobs assume that no miss has ``CTC_REQ_COMP`` set and that the state of ``ctc_mshr_meta`` and ``comp_reg`` stays at reset, so nothing of the compressed path is proved. Simulation alone covers:
+
+- merging while an entry waits on its metadata code, and the match of a compressed miss against the eight metadata lines in flight in ``ctc_mshr_meta``,
+- the metadata read and the tile read that share one ID, the rule that the first beat under the ID while the metadata read is open is the metadata beat, and the release of the entry and its ID only after the last beat of both reads,
+- the release of a metadata place only after its data, its install and every waiting or matching miss,
+- entries that fail through a metadata read error or a reserved code, and their release,
+- constant tiles answered without a tile read, and sectors decoded from coded tiles, including a sector that the decompressor returns with an error,
+- the install of both lines from one decode, and the drop of the install after a decode error.
+
+A compressed entry can have its metadata read and its tile read open under one ID, so ``read_open_matches``, ``free_after_beats`` and ``read_not_reissued`` are proved only for an ID that carries one read at a time.
+
 L2 tag forwarding
 -----------------
 
@@ -176,6 +201,8 @@ decide_stage_current     Helper: the same for the Decide stage
 decide_compare_current   Helper: the Decide stage's 16-way compare result, after the patch of a
                          replaced way, equals a compare with the arrays now
 last_write_current       Helper: the last-write register equals the arrays at its set
+sweep_line_current       Helper: a sweep step in the Decide stage sees the slot and version that
+                         the arrays hold in its way
 walk_idle                Helper: no operation is in flight during the init walk
 ======================== ======================================================================
 
@@ -289,32 +316,85 @@ The job runs as two BMC tasks, because k-induction would need invariants over th
 Concurrent forms
 ----------------
 
-The bound checkers in ``dv/checkers`` carry the simulation forms of these properties as concurrent assertions, checked in every Verilator test.
+Every assertion of the wrappers has a simulation form in the bound checkers of ``dv/checkers``, checked by every Verilator test that compiles the checker, or is listed below as having none. The checkers follow every entry, target, quad and line where a wrapper follows one chosen freely, and they compare against their own copies of the arrays instead of reading the RAMs. A form marked as proposed is not yet in its checker. The checker files that hold them are edited by their units, and the text of each proposed form has been compiled into a copy of its checker and run in the unit's smoke test without a failure.
 
-====================== =========================================== =====================================
-Formal property        Checker assertion                           Notes
-====================== =========================================== =====================================
-unique_key             ``ctc_mshr_chk.unique_key``
-merge_into_key         ``ctc_mshr_chk.single_match``,
-                       ``merge_needs_fresh_request``
-merge_taken            none
-targets served once    ``ctc_mshr_chk.targets_conserved``          counts targets, does not follow one
-free_after_beats       ``ctc_mshr_chk.free_after_reads``,          in terms of ``read_busy``
-                       ``beat_for_open_read``
-read_not_reissued      ``ctc_mshr_chk.id_not_reissued``
-quota_kept             ``ctc_mshr_chk.quota_kept``
-floor_kept             ``ctc_mshr_chk.floor_kept``
-floor_reachable        none
-quota_held             none
-hit_resident           ``ctc_l2_tag_chk.hit_line_resident``        checks against its own tag copy
-response_in_order      ``ctc_l1_data_chk.response_lanes``,         by sequence number instead of a mark
-                       ``retire_in_order``,
-                       ``response_after_retire``
-no_alias_commit        ``ctc_scrubber_chk.commit_only_clear``,     through the check state and the
-                       ``held_only_aliasing``                      held copy of ``o`` and ``c``
-held_closed            ``ctc_scrubber_chk.release_when_closed``    on the held copy of ``o`` and ``c``
-l1_in_interval         ``ctc_scrubber_chk.resident_in_interval``   for the L1 lines the sweep reads
-l2_in_interval         none                                        the slices compare against their own
-                                                                   shadows
-held_released          ``ctc_scrubber_chk.hold_bound``             8,192 clocks at the shipped size
-====================== =========================================== =====================================
+================================== ================================================= =================================
+Formal assertion                   Checker assertion                                 Notes
+================================== ================================================= =================================
+quota_kept                         ``ctc_mshr_chk.quota_kept``
+floor_kept                         ``ctc_mshr_chk.floor_kept``
+floor_reachable                    ``ctc_mshr_quota_chk.floor_reachable``            proposed
+quota_held                         ``ctc_mshr_quota_chk.quota_held``                 proposed
+permission_kept                    ``ctc_mshr_quota_chk.permission_kept``            proposed
+entries_conserved                  ``ctc_mshr_quota_chk.entries_conserved``          proposed
+reset_state                        ``ctc_mshr_quota_chk.reset_state``                proposed
+unique_key                         ``ctc_mshr_chk.unique_key``                       every pair of entries
+match_complete                     ``ctc_mshr_chk.match_complete``                   proposed
+match_sound                        ``ctc_mshr_chk.match_sound``                      proposed, ``single_match`` is
+                                                                                     weaker
+merge_taken                        ``ctc_mshr_chk.merge_taken``                      proposed
+merge_into_key                     ``ctc_mshr_chk.merge_into_key``                   proposed,
+                                                                                     ``merge_needs_fresh_request`` is
+                                                                                     weaker
+alloc_free                         ``ctc_mshr_chk.alloc_into_free_entry``
+visible_by_alloc                   ``ctc_mshr_chk.visible_by_alloc``                 proposed
+key_by_alloc                       ``ctc_mshr_chk.key_by_alloc``                     proposed
+installs_bounded                   ``ctc_mshr_chk.installs_bounded``                 proposed
+free_after_beats                   ``ctc_mshr_chk.free_after_reads``,
+                                   ``free_after_last_beat``
+read_not_reissued                  ``ctc_mshr_chk.id_not_reissued``
+read_open_matches                  ``ctc_mshr_chk.read_open_matches``                proposed, counts the reads of an
+                                                                                     ID so that metadata reads are
+                                                                                     included
+fill_once                          ``ctc_mshr_chk.fill_once``                        proposed, for every target
+retry_once                         ``ctc_mshr_chk.retry_once``                       proposed, for every target
+add_once                           ``ctc_mshr_chk.add_once``                         proposed, for every target
+entry_kept                         ``ctc_mshr_chk.free_after_targets``
+node_kept, detach_to_slot,         none                                              internal to the line service and
+slot_kept, walk_own_slot,                                                            the target pool,
+walk_once, fill_holds_target                                                         ``targets_conserved`` and
+                                                                                     ``fill_once`` check their
+                                                                                     outcome
+installs_match_port                ``ctc_l2_tag_chk.inst_done_matched``,             counts installs, does not
+                                   ``ctc_mshr_chk.inst_done_expected``               split them by entry
+hit_resident                       ``ctc_l2_tag_chk.hit_line_resident``
+read_stage_current                 ``ctc_l2_tag_chk.read_stage_current``             tags are compared once the set
+                                                                                     has been written since reset
+compare_stage_current              ``ctc_l2_tag_chk.compare_stage_current``          as above
+decide_stage_current               ``ctc_l2_tag_chk.decide_stage_current``           as above
+decide_compare_current             ``ctc_l2_tag_chk.decide_compare_current``         as above
+sweep_line_current                 ``ctc_l2_tag_chk.sweep_line_current``             as above
+last_write_current                 ``ctc_l2_tag_chk.last_write_current``             as above
+walk_idle                          ``ctc_l2_tag_chk.walk_idle``
+response_in_order                  ``ctc_l1_data_chk.response_lanes``,               by sequence number instead of a
+                                   ``retire_in_order``,                              mark
+                                   ``response_after_retire``
+response_pushed                    ``ctc_l1_data_chk.response_after_retire``,
+                                   ``retire_in_order``
+quads_counted                      ``ctc_l1_data_chk.quads_counted``                 proposed, ``in_flight_bound`` is
+                                                                                     weaker
+queue_bound                        ``ctc_l1_data_chk.rob_count_bound``
+queue_room                         ``ctc_l1_data_chk.no_push_when_full``
+queue_pointers                     ``ctc_l1_data_chk.queue_pointers``                proposed
+head_in_queue                      ``ctc_l1_data_chk.head_in_queue``                 proposed
+slots_bound                        ``ctc_l1_data_chk.slots_bound``                   proposed
+slots_flags                        ``ctc_l1_data_chk.slots_flags``                   proposed
+queue_marks, head_copy, pass_mark, ``ctc_l1_data_chk.response_lanes``                each quad is followed by its
+data_mark, oldest_slot_mark,                                                         sequence number at the ports
+second_slot_mark                                                                     instead of through each register
+watched_seen, watched_ahead        none                                              state of the wrapper's own
+                                                                                     counters
+no_alias_commit                    ``ctc_scrubber_chk.commit_only_clear``,           through the check state and the
+                                   ``held_only_aliasing``                            held copy of ``o`` and ``c``
+held_closed                        ``ctc_scrubber_chk.release_when_closed``          on the held copy of ``o`` and
+                                                                                     ``c``
+l1_in_interval                     ``ctc_scrubber_chk.resident_in_interval``         for the L1 lines the sweep reads
+l2_in_interval                     ``ctc_scrubber_chk.sweep_pass_complete``,         split at the slice boundary, see
+                                   ``sweep_step_in_order``,                          below
+                                   ``ctc_l2_tag_chk.sweep_leaves_current_lines``
+held_released                      ``ctc_scrubber_chk.hold_bound``                   8,192 clocks at the shipped size
+================================== ================================================= =================================
+
+``l2_in_interval`` relates the scrubber's records to the lines of every slice, which no single checker sees. Its simulation form is therefore split. The scrubber checker requires that every slice takes each sweep index of a pass once and in order before the next walk moves ``o``, and the L2 tag checker requires that a line left valid by its sweep step carries the slice's shadow version. Together they give the property for every line that was resident when its pass began.
+
+``ctc_l2_tag_chk`` was run with a planted fault (``r_forward`` tied to 0), which ``read_stage_current``, ``compare_stage_current``, ``decide_stage_current``, ``sweep_line_current`` and ``last_write_current`` report in ``make l2-tag-smoke``. ``ctc_scrubber_chk`` was run with a pass ended one step early, which ``sweep_pass_complete`` reports in ``make scrub-smoke``.

@@ -3,11 +3,9 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 
 # sby file and task of every job that CI runs, longest first so that a small -j packs well
 FORMAL_JOBS := \
-  ctc_mshr:merge \
   ctc_scrubber:safety \
   ctc_l1_data \
   ctc_mshr:targets \
-  $(foreach case,0 1 2 3 4 5 6 7,ctc_mshr_quota:step_$(case)) \
   ctc_mshr:release \
   ctc_scrubber:bound \
   ctc_mshr:visible \
@@ -15,7 +13,9 @@ FORMAL_JOBS := \
   ctc_mshr_quota:base
 
 # jobs too slow for the CI budget
-FORMAL_LONG_JOBS :=
+FORMAL_LONG_JOBS := \
+  ctc_mshr:merge \
+  $(foreach case,0 1 2 3 4 5 6 7,ctc_mshr_quota:step_$(case))
 
 formal_name = $(subst :,-,$(1))
 formal_file = $(word 1,$(subst :, ,$(1))).sby
