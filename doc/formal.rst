@@ -49,13 +49,13 @@ ctc_scrubber-bound     ctc_scrubber    hold bound            BMC 70     pass    
 ctc_mshr-visible       ctc_mshr        entry lemmas          induction  pass    113    225    563
 ctc_l2_tag             ctc_l2_tag      tag forwarding        induction  pass    80     175    162
 ctc_mshr_quota-base    ctc_mshr_quota  quotas and floors     BMC 3      pass    1      4      -
-ctc_mshr-merge         ctc_mshr        merging               induction  running >1,700 >3,900 514
+ctc_mshr-merge         ctc_mshr        merging               induction  pass    2254   4462   514
 ctc_mshr_quota-step_0  ctc_mshr_quota  quotas and floors     induction  pass    297    608    56
 ====================== =============== ===================== ========== ======= ====== ====== ======
 
 The eight jobs of ``make formal`` passed and took 1,968 seconds of CPU time (33 minutes). They were all done 55 minutes after the start, while ``ctc_mshr-merge`` and ``ctc_mshr_quota-step_0`` held one or two of the three slots. The longest of them, ``ctc_mshr-targets``, took 465 seconds of CPU time, so on 8 idle cores the target needs about as long as that job, and on 2 cores about half its CPU time.
 
-``ctc_mshr-merge`` had not finished after 1,700 seconds of CPU time, more than the wall-clock budget of the whole target, and earlier runs took from 7 to 34 minutes of wall clock depending on the other work on the machine. ``ctc_mshr_quota-step_0`` took 297 seconds of CPU time, and the eight step jobs together need about 37 minutes at the rate of the three that were measured. With either of them the target exceeds its budget, so both run in ``make formal-long``, outside CI. The other seven step jobs were stopped in this run when they were moved, so their lines read as failed. ``step_1`` and ``step_2``, run afterwards with ``make -j2 formal-ctc_mshr_quota-step_1 formal-ctc_mshr_quota-step_2``, passed in 285 and 258 seconds of CPU time.
+``ctc_mshr-merge`` passed after 2,254 seconds of CPU time (38 minutes), more than the wall-clock budget of the whole target, and earlier runs took from 7 to 34 minutes of wall clock depending on the other work on the machine. It was the last job to finish, and the whole run took 4,464 seconds of wall clock. ``ctc_mshr_quota-step_0`` took 297 seconds of CPU time, and the eight step jobs together need about 37 minutes at the rate of the three that were measured. With either of them the target exceeds its budget, so both run in ``make formal-long``, outside CI. The other seven step jobs were stopped in this run when they were moved, so their lines read as failed. ``step_1`` and ``step_2``, run afterwards with ``make -j2 formal-ctc_mshr_quota-step_1 formal-ctc_mshr_quota-step_2``, passed in 285 and 258 seconds of CPU time.
 
 Before the job server was used, every ``prove`` job started its base case and its induction step at once, so ``make -j8 formal`` ran up to twice as many solvers as cores. Yices was tried in place of Bitwuzla on ``ctc_scrubber-safety`` and was slower. It needed 158 seconds of wall clock to reach step 22, which Bitwuzla passed in under a minute on the same machine. A trial on ``ctc_mshr_quota-step_0`` was stopped after 136 seconds of CPU time, before it finished, so it decides nothing.
 
