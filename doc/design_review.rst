@@ -156,6 +156,41 @@ The isolation target was first met by lowering the reset ``BEAT_CAP`` to 128 bea
      - The exception, the "cap or share" wording and the reserve effect of FLOOR and BEAT_CAP are stated in the interface specification.
      - None needed
 
+Review of the compression and scrubber RTL
+------------------------------------------
+
+The metadata cache, the compressed path of the MSHR file, the decompressor, the scrubber and the sweep ports were read by a reviewer with no part in them, against the specification, with directed and random unit cases. A top-level test of weight rewrites under load added at the same time found a fourth case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - RR-1
+     - A compressed miss whose metadata read fails (or returns a reserved code) and whose tile read then returns SLVERR leaves ``ERR_STATUS.READ`` clear, because a read error was reported only for an entry that had not failed yet.
+     - Error reporting
+     - Every tile beat with an error pulses the read error, whatever failed the entry first.
+     - ``l2-slice-errors`` (``l2-slice-read-after-meta-error``, ``l2-slice-read-after-decode-error``)
+   * - RR-2
+     - The scrubber holds a sweep step while the L2 tag pipeline and the metadata cache take installs in alternate clocks. Each unit saw its sweep valid drop without taking the step, because the slice gated it with the other unit's ready, and both checkers fired.
+     - Assertion failure on legal traffic
+     - The slice offers the step to both pipelines, keeps it offered to each until that one has taken it, and completes the step when both have.
+     - ``l2-slice-compressed`` (``l2-slice-compressed-sweeps``)
+   * - RR-3
+     - A broadcast of a slot offered three clocks before a metadata install of that slot did not refuse the install, while the unit manual names the two clocks before the issue in which a broadcast is applied.
+     - Manual and RTL disagree, no wrong data in the slice
+     - The refusal window covers broadcasts offered from three clocks before the issue to one after it, as the manual states.
+     - ``meta-cache-smoke`` (``meta-cache-refuse-window``, ``model_lookups``)
+   * - RR-4
+     - A context whose weight is lowered from 12 to 1 while its token bucket limits it keeps the credit of its old weight, and takes 32 beats in one gap of the weight-1 context, where the bound with the new weight allows 15 (112 beats in the gap against 109).
+     - Progress bound missed after a weight write
+     - The arbiter cuts a carried credit to the new weight's quantum plus the largest carry from the clock in which the new weight arrives, in the memory port and in the crossbar, and the specification states it.
+     - ``top-qos-rewrite``, ``deficit_follows_weight`` in ``ctc_dwrr_arb_chk``
+
 Cases that held
 ---------------
 

@@ -224,6 +224,10 @@ quads_counted         Helper: quads pushed and not answered equal those in the q
 queue_marks           Helper: each queue entry holds the mark exactly when it is the marked
                       quad, numbered from the head
 queue_pointers        Helper: the push pointer is the head pointer plus the queue count
+next_in_queue         Helper: the head register and the register behind it hold no more quads
+                      than the queue counts
+next_copy             Helper: the register behind the head holds the queue entry that follows
+                      the head
 head_copy, pass_mark, Helper: the mark in the head register, the pass register, the data stage
 data_mark,            and both response slots follows the same numbering
 oldest_slot_mark,
@@ -377,6 +381,10 @@ queue_bound                        ``ctc_l1_data_chk.rob_count_bound``
 queue_room                         ``ctc_l1_data_chk.no_push_when_full``
 queue_pointers                     ``ctc_l1_data_chk.queue_pointers``                proposed
 head_in_queue                      ``ctc_l1_data_chk.head_in_queue``                 proposed
+next_in_queue                      ``ctc_l1_data_chk.rob_copies_queued``
+next_copy                          none                                              compares a register with the
+                                                                                     queue storage, which the
+                                                                                     checker does not read
 slots_bound                        ``ctc_l1_data_chk.slots_bound``                   proposed
 slots_flags                        ``ctc_l1_data_chk.slots_flags``                   proposed
 queue_marks, head_copy, pass_mark, ``ctc_l1_data_chk.response_lanes``                each quad is followed by its

@@ -242,7 +242,12 @@ Unit             RTL                                                            
 ``ctc_l1``       sweep ports and the shortened completion term (``3f81b89``)          235,614        +1490
 ``ctc_l2_slice`` sweep ports and the registered data access, no metadata cache yet    220,547        +1135
 ``ctc_l2_slice`` metadata cache and decompressor (``56602c6``), at the floorplan step 367,383        +636
+``ctc_l1``       before the spare pass (``a193a74``)                                  245,750        +1392
+``ctc_l1``       spare pass and reorder queue head copies (``96d5447``)               253,657        +1587
+``ctc_l2_slice`` memory port request stage (``4a1e349``), at the floorplan step       385,829        +589
 ================ ==================================================================== ============== ================
+
+The spare pass takes the L1 stall chain out of the worst families. Before it, the worst L1 path ran from ``m_look_set_reg`` of the commit stage to ``spare_quad_reg`` and ``out_quad_reg`` of the address stage (40 levels). After it, the worst path runs from ``m_look_set_reg`` through the miss choice to the tag bank state (35 levels), and the reorder queue is in neither list. The request stage takes the ``enable`` to request queue path of the slice out of its 20 worst families. The slice's worst family at ``4a1e349`` starts at input ``cfg_tb_rate`` and runs through the token bucket check, the deficit round robin of ``ctc_mem_port``, issue and the queue pop to ``ctx_beats_reg``, the bucket levels, the deficits and the queue storage (44 levels). The next commit registers each bucket's full-rate flag, which takes the input off that path, but the issue decision itself stays in one clock.
 
 .. table:: After placement (``make synth-place UNIT=<unit>``)
 
@@ -317,8 +322,8 @@ Not run
 -------
 
 * Clock tree synthesis, global and detailed routing, and ``make pnr``. Timing with a propagated clock, hold at either corner, and setup at ``BC`` were therefore not checked.
-* A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice fails setup by 813 ps after detailed placement.
-* ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at ``a193a74``. The slice has changed since ``56602c6`` and the L1 since ``d5a9fe6``.
+* A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice failed setup by 813 ps after detailed placement at ``56602c6``.
+* ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at their current RTL. Both placements were started after their RTL changes and stopped in global placement, because synthesis took three times as long as usual on the loaded machine.
 * Routability-driven placement, which ``make synth-place`` turns off.
 * A gate-level simulation of any netlist.
 * Placement of ``ctc_top``. Paths that cross a unit boundary were timed only without wire delay and reset buffering, in the synthesized top.

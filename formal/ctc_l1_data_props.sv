@@ -201,6 +201,13 @@ module ctc_l1_data_props (
       queue_pointers :
       assert (u_data.u_rob.push_ptr_reg == u_data.u_rob.head_ptr_reg + PTR_W'(queued));
       head_in_queue : assert (!u_data.u_rob.head_valid_reg || queued != '0);
+      next_in_queue :
+      assert (queued >= (PTR_W + 1)'(u_data.u_rob.head_valid_reg) +
+              (PTR_W + 1)'(u_data.u_rob.next_valid_reg));
+      next_copy :
+      assert (!u_data.u_rob.next_valid_reg || u_data.u_rob.next_entry_reg ==
+              u_data.u_rob.entry_reg[u_data.u_rob.head_ptr_reg +
+              PTR_W'(u_data.u_rob.head_valid_reg)]);
       watched_seen : assert (!watched_done || watched);
       watched_ahead : assert (!watched || watched_done || (watched_seq - pop_count) < in_flight);
 

@@ -7,67 +7,13 @@
 #include <vector>
 
 #include "qos_board.h"
+#include "tile_loop.h"
 #include "top_tests.h"
 
 namespace top {
 
 namespace {
 
-constexpr uint32_t kTilesAcross = 128;
-constexpr uint32_t kTexelsPerTile = 8;
-
-// 32-bit texels, 128 tiles across, never written, so a read returns the image's address hash
-Surface hash_surface(TopEnv& env, uint32_t slot, uint32_t context, uint32_t tile_rows) {
-  Surface surface;
-  surface.slot = slot;
-  surface.width = kTilesAcross * kTexelsPerTile;
-  surface.height = tile_rows * kTexelsPerTile;
-  Descriptor& descriptor = surface.descriptor;
-  descriptor.enable = true;
-  descriptor.texel = 2;
-  descriptor.pitch = kTilesAcross * kTileBytes / 512;
-  descriptor.context = context;
-  descriptor.clear = env.random_word();
-  descriptor.version = env.below(200);
-  descriptor.base = env.allocate(surface.data_bytes());
-  env.add_region(descriptor.base, surface.data_bytes(), static_cast<int>(context), TopEnv::kRawData);
-  return surface;
-}
-
-// One lane per tile over a list of tiles. Each pass reads the next sector of every tile,
-// so a list of more lines than an L1 holds keeps missing it.
-class TileWalk {
- public:
-  TileWalk(const Surface& surface, uint64_t first, uint64_t count, int slice = -1) : surface_(surface) {
-    uint64_t total = uint64_t(surface.height / kTexelsPerTile) * kTilesAcross;
-    for (uint64_t index = first; index < total && tiles_.size() < count; index++) {
-      uint64_t address = surface.descriptor.base + tile_offset(surface.descriptor, index % kTilesAcross,
-                                                               static_cast<uint32_t>(index / kTilesAcross));
-      if (slice < 0 || slice_of(address) == uint32_t(slice)) tiles_.push_back(static_cast<uint32_t>(index));
-    }
-  }
-
-  size_t tiles() const { return tiles_.size(); }
-
-  Quad next(TopEnv& env, int lanes = kLanes) {
-    Quad quad;
-    quad.slot = surface_.slot;
-    quad.lane_valid = static_cast<uint8_t>((1u << lanes) - 1);
-    for (int lane = 0; lane < lanes; lane++) {
-      uint32_t index = tiles_[position_ % tiles_.size()];
-      uint32_t sector = static_cast<uint32_t>((position_ / tiles_.size()) % 4);
-      position_++;
-      quad.x[lane] = static_cast<uint16_t>((index % kTilesAcross) * kTexelsPerTile + (sector & 1) * 4 + env.below(4));
-      quad.y[lane] = static_cast<uint16_t>((index / kTilesAcross) * kTexelsPerTile + (sector >> 1) * 4 + env.below(4));
-    }
-    return quad;
-  }
-
- private:
-  Surface surface_;
-  std::vector<uint32_t> tiles_;
-  uint64_t position_ = 0;
-};
 
 bool configure(TopEnv& env, const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
   for (const auto& write : writes) env.queue_write(write.first, write.second);
@@ -183,15 +129,15 @@ bool test_head_of_line(TopEnv& env, const Options&, std::string* why) {
                        {uint32_t(reg::context(resident, reg::kWayMask)), 0xFFF0}})) {
     return settle(env, why);
   }
-  Surface working = hash_surface(env, 701, resident, 3);
-  Surface fresh_open = hash_surface(env, 700, blocked, 64);
-  Surface fresh_blocked = hash_surface(env, 702, blocked, 16);
-  Surface fresh_both = hash_surface(env, 703, blocked, 16);
-  Surface fresh_second = hash_surface(env, 704, second, 16);
+  Surface working = tile_surface(env, 701, resident, 3);
+  Surface fresh_open = tile_surface(env, 700, blocked, 64);
+  Surface fresh_blocked = tile_surface(env, 702, blocked, 16);
+  Surface fresh_both = tile_surface(env, 703, blocked, 16);
+  Surface fresh_second = tile_surface(env, 704, second, 16);
   for (const Surface* surface : {&working, &fresh_open, &fresh_blocked, &fresh_both, &fresh_second}) {
     if (!env.commit(surface->slot, surface->descriptor, true)) return settle(env, why);
   }
-  TileWalk warm(working, 0, 384);
+  TileLoop warm(working, 0, 384);
   for (int pass = 0; pass < 4; pass++) {
     for (size_t i = 0; i < warm.tiles() / kLanes; i++) env.issue(4 + pass, warm.next(env));
   }
@@ -215,9 +161,9 @@ bool test_head_of_line(TopEnv& env, const Options&, std::string* why) {
                      {"quota 1", 1, &fresh_blocked, nullptr},
                      {"two contexts at quota 1", 1, &fresh_both, &fresh_second}};
 
-  TileWalk clean_walk(working, 0, 384);
-  TileWalk mixed_walk(working, 192, 192);
-  TileWalk second_walk(working, 96, 192);
+  TileLoop clean_walk(working, 0, 384);
+  TileLoop mixed_walk(working, 192, 192);
+  TileLoop second_walk(working, 96, 192);
   QosBoard board(env);
   ReadLog log(env);
   for (Phase& phase : phases) {
@@ -227,10 +173,10 @@ bool test_head_of_line(TopEnv& env, const Options&, std::string* why) {
     }
     auto fresh_walk = [&](const Surface* surface) {
       const Surface& chosen = surface ? *surface : *phase.fresh;
-      return TileWalk(chosen, 0, uint64_t(chosen.height / kTexelsPerTile) * kTilesAcross, blocked_slice);
+      return TileLoop(chosen, 0, uint64_t(chosen.height / kTexelsPerTile) * kTilesAcross, blocked_slice);
     };
-    TileWalk fresh = fresh_walk(phase.fresh);
-    TileWalk fresh_other = fresh_walk(phase.second_fresh);
+    TileLoop fresh = fresh_walk(phase.fresh);
+    TileLoop fresh_other = fresh_walk(phase.second_fresh);
     uint64_t before[kNumContexts][kNumStats];
     if (!read_all_stats(env, before)) return settle(env, why);
 
@@ -459,9 +405,9 @@ bool test_stats_exact(TopEnv& env, const Options&, std::string* why) {
   if (!configure(env, {{uint32_t(reg::context(limited, reg::kQuota)), 1}})) return settle(env, why);
   env.set_memory(200, 200, 1.0, 1.0);
   env.set_backpressure(1.0, 1.0);
-  Surface serial = hash_surface(env, 613, limited, 8);
+  Surface serial = tile_surface(env, 613, limited, 8);
   if (!env.commit(serial.slot, serial.descriptor, true)) return settle(env, why);
-  TileWalk walk(serial, 0, count, slice);
+  TileLoop walk(serial, 0, count, slice);
   uint64_t first_accepted = UINT64_MAX;
   uint64_t last_accepted = 0;
   uint64_t last_answered = 0;
@@ -561,9 +507,9 @@ bool test_qos_rewrite(TopEnv& env, const Options&, std::string* why) {
   if (!configure(env, writes)) return settle(env, why);
   for (int c = 0; c < contexts; c++) history[c].push_back({0, start_weights[c], 256, 1024});
 
-  std::vector<TileWalk> walks;
+  std::vector<TileLoop> walks;
   for (int c = 0; c < contexts; c++) {
-    Surface surface = hash_surface(env, 950 + c, c, 64);
+    Surface surface = tile_surface(env, 950 + c, c, 64);
     if (!env.commit(surface.slot, surface.descriptor, true)) return settle(env, why);
     walks.emplace_back(surface, 0, uint64_t(64) * kTilesAcross);
   }
@@ -763,9 +709,9 @@ bool test_quota_rewrite(TopEnv& env, const Options&, std::string* why) {
   env.set_backpressure(0.95, 0.95);
   env.set_memory(100, 300, 1.0, 0.9);
   if (!configure(env, {{reg::kBeatCap, 512}})) return settle(env, why);
-  Surface surface = hash_surface(env, 960, streamer, 128);
+  Surface surface = tile_surface(env, 960, streamer, 128);
   if (!env.commit(surface.slot, surface.descriptor, true)) return settle(env, why);
-  TileWalk walk(surface, 0, uint64_t(128) * kTilesAcross, slice);
+  TileLoop walk(surface, 0, uint64_t(128) * kTilesAcross, slice);
 
   // entries of the streamer with reads outstanding at the slice, by ID, with their issue clock
   std::map<uint32_t, std::pair<uint64_t, int>> entries;
@@ -890,16 +836,16 @@ bool test_partition_burst(TopEnv& env, const Options&, std::string* why) {
                        {uint32_t(reg::context(streamer, reg::kWayMask)), 0xFFF0}})) {
     return settle(env, why);
   }
-  Surface working = hash_surface(env, 40, compositor, 1);
-  Surface streamed = hash_surface(env, 41, streamer, 192);
-  Surface control = hash_surface(env, 42, compositor, 1);
+  Surface working = tile_surface(env, 40, compositor, 1);
+  Surface streamed = tile_surface(env, 41, streamer, 192);
+  Surface control = tile_surface(env, 42, compositor, 1);
   for (const Surface* surface : {&working, &streamed, &control}) {
     if (!env.commit(surface->slot, surface->descriptor, true)) return settle(env, why);
   }
-  TileWalk stream(streamed, 0, uint64_t(192) * kTilesAcross);
+  TileLoop stream(streamed, 0, uint64_t(192) * kTilesAcross);
 
   // both lines of every working tile are installed in ways 0 to 3
-  TileWalk first_read(working, 0, kTilesAcross);
+  TileLoop first_read(working, 0, kTilesAcross);
   for (int i = 0; i < int(kTilesAcross) / kLanes; i++) env.issue(0, first_read.next(env));
   if (!env.drain()) return settle(env, why);
 
@@ -919,7 +865,7 @@ bool test_partition_burst(TopEnv& env, const Options&, std::string* why) {
     uint64_t before = 0;
     uint64_t after = 0;
     if (!env.read_stat(compositor, kL2Misses, &before)) return false;
-    TileWalk again(surface, 0, kTilesAcross);
+    TileLoop again(surface, 0, kTilesAcross);
     for (int i = 0; i < int(kTilesAcross); i++) env.issue(port, again.next(env));
     if (!env.drain()) return false;
     if (!env.read_stat(compositor, kL2Misses, &after)) return false;
@@ -974,7 +920,7 @@ bool test_partition_burst(TopEnv& env, const Options&, std::string* why) {
   // Tiles read once in the compositor's ways and then streamed over in shared mode must lose
   // some lines, or the check above could not see a wrong setting. The working set itself has
   // just been read again, which protects it under RRIP, so a second set is used.
-  TileWalk control_read(control, 0, kTilesAcross);
+  TileLoop control_read(control, 0, kTilesAcross);
   for (int i = 0; i < int(kTilesAcross) / kLanes; i++) env.issue(3, control_read.next(env));
   if (!env.drain()) return settle(env, why);
   if (!configure(env, {{reg::kControl, 0}})) return settle(env, why);
@@ -1016,14 +962,14 @@ bool test_xbar_rewrite(TopEnv& env, const Options&, std::string* why) {
   if (!configure(env, writes)) return settle(env, why);
   env.port[0].valid_rate = 1.0;
   env.port[0].ready_rate = 1.0;
-  Surface light = hash_surface(env, 970, 0, 16);
+  Surface light = tile_surface(env, 970, 0, 16);
   if (!env.commit(light.slot, light.descriptor, true)) return settle(env, why);
-  TileWalk loop(light, 0, region, slice);
+  TileLoop loop(light, 0, region, slice);
   const std::vector<int> heavy_ports[2] = {{1, 2, 3, 4}, {5, 6, 7}};
-  std::vector<TileWalk> sweeps;
+  std::vector<TileLoop> sweeps;
   std::vector<int> sweep_ports;
   for (int h = 0; h < 2; h++) {
-    Surface surface = hash_surface(env, 971 + h, 1 + h, 6);
+    Surface surface = tile_surface(env, 971 + h, 1 + h, 6);
     if (!env.commit(surface.slot, surface.descriptor, true)) return settle(env, why);
     for (int k : heavy_ports[h]) {
       sweeps.emplace_back(surface, 0, region, slice);

@@ -47,7 +47,7 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants
+make lint elab test mutants coverage formal
 ```
 
 | Target | What it does |
@@ -56,11 +56,13 @@ make lint elab test mutants
 | `elab` | Yosys reads the whole design with `read_slang` and fails on any latch, combinational loop, undriven or multiply driven net |
 | `test` | Every unit and top-level testbench, with assertions on, fixed seeds, backpressure and resets under traffic |
 | `mutants` | Plants each one-line fault of `dv/mutants/mutants.tsv` in a copy of the RTL and runs the test named for it |
+| `coverage` | Builds and runs every test of `test` again with Verilator line coverage and the checkers' cover properties, then reports lines, branches and cover points per unit against 90% (`doc/verification.rst`); `coverage-report` judges the last run's data again |
+| `formal` | Runs the SymbiYosys jobs of `formal/` that fit in CI (`doc/formal.rst`) |
+| `formal-long` | Runs the MSHR merge induction and the eight quota induction steps, which take over half an hour of processor time; outside CI |
 | `model` | Runs the Murphi protocol models (needs the Debian package `rumur`); outside CI |
-| `formal` | Runs the SymbiYosys jobs of `formal/` (`doc/formal.rst`); outside CI |
 | `synth`, `synth-unit UNIT=<top>`, `synth-place UNIT=<top>` | ASAP7 synthesis, and placement for a unit, with a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, results in `doc/synthesis.rst` |
 
-The tools expected on the machine are Verilator 5.052, slang, Yosys with `read_slang`, Verible, eqy and g++. `.ci/run` installs the Debian build packages it needs and fails when one of these tools is missing.
+The tools expected on the machine are Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, Verible, eqy, SymbiYosys with Bitwuzla, python3 and g++. `.ci/run` installs the Debian build packages it needs and fails when one of these tools is missing.
 
 ## Measured results
 
@@ -87,21 +89,22 @@ Each figure below is measured by the make target named beside it, on the design 
 
 The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, so a streaming context gets less than the port's 32 bytes per clock. The unit manual of the memory port gives the bandwidth with and without floors.
 
-The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 2.9 million standard cells and 392 macros, worst setup slack +533 ps, with the RTL before the metadata cache, decompressor and scrubber were added. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. After synthesis every unit meets 320 MHz (`make synth-unit`), for example +1,490 ps on `ctc_l1`, +636 ps on `ctc_l2_slice` with the metadata cache and decompressor, and +1,831 ps on `ctc_decomp`. After detailed placement (`make synth-place UNIT=ctc_l2_slice`) the slice misses setup by 813 ps on one path family, listed below. Details are in `doc/synthesis.rst`.
+The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.81 million standard cells and 516 macros, worst setup slack +730.7 ps on data paths and +351.9 ps from the unbuffered `rst_n`, with the RTL before the memory port request stage, the L1 spare pass and the arbiter credit cut. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. After placement (`make synth-place`) `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. The slice has not been placed at its current RTL (see Known issues). Details are in `doc/synthesis.rst`.
 
 ## Known issues
 
-A test that fails stays in the suite and is listed in `dv/known_failures.txt`, where it does not fail CI. That list is empty at present. This list holds the weaknesses found, the timing not yet met and the checks not yet run.
+A test that fails stays in the suite and is listed in `dv/known_failures.txt`, where it does not fail CI. At present it holds only the five cover points of the MSHR file named below. This list holds the weaknesses found, the timing not yet met and the checks not yet run.
 
 | Issue | Reason |
 |---|---|
+| Slice timing after placement | `ctc_l2_slice` missed 320 MHz after detailed placement by 813 ps on the path from `enable` through the MSHR read pick into the memory port's request queues (RTL of `56602c6`). That path now ends at a request stage at the memory port input. After synthesis the slice has +588.7 ps (`make synth-place UNIT=ctc_l2_slice`, floorplan step, RTL of `4a1e349`), and its worst family is the memory port's issue path from the token buckets through the deficit round robin to the queue pop (44 levels), which is likely to miss after placement. The placement of the current slice did not finish, and `repair_timing` has never run to its end on the slice. |
+| Memory port issue path | The issue decision of `ctc_mem_port` (queue head, token check, deficit round robin, pop) is one clock of 44 to 53 levels. It needs a register stage after the token check or after the grant. |
 | Sweep steps ahead of lookups while a write is held | At full scrub rate a slice takes a sweep step every clock, and steps go ahead of lookups, so lookups at every slice wait for up to two passes of 2,048 steps while an aliasing version write is held. The crossbar bound in the specification includes this wait. |
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Retries in the crossbar bound | The plain-clock crossbar progress bound has no term for retried requests, which the specification states. |
-| Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states. Not covered by a test. |
-| Formal proofs | `make formal` runs outside CI. The MSHR proofs cover raw descriptors only, and the scrubber's aliasing proofs are bounded (see `doc/formal.rst`). |
-| Not yet run | Line and branch coverage, formal proofs in CI, clock tree, routing and hold, place and route (`make pnr`) and the gate-level run from X. |
-| Slice timing after placement | `ctc_l2_slice` misses 320 MHz after detailed placement by 813 ps (`make synth-place UNIT=ctc_l2_slice`, RTL before the last changes to the memory port). The path runs from the `enable` input through the MSHR read selection (`ctc_mshr_reads`, `ctc_mshr`) into the per-context request queues of `ctc_mem_port`, 46 levels in one clock, and needs a register stage. `repair_timing` was not run to its end. |
-| Full top after the new units | The full-top synthesis predates the metadata cache, the decompressor, the scrubber and the sweep ports, and its timing report ran short of memory on a shared machine before the list of heavy nets. |
-| Deep paths | The L1 stall chain from the commit stage to the address stages and the reorder queue head's sector-state multiplexers are still single-stage paths. Both meet 320 MHz after synthesis of `ctc_l1` with more than 1 ns of slack. |
+| Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
+| L1 testbench model after an errored fill | The model of `test-l1` counts a request for the other half of a line in the first clocks after that line's errored fill as a duplicate miss, which the specification allows. `test-l1` passes at its seed, and fails at seeds 13, 14, 21, 24, 25, 26 and 35, with the RTL before and after the spare pass. The specification does not yet name the clock from which a lookup counts as later than the errored fill. |
+| Formal proofs | `make formal` runs in CI. The MSHR merge induction and the eight quota induction steps take too long for CI and run in `make formal-long`. The MSHR proofs cover raw descriptors only, and the scrubber's aliasing proofs are bounded (see `doc/formal.rst`). The merge, target and quota properties of the MSHR wrappers have no concurrent counterpart in `ctc_mshr_chk` yet. |
+| Cover points of the MSHR file | Five cover points of the test plan (an error with several targets waiting, a full MSHR file, quota reached, floor reached, a sibling read in flight under another version) are not yet written in `ctc_mshr_chk`, and are listed in `dv/known_failures.txt`. |
+| Not yet run | Placement of the full top, clock tree, routing and hold, place and route (`make pnr`) and the gate-level run from X. |
