@@ -310,7 +310,7 @@ Each context c has a quota ``q[c]`` (1 to 64) and a floor ``f[c]`` (0 to ``q[c]`
 Weights and bandwidth
 ~~~~~~~~~~~~~~~~~~~~~
 
-``WEIGHT[c]`` (1 to 15) drives two deficit-weighted round-robin arbiters: the crossbar's choice among contexts into each slice, charged in requests, and each memory port's choice among contexts, charged in beats. Each memory port also gates each context by a token bucket. The bucket gains ``TB_RATE[c] / 256`` beats of credit per clock up to ``TB_DEPTH[c]`` beats, and a read of ``n`` beats is issued only when the bucket holds at least ``n``, which it then loses. ``TB_RATE`` of 256 makes the bucket transparent. A bucket is empty in the first clock after reset and full from the second. The outstanding-beat cap counts a read's beats from the clock its address is issued, so the beats in flight never exceed ``BEAT_CAP``, and lowering the cap below the beats in flight stops issue until enough have returned. The reset cap of 128 beats is the 32 lines in flight that a port needs at 400 ns of memory latency.
+``WEIGHT[c]`` (1 to 15) drives two deficit-weighted round-robin arbiters: the crossbar's choice among contexts into each slice, charged in requests, and each memory port's choice among contexts, charged in beats. Each memory port also gates each context by a token bucket. The bucket gains ``TB_RATE[c] / 256`` beats of credit per clock up to ``TB_DEPTH[c]`` beats, and a read of ``n`` beats is issued only when the bucket holds at least ``n``, which it then loses. ``TB_RATE`` of 256 makes the bucket transparent. A bucket is empty in the first clock after reset and full from the second. The outstanding-beat cap counts a read's beats from the clock its address is issued, so the beats in flight never exceed ``BEAT_CAP``, and lowering the cap below the beats in flight stops issue until enough have returned. A port holds one issued read behind the read it offers on AR, so a read issued before a ``BEAT_CAP`` write takes effect can first be offered after that, in the clock after the read ahead of it is taken. The reset cap of 128 beats is the 32 lines in flight that a port needs at 400 ns of memory latency.
 
 Beat reserve
 ~~~~~~~~~~~~

@@ -126,7 +126,7 @@ A time-out, a build error or a missing line is never a kill. A mutant that does 
 Results
 -------
 
-The last run of ``make mutants`` (all 30 rows, one job per core on an 8-core machine) printed ``mutants: 30 passed, 0 failed``. Every unmodified test passed. 28 rows were killed, M22 was proved equivalent by its eqy job, and M14 survived and is waived. One row took 20 to 431 seconds with its build.
+The last run of ``make mutants`` (all 30 rows, one job per core on an 8-core machine) printed ``mutants: 30 passed, 0 failed``. Every unmodified test passed. 27 rows were killed, M22 was proved equivalent by its eqy job, and M14 and M35 survived and are waived. One row took 16 to 354 seconds with its build.
 
 ==== ========== ================ ==================== ================
 Id   Unit       Operator         Test                 Outcome
@@ -163,7 +163,7 @@ M34  l2_tag     swap-and-or      l2-tag-smoke         killed
 M35  l1_data    const-off-by-one l1-data-smoke        survived, waived
 ==== ========== ================ ==================== ================
 
-The lines of M01, M02, M04, M14, M15, M20 and M21 had moved since their draws and were followed. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog.
+The lines of M01, M02, M04, M14, M15, M20 and M21 had moved since their draws and were followed. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog. M35 sets the row of every idle data bank of the reorder queue to all ones instead of zero. A bank is enabled only by a fill write, which takes the write address, or by a read of a lane that goes, which takes that lane's row, so the default row never reaches a RAM access. No proof was run for it, and it is waived with that reason in ``dv/mutants/waivers.tsv``.
 
 Rows that survived an earlier run are killed by checks added to their tests:
 

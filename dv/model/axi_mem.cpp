@@ -16,6 +16,8 @@ void AxiMemory::reset() {
   ar_ready_ = false;
   r_ = AxiR();
   ar_pending_ = false;
+  taken_clock_ = UINT64_MAX - 1;
+  taken_window_cap_ = 0;
   outstanding_beats_ = 0;
   error_reads_.clear();
 }
@@ -35,15 +37,23 @@ void AxiMemory::clock(uint64_t now, const AxiAr& ar, bool r_ready) {
 
   if (r_.valid && r_ready) deliver(now);
 
-  // the cap is judged when the master first offers a read, as it cannot withdraw it
+  // the cap is judged when the master first offers a read, as it cannot withdraw it. The port holds
+  // one issued read behind the read on AR, so a read offered in the clock after a read is taken may
+  // have been issued while that read was offered, under any cap in force since the clock before.
   if (ar.valid && !ar_pending_) {
-    offered_cap_ = config.beat_cap;
+    offered_cap_ = std::max(config.beat_cap, last_cap_);
+    if (now == taken_clock_ + 1) offered_cap_ = std::max(offered_cap_, taken_window_cap_);
+    window_cap_ = std::max(config.beat_cap, last_cap_);
     offered_clock_ = now;
   }
+  if (ar.valid) window_cap_ = std::max(window_cap_, config.beat_cap);
+  last_cap_ = config.beat_cap;
 
   if (ar.valid && ar_ready_) {
     accept(now, ar);
     ar_pending_ = false;
+    taken_clock_ = now;
+    taken_window_cap_ = window_cap_;
   } else {
     ar_pending_ = ar.valid;
     held_ar_ = ar;

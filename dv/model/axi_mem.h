@@ -136,6 +136,10 @@ class AxiMemory {
   bool ar_pending_ = false;
   uint32_t offered_cap_ = 0;
   uint64_t offered_clock_ = 0;
+  uint32_t last_cap_ = 0;
+  uint32_t window_cap_ = 0;
+  uint32_t taken_window_cap_ = 0;
+  uint64_t taken_clock_ = UINT64_MAX - 1;
   uint32_t outstanding_beats_ = 0;
   uint32_t peak_beats_ = 0;
   uint64_t beats_returned_ = 0;

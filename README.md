@@ -84,7 +84,7 @@ Each figure below is measured by the make target named beside it, on the design 
 | Crossbar progress of a weight-1 context, heavy traffic in slice 0 | at most 39 clocks | 25 clocks | `top-progress-xbar` |
 | Crossbar progress of a weight-1 context, heavy traffic in every slice | at most 108 clocks | 27 clocks | `top-progress-xbar-slices` |
 | Longest hold of an aliasing version write under traffic on all eight ports | 8,192 clocks plus the return of its misses | 6,144 clocks (bound 8,364) | `top-wrap-traffic` |
-| Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 28 killed, 1 proved equivalent (M22), 1 waived (M14) | `mutants` |
+| Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
 | Protocol models | no error | 2,147,232 and 12,183,154 states, no error | `model` |
 
 The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, so a streaming context gets less than the port's 32 bytes per clock. The unit manual of the memory port gives the bandwidth with and without floors.
