@@ -55,6 +55,8 @@ ctc_mshr_quota-step_0  ctc_mshr_quota  quotas and floors     induction  pass    
 
 The eight jobs of ``make formal`` passed and took 1,968 seconds of CPU time (33 minutes). They were all done 55 minutes after the start, while ``ctc_mshr-merge`` and ``ctc_mshr_quota-step_0`` held one or two of the three slots. The longest of them, ``ctc_mshr-targets``, took 465 seconds of CPU time, so on 8 idle cores the target needs about as long as that job, and on 2 cores about half its CPU time.
 
+In the last run of ``.ci/run`` on an otherwise idle 8-core machine, with the RTL that adds the memory port's request stage, the L1 spare pass and the reorder queue's next register, ``make -j8 formal`` printed ``formal: 8 passed, 0 failed``, and the jobs took 3 (``ctc_mshr_quota-base``), 69 (``ctc_l2_tag``), 92 (``ctc_mshr-visible``), 118 (``ctc_scrubber-bound``), 280 (``ctc_mshr-release``), 325 (``ctc_scrubber-safety``), 360 (``ctc_l1_data``) and 402 (``ctc_mshr-targets``) seconds of wall clock. ``make formal-long`` was not run on that RTL: ``ctc_mshr-merge`` and the quota steps ``step_3`` to ``step_7`` last passed, or were last run, before those changes.
+
 ``ctc_mshr-merge`` passed after 2,254 seconds of CPU time (38 minutes), more than the wall-clock budget of the whole target, and earlier runs took from 7 to 34 minutes of wall clock depending on the other work on the machine. It was the last job to finish, and the whole run took 4,464 seconds of wall clock. ``ctc_mshr_quota-step_0`` took 297 seconds of CPU time, and the eight step jobs together need about 37 minutes at the rate of the three that were measured. With either of them the target exceeds its budget, so both run in ``make formal-long``, outside CI. The other seven step jobs were stopped in this run when they were moved, so their lines read as failed. ``step_1`` and ``step_2``, run afterwards with ``make -j2 formal-ctc_mshr_quota-step_1 formal-ctc_mshr_quota-step_2``, passed in 285 and 258 seconds of CPU time.
 
 Before the job server was used, every ``prove`` job started its base case and its induction step at once, so ``make -j8 formal`` ran up to twice as many solvers as cores. Yices was tried in place of Bitwuzla on ``ctc_scrubber-safety`` and was slower. It needed 158 seconds of wall clock to reach step 22, which Bitwuzla passed in under a minute on the same machine. A trial on ``ctc_mshr_quota-step_0`` was stopped after 136 seconds of CPU time, before it finished, so it decides nothing.

@@ -786,35 +786,25 @@ Pass rule
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make -j3 coverage`` on a shared 8-core machine with a load average of about 20. All 33 test targets passed (every run of ``test-top`` and ``test-scrub`` included).
+The figures below are from ``make -j8 coverage`` within one run of ``.ci/run`` on an otherwise idle 8-core machine. Every test target passed (every run of ``test-top`` and ``test-scrub`` included), and the target took about 10 minutes.
 
 ========= ============= ======= ============= =======
 Unit      Lines         %       Branches      %
 ========= ============= ======= ============= =======
-common    151 / 151     100.0   78 / 78       100.0
-ctrl      220 / 221     99.5    116 / 117     99.1
+common    153 / 153     100.0   80 / 80       100.0
+ctrl      220 / 220     100.0   116 / 116     100.0
 desc      152 / 152     100.0   59 / 59       100.0
-l1        772 / 772     100.0   252 / 252     100.0
-l2        1,202 / 1,204 99.8    491 / 492     99.8
+l1        806 / 806     100.0   268 / 268     100.0
+l2        1,253 / 1,253 100.0   512 / 512     100.0
 scrub     170 / 171     99.4    96 / 97       99.0
 top       5 / 5         100.0   2 / 2         100.0
 xbar      17 / 17       100.0   2 / 2         100.0
-Overall   2,689 / 2,693 99.9    1,096 / 1,099 99.7
+Overall   2,776 / 2,777 100.0   1,135 / 1,136 99.9
 ========= ============= ======= ============= =======
 
-Three branches were never taken.
+One branch was never taken: the missing ``else`` of the check read in ``ctc_scrubber.v``, a clock in CHECK_READ without the check operation. The excluded ``default`` of the context register write (see Exclusions) is no longer counted.
 
-===================================== ==================================================================
-Point                                 Reason
-===================================== ==================================================================
-``ctc_ctrl_regs.v`` line 285          ``default`` of the context register write. Words 6 and 7 of a context block set ``write_error``, so no context write reaches the case with them.
-``ctc_mem_port.v`` lines 392 to 395   The beat reserve limited by BEAT_CAP minus 8, which needs a floor and a BEAT_CAP of 8 to 10 at the same time. No test runs with both.
-``ctc_scrubber.v`` line 445           The missing ``else`` of the check read, a clock in CHECK_READ without the check operation.
-===================================== ==================================================================
-
-Every cover point that is written was hit, except ``ctc_ctrl_chk.write_waits_while_held``. In this run it was written as a write accepted while a version write is held, which the same checker asserts never happens, so it could not be hit. It now covers a write offered while a version write is held, which held-channel should reach, and it has not been run since. The five points of ``ctc_mshr_chk`` are not written yet. The counts of the other points range from 17 (``reset_in_walk``) to over a million (``request_input_full``), and ``build/coverage/report.txt`` lists them all.
-
-The run took 84 minutes: 51 minutes to build, 28 of them for the top-level build alone, and 33 minutes to run. The 72 runs took 5,606 seconds together, and the four isolation runs were the longest, at 9 to 12.5 minutes each, followed by partition-rewrite at 8 minutes. Make starts every build before the first run, and the top-level build uses two compile jobs (``VERILATOR_BUILD_JOBS``). Scaled by the share of the machine the run had (about 0.4 of a core per job), ``make -j8 coverage`` on an idle 8-core machine should take about 16 to 20 minutes, bounded by the top-level build and then the isolation runs. This is an estimate and was not measured on an idle machine. How much slower a coverage run is than the same run in ``make test`` was not measured either.
+Every cover point that is written was hit, from 17 times (``reset_in_walk``) to over a million (``request_input_full``), and ``build/coverage/report.txt`` lists them all. The five points of ``ctc_mshr_chk`` are not written yet and are listed in ``dv/known_failures.txt``.
 
 Known failures
 --------------
