@@ -101,7 +101,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 
 | Issue | Reason |
 |---|---|
-| Slice timing after placement | `ctc_l2_slice` missed 320 MHz after detailed placement by 813 ps on the path from `enable` through the MSHR read pick into the memory port's request queues (RTL of `56602c6`). That path now ends at a request stage at the memory port input. After synthesis the slice has +588.7 ps (`make synth-place UNIT=ctc_l2_slice`, floorplan step, RTL of `4a1e349`), and its worst family is the memory port's issue path from the token buckets through the deficit round robin to the queue pop (44 levels), which is likely to miss after placement. The placement of the current slice did not finish, and `repair_timing` has never run to its end on the slice. |
+| Slice timing after placement | `ctc_l2_slice` missed 320 MHz after detailed placement by 813 ps on the path from `enable` through the MSHR read pick into the memory port's request queues (RTL of `56602c6`). That path now ends at a request stage at the memory port input. After synthesis the slice has +630.9 ps (`make synth-place UNIT=ctc_l2_slice`, floorplan step, RTL of `b055bed`), and its worst family is the memory port's issue path from the queue state through the token buckets and the deficit round robin to the deficits (53 levels), which is likely to miss after placement. The placement of the current slice did not finish, and `repair_timing` has never run to its end on the slice. |
 | Memory port issue path | The issue decision of `ctc_mem_port` (queue head, token check, deficit round robin, pop) is one clock of 44 to 53 levels. It needs a register stage after the token check or after the grant. |
 | Sweep steps ahead of lookups while a write is held | At full scrub rate a slice takes a sweep step every clock, and steps go ahead of lookups, so lookups at every slice wait for up to two passes of 2,048 steps while an aliasing version write is held. The crossbar bound in the specification includes this wait. |
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
