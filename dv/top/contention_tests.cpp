@@ -14,12 +14,6 @@ namespace top {
 
 namespace {
 
-
-bool configure(TopEnv& env, const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
-  for (const auto& write : writes) env.queue_write(write.first, write.second);
-  return env.run([&env] { return env.axil.idle(); }, 20000, "configuration");
-}
-
 bool read_all_stats(TopEnv& env, uint64_t values[kNumContexts][kNumStats]) {
   for (int c = 0; c < kNumContexts; c++) {
     for (int counter = 0; counter < kNumStats; counter++) {

@@ -67,12 +67,13 @@ void queue_counter(TopEnv& env, int context, int counter, uint64_t* value, int* 
   });
 }
 
+}  // namespace
+
+// configuration writes queued in order, then waited for
 bool configure(TopEnv& env, const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
   for (const auto& write : writes) env.queue_write(write.first, write.second);
   return env.run([&env] { return env.axil.idle(); }, 20000, "configuration");
 }
-
-}  // namespace
 
 // fairness
 

@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "top_env.h"
@@ -27,6 +28,7 @@ Quad random_quad(TopEnv& env, const std::vector<Surface>& surfaces);
 void queue_random_config(TopEnv& env);
 int set_random_profile(TopEnv& env, uint64_t seed);
 bool swap_under_traffic(TopEnv& env, const Surface& first, const Surface& twin);
+bool configure(TopEnv& env, const std::vector<std::pair<uint32_t, uint32_t>>& writes);
 Surface compressed_surface(TopEnv& env, uint32_t slot, uint32_t width, uint32_t height, uint32_t context);
 void write_tile(TopEnv& env, const Surface& surface, uint32_t tile_x, uint32_t tile_y, int kind);
 
