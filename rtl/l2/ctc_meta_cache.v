@@ -97,8 +97,8 @@ module ctc_meta_cache #(
     input [`CTC_SLOT_W-1:0] slot;
     begin
       bcast_kills = (bcast_hist_reg[0] && (bcast_slot_hist_reg[0] == slot)) ||
+          (bcast_hist_reg[2] && (bcast_slot_hist_reg[2] == slot)) ||
           (bcast_hist_reg[1] && (bcast_slot_hist_reg[1] == slot));
-      bcast_kills = bcast_kills || (bcast_hist_reg[2] && (bcast_slot_hist_reg[2] == slot));
     end
   endfunction
 
