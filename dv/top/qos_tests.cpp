@@ -28,13 +28,6 @@ void stop_traffic(TopEnv& env) {
 
 bool port_idle(const TopEnv& env, int k) { return !env.port[k].busy(); }
 
-uint64_t percentile(std::vector<uint64_t> values, double fraction) {
-  if (values.empty()) return 0;
-  std::sort(values.begin(), values.end());
-  size_t rank = static_cast<size_t>(std::ceil(fraction * double(values.size())));
-  return values[std::max<size_t>(rank, 1) - 1];
-}
-
 // distinct values with their counts, for the log
 std::string distribution(const std::vector<uint64_t>& values) {
   std::map<uint64_t, size_t> counts;
@@ -68,6 +61,13 @@ void queue_counter(TopEnv& env, int context, int counter, uint64_t* value, int* 
 }
 
 }  // namespace
+
+uint64_t percentile(std::vector<uint64_t> values, double fraction) {
+  if (values.empty()) return 0;
+  std::sort(values.begin(), values.end());
+  size_t rank = static_cast<size_t>(std::ceil(fraction * double(values.size())));
+  return values[std::max<size_t>(rank, 1) - 1];
+}
 
 // configuration writes queued in order, then waited for
 bool configure(TopEnv& env, const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
@@ -174,6 +174,7 @@ struct IsolationSetup {
   Surface stream;
   uint32_t beat_cap = 0;
   uint32_t streamer_floor = 0;
+  IsolationLoad load;
 };
 
 constexpr int kCompositorPort = 0;
@@ -193,7 +194,8 @@ bool read_counters(TopEnv& env, uint64_t values[kNumStats]) {
 }
 
 // One run from reset. With the streamer, the compositor's measured phase lasts until the
-// streamer has fetched 8 MiB; without it, until the compositor has issued the given quads.
+// streamer has fetched 8 MiB, with another load until that load is done, and with neither
+// until the compositor has issued the given quads.
 bool isolation_run(TopEnv& env, const IsolationSetup& setup, bool streamer, uint64_t quads,
                    IsolationFigures* figures) {
   if (!env.start()) return false;
@@ -247,9 +249,11 @@ bool isolation_run(TopEnv& env, const IsolationSetup& setup, bool streamer, uint
   uint64_t streamed_before = env.counts.fill_beats[kStreamer];
   uint64_t begin = env.now();
   uint64_t issued = 0;
+  bool load_done = false;
   while (env.ok()) {
-    bool done = streamer ? (env.counts.fill_beats[kStreamer] - streamed_before) * kBeatBytes >= kStreamBytes
-                         : issued >= quads;
+    bool done = streamer     ? (env.counts.fill_beats[kStreamer] - streamed_before) * kBeatBytes >= kStreamBytes
+                : setup.load ? load_done
+                             : issued >= quads;
     if (done) break;
     if (env.port[kCompositorPort].queue.empty()) {
       bool is_fresh = issued % kFreshEvery == kFreshEvery - 1;
@@ -257,6 +261,7 @@ bool isolation_run(TopEnv& env, const IsolationSetup& setup, bool streamer, uint
       issued++;
     }
     keep_streaming();
+    if (setup.load) load_done = setup.load();
     env.step();
   }
   if (!wait_compositor()) return false;
@@ -278,7 +283,7 @@ bool isolation_run(TopEnv& env, const IsolationSetup& setup, bool streamer, uint
 
 void print_isolation(const char* label, const IsolationFigures& figures) {
   std::printf(
-      "%s: %llu quads in %llu clocks, streamer fetched %.2f MiB (%.1f bytes per clock), L1 %llu hits %llu misses, "
+      "%s: %llu quads in %llu clocks, context 1 fetched %.2f MiB (%.1f bytes per clock), L1 %llu hits %llu misses, "
       "L2 %llu hits %llu misses (%.2f%%), latency p50 %llu p99 %llu max %llu, fresh quads p99 %llu\n",
       label, static_cast<unsigned long long>(figures.quads), static_cast<unsigned long long>(figures.clocks),
       double(figures.streamed_bytes) / double(kMiB),
@@ -294,7 +299,8 @@ void print_isolation(const char* label, const IsolationFigures& figures) {
 
 }  // namespace
 
-bool test_isolation(TopEnv& env, const Options& options, std::string* why) {
+bool compare_isolation(TopEnv& env, const Options& options, const std::string& beside, const IsolationLoad& load,
+                       std::string* why) {
   IsolationSetup setup;
   setup.working = tile_surface(env, 800, kCompositor, kWorkingTiles / kTilesAcross);
   setup.fresh = tile_surface(env, 801, kCompositor, 64);
@@ -306,8 +312,10 @@ bool test_isolation(TopEnv& env, const Options& options, std::string* why) {
   // the shared run first, as it sets the number of quads for the solo run
   IsolationFigures shared;
   IsolationFigures solo;
-  if (!isolation_run(env, setup, true, 0, &shared)) return settle(env, why);
-  print_isolation("with streamer", shared);
+  setup.load = load;
+  if (!isolation_run(env, setup, !load, 0, &shared)) return settle(env, why);
+  print_isolation(("with " + beside).c_str(), shared);
+  setup.load = nullptr;
   if (!isolation_run(env, setup, false, shared.quads, &solo)) return settle(env, why);
   print_isolation("solo", solo);
 
@@ -315,17 +323,23 @@ bool test_isolation(TopEnv& env, const Options& options, std::string* why) {
   uint64_t solo_p99 = percentile(solo.latency, 0.99);
   uint64_t shared_p99 = percentile(shared.latency, 0.99);
   double latency_change = solo_p99 ? 100.0 * (double(shared_p99) / double(solo_p99) - 1.0) : 0.0;
-  std::printf("L2 hit rate %+.2f points against solo (limit 2), p99 latency %+.1f%% against solo (limit 10%%)\n",
-              hit_change, latency_change);
+  std::printf("L2 hit rate %.2f%% with %s against %.2f%% solo, %+.2f points (limit 2), p99 latency %llu clocks "
+              "against %llu solo, %+.1f%% (limit 10%%)\n",
+              shared.hit_rate(), beside.c_str(), solo.hit_rate(), hit_change,
+              static_cast<unsigned long long>(shared_p99), static_cast<unsigned long long>(solo_p99), latency_change);
   expect(std::fabs(hit_change) <= 2.0,
-         "L2 hit rate " + figure("%.2f%%", shared.hit_rate()) + " with the streamer against " +
+         "L2 hit rate " + figure("%.2f%%", shared.hit_rate()) + " with " + beside + " against " +
              figure("%.2f%%", solo.hit_rate()) + " solo",
          why);
   expect(double(shared_p99) <= 1.10 * double(solo_p99),
-         "p99 latency " + std::to_string(shared_p99) + " clocks with the streamer against " + std::to_string(solo_p99) +
-             " solo (" + figure("%+.1f%%", latency_change) + ")",
+         "p99 latency " + std::to_string(shared_p99) + " clocks with " + beside + " against " +
+             std::to_string(solo_p99) + " solo (" + figure("%+.1f%%", latency_change) + ")",
          why);
   return settle(env, why) && why->empty();
+}
+
+bool test_isolation(TopEnv& env, const Options& options, std::string* why) {
+  return compare_isolation(env, options, "the streamer", nullptr, why);
 }
 
 // quotas and floors at one slice

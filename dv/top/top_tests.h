@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <utility>
 #include <vector>
@@ -31,6 +32,26 @@ bool swap_under_traffic(TopEnv& env, const Surface& first, const Surface& twin);
 bool configure(TopEnv& env, const std::vector<std::pair<uint32_t, uint32_t>>& writes);
 Surface compressed_surface(TopEnv& env, uint32_t slot, uint32_t width, uint32_t height, uint32_t context);
 void write_tile(TopEnv& env, const Surface& surface, uint32_t tile_x, uint32_t tile_y, int kind);
+void read_all(TopEnv& env, const Surface& surface, int port);
+
+// A VERSION write is answered 9 clocks after its W transfer unless it is held. The scrubber
+// may look up its records first, so a write answered within this many clocks counts as not held.
+constexpr uint64_t kUnheldLimit = 32;
+constexpr uint64_t kHoldBound = 8192;
+// write path latency on top of the hold bound
+constexpr uint64_t kHoldSlack = 64;
+constexpr uint32_t kSweepSteps = 2048;
+
+uint64_t percentile(std::vector<uint64_t> values, double fraction);
+
+// Another context's work beside the compositor's isolation workload. It is called every clock
+// of the measured phase, which ends when it returns true.
+using IsolationLoad = std::function<bool()>;
+
+// The compositor's isolation workload with the streamer, or with the load when one is given,
+// then alone for as many quads, judged against the isolation target.
+bool compare_isolation(TopEnv& env, const Options& options, const std::string& beside, const IsolationLoad& load,
+                       std::string* why);
 
 // quality of service
 bool test_fairness(TopEnv& env, const Options& options, std::string* why);

@@ -12,19 +12,12 @@ namespace top {
 
 namespace {
 
-constexpr uint64_t kHoldBound = 8192;
 constexpr uint64_t kPassBound = 4096;
-// A VERSION write that is not held is answered 9 clocks after its W transfer. The scrubber
-// may look up its records first, so a write answered within this many clocks counts as not held.
-constexpr uint64_t kUnheldLimit = 32;
-// write path latency on top of the hold bound
-constexpr uint64_t kHoldSlack = 64;
 constexpr uint32_t kFullRate = 256;
 constexpr uint32_t kResetRate = 16;
 // Setups run at the lowest rate, so no pass completes and the versions they leave behind
 // stay in the interval. A held write sweeps at full rate whatever the setting.
 constexpr uint32_t kSlowRate = 1;
-constexpr uint32_t kSweepSteps = 2048;
 constexpr uint32_t kTexelsPerTile = 8;
 
 uint32_t version_after(uint32_t version, int steps) { return (version + 256 + steps) & 0xFF; }
@@ -96,6 +89,8 @@ Quad mixed_quad(TopEnv& env, const Surface& surface) {
   return env.scattered(surface);
 }
 
+}  // namespace
+
 // every sector of a surface of 32-bit texels, four lanes per quad
 void read_all(TopEnv& env, const Surface& surface, int port) {
   std::vector<std::pair<uint32_t, uint32_t>> sectors;
@@ -113,6 +108,8 @@ void read_all(TopEnv& env, const Surface& surface, int port) {
     env.issue(port, quad);
   }
 }
+
+namespace {
 
 // one lane per tile on consecutive tiles; the first two passes read line 0 and line 1 of
 // every tile, so each lane of a surface larger than an L1 is a fresh line
