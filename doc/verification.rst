@@ -94,6 +94,7 @@ scrub-reset          47   Resets in mid-pass and during a held write, and a vers
 held-channel         48   Reads and queued writes on the AXI4-Lite port while a version write is held.
 scrub-rate           49   SCRUB_RATE out of range, and at 256 and 1.
 throughput-scrub     72   The throughput target with passes running at the reset rate (``--quads 98304``).
+held-isolation       125  The isolation workload of the compositor while version writes of another context are held, then alone (see Isolation).
 partition-burst      102  Partition mode changes while misses of a streamer wait for their data, then survival of the compositor's lines.
 head-of-line         121  A context blocked at one slice on a port that mixes contexts, beside a port of another context (see Blocked contexts and rewrites under load).
 stats-exact          82   Every statistics counter against exact counts, merged reads across L1s, and STALL_CYCLES at QUOTA 1.
@@ -199,6 +200,7 @@ Fairness 3:1    the same, weight-1 context floored   0.2510 and 0.7490          
 Isolation       L2 hit rate within 2 points of solo  equal to solo in every run (+0.00)            top-isolation, -2, -3
 Isolation       p99 latency within 10% of solo       +4.2%, +0.5% and +7.2% over three seeds       top-isolation, -2, -3
 Isolation       the same beside a floored streamer   +4.7%                                         top-isolation-floored-streamer
+Isolation       the same beside held version writes  +456.4% p99, +0.00 points (known failure)     top-held-isolation
 Progress, port  at most 221 beats of other reads     200 beats                                     top-progress-memory
 Progress, xbar  at most 39 clocks (slice 0)          25 clocks                                     top-progress-xbar
 Progress, xbar  at most 108 clocks (every slice)     27 clocks                                     top-progress-xbar-slices
@@ -227,6 +229,16 @@ The compositor offers a quad in 8% of clocks. Seven of every eight quads sweep a
 The L2 hit rate is ``L2_HITS / (L2_HITS + L2_MISSES)`` of context 0 over the measured phase. The latency of a quad runs from the clock it is accepted to the first clock its response is valid, and the 99th percentile is taken over every quad of the measured phase. L1_HITS stays at zero in both runs, so every measured quad missed the L1. Because responses return in order, most quads that hit the L2 wait behind the last fresh quad, and the percentile reflects the memory reads of the fresh quads.
 
 The reset BEAT_CAP is 128 beats, and while the compositor has a floor each port keeps part of the cap for it (Quality of service in the interface specification). ``top-isolation-2`` and ``top-isolation-3`` repeat the run with seeds 97 and 98, and ``top-isolation-floored-streamer`` gives the streamer a FLOOR of 1 as well.
+
+``top-held-isolation`` runs the same compositor beside held version writes in place of the streamer. Context 1 owns slot 803, a 64 by 32 surface of 32-bit texels, and switches it between two versions. Ports 1 to 4 read the whole surface under the current version, and once no quad of the slot is left the contents are rewritten and the other version is committed. From the third commit on, every write names the version that was current before the last one, whose lines were read while it was current, so it aliases and must be held. Each write is judged as in the version tests (see Versions and partitions). The measured phase ends with the B response of the 14th commit, so 12 writes are held, and the solo run repeats the same number of compositor quads. The run fails when no write was held or a write that aliases was answered without a hold, and it prints the number of holds, their total and median, and the longest. New contents under a reused version also let the scoreboard show that no line of an earlier commit under that version is hit.
+
+=================== ============== =================================================================================
+Run                 Result         Figure
+=================== ============== =================================================================================
+held-isolation      known failure  12 of 14 writes held for 71,798 of 84,375 measured clocks, longest 6,221 clocks (bound with miss return 8,514). L2 hit rate 87.50% against 87.50% solo. p99 latency 2,003 clocks against 360 solo (+456.4%)
+=================== ============== =================================================================================
+
+The compositor's L2 hit rate equals that of the solo run, but its latency rises. The interface specification lets a slice refuse a request for a sweep step in every clock while a write is held (Progress bound in the interface specification), so it sets no limit on this delay, and nothing in it keeps the isolation target while writes are held.
 
 Quotas and floors
 ~~~~~~~~~~~~~~~~~
@@ -326,6 +338,8 @@ Throughput, isolation, fairness, fill cost       throughput, throughput-scrub,  
                                                  isolation (three seeds and a floored
                                                  streamer), fairness (three runs),
                                                  fill-cost
+Compositor isolation while version writes of     held-isolation                        p99 latency and L2 hit rate of the compositor against its solo run,
+another context are held                                                               with every aliasing write held and judged against its bound
 ================================================ ===================================== ====================================================================
 
 Ordering rules of the interface specification
@@ -371,6 +385,7 @@ The audit found these gaps. The first seven are closed by the runs named.
 These remain open:
 
 * The progress bound fails after a weight is lowered under load (qos-rewrite, a known failure).
+* The compositor's p99 latency is far above its solo run while version writes of another context are held (held-isolation, a known failure).
 * A constant tile whose code is resident is not checked for the absence of a read at the top, because a lookup that meets a metadata install or sweep step may read the line again. ``l2-comp-constant-reads`` checks it at the slice.
 * Outdated quads are judged for data only at the top.
 * The capture register of the statistics counters and their saturation need more than 2\ :sup:`32` events and are not reached.

@@ -9,7 +9,7 @@ TOP_CHECKERS := $(wildcard $(patsubst %,dv/checkers/ctc_%_chk.sv,$(TOP_CHECKER_U
 TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
   dv/model/registers.cpp dv/model/reference.cpp
 TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/top_test.cpp \
-  dv/top/comp_tests.cpp dv/top/version_tests.cpp dv/top/contention_tests.cpp
+  dv/top/comp_tests.cpp dv/top/version_tests.cpp dv/top/contention_tests.cpp dv/top/hold_tests.cpp
 TOP_HEADERS := $(wildcard dv/model/*.h dv/top/*.h dv/common/*.h)
 TOP_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(TOP_CHECKERS) \
   $(TOP_MODEL) $(TOP_HARNESS) $(TOP_HEADERS)
@@ -77,6 +77,7 @@ $(eval $(call top_run,scrub-reset,scrub-reset,47))
 $(eval $(call top_run,held-channel,held-channel,48))
 $(eval $(call top_run,scrub-rate,scrub-rate,49))
 $(eval $(call top_run,throughput-scrub,throughput-scrub,72,--quads 98304))
+$(eval $(call top_run,held-isolation,held-isolation,125))
 
 # blocked contexts, exact statistics and settings rewritten under load
 $(eval $(call top_run,head-of-line,head-of-line,121))

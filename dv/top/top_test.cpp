@@ -1073,6 +1073,7 @@ const std::map<std::string, TestFunction>& tests() {
       {"held-channel", test_held_channel},
       {"scrub-rate", test_scrub_rate},
       {"throughput-scrub", test_throughput_scrub},
+      {"held-isolation", test_held_isolation},
       {"random-compressed", test_random_compressed},
       {"upscaler-compressed", test_upscaler_compressed},
       {"fill-cost", test_fill_cost},

@@ -73,6 +73,7 @@ bool test_scrub_reset(TopEnv& env, const Options& options, std::string* why);
 bool test_held_channel(TopEnv& env, const Options& options, std::string* why);
 bool test_scrub_rate(TopEnv& env, const Options& options, std::string* why);
 bool test_throughput_scrub(TopEnv& env, const Options& options, std::string* why);
+bool test_held_isolation(TopEnv& env, const Options& options, std::string* why);
 
 // compression
 bool test_random_compressed(TopEnv& env, const Options& options, std::string* why);
