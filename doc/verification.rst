@@ -235,10 +235,10 @@ The reset BEAT_CAP is 128 beats, and while the compositor has a floor each port 
 =================== ============== =================================================================================
 Run                 Result         Figure
 =================== ============== =================================================================================
-held-isolation      known failure  12 of 14 writes held for 71,798 of 84,375 measured clocks, longest 6,221 clocks (bound with miss return 8,514). L2 hit rate 87.50% against 87.50% solo. p99 latency 2,003 clocks against 360 solo (+456.4%)
+held-isolation      known failure  12 of 14 writes held for 71,798 of 84,375 measured clocks, longest 6,221 clocks (bound with miss return 8,514). L2 hit rate 87.50% against 87.50% solo. p99 latency 2,003 clocks against 360 solo (+456.4%). The 3,800 compositor quads took 84,375 clocks against 48,921 solo
 =================== ============== =================================================================================
 
-The compositor's L2 hit rate equals that of the solo run, but its latency rises. The interface specification lets a slice refuse a request for a sweep step in every clock while a write is held (Progress bound in the interface specification), so it sets no limit on this delay, and nothing in it keeps the isolation target while writes are held.
+The compositor's L2 hit rate equals that of the solo run, but its latency rises, and its port takes quads more slowly, which the latency from acceptance does not show. The interface specification lets a slice refuse a request for a sweep step in every clock while a write is held (Progress bound in the interface specification), so it sets no limit on this delay, and nothing in it keeps the isolation target while writes are held.
 
 Quotas and floors
 ~~~~~~~~~~~~~~~~~
