@@ -14,6 +14,7 @@ module ctc_l2_tag_chk (
     input [                  `CTC_VER_W-1:0] bcast_version,
     input                                    sweep_valid,
     input                                    sweep_ready,
+    input                                    credit_ok,
     input [          `CTC_SWEEP_INDEX_W-1:0] sweep_index,
     input                                    s_req_valid,
     input                                    s_req_ready,
@@ -133,6 +134,40 @@ module ctc_l2_tag_chk (
   assert property (sweep_valid && !sweep_ready |=> sweep_valid);
   sweep_index_stable :
   assert property (sweep_valid && !sweep_ready |=> $stable(sweep_index));
+
+  // sweep share of the issue slots
+  wire lookup_waiting = credit_ok && (s_retry_valid || s_req_valid);
+  wire lookup_take = req_take || retry_take;
+  wire run = enable && init_done;
+  reg  sweep_won_reg;
+  reg  sweep_refused_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_won_reg     <= 1'b0;
+      sweep_refused_reg <= 1'b0;
+    end else begin
+      if (sweep_take && lookup_waiting) begin
+        sweep_won_reg <= 1'b1;
+      end else if (lookup_take) begin
+        sweep_won_reg <= 1'b0;
+      end
+      if (sweep_take) begin
+        sweep_refused_reg <= 1'b0;
+      end else if (sweep_valid && run && !s_inst_valid) begin
+        sweep_refused_reg <= 1'b1;
+      end
+    end
+  end
+
+  lookup_refused_for_sweep_only :
+  assert property (lookup_waiting && run && !s_inst_valid |-> lookup_take || sweep_take);
+  sweep_every_other_slot :
+  assert property (sweep_won_reg && lookup_waiting |-> !sweep_take);
+  sweep_refused_once :
+  assert property (sweep_valid && run && !s_inst_valid && sweep_refused_reg |-> sweep_take);
+  sweep_slot_given_up :
+  cover property (sweep_valid && lookup_take);
 
   // fill output handshake
   fill_valid_held :
@@ -388,6 +423,7 @@ bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (
     .bcast_version       (bcast_desc[`CTC_DESC_VERSION]),
     .sweep_valid         (sweep_valid),
     .sweep_ready         (sweep_ready),
+    .credit_ok           (credit_ok),
     .sweep_index         (sweep_index),
     .s_req_valid         (s_req_valid),
     .s_req_ready         (s_req_ready),
@@ -447,4 +483,87 @@ bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (
     .w1_set_reg          (w1_set_reg),
     .w1_tags_reg         (w1_tags_reg),
     .w1_state_reg        (w1_state_reg)
+);
+
+// the sweep fork of the slice is checked with the tag pipeline it feeds
+/* verilator lint_off DECLFILENAME */
+module ctc_l2_sweep_chk (
+    input clk,
+    input rst_n,
+    input enable,
+    input init_done,
+    input sweep_valid,
+    input sweep_ready,
+    input sweep_meta,
+    input tag_sweep_valid,
+    input tag_sweep_ready,
+    input tag_install,
+    input meta_sweep_valid,
+    input meta_sweep_ready,
+    input meta_install,
+    input look_valid
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // refusal of a step in a clock where no pipeline that still waits for it installs
+  wire tag_waits = tag_sweep_valid && !tag_sweep_ready;
+  wire meta_waits = meta_sweep_valid && !meta_sweep_ready;
+  wire install_wait = (tag_waits && tag_install) || (meta_waits && meta_install);
+  wire run = enable && init_done;
+  wire free_refusal = sweep_valid && !sweep_ready && !install_wait && run;
+
+  // metadata lookups lost to a sweep step
+  wire look_lost = look_valid && meta_sweep_valid && meta_sweep_ready && sweep_meta;
+  wire look_taken = look_valid && run && !meta_install && !look_lost;
+
+  reg  free_refused_reg;
+  reg  meta_won_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_refused_reg <= 1'b0;
+      meta_won_reg     <= 1'b0;
+    end else begin
+      if (sweep_valid && sweep_ready) begin
+        free_refused_reg <= 1'b0;
+      end else if (free_refusal) begin
+        free_refused_reg <= 1'b1;
+      end
+      if (look_lost) begin
+        meta_won_reg <= 1'b1;
+      end else if (look_taken) begin
+        meta_won_reg <= 1'b0;
+      end
+    end
+  end
+
+  sweep_step_refused_once :
+  assert property (free_refusal |-> !free_refused_reg);
+  meta_lookup_every_other :
+  assert property (meta_won_reg |-> !look_lost);
+  meta_lookup_lost :
+  cover property (look_lost);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind ctc_l2_slice ctc_l2_sweep_chk u_ctc_l2_sweep_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .enable          (enable),
+    .init_done       (init_done),
+    .sweep_valid     (sweep_valid),
+    .sweep_ready     (sweep_ready),
+    .sweep_meta      (sweep_index[`CTC_SWEEP_INDEX_W-1:8] == 3'd0),
+    .tag_sweep_valid (tag_sweep_valid),
+    .tag_sweep_ready (tag_sweep_ready),
+    .tag_install     (inst_valid),
+    .meta_sweep_valid(meta_sweep_valid),
+    .meta_sweep_ready(meta_sweep_ready),
+    .meta_install    (meta_inst_valid),
+    .look_valid      (look_valid)
 );

@@ -303,6 +303,8 @@ struct Smoke {
     exp_done.push_back(in.entry);
   }
 
+  bool sweep_waited = false;
+
   void tick() {
     uint64_t now = cycle;
     bool inst_valid = !inst_q.empty() && inst_q.front().at <= now;
@@ -343,7 +345,11 @@ struct Smoke {
     bool req_take = req_valid && top->s_req_ready;
     bool sweep_take = sweep_valid && top->sweep_ready;
     check(int(inst_take) + int(retry_take) + int(req_take) + int(sweep_take) <= 1, "one operation per clock");
-    check(!sweep_valid || top->sweep_ready || inst_valid, "sweep step waits only for an install");
+    bool sweep_gave_way = sweep_valid && !top->sweep_ready && !inst_valid;
+    check(!sweep_gave_way || retry_take || req_take, "sweep step waits only for an install or a lookup");
+    check(!sweep_gave_way || !sweep_waited, "sweep step waits for at most one lookup");
+    if (sweep_take) sweep_waited = false;
+    else if (sweep_gave_way) sweep_waited = true;
     for (const ShadowChange& change : shadow_plan) {
       if (change.at == now) model.shadow[change.slot] = change.version;
     }
@@ -458,6 +464,7 @@ struct Smoke {
     top->sweep_index = 0;
     req_q.clear();
     sweep_q.clear();
+    sweep_waited = false;
     shadow_plan.clear();
     retry_q.clear();
     inst_q.clear();

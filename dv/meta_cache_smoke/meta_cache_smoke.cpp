@@ -572,6 +572,7 @@ class Smoke {
     int model_hits = 0;
     std::string first;
     bool sweep_held = false;
+    bool sweep_yield = false;
     uint32_t held_index = 0;
     uint64_t last_fill_clock = ~0ull;
     uint32_t last_fill_set = 0;
@@ -609,7 +610,14 @@ class Smoke {
         commit(slot, (current + 1) & 255);
         broadcasts_.push_back({clock, slot, (current + 1) & 255});
       }
-      bool sweep_taken = sweep_held && !installing;
+      // a metadata step that took a lookup's slot leaves the next one to a lookup
+      bool meta_step = held_index < 256;
+      bool sweep_taken = sweep_held && !installing && !(meta_step && looking && sweep_yield);
+      if (sweep_taken && meta_step && looking) {
+        sweep_yield = true;
+      } else if (looking && !installing) {
+        sweep_yield = false;
+      }
       if (sweep_taken) {
         sweep_held = false;
         if (held_index < 256) {

@@ -202,13 +202,27 @@ module ctc_l2_tag (
   wire credit_ok = (fifo_count + in_flight) < FIFO_SLOTS;
 
   // issue, installs first, then sweep steps, retries and new requests
-  wire sweep_ok = run && !s_inst_valid;
-  wire lookup_ok = sweep_ok && credit_ok && !sweep_valid;
+  // A sweep step that took a slot from a waiting lookup gives the next contested slot to the
+  // lookup, so a scrubber at full rate leaves lookups at least every other slot.
+  reg sweep_yield_reg;
+  wire lookup_waiting = credit_ok && (s_retry_valid || s_req_valid);
+  wire sweep_ok = run && !s_inst_valid && !(sweep_yield_reg && lookup_waiting);
+  wire lookup_ok = run && !s_inst_valid && credit_ok && (!sweep_valid || sweep_yield_reg);
   wire issue_inst = run && s_inst_valid;
   wire issue_sweep = sweep_ok && sweep_valid;
   wire issue_retry = lookup_ok && s_retry_valid;
   wire issue_req = lookup_ok && !s_retry_valid && s_req_valid;
   wire issue = issue_inst || issue_sweep || issue_retry || issue_req;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_yield_reg <= 1'b0;
+    end else if (issue_sweep && lookup_waiting) begin
+      sweep_yield_reg <= 1'b1;
+    end else if (issue_retry || issue_req) begin
+      sweep_yield_reg <= 1'b0;
+    end
+  end
 
   assign s_inst_ready  = run;
   assign sweep_ready   = sweep_ok;
@@ -221,9 +235,7 @@ module ctc_l2_tag (
   wire [`CTC_SLOT_W-1:0] i_slot = s_inst_valid ? s_inst_slot : lookup_packet[`CTC_REQ_SLOT];
   wire [`CTC_VER_W-1:0] i_version = s_inst_valid ? s_inst_version : lookup_packet[`CTC_REQ_VERSION];
   wire [`CTC_CTX_W-1:0] i_ctx = s_inst_valid ? s_inst_ctx : lookup_packet[`CTC_REQ_CTX];
-  wire [SET_W-1:0] i_set = sweep_valid && !s_inst_valid ? sweep_index[SET_W-1:0] : set_of(
-      i_line_addr
-  );
+  wire [SET_W-1:0] i_set = issue_sweep ? sweep_index[SET_W-1:0] : set_of(i_line_addr);
 
   // slot and version of every way, for the sweep compare
   reg [WAYS*SWEEP_W-1:0] c_sweep_fields;

@@ -104,12 +104,25 @@ module ctc_meta_cache #(
 
   // issue order install, sweep, lookup
   // A lookup that loses the slot reports no result and the MSHR file treats it as a miss.
+  // A sweep step that took the slot of a lookup leaves the next contested slot to a lookup,
+  // so lookups keep at least every other slot while the scrubber runs at full rate.
+  reg  sweep_yield_reg;
   wire sweep_meta = (sweep_index[`CTC_SWEEP_INDEX_W-1:8] == 3'd0);
   assign s_inst_ready = run;
-  assign sweep_ready  = run && !s_inst_valid;
+  assign sweep_ready  = run && !s_inst_valid && !(sweep_meta && sweep_yield_reg && s_look_valid);
   wire i_inst = s_inst_valid && run;
   wire i_sweep = sweep_valid && sweep_ready && sweep_meta;
   wire i_look = s_look_valid && run && !s_inst_valid && !i_sweep;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_yield_reg <= 1'b0;
+    end else if (i_sweep && s_look_valid) begin
+      sweep_yield_reg <= 1'b1;
+    end else if (i_look) begin
+      sweep_yield_reg <= 1'b0;
+    end
+  end
 
   wire [LINE_W-1:0] i_line = i_inst ? s_inst_line : s_look_line;
   wire [`CTC_SLOT_W-1:0] i_slot = i_inst ? s_inst_slot : s_look_slot;
