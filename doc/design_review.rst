@@ -190,6 +190,11 @@ The metadata cache, the compressed path of the MSHR file, the decompressor, the 
      - Progress bound missed after a weight write
      - The arbiter cuts a carried credit to the new weight's quantum plus the largest carry from the clock in which the new weight arrives, in the memory port and in the crossbar, and the specification states it.
      - ``top-qos-rewrite``, ``deficit_follows_weight`` in ``ctc_dwrr_arb_chk``
+   * - RR-5
+     - A context bumps one descriptor's version until a write aliases a resident line. While the write is held the scrubber offers a sweep step to every slice in every clock, and sweep steps went ahead of every lookup in the L2 tag pipeline, so the compositor's L2 lookups at every slice waited up to two passes of 2,048 steps (about 4,100 clocks, 12.8 us) once per hold. The crossbar progress bound carried the same term.
+     - Isolation lost, progress bound of 4,096 clocks per pass
+     - Installs keep their priority. A sweep step takes every slot that no lookup can use, and after it takes a slot from a waiting lookup the next contested slot goes to a lookup, in the L2 tag pipeline and in the metadata cache. A pass at full rate is bounded by 5,128 clocks, a hold by 10,264 clocks, and the sweep term of the crossbar bound by the lookups taken plus one. The retry term is stated from the retry path.
+     - ``top-held-isolation``, ``sweep_every_other_slot`` and ``sweep_refused_once`` in ``ctc_l2_tag_chk``, ``sweep_step_refused_once`` in ``ctc_l2_sweep_chk``, ``top-wrap-traffic``
 
 Cases that held
 ---------------

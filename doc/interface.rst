@@ -221,7 +221,7 @@ Every slice keeps a version shadow of all slots, updated by each commit before i
 Version reuse
 ~~~~~~~~~~~~~
 
-Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. After reset no line of a slot can be resident until its first commit, so the first commit of a slot sets both ``o`` and ``c`` to the committed version, and later commits change ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld, and the AXI4-Lite write channel takes at most two further address and data transfers, which wait behind it, until the interval has shrunk to ``c`` alone and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. At full scrub rate a pass takes at most 4,096 clocks, so a held write is answered at most 8,192 clocks after it is held, plus the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
+Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. After reset no line of a slot can be resident until its first commit, so the first commit of a slot sets both ``o`` and ``c`` to the committed version, and later commits change ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld, and the AXI4-Lite write channel takes at most two further address and data transfers, which wait behind it, until the interval has shrunk to ``c`` alone and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. While a write is held the scrubber offers a sweep step to every slice in every clock, and a slice gives lookups at least every other issue slot that they can use (see Progress bound). A pass then takes at most 1,024 walk clocks, 2,048 steps of at most two clocks each and a gap of 8 clocks, that is 5,128 clocks, plus the clocks in which a slice takes an install while a step waits for it. A held write is answered at most 10,264 clocks after it is held (two passes and 8 clocks for the check and the release), plus those install clocks and the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
 
 Every VERSION write with ``wstrb[0]`` set is checked against ``o`` and ``c`` before it commits. The check holds the write for two to four clocks, and ``STATUS.COMMIT_HELD`` reads 1 during them even when the write does not alias. A VERSION write with ``wstrb[0]`` clear keeps the version and is never held.
 
@@ -346,14 +346,19 @@ Refusal           Clocks in the interval, at most
 ================= ===============================================================================
 install           2 per MSHR entry whose fill installs in the interval (64 entries, plus one per
                   miss taken in the interval)
-sweep step        ``SCRUB_RATE`` per 256 clocks, or one every clock while a write is held for a
-                  sweep (two passes of 2,048 steps)
-retry             one per clock while a context of the slice has requests in its retry store
+sweep step        one per request or retry taken in the interval, plus one, and never more than
+                  the steps offered (``SCRUB_RATE`` per 256 clocks, or one per clock while a
+                  write is held)
+retry             ``R``, given below
 hit output full   3 per request taken, because an L1 takes one fill per clock and serves the
                   four slices in turn
 ================= ===============================================================================
 
-With only hits, no context blocked in the slice and no write held, the bound is ``4 * (W + 1) + 128`` clocks plus the sweep steps at ``SCRUB_RATE``, which is 236 clocks for ``W`` = 22 at the reset rate. Retries have no bound of their own in this form, because a blocked context's retries are paced only by its headroom (see the architecture manual).
+A sweep step takes an issue slot that a lookup could use only when the previous such slot went to a lookup, so while a request waits the steps take at most one clock more than the lookups taken. This holds at every scrub rate, including while a write is held.
+
+A retry is issued only while its context may allocate, and no context is issued more retries in any 8 clocks than its headroom, or one if that is larger. An issued retry either leaves the retry store, because it hits, merges or allocates, or finds at its decision stage that its context can no longer allocate and is parked again. It can only fail in the second way when an allocation or a ``QUOTA`` or ``FLOOR`` write comes between its issue and its decision, and at most 8 retries are on that path at once (2 in the retry output queue and 6 in the tag pipeline and the MSHR decision stages). Every retry that leaves the store was parked either before the interval or in it. In an interval the retries are therefore at most ``R = S + M + 16 * (A + Q)``, where ``S`` is the number of requests in the slice's retry stores when it begins (at most 128), ``M`` the number of requests parked at their first lookup in it, ``A`` the number of entries allocated in it (at most the 64 entries free at its start plus the entries freed in it) and ``Q`` the number of ``QUOTA`` and ``FLOOR`` writes that reach the slice in it. Retries are not bounded by the freed entries alone, because retries that hit or merge need no entry and because one freed entry that every blocked context may take lets each of them issue a retry, of which all but one are parked again.
+
+With only hits, no context blocked in the slice and no retries, the bound is ``4 * (W + 1) + 128`` clocks plus the smaller of ``W + 2`` and the sweep steps at ``SCRUB_RATE``. That is 236 clocks for ``W`` = 22 at the reset rate and 244 clocks while a write is held.
 
 Register map
 ------------

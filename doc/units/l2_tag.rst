@@ -129,7 +129,21 @@ The mask is taken from the configuration inputs in the Read stage, two clocks af
 Sweep steps
 -----------
 
-A sweep step names one way of one set. It is taken whenever no install is offered, ahead of retries and new requests, so once the unit runs ``sweep_ready`` is low only in a clock that takes an install. The step clears the way's state word (valid, stale and RRPV) when the way is valid and its version differs from the shadow version of its slot in force at Decide. It writes nothing else and produces no output. A step accepted in clock ``t`` writes in ``t + 3``.
+A sweep step names one way of one set. Installs always go first. Of the remaining issue slots, a step takes every slot that no lookup can use, and it shares the slots that a lookup wants with the lookups. A lookup can use a slot when a retry or a new request is offered and the output queue credit allows it. A step that takes such a slot sets ``sweep_yield_reg``, and while that register is set the next slot that a lookup can use goes to the lookup, which clears it. Lookups therefore get at least every other slot that they contend for, even while the scrubber offers a step in every clock, and a step is refused in at most one clock that is not taken by an install.
+
+===================== ========================= ===========================================
+Install offered       Step offered, lookup can  Slot goes to
+                      use the slot
+===================== ========================= ===========================================
+yes                   any                       the install
+no                    step only                 the step
+no                    both, register clear      the step, and the register is set
+no                    both, register set        the lookup (a retry before a new request),
+                                                and the register is cleared
+no                    lookup only               the lookup, and the register is cleared
+===================== ========================= ===========================================
+
+``s_retry_ready`` and ``s_req_ready`` do not depend on the lookups' own valid inputs. ``sweep_ready`` does, because a step gives way only to a lookup that is offered. The step clears the way's state word (valid, stale and RRPV) when the way is valid and its version differs from the shadow version of its slot in force at Decide. It writes nothing else and produces no output. A step accepted in clock ``t`` writes in ``t + 3``.
 
 The slot is part of the way's tag, so the shadow can only be addressed once the tag is known. At Compare the tag word already holds every write up to the one being decided in that clock, and the way's slot addresses a third copy of the shadow that only sweep steps read. Decide then combines the sources below, the first that applies winning:
 
@@ -199,7 +213,14 @@ sweep_leaves_current_lines   After a step's write, its way is invalid or holds t
                              shadow version of its slot
 sweep_only_clears            A step writes only to clear its way
 swept_line_not_hit           No lookup hits a cleared way until an install writes it again
+lookup_refused_for_sweep_    A lookup that can use the slot is refused only for an install or a
+only                         step
+sweep_every_other_slot       After a step took a slot from a lookup, no step takes a slot that a
+                             lookup can use until a lookup has been taken
+sweep_refused_once           A step offered is refused in at most one clock without an install
 ============================ ===================================================================
+
+The same file holds ``ctc_l2_sweep_chk``, bound into ``ctc_l2_slice``, which checks the sweep fork of the slice. A step is refused by the slice in at most one clock in which neither pipeline that still waits for it takes an install (``sweep_step_refused_once``), and after a metadata lookup has lost its slot to a step no further lookup loses one until a lookup has been taken (``meta_lookup_every_other``).
 
 The formal job ``ctc_l2_tag`` proves by induction that every stage, including a sweep step at Decide, sees the tags that the arrays hold once every earlier write has landed.
 

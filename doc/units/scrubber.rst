@@ -43,7 +43,7 @@ The walk sets ``o`` to ``s`` and ``s`` to ``c`` for every slot in turn. Sweep in
 
 The gap starts once the last index has been taken by every slice. It covers the 8 clocks in which a slice may still write the result of an accepted step and the three clocks of the last L1 invalidate, so every line of a version older than ``s`` is gone when the next walk moves ``o`` to ``s``. Texture responses are never waited for, so a texture unit that holds its response ready low does not stop a pass.
 
-At full rate a pass takes 3,080 clocks plus the clocks in which a slice does not take a step or a commit or write check takes the record port. The limit stated in the interface specification is 4,096 clocks.
+A slice takes a step in the clock it is offered unless it takes an install in that clock or leaves the slot to a lookup, and it leaves at most one slot of each step to lookups (see the L2 tag and metadata cache manuals). At full rate a pass therefore takes at most 1,024 walk clocks, 2 x 2,048 sweep clocks and 8 gap clocks, 5,128 clocks in all, plus the clocks in which a slice installs while a step waits for it and the clocks in which a commit or a write check takes the record port. With no lookup waiting in any slice it takes 3,080 clocks. The L1s read their tags for a sweep request from the tag flops through a port of their own and never refuse one, so L1 lookups are not delayed by the sweep.
 
 Version writes
 --------------
@@ -61,11 +61,11 @@ Clear        The write may commit. The state returns to Idle when ``pending_vali
 
 The check compares ``pending_version`` with the record. A write aliases when the slot is used, ``pending_version`` differs from ``c``, and it lies in the circular interval from ``o`` to ``c``. A write that does not alias goes to Clear, and ``commit_hold`` falls two clocks after ``pending_valid`` rises, or up to four clocks when L1 answers hold the port. ``STATUS.COMMIT_HELD`` reads 1 during those clocks, as it does for every version write that waits on the scrubber.
 
-A write that aliases is held. The scrubber keeps a copy of ``o`` and ``c`` of the held slot and updates ``o`` when the walk passes the slot. No other commit can arrive while the write waits, because ``ctc_ctrl`` keeps one descriptor write in flight, so ``c`` does not change. The write is released when the copy of ``o`` equals ``c`` and no L1 reports a miss of the old epoch. The first walk of the slot after the hold sets ``o`` to ``s`` and ``s`` to ``c``, and the second sets ``o`` to ``c``.
+A write that aliases is held. The scrubber keeps a copy of ``o`` and ``c`` of the held slot and updates ``o`` when the walk passes the slot. No other commit can arrive while the write waits, because ``ctc_ctrl`` keeps one descriptor write in flight, so ``c`` does not change. The write is released when the copy of ``o`` equals ``c`` and no L1 reports a miss of the old epoch. The first walk of the slot after the hold sets ``o`` to ``s`` and ``s`` to ``c``, and the second sets ``o`` to ``c``. That second walk comes at most two passes after the walk that preceded the check.
 
 Note that the write must wait for the interval to shrink to ``c`` alone, as the interface specification requires, and not merely until ``pending_version`` has left it. Lines of the versions between ``o`` and ``c`` may still be resident when the held version leaves the interval, and the interval from ``o`` to the new ``c`` would then also span versions that no line carries.
 
-The miss epoch is a single bit driven to every L1, which tags each miss with it. On entering Held the scrubber flips ``epoch``, and the misses outstanding at that moment are exactly those of the old epoch. ``epoch_pending`` of each L1 is registered, and the scrubber waits two clocks after the flip before it trusts the registered value, so a miss allocated in the clock of the flip is counted. The release also needs no L1 to report a pending miss of the old epoch. A held write is therefore committed at most two full-rate passes after it is held (8,192 clocks by the stated limit) plus the time its outstanding misses take to return.
+The miss epoch is a single bit driven to every L1, which tags each miss with it. On entering Held the scrubber flips ``epoch``, and the misses outstanding at that moment are exactly those of the old epoch. ``epoch_pending`` of each L1 is registered, and the scrubber waits two clocks after the flip before it trusts the registered value, so a miss allocated in the clock of the flip is counted. The release also needs no L1 to report a pending miss of the old epoch. A held write is therefore committed at most two full-rate passes after it is held, plus up to 4 clocks before its record is read and 3 clocks from the second walk of its slot to the release. The interface specification states this as 10,264 clocks (two passes of 5,128 clocks and 8 clocks), plus the install clocks of the passes and the time the outstanding misses take to return.
 
 A write shown on ``pending_valid`` before ``enable`` rises is held until the record clearing walk has ended and is then checked. In the block this cannot happen, because the descriptor table takes no write during the walk.
 
@@ -99,11 +99,14 @@ commit_single          A commit is never reported while the previous one waits f
 resident_in_interval   Every valid L1 line that a sweep finds, of a slot with no version write in
                        progress, belongs to a used slot and carries a version between ``o`` and
                        ``c``
-pass_bound             A pass that ran at full rate throughout took at most 4,096 clocks, not
-                       counting clocks in which a slice has not taken an offered step
-hold_bound             A write is held at most 8,192 clocks, not counting clocks in which an L1
-                       reports a miss of the old epoch or a slice has not taken an offered step
+pass_bound             A pass that ran at full rate throughout took at most 5,128 clocks, not
+                       counting the second and later clocks in which a step waits for a slice
+hold_bound             A write is held at most 10,264 clocks, not counting clocks in which an L1
+                       reports a miss of the old epoch or the second and later clocks in which a
+                       step waits for a slice
 ====================== ===========================================================================
+
+The checker counts the first clock in which a step waits for a slice and leaves out the later ones. ``ctc_l2_sweep_chk`` asserts that a slice refuses a step in at most one clock without an install, so the clocks left out are install clocks, as the interface specification allows.
 
 The top-level tests exercise the scrubber with the sweep ports of the L1s and slices connected.
 

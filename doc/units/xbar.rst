@@ -61,14 +61,14 @@ Progress bound
 
 Let W be the sum of the weights of the other contexts. A context whose queue head waits at a slice and is not blocked is granted after at most W grants to other contexts. Because a request costs one, no deficit is carried over a visit in the crossbar. The output register takes a grant in every clock in which it has room, so the request is presented to the slice within W + 1 clocks in which the slice takes requests (at most 106) of reaching the head of its context queue. The bound does not include the wait behind requests of other contexts in the L1's own queue for that slice.
 
-In plain clocks the bound is W + 1 plus the clocks in which the slice refuses requests. The tag pipeline issues, in this order of priority, an install, a sweep step, a retry and a new request, and it takes a lookup only while the lookups in flight and the hit output queue leave room for another hit (6 places, of which 4 are pipeline stages). Each refusal therefore has one of four causes:
+In plain clocks the bound is W + 1 plus the clocks in which the slice refuses requests. The tag pipeline issues an install first, and shares the other slots between sweep steps and lookups, a retry going before a new request. It takes a lookup only while the lookups in flight and the hit output queue leave room for another hit (6 places, of which 4 are pipeline stages). Each refusal therefore has one of four causes:
 
 * An install takes one clock per line. A slice has 64 MSHR entries, and each fill installs at most both lines of its tile, so the installs in the interval are at most 2 x (64 + the misses taken in it). Installs of 64 coded one-beat tiles take 128 clocks in a row.
-* A sweep step takes one clock. The scrubber takes ``SCRUB_RATE`` steps per 256 clocks, but while a write is held for aliasing it takes one every clock, so a held write can refuse requests for two passes of 2,048 steps.
-* A retry takes one clock and is issued ahead of new requests while any context of the slice has requests in its retry store. Retries are paced per context by its headroom.
+* A sweep step takes one clock. A step that takes a slot a lookup could use is followed by a lookup before the next step can take such a slot, so the steps that refuse the request are at most one more than the requests and retries taken in the interval. The scrubber offers ``SCRUB_RATE`` steps per 256 clocks, or one every clock while a write is held for aliasing, which no longer stops lookups.
+* A retry takes one clock and is issued ahead of new requests. The interface specification bounds the retries of an interval by the requests in the retry stores at its start, the requests parked in it, and 16 per MSHR allocation and per ``QUOTA`` or ``FLOOR`` write in it.
 * With one hit per clock, each clock in which the slice's fill output is held stops its input for one clock. An L1 takes one fill per clock and the fill arbiter serves the slices in turn, so a fill waits at most 3 clocks for fills of the other three slices.
 
-With only hits, no context of the slice blocked and no write held, the first and last causes give at most 4 x (W + 1) + 128 clocks, and the sweep adds ``SCRUB_RATE`` steps for every 256 clocks of the interval. For W = 22 at the reset rate of 16 that is 236 clocks. The retry store and a held write are not bounded in this form. The port checker asserts the bound in taken clocks.
+With only hits and no context of the slice blocked, the first and last causes give at most 4 x (W + 1) + 128 clocks, and the sweep adds the smaller of W + 2 and the ``SCRUB_RATE`` steps of the interval. For W = 22 that is 236 clocks at the reset rate of 16 and 244 clocks while a write is held. The port checker asserts the bound in taken clocks, and the L2 tag checker asserts the share of the sweep steps.
 
 Over a period in which every context stays backlogged, each context receives exactly its weight in grants per round of W + w grants.
 

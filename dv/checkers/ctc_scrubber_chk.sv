@@ -6,8 +6,8 @@ module ctc_scrubber_chk #(
     parameter VER_W       = `CTC_VER_W,
     parameter SLOT_IDX_W  = 10,
     parameter SWEEP_STEPS = `CTC_SWEEP_STEPS,
-    parameter PASS_BOUND  = 4096,
-    parameter HOLD_BOUND  = 8192
+    parameter PASS_BOUND  = 5128,
+    parameter HOLD_BOUND  = 10264
 ) (
     input                          clk,
     input                          rst_n,
@@ -79,8 +79,11 @@ module ctc_scrubber_chk #(
   );
   wire held_closed = (held_oldest == held_current);
 
-  // a slice that has not taken its step stretches passes and holds alike
+  // A slice refuses a step in at most one clock in which it does not install, so every later
+  // clock of a refused step is an install clock and is left out of the pass and hold counts.
   wire slice_stalled = |(m_slice_sweep_valid & ~s_slice_sweep_ready);
+  reg slice_stalled_last_reg;
+  wire install_stall = slice_stalled && slice_stalled_last_reg;
 
   reg [NUM_L1-1:0] old_pending;
   integer k;
@@ -102,19 +105,21 @@ module ctc_scrubber_chk #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_of_reset_reg   <= 2'b00;
-      hold_count_reg     <= 16'd0;
-      pass_count_reg     <= 16'd0;
-      pass_full_reg      <= 1'b0;
-      phase_last_reg     <= PHASE_WALK;
-      slice_age_reg      <= 4'd15;
-      progress_valid_reg <= 1'b0;
+      out_of_reset_reg       <= 2'b00;
+      hold_count_reg         <= 16'd0;
+      pass_count_reg         <= 16'd0;
+      pass_full_reg          <= 1'b0;
+      phase_last_reg         <= PHASE_WALK;
+      slice_age_reg          <= 4'd15;
+      progress_valid_reg     <= 1'b0;
+      slice_stalled_last_reg <= 1'b0;
     end else begin
       out_of_reset_reg <= {out_of_reset_reg[0], 1'b1};
+      slice_stalled_last_reg <= slice_stalled;
 
       if (!commit_held) begin
         hold_count_reg <= 16'd0;
-      end else if ((old_pending == {NUM_L1{1'b0}}) && !slice_stalled) begin
+      end else if ((old_pending == {NUM_L1{1'b0}}) && !install_stall) begin
         hold_count_reg <= hold_count_reg + 16'd1;
       end
 
@@ -124,7 +129,7 @@ module ctc_scrubber_chk #(
         pass_count_reg <= 16'd1;
         pass_full_reg  <= full_rate;
       end else begin
-        if ((pass_count_reg != 16'hFFFF) && !slice_stalled) begin
+        if ((pass_count_reg != 16'hFFFF) && !install_stall) begin
           pass_count_reg <= pass_count_reg + 16'd1;
         end
         pass_full_reg <= pass_full_reg && full_rate;

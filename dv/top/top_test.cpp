@@ -699,7 +699,7 @@ bool test_wrap(TopEnv& env, const Options&, std::string* why) {
   std::printf("aliasing version write answered %llu clocks after it was written\n",
               static_cast<unsigned long long>(answered - written));
   expect(held, "STATUS.COMMIT_HELD never read 1 while the aliasing version write waited", why);
-  expect(answered - written <= 8192 + 1024, "held version write answered after more than 8,192 clocks", why);
+  expect(answered - written <= 10264 + 1024, "held version write answered after more than 10,264 clocks", why);
 
   sweep(env, surface, all);
   if (!env.drain()) return settle(env, why);

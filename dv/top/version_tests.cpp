@@ -12,8 +12,8 @@ namespace top {
 
 namespace {
 
-constexpr uint64_t kHoldBound = 8192;
-constexpr uint64_t kPassBound = 4096;
+constexpr uint64_t kHoldBound = 10264;
+constexpr uint64_t kPassBound = 5128;
 // A VERSION write that is not held is answered 9 clocks after its W transfer. The scrubber
 // may look up its records first, so a write answered within this many clocks counts as not held.
 constexpr uint64_t kUnheldLimit = 32;
