@@ -3,8 +3,9 @@ safety
 bound
 
 [options]
-mode bmc
-safety: depth 30
+safety: mode prove
+safety: depth 3
+bound: mode bmc
 bound: depth 70
 
 [engines]

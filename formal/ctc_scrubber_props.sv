@@ -1,7 +1,7 @@
 `include "ctc_defs.vh"
 
 module ctc_scrubber_props #(
-    parameter HOLD_LIMIT = 28
+    parameter HOLD_LIMIT = 38
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -16,7 +16,8 @@ module ctc_scrubber_props #(
     input logic [3:0] l2_install,
     input logic [3:0] l2_evict,
     input logic       miss_alloc,
-    input logic [1:0] miss_return
+    input logic [1:0] miss_return,
+    input logic       slice_ready_free
 );
 
   localparam SLOTS = 4;
@@ -63,6 +64,7 @@ module ctc_scrubber_props #(
   logic [             VER_W-1:0] l1_inv_version;
   logic                          slice_sweep_valid;
   logic [`CTC_SWEEP_INDEX_W-1:0] slice_sweep_index;
+  logic                          slice_ready;
 
   ctc_scrubber #(
       .NUM_L1     (1),
@@ -97,7 +99,7 @@ module ctc_scrubber_props #(
       .m_l1_inv_slot           (l1_inv_slot),
       .m_l1_inv_version        (l1_inv_version),
       .m_slice_sweep_valid     (slice_sweep_valid),
-      .s_slice_sweep_ready     (1'b1),
+      .s_slice_sweep_ready     (slice_ready),
       .m_slice_sweep_index     (slice_sweep_index)
   );
 
@@ -114,6 +116,21 @@ module ctc_scrubber_props #(
     if (!started) assume (!rst_n);
     assume (cfg_scrub_rate != 9'd0 && cfg_scrub_rate <= 9'd256);
   end
+
+  // For the bound the slice refuses every step once, the most that its tag pipeline and
+  // metadata cache leave to lookups when no install competes. For safety it refuses freely.
+  logic slice_refused_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (slice_sweep_valid && slice_ready)) slice_refused_reg <= 1'b0;
+    else if (slice_sweep_valid) slice_refused_reg <= 1'b1;
+  end
+
+`ifdef SCRUB_SAFETY
+  assign slice_ready = slice_ready_free;
+`else
+  assign slice_ready = slice_refused_reg;
+`endif
 
   // descriptor table: one version write at a time, applied when the hold is low,
   // the slice shadow four clocks later and the done one clock after that
@@ -250,7 +267,7 @@ module ctc_scrubber_props #(
       l2_valid_reg   <= '0;
       slice_step_reg <= '0;
     end else begin
-      slice_step_reg <= {slice_step_reg[GAP_CLOCKS-2:0], slice_sweep_valid};
+      slice_step_reg <= {slice_step_reg[GAP_CLOCKS-2:0], slice_sweep_valid && slice_ready};
       for (int s = 0; s < SLOTS; s++) begin
         if (slice_step_reg[GAP_CLOCKS-1] && (slice_done_index == s[1:0]) &&
             (l2_version_reg[s] != shadow_reg[s])) begin
@@ -324,6 +341,285 @@ module ctc_scrubber_props #(
   end
 
   genvar slot;
+
+`ifdef SCRUB_SAFETY
+  // helper invariants for the induction
+  wire [1:0] check_state = u_dut.check_reg;
+  wire [1:0] held_slot = u_dut.held_slot_reg;
+  wire [3*VER_W:0] held_record = u_dut.u_records.g_flops.mem_reg[held_slot];
+  wire [3*VER_W:0] op_record = u_dut.u_records.g_flops.mem_reg[u_dut.op_slot_reg];
+  wire op_reads = u_dut.op_walk_reg || u_dut.op_commit_reg || u_dut.op_check_reg;
+
+  always_comb begin
+    if (reset_seen && rst_n) begin
+      one_operation :
+      assert ((2'(u_dut.op_walk_reg) + 2'(u_dut.op_commit_reg) + 2'(u_dut.op_check_reg) +
+               2'(u_dut.op_sweep_reg)) <= 2'd1);
+      if (op_reads) begin
+        record_forwarded : assert (u_dut.record == op_record);
+      end
+      if (!u_dut.init_done_reg) begin
+        quiet_in_init :
+        assert ((write_state_reg == WRITE_IDLE) && (check_state == 2'd0) &&
+                !u_dut.commit_wait_reg && !u_dut.op_commit_reg && !u_dut.op_check_reg);
+      end
+      if (write_state_reg == WRITE_APPLIED) begin
+        applied_is_table : assert (write_version_reg == table_version_reg[write_slot_reg]);
+      end
+      if (u_dut.commit_wait_reg) begin
+        waiting_is_table :
+        assert (u_dut.commit_version_reg == table_version_reg[u_dut.commit_slot_reg]);
+      end
+      if (u_dut.op_commit_reg) begin
+        committing_is_table :
+        assert (u_dut.op_version_reg == table_version_reg[u_dut.op_slot_reg]);
+      end
+      if (check_state != 2'd0 && pending_valid) begin
+        no_commit_in_check : assert (!u_dut.commit_wait_reg && !u_dut.op_commit_reg);
+      end
+      if (check_state == 2'd1) begin
+        check_reading :
+        assert (pending_valid && u_dut.op_check_reg && (u_dut.op_slot_reg == write_slot_reg) &&
+                (u_dut.op_version_reg == write_version_reg));
+      end
+      if (check_state == 2'd2) begin
+        held_copy :
+        assert (pending_valid && (held_slot == write_slot_reg) && held_record[3*VER_W] &&
+                (u_dut.held_oldest_reg == held_record[2*VER_W-1:VER_W]) &&
+                (u_dut.held_current_reg == held_record[VER_W-1:0]));
+      end
+      if (check_state == 2'd3 && pending_valid) begin
+        clear_does_not_alias :
+        assert (!pending_used || (write_version_reg == pending_current) || !in_interval(
+            write_version_reg, pending_oldest, pending_current
+        ));
+      end
+      if (held_seen_reg && pending_valid) begin
+        held_seen_state :
+        assert ((check_state[1] == 1'b1) && pending_used &&
+                ((check_state == 2'd2) || (pending_oldest == pending_current)));
+      end
+    end
+  end
+
+  // Residency helpers. A line is processed when the sweep of the current pass has compared it
+  // and the walk has not yet moved the slot, and a processed line lies between s and c.
+  wire [1:0] phase = u_dut.phase_reg;
+  wire [`CTC_SWEEP_INDEX_W-1:0] index = u_dut.index_reg;
+  wire [1:0] l1_request_line = u_dut.l1_line_reg[1:0];
+  wire [1:0] l1_answer_line = u_dut.answer_line_reg[1:0];
+  wire [1:0] l1_compare_line = u_dut.op_line_reg[1:0];
+  wire [1:0] l1_clear_line = u_dut.inv_line_reg[1:0];
+
+  always_comb begin
+    if (reset_seen && rst_n) begin
+      phase_known : assert (phase != 2'd3);
+      if (u_dut.op_walk_reg) begin
+        walk_in_order :
+        assert (((phase == 2'd0) && (index != '0) && (u_dut.op_slot_reg == index[1:0] - 2'd1)) ||
+                ((phase == 2'd1) && (index == '0) && (u_dut.op_slot_reg == 2'd3)));
+      end
+      if (phase == 2'd0) begin
+        walk_drained :
+        assert (!slice_sweep_valid && !slice_step_reg[0] && !slice_step_reg[1] &&
+                !u_dut.l1_sweep_reg[0] && !u_dut.answer_due_reg && !u_dut.op_sweep_reg);
+        if (u_dut.inv_valid_reg[0] || slice_step_reg[2]) begin
+          walk_last_clear : assert ((index == '0) && !u_dut.op_walk_reg);
+        end
+      end
+      if ((phase == 2'd1) && (index == '0)) begin
+        sweep_starts_drained :
+        assert (!slice_step_reg[0] && !slice_step_reg[1] && !slice_step_reg[2] &&
+                !u_dut.answer_due_reg && !u_dut.op_sweep_reg && !u_dut.inv_valid_reg[0]);
+      end
+      if (phase == 2'd2) begin
+        gap_count : assert (u_dut.gap_reg <= 2'd2);
+        if (u_dut.gap_reg != 2'd0) begin
+          gap_no_request : assert (!slice_sweep_valid && !u_dut.l1_sweep_reg[0]);
+        end
+        if (u_dut.gap_reg == 2'd2) begin
+          gap_late : assert (!u_dut.answer_due_reg && !slice_step_reg[0]);
+        end
+      end
+      if (slice_sweep_valid) begin
+        offer_latest :
+        assert ((index != '0) && (slice_sweep_index == index - 1'b1) && (phase != 2'd0));
+      end
+      if (u_dut.l1_sweep_reg[0]) begin
+        request_latest :
+        assert ((index != '0) && ({9'd0, l1_request_line} == index - 1'b1) && (phase != 2'd0));
+      end
+      write_state_known : assert (write_state_reg != 2'd3);
+      if (phase == 2'd2) begin
+        gap_index : assert (index == 11'd4);
+      end else begin
+        pass_index : assert (index < 11'd4);
+      end
+      if (!u_dut.init_done_reg) begin
+        lines_clear_in_init :
+        assert ((l1_valid_reg == '0) && (l2_valid_reg == '0) && (committed_reg == '0) &&
+                (shadow_enabled_reg == '0));
+      end
+      if (u_dut.l1_sweep_reg[0]) begin
+        l1_request_lines : assert (u_dut.l1_line_reg[LINE_W-1:2] == '0);
+      end
+      if (u_dut.answer_due_reg) begin
+        l1_answer_lines : assert (u_dut.answer_line_reg[LINE_W-1:2] == '0);
+      end
+      if (u_dut.op_sweep_reg) begin
+        l1_compare_lines : assert (u_dut.op_line_reg[LINE_W-1:2] == '0);
+      end
+      if (u_dut.inv_valid_reg[0]) begin
+        l1_clear_lines : assert (u_dut.inv_line_reg[LINE_W-1:2] == '0);
+      end
+      if (u_dut.answer_due_reg) begin
+        answer_slot : assert (l1_rsp_slot_reg == {{(SLOT_W - 2) {1'b0}}, l1_answer_line});
+      end
+      if (u_dut.op_sweep_reg) begin
+        compare_slot :
+        assert ((u_dut.op_slot_reg == l1_compare_line) &&
+                (u_dut.op_full_slot_reg == {{(SLOT_W - 2) {1'b0}}, l1_compare_line}));
+      end
+      if (u_dut.inv_valid_reg) begin
+        clear_slot : assert (l1_inv_slot == {{(SLOT_W - 2) {1'b0}}, l1_clear_line});
+      end
+      if (write_state_reg == WRITE_PENDING) begin
+        pending_copies :
+        assert ((write_timer_reg == 3'd0) &&
+                (write_was_committed_reg == committed_reg[write_slot_reg]) &&
+                (write_old_reg == table_version_reg[write_slot_reg]));
+      end
+      if (write_state_reg == WRITE_APPLIED) begin
+        applied_committed : assert (committed_reg[write_slot_reg] && (write_timer_reg <= 3'd4));
+        if (write_timer_reg == 3'd4) begin
+          applied_shadow :
+          assert (shadow_enabled_reg[write_slot_reg] &&
+                  (shadow_reg[write_slot_reg] == write_version_reg));
+        end else begin
+          applied_shadow_old :
+          assert ((shadow_enabled_reg[write_slot_reg] == write_was_committed_reg) &&
+                  (!write_was_committed_reg || (shadow_reg[write_slot_reg] == write_old_reg)));
+        end
+        if (!write_was_committed_reg) begin
+          applied_first :
+          assert (!u_dut.u_records.g_flops.mem_reg[write_slot_reg][3*VER_W]);
+        end
+      end
+      if (u_dut.commit_wait_reg) begin
+        waiting_shadow :
+        assert (shadow_enabled_reg[u_dut.commit_slot_reg] && committed_reg[u_dut.commit_slot_reg] &&
+                (shadow_reg[u_dut.commit_slot_reg] == u_dut.commit_version_reg));
+      end
+      if (u_dut.op_commit_reg) begin
+        committing_shadow :
+        assert (shadow_enabled_reg[u_dut.op_slot_reg] && committed_reg[u_dut.op_slot_reg] &&
+                (shadow_reg[u_dut.op_slot_reg] == u_dut.op_version_reg));
+      end
+      if (u_dut.commit_wait_reg && (write_state_reg == WRITE_APPLIED)) begin
+        commit_before_next :
+        assert (!u_dut.l1_sweep_reg[0] && ((write_timer_reg == 3'd0) ||
+                                           ((write_timer_reg == 3'd1) && !u_dut.answer_due_reg)));
+      end
+      if (write_state_reg == WRITE_APPLIED && write_was_committed_reg &&
+          (write_old_reg != table_version_reg[write_slot_reg])) begin
+        old_is_record :
+        assert (u_dut.u_records.g_flops.mem_reg[write_slot_reg][3*VER_W] &&
+                (u_dut.u_records.g_flops.mem_reg[write_slot_reg][VER_W-1:0] == write_old_reg));
+      end
+    end
+  end
+
+  generate
+    for (slot = 0; slot < SLOTS; slot++) begin : g_slot_helper
+      wire [3*VER_W:0] record = u_dut.u_records.g_flops.mem_reg[slot];
+      wire used = record[3*VER_W];
+      wire [VER_W-1:0] current = record[VER_W-1:0];
+      wire [VER_W-1:0] oldest = record[2*VER_W-1:VER_W];
+      wire [VER_W-1:0] snapshot = record[3*VER_W-1:2*VER_W];
+
+      always_comb begin
+        if (reset_seen && rst_n && !u_dut.init_done_reg && (slot < u_dut.init_slot_reg)) begin
+          cleared_in_init : assert (record == '0);
+        end
+        if (reset_seen && rst_n && u_dut.init_done_reg && used) begin
+          snapshot_inside : assert (in_interval(snapshot, oldest, current));
+          table_does_not_alias :
+          assert ((table_version_reg[slot] == current) || !in_interval(
+              table_version_reg[slot], oldest, current
+          ));
+        end
+      end
+
+      // the commit of this slot has not yet reached its record
+      wire in_flight = ((write_state_reg == WRITE_APPLIED) && (write_slot_reg == slot)) ||
+          (u_dut.commit_wait_reg && (u_dut.commit_slot_reg == slot)) ||
+          (u_dut.op_commit_reg && (u_dut.op_slot_reg == slot));
+      wire walking = u_dut.op_walk_reg && (u_dut.op_slot_reg == slot);
+      wire l1_request = u_dut.l1_sweep_reg[0] && (l1_request_line == slot);
+      wire l1_answer = u_dut.answer_due_reg && (l1_answer_line == slot);
+      wire l1_compare = u_dut.op_sweep_reg && (l1_compare_line == slot);
+      wire l1_clear = u_dut.inv_valid_reg[0] && (l1_clear_line == slot);
+      wire l1_busy = l1_request || l1_answer || l1_compare || l1_clear;
+      wire l2_busy = (slice_sweep_valid && (slice_sweep_index[1:0] == slot)) ||
+          (slice_step_reg[0] && (slice_index_reg[0] == slot)) ||
+          (slice_step_reg[1] && (slice_index_reg[1] == slot)) ||
+          (slice_step_reg[2] && (slice_index_reg[2] == slot));
+      wire passed = walking || ((phase == 2'd1) && (slot < index)) || (phase == 2'd2) ||
+          ((phase == 2'd0) && (slot >= index));
+      wire [VER_W-1:0] l1_version = l1_version_reg[slot];
+      wire [VER_W-1:0] l2_version = l2_version_reg[slot];
+      wire l1_new = in_flight && (l1_version == table_version_reg[slot]);
+      wire l2_new = in_flight && (l2_version == table_version_reg[slot]);
+
+      always_comb begin
+        if (reset_seen && rst_n && u_dut.init_done_reg) begin
+          if (!in_flight) begin
+            table_is_record :
+            assert ((committed_reg[slot] == used) && (!used || (table_version_reg[slot] == current)));
+            shadow_is_table :
+            assert ((shadow_enabled_reg[slot] == committed_reg[slot]) &&
+                    (!committed_reg[slot] || (shadow_reg[slot] == table_version_reg[slot])));
+          end
+          if (shadow_enabled_reg[slot]) begin
+            shadow_known :
+            assert ((used && (shadow_reg[slot] == current)) ||
+                    (in_flight && (shadow_reg[slot] == table_version_reg[slot])));
+          end
+          if (l1_valid_reg[slot]) begin
+            l1_resident : assert ((used && in_interval(l1_version, oldest, current)) || l1_new);
+          end
+          if (l2_valid_reg[slot]) begin
+            l2_resident : assert ((used && in_interval(l2_version, oldest, current)) || l2_new);
+          end
+          if (l1_valid_reg[slot] && passed && !l1_busy) begin
+            l1_swept : assert ((used && in_interval(l1_version, snapshot, current)) || l1_new);
+          end
+          if (l2_valid_reg[slot] && passed && !l2_busy) begin
+            l2_swept : assert ((used && in_interval(l2_version, snapshot, current)) || l2_new);
+          end
+          if (l1_busy || l2_busy) begin
+            busy_not_walked :
+            assert (!walking && ((phase == 2'd2) || ((phase == 2'd1) && (slot < index)) ||
+                                 ((phase == 2'd0) && (slot >= index))));
+          end
+          if (l1_valid_reg[slot] && !((used && in_interval(l1_version, snapshot, current)) || l1_new)) begin
+            if (l1_answer) begin
+              answer_has_line : assert (l1_rsp_tag_valid_reg && (l1_rsp_version_reg == l1_version));
+            end
+            if (l1_compare) begin
+              compare_has_line :
+              assert (u_dut.op_tag_valid_reg && (u_dut.op_version_reg == l1_version));
+            end
+            if (l1_clear) begin
+              clear_has_line : assert (l1_inv_version == l1_version);
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+`endif
+
   generate
     for (slot = 0; slot < SLOTS; slot++) begin : g_slot
       wire [3*VER_W:0] record = u_dut.u_records.g_flops.mem_reg[slot];

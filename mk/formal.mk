@@ -3,13 +3,13 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 
 # sby file and task of every job that CI runs, longest first so that a small -j packs well
 FORMAL_JOBS := \
-  ctc_scrubber:safety \
   ctc_l1_data \
   ctc_mshr:targets \
   ctc_mshr:release \
   ctc_scrubber:bound \
   ctc_mshr:visible \
   ctc_l2_tag \
+  ctc_scrubber:safety \
   ctc_mshr_quota:base
 
 # jobs too slow for the CI budget

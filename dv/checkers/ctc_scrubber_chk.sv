@@ -35,7 +35,10 @@ module ctc_scrubber_chk #(
     input [`CTC_SWEEP_INDEX_W-1:0] m_slice_sweep_index,
     input [                   1:0] check_state,
     input [                   1:0] phase,
+    input [`CTC_SWEEP_INDEX_W-1:0] index,
     input                          walk_go,
+    input                          op_walk,
+    input                          op_check,
     input                          full_rate,
     input                          commit_wait,
     input                          op_commit,
@@ -54,6 +57,12 @@ module ctc_scrubber_chk #(
   localparam [1:0] CHECK_HELD = 2'd2;
   localparam [1:0] CHECK_CLEAR = 2'd3;
   localparam [1:0] PHASE_WALK = 2'd0;
+  localparam [1:0] PHASE_SWEEP = 2'd1;
+  localparam [1:0] PHASE_GAP = 2'd2;
+  localparam [1:0] CHECK_IDLE = 2'd0;
+  localparam [1:0] CHECK_READ = 2'd1;
+  localparam [31:0] STEP_COUNT_WORD = SWEEP_STEPS;
+  localparam [`CTC_SWEEP_INDEX_W-1:0] STEP_END = STEP_COUNT_WORD[`CTC_SWEEP_INDEX_W-1:0];
 
   default clocking @(posedge clk);
   endclocking
@@ -184,6 +193,29 @@ module ctc_scrubber_chk #(
     end
   endgenerate
 
+  // pass and record port invariants, the concurrent forms of the formal helpers
+  phase_known :
+  assert property (phase != 2'd3);
+  gap_index :
+  assert property (phase == PHASE_GAP |-> index == STEP_END);
+  one_operation :
+  assert property ($onehot0({op_walk, op_commit, op_check, op_sweep}));
+  walk_in_order :
+  assert property (op_walk |-> ((phase == PHASE_WALK) && (index != '0) &&
+                                (op_slot == SLOT_IDX_W'(index - 1'b1))) ||
+                       ((phase == PHASE_SWEEP) && (index == '0) && (op_slot == '1)));
+  walk_drained :
+  assert property (phase == PHASE_WALK |-> (m_slice_sweep_valid == '0) &&
+                   (m_l1_sweep_valid == '0) && (s_l1_sweep_rsp_valid == '0) && !op_sweep);
+  offer_latest :
+  assert property ((m_slice_sweep_valid != '0) |-> (m_slice_sweep_index == index - 1'b1) &&
+                   (phase != PHASE_WALK));
+  check_reading :
+  assert property (check_state == CHECK_READ |-> pending_valid && op_check &&
+                   (op_slot == pending_slot[SLOT_IDX_W-1:0]) && (op_version == pending_version));
+  no_commit_in_check :
+  assert property (pending_valid && (check_state != CHECK_IDLE) |-> !commit_wait && !op_commit);
+
   // nothing swept or held before the records are cleared
   init_quiet :
   assert property (!init_done |-> (m_slice_sweep_valid == '0) && (m_l1_sweep_valid == '0));
@@ -295,7 +327,10 @@ bind ctc_scrubber ctc_scrubber_chk #(
     .m_slice_sweep_index     (m_slice_sweep_index),
     .check_state             (check_reg),
     .phase                   (phase_reg),
+    .index                   (index_reg),
     .walk_go                 (walk_go),
+    .op_walk                 (op_walk_reg),
+    .op_check                (op_check_reg),
     .full_rate               (full_rate),
     .commit_wait             (commit_wait_reg),
     .op_commit               (op_commit_reg),
