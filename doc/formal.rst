@@ -241,7 +241,7 @@ Because the marked quad is any quad and the mark is data that the unit only copi
 Planted faults
 --------------
 
-Each proof was run once on a copy of the sources under ``build/formal`` with one line changed. A BMC of the same wrapper from reset then finds a trace at the step given. Where a helper assertion failed first, the BMC was repeated with the helpers left out so that the trace breaks the property itself, except for the L2 job, whose first 128 clocks are the init walk and whose BMC took 19 minutes.
+Each proof was run once on a copy of the sources under ``build/formal`` with one line changed. A BMC of the same wrapper from reset then finds a trace at the step given. Where a helper assertion failed first, the BMC was repeated with the helpers left out so that the trace breaks the property itself, except for the L2 job, whose first 128 clocks are the init walk and whose BMC took 19 minutes. The faults of the scrubber's safety job were run through its induction only, and the row names the assertion that failed first. No BMC trace was produced for them.
 
 ============== ======================== ==================================================== ================================
 Job            File                     Change                                               Outcome
@@ -259,21 +259,22 @@ l2_tag         ctc_l2_tag.v             ``r_forward`` tied to 0                 
                                                                                              read_stage_current at step 131
 l1_data        ctc_l1_data_rob.v        ``fetch_ptr`` no longer advances past the head       induction fails, BMC trace breaks
                                                                                              response_in_order at step 8
-scrubber       ctc_scrubber.v           ``check_aliases`` tied to 0                          BMC trace breaks no_alias_commit
-                                                                                             at step 23
-scrubber       ctc_scrubber.v           the walk sets ``o`` to ``c`` instead of ``s``        BMC trace breaks l1_in_interval
-                                                                                             at step 23
-scrubber       ctc_scrubber.v           a held write released once ``pending_version``       not found by BMC to depth 30,
-                                        leaves the interval instead of once ``o`` equals     release_when_closed fails in
-                                        ``c``                                                scrub-small-stalls
-bound          ctc_scrubber_props.sv    hold limit lowered from 28 to 20 clocks              BMC trace breaks held_released
-                                                                                             at step 42
+scrubber       ctc_scrubber.v           ``check_aliases`` tied to 0                          induction fails at
+                                                                                             clear_does_not_alias
+scrubber       ctc_scrubber.v           the walk sets ``o`` to ``c`` instead of ``s``        induction fails at l1_resident
+scrubber       ctc_scrubber.v           a held write released once ``pending_version``       induction fails at held_closed
+                                        leaves the interval instead of once ``o`` equals
+                                        ``c``
+scrubber       ctc_scrubber.v           the sweep compares an L1 line with ``o`` instead of  induction fails at l1_swept
+                                        ``c``
+bound          ctc_scrubber_props.sv    hold limit lowered from 38 to 30 clocks              BMC trace breaks held_released
+                                                                                             at step 52
 ============== ======================== ==================================================== ================================
 
 Version aliasing rule
 ---------------------
 
-The job instantiates ``ctc_scrubber`` with 4 slots, 3-bit versions, one L1, one slice, a sweep of 4 indices and a gap of 3 clocks, so that a version value is reused after eight commits and a pass at full rate takes 12 clocks. The wrapper stands in for the descriptor table, one L1 line and one L2 line per slot, and the misses of each epoch.
+The job instantiates ``ctc_scrubber`` with 4 slots, 3-bit versions, one L1, one slice, a sweep of 4 indices and a gap of 3 clocks, so that a version value is reused after eight commits. A pass at full rate takes 11 clocks when the slice takes every step as it is offered, and 15 clocks when it refuses every step once. The wrapper stands in for the descriptor table, one L1 line and one L2 line per slot, and the misses of each epoch.
 
 ================== ==========================================================================
 Part               Behaviour in the wrapper
@@ -297,7 +298,7 @@ Misses             One pending flag per epoch. A miss is added with the current 
                    leaves at any clock.
 ================== ==========================================================================
 
-``SCRUB_RATE`` is free in every clock within 1 to 256, and the slice is always ready for a sweep step. A reset may come at any clock and clears the wrapper's lines and table as the block's reset would.
+``SCRUB_RATE`` is free in every clock within 1 to 256. In the safety task the slice's ``s_slice_sweep_ready`` is a free input, so a step may wait any number of clocks. In the bound task the slice refuses every step in the clock it is first offered and takes it in the next, which is the most that the L2 tag pipeline and the metadata cache leave to lookups when no install competes. A reset may come at any clock and clears the wrapper's lines and table as the block's reset would.
 
 ===================== =========================================================================
 Assertion             Statement
@@ -311,13 +312,60 @@ l1_in_interval        While no version write is in progress and the commit has r
 l2_in_interval        The same for every valid L2 line
 held_closed           When the table applies a write that was held, the slot's record is used
                       and ``o`` equals ``c``
-held_released         A write is held at most 28 clocks, not counting clocks in which a miss of
+held_released         A write is held at most 38 clocks, not counting clocks in which a miss of
                       the old epoch is pending
 ===================== =========================================================================
 
-The bound of 28 clocks is two passes of 12 clocks plus 4 clocks for the check and the release. It follows the rule that gives the 8,192 clocks of the interface specification at the shipped size, where a pass takes at least 3,080 clocks and is allowed 4,096. A BMC of the same wrapper with a bound of 20 finds a hold of 21 clocks at step 42, so the bound is close to the worst case.
+The bound of 38 clocks is two passes of 15 clocks plus 8 clocks for the check and the release. It follows the rule that gives the 10,264 clocks of the interface specification at the shipped size, where a pass takes at most 5,128 clocks.
 
-The job runs as two BMC tasks, because k-induction would need invariants over the passes in flight and the ``abc pdr`` engine did not converge within 15 minutes. The ``abc bmc3`` engine goes no deeper either: it reached a depth of 21 clocks of the safety task in 17 seconds, and each further clock took about 1.7 times as long as the one before. ``ctc_scrubber-safety`` checks the first four assertions to a depth of 30 clocks from the first reset, which covers the init walk of 4 clocks and two passes at full rate, enough for a first commit, a second commit and the walks that move ``o`` past the first. Each further clock of depth costs several minutes. ``ctc_scrubber-bound`` checks ``held_released`` alone to a depth of 70 clocks, so a hold that starts in any of the first 41 clocks is followed past its limit of 28 clocks. At full rate that covers a write held in any phase of the first three passes.
+``ctc_scrubber-safety`` proves the first four assertions by k-induction with a depth of 3, for every reachable state and without a bound. The wrapper states helper invariants for it, each checked with the properties:
+
+==================================== ========================================================
+Helpers                              Statement
+==================================== ========================================================
+one_operation, record_forwarded      At most one operation is in the record stage, and the
+                                     record it sees equals the RAM word of its slot
+quiet_in_init, cleared_in_init,      During the init walk no write, check or commit is in
+lines_clear_in_init                  progress, the slots already walked are zero, and no line
+                                     is valid
+snapshot_inside                      For a used slot, ``s`` lies in the interval from ``o`` to
+                                     ``c``
+table_does_not_alias,                The table's version of a used slot never aliases its
+table_is_record, shadow_is_table,    record. Without a commit in flight the table, the record,
+shadow_known                         the slice shadow and the committed flags agree
+pending_copies, applied_*,           The write in flight, its commit waiting for the port and
+waiting_*, committing_*,             the commit in the record stage carry the table's version,
+commit_before_next, old_is_record    the shadow follows the table 4 clocks after the apply,
+                                     and a commit reaches the record before the next one is
+                                     reported
+no_commit_in_check, check_reading,   The check of a write reads the pending slot and version,
+held_copy, clear_does_not_alias,     a held write's copy of ``o`` and ``c`` equals its record,
+held_seen_state                      and a write found clear does not alias its record, with
+                                     ``o`` equal to ``c`` if it was held
+phase_known, write_state_known,      No state register holds an unused code. The walk visits
+gap_index, pass_index,               the slots in order, a sweep offer and an
+walk_in_order, walk_drained,         L1 request carry the last index taken, and the sweep
+walk_last_clear, gap_count,          pipelines of the L1 and the slice are empty at the start
+gap_no_request, gap_late,            of a sweep and, except for the last step's clear, at the
+offer_latest, request_latest,        start of a walk
+sweep_starts_drained
+\*_lines, \*_slot                    The L1 pipeline stages carry lines and slots of the
+                                     reduced size
+l1_resident, l2_resident             Every valid line lies in the interval from ``o`` to ``c``
+                                     of a used slot, or carries the table's version while that
+                                     version's commit is in flight
+l1_swept, l2_swept, busy_not_walked  A line that the sweep of the current pass has compared,
+                                     and whose slot has not been walked since, lies in the
+                                     interval from ``s`` to ``c``. A line is in a sweep
+                                     pipeline only between its step and the next walk
+answer_has_line, compare_has_line,   A line outside the interval from ``s`` to ``c`` that is
+clear_has_line                       in the L1 sweep pipeline is the one the answer captured,
+                                     so its invalidate names its version
+==================================== ========================================================
+
+The residency rule rests on ``l1_swept`` and ``l2_swept``. A walk moves ``o`` to ``s``, so it needs every line of the slot to lie between ``s`` and ``c``, which the sweep of the pass has made true and which later commits and installs keep. Before these helpers were written both rules were checked by BMC to 30 clocks, about two passes. The proof holds for the reduced size only. It has one L1 and one slice with one line per slot, and an L1 line of the old version is created only between the apply of a write and its commit, so misses that return later under the old epoch are covered by the release rule and not by this proof.
+
+``ctc_scrubber-bound`` checks ``held_released`` alone by BMC to a depth of 70 clocks from the first reset, so a hold that starts in any of the first 31 clocks is followed past its limit of 38 clocks. With the slice refusing every step once, that covers a write held in any phase of the first two passes. It leaves out holds that start later, and stalls of the slice beyond one clock per step, which are install clocks that the bound does not count.
 
 Concurrent forms
 ----------------
@@ -402,7 +450,14 @@ l1_in_interval                     ``ctc_scrubber_chk.resident_in_interval``    
 l2_in_interval                     ``ctc_scrubber_chk.sweep_pass_complete``,         split at the slice boundary, see
                                    ``sweep_step_in_order``,                          below
                                    ``ctc_l2_tag_chk.sweep_leaves_current_lines``
-held_released                      ``ctc_scrubber_chk.hold_bound``                   8,192 clocks at the shipped size
+held_released                      ``ctc_scrubber_chk.hold_bound``                   10,264 clocks at the shipped size
+one_operation, walk_in_order,      ``ctc_scrubber_chk``, same names                  ``pass_index`` has none, because
+check_reading, no_commit_in_check,                                                   the checker does not know the slot
+phase_known, gap_index,                                                              count
+offer_latest, walk_drained
+other scrubber helpers             none                                              relate the scrubber to the
+                                                                                     wrapper's table, lines and slice
+                                                                                     pipeline, or read the record RAM
 ================================== ================================================= =================================
 
 ``l2_in_interval`` relates the scrubber's records to the lines of every slice, which no single checker sees. Its simulation form is therefore split. The scrubber checker requires that every slice takes each sweep index of a pass once and in order before the next walk moves ``o``, and the L2 tag checker requires that a line left valid by its sweep step carries the slice's shadow version. Together they give the property for every line that was resident when its pass began.
