@@ -41,17 +41,19 @@ The figures below are from one ``make -j3 formal`` from a clean ``build/formal``
 ====================== =============== ===================== ========== ======= ====== ====== ======
 Job                    Unit            Properties            Mode       Result  CPU s  Wall s MB
 ====================== =============== ===================== ========== ======= ====== ====== ======
-ctc_scrubber-safety    ctc_scrubber    aliasing, residency   BMC 30     pass    451    1608   103
+ctc_scrubber-safety    ctc_scrubber    aliasing, residency   induction  pass    9      54     -
 ctc_l1_data            ctc_l1_data     return order          induction  pass    342    1348   99
 ctc_mshr-targets       ctc_mshr        targets served once   BMC 11     pass    465    918    1555
 ctc_mshr-release       ctc_mshr        release after reads   BMC 11     pass    366    769    734
-ctc_scrubber-bound     ctc_scrubber    hold bound            BMC 70     pass    150    348    131
+ctc_scrubber-bound     ctc_scrubber    hold bound            BMC 70     pass    82     442    -
 ctc_mshr-visible       ctc_mshr        entry lemmas          induction  pass    113    225    563
 ctc_l2_tag             ctc_l2_tag      tag forwarding        induction  pass    80     175    162
 ctc_mshr_quota-base    ctc_mshr_quota  quotas and floors     BMC 3      pass    1      4      -
 ctc_mshr-merge         ctc_mshr        merging               induction  pass    2254   4462   514
 ctc_mshr_quota-step_0  ctc_mshr_quota  quotas and floors     induction  pass    297    608    56
 ====================== =============== ===================== ========== ======= ====== ====== ======
+
+The two ``ctc_scrubber`` rows come from a later run of those two jobs alone, with ``make formal-ctc_scrubber-safety`` and ``make formal-ctc_scrubber-bound`` on the same kind of shared machine at a load average of about 33, after the safety job became an induction and the bound job's slice began to refuse every step once. Their memory was not recorded. The totals below are those of the earlier run.
 
 The eight jobs of ``make formal`` passed and took 1,968 seconds of CPU time (33 minutes). They were all done 55 minutes after the start, while ``ctc_mshr-merge`` and ``ctc_mshr_quota-step_0`` held one or two of the three slots. The longest of them, ``ctc_mshr-targets``, took 465 seconds of CPU time, so on 8 idle cores the target needs about as long as that job, and on 2 cores about half its CPU time.
 
@@ -365,7 +367,7 @@ clear_has_line                       in the L1 sweep pipeline is the one the ans
 
 The residency rule rests on ``l1_swept`` and ``l2_swept``. A walk moves ``o`` to ``s``, so it needs every line of the slot to lie between ``s`` and ``c``, which the sweep of the pass has made true and which later commits and installs keep. Before these helpers were written both rules were checked by BMC to 30 clocks, about two passes. The proof holds for the reduced size only. It has one L1 and one slice with one line per slot, and an L1 line of the old version is created only between the apply of a write and its commit, so misses that return later under the old epoch are covered by the release rule and not by this proof.
 
-``ctc_scrubber-bound`` checks ``held_released`` alone by BMC to a depth of 70 clocks from the first reset, so a hold that starts in any of the first 31 clocks is followed past its limit of 38 clocks. With the slice refusing every step once, that covers a write held in any phase of the first two passes. It leaves out holds that start later, and stalls of the slice beyond one clock per step, which are install clocks that the bound does not count.
+``ctc_scrubber-bound`` checks ``held_released`` alone by BMC to a depth of 70 clocks from the first reset, so a hold that starts in any of the first 31 clocks is followed past its limit of 38 clocks. With a limit of 30 the BMC finds a longer hold at step 52, and with a limit of 34 it finds none, so the longest hold that it reaches lasts 31 to 34 clocks. With the slice refusing every step once, that covers a write held in any phase of the first two passes. It leaves out holds that start later, and stalls of the slice beyond one clock per step, which are install clocks that the bound does not count.
 
 Concurrent forms
 ----------------
