@@ -117,6 +117,10 @@ top-wrap       A version write that returns to the version of resident lines aft
                bumps at ``SCRUB_RATE`` 1 is held, ``STATUS.COMMIT_HELD`` reads 1, and the
                write is answered 3,297 clocks after it was written. Quads then return the
                new contents.
+top-wrap-      Seven held writes under traffic from every texture port. The longest was
+traffic        held 7,225 clocks. The test allowed it 11,626 clocks, the hold bound plus the
+               1,298 clocks its outstanding misses took to return and 64 clocks of write
+               path.
 top-throughput 4.000 lookups per clock on every L1 with the scrubber at its reset rate
                (target 3.80)
 top-versions   Commits racing traffic, including 79 quads accepted within 4 clocks of a B
