@@ -65,7 +65,7 @@ In plain clocks the bound is W + 1 plus the clocks in which the slice refuses re
 
 * An install takes one clock per line. A slice has 64 MSHR entries, and each fill installs at most both lines of its tile, so the installs in the interval are at most 2 x (64 + the misses taken in it). Installs of 64 coded one-beat tiles take 128 clocks in a row.
 * A sweep step takes one clock. A step that takes a slot a lookup could use is followed by a lookup before the next step can take such a slot, so the steps that refuse the request are at most one more than the requests and retries taken in the interval. The scrubber offers ``SCRUB_RATE`` steps per 256 clocks, or one every clock while a write is held for aliasing, and in both cases at most every other slot that a lookup can use goes to a step.
-* A retry takes one clock and is issued ahead of new requests. The interface specification bounds the retries of an interval by the requests in the retry stores at its start, the requests parked in it, and 16 per MSHR allocation and per ``QUOTA`` or ``FLOOR`` write in it.
+* A retry takes one clock and is issued ahead of new requests. The interface specification bounds the retries of an interval by the requests in the retry stores at its start, the requests parked at their first lookup in it, 8 per MSHR allocation and per ``QUOTA`` or ``FLOOR`` write in it, and 10 more.
 * With one hit per clock, each clock in which the slice's fill output is held stops its input for one clock. An L1 takes one fill per clock and the fill arbiter serves the slices in turn, so a fill waits at most 3 clocks for fills of the other three slices.
 
 With only hits and no context of the slice blocked, the first and last causes give at most 4 x (W + 1) + 128 clocks, and the sweep adds the smaller of W + 2 and the ``SCRUB_RATE`` steps of the interval. For W = 22 that is 236 clocks at the reset rate of 16 and 244 clocks while a write is held. The port checker asserts the bound in taken clocks, and the L2 tag checker asserts the share of the sweep steps.
