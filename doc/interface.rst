@@ -356,7 +356,7 @@ hit output full   3 per request taken, because an L1 takes one fill per clock an
 
 A sweep step takes an issue slot that a lookup could use only when the previous such slot went to a lookup, so while a request waits the steps take at most one clock more than the lookups taken. This holds at every scrub rate, including while a write is held.
 
-A retry takes the oldest request out of its context's retry store, so the retries issued in an interval are at most the requests in the slice's retry stores when it begins (``S``, at most 128) plus the requests parked in it. A request is parked at its first lookup when its context cannot allocate (``M`` in the interval), or again when its retry finds at the decision stage that its context can no longer allocate. A retry is issued only while its context may allocate, and no context is issued more retries in any 8 clocks than its headroom, or one if that is larger. A retry can therefore be parked again only when an allocation or a ``QUOTA`` or ``FLOOR`` write comes between its issue and its decision. At most 8 retries are between those two points at once (2 in the retry output queue and 6 in the tag pipeline and the MSHR decision stages), so each allocation or limit write parks at most 8 retries again, and at most 8 retries that were already on their way when the interval began are parked again in it. With ``A`` entries allocated in the interval (at most the 64 entries free at its start plus the entries freed in it) and ``Q`` limit writes reaching the slice in it, and 2 retries that may wait in the output queue at its start, the retries that the tag pipeline takes in the interval are at most ``R = S + M + 8 * (A + Q) + 10``. Retries are not bounded by the freed entries alone, because retries that hit or merge need no entry and because one freed entry that every blocked context may take lets each of them issue a retry, of which all but one are parked again.
+A retry takes the oldest request out of its context's retry store, so the retries issued in an interval are at most the requests in the slice's retry stores when it begins (``S``, at most 128) plus the requests parked in it. A request is parked at its first lookup when its context cannot allocate (``M`` in the interval), or again when its retry finds at the decision stage that its context can no longer allocate. A retry is issued only while its context may allocate, and no context is issued more retries in any 8 clocks than its headroom, or one if that is larger. A retry can therefore be parked again only when an allocation or a ``QUOTA`` or ``FLOOR`` write comes between its issue and its decision. At most 8 retries are between those two points at once (2 in the retry output queue and 6 in the tag pipeline and the MSHR decision stages), so each allocation or limit write parks at most 8 retries again, and at most 8 retries that were already on their way when the interval began are parked again in it. The quota state that a retry is issued on is registered, so an allocation reaches it two clocks later. With ``A`` entries allocated from two clocks before the interval to its end (at most the 64 entries free then plus the entries freed since) and ``Q`` limit writes reaching the slice in the same clocks, and 2 retries that may wait in the output queue at its start, the retries that the tag pipeline takes in the interval are at most ``R = S + M + 8 * (A + Q) + 10``. Retries are not bounded by the freed entries alone, because retries that hit or merge need no entry and because one freed entry that every blocked context may take lets each of them issue a retry, of which all but one are parked again.
 
 With only hits, no context blocked in the slice and no retries, the bound is ``4 * (W + 1) + 128`` clocks plus the smaller of ``W + 2`` and the sweep steps at ``SCRUB_RATE``. That is 236 clocks for ``W`` = 22 at the reset rate and 244 clocks while a write is held.
 
