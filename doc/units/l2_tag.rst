@@ -205,20 +205,20 @@ Checks
 
 The bound checker ``ctc_l2_tag_chk`` asserts the handshakes of the four inputs and of ``m_fill``, one operation per clock, nothing before the walk ends, one ``m_inst_done`` per install, the output queue credit, unique valid tags in every written set, that a hit reads a way whose tag (in the checker's own copy of the arrays) equals the request's, and that installs stay inside the allocation mask. It keeps its own copy of the shadow, updated in the clock after each broadcast, for the sweep rules:
 
-============================ ===================================================================
-Assertion                    Rule
-============================ ===================================================================
-sweep_written_in_time        A step taken in ``t`` is at Decide in ``t + 3`` with its set and way
-sweep_leaves_current_lines   After a step's write, its way is invalid or holds the checker's
-                             shadow version of its slot
-sweep_only_clears            A step writes only to clear its way
-swept_line_not_hit           No lookup hits a cleared way until an install writes it again
-lookup_refused_for_sweep_    A lookup that can use the slot is refused only for an install or a
-only                         step
-sweep_every_other_slot       After a step took a slot from a lookup, no step takes a slot that a
-                             lookup can use until a lookup has been taken
-sweep_refused_once           A step offered is refused in at most one clock without an install
-============================ ===================================================================
+=================================== ===================================================================
+Assertion                           Rule
+=================================== ===================================================================
+sweep_written_in_time               A step taken in ``t`` is at Decide in ``t + 3`` with its set and way
+sweep_leaves_current_lines          After a step's write, its way is invalid or holds the checker's
+                                    shadow version of its slot
+sweep_only_clears                   A step writes only to clear its way
+swept_line_not_hit                  No lookup hits a cleared way until an install writes it again
+lookup_refused_for_sweep_only       A lookup that can use the slot is refused only for an install or a
+                                    step
+sweep_every_other_slot              After a step took a slot from a lookup, no step takes a slot that a
+                                    lookup can use until a lookup has been taken
+sweep_refused_once                  A step offered is refused in at most one clock without an install
+=================================== ===================================================================
 
 The same file holds ``ctc_l2_sweep_chk``, bound into ``ctc_l2_slice``, which checks the sweep fork of the slice. A step is refused by the slice in at most one clock in which neither pipeline that still waits for it takes an install (``sweep_step_refused_once``), and after a metadata lookup has lost its slot to a step no further lookup loses one until a lookup has been taken (``meta_lookup_every_other``).
 
