@@ -45,7 +45,7 @@ ctc_scrubber-safety    ctc_scrubber    aliasing, residency   induction  pass    
 ctc_l1_data            ctc_l1_data     return order          induction  pass    342    1348   99
 ctc_mshr-targets       ctc_mshr        targets served once   BMC 11     pass    465    918    1555
 ctc_mshr-release       ctc_mshr        release after reads   BMC 11     pass    366    769    734
-ctc_scrubber-bound     ctc_scrubber    hold bound            BMC 70     pass    82     442    -
+ctc_scrubber-bound     ctc_scrubber    hold bound            BMC 70     pass    101    110    -
 ctc_mshr-visible       ctc_mshr        entry lemmas          induction  pass    113    225    563
 ctc_l2_tag             ctc_l2_tag      tag forwarding        induction  pass    80     175    162
 ctc_mshr_quota-base    ctc_mshr_quota  quotas and floors     BMC 3      pass    1      4      -
@@ -53,7 +53,7 @@ ctc_mshr-merge         ctc_mshr        merging               induction  pass    
 ctc_mshr_quota-step_0  ctc_mshr_quota  quotas and floors     induction  pass    297    608    56
 ====================== =============== ===================== ========== ======= ====== ====== ======
 
-The two ``ctc_scrubber`` rows come from a later run of those two jobs alone, with ``make formal-ctc_scrubber-safety`` and ``make formal-ctc_scrubber-bound`` on the same kind of shared machine at a load average of about 33, after the safety job became an induction and the bound job's slice began to refuse every step once. Their memory was not recorded. The totals below are those of the earlier run.
+The two ``ctc_scrubber`` rows come from a later run of those two jobs alone, with ``make formal-ctc_scrubber-safety`` and ``make formal-ctc_scrubber-bound`` on the same kind of shared machine at load averages of 25 to 33, after the safety job became an induction and the bound job's slice began to refuse every step once. Their memory was not recorded. The totals below are those of the earlier run.
 
 The eight jobs of ``make formal`` passed and took 1,968 seconds of CPU time (33 minutes). They were all done 55 minutes after the start, while ``ctc_mshr-merge`` and ``ctc_mshr_quota-step_0`` held one or two of the three slots. The longest of them, ``ctc_mshr-targets``, took 465 seconds of CPU time, so on 8 idle cores the target needs about as long as that job, and on 2 cores about half its CPU time.
 
