@@ -6,8 +6,8 @@ module ctc_scrubber_chk #(
     parameter VER_W       = `CTC_VER_W,
     parameter SLOT_IDX_W  = 10,
     parameter SWEEP_STEPS = `CTC_SWEEP_STEPS,
-    parameter PASS_BOUND  = 4096,
-    parameter HOLD_BOUND  = 8192
+    parameter PASS_BOUND  = 5128,
+    parameter HOLD_BOUND  = 10264
 ) (
     input                          clk,
     input                          rst_n,
@@ -35,7 +35,10 @@ module ctc_scrubber_chk #(
     input [`CTC_SWEEP_INDEX_W-1:0] m_slice_sweep_index,
     input [                   1:0] check_state,
     input [                   1:0] phase,
+    input [`CTC_SWEEP_INDEX_W-1:0] index,
     input                          walk_go,
+    input                          op_walk,
+    input                          op_check,
     input                          full_rate,
     input                          commit_wait,
     input                          op_commit,
@@ -54,6 +57,12 @@ module ctc_scrubber_chk #(
   localparam [1:0] CHECK_HELD = 2'd2;
   localparam [1:0] CHECK_CLEAR = 2'd3;
   localparam [1:0] PHASE_WALK = 2'd0;
+  localparam [1:0] PHASE_SWEEP = 2'd1;
+  localparam [1:0] PHASE_GAP = 2'd2;
+  localparam [1:0] CHECK_IDLE = 2'd0;
+  localparam [1:0] CHECK_READ = 2'd1;
+  localparam [31:0] STEP_COUNT_WORD = SWEEP_STEPS;
+  localparam [`CTC_SWEEP_INDEX_W-1:0] STEP_END = STEP_COUNT_WORD[`CTC_SWEEP_INDEX_W-1:0];
 
   default clocking @(posedge clk);
   endclocking
@@ -79,8 +88,11 @@ module ctc_scrubber_chk #(
   );
   wire held_closed = (held_oldest == held_current);
 
-  // a slice that has not taken its step stretches passes and holds alike
+  // A slice refuses a step in at most one clock in which it does not install, so every later
+  // clock of a refused step is an install clock and is left out of the pass and hold counts.
   wire slice_stalled = |(m_slice_sweep_valid & ~s_slice_sweep_ready);
+  reg slice_stalled_last_reg;
+  wire install_stall = slice_stalled && slice_stalled_last_reg;
 
   reg [NUM_L1-1:0] old_pending;
   integer k;
@@ -102,19 +114,21 @@ module ctc_scrubber_chk #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_of_reset_reg   <= 2'b00;
-      hold_count_reg     <= 16'd0;
-      pass_count_reg     <= 16'd0;
-      pass_full_reg      <= 1'b0;
-      phase_last_reg     <= PHASE_WALK;
-      slice_age_reg      <= 4'd15;
-      progress_valid_reg <= 1'b0;
+      out_of_reset_reg       <= 2'b00;
+      hold_count_reg         <= 16'd0;
+      pass_count_reg         <= 16'd0;
+      pass_full_reg          <= 1'b0;
+      phase_last_reg         <= PHASE_WALK;
+      slice_age_reg          <= 4'd15;
+      progress_valid_reg     <= 1'b0;
+      slice_stalled_last_reg <= 1'b0;
     end else begin
       out_of_reset_reg <= {out_of_reset_reg[0], 1'b1};
+      slice_stalled_last_reg <= slice_stalled;
 
       if (!commit_held) begin
         hold_count_reg <= 16'd0;
-      end else if ((old_pending == {NUM_L1{1'b0}}) && !slice_stalled) begin
+      end else if ((old_pending == {NUM_L1{1'b0}}) && !install_stall) begin
         hold_count_reg <= hold_count_reg + 16'd1;
       end
 
@@ -124,7 +138,7 @@ module ctc_scrubber_chk #(
         pass_count_reg <= 16'd1;
         pass_full_reg  <= full_rate;
       end else begin
-        if ((pass_count_reg != 16'hFFFF) && !slice_stalled) begin
+        if ((pass_count_reg != 16'hFFFF) && !install_stall) begin
           pass_count_reg <= pass_count_reg + 16'd1;
         end
         pass_full_reg <= pass_full_reg && full_rate;
@@ -178,6 +192,29 @@ module ctc_scrubber_chk #(
       ) == m_l1_inv_version));
     end
   endgenerate
+
+  // pass and record port invariants, the concurrent forms of the formal helpers
+  phase_known :
+  assert property (phase != 2'd3);
+  gap_index :
+  assert property (phase == PHASE_GAP |-> index == STEP_END);
+  one_operation :
+  assert property ($onehot0({op_walk, op_commit, op_check, op_sweep}));
+  walk_in_order :
+  assert property (op_walk |-> ((phase == PHASE_WALK) && (index != '0) &&
+                                (op_slot == SLOT_IDX_W'(index - 1'b1))) ||
+                       ((phase == PHASE_SWEEP) && (index == '0) && (op_slot == '1)));
+  walk_drained :
+  assert property (phase == PHASE_WALK |-> (m_slice_sweep_valid == '0) &&
+                   (m_l1_sweep_valid == '0) && (s_l1_sweep_rsp_valid == '0) && !op_sweep);
+  offer_latest :
+  assert property ((m_slice_sweep_valid != '0) |-> (m_slice_sweep_index == index - 1'b1) &&
+                   (phase != PHASE_WALK));
+  check_reading :
+  assert property (check_state == CHECK_READ |-> pending_valid && op_check &&
+                   (op_slot == pending_slot[SLOT_IDX_W-1:0]) && (op_version == pending_version));
+  no_commit_in_check :
+  assert property (pending_valid && (check_state != CHECK_IDLE) |-> !commit_wait && !op_commit);
 
   // nothing swept or held before the records are cleared
   init_quiet :
@@ -290,7 +327,10 @@ bind ctc_scrubber ctc_scrubber_chk #(
     .m_slice_sweep_index     (m_slice_sweep_index),
     .check_state             (check_reg),
     .phase                   (phase_reg),
+    .index                   (index_reg),
     .walk_go                 (walk_go),
+    .op_walk                 (op_walk_reg),
+    .op_check                (op_check_reg),
     .full_rate               (full_rate),
     .commit_wait             (commit_wait_reg),
     .op_commit               (op_commit_reg),

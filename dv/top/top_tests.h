@@ -37,7 +37,7 @@ void read_all(TopEnv& env, const Surface& surface, int port);
 // A VERSION write is answered 9 clocks after its W transfer unless it is held. The scrubber
 // may look up its records first, so a write answered within this many clocks counts as not held.
 constexpr uint64_t kUnheldLimit = 32;
-constexpr uint64_t kHoldBound = 8192;
+constexpr uint64_t kHoldBound = 10264;
 // write path latency on top of the hold bound
 constexpr uint64_t kHoldSlack = 64;
 constexpr uint32_t kSweepSteps = 2048;

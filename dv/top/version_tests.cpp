@@ -12,7 +12,7 @@ namespace top {
 
 namespace {
 
-constexpr uint64_t kPassBound = 4096;
+constexpr uint64_t kPassBound = 5128;
 constexpr uint32_t kFullRate = 256;
 constexpr uint32_t kResetRate = 16;
 // Setups run at the lowest rate, so no pass completes and the versions they leave behind
