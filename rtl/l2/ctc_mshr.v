@@ -1,6 +1,12 @@
 `include "ctc_defs.vh"
 
 module ctc_mshr #(
+    parameter ENTRIES      = `CTC_MSHR_ENTRIES,
+    parameter ENTRY_W      = `CTC_MSHR_IDX_W,
+    parameter TARGETS      = `CTC_TARGET_POOL,
+    parameter TARGET_W     = 8,
+    parameter NUM_CTX      = `CTC_NUM_CTX,
+    parameter QUOTA_W      = `CTC_QUOTA_W,
     parameter TAG_STAGES   = 6,
     parameter XBAR_STAGES  = 2,
     parameter RETRY_DEPTH  = 16,
@@ -12,76 +18,76 @@ module ctc_mshr #(
     parameter META_SLOTS   = 8,
     parameter META_SLOT_W  = 3
 ) (
-    input                                  clk,
-    input                                  rst_n,
-    input                                  enable,
-    output                                 init_done,
-    input  [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
-    input  [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
-    input                                  bcast_valid,
-    input  [              `CTC_SLOT_W-1:0] bcast_slot,
-    input  [              `CTC_DESC_W-1:0] bcast_desc,
-    input                                  s_miss_valid,
-    input  [               `CTC_REQ_W-1:0] s_miss_data,
-    input                                  s_miss_outdated,
-    output                                 m_retry_valid,
-    input                                  m_retry_ready,
-    output [               `CTC_REQ_W-1:0] m_retry_data,
-    output                                 m_inst_valid,
-    input                                  m_inst_ready,
-    output [          `CTC_MSHR_IDX_W-1:0] m_inst_entry,
-    output [              `CTC_SLOT_W-1:0] m_inst_slot,
-    output [               `CTC_VER_W-1:0] m_inst_version,
-    output [               `CTC_CTX_W-1:0] m_inst_ctx,
-    output [         `CTC_TILE_ADDR_W-1:0] m_inst_tile,
-    output                                 m_inst_line,
-    output [              `CTC_LINE_W-1:0] m_inst_data,
-    input                                  s_inst_done_valid,
-    input  [          `CTC_MSHR_IDX_W-1:0] s_inst_done_entry,
-    output                                 m_fill_valid,
-    input                                  m_fill_ready,
-    output [              `CTC_FILL_W-1:0] m_fill_data,
-    output                                 m_rd_valid,
-    input  [             `CTC_NUM_CTX-1:0] m_rd_ready,
-    output [          `CTC_MSHR_IDX_W-1:0] m_rd_id,
-    output [              `CTC_ADDR_W-1:0] m_rd_addr,
-    output [           `CTC_AXI_LEN_W-1:0] m_rd_len,
-    output [               `CTC_CTX_W-1:0] m_rd_ctx,
-    input                                  s_beat_valid,
-    input  [          `CTC_MSHR_IDX_W-1:0] s_beat_id,
-    input  [          `CTC_AXI_DATA_W-1:0] s_beat_data,
-    input                                  s_beat_error,
-    input                                  s_beat_last,
-    output                                 m_look_valid,
-    output [                   LINE_W-1:0] m_look_line,
-    output [              `CTC_SLOT_W-1:0] m_look_slot,
-    output [               `CTC_VER_W-1:0] m_look_version,
-    output [                 NIBBLE_W-1:0] m_look_nibble,
-    input                                  s_look_valid,
-    input                                  s_look_hit,
-    input  [                   CODE_W-1:0] s_look_code,
-    output                                 m_meta_inst_valid,
-    input                                  m_meta_inst_ready,
-    output [                   LINE_W-1:0] m_meta_inst_line,
-    output [              `CTC_SLOT_W-1:0] m_meta_inst_slot,
-    output [               `CTC_VER_W-1:0] m_meta_inst_version,
-    output [               `CTC_CTX_W-1:0] m_meta_inst_ctx,
-    output [          `CTC_AXI_DATA_W-1:0] m_meta_inst_data,
-    output [              META_SLOT_W-1:0] m_meta_inst_tag,
-    input                                  s_meta_inst_done_valid,
-    input  [              META_SLOT_W-1:0] s_meta_inst_done_tag,
-    output [             `CTC_NUM_CTX-1:0] ctx_blocked,
-    output                                 err_decode,
-    output                                 err_read,
-    output                                 err_meta_read
+    input                         clk,
+    input                         rst_n,
+    input                         enable,
+    output                        init_done,
+    input  [ NUM_CTX*QUOTA_W-1:0] cfg_quota,
+    input  [ NUM_CTX*QUOTA_W-1:0] cfg_floor,
+    input                         bcast_valid,
+    input  [     `CTC_SLOT_W-1:0] bcast_slot,
+    input  [     `CTC_DESC_W-1:0] bcast_desc,
+    input                         s_miss_valid,
+    input  [      `CTC_REQ_W-1:0] s_miss_data,
+    input                         s_miss_outdated,
+    output                        m_retry_valid,
+    input                         m_retry_ready,
+    output [      `CTC_REQ_W-1:0] m_retry_data,
+    output                        m_inst_valid,
+    input                         m_inst_ready,
+    output [         ENTRY_W-1:0] m_inst_entry,
+    output [     `CTC_SLOT_W-1:0] m_inst_slot,
+    output [      `CTC_VER_W-1:0] m_inst_version,
+    output [      `CTC_CTX_W-1:0] m_inst_ctx,
+    output [`CTC_TILE_ADDR_W-1:0] m_inst_tile,
+    output                        m_inst_line,
+    output [     `CTC_LINE_W-1:0] m_inst_data,
+    input                         s_inst_done_valid,
+    input  [         ENTRY_W-1:0] s_inst_done_entry,
+    output                        m_fill_valid,
+    input                         m_fill_ready,
+    output [     `CTC_FILL_W-1:0] m_fill_data,
+    output                        m_rd_valid,
+    input  [         NUM_CTX-1:0] m_rd_ready,
+    output [         ENTRY_W-1:0] m_rd_id,
+    output [     `CTC_ADDR_W-1:0] m_rd_addr,
+    output [  `CTC_AXI_LEN_W-1:0] m_rd_len,
+    output [      `CTC_CTX_W-1:0] m_rd_ctx,
+    input                         s_beat_valid,
+    input  [         ENTRY_W-1:0] s_beat_id,
+    input  [ `CTC_AXI_DATA_W-1:0] s_beat_data,
+    input                         s_beat_error,
+    input                         s_beat_last,
+    output                        m_look_valid,
+    output [          LINE_W-1:0] m_look_line,
+    output [     `CTC_SLOT_W-1:0] m_look_slot,
+    output [      `CTC_VER_W-1:0] m_look_version,
+    output [        NIBBLE_W-1:0] m_look_nibble,
+    input                         s_look_valid,
+    input                         s_look_hit,
+    input  [          CODE_W-1:0] s_look_code,
+    output                        m_meta_inst_valid,
+    input                         m_meta_inst_ready,
+    output [          LINE_W-1:0] m_meta_inst_line,
+    output [     `CTC_SLOT_W-1:0] m_meta_inst_slot,
+    output [      `CTC_VER_W-1:0] m_meta_inst_version,
+    output [      `CTC_CTX_W-1:0] m_meta_inst_ctx,
+    output [ `CTC_AXI_DATA_W-1:0] m_meta_inst_data,
+    output [     META_SLOT_W-1:0] m_meta_inst_tag,
+    input                         s_meta_inst_done_valid,
+    input  [     META_SLOT_W-1:0] s_meta_inst_done_tag,
+    output [         NUM_CTX-1:0] ctx_blocked,
+    output                        err_decode,
+    output                        err_read,
+    output                        err_meta_read
 );
 
-  localparam ENTRIES = `CTC_MSHR_ENTRIES;
-  localparam IW = `CTC_MSHR_IDX_W;
+  localparam IW = ENTRY_W;
   localparam CW = `CTC_CTX_W;
-  localparam QW = `CTC_QUOTA_W;
+  localparam QW = QUOTA_W;
   localparam KEY_W = `CTC_SLOT_W + `CTC_VER_W + `CTC_TILE_ADDR_W;
-  localparam PENDING_W = 9;
+  localparam PENDING_W = TARGET_W + 1;
+  localparam PAYLOAD_W = `CTC_L1_ID_W + `CTC_MISS_ID_W;
   localparam BEAT_W = 4;
   localparam [`CTC_AXI_LEN_W-1:0] TILE_LEN = 8'd7;
   localparam [`CTC_AXI_LEN_W-1:0] META_LEN = 8'd0;
@@ -247,7 +253,9 @@ module ctc_mshr #(
   wire fwd_valid;
 
   ctc_mshr_cam #(
-      .KEY_W(KEY_W)
+      .ENTRIES(ENTRIES),
+      .ENTRY_W(ENTRY_W),
+      .KEY_W  (KEY_W)
   ) u_cam (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -267,15 +275,15 @@ module ctc_mshr #(
   );
 
   // decision stage
-  wire [`CTC_NUM_CTX-1:0] may_alloc;
-  wire [`CTC_NUM_CTX*QW-1:0] headroom;
+  wire [NUM_CTX-1:0] may_alloc;
+  wire [NUM_CTX*QW-1:0] headroom;
   /* verilator lint_off UNUSEDSIGNAL */
   // occupancy views for the bound checker
-  wire [`CTC_NUM_CTX*QW-1:0] ctx_used;
-  wire [`CTC_NUM_CTX*QW-1:0] ctx_quota;
-  wire [`CTC_NUM_CTX*QW-1:0] ctx_reserve;
+  wire [NUM_CTX*QW-1:0] ctx_used;
+  wire [NUM_CTX*QW-1:0] ctx_quota;
+  wire [NUM_CTX*QW-1:0] ctx_reserve;
   wire [QW-1:0] free_count;
-  wire [`CTC_NUM_CTX*(RETRY_PTR_W+1)-1:0] retry_count;
+  wire [NUM_CTX*(RETRY_PTR_W+1)-1:0] retry_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [CW-1:0] s2_ctx = s2_data[`CTC_REQ_CTX];
@@ -299,9 +307,9 @@ module ctc_mshr #(
   end
 
   wire [IW-1:0] s2_entry = s2_merge ? match_idx : free_idx_reg;
-  wire [7:0] s2_list = {s2_entry, s2_data[`CTC_REQ_LINE], s2_data[`CTC_REQ_SECTOR]};
-  wire [7:0] s2_merge_list = {match_idx, s2_data[`CTC_REQ_LINE], s2_data[`CTC_REQ_SECTOR]};
-  wire [7:0] s2_payload = {s2_data[`CTC_REQ_L1], s2_data[`CTC_REQ_MISS_ID]};
+  wire [IW+1:0] s2_list = {s2_entry, s2_data[`CTC_REQ_LINE], s2_data[`CTC_REQ_SECTOR]};
+  wire [IW+1:0] s2_merge_list = {match_idx, s2_data[`CTC_REQ_LINE], s2_data[`CTC_REQ_SECTOR]};
+  wire [PAYLOAD_W-1:0] s2_payload = {s2_data[`CTC_REQ_L1], s2_data[`CTC_REQ_MISS_ID]};
 
   assign fwd_valid = s2_alloc && !s2_stale;
 
@@ -340,7 +348,11 @@ module ctc_mshr #(
   wire free_fire = freeable != {ENTRIES{1'b0}};
   wire [CW-1:0] free_ctx = entry_ctx_reg[free_pick];
 
-  ctc_mshr_quota u_quota (
+  ctc_mshr_quota #(
+      .ENTRIES(ENTRIES),
+      .NUM_CTX(NUM_CTX),
+      .QUOTA_W(QUOTA_W)
+  ) u_quota (
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg_quota  (cfg_quota),
@@ -363,9 +375,11 @@ module ctc_mshr #(
   assign park_data[`CTC_REQ_OUTDATED-1:0] = s2_data[`CTC_REQ_OUTDATED-1:0];
 
   ctc_mshr_retry #(
-      .DEPTH (RETRY_DEPTH),
-      .PTR_W (RETRY_PTR_W),
-      .WINDOW(RETRY_WINDOW)
+      .NUM_CTX(NUM_CTX),
+      .QUOTA_W(QUOTA_W),
+      .DEPTH  (RETRY_DEPTH),
+      .PTR_W  (RETRY_PTR_W),
+      .WINDOW (RETRY_WINDOW)
   ) u_retry (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -417,6 +431,8 @@ module ctc_mshr #(
   wire meta_err_decode;
 
   ctc_mshr_meta #(
+      .ENTRIES (ENTRIES),
+      .ENTRY_W (ENTRY_W),
       .LINE_W  (LINE_W),
       .NIBBLE_W(NIBBLE_W),
       .CODE_W  (CODE_W),
@@ -476,7 +492,11 @@ module ctc_mshr #(
   wire read_issue;
   wire r_push = r_valid_reg && (!r_comp_reg || meta_push);
 
-  ctc_mshr_reads u_reads (
+  ctc_mshr_reads #(
+      .ENTRIES(ENTRIES),
+      .ENTRY_W(ENTRY_W),
+      .NUM_CTX(NUM_CTX)
+  ) u_reads (
       .clk       (clk),
       .rst_n     (rst_n),
       .enable    (enable),
@@ -566,8 +586,10 @@ module ctc_mshr #(
   end
 
   ctc_mshr_window #(
-      .CODE_W(CODE_W),
-      .TAG_W (SERVICE_SLOT_W + 1)
+      .ENTRIES(ENTRIES),
+      .ENTRY_W(ENTRY_W),
+      .CODE_W (CODE_W),
+      .TAG_W  (SERVICE_SLOT_W + 1)
   ) u_window (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -594,15 +616,15 @@ module ctc_mshr #(
 
   // targets and service
   wire pick_valid;
-  wire [6:0] pick_line;
+  wire [IW:0] pick_line;
   wire pick_inst_taken;
   wire [1:0] detach_present;
-  wire [15:0] detach_head;
-  wire [7:0] walk_node;
-  wire [7:0] walk_next;
-  wire [7:0] walk_payload;
+  wire [2*TARGET_W-1:0] detach_head;
+  wire [TARGET_W-1:0] walk_node;
+  wire [TARGET_W-1:0] walk_next;
+  wire [PAYLOAD_W-1:0] walk_payload;
   wire release_valid;
-  wire [7:0] release_node;
+  wire [TARGET_W-1:0] release_node;
   wire fill_done_valid;
   wire [IW-1:0] fill_done_entry;
   wire inst_drop_valid;
@@ -612,7 +634,12 @@ module ctc_mshr #(
   wire node_available;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ctc_mshr_targets u_targets (
+  ctc_mshr_targets #(
+      .ENTRIES (ENTRIES),
+      .ENTRY_W (ENTRY_W),
+      .TARGETS (TARGETS),
+      .TARGET_W(TARGET_W)
+  ) u_targets (
       .clk           (clk),
       .rst_n         (rst_n),
       .add_valid     (s2_add),
@@ -634,7 +661,10 @@ module ctc_mshr #(
   );
 
   ctc_mshr_service #(
-      .SLOTS (SERVICE_SLOTS),
+      .ENTRIES(ENTRIES),
+      .ENTRY_W(ENTRY_W),
+      .TARGET_W(TARGET_W),
+      .SLOTS(SERVICE_SLOTS),
       .SLOT_W(SERVICE_SLOT_W)
   ) u_service (
       .clk            (clk),
@@ -642,7 +672,7 @@ module ctc_mshr #(
       .line_ready     (line_ready),
       .pick_valid     (pick_valid),
       .pick_line      (pick_line),
-      .pick_failed    (failed_reg[pick_line[6:1]]),
+      .pick_failed    (failed_reg[pick_line[IW:1]]),
       .pick_inst      (inst_ready[pick_line]),
       .pick_inst_taken(pick_inst_taken),
       .detach_present (detach_present),
@@ -681,7 +711,7 @@ module ctc_mshr #(
   assign m_inst_tile    = entry_tile_reg[m_inst_entry];
 
   // entry control
-  wire [IW-1:0] pick_entry = pick_line[6:1];
+  wire [IW-1:0] pick_entry = pick_line[IW:1];
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -1,26 +1,26 @@
 `include "ctc_defs.vh"
 
 module ctc_mshr_cam #(
-    parameter KEY_W = `CTC_SLOT_W + `CTC_VER_W + `CTC_TILE_ADDR_W
+    parameter ENTRIES = `CTC_MSHR_ENTRIES,
+    parameter ENTRY_W = `CTC_MSHR_IDX_W,
+    parameter KEY_W   = `CTC_SLOT_W + `CTC_VER_W + `CTC_TILE_ADDR_W
 ) (
-    input                                    clk,
-    input                                    rst_n,
-    input                                    s_miss_valid,
-    input      [             `CTC_REQ_W-1:0] s_miss_data,
-    input                                    s_miss_outdated,
-    input                                    bcast_apply,
-    input      [            `CTC_SLOT_W-1:0] bcast_slot,
-    input      [`CTC_MSHR_ENTRIES*KEY_W-1:0] entry_key,
-    input      [      `CTC_MSHR_ENTRIES-1:0] entry_visible,
-    input                                    fwd_valid,
-    input      [        `CTC_MSHR_IDX_W-1:0] fwd_entry,
-    output reg                               s2_valid,
-    output reg [             `CTC_REQ_W-1:0] s2_data,
-    output reg                               s2_outdated,
-    output reg [      `CTC_MSHR_ENTRIES-1:0] s2_match
+    input                          clk,
+    input                          rst_n,
+    input                          s_miss_valid,
+    input      [   `CTC_REQ_W-1:0] s_miss_data,
+    input                          s_miss_outdated,
+    input                          bcast_apply,
+    input      [  `CTC_SLOT_W-1:0] bcast_slot,
+    input      [ENTRIES*KEY_W-1:0] entry_key,
+    input      [      ENTRIES-1:0] entry_visible,
+    input                          fwd_valid,
+    input      [      ENTRY_W-1:0] fwd_entry,
+    output reg                     s2_valid,
+    output reg [   `CTC_REQ_W-1:0] s2_data,
+    output reg                     s2_outdated,
+    output reg [      ENTRIES-1:0] s2_match
 );
-
-  localparam ENTRIES = `CTC_MSHR_ENTRIES;
 
   // compare stage
   reg s1_valid;
@@ -46,7 +46,7 @@ module ctc_mshr_cam #(
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
       match_next[i] = (entry_visible[i] && (entry_key[i*KEY_W+:KEY_W] == s1_key)) ||
-          (forward_hit && (fwd_entry == i[`CTC_MSHR_IDX_W-1:0]));
+          (forward_hit && (fwd_entry == i[ENTRY_W-1:0]));
     end
   end
 

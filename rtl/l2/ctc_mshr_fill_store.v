@@ -1,20 +1,23 @@
 `include "ctc_defs.vh"
 
-module ctc_mshr_fill_store (
+module ctc_mshr_fill_store #(
+    parameter ENTRIES = `CTC_MSHR_ENTRIES,
+    parameter ENTRY_W = `CTC_MSHR_IDX_W
+) (
     input                                 clk,
     input                                 write_valid,
-    input      [     `CTC_MSHR_IDX_W-1:0] write_entry,
+    input      [             ENTRY_W-1:0] write_entry,
     input      [                     2:0] write_beat,
     input      [     `CTC_AXI_DATA_W-1:0] write_data,
     input                                 read_valid,
-    input      [     `CTC_MSHR_IDX_W-1:0] read_entry,
+    input      [             ENTRY_W-1:0] read_entry,
     input      [                     2:0] read_first,
     output reg [`CTC_DECOMP_WINDOW_W-1:0] read_window
 );
 
   localparam BANKS = 4;
   localparam DW = `CTC_AXI_DATA_W;
-  localparam ROW_W = `CTC_MSHR_IDX_W + 1;
+  localparam ROW_W = ENTRY_W + 1;
 
   // beat k of an entry sits in bank k mod 4, row {entry, k[2]}, so any three
   // consecutive beats are in three different banks
@@ -32,7 +35,7 @@ module ctc_mshr_fill_store (
 
       ctc_ram_1r1w #(
           .WIDTH (DW),
-          .DEPTH (2 * `CTC_MSHR_ENTRIES),
+          .DEPTH (2 * ENTRIES),
           .ADDR_W(ROW_W)
       ) u_bank (
           .clk  (clk),

@@ -1,27 +1,31 @@
 `include "ctc_defs.vh"
 
-module ctc_mshr_quota (
-    input                                  clk,
-    input                                  rst_n,
-    input  [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
-    input  [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
-    input                                  alloc_valid,
-    input  [               `CTC_CTX_W-1:0] alloc_ctx,
-    input                                  free_valid,
-    input  [               `CTC_CTX_W-1:0] free_ctx,
-    output [             `CTC_NUM_CTX-1:0] may_alloc,
-    output [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] headroom,
-    output [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] used,
-    output [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] quota,
-    output [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] reserve,
-    output [             `CTC_QUOTA_W-1:0] free_count
+module ctc_mshr_quota #(
+    parameter ENTRIES = `CTC_MSHR_ENTRIES,
+    parameter NUM_CTX = `CTC_NUM_CTX,
+    parameter QUOTA_W = `CTC_QUOTA_W
+) (
+    input                        clk,
+    input                        rst_n,
+    input  [NUM_CTX*QUOTA_W-1:0] cfg_quota,
+    input  [NUM_CTX*QUOTA_W-1:0] cfg_floor,
+    input                        alloc_valid,
+    input  [     `CTC_CTX_W-1:0] alloc_ctx,
+    input                        free_valid,
+    input  [     `CTC_CTX_W-1:0] free_ctx,
+    output [        NUM_CTX-1:0] may_alloc,
+    output [NUM_CTX*QUOTA_W-1:0] headroom,
+    output [NUM_CTX*QUOTA_W-1:0] used,
+    output [NUM_CTX*QUOTA_W-1:0] quota,
+    output [NUM_CTX*QUOTA_W-1:0] reserve,
+    output [        QUOTA_W-1:0] free_count
 );
 
-  localparam NUM_CTX = `CTC_NUM_CTX;
-  localparam QW = `CTC_QUOTA_W;
-  localparam SUM_W = QW + 3;
-  localparam [QW-1:0] ENTRIES = `CTC_MSHR_ENTRIES;
-  localparam [QW-1:0] QUOTA_RESET = `CTC_MSHR_ENTRIES;
+  localparam QW = QUOTA_W;
+  localparam PAD_W = `CTC_CTX_W;
+  localparam SUM_W = QW + PAD_W;
+  localparam [31:0] ENTRY_COUNT = ENTRIES;
+  localparam [QW-1:0] ALL_FREE = ENTRY_COUNT[QW-1:0];
   localparam [QW-1:0] ONE = 1;
 
   // configuration, registered once
@@ -48,7 +52,7 @@ module ctc_mshr_quota (
   reg [QW-1:0] headroom_next[0:NUM_CTX-1];
   reg [SUM_W:0] quota_room;
   reg [SUM_W:0] floor_room;
-  wire [SUM_W-1:0] free_wide = {3'b000, free_reg};
+  wire [SUM_W-1:0] free_wide = {{PAD_W{1'b0}}, free_reg};
   integer c;
 
   // shortfalls below the reserve r = max(floor, 1)
@@ -58,10 +62,10 @@ module ctc_mshr_quota (
       reserve_value[c] = (floor_reg[c] == {QW{1'b0}}) ? ONE : floor_reg[c];
       below[c] = used_reg[c] < reserve_value[c];
       shortfall[c] = below[c] ? reserve_value[c] - used_reg[c] : {QW{1'b0}};
-      shortfall_total = shortfall_total + {3'b000, shortfall[c]};
+      shortfall_total = shortfall_total + {{PAD_W{1'b0}}, shortfall[c]};
     end
     for (c = 0; c < NUM_CTX; c = c + 1) begin
-      others[c] = shortfall_total - {3'b000, shortfall[c]};
+      others[c] = shortfall_total - {{PAD_W{1'b0}}, shortfall[c]};
     end
   end
 
@@ -92,7 +96,7 @@ module ctc_mshr_quota (
   // entries a context could take now, used only to pace retries
   always @(*) begin
     for (c = 0; c < NUM_CTX; c = c + 1) begin
-      quota_room = {3'b000, quota_reg[c]} - {3'b000, used_reg[c]};
+      quota_room = {{PAD_W{1'b0}}, quota_reg[c]} - {{PAD_W{1'b0}}, used_reg[c]};
       floor_room = {1'b0, free_wide} - {1'b0, others[c]};
       if (quota_room[SUM_W] || floor_room[SUM_W]) begin
         headroom_next[c] = {QW{1'b0}};
@@ -107,12 +111,12 @@ module ctc_mshr_quota (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (c = 0; c < NUM_CTX; c = c + 1) begin
-        quota_reg[c]    <= QUOTA_RESET;
+        quota_reg[c]    <= ALL_FREE;
         floor_reg[c]    <= {QW{1'b0}};
         used_reg[c]     <= {QW{1'b0}};
         headroom_reg[c] <= {QW{1'b0}};
       end
-      free_reg      <= ENTRIES;
+      free_reg      <= ALL_FREE;
       may_alloc_reg <= {NUM_CTX{1'b0}};
     end else begin
       for (c = 0; c < NUM_CTX; c = c + 1) begin

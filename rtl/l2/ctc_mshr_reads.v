@@ -1,22 +1,24 @@
 `include "ctc_defs.vh"
 
-module ctc_mshr_reads (
-    input                        clk,
-    input                        rst_n,
-    input                        enable,
-    input                        push_valid,
-    input  [`CTC_MSHR_IDX_W-1:0] push_entry,
-    input  [     `CTC_CTX_W-1:0] push_ctx,
-    input  [   `CTC_NUM_CTX-1:0] m_rd_ready,
-    input                        pop_hold,
-    output                       m_rd_valid,
-    output [`CTC_MSHR_IDX_W-1:0] m_rd_id,
-    output [     `CTC_CTX_W-1:0] m_rd_ctx
+module ctc_mshr_reads #(
+    parameter ENTRIES = `CTC_MSHR_ENTRIES,
+    parameter ENTRY_W = `CTC_MSHR_IDX_W,
+    parameter NUM_CTX = `CTC_NUM_CTX
+) (
+    input                   clk,
+    input                   rst_n,
+    input                   enable,
+    input                   push_valid,
+    input  [   ENTRY_W-1:0] push_entry,
+    input  [`CTC_CTX_W-1:0] push_ctx,
+    input  [   NUM_CTX-1:0] m_rd_ready,
+    input                   pop_hold,
+    output                  m_rd_valid,
+    output [   ENTRY_W-1:0] m_rd_id,
+    output [`CTC_CTX_W-1:0] m_rd_ctx
 );
 
-  localparam NUM_CTX = `CTC_NUM_CTX;
-  localparam ENTRIES = `CTC_MSHR_ENTRIES;
-  localparam IW = `CTC_MSHR_IDX_W;
+  localparam IW = ENTRY_W;
   localparam CW = `CTC_CTX_W;
 
   // one queue of entries per context, linked through the entries

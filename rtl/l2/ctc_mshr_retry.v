@@ -1,28 +1,29 @@
 `include "ctc_defs.vh"
 
 module ctc_mshr_retry #(
-    parameter DEPTH  = 16,
-    parameter PTR_W  = 4,
-    parameter WINDOW = 8
+    parameter NUM_CTX = `CTC_NUM_CTX,
+    parameter QUOTA_W = `CTC_QUOTA_W,
+    parameter DEPTH   = 16,
+    parameter PTR_W   = 4,
+    parameter WINDOW  = 8
 ) (
-    input                                  clk,
-    input                                  rst_n,
-    input                                  enable,
-    input                                  park_valid,
-    input  [               `CTC_CTX_W-1:0] park_ctx,
-    input  [               `CTC_REQ_W-1:0] park_data,
-    input  [             `CTC_NUM_CTX-1:0] may_alloc,
-    input  [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] headroom,
-    output                                 m_retry_valid,
-    input                                  m_retry_ready,
-    output [               `CTC_REQ_W-1:0] m_retry_data,
-    output [             `CTC_NUM_CTX-1:0] ctx_blocked,
-    output [   `CTC_NUM_CTX*(PTR_W+1)-1:0] store_count
+    input                          clk,
+    input                          rst_n,
+    input                          enable,
+    input                          park_valid,
+    input  [       `CTC_CTX_W-1:0] park_ctx,
+    input  [       `CTC_REQ_W-1:0] park_data,
+    input  [          NUM_CTX-1:0] may_alloc,
+    input  [  NUM_CTX*QUOTA_W-1:0] headroom,
+    output                         m_retry_valid,
+    input                          m_retry_ready,
+    output [       `CTC_REQ_W-1:0] m_retry_data,
+    output [          NUM_CTX-1:0] ctx_blocked,
+    output [NUM_CTX*(PTR_W+1)-1:0] store_count
 );
 
-  localparam NUM_CTX = `CTC_NUM_CTX;
   localparam CW = `CTC_CTX_W;
-  localparam QW = `CTC_QUOTA_W;
+  localparam QW = QUOTA_W;
   localparam COUNT_W = PTR_W + 1;
   localparam ADDR_W = CW + PTR_W;
   localparam OUT_DEPTH = 2;

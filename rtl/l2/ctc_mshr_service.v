@@ -1,51 +1,55 @@
 `include "ctc_defs.vh"
 
 module ctc_mshr_service #(
-    parameter SLOTS  = 4,
-    parameter SLOT_W = 2
+    parameter ENTRIES  = `CTC_MSHR_ENTRIES,
+    parameter ENTRY_W  = `CTC_MSHR_IDX_W,
+    parameter TARGET_W = 8,
+    parameter SLOTS    = 4,
+    parameter SLOT_W   = 2
 ) (
-    input                            clk,
-    input                            rst_n,
-    input  [2*`CTC_MSHR_ENTRIES-1:0] line_ready,
-    output                           pick_valid,
-    output [                    6:0] pick_line,
-    input                            pick_failed,
-    input                            pick_inst,
-    output                           pick_inst_taken,
-    input  [                    1:0] detach_present,
-    input  [                   15:0] detach_head,
-    output [                    7:0] walk_node,
-    input  [                    7:0] walk_next,
-    input  [                    7:0] walk_payload,
-    output                           release_valid,
-    output [                    7:0] release_node,
-    input  [  `CTC_MSHR_ENTRIES-1:0] entry_failed,
-    output                           read_valid,
-    output [    `CTC_MSHR_IDX_W-1:0] read_entry,
-    output [                    1:0] read_sector,
-    output [               SLOT_W:0] read_list,
-    input                            decoded_valid,
-    input  [               SLOT_W:0] decoded_list,
-    input  [      `CTC_SECTOR_W-1:0] decoded_data,
-    input                            decoded_error,
-    output                           m_fill_valid,
-    input                            m_fill_ready,
-    output [        `CTC_FILL_W-1:0] m_fill_data,
-    output                           fill_done_valid,
-    output [    `CTC_MSHR_IDX_W-1:0] fill_done_entry,
-    output                           m_inst_valid,
-    input                            m_inst_ready,
-    output [    `CTC_MSHR_IDX_W-1:0] m_inst_entry,
-    output                           m_inst_line,
-    output [        `CTC_LINE_W-1:0] m_inst_data,
-    output                           inst_drop_valid,
-    output [    `CTC_MSHR_IDX_W-1:0] inst_drop_entry
+    input                                    clk,
+    input                                    rst_n,
+    input  [                  2*ENTRIES-1:0] line_ready,
+    output                                   pick_valid,
+    output [                      ENTRY_W:0] pick_line,
+    input                                    pick_failed,
+    input                                    pick_inst,
+    output                                   pick_inst_taken,
+    input  [                            1:0] detach_present,
+    input  [                 2*TARGET_W-1:0] detach_head,
+    output [                   TARGET_W-1:0] walk_node,
+    input  [                   TARGET_W-1:0] walk_next,
+    input  [`CTC_L1_ID_W+`CTC_MISS_ID_W-1:0] walk_payload,
+    output                                   release_valid,
+    output [                   TARGET_W-1:0] release_node,
+    input  [                    ENTRIES-1:0] entry_failed,
+    output                                   read_valid,
+    output [                    ENTRY_W-1:0] read_entry,
+    output [                            1:0] read_sector,
+    output [                       SLOT_W:0] read_list,
+    input                                    decoded_valid,
+    input  [                       SLOT_W:0] decoded_list,
+    input  [              `CTC_SECTOR_W-1:0] decoded_data,
+    input                                    decoded_error,
+    output                                   m_fill_valid,
+    input                                    m_fill_ready,
+    output [                `CTC_FILL_W-1:0] m_fill_data,
+    output                                   fill_done_valid,
+    output [                    ENTRY_W-1:0] fill_done_entry,
+    output                                   m_inst_valid,
+    input                                    m_inst_ready,
+    output [                    ENTRY_W-1:0] m_inst_entry,
+    output                                   m_inst_line,
+    output [                `CTC_LINE_W-1:0] m_inst_data,
+    output                                   inst_drop_valid,
+    output [                    ENTRY_W-1:0] inst_drop_entry
 );
 
-  localparam LINES = 2 * `CTC_MSHR_ENTRIES;
+  localparam LINES = 2 * ENTRIES;
   localparam LISTS = 2 * SLOTS;
   localparam LIST_W = SLOT_W + 1;
-  localparam IW = `CTC_MSHR_IDX_W;
+  localparam IW = ENTRY_W;
+  localparam LINE_IDX_W = ENTRY_W + 1;
   localparam SW = `CTC_SECTOR_W;
 
   // line slots, allocated in ring order; lists are indexed {slot, half}
@@ -55,7 +59,7 @@ module ctc_mshr_service #(
   reg [SLOTS-1:0] failed_reg;
   reg [SLOTS-1:0] inst_reg;
   reg [LISTS-1:0] present_reg;
-  reg [7:0] head_reg[0:LISTS-1];
+  reg [TARGET_W-1:0] head_reg[0:LISTS-1];
   reg [LISTS-1:0] loaded_reg;
   reg [LISTS-1:0] bad_reg;
   reg [SW-1:0] buffer_reg[0:LISTS-1];
@@ -80,7 +84,7 @@ module ctc_mshr_service #(
   // the index alone selects the line
   wire [LINES-1:0] grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [6:0] grant_idx;
+  wire [LINE_IDX_W-1:0] grant_idx;
   wire grant_valid;
   integer s;
   integer k;
@@ -95,7 +99,7 @@ module ctc_mshr_service #(
 
   ctc_rr_arb #(
       .N    (LINES),
-      .IDX_W(7)
+      .IDX_W(LINE_IDX_W)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -235,11 +239,11 @@ module ctc_mshr_service #(
 
   always @(posedge clk) begin
     if (slot_alloc) begin
-      entry_reg[free_slot] <= grant_idx[6:1];
+      entry_reg[free_slot] <= grant_idx[LINE_IDX_W-1:1];
       line_reg[free_slot] <= grant_idx[0];
       failed_reg[free_slot] <= pick_failed;
-      head_reg[{free_slot, 1'b0}] <= detach_head[7:0];
-      head_reg[{free_slot, 1'b1}] <= detach_head[15:8];
+      head_reg[{free_slot, 1'b0}] <= detach_head[TARGET_W-1:0];
+      head_reg[{free_slot, 1'b1}] <= detach_head[2*TARGET_W-1:TARGET_W];
       second_slot_reg <= free_slot;
       bad_reg[{free_slot, 1'b0}] <= 1'b0;
       bad_reg[{free_slot, 1'b1}] <= 1'b0;
@@ -254,7 +258,7 @@ module ctc_mshr_service #(
   end
 
   assign read_valid = second_valid_reg || (slot_alloc && (need_read != 2'b00));
-  assign read_entry = second_valid_reg ? entry_reg[second_slot_reg] : grant_idx[6:1];
+  assign read_entry = second_valid_reg ? entry_reg[second_slot_reg] : grant_idx[LINE_IDX_W-1:1];
   assign read_sector = second_valid_reg ? {line_reg[second_slot_reg], 1'b1} :
       {grant_idx[0], !need_read[0]};
   assign read_list = second_valid_reg ? {second_slot_reg, 1'b1} : {free_slot, !need_read[0]};
@@ -270,11 +274,10 @@ module ctc_mshr_service #(
 
   always @(posedge clk) begin
     if (walk_fire) begin
-      fill_l1_reg    <= walk_payload[7:5];
-      fill_miss_reg  <= walk_payload[4:0];
+      {fill_l1_reg, fill_miss_reg} <= walk_payload;
       fill_error_reg <= walk_error;
       fill_entry_reg <= entry_reg[walk_slot];
-      fill_list_reg  <= walk_list;
+      fill_list_reg <= walk_list;
     end
   end
 

@@ -1,23 +1,25 @@
 `include "ctc_defs.vh"
 
 module ctc_mshr_window #(
-    parameter CODE_W = 4,
-    parameter TAG_W  = 2
+    parameter ENTRIES = `CTC_MSHR_ENTRIES,
+    parameter ENTRY_W = `CTC_MSHR_IDX_W,
+    parameter CODE_W  = 4,
+    parameter TAG_W   = 2
 ) (
     input                           clk,
     input                           rst_n,
     // beats
     input                           write_valid,
-    input  [   `CTC_MSHR_IDX_W-1:0] write_entry,
+    input  [           ENTRY_W-1:0] write_entry,
     input  [                   2:0] write_beat,
     input  [   `CTC_AXI_DATA_W-1:0] write_data,
     // sector requests from the service
     input                           s_req_valid,
-    input  [   `CTC_MSHR_IDX_W-1:0] s_req_entry,
+    input  [           ENTRY_W-1:0] s_req_entry,
     input  [                   1:0] s_req_sector,
     input  [             TAG_W-1:0] s_req_tag,
     // entry fields of the registered request
-    output [   `CTC_MSHR_IDX_W-1:0] look_entry,
+    output [           ENTRY_W-1:0] look_entry,
     output [                   1:0] look_sector,
     input  [`CTC_DECOMP_KIND_W-1:0] look_kind,
     input  [            CODE_W-1:0] look_code,
@@ -35,7 +37,7 @@ module ctc_mshr_window #(
 
   // request register
   reg b_valid_reg;
-  reg [`CTC_MSHR_IDX_W-1:0] b_entry_reg;
+  reg [ENTRY_W-1:0] b_entry_reg;
   reg [1:0] b_sector_reg;
   reg [TAG_W-1:0] b_tag_reg;
 
@@ -58,7 +60,10 @@ module ctc_mshr_window #(
   wire [`CTC_DECOMP_WINDOW_W-1:0] window;
   wire [HEADER_W-1:0] header;
 
-  ctc_mshr_fill_store u_store (
+  ctc_mshr_fill_store #(
+      .ENTRIES(ENTRIES),
+      .ENTRY_W(ENTRY_W)
+  ) u_store (
       .clk        (clk),
       .write_valid(write_valid),
       .write_entry(write_entry),
@@ -72,8 +77,8 @@ module ctc_mshr_window #(
 
   ctc_ram_1r1w #(
       .WIDTH (HEADER_W),
-      .DEPTH (`CTC_MSHR_ENTRIES),
-      .ADDR_W(`CTC_MSHR_IDX_W)
+      .DEPTH (ENTRIES),
+      .ADDR_W(ENTRY_W)
   ) u_headers (
       .clk  (clk),
       .we   (write_header),
