@@ -11,6 +11,7 @@ rtl/l2/ctc_l2_tag.v
 rtl/l2/ctc_meta_cache.v
 rtl/l2/ctc_mshr_cam.v
 rtl/l2/ctc_mshr_quota.v
+rtl/l2/ctc_mshr_decide.v
 rtl/l2/ctc_mshr_retry.v
 rtl/l2/ctc_mshr_targets.v
 rtl/l2/ctc_mshr_reads.v
@@ -19,6 +20,7 @@ rtl/l2/ctc_mshr_service.v
 rtl/l2/ctc_decomp_locate.v
 rtl/l2/ctc_decomp.v
 rtl/l2/ctc_mshr_meta.v
+rtl/l2/ctc_mshr_fetch.v
 rtl/l2/ctc_mshr_window.v
 rtl/l2/ctc_mshr.v
 rtl/l2/ctc_mem_port_bucket.v

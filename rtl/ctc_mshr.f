@@ -4,6 +4,7 @@ rtl/common/ctc_rr_arb.v
 rtl/common/ctc_ram_1r1w.v
 rtl/l2/ctc_mshr_cam.v
 rtl/l2/ctc_mshr_quota.v
+rtl/l2/ctc_mshr_decide.v
 rtl/l2/ctc_mshr_retry.v
 rtl/l2/ctc_mshr_targets.v
 rtl/l2/ctc_mshr_reads.v
@@ -12,5 +13,6 @@ rtl/l2/ctc_mshr_service.v
 rtl/l2/ctc_decomp_locate.v
 rtl/l2/ctc_decomp.v
 rtl/l2/ctc_mshr_meta.v
+rtl/l2/ctc_mshr_fetch.v
 rtl/l2/ctc_mshr_window.v
 rtl/l2/ctc_mshr.v

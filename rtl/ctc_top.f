@@ -31,10 +31,12 @@ rtl/l2/ctc_l2_tag_shadow.v
 rtl/l2/ctc_mem_port.v
 rtl/l2/ctc_mem_port_bucket.v
 rtl/l2/ctc_mshr_meta.v
+rtl/l2/ctc_mshr_fetch.v
 rtl/l2/ctc_mshr_window.v
 rtl/l2/ctc_mshr.v
 rtl/l2/ctc_meta_cache.v
 rtl/l2/ctc_mshr_cam.v
+rtl/l2/ctc_mshr_decide.v
 rtl/l2/ctc_mshr_fill_store.v
 rtl/l2/ctc_mshr_quota.v
 rtl/l2/ctc_mshr_reads.v

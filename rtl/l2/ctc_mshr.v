@@ -89,8 +89,6 @@ module ctc_mshr #(
   localparam PENDING_W = TARGET_W + 1;
   localparam PAYLOAD_W = `CTC_L1_ID_W + `CTC_MISS_ID_W;
   localparam BEAT_W = 4;
-  localparam [`CTC_AXI_LEN_W-1:0] TILE_LEN = 8'd7;
-  localparam [`CTC_AXI_LEN_W-1:0] META_LEN = 8'd0;
   localparam [CODE_W-1:0] CODE_CONSTANT = `CTC_META_CONSTANT;
   localparam [CODE_W-1:0] CODE_RAW = `CTC_META_RAW;
   localparam [1:0] RAW_LINE0_LAST = 2'd3;
@@ -115,17 +113,8 @@ module ctc_mshr #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // broadcast, applied one clock after it arrives
-  reg bcast_apply_reg;
-  reg [`CTC_SLOT_W-1:0] bcast_slot_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bcast_apply_reg <= 1'b0;
-    end else begin
-      bcast_apply_reg <= bcast_valid;
-    end
-    bcast_slot_reg <= bcast_slot;
-  end
+  wire bcast_apply;
+  wire [`CTC_SLOT_W-1:0] bcast_apply_slot;
 
   // entry state
   reg [ENTRIES-1:0] valid_reg;
@@ -139,8 +128,7 @@ module ctc_mshr #(
   reg [ENTRIES-1:0] read_done_reg;
   reg [ENTRIES-1:0] comp_reg;
   reg [1:0] read_count_reg[0:ENTRIES-1];
-  reg [11:0] first_beats_reg[0:ENTRIES-1];
-  reg [2:0] line0_last_reg[0:ENTRIES-1];
+  wire [3*ENTRIES-1:0] line0_last;
   reg [`CTC_TEXEL_W-1:0] entry_clear_reg[0:ENTRIES-1];
   reg [2*ENTRIES-1:0] inst_need_reg;
   reg [1:0] inst_busy_reg[0:ENTRIES-1];
@@ -180,9 +168,9 @@ module ctc_mshr #(
   // metadata state of the entries
   wire [ENTRIES-1:0] code_known;
   wire [ENTRIES*CODE_W-1:0] entry_code;
-  wire [ENTRIES-1:0] long_read;
-  wire [ENTRIES-1:0] meta_queued;
   /* verilator lint_off UNUSEDSIGNAL */
+  // read state for the bound checker
+  wire [ENTRIES-1:0] meta_queued;
   wire [ENTRIES-1:0] meta_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ENTRIES-1:0] meta_wait;
@@ -227,7 +215,7 @@ module ctc_mshr #(
       line_data[2*i] = kind_constant[i] ||
           (kind_raw[i] && (beats_reg[i] > {2'b00, RAW_LINE0_LAST})) ||
           (kind_coded[i] && (beats_reg[i] != {BEAT_W{1'b0}}) &&
-           (beats_reg[i] > {1'b0, line0_last_reg[i]})) ||
+           (beats_reg[i] > {1'b0, line0_last[3*i+:3]})) ||
           ((kind_raw[i] || kind_coded[i]) && read_done_reg[i]);
       line_data[2*i+1] = kind_constant[i] || ((kind_raw[i] || kind_coded[i]) && read_done_reg[i]);
     end
@@ -257,301 +245,189 @@ module ctc_mshr #(
       .ENTRY_W(ENTRY_W),
       .KEY_W  (KEY_W)
   ) u_cam (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_miss_valid   (s_miss_valid),
-      .s_miss_data    (s_miss_data),
-      .s_miss_outdated(s_miss_outdated),
-      .bcast_apply    (bcast_apply_reg),
-      .bcast_slot     (bcast_slot_reg),
-      .entry_key      (entry_key),
-      .entry_visible  (cam_visible),
-      .fwd_valid      (fwd_valid),
-      .fwd_entry      (free_idx_reg),
-      .s2_valid       (s2_valid),
-      .s2_data        (s2_data),
-      .s2_outdated    (s2_outdated),
-      .s2_match       (s2_match)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_miss_valid    (s_miss_valid),
+      .s_miss_data     (s_miss_data),
+      .s_miss_outdated (s_miss_outdated),
+      .bcast_valid     (bcast_valid),
+      .bcast_slot      (bcast_slot),
+      .bcast_apply     (bcast_apply),
+      .bcast_apply_slot(bcast_apply_slot),
+      .entry_key       (entry_key),
+      .entry_visible   (cam_visible),
+      .fwd_valid       (fwd_valid),
+      .fwd_entry       (free_idx_reg),
+      .s2_valid        (s2_valid),
+      .s2_data         (s2_data),
+      .s2_outdated     (s2_outdated),
+      .s2_match        (s2_match)
   );
 
   // decision stage
-  wire [NUM_CTX-1:0] may_alloc;
-  wire [NUM_CTX*QW-1:0] headroom;
+  wire [CW-1:0] s2_ctx = s2_data[`CTC_REQ_CTX];
+  wire s2_comp = s2_data[`CTC_REQ_COMP];
+  wire s2_stale;
+  wire s2_merge;
+  wire s2_alloc;
+  wire s2_add;
+  wire [IW-1:0] match_idx;
+  wire [IW-1:0] s2_entry;
+  wire [IW-1:0] first_free;
+  wire first_any;
+  wire [IW-1:0] second_free;
+  wire second_any;
+  wire free_fire;
+  wire [IW-1:0] free_pick;
   /* verilator lint_off UNUSEDSIGNAL */
-  // occupancy views for the bound checker
+  // decision and occupancy views for the bound checker
+  wire [ENTRIES-1:0] s2_match_live;
+  wire s2_park;
+  wire [NUM_CTX-1:0] may_alloc;
   wire [NUM_CTX*QW-1:0] ctx_used;
   wire [NUM_CTX*QW-1:0] ctx_quota;
   wire [NUM_CTX*QW-1:0] ctx_reserve;
   wire [QW-1:0] free_count;
   wire [NUM_CTX*(RETRY_PTR_W+1)-1:0] retry_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [CW-1:0] free_ctx = entry_ctx_reg[free_pick];
 
-  wire [CW-1:0] s2_ctx = s2_data[`CTC_REQ_CTX];
-  wire s2_comp = s2_data[`CTC_REQ_COMP];
-  wire s2_bcast_hit = bcast_apply_reg && (s2_data[`CTC_REQ_SLOT] == bcast_slot_reg);
-  wire s2_stale = s2_outdated || s2_bcast_hit;
-  wire [ENTRIES-1:0] s2_match_live = s2_match & cam_visible;
-  wire s2_merge = s2_valid && !s2_stale && (s2_match_live != {ENTRIES{1'b0}});
-  wire s2_alloc = s2_valid && !s2_merge && may_alloc[s2_ctx] && free_any_reg;
-  wire s2_park = s2_valid && !s2_merge && !s2_alloc;
-  wire s2_add = s2_merge || s2_alloc;
+  ctc_mshr_decide #(
+      .ENTRIES     (ENTRIES),
+      .ENTRY_W     (ENTRY_W),
+      .NUM_CTX     (NUM_CTX),
+      .QUOTA_W     (QUOTA_W),
+      .RETRY_DEPTH (RETRY_DEPTH),
+      .RETRY_PTR_W (RETRY_PTR_W),
+      .RETRY_WINDOW(RETRY_WINDOW)
+  ) u_decide (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (enable),
+      .cfg_quota     (cfg_quota),
+      .cfg_floor     (cfg_floor),
+      .bcast_apply   (bcast_apply),
+      .bcast_slot    (bcast_apply_slot),
+      .s2_valid      (s2_valid),
+      .s2_data       (s2_data),
+      .s2_outdated   (s2_outdated),
+      .s2_match      (s2_match),
+      .entry_visible (cam_visible),
+      .entry_valid   (valid_reg),
+      .entry_freeable(freeable),
+      .free_entry    (free_idx_reg),
+      .free_any      (free_any_reg),
+      .free_ctx      (free_ctx),
+      .s2_stale      (s2_stale),
+      .s2_match_live (s2_match_live),
+      .s2_merge      (s2_merge),
+      .s2_alloc      (s2_alloc),
+      .s2_park       (s2_park),
+      .s2_add        (s2_add),
+      .match_entry   (match_idx),
+      .s2_entry      (s2_entry),
+      .first_free    (first_free),
+      .first_any     (first_any),
+      .second_free   (second_free),
+      .second_any    (second_any),
+      .free_fire     (free_fire),
+      .free_pick     (free_pick),
+      .may_alloc     (may_alloc),
+      .ctx_used      (ctx_used),
+      .ctx_quota     (ctx_quota),
+      .ctx_reserve   (ctx_reserve),
+      .free_count    (free_count),
+      .m_retry_valid (m_retry_valid),
+      .m_retry_ready (m_retry_ready),
+      .m_retry_data  (m_retry_data),
+      .ctx_blocked   (ctx_blocked),
+      .retry_count   (retry_count)
+  );
 
-  reg [IW-1:0] match_idx;
-  always @(*) begin
-    match_idx = {IW{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (s2_match_live[i]) begin
-        match_idx = match_idx | i[IW-1:0];
-      end
-    end
-  end
-
-  wire [IW-1:0] s2_entry = s2_merge ? match_idx : free_idx_reg;
   wire [IW+1:0] s2_list = {s2_entry, s2_data[`CTC_REQ_LINE], s2_data[`CTC_REQ_SECTOR]};
   wire [IW+1:0] s2_merge_list = {match_idx, s2_data[`CTC_REQ_LINE], s2_data[`CTC_REQ_SECTOR]};
   wire [PAYLOAD_W-1:0] s2_payload = {s2_data[`CTC_REQ_L1], s2_data[`CTC_REQ_MISS_ID]};
 
   assign fwd_valid = s2_alloc && !s2_stale;
 
-  // next free entry, chosen a clock ahead
-  reg [IW-1:0] first_free;
-  reg first_any;
-  reg [IW-1:0] second_free;
-  reg second_any;
-  always @(*) begin
-    first_free  = {IW{1'b0}};
-    first_any   = 1'b0;
-    second_free = {IW{1'b0}};
-    second_any  = 1'b0;
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (!valid_reg[i]) begin
-        first_free = i[IW-1:0];
-        first_any  = 1'b1;
-      end
-      if (!valid_reg[i] && (i[IW-1:0] != free_idx_reg)) begin
-        second_free = i[IW-1:0];
-        second_any  = 1'b1;
-      end
-    end
-  end
-
-  // entry release, one per clock
-  reg [IW-1:0] free_pick;
-  always @(*) begin
-    free_pick = {IW{1'b0}};
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (freeable[i]) begin
-        free_pick = i[IW-1:0];
-      end
-    end
-  end
-  wire free_fire = freeable != {ENTRIES{1'b0}};
-  wire [CW-1:0] free_ctx = entry_ctx_reg[free_pick];
-
-  ctc_mshr_quota #(
-      .ENTRIES(ENTRIES),
-      .NUM_CTX(NUM_CTX),
-      .QUOTA_W(QUOTA_W)
-  ) u_quota (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg_quota  (cfg_quota),
-      .cfg_floor  (cfg_floor),
-      .alloc_valid(s2_alloc),
-      .alloc_ctx  (s2_ctx),
-      .free_valid (free_fire),
-      .free_ctx   (free_ctx),
-      .may_alloc  (may_alloc),
-      .headroom   (headroom),
-      .used       (ctx_used),
-      .quota      (ctx_quota),
-      .reserve    (ctx_reserve),
-      .free_count (free_count)
-  );
-
-  // retry store
-  wire [`CTC_REQ_W-1:0] park_data;
-  assign park_data[`CTC_REQ_OUTDATED] = s2_data[`CTC_REQ_OUTDATED] || s2_stale;
-  assign park_data[`CTC_REQ_OUTDATED-1:0] = s2_data[`CTC_REQ_OUTDATED-1:0];
-
-  ctc_mshr_retry #(
-      .NUM_CTX(NUM_CTX),
-      .QUOTA_W(QUOTA_W),
-      .DEPTH  (RETRY_DEPTH),
-      .PTR_W  (RETRY_PTR_W),
-      .WINDOW (RETRY_WINDOW)
-  ) u_retry (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (enable),
-      .park_valid   (s2_park),
-      .park_ctx     (s2_ctx),
-      .park_data    (park_data),
-      .may_alloc    (may_alloc),
-      .headroom     (headroom),
-      .m_retry_valid(m_retry_valid),
-      .m_retry_ready(m_retry_ready),
-      .m_retry_data (m_retry_data),
-      .ctx_blocked  (ctx_blocked),
-      .store_count  (retry_count)
-  );
-
-  // resolve stage, where the metadata lookup of an allocation returns
-  reg r_valid_reg;
-  reg r_comp_reg;
-  reg [IW-1:0] r_entry_reg;
-  reg [CW-1:0] r_ctx_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      r_valid_reg <= 1'b0;
-    end else begin
-      r_valid_reg <= s2_alloc;
-    end
-    r_comp_reg  <= s2_comp;
-    r_entry_reg <= free_idx_reg;
-    r_ctx_reg   <= s2_ctx;
-  end
-
-  // metadata lookups leave with the miss, beside the compare stage
-  wire [`CTC_ADDR_W-1:0] miss_meta_addr = s_miss_data[`CTC_REQ_META_ADDR];
-  wire [`CTC_ADDR_W-1:0] s2_meta_addr = s2_data[`CTC_REQ_META_ADDR];
-
-  assign m_look_valid = s_miss_valid && s_miss_data[`CTC_REQ_COMP] && !s_miss_outdated &&
-      !s_miss_data[`CTC_REQ_OUTDATED];
-  assign m_look_line = miss_meta_addr[`CTC_ADDR_W-1:5];
-  assign m_look_slot = s_miss_data[`CTC_REQ_SLOT];
-  assign m_look_version = s_miss_data[`CTC_REQ_VERSION];
-  assign m_look_nibble = {miss_meta_addr[4:0], s_miss_data[`CTC_REQ_META_NIBBLE]};
-
-  wire meta_push;
-  wire issue_meta;
-  wire [LINE_W-1:0] issue_line;
+  // metadata and memory reads
+  wire r_push;
+  wire [IW-1:0] r_entry;
+  wire issue_tile;
   wire beat_meta;
   wire meta_err_decode;
 
-  ctc_mshr_meta #(
-      .ENTRIES (ENTRIES),
-      .ENTRY_W (ENTRY_W),
-      .LINE_W  (LINE_W),
-      .NIBBLE_W(NIBBLE_W),
-      .CODE_W  (CODE_W),
-      .SLOTS   (META_SLOTS),
-      .SLOT_W  (META_SLOT_W)
-  ) u_meta (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .bcast_apply      (bcast_apply_reg),
-      .bcast_slot       (bcast_slot_reg),
-      .d_valid          (s2_valid && s2_comp),
-      .d_line           (s2_meta_addr[`CTC_ADDR_W-1:5]),
-      .d_slot           (s2_data[`CTC_REQ_SLOT]),
-      .d_version        (s2_data[`CTC_REQ_VERSION]),
-      .d_alloc          (s2_alloc),
-      .d_entry          (free_idx_reg),
-      .d_outdated       (s2_stale),
-      .d_ctx            (s2_ctx),
-      .d_nibble         ({s2_meta_addr[4:0], s2_data[`CTC_REQ_META_NIBBLE]}),
-      .look_valid       (s_look_valid),
-      .look_hit         (s_look_hit),
-      .look_code        (s_look_code),
-      .r_push           (meta_push),
-      .entry_outdated   (outdated_reg),
-      .code_known       (code_known),
-      .code             (entry_code),
-      .long_read        (long_read),
-      .meta_queued      (meta_queued),
-      .meta_busy        (meta_busy),
-      .meta_wait        (meta_wait),
-      .fail_set         (meta_fail),
-      .issue_meta       (issue_meta),
-      .issue_entry      (m_rd_id),
-      .issue_line       (issue_line),
-      .s_beat_valid     (s_beat_valid),
-      .s_beat_id        (s_beat_id),
-      .s_beat_data      (s_beat_data),
-      .s_beat_error     (s_beat_error),
-      .beat_meta        (beat_meta),
-      .m_inst_valid     (m_meta_inst_valid),
-      .m_inst_ready     (m_meta_inst_ready),
-      .m_inst_line      (m_meta_inst_line),
-      .m_inst_slot      (m_meta_inst_slot),
-      .m_inst_version   (m_meta_inst_version),
-      .m_inst_ctx       (m_meta_inst_ctx),
-      .m_inst_data      (m_meta_inst_data),
-      .m_inst_tag       (m_meta_inst_tag),
-      .s_inst_done_valid(s_meta_inst_done_valid),
-      .s_inst_done_tag  (s_meta_inst_done_tag),
-      .err_decode       (meta_err_decode),
-      .err_meta_read    (err_meta_read)
+  ctc_mshr_fetch #(
+      .ENTRIES    (ENTRIES),
+      .ENTRY_W    (ENTRY_W),
+      .NUM_CTX    (NUM_CTX),
+      .LINE_W     (LINE_W),
+      .NIBBLE_W   (NIBBLE_W),
+      .CODE_W     (CODE_W),
+      .META_SLOTS (META_SLOTS),
+      .META_SLOT_W(META_SLOT_W)
+  ) u_fetch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .enable                (enable),
+      .bcast_apply           (bcast_apply),
+      .bcast_slot            (bcast_apply_slot),
+      .s_miss_valid          (s_miss_valid),
+      .s_miss_data           (s_miss_data),
+      .s_miss_outdated       (s_miss_outdated),
+      .m_look_valid          (m_look_valid),
+      .m_look_line           (m_look_line),
+      .m_look_slot           (m_look_slot),
+      .m_look_version        (m_look_version),
+      .m_look_nibble         (m_look_nibble),
+      .s_look_valid          (s_look_valid),
+      .s_look_hit            (s_look_hit),
+      .s_look_code           (s_look_code),
+      .s2_valid              (s2_valid),
+      .s2_data               (s2_data),
+      .s2_alloc              (s2_alloc),
+      .s2_stale              (s2_stale),
+      .alloc_entry           (free_idx_reg),
+      .entry_outdated        (outdated_reg),
+      .entry_comp            (comp_reg),
+      .code_known            (code_known),
+      .entry_code            (entry_code),
+      .meta_queued           (meta_queued),
+      .meta_busy             (meta_busy),
+      .meta_wait             (meta_wait),
+      .meta_fail             (meta_fail),
+      .push_valid            (r_push),
+      .push_entry            (r_entry),
+      .m_rd_ready            (m_rd_ready),
+      .m_rd_valid            (m_rd_valid),
+      .m_rd_id               (m_rd_id),
+      .m_rd_tile             (entry_tile_reg[m_rd_id]),
+      .m_rd_addr             (m_rd_addr),
+      .m_rd_len              (m_rd_len),
+      .m_rd_ctx              (m_rd_ctx),
+      .issue_tile            (issue_tile),
+      .s_beat_valid          (s_beat_valid),
+      .s_beat_id             (s_beat_id),
+      .s_beat_data           (s_beat_data),
+      .s_beat_error          (s_beat_error),
+      .beat_meta             (beat_meta),
+      .m_meta_inst_valid     (m_meta_inst_valid),
+      .m_meta_inst_ready     (m_meta_inst_ready),
+      .m_meta_inst_line      (m_meta_inst_line),
+      .m_meta_inst_slot      (m_meta_inst_slot),
+      .m_meta_inst_version   (m_meta_inst_version),
+      .m_meta_inst_ctx       (m_meta_inst_ctx),
+      .m_meta_inst_data      (m_meta_inst_data),
+      .m_meta_inst_tag       (m_meta_inst_tag),
+      .s_meta_inst_done_valid(s_meta_inst_done_valid),
+      .s_meta_inst_done_tag  (s_meta_inst_done_tag),
+      .err_decode            (meta_err_decode),
+      .err_meta_read         (err_meta_read)
   );
-
-  // memory reads
-  // An entry whose metadata missed reads the metadata line first and the tile behind it, both
-  // under its own ID, so the queue keeps the entry at its head for the second read.
-  wire read_issue;
-  wire r_push = r_valid_reg && (!r_comp_reg || meta_push);
-
-  ctc_mshr_reads #(
-      .ENTRIES(ENTRIES),
-      .ENTRY_W(ENTRY_W),
-      .NUM_CTX(NUM_CTX)
-  ) u_reads (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable    (enable),
-      .push_valid(r_push),
-      .push_entry(r_entry_reg),
-      .push_ctx  (r_ctx_reg),
-      .m_rd_ready(m_rd_ready),
-      .pop_hold  (meta_queued[m_rd_id]),
-      .m_rd_valid(read_issue),
-      .m_rd_id   (m_rd_id),
-      .m_rd_ctx  (m_rd_ctx)
-  );
-
-  assign issue_meta = read_issue && meta_queued[m_rd_id];
-  wire issue_tile = read_issue && !meta_queued[m_rd_id];
-  wire [CODE_W-1:0] issue_code = entry_code[m_rd_id*CODE_W+:CODE_W];
-  wire issue_short = comp_reg[m_rd_id] && code_known[m_rd_id] && !long_read[m_rd_id] &&
-      (issue_code != CODE_CONSTANT) && (issue_code < CODE_RAW);
-
-  assign m_rd_valid = read_issue;
-  assign m_rd_addr = issue_meta ? {issue_line, 5'd0} : {entry_tile_reg[m_rd_id], 8'h00};
-  assign m_rd_len = issue_meta ? META_LEN :
-      issue_short ? {{(`CTC_AXI_LEN_W - CODE_W) {1'b0}}, issue_code - 1'b1} : TILE_LEN;
 
   // tile beats
   wire [BEAT_W-1:0] beat_count = beats_reg[s_beat_id];
   wire beat_tile = s_beat_valid && !beat_meta;
-  wire beat_first = beat_tile && (beat_count == {BEAT_W{1'b0}});
-  wire [15:0] beat_widths = s_beat_data[47:32];
-  wire [11:0] beat_first_beats;
-  wire [2:0] beat_line0_last;
-
-  genvar sector;
-  generate
-    for (sector = 0; sector < 4; sector = sector + 1) begin : g_locate
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [2:0] last_beat;
-      wire locate_error;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      ctc_decomp_locate u_locate (
-          .kind      (`CTC_DECOMP_CODED),
-          .sector    (sector[1:0]),
-          .code      (CODE_RAW - 1'b1),
-          .widths    (beat_widths),
-          .first_beat(beat_first_beats[3*sector+:3]),
-          .last_beat (last_beat),
-          .error     (locate_error)
-      );
-
-      if (sector == 1) begin : g_line0
-        assign beat_line0_last = last_beat;
-      end
-    end
-  endgenerate
 
   // sector window for the decompressor
   wire read_valid;
@@ -559,9 +435,6 @@ module ctc_mshr #(
   wire [1:0] read_sector;
   wire [SERVICE_SLOT_W:0] read_list;
   wire [IW-1:0] window_entry;
-  wire [1:0] window_sector;
-  reg [`CTC_DECOMP_KIND_W-1:0] window_kind;
-  reg [2:0] window_first;
   wire decoded_valid;
   wire [`CTC_SECTOR_W-1:0] decoded_data;
   wire decoded_error;
@@ -571,60 +444,39 @@ module ctc_mshr #(
   wire decomp_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(*) begin
-    if (failed_reg[window_entry]) begin
-      window_kind = `CTC_DECOMP_FAILED;
-    end else if (kind_raw[window_entry]) begin
-      window_kind = `CTC_DECOMP_RAW;
-    end else if (kind_constant[window_entry]) begin
-      window_kind = `CTC_DECOMP_CONSTANT;
-    end else begin
-      window_kind = `CTC_DECOMP_CODED;
-    end
-    window_first = kind_raw[window_entry] ? {window_sector, 1'b0} :
-        first_beats_reg[window_entry][3*window_sector+:3];
-  end
-
   ctc_mshr_window #(
       .ENTRIES(ENTRIES),
       .ENTRY_W(ENTRY_W),
       .CODE_W (CODE_W),
       .TAG_W  (SERVICE_SLOT_W + 1)
   ) u_window (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write_valid (beat_tile),
-      .write_entry (s_beat_id),
-      .write_beat  (beat_count[2:0]),
-      .write_data  (s_beat_data),
-      .s_req_valid (read_valid),
-      .s_req_entry (read_entry),
-      .s_req_sector(read_sector),
-      .s_req_tag   (read_list),
-      .look_entry  (window_entry),
-      .look_sector (window_sector),
-      .look_kind   (window_kind),
-      .look_code   (entry_code[window_entry*CODE_W+:CODE_W]),
-      .look_clear  (entry_clear_reg[window_entry]),
-      .look_first  (window_first),
-      .m_valid     (decoded_valid),
-      .m_data      (decoded_data),
-      .m_error     (decoded_error),
-      .m_tag       (decoded_tag),
-      .s_ready     (decomp_ready)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_valid  (beat_tile),
+      .write_entry  (s_beat_id),
+      .write_beat   (beat_count[2:0]),
+      .write_data   (s_beat_data),
+      .s_req_valid  (read_valid),
+      .s_req_entry  (read_entry),
+      .s_req_sector (read_sector),
+      .s_req_tag    (read_list),
+      .look_entry   (window_entry),
+      .look_failed  (failed_reg[window_entry]),
+      .look_constant(kind_constant[window_entry]),
+      .look_code    (entry_code[window_entry*CODE_W+:CODE_W]),
+      .look_clear   (entry_clear_reg[window_entry]),
+      .look_raw     (kind_raw[window_entry]),
+      .line0_last   (line0_last),
+      .m_valid      (decoded_valid),
+      .m_data       (decoded_data),
+      .m_error      (decoded_error),
+      .m_tag        (decoded_tag),
+      .s_ready      (decomp_ready)
   );
 
   // targets and service
-  wire pick_valid;
   wire [IW:0] pick_line;
   wire pick_inst_taken;
-  wire [1:0] detach_present;
-  wire [2*TARGET_W-1:0] detach_head;
-  wire [TARGET_W-1:0] walk_node;
-  wire [TARGET_W-1:0] walk_next;
-  wire [PAYLOAD_W-1:0] walk_payload;
-  wire release_valid;
-  wire [TARGET_W-1:0] release_node;
   wire fill_done_valid;
   wire [IW-1:0] fill_done_entry;
   wire inst_drop_valid;
@@ -634,54 +486,28 @@ module ctc_mshr #(
   wire node_available;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ctc_mshr_targets #(
-      .ENTRIES (ENTRIES),
-      .ENTRY_W (ENTRY_W),
-      .TARGETS (TARGETS),
-      .TARGET_W(TARGET_W)
-  ) u_targets (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .add_valid     (s2_add),
-      .add_list      (s2_list),
-      .add_payload   (s2_payload),
-      .add_merge     (s2_merge),
-      .merge_list    (s2_merge_list),
-      .detach_valid  (pick_valid),
-      .detach_line   (pick_line),
-      .detach_present(detach_present),
-      .detach_head   (detach_head),
-      .walk_node     (walk_node),
-      .walk_next     (walk_next),
-      .walk_payload  (walk_payload),
-      .release_valid (release_valid),
-      .release_node  (release_node),
-      .list_nonempty (list_nonempty),
-      .node_available(node_available)
-  );
-
   ctc_mshr_service #(
       .ENTRIES(ENTRIES),
       .ENTRY_W(ENTRY_W),
+      .TARGETS(TARGETS),
       .TARGET_W(TARGET_W),
       .SLOTS(SERVICE_SLOTS),
       .SLOT_W(SERVICE_SLOT_W)
   ) u_service (
       .clk            (clk),
       .rst_n          (rst_n),
+      .add_valid      (s2_add),
+      .add_list       (s2_list),
+      .add_payload    (s2_payload),
+      .add_merge      (s2_merge),
+      .merge_list     (s2_merge_list),
+      .list_nonempty  (list_nonempty),
+      .node_available (node_available),
       .line_ready     (line_ready),
-      .pick_valid     (pick_valid),
       .pick_line      (pick_line),
       .pick_failed    (failed_reg[pick_line[IW:1]]),
       .pick_inst      (inst_ready[pick_line]),
       .pick_inst_taken(pick_inst_taken),
-      .detach_present (detach_present),
-      .detach_head    (detach_head),
-      .walk_node      (walk_node),
-      .walk_next      (walk_next),
-      .walk_payload   (walk_payload),
-      .release_valid  (release_valid),
-      .release_node   (release_node),
       .entry_failed   (failed_reg),
       .read_valid     (read_valid),
       .read_entry     (read_entry),
@@ -733,9 +559,9 @@ module ctc_mshr #(
       free_any_reg <= 1'b0;
     end else begin
       // broadcast
-      if (bcast_apply_reg) begin
+      if (bcast_apply) begin
         for (i = 0; i < ENTRIES; i = i + 1) begin
-          if (entry_slot_reg[i] == bcast_slot_reg) begin
+          if (entry_slot_reg[i] == bcast_apply_slot) begin
             outdated_reg[i] <= 1'b1;
           end
         end
@@ -762,17 +588,17 @@ module ctc_mshr #(
 
       // read queue and issue
       if (r_push) begin
-        read_queued_reg[r_entry_reg] <= 1'b1;
+        read_queued_reg[r_entry] <= 1'b1;
       end
       if (issue_tile) begin
         read_queued_reg[m_rd_id] <= 1'b0;
         read_busy_reg[m_rd_id]   <= 1'b1;
       end
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if ((read_issue && m_rd_id == i[IW-1:0]) &&
+        if ((m_rd_valid && m_rd_id == i[IW-1:0]) &&
             !(s_beat_valid && s_beat_last && s_beat_id == i[IW-1:0])) begin
           read_count_reg[i] <= read_count_reg[i] + 1'b1;
-        end else if (!(read_issue && m_rd_id == i[IW-1:0]) &&
+        end else if (!(m_rd_valid && m_rd_id == i[IW-1:0]) &&
                      (s_beat_valid && s_beat_last && s_beat_id == i[IW-1:0])) begin
           read_count_reg[i] <= read_count_reg[i] - 1'b1;
         end
@@ -827,10 +653,6 @@ module ctc_mshr #(
       entry_tile_reg[free_idx_reg]    <= s2_data[`CTC_REQ_TILE];
       entry_ctx_reg[free_idx_reg]     <= s2_ctx;
       entry_clear_reg[free_idx_reg]   <= s2_data[`CTC_REQ_CLEAR];
-    end
-    if (beat_first) begin
-      first_beats_reg[s_beat_id] <= beat_first_beats;
-      line0_last_reg[s_beat_id]  <= beat_line0_last;
     end
   end
 

@@ -10,8 +10,10 @@ module ctc_mshr_cam #(
     input                          s_miss_valid,
     input      [   `CTC_REQ_W-1:0] s_miss_data,
     input                          s_miss_outdated,
-    input                          bcast_apply,
+    input                          bcast_valid,
     input      [  `CTC_SLOT_W-1:0] bcast_slot,
+    output                         bcast_apply,
+    output     [  `CTC_SLOT_W-1:0] bcast_apply_slot,
     input      [ENTRIES*KEY_W-1:0] entry_key,
     input      [      ENTRIES-1:0] entry_visible,
     input                          fwd_valid,
@@ -21,6 +23,22 @@ module ctc_mshr_cam #(
     output reg                     s2_outdated,
     output reg [      ENTRIES-1:0] s2_match
 );
+
+  // broadcast, applied one clock after it arrives
+  reg bcast_apply_reg;
+  reg [`CTC_SLOT_W-1:0] bcast_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bcast_apply_reg <= 1'b0;
+    end else begin
+      bcast_apply_reg <= bcast_valid;
+    end
+    bcast_slot_reg <= bcast_slot;
+  end
+
+  assign bcast_apply = bcast_apply_reg;
+  assign bcast_apply_slot = bcast_slot_reg;
 
   // compare stage
   reg s1_valid;
@@ -33,8 +51,8 @@ module ctc_mshr_cam #(
   wire [KEY_W-1:0] s2_key = {
     s2_data[`CTC_REQ_SLOT], s2_data[`CTC_REQ_VERSION], s2_data[`CTC_REQ_TILE]
   };
-  wire miss_bcast_hit = bcast_apply && (s_miss_data[`CTC_REQ_SLOT] == bcast_slot);
-  wire s1_bcast_hit = bcast_apply && (s1_data[`CTC_REQ_SLOT] == bcast_slot);
+  wire miss_bcast_hit = bcast_apply && (s_miss_data[`CTC_REQ_SLOT] == bcast_apply_slot);
+  wire s1_bcast_hit = bcast_apply && (s1_data[`CTC_REQ_SLOT] == bcast_apply_slot);
 
   // the entry allocated by the decision stage in this clock is not in entry_key yet,
   // so the miss behind it also compares against the decision stage's key

@@ -3,26 +3,29 @@
 module ctc_mshr_service #(
     parameter ENTRIES  = `CTC_MSHR_ENTRIES,
     parameter ENTRY_W  = `CTC_MSHR_IDX_W,
+    parameter TARGETS  = `CTC_TARGET_POOL,
     parameter TARGET_W = 8,
     parameter SLOTS    = 4,
     parameter SLOT_W   = 2
 ) (
     input                                    clk,
     input                                    rst_n,
+    // targets added by the decision stage
+    input                                    add_valid,
+    input  [                    ENTRY_W+1:0] add_list,
+    input  [`CTC_L1_ID_W+`CTC_MISS_ID_W-1:0] add_payload,
+    input                                    add_merge,
+    input  [                    ENTRY_W+1:0] merge_list,
+    output [                  4*ENTRIES-1:0] list_nonempty,
+    output                                   node_available,
+    // line pick
     input  [                  2*ENTRIES-1:0] line_ready,
-    output                                   pick_valid,
     output [                      ENTRY_W:0] pick_line,
     input                                    pick_failed,
     input                                    pick_inst,
     output                                   pick_inst_taken,
-    input  [                            1:0] detach_present,
-    input  [                 2*TARGET_W-1:0] detach_head,
-    output [                   TARGET_W-1:0] walk_node,
-    input  [                   TARGET_W-1:0] walk_next,
-    input  [`CTC_L1_ID_W+`CTC_MISS_ID_W-1:0] walk_payload,
-    output                                   release_valid,
-    output [                   TARGET_W-1:0] release_node,
     input  [                    ENTRIES-1:0] entry_failed,
+    // sector reads and decoded sectors
     output                                   read_valid,
     output [                    ENTRY_W-1:0] read_entry,
     output [                            1:0] read_sector,
@@ -31,6 +34,7 @@ module ctc_mshr_service #(
     input  [                       SLOT_W:0] decoded_list,
     input  [              `CTC_SECTOR_W-1:0] decoded_data,
     input                                    decoded_error,
+    // fills and installs
     output                                   m_fill_valid,
     input                                    m_fill_ready,
     output [                `CTC_FILL_W-1:0] m_fill_data,
@@ -46,6 +50,7 @@ module ctc_mshr_service #(
 );
 
   localparam LINES = 2 * ENTRIES;
+  localparam PAYLOAD_W = `CTC_L1_ID_W + `CTC_MISS_ID_W;
   localparam LISTS = 2 * SLOTS;
   localparam LIST_W = SLOT_W + 1;
   localparam IW = ENTRY_W;
@@ -89,10 +94,45 @@ module ctc_mshr_service #(
   integer s;
   integer k;
 
+  // target lists
+  wire [1:0] detach_present;
+  wire [2*TARGET_W-1:0] detach_head;
+  wire [TARGET_W-1:0] walk_node;
+  wire [TARGET_W-1:0] walk_next;
+  wire [PAYLOAD_W-1:0] walk_payload;
+  wire walk_fire;
+  wire pick_fire;
+
+  ctc_mshr_targets #(
+      .ENTRIES (ENTRIES),
+      .ENTRY_W (ENTRY_W),
+      .TARGETS (TARGETS),
+      .TARGET_W(TARGET_W)
+  ) u_targets (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .add_valid     (add_valid),
+      .add_list      (add_list),
+      .add_payload   (add_payload),
+      .add_merge     (add_merge),
+      .merge_list    (merge_list),
+      .detach_valid  (pick_fire),
+      .detach_line   (pick_line),
+      .detach_present(detach_present),
+      .detach_head   (detach_head),
+      .walk_node     (walk_node),
+      .walk_next     (walk_next),
+      .walk_payload  (walk_payload),
+      .release_valid (walk_fire),
+      .release_node  (walk_node),
+      .list_nonempty (list_nonempty),
+      .node_available(node_available)
+  );
+
   // line pick into the next slot of the ring
   wire [SLOT_W-1:0] free_slot = next_reg;
   wire slot_free = !busy_reg[free_slot];
-  wire pick_fire = grant_valid && slot_free && !second_valid_reg;
+  assign pick_fire = grant_valid && slot_free && !second_valid_reg;
   wire has_work = detach_present[0] || detach_present[1] || pick_inst;
   wire slot_alloc = pick_fire && has_work;
   wire [1:0] need_read = {2{!pick_failed}} & (detach_present | {2{pick_inst}});
@@ -119,7 +159,6 @@ module ctc_mshr_service #(
     end
   end
 
-  assign pick_valid = pick_fire;
   assign pick_line = grant_idx;
   assign pick_inst_taken = slot_alloc && pick_inst;
 
@@ -145,12 +184,10 @@ module ctc_mshr_service #(
 
   wire [SLOT_W-1:0] walk_slot = walk_list[LIST_W-1:1];
   wire fill_free = !fill_valid_reg || m_fill_ready;
-  wire walk_fire = walk_any && fill_free;
+  assign walk_fire = walk_any && fill_free;
   wire walk_error = failed_reg[walk_slot] || entry_failed[entry_reg[walk_slot]] || bad_reg[walk_list];
 
   assign walk_node = head_reg[walk_list];
-  assign release_valid = walk_fire;
-  assign release_node = walk_node;
 
   // install choice: the oldest slot with an install keeps the port until it is taken
   reg [SLOT_W-1:0] inst_slot;
