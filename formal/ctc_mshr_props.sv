@@ -1,11 +1,42 @@
 `include "ctc_defs.vh"
 
-module ctc_mshr_props (
+// reduced sizes, with 8 or 4 entries
+`ifdef SIZE_4
+`define FORMAL_ENTRIES 4
+`define FORMAL_ENTRY_W 2
+`define FORMAL_TARGETS 16
+`define FORMAL_TARGET_W 4
+`define FORMAL_QUOTA_W 3
+`else
+`define FORMAL_ENTRIES 8
+`define FORMAL_ENTRY_W 3
+`define FORMAL_TARGETS 32
+`define FORMAL_TARGET_W 5
+`define FORMAL_QUOTA_W 4
+`endif
+`define FORMAL_CONTEXTS 3
+`define FORMAL_RETRY_DEPTH 8
+`define FORMAL_RETRY_PTR_W 3
+`define FORMAL_META_SLOTS 2
+`define FORMAL_META_SLOT_W 1
+
+module ctc_mshr_props #(
+    parameter ENTRIES     = `FORMAL_ENTRIES,
+    parameter IW          = `FORMAL_ENTRY_W,
+    parameter TARGETS     = `FORMAL_TARGETS,
+    parameter TARGET_W    = `FORMAL_TARGET_W,
+    parameter NUM_CTX     = `FORMAL_CONTEXTS,
+    parameter QW          = `FORMAL_QUOTA_W,
+    parameter RETRY_DEPTH = `FORMAL_RETRY_DEPTH,
+    parameter RETRY_PTR_W = `FORMAL_RETRY_PTR_W,
+    parameter META_SLOTS  = `FORMAL_META_SLOTS,
+    parameter META_SLOT_W = `FORMAL_META_SLOT_W
+) (
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   enable,
-    input logic [  `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
-    input logic [  `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
+    input logic [                 NUM_CTX*QW-1:0] cfg_quota,
+    input logic [                 NUM_CTX*QW-1:0] cfg_floor,
     input logic                                   bcast_valid,
     input logic [                `CTC_SLOT_W-1:0] bcast_slot,
     input logic [                `CTC_DESC_W-1:0] bcast_desc,
@@ -15,25 +46,27 @@ module ctc_mshr_props (
     input logic                                   m_retry_ready,
     input logic                                   m_inst_ready,
     input logic                                   s_inst_done_valid,
-    input logic [            `CTC_MSHR_IDX_W-1:0] s_inst_done_entry,
+    input logic [                         IW-1:0] s_inst_done_entry,
     input logic                                   m_fill_ready,
-    input logic [               `CTC_NUM_CTX-1:0] m_rd_ready,
+    input logic [                    NUM_CTX-1:0] m_rd_ready,
     input logic                                   s_beat_valid,
-    input logic [            `CTC_MSHR_IDX_W-1:0] s_beat_id,
+    input logic [                         IW-1:0] s_beat_id,
     input logic [            `CTC_AXI_DATA_W-1:0] s_beat_data,
     input logic                                   s_beat_error,
     input logic                                   s_beat_last,
-    input logic [            `CTC_MSHR_IDX_W-1:0] pick_entry,
+    input logic                                   s_look_valid,
+    input logic                                   s_look_hit,
+    input logic [                            3:0] s_look_code,
+    input logic                                   m_meta_inst_ready,
+    input logic                                   s_meta_inst_done_valid,
+    input logic [                META_SLOT_W-1:0] s_meta_inst_done_tag,
+    input logic [                         IW-1:0] pick_entry,
     input logic [`CTC_L1_ID_W+`CTC_MISS_ID_W-1:0] pick_target
 );
 
-  localparam ENTRIES = `CTC_MSHR_ENTRIES;
-  localparam IW = `CTC_MSHR_IDX_W;
-  localparam NUM_CTX = `CTC_NUM_CTX;
-  localparam QW = `CTC_QUOTA_W;
   localparam KEY_W = `CTC_SLOT_W + `CTC_VER_W + `CTC_TILE_ADDR_W;
-  localparam TARGET_W = `CTC_L1_ID_W + `CTC_MISS_ID_W;
-  localparam [2:0] LAST_BEAT = 3'd7;
+  localparam TARGET_ID_W = `CTC_L1_ID_W + `CTC_MISS_ID_W;
+  localparam LIST_W = IW + 2;
 
   logic                        init_done;
   logic                        m_retry_valid;
@@ -68,9 +101,24 @@ module ctc_mshr_props (
   logic [      `CTC_VER_W-1:0] m_meta_inst_version;
   logic [      `CTC_CTX_W-1:0] m_meta_inst_ctx;
   logic [ `CTC_AXI_DATA_W-1:0] m_meta_inst_data;
-  logic [                 2:0] m_meta_inst_tag;
+  logic [     META_SLOT_W-1:0] m_meta_inst_tag;
 
-  ctc_mshr u_mshr (
+  // The tag pipeline and the crossbar are shortened to one stage each, which sizes the retry
+  // store at eight requests per context. Nothing else depends on those depths.
+  ctc_mshr #(
+      .ENTRIES    (ENTRIES),
+      .ENTRY_W    (IW),
+      .TARGETS    (TARGETS),
+      .TARGET_W   (TARGET_W),
+      .NUM_CTX    (NUM_CTX),
+      .QUOTA_W    (QW),
+      .TAG_STAGES (1),
+      .XBAR_STAGES(0),
+      .RETRY_DEPTH(RETRY_DEPTH),
+      .RETRY_PTR_W(RETRY_PTR_W),
+      .META_SLOTS (META_SLOTS),
+      .META_SLOT_W(META_SLOT_W)
+  ) u_mshr (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .enable                (enable),
@@ -116,19 +164,19 @@ module ctc_mshr_props (
       .m_look_slot           (m_look_slot),
       .m_look_version        (m_look_version),
       .m_look_nibble         (m_look_nibble),
-      .s_look_valid          (1'b0),
-      .s_look_hit            (1'b0),
-      .s_look_code           (4'd0),
+      .s_look_valid          (s_look_valid),
+      .s_look_hit            (s_look_hit),
+      .s_look_code           (s_look_code),
       .m_meta_inst_valid     (m_meta_inst_valid),
-      .m_meta_inst_ready     (1'b1),
+      .m_meta_inst_ready     (m_meta_inst_ready),
       .m_meta_inst_line      (m_meta_inst_line),
       .m_meta_inst_slot      (m_meta_inst_slot),
       .m_meta_inst_version   (m_meta_inst_version),
       .m_meta_inst_ctx       (m_meta_inst_ctx),
       .m_meta_inst_data      (m_meta_inst_data),
       .m_meta_inst_tag       (m_meta_inst_tag),
-      .s_meta_inst_done_valid(1'b0),
-      .s_meta_inst_done_tag  (3'd0),
+      .s_meta_inst_done_valid(s_meta_inst_done_valid),
+      .s_meta_inst_done_tag  (s_meta_inst_done_tag),
       .ctx_blocked           (ctx_blocked),
       .err_decode            (err_decode),
       .err_read              (err_read),
@@ -148,22 +196,19 @@ module ctc_mshr_props (
     if (!started) assume (!rst_n);
   end
 
-  // The proofs cover raw descriptors and leave compressed misses to simulation. Without a
-  // compressed miss the metadata state never leaves reset, so the induction steps start from
-  // that state too.
+  // contexts of the reduced build, also in the compare and decision stages
   always_comb begin
-    if (s_miss_valid) assume (!s_miss_data[`CTC_REQ_COMP]);
+    if (s_miss_valid) assume (s_miss_data[`CTC_REQ_CTX] < NUM_CTX);
     if (reset_seen) begin
-      assume (u_mshr.comp_reg == '0);
-      assume (u_mshr.u_meta.busy_reg == '0 && u_mshr.u_meta.wait_reg == '0);
-      assume (u_mshr.u_meta.queued_reg == '0 && !u_mshr.u_meta.r_valid_reg);
-      assume (!u_mshr.u_meta.o_valid_reg && !u_mshr.u_meta.res_valid_reg);
+      stage_contexts :
+      assert ((!u_mshr.u_cam.s1_valid || u_mshr.u_cam.s1_data[`CTC_REQ_CTX] < NUM_CTX) &&
+              (!u_mshr.s2_valid || u_mshr.s2_data[`CTC_REQ_CTX] < NUM_CTX));
     end
   end
 
   // one entry and one target, chosen freely and then held
   logic [      IW-1:0] entry;
-  logic [TARGET_W-1:0] target;
+  logic [TARGET_ID_W-1:0] target;
 
   always_ff @(posedge clk) begin
     if (!started) begin
@@ -185,29 +230,52 @@ module ctc_mshr_props (
     assume (reserve_total <= (QW + 4)'(ENTRIES));
   end
 
-  // memory port: a beat only for a read in flight, the eighth beat last
-  logic [ENTRIES-1:0] read_open;
-  logic [        2:0] beats_seen[ENTRIES];
+  // Memory port: reads under one ID return in issue order, each with the beats of its length.
+  // An ID holds at most a metadata read and the tile read behind it.
+  logic [1:0] reads_open[ENTRIES];
+  logic [7:0] first_len[ENTRIES];
+  logic [7:0] second_len[ENTRIES];
+  logic [7:0] beats_seen[ENTRIES];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_open <= '0;
-    end else begin
-      if (s_beat_valid) begin
-        beats_seen[s_beat_id] <= beats_seen[s_beat_id] + 3'd1;
-        if (s_beat_last) read_open[s_beat_id] <= 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic [1:0] open_now;
+      logic [7:0] first_now;
+      logic [7:0] seen_now;
+      open_now  = reads_open[e];
+      first_now = first_len[e];
+      seen_now  = beats_seen[e];
+      if (s_beat_valid && s_beat_id == IW'(e)) begin
+        seen_now = seen_now + 8'd1;
+        if (s_beat_last) begin
+          open_now  = open_now - 2'd1;
+          first_now = second_len[e];
+          seen_now  = 8'd0;
+        end
       end
-      if (m_rd_valid) begin
-        read_open[m_rd_id]  <= 1'b1;
-        beats_seen[m_rd_id] <= 3'd0;
+      if (m_rd_valid && m_rd_id == IW'(e)) begin
+        if (open_now == 2'd0) begin
+          first_now = m_rd_len;
+          seen_now  = 8'd0;
+        end else begin
+          second_len[e] <= m_rd_len;
+        end
+        open_now = open_now + 2'd1;
       end
+      if (!rst_n) begin
+        reads_open[e] <= 2'd0;
+      end else begin
+        reads_open[e] <= open_now;
+      end
+      first_len[e]  <= first_now;
+      beats_seen[e] <= seen_now;
     end
   end
 
   always_comb begin
     if (rst_n && s_beat_valid) begin
-      assume (read_open[s_beat_id]);
-      assume (s_beat_last == (beats_seen[s_beat_id] == LAST_BEAT));
+      assume (reads_open[s_beat_id] != 2'd0);
+      assume (s_beat_last == (beats_seen[s_beat_id] == first_len[s_beat_id]));
     end
   end
 
@@ -229,11 +297,15 @@ module ctc_mshr_props (
   // The line service and the target pool are cut out, so their outputs are free. The service
   // takes an install only for a line that needs one, as its pick input is wired to do, and the
   // tag pipeline answers only installs that the service has taken.
+  // A dropped install is one the service has taken, like a completion.
   always_comb begin
     if (rst_n && u_mshr.pick_inst_taken) assume (u_mshr.inst_ready[u_mshr.pick_line]);
-    if (rst_n) assume (!u_mshr.inst_drop_valid);
-    if (rst_n && s_inst_done_valid) begin
-      assume (3'(u_mshr.inst_busy_reg[s_inst_done_entry]) > done_delayed[s_inst_done_entry]);
+    if (rst_n) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        assume (3'(u_mshr.inst_busy_reg[e]) >= done_delayed[e] +
+                3'(s_inst_done_valid && s_inst_done_entry == IW'(e)) +
+                3'(u_mshr.inst_drop_valid && u_mshr.inst_drop_entry == IW'(e)));
+      end
     end
   end
 `else
@@ -380,6 +452,36 @@ module ctc_mshr_props (
   end
 `endif
 
+`ifdef VISIBLE
+  // The quota job assumes that an allocation has permission and that a release names a
+  // context holding an entry. Here the occupancy counts are tied to the entries.
+  logic used_wrong;
+
+  always_comb begin
+    used_wrong = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic [QW-1:0] held;
+      held = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (u_mshr.valid_reg[e] && u_mshr.entry_ctx_reg[e] == `CTC_CTX_W'(c)) held += QW'(1);
+      end
+      if (u_mshr.ctx_used[c*QW+:QW] != held) used_wrong = 1'b1;
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (u_mshr.valid_reg[e] && u_mshr.entry_ctx_reg[e] >= NUM_CTX) used_wrong = 1'b1;
+    end
+    if (reset_seen) begin
+      used_matches_entries : assert (!used_wrong);
+      if (u_mshr.s2_alloc) begin
+        alloc_permitted : assert (u_mshr.may_alloc[u_mshr.s2_ctx]);
+      end
+      if (u_mshr.free_fire) begin
+        release_held : assert (u_mshr.ctx_used[u_mshr.free_ctx*QW+:QW] != '0);
+      end
+    end
+  end
+`endif
+
 `ifdef MERGE
 `ifndef VISIBLE
   logic key_shared;
@@ -431,7 +533,7 @@ module ctc_mshr_props (
 
 `ifdef TARGETS
   // the chosen target, from the port it enters on to the port it leaves on
-  function automatic logic [TARGET_W-1:0] request_target(input logic [`CTC_REQ_W-1:0] request);
+  function automatic logic [TARGET_ID_W-1:0] request_target(input logic [`CTC_REQ_W-1:0] request);
     return {request[`CTC_REQ_L1], request[`CTC_REQ_MISS_ID]};
   endfunction
 
@@ -464,22 +566,22 @@ module ctc_mshr_props (
   localparam [1:0] AT_FILL = 2'd3;
 
   logic [   1:0] place;
-  logic [   7:0] node;
+  logic [TARGET_W-1:0] node;
   logic [IW-1:0] node_entry;
-  logic [   6:0] node_line;
+  logic [IW:0] node_line;
   logic [   1:0] node_slot;
 
   wire           add_is_target = u_mshr.s2_add && u_mshr.s2_payload == target;
-  wire           detach_line = u_mshr.pick_valid;
-  wire  [   6:0] add_line = u_mshr.s2_list[7:1];
-  wire           walk_target = u_mshr.u_service.walk_fire && u_mshr.walk_node == node;
+  wire           detach_line = u_mshr.u_service.pick_fire;
+  wire  [IW:0] add_line = u_mshr.s2_list[LIST_W-1:1];
+  wire           walk_target = u_mshr.u_service.walk_fire && u_mshr.u_service.walk_node == node;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       place <= AT_NONE;
     end else begin
       if (add_is_target) begin
-        node       <= u_mshr.u_targets.new_node;
+        node       <= u_mshr.u_service.u_targets.new_node;
         node_entry <= u_mshr.s2_entry;
         node_line  <= add_line;
         if (detach_line && u_mshr.pick_line == add_line) begin
@@ -516,7 +618,7 @@ module ctc_mshr_props (
       // never dropped: its node is not handed out again, its chain is taken by a slot that walks
       // it, and its entry stays until it leaves
       if (u_mshr.s2_add && (place == AT_LIST || place == AT_SLOT)) begin
-        node_kept : assert (u_mshr.u_targets.new_node != node);
+        node_kept : assert (u_mshr.u_service.u_targets.new_node != node);
       end
       if (place == AT_LIST && detach_line && u_mshr.pick_line == node_line) begin
         detach_to_slot : assert (u_mshr.u_service.slot_alloc);
@@ -544,15 +646,147 @@ module ctc_mshr_props (
 `endif
 
 `ifdef RELEASE
+  // Each context's read queue is followed by its own copy: the context and place of every
+  // queued entry and the length of every queue.
+  localparam COUNT_W = IW + 1;
+
+  wire                   queue_push = u_mshr.u_fetch.push_valid;
+  wire [         IW-1:0] push_entry = u_mshr.u_fetch.push_entry;
+  wire [`CTC_CTX_W-1:0]  push_ctx = u_mshr.u_fetch.r_ctx_reg;
+  wire                   queue_pop = u_mshr.u_fetch.u_reads.pop;
+  wire [`CTC_CTX_W-1:0]  pop_ctx = u_mshr.u_fetch.u_reads.grant_idx;
+
+  logic [   ENTRIES-1:0] in_queue;
+  logic [`CTC_CTX_W-1:0] queue_ctx  [ENTRIES];
+  logic [   COUNT_W-1:0] queue_place[ENTRIES];
+  logic [   COUNT_W-1:0] queue_count[NUM_CTX];
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!rst_n) begin
+        in_queue[e] <= 1'b0;
+      end else if (queue_push && push_entry == IW'(e)) begin
+        in_queue[e] <= 1'b1;
+        queue_ctx[e] <= push_ctx;
+        queue_place[e] <= queue_count[push_ctx] - COUNT_W'(queue_pop && pop_ctx == push_ctx);
+      end else if (queue_pop && in_queue[e] && queue_ctx[e] == pop_ctx) begin
+        if (queue_place[e] == '0) in_queue[e] <= 1'b0;
+        queue_place[e] <= queue_place[e] - COUNT_W'(1);
+      end
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (!rst_n) begin
+        queue_count[c] <= '0;
+      end else begin
+        queue_count[c] <= queue_count[c] + COUNT_W'(queue_push && push_ctx == `CTC_CTX_W'(c)) -
+            COUNT_W'(queue_pop && pop_ctx == `CTC_CTX_W'(c));
+      end
+    end
+  end
+
+  // the queues against their copy
+  logic queue_wrong;
+
+  always_comb begin
+    queue_wrong = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (u_mshr.u_fetch.u_reads.nonempty_reg[c] != (queue_count[c] != '0)) queue_wrong = 1'b1;
+      if (queue_count[c] > COUNT_W'(ENTRIES)) queue_wrong = 1'b1;
+      if (queue_count[c] != '0) begin
+        if (!in_queue[u_mshr.u_fetch.u_reads.head_reg[c]] ||
+            queue_ctx[u_mshr.u_fetch.u_reads.head_reg[c]] != `CTC_CTX_W'(c) ||
+            queue_place[u_mshr.u_fetch.u_reads.head_reg[c]] != '0) begin
+          queue_wrong = 1'b1;
+        end
+        if (!in_queue[u_mshr.u_fetch.u_reads.tail_reg[c]] ||
+            queue_ctx[u_mshr.u_fetch.u_reads.tail_reg[c]] != `CTC_CTX_W'(c) ||
+            queue_place[u_mshr.u_fetch.u_reads.tail_reg[c]] != queue_count[c] - COUNT_W'(1)) begin
+          queue_wrong = 1'b1;
+        end
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (in_queue[e] != u_mshr.read_queued_reg[e]) queue_wrong = 1'b1;
+      if (in_queue[e]) begin
+        if (queue_ctx[e] >= NUM_CTX) queue_wrong = 1'b1;
+        else if (queue_place[e] >= queue_count[queue_ctx[e]]) queue_wrong = 1'b1;
+        else if (queue_place[e] + COUNT_W'(1) < queue_count[queue_ctx[e]] &&
+                 (!in_queue[u_mshr.u_fetch.u_reads.next_reg[e]] ||
+                  queue_ctx[u_mshr.u_fetch.u_reads.next_reg[e]] != queue_ctx[e] ||
+                  queue_place[u_mshr.u_fetch.u_reads.next_reg[e]] != queue_place[e] + COUNT_W'(1))) begin
+          queue_wrong = 1'b1;
+        end
+      end
+      for (int f = 0; f < ENTRIES; f++) begin
+        if (f != e && in_queue[e] && in_queue[f] && queue_ctx[e] == queue_ctx[f] &&
+            queue_place[e] == queue_place[f]) begin
+          queue_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
+  // reads of every entry against its metadata and tile state
+  logic reads_unmatched;
+  logic reads_wrong;
+
+  always_comb begin
+    reads_unmatched = 1'b0;
+    reads_wrong     = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic meta_open;
+      meta_open = u_mshr.meta_busy[e] && !u_mshr.meta_queued[e];
+      if (reads_open[e] != u_mshr.read_count_reg[e]) reads_unmatched = 1'b1;
+      if (u_mshr.read_count_reg[e] != 2'(meta_open) + 2'(u_mshr.read_busy_reg[e])) begin
+        reads_wrong = 1'b1;
+      end
+      if (meta_open && (first_len[e] != 8'd0 || beats_seen[e] != 8'd0)) reads_wrong = 1'b1;
+      if (u_mshr.meta_queued[e] && !(u_mshr.read_queued_reg[e] && u_mshr.meta_busy[e])) begin
+        reads_wrong = 1'b1;
+      end
+      if (u_mshr.read_queued_reg[e] && (u_mshr.read_busy_reg[e] || !u_mshr.valid_reg[e])) begin
+        reads_wrong = 1'b1;
+      end
+      if (!u_mshr.valid_reg[e] && (u_mshr.read_count_reg[e] != 2'd0 || u_mshr.meta_busy[e] ||
+                                   u_mshr.meta_queued[e] || u_mshr.read_busy_reg[e])) begin
+        reads_wrong = 1'b1;
+      end
+    end
+
+    // the stage that pushes a new entry into its read queue
+    if (u_mshr.u_fetch.r_valid_reg) begin
+      if (!u_mshr.valid_reg[push_entry] || u_mshr.read_queued_reg[push_entry] ||
+          u_mshr.read_count_reg[push_entry] != 2'd0 || u_mshr.read_busy_reg[push_entry] ||
+          u_mshr.meta_busy[push_entry] || u_mshr.meta_queued[push_entry] ||
+          u_mshr.pending_reg[push_entry] == '0) begin
+        reads_wrong = 1'b1;
+      end
+      if (push_ctx >= NUM_CTX) reads_wrong = 1'b1;
+    end
+    if (u_mshr.u_fetch.u_meta.r_valid_reg !=
+        (u_mshr.u_fetch.r_valid_reg && u_mshr.u_fetch.r_comp_reg)) begin
+      reads_wrong = 1'b1;
+    end
+    if (u_mshr.u_fetch.u_meta.r_valid_reg && u_mshr.u_fetch.u_meta.r_entry_reg != push_entry) begin
+      reads_wrong = 1'b1;
+    end
+    if (u_mshr.free_any_reg && u_mshr.valid_reg[u_mshr.free_idx_reg]) reads_wrong = 1'b1;
+  end
+
   always_comb begin
     if (reset_seen) begin
-      read_open_matches : assert (read_open == u_mshr.read_busy_reg);
+      read_open_matches : assert (!reads_unmatched);
+      reads_consistent : assert (!reads_wrong);
+      queues_consistent : assert (!queue_wrong);
     end
     if (reset_seen && m_rd_valid) begin
-      read_not_reissued : assert (!read_open[m_rd_id]);
+      read_not_reissued :
+      assert (reads_open[m_rd_id] == 2'd0 ||
+              (reads_open[m_rd_id] == 2'd1 && u_mshr.meta_busy[m_rd_id] &&
+               !u_mshr.meta_queued[m_rd_id]));
     end
     if (reset_seen && u_mshr.free_fire) begin
-      free_after_beats : assert (!read_open[u_mshr.free_pick]);
+      free_after_beats : assert (reads_open[u_mshr.free_pick] == 2'd0);
     end
   end
 `endif

@@ -1,20 +1,22 @@
 `include "ctc_defs.vh"
 
-module ctc_mshr_quota_props (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
-    input logic [`CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
-    input logic                                 alloc_valid,
-    input logic [               `CTC_CTX_W-1:0] alloc_ctx,
-    input logic                                 free_valid,
-    input logic [               `CTC_CTX_W-1:0] free_ctx
+module ctc_mshr_quota_props #(
+    parameter ENTRY_COUNT = `FORMAL_ENTRIES,
+    parameter NUM_CTX     = `FORMAL_CONTEXTS,
+    parameter QW          = `FORMAL_QUOTA_W
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [NUM_CTX*QW-1:0]   cfg_quota,
+    input logic [NUM_CTX*QW-1:0]   cfg_floor,
+    input logic                    alloc_valid,
+    input logic [`CTC_CTX_W-1:0]   alloc_ctx,
+    input logic                    free_valid,
+    input logic [`CTC_CTX_W-1:0]   free_ctx
 );
 
-  localparam NUM_CTX = `CTC_NUM_CTX;
-  localparam QW = `CTC_QUOTA_W;
   localparam SUM_W = QW + 4;
-  localparam [SUM_W-1:0] ENTRIES = `CTC_MSHR_ENTRIES;
+  localparam [SUM_W-1:0] ENTRIES = ENTRY_COUNT;
 
   logic [   NUM_CTX-1:0] may_alloc;
   logic [NUM_CTX*QW-1:0] headroom;
@@ -23,7 +25,11 @@ module ctc_mshr_quota_props (
   logic [NUM_CTX*QW-1:0] reserve;
   logic [        QW-1:0] free_count;
 
-  ctc_mshr_quota u_quota (
+  ctc_mshr_quota #(
+      .ENTRIES(ENTRY_COUNT),
+      .NUM_CTX(NUM_CTX),
+      .QUOTA_W(QW)
+  ) u_quota (
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg_quota  (cfg_quota),
@@ -103,6 +109,7 @@ module ctc_mshr_quota_props (
 
   // the MSHR file allocates only with permission and releases only an entry the context holds
   always_comb begin
+    assume (alloc_ctx < NUM_CTX && free_ctx < NUM_CTX);
     if (rst_n && alloc_valid) assume (may_alloc[alloc_ctx]);
     if (rst_n && free_valid) assume (field(used, free_ctx) != '0);
   end

@@ -8,14 +8,10 @@ FORMAL_JOBS := \
   ctc_mshr:targets \
   ctc_mshr:release \
   ctc_scrubber:bound \
+  ctc_mshr:merge \
   ctc_mshr:visible \
   ctc_l2_tag \
-  ctc_mshr_quota:base
-
-# jobs too slow for the CI budget
-FORMAL_LONG_JOBS := \
-  ctc_mshr:merge \
-  $(foreach case,0 1 2 3 4 5 6 7,ctc_mshr_quota:step_$(case))
+  ctc_mshr_quota
 
 formal_name = $(subst :,-,$(1))
 formal_file = $(word 1,$(subst :, ,$(1))).sby
@@ -36,10 +32,9 @@ formal-$(call formal_name,$(1)):
 .PHONY: formal-$(call formal_name,$(1))
 endef
 
-$(foreach job,$(FORMAL_JOBS) $(FORMAL_LONG_JOBS),$(eval $(call formal_rule,$(job))))
+$(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job))))
 
 FORMAL_RUNS := $(foreach job,$(FORMAL_JOBS),formal-$(call formal_name,$(job)))
-FORMAL_LONG_RUNS := $(foreach job,$(FORMAL_LONG_JOBS),formal-$(call formal_name,$(job)))
 
 # every job runs, then a job without a PASS line fails the target
 define formal_summary
@@ -56,7 +51,4 @@ endef
 formal:
 	$(call formal_summary,$(FORMAL_RUNS),formal)
 
-formal-long:
-	$(call formal_summary,$(FORMAL_LONG_RUNS),formal-long)
-
-.PHONY: formal formal-long
+.PHONY: formal
