@@ -6,18 +6,23 @@ The properties that simulation misses most easily are proved with SymbiYosys on 
 Sizes
 -----
 
-The entry count of the MSHR file, its target pool, the geometry of the L2 slice and the depth of the L1 reorder queue all come from ``ctc_defs.vh``, so those proofs run at the shipped size. Only the version scrubber has size parameters, and its job runs at a reduced size because its properties span whole passes over every slot and line.
+The geometry of the L2 slice and the depth of the L1 reorder queue come from ``ctc_defs.vh``, so those proofs run at the shipped size. The MSHR file and the version scrubber have size parameters, and their jobs run at reduced sizes at which requests still collide. With 8 entries and 3 contexts, floors and quotas can fill the file, a context can be held at its quota while another is below its floor, and misses of all three contexts merge into, allocate beside and park behind each other. Two metadata lines in flight let a third compressed miss find both places taken. At 4 entries the three contexts still compete for the IDs, and a metadata read and a tile read still share one. The request format is unchanged, so keys, target IDs and data keep their shipped widths.
 
 ============== ========================================================================
 Unit           Size proved
 ============== ========================================================================
-ctc_mshr_quota 8 contexts, 64 entries, 7-bit quotas and floors
-ctc_mshr       64 entries, 256 target nodes, 8 contexts, retry store of 16 per context
+ctc_mshr_quota 3 contexts, 8 entries, 4-bit quotas and floors
+ctc_mshr       8 entries, 32 target nodes, 3 contexts, 4-bit quotas and floors, retry
+               store of 8 per context, 2 metadata lines in flight, and for
+               ``ctc_mshr-release`` 4 entries, 16 target nodes and 3-bit quotas and
+               floors
 ctc_l2_tag     128 sets of 16 ways, version shadow of 1,024 slots
 ctc_l1_data    reorder queue of 64 quads, 256 lines, 32 miss IDs
 ctc_scrubber   4 slots, 3-bit versions, one L1, one slice, sweep of 4 indices, gap of 3
                clocks
 ============== ========================================================================
+
+The MSHR wrapper also sets ``TAG_STAGES`` to 1 and ``XBAR_STAGES`` to 0, which only lowers the retry store depth that elaboration requires, to 7. A miss's context field keeps its 3 bits, so the wrapper assumes that every miss names one of the 3 contexts and proves that the compare and decision stages hold only such misses (``stage_contexts``).
 
 Method
 ------
@@ -29,37 +34,34 @@ Every wrapper holds ``rst_n`` low in the first clock and lets it fall again at a
 Running in CI
 -------------
 
-``make formal`` is one of the CI targets. It runs every job of ``FORMAL_JOBS`` in ``mk/formal.mk`` under ``build/formal``, prints one line per job with its status and wall-clock seconds, and ends with a count of passed and failed jobs. A job that fails or is undecided fails the target. The recipe of each job is marked recursive, so ``sby`` takes a slot from the make job server for every process it starts (Yosys and each solver), and ``make -jN formal`` runs at most N of them over all jobs. The jobs are listed longest first so that a small N packs well. ``make formal-long`` runs the jobs of ``FORMAL_LONG_JOBS``, which are kept out of CI because of their run time.
+``make formal`` is one of the CI targets. It runs every job of ``FORMAL_JOBS`` in ``mk/formal.mk`` under ``build/formal``, prints one line per job with its status and wall-clock seconds, and ends with a count of passed and failed jobs. A job that fails or is undecided fails the target. The recipe of each job is marked recursive, so ``sby`` takes a slot from the make job server for every process it starts (Yosys and each solver), and ``make -jN formal`` runs at most N of them over all jobs. The jobs are listed longest first so that a small N packs well.
 
-CI allows ``make formal`` about 25 minutes of wall clock on 8 cores and 60 minutes of CPU time in total, and a CI machine may have as few as 2 cores.
+The whole CI run must finish well inside 120 minutes on a 2-core machine, so the jobs of ``make formal`` together should take no more than about 15 minutes of CPU time, each on one core.
 
 Results
 -------
 
-The figures below are from one ``make -j3 formal`` from a clean ``build/formal`` on an 8-core machine shared with synthesis runs and Verilator builds (load average 16 to 21). The run was started while ``ctc_mshr-merge`` and the quota step jobs were still in ``FORMAL_JOBS``. The job server held it to three processes at a time, and each solver received a quarter to a half of a core, so the wall-clock seconds are two to four times those of an idle machine. CPU seconds are the process time that ``sby`` reports for the job and depend far less on the load. Memory is the largest resident size of one process of the job, in MB. The BMC depth is in clocks from the first reset.
+The MSHR rows below are from ``make -j2`` of the five MSHR jobs after the unit was given its size parameters and split, on an 8-core machine shared with Verilator builds and other formal runs (load average about 33). Each solver received a sixth to a quarter of a core, so the wall-clock seconds are four to six times those of an idle machine. The other rows are from the earlier ``make -j3 formal`` on the same machine at a load average of 16 to 21, and those jobs were not run again. CPU seconds are the process time that ``sby`` reports for the job and depend far less on the load. Memory is the largest resident size of one process of the job, in MB. The BMC depth is in clocks from the first reset.
 
 ====================== =============== ===================== ========== ======= ====== ====== ======
 Job                    Unit            Properties            Mode       Result  CPU s  Wall s MB
 ====================== =============== ===================== ========== ======= ====== ====== ======
 ctc_scrubber-safety    ctc_scrubber    aliasing, residency   BMC 30     pass    451    1608   103
 ctc_l1_data            ctc_l1_data     return order          induction  pass    342    1348   99
-ctc_mshr-targets       ctc_mshr        targets served once   BMC 11     pass    465    918    1555
-ctc_mshr-release       ctc_mshr        release after reads   BMC 11     pass    366    769    734
+ctc_mshr-targets       ctc_mshr        targets served once   BMC 11     pass    130    511    419
+ctc_mshr-release       ctc_mshr        release after reads   induction  pass    7      44     114
 ctc_scrubber-bound     ctc_scrubber    hold bound            BMC 70     pass    150    348    131
-ctc_mshr-visible       ctc_mshr        entry lemmas          induction  pass    113    225    563
+ctc_mshr-merge         ctc_mshr        merging               induction  pass    19     118    118
+ctc_mshr-visible       ctc_mshr        entry lemmas          induction  pass    9      74     118
 ctc_l2_tag             ctc_l2_tag      tag forwarding        induction  pass    80     175    162
-ctc_mshr_quota-base    ctc_mshr_quota  quotas and floors     BMC 3      pass    1      4      -
-ctc_mshr-merge         ctc_mshr        merging               induction  pass    2254   4462   514
-ctc_mshr_quota-step_0  ctc_mshr_quota  quotas and floors     induction  pass    297    608    56
+ctc_mshr_quota         ctc_mshr_quota  quotas and floors     induction  pass    2      17     40
 ====================== =============== ===================== ========== ======= ====== ====== ======
 
-The eight jobs of ``make formal`` passed and took 1,968 seconds of CPU time (33 minutes). They were all done 55 minutes after the start, while ``ctc_mshr-merge`` and ``ctc_mshr_quota-step_0`` held one or two of the three slots. The longest of them, ``ctc_mshr-targets``, took 465 seconds of CPU time, so on 8 idle cores the target needs about as long as that job, and on 2 cores about half its CPU time.
+The MSHR jobs together took 167 seconds of CPU time. At the shipped size the same properties took 945 seconds in CI, where release and targets were bounded and the merge and quota proofs were left out, and 2,254 seconds for the merge induction and about 300 seconds for each of the eight quota steps outside CI. With the other jobs at their earlier figures, ``make formal`` needs about 1,190 seconds of CPU time (20 minutes). That is above the 15 minutes stated under Running in CI because of the scrubber and L1 jobs, which this change did not touch.
 
-In the last run of ``.ci/run`` on an otherwise idle 8-core machine, with the RTL that adds the memory port's request stage, the L1 spare pass and the reorder queue's next register, ``make -j8 formal`` printed ``formal: 8 passed, 0 failed``, and the jobs took 3 (``ctc_mshr_quota-base``), 69 (``ctc_l2_tag``), 92 (``ctc_mshr-visible``), 118 (``ctc_scrubber-bound``), 280 (``ctc_mshr-release``), 325 (``ctc_scrubber-safety``), 360 (``ctc_l1_data``) and 402 (``ctc_mshr-targets``) seconds of wall clock. ``make formal-long`` was not run on that RTL: ``ctc_mshr-merge`` and the quota steps ``step_3`` to ``step_7`` last passed, or were last run, before those changes.
+The release induction was first run at 8 entries. Its base case passed, and its induction step was stopped after 345 seconds of CPU time without a result, while the same wrapper at 4 entries passes in under 10 seconds. The release job therefore runs at 4 entries, 16 target nodes and 3 contexts, with 3-bit quotas and floors, and the other MSHR jobs at 8 entries.
 
-``ctc_mshr-merge`` passed after 2,254 seconds of CPU time (38 minutes), more than the wall-clock budget of the whole target, and earlier runs took from 7 to 34 minutes of wall clock depending on the other work on the machine. It was the last job to finish, and the whole run took 4,464 seconds of wall clock. ``ctc_mshr_quota-step_0`` took 297 seconds of CPU time, and the eight step jobs together need about 37 minutes at the rate of the three that were measured. With either of them the target exceeds its budget, so both run in ``make formal-long``, outside CI. The other seven step jobs were stopped in this run when they were moved, so their lines read as failed. ``step_1`` and ``step_2``, run afterwards with ``make -j2 formal-ctc_mshr_quota-step_1 formal-ctc_mshr_quota-step_2``, passed in 285 and 258 seconds of CPU time.
-
-Before the job server was used, every ``prove`` job started its base case and its induction step at once, so ``make -j8 formal`` ran up to twice as many solvers as cores. Yices was tried in place of Bitwuzla on ``ctc_scrubber-safety`` and was slower. It needed 158 seconds of wall clock to reach step 22, which Bitwuzla passed in under a minute on the same machine. A trial on ``ctc_mshr_quota-step_0`` was stopped after 136 seconds of CPU time, before it finished, so it decides nothing.
+Before the job server was used, every ``prove`` job started its base case and its induction step at once, so ``make -j8 formal`` ran up to twice as many solvers as cores. Yices was tried in place of Bitwuzla on ``ctc_scrubber-safety`` and was slower. It needed 158 seconds of wall clock to reach step 22, which Bitwuzla passed in under a minute on the same machine.
 
 MSHR quotas and floors
 ----------------------
@@ -80,7 +82,8 @@ quota_held            No context holds more entries than its quota unless that q
                       since reset
 permission_kept       Helper: every permission still satisfies the allocation rule on the
                       current occupancy
-entries_conserved     Helper: entries in use over all contexts plus free entries equal 64
+entries_conserved     Helper: entries in use over all contexts plus free entries equal the entry
+                      count
 reset_state           Helper: nothing is in use and no permission is held after reset
 ===================== =========================================================================
 
@@ -89,20 +92,22 @@ The configuration may change in any clock, and the rules are checked against the
 ========================== ==================================================================
 Assumption                 Reason
 ========================== ==================================================================
-Legal configuration        ``q`` from 1 to 64, ``f`` at most ``q``, sum of ``r`` at most 64,
-                           in every clock (the register block refuses other writes)
+Legal configuration        ``q`` from 1 to the entry count, ``f`` at most ``q``, sum of ``r``
+                           at most the entry count, in every clock (the register block
+                           refuses other writes)
 Allocation with permission ``ctc_mshr`` allocates only when ``may_alloc`` of the context is
                            set
 Release of a held entry    ``ctc_mshr`` frees an entry of the context recorded at its
                            allocation, so the context holds at least one entry
+Contexts in range          Allocations and releases name one of the 3 contexts
 ========================== ==================================================================
 
-The induction step does not finish within 15 minutes with the allocating context left free, because the solver then has to relate the shortfall sums before and after an allocation at an unknown context. The step is therefore split into eight jobs, each assuming that the allocation of the previous clock, if any, came from one context. The eight cases cover every transition, and ``ctc_mshr_quota-base`` checks the reset state without the split. The eight step jobs together need more CPU time than CI allows beside the other jobs, so they run in ``make formal-long``, while ``ctc_mshr_quota-base`` stays in ``make formal``. Simulation still checks ``quota_kept`` and ``floor_kept`` in every CI run (see Concurrent forms).
+At the shipped size of 8 contexts and 64 entries the induction step did not finish within 15 minutes, and it had to be split by the context of the previous allocation into eight jobs of about 5 minutes of CPU time each. At the reduced size the step needs no split, and ``ctc_mshr_quota`` proves every assertion in one job.
 
 MSHR merging
 ------------
 
-The MSHR jobs instantiate ``ctc_mshr`` with all its submodules and cover raw descriptors only: the compressed path (metadata lines in flight and the decompressor) is held at reset by assumptions, so it is covered by simulation alone. The figures of the MSHR jobs are from a run after the compressed path was added, one job at a time (visible 180 s, release 460 s, targets 405 s, merge 2,028 s). For ``ctc_mshr-visible`` and ``ctc_mshr-merge`` the outputs of the line service and the target pool (``pick_valid``, ``pick_line``, ``pick_inst_taken``, ``fill_done_*``, ``list_nonempty``, ``node_available``) are cut with ``cutpoint`` and become free inputs. This admits every behaviour of the real units and more, so a pass still holds for the RTL. Two assumptions keep the cut outputs to what the RTL can do: an install is taken only for a line whose install is ready, as the service's pick input is wired, and an install completion arrives only for an install the service has taken.
+The MSHR jobs instantiate ``ctc_mshr`` with all its submodules at the reduced size and take raw and compressed misses alike. The metadata cache's answers (``s_look_*``), its install handshake and its completions are free inputs, so an entry can hit with any code, miss and read its metadata line, join a line in flight, or fail through a metadata read error or a reserved code. For ``ctc_mshr-visible``, ``ctc_mshr-merge`` and ``ctc_mshr-release`` the outputs of the line service (``pick_line``, ``pick_inst_taken``, ``fill_done_*``, ``inst_drop_*``, ``list_nonempty``, ``node_available``) are cut with ``cutpoint`` and become free inputs. This admits every behaviour of the real service and more, so a pass still holds for the RTL. Two assumptions keep the cut outputs to what the RTL can do: an install is taken only for a line whose install is ready, as the service's pick input is wired, and an install completion or a dropped install (after a decode error) arrives only for an install the service has taken.
 
 ===================== =========================================================================
 Assertion             Statement
@@ -121,32 +126,49 @@ key_by_alloc          Lemma: the key of an entry changes only at its allocation
 installs_bounded      Lemma: an entry has at most one install per line in flight or still to do,
                       a free entry has none in flight and none to do unless it is outdated or
                       failed, and no completion is applied to an entry without an install
+stage_contexts        Helper: the compare and decision stages hold misses of the 3 contexts
+                      only
+used_matches_entries  Lemma: the occupancy of each context in ``ctc_mshr_quota`` equals its
+                      valid entries
+alloc_permitted       Lemma: an allocation is made only with the permission of its context
+release_held          Lemma: a release names a context that holds an entry
 ===================== =========================================================================
 
-The lemmas are proved by ``ctc_mshr-visible`` and assumed by ``ctc_mshr-merge``. ``ctc_mshr-visible`` runs in ``make formal`` and ``ctc_mshr-merge`` in ``make formal-long``. The lemma job assumes nothing that the merge job proves, so the two form one sound proof. Visibility follows the unit manual: valid, not outdated, not failed, and an install still to do or in flight. An outdated miss never merges, and the entry it allocates is never visible.
+The key holds neither the L1 nor the line of the tile, so ``merge_taken`` covers merges across L1s and across the two lines of a tile. The lemmas are proved by ``ctc_mshr-visible``, the first four of them are assumed by ``ctc_mshr-merge``, and both jobs run in ``make formal``. The last three lemmas discharge, inside ``ctc_mshr``, the assumptions of the quota job on allocations and releases. The lemma job assumes nothing that the merge job proves, so the two form one sound proof. Visibility follows the unit manual: valid, not outdated, not failed, and an install still to do or in flight. An entry that waits on its metadata code is visible, so misses of all contexts and of both lines of a tile merge into it. An outdated miss never merges, and the entry it allocates is never visible. An entry that fails through its metadata, a reserved code or a read error leaves the CAM in the clock after the failure.
 
 ============================ ============================================================
 Assumption                   Reason
 ============================ ============================================================
 Legal quotas and floors      As for the quota job
 Beats only for open reads    A beat names an ID with a read issued and its last beat not yet
-                             received, and the eighth beat of a read is the last
+                             received. Reads under one ID return in issue order, and the
+                             last beat of a read is the one that completes its
+                             ``m_rd_len``
+Misses of known contexts     The context field of a miss names one of the 3 contexts
 ============================ ============================================================
 
 MSHR release and targets
 ------------------------
 
-These two jobs are bounded, because their inductive form needs invariants over the linked lists of the read queues and the target pool. Each further clock of depth costs the full unit about twice the time of the one before, and a depth of 11 is the deepest that finishes within a few minutes. Eleven clocks cover a miss, its allocation, its read and a premature release, and the whole path of a target from its miss to ``m_fill``, but not the last beat of a read or the reuse of its ID.
-
-``ctc_mshr-release`` cuts the line service and the target pool as above and tracks every read at the ports: a read is open from ``m_rd`` until the beat with ``s_beat_last`` under its ID.
+``ctc_mshr-release`` proves by induction that an entry and its ID are released only after the last beat of every read under the ID, with the line service cut as above. The wrapper follows every read at the ports, in issue order per ID, from ``m_rd`` to the beat with ``s_beat_last``. A compressed entry whose metadata missed reads its metadata line and its tile under its own ID, and the tile read may be issued while the metadata read is still open. The wrapper also keeps a copy of each context's read queue, with the place of every queued entry, which makes the linked lists of ``ctc_mshr_reads`` inductive without a bound.
 
 ===================== =========================================================================
 Assertion             Statement
 ===================== =========================================================================
 free_after_beats      An entry is never released while a read issued under its ID has beats
                       outstanding
-read_not_reissued     An ID is issued again only after the last beat of its previous read
-read_open_matches     The open reads seen at the ports are the entries with ``read_busy`` set
+read_not_reissued     A read is issued under an ID only when no read under it is open, or
+                      when the one open read is the entry's own metadata read
+read_open_matches     Helper: the reads open at the ports under each ID equal
+                      ``read_count`` of that entry
+reads_consistent      Helper: ``read_count`` is the open metadata read plus the open tile
+                      read, an open metadata read is the first read under its ID and has no
+                      beat yet, a queued metadata read belongs to a queued entry, a queued
+                      entry has no tile read open, a free entry has no read and no metadata
+                      activity, and the resolve stage pushes only a fresh, valid entry
+queues_consistent     Helper: each read queue of ``ctc_mshr_reads`` matches its copy (head,
+                      tail, length, successors) and an entry is queued exactly when
+                      ``read_queued`` is set
 ===================== =========================================================================
 
 ``ctc_mshr-targets`` follows one target, an L1 number and miss ID chosen freely, through the unit. The target is owned by the MSHR file from its miss until its sector is taken on ``m_fill`` or the request is handed back on ``m_retry``. Inside the unit it is followed from the node it is added in, through the line slot that detaches its list, to the fill register. The ready vector of the lines and the quota permission are cut, so any line may be picked and any miss may allocate, which reaches the service path in fewer clocks.
@@ -170,21 +192,12 @@ installs_match_port   Helper: installs in flight equal those taken on ``m_inst``
                       completed, plus those held by a line slot or in the completion delay
 ===================== =========================================================================
 
-Together these show that an added target leaves exactly once, as data or error, or returns once through the retry store. A target that stays in a chain forever without being walked is not caught by a safety property, and the bounded depth leaves longer traces unchecked. The job assumes that an L1 does not reuse a miss ID before its fill, that beats follow the rule of the merge jobs, and that the tag pipeline completes only installs taken on ``m_inst``. The release job uses the beat rule and the install assumption of the merge jobs.
+Together these show that an added target leaves exactly once, as data or error, or returns once through the retry store. The job is bounded at 11 clocks from the first reset, which covers a miss, its allocation and read, and the whole path of a target from its miss to ``m_fill``, but not the last beat of a read or the reuse of its ID. Its inductive form would need a copy of every list of the target pool, of the recycle queue and of the chains held by the line slots, and it has not been written. A target that stays in a chain forever without being walked is not caught by a safety property. The job assumes that an L1 does not reuse a miss ID before its fill, that beats follow the rule of the merge jobs, and that the tag pipeline completes only installs taken on ``m_inst``.
 
 Compressed descriptors
 ----------------------
 
-The MSHR jobs assume that no miss has ``CTC_REQ_COMP`` set and that the state of ``ctc_mshr_meta`` and ``comp_reg`` stays at reset, so nothing of the compressed path is proved. Simulation alone covers:
-
-- merging while an entry waits on its metadata code, and the match of a compressed miss against the eight metadata lines in flight in ``ctc_mshr_meta``,
-- the metadata read and the tile read that share one ID, the rule that the first beat under the ID while the metadata read is open is the metadata beat, and the release of the entry and its ID only after the last beat of both reads,
-- the release of a metadata place only after its data, its install and every waiting or matching miss,
-- entries that fail through a metadata read error or a reserved code, and their release,
-- constant tiles answered without a tile read, and sectors decoded from coded tiles, including a sector that the decompressor returns with an error,
-- the install of both lines from one decode, and the drop of the install after a decode error.
-
-A compressed entry can have its metadata read and its tile read open under one ID, so ``read_open_matches``, ``free_after_beats`` and ``read_not_reissued`` are proved only for an ID that carries one read at a time.
+Compressed misses, metadata hits with every code, metadata misses, joins to a metadata line in flight, metadata read errors and reserved codes all reach the MSHR jobs. The merging properties therefore hold for an entry that waits on its metadata code, and the release properties for an ID that carries a metadata read and a tile read. Every property also holds on the traces in which a constant tile issues no tile read and in which an entry fails and is released. Simulation alone covers the properties of ``ctc_mshr_meta`` itself (a metadata place is released only after its data, its install and every waiting or matching miss, and a waiting entry takes its code from the right line), the decoded data, and the drop of an install after a decode error, which the cut line service does not show.
 
 L2 tag forwarding
 -----------------
@@ -345,13 +358,28 @@ merge_into_key                     ``ctc_mshr_chk.merge_into_key``              
 alloc_free                         ``ctc_mshr_chk.alloc_into_free_entry``
 visible_by_alloc                   ``ctc_mshr_chk.visible_by_alloc``                 proposed
 key_by_alloc                       ``ctc_mshr_chk.key_by_alloc``                     proposed
-installs_bounded                   ``ctc_mshr_chk.installs_bounded``                 proposed
+installs_bounded                   ``ctc_mshr_chk.installs_bounded``                 proposed, counts dropped installs
+                                                                                     with completions
+stage_contexts                     none                                              holds by construction at the
+                                                                                     shipped size, where the 3-bit
+                                                                                     field names the 8 contexts
+used_matches_entries               ``ctc_mshr_chk.used_matches_entries``             proposed, against the context
+                                                                                     recorded at each allocation
+alloc_permitted                    ``ctc_mshr_chk.alloc_permitted``                  proposed, needs ``may_alloc``
+                                                                                     in the bind
+release_held                       ``ctc_mshr_chk.release_held``                     proposed
 free_after_beats                   ``ctc_mshr_chk.free_after_reads``,
                                    ``free_after_last_beat``
 read_not_reissued                  ``ctc_mshr_chk.id_not_reissued``
 read_open_matches                  ``ctc_mshr_chk.read_open_matches``                proposed, counts the reads of an
-                                                                                     ID so that metadata reads are
-                                                                                     included
+                                                                                     ID at the ports
+reads_consistent                   ``ctc_mshr_chk.reads_consistent``                 proposed, needs ``r_push`` and
+                                                                                     ``r_entry`` in the bind for the
+                                                                                     resolve stage
+queues_consistent                  ``ctc_mshr_chk.read_queue_order``                 proposed, keeps a queue per
+                                                                                     context pushed on ``r_push`` and
+                                                                                     requires every tile read to name
+                                                                                     the front of its context's queue
 fill_once                          ``ctc_mshr_chk.fill_once``                        proposed, for every target
 retry_once                         ``ctc_mshr_chk.retry_once``                       proposed, for every target
 add_once                           ``ctc_mshr_chk.add_once``                         proposed, for every target

@@ -3,7 +3,25 @@ MSHR file
 
 ``ctc_mshr`` holds the 64 tile misses of one L2 slice. Every miss from the tag pipeline is accepted in the clock it is offered and then merged into an entry with the same slot, version and tile address, given a new entry, or parked until its context may allocate. Each entry fetches its tile under its own index as AXI ID, keeps the beats in its 256 bytes of fill storage, passes every sector it serves through the fill decompressor, answers its targets one sector per clock on ``m_fill`` and installs both lines through the tag pipeline. A compressed entry learns its metadata code from the metadata cache, from a metadata read of its own, or from the read of another entry that needs the same metadata line. ``init_done`` rises one clock after reset, because reset alone clears every entry.
 
-The unit is split into the compare stage (``ctc_mshr_cam``), the quota and floor permission (``ctc_mshr_quota``), the retry store (``ctc_mshr_retry``), the target pool (``ctc_mshr_targets``), the per-context read queues (``ctc_mshr_reads``), the metadata lines in flight (``ctc_mshr_meta``), the fill storage and decompressor input (``ctc_mshr_window`` with ``ctc_mshr_fill_store``) and the line service (``ctc_mshr_service``). The entry state and the decision stage are in ``ctc_mshr``. ``bcast_desc`` is not used, because a broadcast marks entries by slot alone.
+The unit is split along its stages. ``ctc_mshr`` holds the entry state, the install and target counts and the line readiness, and it instantiates these submodules:
+
+=================== =====================================================================
+Module              Contents
+=================== =====================================================================
+ctc_mshr_cam        Broadcast register and compare stage
+ctc_mshr_decide     Decision stage, free entry choice and release pick, with the quota and
+                    floor permission (``ctc_mshr_quota``) and the retry store
+                    (``ctc_mshr_retry``)
+ctc_mshr_fetch      Metadata lookup and resolve stage, the metadata lines in flight
+                    (``ctc_mshr_meta``), the per-context read queues (``ctc_mshr_reads``)
+                    and the read address and length
+ctc_mshr_window     Sector positions of coded tiles, fill storage
+                    (``ctc_mshr_fill_store``) and decompressor input
+ctc_mshr_service    Line slots, fills and installs, with the target pool
+                    (``ctc_mshr_targets``)
+=================== =====================================================================
+
+``bcast_desc`` is not used, because a broadcast marks entries by slot alone.
 
 Ports
 -----
@@ -36,20 +54,33 @@ s_meta_inst_done_tag   in  3
 Parameters
 ----------
 
-============= ======= ==============================================================
-Parameter     Default Meaning
-============= ======= ==============================================================
-RETRY_DEPTH   16      Retry store places per context (a power of two)
-RETRY_PTR_W   4       log2 of ``RETRY_DEPTH``
-RETRY_WINDOW  8       Clocks over which sent retries are counted for pacing
-TAG_STAGES    6       Register stages of the tag pipeline a request can occupy
-XBAR_STAGES   2       Crossbar registers after its context arbiter
-LINE_W        35      Metadata line address width
-NIBBLE_W      6       Code position within a metadata line
-CODE_W        4       Metadata code width
-META_SLOTS    8       Metadata lines in flight that other entries can wait on
-META_SLOT_W   3       log2 of ``META_SLOTS``
-============= ======= ==============================================================
+============= ============================ ================================================
+Parameter     Default                      Meaning
+============= ============================ ================================================
+ENTRIES       64 (``CTC_MSHR_ENTRIES``)    Entries, which are also the AXI IDs
+ENTRY_W       6 (``CTC_MSHR_IDX_W``)       log2 of ``ENTRIES``
+TARGETS       256 (``CTC_TARGET_POOL``)    Target nodes shared by all lists
+TARGET_W      8                            log2 of ``TARGETS``
+NUM_CTX       8 (``CTC_NUM_CTX``)          Contexts, at most 8 because the request
+                                           carries 3 bits
+QUOTA_W       7 (``CTC_QUOTA_W``)          Quota and floor width, wide enough to hold
+                                           ``ENTRIES``
+RETRY_DEPTH   16                           Retry store places per context (a power of two)
+RETRY_PTR_W   4                            log2 of ``RETRY_DEPTH``
+RETRY_WINDOW  8                            Clocks over which sent retries are counted for
+                                           pacing
+TAG_STAGES    6                            Register stages of the tag pipeline a request
+                                           can occupy
+XBAR_STAGES   2                            Crossbar registers after its context arbiter
+LINE_W        35                           Metadata line address width
+NIBBLE_W      6                            Code position within a metadata line
+CODE_W        4                            Metadata code width
+META_SLOTS    8                            Metadata lines in flight that other entries can
+                                           wait on
+META_SLOT_W   3                            log2 of ``META_SLOTS``
+============= ============================ ================================================
+
+The shipped build uses the defaults. The first six parameters exist so that the formal jobs can run the unit at a reduced size, and ``ctc_l2_slice`` leaves them at their defaults. ``TARGETS`` must be a power of two and must not be below the sector misses that the L1s can hold (see Targets).
 
 Elaboration fails when ``RETRY_DEPTH`` is below the bound given under Retry store.
 
