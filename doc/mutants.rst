@@ -62,9 +62,9 @@ A line is eligible when it is logic: a continuous or procedural assignment, a ne
 
 A line is control when it is a condition, when the assigned name ends in a handshake or state word (such as ``valid``, ``ready``, ``grant``, ``pop`` or ``state``), or when its value is a logical or compare expression. Names that end in a data word (such as ``addr``, ``line``, ``data``, ``count`` or ``payload``) are data. Every other line is data.
 
-The first draw used seed 4242 over the units in build order (M01 to M24). The second used seed 5150, first with ``--count 2`` over ``meta_cache decomp`` and then over ``scrubber`` (M25 to M30), and then for the replacements of the removed rows, ``--count 1`` over ``desc`` (M31) and ``--count 2`` over ``mshr`` (M32 and M33). A third draw with seed 6060 and ``--count 1`` over ``l2_tag`` replaced M13 (M34), and a fourth with seed 7070 and ``--count 1`` over ``l1_data`` replaced M08 (M35). A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
+The first draw used seed 4242 over the units in build order (M01 to M24). The second used seed 5150, first with ``--count 2`` over ``meta_cache decomp`` and then over ``scrubber`` (M25 to M30), and then for the replacements of the removed rows, ``--count 1`` over ``desc`` (M31) and ``--count 2`` over ``mshr`` (M32 and M33). A third draw with seed 6060 and ``--count 1`` over ``l2_tag`` replaced M13 (M34), a fourth with seed 7070 and ``--count 1`` over ``l1_data`` replaced M08 (M35), and a fifth with seed 8080 and ``--count 1`` over ``mshr`` replaced M18 (M36). A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
 
-Five rows of the first draw were removed because their lines are gone, and ``run.sh`` reports them as ``line-gone``:
+Six rows of the first draw were removed because their lines are gone, and ``run.sh`` reports them as ``line-gone``:
 
 ==== ======== ===========================================================================
 Id   Unit     Reason
@@ -79,6 +79,8 @@ M13  l2_tag   The data array access is now registered, so the bank read select o
               old line no longer exists, and its waiver left with it
 M08  l1_data  The reorder queue head now keeps a register of the entry behind it, so the
               fetch pointer of the old line no longer exists
+M18  mshr     The target pool takes its node width from a parameter, so the head select
+              of the old line is now written on ``detach_head[NODE_W-1:0]``
 ==== ======== ===========================================================================
 
 Their replacements were drawn in the same units, so the unit shares and the balance of classes are unchanged.
@@ -143,7 +145,6 @@ M11  xbar       tie-enable       xbar-smoke           killed
 M12  xbar       const-off-by-one xbar-smoke-one-slice killed
 M14  l2_tag     const-off-by-one l2-tag-smoke         survived, waived
 M15  l2_tag     drop-not         l2-tag-smoke         killed
-M18  mshr       swap-mux         mshr-smoke           killed
 M19  mem_port   const-off-by-one mem-port-smoke       killed
 M20  mem_port   const-off-by-one mem-port-smoke       killed
 M21  mem_port   invert-condition mem-port-smoke       killed
