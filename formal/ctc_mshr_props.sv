@@ -230,8 +230,8 @@ module ctc_mshr_props #(
     assume (reserve_total <= (QW + 4)'(ENTRIES));
   end
 
-  // Memory port: reads under one ID return in issue order, each with the beats of its length.
-  // An ID holds at most a metadata read and the tile read behind it.
+  // Reads under one ID return in issue order, each with the beats of its length. An ID holds
+  // at most a metadata read and the tile read behind it.
   logic [1:0] reads_open[ENTRIES];
   logic [7:0] first_len[ENTRIES];
   logic [7:0] second_len[ENTRIES];
@@ -296,8 +296,7 @@ module ctc_mshr_props #(
 `ifdef CUT_SERVICE
   // The line service and the target pool are cut out, so their outputs are free. The service
   // takes an install only for a line that needs one, as its pick input is wired to do, and the
-  // tag pipeline answers only installs that the service has taken.
-  // A dropped install is one the service has taken, like a completion.
+  // tag pipeline answers, or the service drops, only installs that the service has taken.
   always_comb begin
     if (rst_n && u_mshr.pick_inst_taken) assume (u_mshr.inst_ready[u_mshr.pick_line]);
     if (rst_n) begin
