@@ -134,7 +134,7 @@ alloc_permitted       Lemma: an allocation is made only with the permission of i
 release_held          Lemma: a release names a context that holds an entry
 ===================== =========================================================================
 
-The key holds neither the L1 nor the line of the tile, so ``merge_taken`` covers merges across L1s and across the two lines of a tile. The lemmas are proved by ``ctc_mshr-visible``, the first four of them are assumed by ``ctc_mshr-merge``, and both jobs run in ``make formal``. The last three lemmas discharge, inside ``ctc_mshr``, the assumptions of the quota job on allocations and releases. The lemma job assumes nothing that the merge job proves, so the two form one sound proof. Visibility follows the unit manual: valid, not outdated, not failed, and an install still to do or in flight. An entry that waits on its metadata code is visible, so misses of all contexts and of both lines of a tile merge into it. An outdated miss never merges, and the entry it allocates is never visible. An entry that fails through its metadata, a reserved code or a read error leaves the CAM in the clock after the failure.
+The key holds neither the L1 nor the line of the tile, so ``merge_taken`` covers merges across L1s and across the two lines of a tile. The lemmas are proved by ``ctc_mshr-visible``, the first four of them are assumed by ``ctc_mshr-merge``, and both jobs run in ``make formal``. The last three lemmas discharge, inside ``ctc_mshr``, the assumptions of the quota job on allocations and releases. With the forwarding of the decision stage's allocation removed from ``ctc_mshr_cam`` in a copy of the RTL, the merge job fails ``match_complete`` in its induction step, and a BMC of the same wrapper fails ``match_complete`` and ``merge_taken`` 4 clocks after reset. The lemma job assumes nothing that the merge job proves, so the two form one sound proof. Visibility follows the unit manual: valid, not outdated, not failed, and an install still to do or in flight. An entry that waits on its metadata code is visible, so misses of all contexts and of both lines of a tile merge into it. An outdated miss never merges, and the entry it allocates is never visible. An entry that fails through its metadata, a reserved code or a read error leaves the CAM in the clock after the failure.
 
 ============================ ============================================================
 Assumption                   Reason
@@ -150,7 +150,7 @@ Misses of known contexts     The context field of a miss names one of the 3 cont
 MSHR release and targets
 ------------------------
 
-``ctc_mshr-release`` proves by induction that an entry and its ID are released only after the last beat of every read under the ID, with the line service cut as above. The wrapper follows every read at the ports, in issue order per ID, from ``m_rd`` to the beat with ``s_beat_last``. A compressed entry whose metadata missed reads its metadata line and its tile under its own ID, and the tile read may be issued while the metadata read is still open. The wrapper also keeps a copy of each context's read queue, with the place of every queued entry, which makes the linked lists of ``ctc_mshr_reads`` inductive without a bound.
+``ctc_mshr-release`` proves by induction that an entry and its ID are released only after the last beat of every read under the ID, with the line service cut as above. The wrapper follows every read at the ports, in issue order per ID, from ``m_rd`` to the beat with ``s_beat_last``. A compressed entry whose metadata missed reads its metadata line and its tile under its own ID, and the tile read may be issued while the metadata read is still open. The wrapper also keeps a copy of each context's read queue, with the place of every queued entry, which makes the linked lists of ``ctc_mshr_reads`` inductive without a bound. With the read count dropped from the release condition of ``ctc_mshr`` in a copy of the RTL, the job fails ``free_after_beats`` in its induction step, and a BMC of the same wrapper fails it 6 clocks after reset.
 
 ===================== =========================================================================
 Assertion             Statement
