@@ -62,9 +62,9 @@ A line is eligible when it is logic: a continuous or procedural assignment, a ne
 
 A line is control when it is a condition, when the assigned name ends in a handshake or state word (such as ``valid``, ``ready``, ``grant``, ``pop`` or ``state``), or when its value is a logical or compare expression. Names that end in a data word (such as ``addr``, ``line``, ``data``, ``count`` or ``payload``) are data. Every other line is data.
 
-The first draw used seed 4242 over the units in build order (M01 to M24). The second used seed 5150, first with ``--count 2`` over ``meta_cache decomp`` and then over ``scrubber`` (M25 to M30), and then for the replacements of the removed rows, ``--count 1`` over ``desc`` (M31) and ``--count 2`` over ``mshr`` (M32 and M33). A third draw with seed 6060 and ``--count 1`` over ``l2_tag`` replaced M13 (M34), a fourth with seed 7070 and ``--count 1`` over ``l1_data`` replaced M08 (M35), and a fifth with seed 8080 and ``--count 1`` over ``mshr`` replaced M18 (M36). A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
+The first draw used seed 4242 over the units in build order (M01 to M24). The second used seed 5150, first with ``--count 2`` over ``meta_cache decomp`` and then over ``scrubber`` (M25 to M30), and then for the replacements of the removed rows, ``--count 1`` over ``desc`` (M31) and ``--count 2`` over ``mshr`` (M32 and M33). A third draw with seed 6060 and ``--count 1`` over ``l2_tag`` replaced M13 (M34), a fourth with seed 7070 and ``--count 1`` over ``l1_data`` replaced M08 (M35), a fifth with seed 8080 and ``--count 1`` over ``mshr`` replaced M18 (M36), and a sixth with seed 9090 and ``--count 1`` over ``mshr`` replaced M36 (M37). The sixth draw was made with M36 already out of the table, so that the class it filled was the one M36 left short, and its row was numbered M37 by hand, because ``draw.py`` would have given it the retired number M36. A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
 
-Six rows of the first draw were removed because their lines are gone, and ``run.sh`` reports them as ``line-gone``:
+Seven rows were removed because their lines are gone, and ``run.sh`` reports them as ``line-gone``:
 
 ==== ======== ===========================================================================
 Id   Unit     Reason
@@ -81,6 +81,10 @@ M08  l1_data  The reorder queue head now keeps a register of the entry behind it
               fetch pointer of the old line no longer exists
 M18  mshr     The target pool takes its node width from a parameter, so the head select
               of the old line is now written on ``detach_head[NODE_W-1:0]``
+M36  mshr     It survived ``mshr-smoke``. Its line tested ``beats_reg != 0`` beside
+              ``beats_reg > line0_last``, which implies it, so the mutant differs only at
+              a beat count of 15 that a tile read of at most 8 beats never reaches. The
+              redundant term was removed, and the line with it
 ==== ======== ===========================================================================
 
 Their replacements were drawn in the same units, so the unit shares and the balance of classes are unchanged.

@@ -214,8 +214,7 @@ module ctc_mshr #(
       // a line's bits have arrived
       line_data[2*i] = kind_constant[i] ||
           (kind_raw[i] && (beats_reg[i] > {2'b00, RAW_LINE0_LAST})) ||
-          (kind_coded[i] && (beats_reg[i] != {BEAT_W{1'b0}}) &&
-           (beats_reg[i] > {1'b0, line0_last[3*i+:3]})) ||
+          (kind_coded[i] && (beats_reg[i] > {1'b0, line0_last[3*i+:3]})) ||
           ((kind_raw[i] || kind_coded[i]) && read_done_reg[i]);
       line_data[2*i+1] = kind_constant[i] || ((kind_raw[i] || kind_coded[i]) && read_done_reg[i]);
     end
