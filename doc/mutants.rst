@@ -166,9 +166,10 @@ M32  mshr       tie-enable       mshr-smoke           killed
 M33  mshr       swap-mux         mshr-smoke           killed
 M34  l2_tag     swap-and-or      l2-tag-smoke         killed
 M35  l1_data    const-off-by-one l1-data-smoke        survived, waived
+M37  mshr       swap-mux         mshr-smoke           killed
 ==== ========== ================ ==================== ================
 
-The lines of M01, M02, M04, M14, M15, M20 and M21 had moved since their draws and were followed. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog. M35 sets the row of every idle data bank of the reorder queue to all ones instead of zero. A bank is enabled only by a fill write, which takes the write address, or by a read of a lane that goes, which takes that lane's row, so the default row never reaches a RAM access. No proof was run for it, and it is waived with that reason in ``dv/mutants/waivers.tsv``.
+The lines of M01, M02, M04, M14, M15, M20, M21, M32 and M33 had moved since their draws and were followed. After the MSHR file was split, its rows were run alone with ``scripts/mutants/run.sh`` against ``mshr-smoke``, which passed unmodified. M32, M33 and M37 were killed, and M36 survived and then left the table as stated above. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog. M35 sets the row of every idle data bank of the reorder queue to all ones instead of zero. A bank is enabled only by a fill write, which takes the write address, or by a read of a lane that goes, which takes that lane's row, so the default row never reaches a RAM access. No proof was run for it, and it is waived with that reason in ``dv/mutants/waivers.tsv``.
 
 Rows that survived an earlier run are killed by checks added to their tests:
 
