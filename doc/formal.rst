@@ -57,7 +57,7 @@ ctc_l2_tag             ctc_l2_tag      tag forwarding        induction  pass    
 ctc_mshr_quota         ctc_mshr_quota  quotas and floors     induction  pass    2      17     40
 ====================== =============== ===================== ========== ======= ====== ====== ======
 
-The MSHR jobs together took 167 seconds of CPU time. At the shipped size the same properties took 945 seconds in CI, where release and targets were bounded and the merge and quota proofs were left out, and 2,254 seconds for the merge induction and about 300 seconds for each of the eight quota steps outside CI. With the other jobs at their earlier figures, ``make formal`` needs about 1,190 seconds of CPU time (20 minutes). That is above the 15 minutes stated under Running in CI because of the scrubber and L1 jobs, which this change did not touch.
+The MSHR jobs together took 167 seconds of CPU time. After the last change to ``ctc_mshr``, which removed a term that the condition beside it implies, the five jobs passed again with ``make -j2`` in 154 (targets), 8 (release), 21 (merge), 11 (visible) and 2 (quota) seconds of CPU time. At the shipped size the same properties took 945 seconds in CI, where release and targets were bounded and the merge and quota proofs were left out, and 2,254 seconds for the merge induction and about 300 seconds for each of the eight quota steps outside CI. With the other jobs at their earlier figures, ``make formal`` needs about 1,190 seconds of CPU time (20 minutes). That is above the 15 minutes stated under Running in CI because of the scrubber and L1 jobs, which this change did not touch.
 
 The release induction was first run at 8 entries. Its base case passed, and its induction step was stopped after 345 seconds of CPU time without a result, while the same wrapper at 4 entries passes in under 10 seconds. The release job therefore runs at 4 entries, 16 target nodes and 3 contexts, with 3-bit quotas and floors, and the other MSHR jobs at 8 entries.
 
