@@ -74,7 +74,7 @@ module ctc_mshr_window #(
   // fill storage and headers
   wire write_header = write_valid && (write_beat == 3'd0);
 
-  // sector positions from the header widths, taken as the longest coded tile
+  // sector positions from the header widths
   wire [11:0] first_beats;
   wire [2:0] header_line0_last;
   reg [11:0] first_beats_reg[0:ENTRIES-1];
