@@ -53,6 +53,9 @@ module ctc_mem_port_chk #(
     input [        NUM_CTX-1:0] queue_ready,
     input [        NUM_CTX-1:0] queue_pop,
     input [NUM_CTX*COUNT_W-1:0] queue_count,
+    input [        NUM_CTX-1:0] queue_push,
+    input [        NUM_CTX-1:0] head_valid,
+    input [NUM_CTX*ENTRY_W-1:0] head_entry,
     input [NUM_CTX*COUNT_W-1:0] occupancy
 );
 
@@ -99,32 +102,60 @@ module ctc_mem_port_chk #(
   assert property (s_rd_valid |=> stage_entry == $past(rd_entry));
 
   logic [NUM_CTX-1:0] queue_empty;
-  logic [NUM_CTX-1:0] direct;
+  logic [NUM_CTX-1:0] head_free;
+  logic [NUM_CTX-1:0] stage_to_head;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       queue_empty[c] = queue_count[c*COUNT_W+:COUNT_W] == '0;
     end
-    direct = stage_take & queue_empty & queue_pop;
+    head_free = ~head_valid | queue_pop;
+    stage_to_head = stage_take & ~queue_push;
   end
 
+  // a stage that is not written into its queue goes into a free head, behind nothing
   stage_into_queue :
-  assert property ((stage_take & ~direct) == (stage_take & ~direct & queue_ready));
-  stage_issued_unwritten :
-  assert property (direct != '0 |=> (queue_empty & $past(direct)) == $past(direct));
+  assert property ((queue_push & ~queue_ready) == '0);
+  stage_written :
+  assert property ((queue_push & ~stage_take) == '0);
+  stage_into_head :
+  assert property ((stage_to_head & ~(head_free & queue_empty)) == '0);
   pop_from_head :
-  assert property ((queue_pop & queue_empty) == (queue_pop & queue_empty & stage_take));
+  assert property ((queue_pop & ~head_valid) == '0);
+  queue_behind_head :
+  assert property ((~queue_empty & ~head_valid) == '0);
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_occupancy
     wire [COUNT_W-1:0] count = queue_count[c*COUNT_W+:COUNT_W];
     wire [COUNT_W-1:0] held = occupancy[c*COUNT_W+:COUNT_W];
+    wire [ENTRY_W-1:0] head = head_entry[c*ENTRY_W+:ENTRY_W];
 
     occupancy_counts_stage :
-    assert property (int'(held) == int'(count) + int'(stage_take[c]));
+    assert property (int'(held) == int'(count) + int'(stage_take[c]) + int'(head_valid[c]));
     occupancy_bound :
     assert property (int'(held) <= QUEUE_DEPTH);
     ready_from_occupancy :
     assert property ($past(rst_n) |-> s_rd_ready[c] == (int'(held) != QUEUE_DEPTH));
+    logic [ENTRY_W-1:0] head_previous;
+    logic [ENTRY_W-1:0] stage_previous;
+    logic kept_previous;
+    logic loaded_previous;
+
+    always_ff @(posedge clk) begin
+      head_previous   <= head;
+      stage_previous  <= stage_entry;
+      kept_previous   <= rst_n && head_valid[c] && !queue_pop[c];
+      loaded_previous <= rst_n && stage_to_head[c];
+    end
+
+    head_from_stage :
+    assert property (loaded_previous |-> head_valid[c] && (head == stage_previous));
+    head_kept :
+    assert property (kept_previous |-> head_valid[c] && (head == head_previous));
+    head_cost :
+    assert property (head_valid[c] |-> int'(queue_cost[c*COST_W+:COST_W]) == int'(head[2:0]) + 1);
+    head_emptied :
+    assert property (head_free[c] && queue_empty[c] && !stage_take[c] |=> !head_valid[c]);
   end
 
   // one read per clock is taken while the queue has room
@@ -366,5 +397,8 @@ bind ctc_mem_port ctc_mem_port_chk #(
     .queue_ready   (queue_ready),
     .queue_pop     (queue_pop),
     .queue_count   (queue_count),
+    .queue_push    (queue_push),
+    .head_valid    (queue_valid),
+    .head_entry    (queue_data),
     .occupancy     (occupancy)
 );

@@ -557,7 +557,7 @@ int main(int argc, char** argv) {
       setup.id_last[1] = 63;
       port.configure(setup);
       bool ok = port.reset(3, 0);
-      ok = ok && run_for(port, floored == 2 ? 40000 : 30000, true) && drain(port, 5000);
+      ok = ok && run_for(port, 40000, true) && drain(port, 5000);
       const std::vector<uint64_t>& waits = port.issue_waits(0);
       for (uint64_t wait : waits) longest[floored] = std::max(longest[floored], wait);
       peaks[floored] = port.ctx_bus_peak(1);

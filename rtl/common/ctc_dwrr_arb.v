@@ -60,6 +60,9 @@ module ctc_dwrr_arb #(
   reg signed [SIGNED_W-1:0] stay_value[0:N-1];
   reg signed [SIGNED_W-1:0] arrive_value[0:N-1];
   reg signed [SIGNED_W-1:0] repaid_value[0:N-1];
+  reg signed [SIGNED_W-1:0] charged_stay[0:N-1];
+  reg signed [SIGNED_W-1:0] charged_arrive[0:N-1];
+  reg signed [SIGNED_W-1:0] charged_repaid[0:N-1];
   reg signed [SIGNED_W-1:0] ceiling[0:N-1];
   reg signed [SIGNED_W-1:0] deficit[0:N-1];
   reg [WEIGHT_W-1:0] weight_one;
@@ -99,11 +102,21 @@ module ctc_dwrr_arb #(
       deficit[i] = (deficit_reg[i] > ceiling[i]) ? ceiling[i] : deficit_reg[i];
       refilled = deficit[i] + quantum;
       credit[i] = (deficit[i] >= MAX_COST_S) ? deficit[i] : refilled;
-      afford[i] = (deficit[i] >= cost_value[i]);
-      arrive_afford[i] = (credit[i] >= cost_value[i]);
       stay_value[i] = deficit[i] - cost_value[i];
       arrive_value[i] = credit[i] - cost_value[i];
       repaid_value[i] = (refilled > ZERO_S) ? ZERO_S : refilled;
+      charged_stay[i] = stay_value[i] - cost_value[i];
+      charged_arrive[i] = arrive_value[i] - cost_value[i];
+      charged_repaid[i] = repaid_value[i] - cost_value[i];
+
+      // the tests compare the register and the ceiling apart, so the clamp is not in front of the
+      // grant. The ceiling is never below MAX_COST, so a register below MAX_COST is the clamped value.
+      afford[i] = (deficit_reg[i] >= cost_value[i]) && (ceiling[i] >= cost_value[i]);
+      if (deficit_reg[i] >= MAX_COST_S) begin
+        arrive_afford[i] = afford[i];
+      end else begin
+        arrive_afford[i] = (deficit_reg[i] + quantum >= cost_value[i]);
+      end
       debt_ok[i] = (stay_value[i] + limit_one >= ZERO_S);
     end
   end
@@ -160,18 +173,27 @@ module ctc_dwrr_arb #(
   // a requester that is passed over while idle gets its quantum toward any debt, never beyond zero.
   reg signed [SIGNED_W-1:0] deficit_next[0:N-1];
 
+  // a charge is formed ahead on every outcome and only selected
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      deficit_next[i] = deficit[i];
-      if (grant[i] && advance) begin
-        deficit_next[i] = stay ? stay_value[i] : arrive_value[i];
-      end else if (grant[i] && repay_visit) begin
-        deficit_next[i] = credit[i];
-      end else if (moved && skipped[i] && (deficit_reg[i] < ZERO_S)) begin
-        deficit_next[i] = repaid_value[i];
-      end
       if (charge && charge_grant[i]) begin
-        deficit_next[i] = deficit_next[i] - cost_value[i];
+        deficit_next[i] = stay_value[i];
+        if (grant[i] && advance) begin
+          deficit_next[i] = stay ? charged_stay[i] : charged_arrive[i];
+        end else if (grant[i] && repay_visit) begin
+          deficit_next[i] = arrive_value[i];
+        end else if (moved && skipped[i] && (deficit_reg[i] < ZERO_S)) begin
+          deficit_next[i] = charged_repaid[i];
+        end
+      end else begin
+        deficit_next[i] = deficit[i];
+        if (grant[i] && advance) begin
+          deficit_next[i] = stay ? stay_value[i] : arrive_value[i];
+        end else if (grant[i] && repay_visit) begin
+          deficit_next[i] = credit[i];
+        end else if (moved && skipped[i] && (deficit_reg[i] < ZERO_S)) begin
+          deficit_next[i] = repaid_value[i];
+        end
       end
     end
   end

@@ -89,7 +89,7 @@ module ctc_mem_port #(
   wire [        NUM_CTX-1:0] part_ok;
   wire [        NUM_CTX-1:0] debt_ok;
   wire [ NUM_CTX*DEBT_W-1:0] debt_limit;
-  wire                       round_ok;
+  wire [        NUM_CTX-1:0] round_fit;
   wire [        NUM_CTX-1:0] fits;
   wire [        NUM_CTX-1:0] bypass_req;
 
@@ -115,8 +115,8 @@ module ctc_mem_port #(
 
   reg  [        NUM_CTX-1:0] floored_reg;
   reg  [          CAP_W-1:0] reserve_reg;
-  reg  [          CAP_W-1:0] part_reg                                         [0:NUM_CTX-1];
-  reg  [          CAP_W-1:0] ctx_beats_reg                                    [0:NUM_CTX-1];
+  reg  [          CAP_W-1:0] part_reg                                                 [0:NUM_CTX-1];
+  reg  [          CAP_W-1:0] ctx_beats_reg                                            [0:NUM_CTX-1];
   reg  [          SUM_W-1:0] held_sum_reg;
   reg  [         COST_W-1:0] last_cost_reg;
   wire [            SUM_W:0] round_room;
@@ -132,18 +132,20 @@ module ctc_mem_port #(
 
   // request stage
   // a read is registered before it reaches its queue, to keep the MSHR read pick off the queue storage.
-  // Ready is registered from an occupancy that counts the stage with the queue, so reads are still taken
-  // one per clock.
+  // Ready is registered from an occupancy that counts the stage and the head with the queue, so reads are
+  // still taken one per clock.
   wire [        NUM_CTX-1:0] take;
   reg  [        NUM_CTX-1:0] stage_take_reg;
   reg  [        ENTRY_W-1:0] stage_entry_reg;
   wire [        NUM_CTX-1:0] rd_ready;
+  wire [         COST_W-1:0] stage_cost = {1'b0, stage_entry_reg[BURST_W-1:0]} + 1'b1;
 
   // the occupancy and the queue flags are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_CTX*COUNT_W-1:0] occupancy;
   wire [        NUM_CTX-1:0] queue_ready;
   wire [NUM_CTX*COUNT_W-1:0] queue_count;
+  wire [        NUM_CTX-1:0] queue_push;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -167,16 +169,20 @@ module ctc_mem_port #(
       localparam [31:0] CTX_WORD = ctx;
       localparam [`CTC_CTX_W-1:0] CTX_ID = CTX_WORD[`CTC_CTX_W-1:0];
 
-      wire stored_valid;
-      wire [ENTRY_W-1:0] stored_head;
-      wire [ENTRY_W-1:0] head;
-      wire [COST_W-1:0] cost = {1'b0, head[BURST_W-1:0]} + 1'b1;
-      wire [CAP_W:0] demand = {1'b0, outstanding_reg} + {{(CAP_W + 1 - COST_W) {1'b0}}, cost};
-      wire [CAP_W-1:0] demand_after = demand[CAP_W-1:0] - {{(CAP_W - 1) {1'b0}}, r_beat};
-
       reg [COUNT_W-1:0] occupancy_reg;
       reg [COUNT_W-1:0] occupancy_next;
       reg ready_reg;
+      reg head_valid_reg;
+      reg [ENTRY_W-1:0] head_entry_reg;
+      reg [COST_W-1:0] head_cost_reg;
+
+      wire stored_valid;
+      wire [ENTRY_W-1:0] stored_head;
+      wire [COST_W-1:0] stored_cost = {1'b0, stored_head[BURST_W-1:0]} + 1'b1;
+      wire [ENTRY_W-1:0] head = head_entry_reg;
+      wire [COST_W-1:0] cost = head_cost_reg;
+      wire [CAP_W:0] demand = {1'b0, outstanding_reg} + {{(CAP_W + 1 - COST_W) {1'b0}}, cost};
+      wire [CAP_W-1:0] demand_after = demand[CAP_W-1:0] - {{(CAP_W - 1) {1'b0}}, r_beat};
 
       assign take[ctx] = s_rd_valid && (s_rd_ctx == CTX_ID) && ready_reg;
 
@@ -202,26 +208,45 @@ module ctc_mem_port #(
       assign rd_ready[ctx] = ready_reg;
       assign occupancy[ctx*COUNT_W+:COUNT_W] = occupancy_reg;
 
+      // head register
+      // the head of each queue is held in a register with its cost, so that the issue checks start from
+      // flops. A read that finds its queue empty goes from the stage straight into the head.
+      wire head_free = !head_valid_reg || queue_pop[ctx];
+
+      assign queue_push[ctx] = stage_take_reg[ctx] && !(head_free && !stored_valid);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          head_valid_reg <= 1'b0;
+        end else if (head_free) begin
+          head_valid_reg <= stored_valid || stage_take_reg[ctx];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (head_free) begin
+          head_entry_reg <= stored_valid ? stored_head : stage_entry_reg;
+          head_cost_reg  <= stored_valid ? stored_cost : stage_cost;
+        end
+      end
+
       ctc_fifo #(
           .WIDTH  (ENTRY_W),
-          .DEPTH  (QUEUE_DEPTH),
+          .DEPTH  (QUEUE_DEPTH - 1),
           .COUNT_W(COUNT_W)
       ) u_queue (
           .clk    (clk),
           .rst_n  (rst_n),
-          .s_valid(stage_take_reg[ctx] && (stored_valid || !queue_pop[ctx])),
+          .s_valid(queue_push[ctx]),
           .s_ready(queue_ready[ctx]),
           .s_data (stage_entry_reg),
           .m_valid(stored_valid),
-          .m_ready(queue_pop[ctx] && stored_valid),
+          .m_ready(head_free),
           .m_data (stored_head),
           .count  (queue_count[ctx*COUNT_W+:COUNT_W])
       );
 
-      // the stage is the head of an empty queue, so it adds no clock to a read that finds its queue empty.
-      // A read issued from the stage is not written.
-      assign queue_valid[ctx] = stored_valid || stage_take_reg[ctx];
-      assign head = stored_valid ? stored_head : stage_entry_reg;
+      assign queue_valid[ctx] = head_valid_reg;
 
       ctc_mem_port_bucket #(
           .COST_W(COST_W)
@@ -250,8 +275,10 @@ module ctc_mem_port #(
 
       assign cap_ok[ctx] = (demand <= {1'b0, cfg_beat_cap});
       assign part_ok[ctx] = (own_demand <= {1'b0, part_reg[ctx]});
+      assign round_fit[ctx] = (reserve_reg == {CAP_W{1'b0}}) ||
+          (!round_room[SUM_W] && ({{(SUM_W + 1 - COST_W) {1'b0}}, cost} <= round_room));
       assign debt_limit[ctx*DEBT_W+:DEBT_W] = admit_limit[DEBT_W-1:0];
-      assign fits[ctx] = cap_ok[ctx] && round_ok;
+      assign fits[ctx] = cap_ok[ctx] && round_fit[ctx];
       assign bypass_req[ctx] = floored_reg[ctx] && queue_valid[ctx] && bucket_ok[ctx] && cap_ok[ctx] &&
           part_ok[ctx] && debt_ok[ctx];
     end
@@ -324,6 +351,16 @@ module ctc_mem_port #(
   assign queue_pop = issue_grant & {NUM_CTX{issue}};
   assign issue_entry = queue_data[issue_idx*ENTRY_W+:ENTRY_W];
   assign issue_id = issue_entry[ENTRY_W-1-:ID_W];
+
+  reg [COST_W-1:0] issue_cost;
+  integer pop_ctx;
+
+  always @(*) begin
+    issue_cost = {COST_W{1'b0}};
+    for (pop_ctx = 0; pop_ctx < NUM_CTX; pop_ctx = pop_ctx + 1) begin
+      issue_cost = issue_cost | ({COST_W{queue_pop[pop_ctx]}} & queue_cost[pop_ctx*COST_W+:COST_W]);
+    end
+  end
 
   // read address register
   wire [ENTRY_W-1:0] ar_entry;
@@ -538,8 +575,20 @@ module ctc_mem_port #(
   end
 
   // beats in flight per context
-  // a beat is released from the beat register a clock late, so the counts never read low.
+  // a beat is released from the beat register a clock late, so the counts never read low. Both counts
+  // are formed ahead and the pop only selects.
   integer count_ctx;
+  reg [CAP_W-1:0] released_beats[0:NUM_CTX-1];
+  reg [CAP_W-1:0] charged_beats[0:NUM_CTX-1];
+
+  always @(*) begin
+    for (count_ctx = 0; count_ctx < NUM_CTX; count_ctx = count_ctx + 1) begin
+      released_beats[count_ctx] = ctx_beats_reg[count_ctx] -
+          {{(CAP_W - 1) {1'b0}}, beat_valid_reg && (beat_ctx_reg == count_ctx[`CTC_CTX_W-1:0])};
+      charged_beats[count_ctx] = released_beats[count_ctx] +
+          {{(CAP_W - COST_W) {1'b0}}, queue_cost[count_ctx*COST_W+:COST_W]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -548,9 +597,7 @@ module ctc_mem_port #(
       end
     end else begin
       for (count_ctx = 0; count_ctx < NUM_CTX; count_ctx = count_ctx + 1) begin
-        ctx_beats_reg[count_ctx] <= ctx_beats_reg[count_ctx]
-            + ({CAP_W{queue_pop[count_ctx]}} & {{(CAP_W - COST_W) {1'b0}}, queue_cost[count_ctx*COST_W+:COST_W]})
-            - {{(CAP_W - 1) {1'b0}}, beat_valid_reg && (beat_ctx_reg == count_ctx[`CTC_CTX_W-1:0])};
+        ctx_beats_reg[count_ctx] <= queue_pop[count_ctx] ? charged_beats[count_ctx] : released_beats[count_ctx];
       end
     end
   end
@@ -577,17 +624,13 @@ module ctc_mem_port #(
       last_cost_reg <= {COST_W{1'b0}};
     end else begin
       held_sum_reg  <= held_sum_next;
-      last_cost_reg <= issue ? queue_cost[issue_idx*COST_W+:COST_W] : {COST_W{1'b0}};
+      last_cost_reg <= issue_cost;
     end
   end
 
   // a grant in the round may take only what no context holds
-  wire [COST_W-1:0] grant_cost = queue_cost[grant_idx*COST_W+:COST_W];
-
   assign round_room = {4'b0000, cfg_beat_cap} - {1'b0, held_sum_reg} -
       {{(SUM_W + 1 - COST_W) {1'b0}}, last_cost_reg};
-  assign round_ok = (reserve_reg == {CAP_W{1'b0}}) ||
-      (!round_room[SUM_W] && ({{(SUM_W + 1 - COST_W) {1'b0}}, grant_cost} <= round_room));
 
   assign s_rd_ready = rd_ready;
   assign m_axi_rready = enable;
