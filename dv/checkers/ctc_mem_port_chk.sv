@@ -7,56 +7,59 @@ module ctc_mem_port_chk #(
     parameter COUNT_W     = 4,
     parameter ENTRY_W     = 36
 ) (
-    input                       clk,
-    input                       rst_n,
-    input                       enable,
-    input [`CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
-    input                       s_rd_valid,
-    input [        NUM_CTX-1:0] s_rd_ready,
-    input [  `CTC_AXI_ID_W-1:0] s_rd_id,
-    input [               11:0] s_rd_page_addr,
-    input [ `CTC_AXI_LEN_W-1:0] s_rd_len,
-    input [     `CTC_CTX_W-1:0] s_rd_ctx,
-    input                       m_beat_valid,
-    input [  `CTC_AXI_ID_W-1:0] m_beat_id,
-    input                       m_beat_error,
-    input                       m_beat_last,
-    input                       m_axi_arvalid,
-    input                       m_axi_arready,
-    input [  `CTC_AXI_ID_W-1:0] m_axi_arid,
-    input [    `CTC_ADDR_W-1:0] m_axi_araddr,
-    input [ `CTC_AXI_LEN_W-1:0] m_axi_arlen,
-    input [                2:0] m_axi_arsize,
-    input [                1:0] m_axi_arburst,
-    input [                3:0] m_axi_arcache,
-    input [                2:0] m_axi_arprot,
-    input                       m_axi_rvalid,
-    input                       m_axi_rready,
-    input [  `CTC_AXI_ID_W-1:0] m_axi_rid,
-    input [                1:0] m_axi_rresp,
-    input                       m_axi_rlast,
-    input                       fill_stat_beat,
-    input                       issue,
-    input [`CTC_BEAT_CAP_W-1:0] outstanding,
-    input                       main_issue,
-    input                       bypass_issue,
-    input [        NUM_CTX-1:0] grant,
-    input [        NUM_CTX-1:0] issue_grant,
-    input [ NUM_CTX*COST_W-1:0] queue_cost,
-    input [        NUM_CTX-1:0] floored,
-    input                       reserve_on,
-    input [`CTC_BEAT_CAP_W-1:0] reserve,
-    input [`CTC_BEAT_CAP_W-1:0] part          [NUM_CTX],
-    input [        ENTRY_W-1:0] rd_entry,
-    input [        NUM_CTX-1:0] stage_take,
-    input [        ENTRY_W-1:0] stage_entry,
-    input [        NUM_CTX-1:0] queue_ready,
-    input [        NUM_CTX-1:0] queue_pop,
-    input [NUM_CTX*COUNT_W-1:0] queue_count,
-    input [        NUM_CTX-1:0] queue_push,
-    input [        NUM_CTX-1:0] head_valid,
-    input [NUM_CTX*ENTRY_W-1:0] head_entry,
-    input [NUM_CTX*COUNT_W-1:0] occupancy
+    input                               clk,
+    input                               rst_n,
+    input                               enable,
+    input [        `CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
+    input                               s_rd_valid,
+    input [                NUM_CTX-1:0] s_rd_ready,
+    input [          `CTC_AXI_ID_W-1:0] s_rd_id,
+    input [                       11:0] s_rd_page_addr,
+    input [         `CTC_AXI_LEN_W-1:0] s_rd_len,
+    input [             `CTC_CTX_W-1:0] s_rd_ctx,
+    input                               m_beat_valid,
+    input [          `CTC_AXI_ID_W-1:0] m_beat_id,
+    input                               m_beat_error,
+    input                               m_beat_last,
+    input                               m_axi_arvalid,
+    input                               m_axi_arready,
+    input [          `CTC_AXI_ID_W-1:0] m_axi_arid,
+    input [            `CTC_ADDR_W-1:0] m_axi_araddr,
+    input [         `CTC_AXI_LEN_W-1:0] m_axi_arlen,
+    input [                        2:0] m_axi_arsize,
+    input [                        1:0] m_axi_arburst,
+    input [                        3:0] m_axi_arcache,
+    input [                        2:0] m_axi_arprot,
+    input                               m_axi_rvalid,
+    input                               m_axi_rready,
+    input [          `CTC_AXI_ID_W-1:0] m_axi_rid,
+    input [                        1:0] m_axi_rresp,
+    input                               m_axi_rlast,
+    input                               fill_stat_beat,
+    input                               issue,
+    input [        `CTC_BEAT_CAP_W-1:0] outstanding,
+    input                               main_issue,
+    input                               bypass_issue,
+    input [                NUM_CTX-1:0] grant,
+    input [                NUM_CTX-1:0] issue_grant,
+    input [         NUM_CTX*COST_W-1:0] queue_cost,
+    input [                NUM_CTX-1:0] floored,
+    input                               reserve_on,
+    input [        `CTC_BEAT_CAP_W-1:0] reserve,
+    input [        `CTC_BEAT_CAP_W-1:0] part          [NUM_CTX],
+    input [                ENTRY_W-1:0] rd_entry,
+    input [                NUM_CTX-1:0] stage_take,
+    input [                ENTRY_W-1:0] stage_entry,
+    input [                NUM_CTX-1:0] queue_ready,
+    input [                NUM_CTX-1:0] queue_pop,
+    input [        NUM_CTX*COUNT_W-1:0] queue_count,
+    input [                NUM_CTX-1:0] queue_push,
+    input [                NUM_CTX-1:0] head_valid,
+    input [                NUM_CTX-1:0] bucket_ok,
+    input [ NUM_CTX*`CTC_TB_RATE_W-1:0] tb_rate,
+    input [NUM_CTX*`CTC_TB_DEPTH_W-1:0] tb_depth,
+    input [        NUM_CTX*ENTRY_W-1:0] head_entry,
+    input [        NUM_CTX*COUNT_W-1:0] occupancy
 );
 
   localparam int NUM_ID = 1 << `CTC_AXI_ID_W;
@@ -308,6 +311,39 @@ module ctc_mem_port_chk #(
     end
   end
 
+  // token buckets, in 1/256 beats
+  // the check that reaches the grant is formed a clock ahead, and it must equal the check of this
+  // model's level against the head it meets
+  int bucket_level[NUM_CTX];
+  logic [NUM_CTX-1:0] bucket_primed;
+  logic [NUM_CTX-1:0] bucket_transparent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) bucket_level[c] <= 0;
+      bucket_primed <= '0;
+      bucket_transparent <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        int full;
+        int level;
+        full  = int'(tb_depth[c*`CTC_TB_DEPTH_W+:`CTC_TB_DEPTH_W]) * 256;
+        level = bucket_level[c] + int'(tb_rate[c*`CTC_TB_RATE_W+:`CTC_TB_RATE_W]);
+        if (queue_pop[c]) level -= int'(queue_cost[c*COST_W+:COST_W]) * 256;
+        if (!bucket_primed[c] || bucket_transparent[c] || (level > full)) level = full;
+        bucket_level[c] <= level;
+        bucket_transparent[c] <= int'(tb_rate[c*`CTC_TB_RATE_W+:`CTC_TB_RATE_W]) == 256;
+      end
+      bucket_primed <= '1;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_bucket
+    bucket_ahead :
+    assert property (head_valid[c] |-> bucket_ok[c] == (bucket_transparent[c] ||
+                     (bucket_level[c] >= int'(queue_cost[c*COST_W+:COST_W]) * 256)));
+  end
+
   // one read per clock, and only a context with a floor passes a held grant
   issue_after_enable :
   assert property (issue |-> $past(enable));
@@ -399,6 +435,9 @@ bind ctc_mem_port ctc_mem_port_chk #(
     .queue_count   (queue_count),
     .queue_push    (queue_push),
     .head_valid    (queue_valid),
+    .bucket_ok     (bucket_ok),
+    .tb_rate       (cfg_tb_rate),
+    .tb_depth      (cfg_tb_depth),
     .head_entry    (queue_data),
     .occupancy     (occupancy)
 );

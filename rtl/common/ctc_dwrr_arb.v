@@ -69,6 +69,8 @@ module ctc_dwrr_arb #(
   reg signed [SIGNED_W-1:0] quantum;
   reg signed [SIGNED_W-1:0] limit_one;
   reg signed [SIGNED_W-1:0] refilled;
+  reg signed [SIGNED_W-1:0] register_room;
+  reg signed [SIGNED_W-1:0] ceiling_room;
   reg [N-1:0] pointer_onehot;
   reg [N-1:0] upper_mask;
   reg [N-1:0] lower_mask;
@@ -117,7 +119,11 @@ module ctc_dwrr_arb #(
       end else begin
         arrive_afford[i] = (deficit_reg[i] + quantum >= cost_value[i]);
       end
-      debt_ok[i] = (stay_value[i] + limit_one >= ZERO_S);
+      // the debt test adds to the register and to the ceiling apart and selects after the sums, which
+      // wraps exactly as the sum of the clamped value does
+      register_room = deficit_reg[i] - cost_value[i] + limit_one;
+      ceiling_room = ceiling[i] - cost_value[i] + limit_one;
+      debt_ok[i] = ((deficit_reg[i] > ceiling[i]) ? ceiling_room : register_room) >= ZERO_S;
     end
   end
 

@@ -223,10 +223,13 @@ module ctc_mem_port #(
         end
       end
 
+      wire [COST_W-1:0] load_cost = stored_valid ? stored_cost : stage_cost;
+      wire [COST_W-1:0] held_cost = head_valid_reg ? head_cost_reg : load_cost;
+
       always @(posedge clk) begin
         if (head_free) begin
           head_entry_reg <= stored_valid ? stored_head : stage_entry_reg;
-          head_cost_reg  <= stored_valid ? stored_cost : stage_cost;
+          head_cost_reg  <= load_cost;
         end
       end
 
@@ -251,13 +254,15 @@ module ctc_mem_port #(
       ctc_mem_port_bucket #(
           .COST_W(COST_W)
       ) u_bucket (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .rate  (cfg_tb_rate[ctx*`CTC_TB_RATE_W+:`CTC_TB_RATE_W]),
-          .depth (cfg_tb_depth[ctx*`CTC_TB_DEPTH_W+:`CTC_TB_DEPTH_W]),
-          .cost  (cost),
-          .charge(queue_pop[ctx]),
-          .ok    (bucket_ok[ctx])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .rate        (cfg_tb_rate[ctx*`CTC_TB_RATE_W+:`CTC_TB_RATE_W]),
+          .depth       (cfg_tb_depth[ctx*`CTC_TB_DEPTH_W+:`CTC_TB_DEPTH_W]),
+          .cost        (cost),
+          .charged_cost(load_cost),
+          .held_cost   (held_cost),
+          .charge      (queue_pop[ctx]),
+          .ok          (bucket_ok[ctx])
       );
 
       assign queue_data[ctx*ENTRY_W+:ENTRY_W] = head;
