@@ -23,13 +23,13 @@ fill_stat_ctx       out 3            Context of that beat
 Read issue
 ----------
 
-A read presented on ``s_rd`` is first registered in a request stage, together with a one-hot flag of its context, and is written into its context queue in the next clock. The stage keeps the MSHR read pick off the queue storage, so no path runs from the MSHR file into the queue write enables in one clock. The stage is the head of an empty queue. A read that finds its queue empty can therefore be granted in the clock after it is presented, and a read issued from the stage is not written into the queue. A read is stored as its ID, address bits 39:5 and three length bits, so the MSHR file must present 32-byte aligned reads of at most 8 beats that stay inside 4 KiB. The bound checker asserts all three.
+A read presented on ``s_rd`` is first registered in a request stage, together with a one-hot flag of its context. The stage keeps the MSHR read pick off the queue storage, so no path runs from the MSHR file into the queue write enables in one clock. Each context then has a head register in front of a 7-entry queue (``ctc_fifo``). In the next clock the stage is loaded into the head register when the head is free and the queue is empty, and is written into the queue otherwise. The head is free when it is empty or issued in that clock, and a free head is loaded from the queue before the stage. A read that finds its queue empty can therefore be granted in the second clock after it is presented. A read is stored as its ID, address bits 39:5 and three length bits, and the head register also holds its length in beats, so the MSHR file must present 32-byte aligned reads of at most 8 beats that stay inside 4 KiB. The bound checker asserts all three.
 
-``s_rd_ready[c]`` is a register. Each context keeps an occupancy that counts the reads in its queue and the read in the stage, rises when a read is taken from ``s_rd`` and falls when one is issued. ``s_rd_ready[c]`` is high while the next occupancy is below ``QUEUE_DEPTH``, so a context can present a read every clock until its queue holds 8 reads, and the stage never meets a full queue.
+``s_rd_ready[c]`` is a register. Each context keeps an occupancy that counts the reads in its head register, its queue and the stage, rises when a read is taken from ``s_rd`` and falls when one is issued. ``s_rd_ready[c]`` is high while the next occupancy is below ``QUEUE_DEPTH``, so a context can present a read every clock until it holds 8 reads, and the stage never meets a full queue.
 
-Issue is gated by ``enable`` registered once, so that the enable input does not reach the queue write through a read issued from the stage. Issue can start one clock after ``enable`` rises, before which no read is presented.
+Issue is gated by ``enable`` registered once, so that the enable input does not reach the queue write enables through the issue. Issue can start one clock after ``enable`` rises, before which no read is presented.
 
-The arbiter (``ctc_dwrr_arb``, described with the crossbar) sees a context as eligible when its queue is not empty and its bucket holds at least the beats of its head read. A context without credit is skipped and keeps its deficit and its place in the round. The cap does not make a context ineligible. When the granted read does not fit, the grant waits, so a stream of short reads cannot keep a tile read out. In that clock a second arbiter (``ctc_rr_arb``) may issue the head of a floored context that fits in its part of the reserve instead. Such a reserve pick does not move the round, but its beats are charged to the context's deficit.
+The arbiter (``ctc_dwrr_arb``, described with the crossbar) sees a context as eligible when its head register holds a read and its bucket holds at least the beats of that read. A context without credit is skipped and keeps its deficit and its place in the round. The cap does not make a context ineligible. When the granted read does not fit, the grant waits, so a stream of short reads cannot keep a tile read out. In that clock a second arbiter (``ctc_rr_arb``) may issue the head of a floored context that fits in its part of the reserve instead. Such a reserve pick does not move the round, but its beats are charged to the context's deficit.
 
 .. table:: Issue pipeline
 
@@ -37,9 +37,12 @@ The arbiter (``ctc_dwrr_arb``, described with the crossbar) sees a context as el
    Clock Stage                   Action
    ===== ======================= ==================================================
    0     request                 ``s_rd`` registered in the request stage
-   1     grant                   DWRR or reserve pick, bucket and cap checks, queue or stage pop and charge. A stage not popped is written into its queue
-   2     read address register   ``m_axi_arvalid`` with ARID, ARADDR and ARLEN
+   1     head                    Stage loaded into a free head of an empty queue, else written into the queue
+   2     grant                   DWRR or reserve pick from the head registers, cap checks, pop and charge. The free head is loaded from the queue or the stage, and the token check of the next clock is registered
+   3     read address register   ``m_axi_arvalid`` with ARID, ARADDR and ARLEN
    ===== ======================= ==================================================
+
+A context that is granted in consecutive clocks has its next head loaded in the clock of each pop, so the port issues one read per clock, and a backlogged context loses no clock to the head register. The checks in the grant clock start from registers. The head length, the token check, the deficits, the beat counts and the parts are all flops, and each check of a head is formed for every context before the grant, which then only selects.
 
 ARID is ``s_rd_id``, ARSIZE is 5, ARBURST is INCR, ARCACHE is 4'b0011 and ARPROT is 0. Reads of one context leave in the order they were presented, so the metadata read and the tile read presented back to back under one ID reach the bus in that order, though reads of other contexts may come between them.
 
@@ -98,12 +101,16 @@ Token buckets
 
 Each context has a level of 16 integer and 8 fraction bits. Every clock it gains ``TB_RATE / 256`` beats, up to ``TB_DEPTH``, and a grant takes the read's beats. A read needs as many whole beats of credit as it has beats. A ``TB_RATE`` of 256 makes the bucket transparent and holds it full. Whether the rate is full is registered, which keeps the ``cfg_tb_rate`` input off the issue path, so a ``TB_RATE`` write reaches the bucket one clock later. A bucket is empty in the first clock after reset and full from the second.
 
+The token check is registered a clock ahead. In each clock the bucket forms the check for both outcomes, the level after a charge against the head that a pop leaves and the level without one against the head that stays, and the charge selects one into the flag. Each outcome compares the level register with a threshold of the head's beats less the rate, in 1/256 beats, so no sum of the level precedes the compare. The flag always equals the check of the current level against the current head, which the bound checker asserts against its own model of every bucket.
+
 Fairness and progress bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A visit gives a context ``8 x WEIGHT`` beats of credit, and what the context cannot spend on its next read is carried to its next visit. A context that stays backlogged and eligible is visited once per round, so over n rounds it receives ``8 x n x WEIGHT`` beats, give or take 7.
 
 A single visit can spend up to 7 carried beats beyond its quantum. A backlogged context that holds credit in its bucket and owes no debt therefore has its next read issued after at most the sum over the other contexts of ``8 x WEIGHT + 7`` beats of other contexts, that is within 889 beats, plus the wait for the outstanding-beat cap to admit it. A floored context that owes d beats from reserve picks needs up to ``ceil(d / 8)`` further visits, each after at most the same beats of others. Reserve picks of other contexts are not counted in the round. They are issued only in clocks in which the granted read waits for the cap or its share, or cannot pay.
+
+The bound follows from the structure of the grant clock, and the head register leaves it unchanged. The round is decided in one clock on the state of that clock, because the registered token check equals the check of the current level and the head is refilled in the clock of each pop. A backlogged context is never without a head, so the head register adds no clock and no beat of other contexts to its wait. It adds one clock only to a read that reaches an empty queue, which is then not yet backlogged.
 
 Read data
 ---------
@@ -128,7 +135,7 @@ A part that its own context keeps full costs nothing. The part of an idle floore
 Queue depth
 -----------
 
-Each context holds up to 8 reads in its queue and the request stage together. Holding every read of 64 MSHR entries would take 128 reads per context, but only the head of a queue takes part in arbitration. Under load the port issues about one read every eight clocks, and the MSHR file can refill a queue one read per clock, so 8 reads keep a backlogged context's head present. A read that finds its queue full waits in its MSHR entry, and only its own context sees ``s_rd_ready`` low.
+Each context holds up to 8 reads in its head register, its queue and the request stage together. Holding every read of 64 MSHR entries would take 128 reads per context, but only the head of a queue takes part in arbitration. Under load the port issues about one read every eight clocks, and the MSHR file can refill a queue one read per clock, so 8 reads keep a backlogged context's head present. A read that finds its queue full waits in its MSHR entry, and only its own context sees ``s_rd_ready`` low.
 
 State
 -----
@@ -138,8 +145,9 @@ Register group                Instances Contents
 ============================= ========= ==============================================
 request stage                 1         one read of 44 bits, one-hot context flag
 context occupancy             per ctx   4 bits, ``s_rd_ready`` flag
-context queue (``ctc_fifo``)  per ctx   8 reads of 44 bits (ID, address 39:5, length)
-token bucket                  per ctx   24-bit level, primed flag, full-rate flag
+head register                 per ctx   valid flag, one read of 44 bits, 4-bit length in beats
+context queue (``ctc_fifo``)  per ctx   7 reads of 44 bits (ID, address 39:5, length)
+token bucket                  per ctx   24-bit level, primed flag, full-rate flag, token check
 DWRR pointer and deficits     1         context index, 10-bit signed deficit per context
 reserve pick pointer          1         context index
 issue enable                  1         ``enable`` one clock late
@@ -161,8 +169,9 @@ Checks and results
 The bound checker (``ctc_mem_port_chk``) asserts:
 
 * the MSHR contract on ``s_rd`` (presented only when ready for its context, aligned, at most 8 beats, inside 4 KiB),
-* a read taken on ``s_rd`` held in the stage in the next clock with its payload and only its context's flag, the stage written into a queue with room unless it is issued, and a read issued from the stage never written,
-* a pop only from a queue or a stage that holds a read, each occupancy equal to the queue count plus the stage flag and at most ``QUEUE_DEPTH``, and ``s_rd_ready[c]`` high exactly while the occupancy is below ``QUEUE_DEPTH``,
+* a read taken on ``s_rd`` held in the stage in the next clock with its payload and only its context's flag, the stage written only into a queue with room, and a stage not written loaded into its head in the next clock, only when that head is free and its queue empty,
+* a pop only from a valid head, a valid head kept unchanged until its pop, a head length equal to the length of the head read, no read in a queue behind an empty head, each occupancy equal to the queue count plus the stage flag plus the head flag and at most ``QUEUE_DEPTH``, and ``s_rd_ready[c]`` high exactly while the occupancy is below ``QUEUE_DEPTH``,
+* each registered token check equal to the check of the checker's own bucket level against the head, while the head is valid,
 * issue only when ``enable`` was high in the previous clock,
 * ARVALID held with a stable payload until ARREADY, the fixed AR fields, and no burst across 4 KiB,
 * at most two reads outstanding per ID, the second only as an 8-beat read behind a 1-beat read,
@@ -178,15 +187,15 @@ Case                                            Result
 =============================================== =================================================
 random reads, cap 64, 5% error reads            every beat delivered in order, peak 64 beats
 cap 8                                           never exceeded
-weights 3:1, two saturated contexts             context 0 share 0.7500, 0.998 beats per clock
-weights 1:1, two saturated contexts             context 0 share 0.5055, 0.999 beats per clock
+weights 3:1, two saturated contexts             context 0 share 0.7497, 0.999 beats per clock
+weights 1:1, two saturated contexts             context 0 share 0.5033, 0.998 beats per clock
 one context, ``TB_RATE`` 64, ``TB_DEPTH`` 16    0.2505 beats per clock, never above the bucket
-light context beside a saturated one, cap 128   no floor: waits up to 118 clocks, other context 128 beats
-light context with ``FLOOR`` 16, cap 128        waits at most 2 clocks, other context at most 96 beats
-the same, other context with ``FLOOR`` 1        waits at most 2 clocks, other context at most 98 beats
-weights 3:1, weight-1 context ``FLOOR`` 1,      context 0 share 0.7501, 0.554 beats per clock
+light context beside a saturated one, cap 128   no floor: waits up to 114 clocks, other context 128 beats
+light context with ``FLOOR`` 16, cap 128        waits at most 3 clocks, other context at most 96 beats
+the same, other context with ``FLOOR`` 1        waits at most 3 clocks, other context at most 98 beats
+weights 3:1, weight-1 context ``FLOOR`` 1,      context 0 share 0.7499, 0.556 beats per clock
 cap 128
 reset in mid-traffic                            outputs quiet, traffic resumes
 =============================================== =================================================
 
-The saturated cases use a latency of 100 to 300 clocks and a cap of 256 beats, except the floored 3:1 case, which uses the reset cap and is therefore limited by the cap. In the two light-context cases the light context presents a tile read in 2% of clocks, and the wait runs from presenting a read to its AR handshake, taken over the reads that fit in 30 beats together with the context's earlier reads still in flight or queued, two beats short of the light context's part because the port releases beats late. The 1:1 share is measured against contexts with 40 and 24 IDs, and the context with fewer IDs is not always backlogged at the port.
+The saturated cases use a latency of 100 to 300 clocks and a cap of 256 beats, except the floored 3:1 case, which uses the reset cap and is therefore limited by the cap. In the light-context cases the light context presents a tile read in 2% of clocks over 40,000 clocks, and the wait runs from presenting a read to its AR handshake, taken over the reads that fit in 30 beats together with the context's earlier reads still in flight or queued, two beats short of the light context's part because the port releases beats late. The 1:1 share is measured against contexts with 40 and 24 IDs, and the context with fewer IDs is not always backlogged at the port.

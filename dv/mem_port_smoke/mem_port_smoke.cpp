@@ -55,6 +55,7 @@ struct Setup {
   int latency_high = 300;
   double error_rate = 0.0;
   bool raw_only = false;
+  bool single_beat = false;
   int watch_beats = 0;
 };
 
@@ -253,7 +254,10 @@ class PortBench {
       uint64_t tile = (static_cast<uint64_t>(bench_.word()) << 8) & 0xffffffff00ull;
       tile |= static_cast<uint64_t>(bench_.below(256)) << 32;
       int kind = setup_.raw_only ? 0 : static_cast<int>(bench_.below(3));
-      if (kind == 2) {
+      if (setup_.single_beat) {
+        pending_[c].push_back(Read{id, tile, 0, c});
+        id_reads_[id] = 1;
+      } else if (kind == 2) {
         // metadata line, then the whole tile under the same id
         uint64_t meta = (static_cast<uint64_t>(bench_.word()) << 5) & 0xffffffffe0ull;
         pending_[c].push_back(Read{id, meta, 0, c});
@@ -585,6 +589,25 @@ int main(int argc, char** argv) {
   bandwidth(port, tally, 0, 0);
   bandwidth(port, tally, 16, 0);
   bandwidth(port, tally, 0, 16);
+
+  // one context presenting one-beat reads every clock has one issued every clock
+  {
+    Setup setup;
+    for (int c = 0; c < kCtx; c++) setup.ctx_rate[c] = 0.0;
+    setup.ctx_rate[4] = 1.0;
+    setup.single_beat = true;
+    setup.latency_low = 10;
+    setup.latency_high = 20;
+    port.configure(setup);
+    bool ok = port.reset(3, 0);
+    ok = ok && run_for(port, 1000, true);
+    port.clear_counts();
+    ok = ok && run_for(port, 10000, true);
+    double rate = static_cast<double>(port.ctx_beats(4)) / static_cast<double>(port.window());
+    tally.record("one-beat reads of one context back to back", ok && rate >= 0.99,
+                 "reads per clock " + std::to_string(rate) + " " + port.take_error());
+    std::printf("one-beat reads of one context: %.3f reads per clock\n", rate);
+  }
 
   // token bucket at a quarter beat per clock, reset arriving in mid-traffic
   {
