@@ -331,8 +331,8 @@ module ctc_mem_port #(
       .grant_valid(bypass_valid)
   );
 
-  // issue starts a clock after enable rises, to keep the enable input off the queue storage, which a read
-  // taken straight from the stage leaves unwritten
+  // issue starts a clock after enable rises, to keep the enable input off the queue storage, whose write
+  // depends on the pop of the head
   reg issue_enable_reg;
 
   always @(posedge clk) begin
