@@ -337,7 +337,7 @@ Each beat counts against its context from the grant of its read until two clocks
 Progress bound
 ~~~~~~~~~~~~~~
 
-A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap (and, while the reserve is nonzero, for the beats held by all contexts) to admit it. The wait counts from the clock in which the read is at the head of its context queue at the port, which is the second clock after the port takes a read into an empty queue and is never later for a backlogged context. A floored context that owes ``d`` beats from reserve picks needs up to ``ceil(d / 8)`` further turns, each within the same number of beats of other reads. Reads issued from the beat reserve are not part of the round. They pass only a read that waits for the cap or share, or a visit that cannot pay for its read, so they add to that wait and never to the beats counted in the bound. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. The weights in the bound are those in force. When a weight is lowered, a context's carried credit is cut to ``8 * weight + 7`` beats of the new weight from the clock in which the new weight reaches the arbiter, so the bound holds with the new weight from that clock. The crossbar cuts its carried credit in the same way.
+A backlogged context that is not blocked, whose token bucket holds credit, and whose quota allows it to allocate is served within one arbitration round of each arbiter. At a memory port, its next read is issued after at most the sum over the other contexts of ``8 * weight + 7`` beats of their reads, that is within 889 beats, plus the wait for the outstanding-beat cap (and, while the reserve is nonzero, for the beats held by all contexts) to admit it. The wait counts from the clock in which the read is at the head of its context queue at the port. A read that the port takes into an empty queue is at the head in the second clock after it is taken, and a backlogged context always has a read at the head. A floored context that owes ``d`` beats from reserve picks needs up to ``ceil(d / 8)`` further turns, each within the same number of beats of other reads. Reads issued from the beat reserve are not part of the round. They pass only a read that waits for the cap or share, or a visit that cannot pay for its read, so they add to that wait and never to the beats counted in the bound. The 7 beats per context are deficit carried from one turn to the next, which keeps the shares exact when reads of different lengths mix. The weights in the bound are those in force. When a weight is lowered, a context's carried credit is cut to ``8 * weight + 7`` beats of the new weight from the clock in which the new weight reaches the arbiter, so the bound holds with the new weight from that clock. The crossbar cuts its carried credit in the same way.
 
 In the crossbar, once its request is at the head of its port's queue for that slice, it sends the request into the slice within ``W + 1`` clocks in which the slice takes requests (at most 106), where ``W`` is the sum of the other contexts' weights. In plain clocks the bound is ``W + 1`` plus the clocks in which the slice refuses requests in that interval. The slice refuses requests in a clock for one of these reasons, in the priority order of its tag pipeline:
 

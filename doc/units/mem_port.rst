@@ -189,6 +189,7 @@ random reads, cap 64, 5% error reads            every beat delivered in order, p
 cap 8                                           never exceeded
 weights 3:1, two saturated contexts             context 0 share 0.7497, 0.999 beats per clock
 weights 1:1, two saturated contexts             context 0 share 0.5033, 0.998 beats per clock
+one context, one-beat reads every clock         1.000 reads per clock
 one context, ``TB_RATE`` 64, ``TB_DEPTH`` 16    0.2505 beats per clock, never above the bucket
 light context beside a saturated one, cap 128   no floor: waits up to 114 clocks, other context 128 beats
 light context with ``FLOOR`` 16, cap 128        waits at most 3 clocks, other context at most 96 beats
