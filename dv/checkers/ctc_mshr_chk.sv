@@ -12,6 +12,8 @@ module ctc_mshr_chk #(
     input logic                                    rst_n,
     // ports
     input logic                                    enable,
+    input logic                                    s_miss_valid,
+    input logic [ `CTC_L1_ID_W+`CTC_MISS_ID_W-1:0] s_miss_target,
     input logic                                    m_fill_valid,
     input logic                                    m_fill_ready,
     input logic [                 `CTC_FILL_W-1:0] m_fill_data,
@@ -34,31 +36,41 @@ module ctc_mshr_chk #(
     input logic [             `CTC_MSHR_IDX_W-1:0] s_inst_done_entry,
     // entry state
     input logic [           `CTC_MSHR_ENTRIES-1:0] valid,
+    input logic [           `CTC_MSHR_ENTRIES-1:0] outdated,
+    input logic [           `CTC_MSHR_ENTRIES-1:0] failed,
+    input logic [         2*`CTC_MSHR_ENTRIES-1:0] inst_need,
+    input logic [                             1:0] inst_done_delay,
+    input logic [             `CTC_MSHR_IDX_W-1:0] inst_done_delay_entry[                2],
     input logic [           `CTC_MSHR_ENTRIES-1:0] visible,
     input logic [           `CTC_MSHR_ENTRIES-1:0] read_queued,
     input logic [           `CTC_MSHR_ENTRIES-1:0] read_busy,
     input logic [     `CTC_MSHR_ENTRIES*KEY_W-1:0] entry_key,
-    input logic [                             8:0] pending          [`CTC_MSHR_ENTRIES],
-    input logic [                             1:0] inst_busy        [`CTC_MSHR_ENTRIES],
-    input logic [                             1:0] read_count       [`CTC_MSHR_ENTRIES],
+    input logic [                             8:0] pending              [`CTC_MSHR_ENTRIES],
+    input logic [                             1:0] inst_busy            [`CTC_MSHR_ENTRIES],
+    input logic [                             1:0] read_count           [`CTC_MSHR_ENTRIES],
     input logic [           `CTC_MSHR_ENTRIES-1:0] meta_queued,
     input logic [           `CTC_MSHR_ENTRIES-1:0] meta_busy,
     input logic [           `CTC_MSHR_ENTRIES-1:0] meta_wait,
     input logic                                    beat_meta,
+    input logic                                    s_beat_error,
     input logic                                    s_beat_last,
     // decision stage
     input logic                                    s2_valid,
+    input logic [                       KEY_W-1:0] s2_key,
     input logic                                    s2_stale,
     input logic                                    s2_merge,
     input logic                                    s2_alloc,
     input logic                                    s2_park,
     input logic                                    s2_add,
     input logic [                  `CTC_CTX_W-1:0] s2_ctx,
+    input logic [             `CTC_MSHR_IDX_W-1:0] s2_entry,
+    input logic [                             7:0] s2_payload,
     input logic [           `CTC_MSHR_ENTRIES-1:0] s2_match_live,
     input logic [             `CTC_MSHR_IDX_W-1:0] free_idx,
     input logic                                    free_fire,
     input logic [             `CTC_MSHR_IDX_W-1:0] free_pick,
     // occupancy
+    input logic [                `CTC_NUM_CTX-1:0] may_alloc,
     input logic [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] ctx_used,
     input logic [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] ctx_quota,
     input logic [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] ctx_reserve,
@@ -103,6 +115,83 @@ module ctc_mshr_chk #(
   assert property (s2_alloc |-> !valid[free_idx]);
   alloc_lists_empty :
   assert property (s2_alloc |-> list_nonempty[4*free_idx+:4] == '0);
+
+  // merging, for every entry
+  localparam TILE_W = `CTC_TILE_ADDR_W;
+  localparam VER_W = `CTC_VER_W;
+  localparam SLOT_W = `CTC_SLOT_W;
+
+  logic [ENTRIES-1:0] key_visible;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      key_visible[i] = visible[i] && entry_key[i*KEY_W+:KEY_W] == s2_key;
+    end
+  end
+
+  match_complete :
+  assert property (s2_valid && !s2_stale |-> (key_visible & ~s2_match_live) == '0);
+  match_sound :
+  assert property (s2_valid |-> (s2_match_live & ~key_visible) == '0);
+  merge_taken :
+  assert property (s2_valid && !s2_stale && key_visible != '0 |->
+                   s2_merge && !s2_alloc && key_visible == ENTRIES'(1) << s2_entry);
+  merge_into_key :
+  assert property (s2_merge |->
+                   !s2_stale && s2_match_live == ENTRIES'(1) << s2_entry && key_visible[s2_entry]);
+
+  // an entry appears in the CAM and takes a new key only by its own allocation
+  logic                       past_valid;
+  logic [        ENTRIES-1:0] visible_past;
+  logic [  ENTRIES*KEY_W-1:0] key_past;
+  logic                       alloc_past;
+  logic [`CTC_MSHR_IDX_W-1:0] alloc_entry_past;
+  logic [          KEY_W-1:0] alloc_key_past;
+
+  always_ff @(posedge clk) begin
+    past_valid       <= rst_n;
+    visible_past     <= visible;
+    key_past         <= entry_key;
+    alloc_past       <= rst_n && s2_alloc;
+    alloc_entry_past <= free_idx;
+    alloc_key_past   <= s2_key;
+  end
+
+  logic [ENTRIES-1:0] appeared_wrong;
+  logic [ENTRIES-1:0] key_moved;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      appeared_wrong[i] = visible[i] && !visible_past[i] &&
+          !(alloc_past && int'(alloc_entry_past) == i && entry_key[i*KEY_W+:KEY_W] == alloc_key_past);
+      key_moved[i] = entry_key[i*KEY_W+:KEY_W] != key_past[i*KEY_W+:KEY_W] &&
+          !(alloc_past && int'(alloc_entry_past) == i);
+    end
+  end
+
+  visible_by_alloc :
+  assert property (past_valid |-> appeared_wrong == '0);
+  key_by_alloc :
+  assert property (past_valid |-> key_moved == '0);
+
+  // at most one install per line in flight or still to do
+  logic [ENTRIES-1:0] installs_wrong;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic [2:0] delayed;
+      delayed = '0;
+      for (int d = 0; d < 2; d++) begin
+        if (inst_done_delay[d] && int'(inst_done_delay_entry[d]) == i) begin
+          delayed += 3'd1;
+        end
+      end
+      installs_wrong[i] = 3'(inst_busy[i]) < delayed ||
+          3'(inst_busy[i]) + 3'(inst_need[2*i]) + 3'(inst_need[2*i+1]) > 3'd2 ||
+          (!valid[i] && inst_busy[i] != '0) ||
+          (!valid[i] && inst_need[2*i+:2] != '0 && !outdated[i] && !failed[i]);
+    end
+  end
+
+  installs_bounded :
+  assert property (installs_wrong == '0);
 
   // target conservation and pool bound
   logic [31:0] added_total;
@@ -175,6 +264,61 @@ module ctc_mshr_chk #(
       reserve_past, int'(s2_ctx)
   ) || (QW + 4)'(free_count) > others_short));
 
+  // occupancy and permissions of every context
+  logic               free_past;
+  logic [NUM_CTX-1:0] lowered;
+  always_ff @(posedge clk) begin
+    free_past <= free_fire;
+    if (!rst_n) begin
+      lowered <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (past_valid && field(ctx_quota, c) < field(quota_past, c)) begin
+          lowered[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [QW+3:0] shortfall[NUM_CTX];
+  logic [QW+3:0] short_total;
+  logic [QW+3:0] used_total;
+  logic [NUM_CTX-1:0] over_quota;
+  logic [NUM_CTX-1:0] floor_denied;
+  logic [NUM_CTX-1:0] permission_sound;
+  always_comb begin
+    short_total = '0;
+    used_total  = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      used_total += (QW + 4)'(field(ctx_used, c));
+      shortfall[c] = field(ctx_used, c) < field(reserve_past, c) ?
+          (QW + 4)'(field(reserve_past, c) - field(ctx_used, c)) : '0;
+      short_total += shortfall[c];
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      over_quota[c] = !lowered[c] && field(ctx_quota, c) >= field(quota_past, c) &&
+          field(ctx_used, c) > field(ctx_quota, c);
+      floor_denied[c] = !free_past && ctx_quota == quota_past && ctx_reserve == reserve_past &&
+          field(ctx_used, c) < field(ctx_reserve, c) && field(ctx_used, c) < field(ctx_quota, c) &&
+          free_count != '0 && !may_alloc[c];
+      permission_sound[c] = !may_alloc[c] ||
+          (free_count != '0 && field(ctx_used, c) < field(quota_past, c) &&
+           (field(ctx_used, c) < field(reserve_past, c) ||
+            (QW + 4)'(free_count) > short_total - shortfall[c]));
+    end
+  end
+
+  quota_held :
+  assert property (past_valid |-> over_quota == '0);
+  floor_reachable :
+  assert property (past_valid |-> floor_denied == '0);
+  permission_kept :
+  assert property (permission_sound == '1);
+  entries_conserved :
+  assert property (used_total + (QW + 4)'(free_count) == (QW + 4)'(ENTRIES));
+  reset_state :
+  assert property (!past_valid |-> used_total == '0 && may_alloc == '0);
+
   // reads
   read_only_when_ready :
   assert property (m_rd_valid |-> m_rd_ready[m_rd_ctx]);
@@ -193,11 +337,105 @@ module ctc_mshr_chk #(
   inst_done_expected :
   assert property (s_inst_done_valid |-> inst_busy[s_inst_done_entry] != '0);
 
+  // reads open at the ports, metadata reads included
+  logic [1:0] reads_open[ENTRIES];
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (!rst_n) begin
+        reads_open[i] <= '0;
+      end else begin
+        reads_open[i] <= reads_open[i] + 2'(m_rd_valid && int'(m_rd_id) == i) -
+            2'(s_beat_valid && s_beat_last && int'(s_beat_id) == i);
+      end
+    end
+  end
+
+  logic [ENTRIES-1:0] reads_unmatched;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      reads_unmatched[i] = reads_open[i] != read_count[i] || (read_busy[i] && reads_open[i] == '0);
+    end
+  end
+
+  read_open_matches :
+  assert property (reads_unmatched == '0);
+
+  // every target from its miss to its fill or retry
+  localparam TARGET_W = `CTC_L1_ID_W + `CTC_MISS_ID_W;
+  localparam TARGETS = 1 << TARGET_W;
+
+  wire [TARGET_W-1:0] fill_target = {m_fill_data[`CTC_FILL_L1], m_fill_data[`CTC_FILL_MISS_ID]};
+  wire [TARGET_W-1:0] retry_target = {m_retry_data[`CTC_REQ_L1], m_retry_data[`CTC_REQ_MISS_ID]};
+  wire fill_take = m_fill_valid && m_fill_ready;
+  wire retry_take = m_retry_valid && m_retry_ready;
+
+  logic [TARGETS-1:0] owned;
+  logic [TARGETS-1:0] held;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= '0;
+      held  <= '0;
+    end else begin
+      if (fill_take) begin
+        owned[fill_target] <= 1'b0;
+        held[fill_target]  <= 1'b0;
+      end
+      if (retry_take) begin
+        owned[retry_target] <= 1'b0;
+      end
+      if (s2_add) begin
+        held[s2_payload] <= 1'b1;
+      end
+      if (s_miss_valid) begin
+        owned[s_miss_target] <= 1'b1;
+      end
+    end
+  end
+
+  // an L1 reuses a miss ID only after its fill
+  miss_id_free :
+  assume property (s_miss_valid |-> !owned[s_miss_target]);
+  fill_once :
+  assert property (fill_take |-> owned[fill_target] && held[fill_target]);
+  retry_once :
+  assert property (retry_take |-> owned[retry_target] && !held[retry_target]);
+  add_once :
+  assert property (s2_add |-> owned[s2_payload] && !held[s2_payload]);
+
   // retry store
   logic [RC_W-1:0] park_count;
   assign park_count = retry_count[s2_ctx*RC_W+:RC_W];
   retry_no_overflow :
   assert property (s2_park |-> park_count < RC_W'(RETRY_DEPTH));
+
+  // cover points of the test plan
+  logic [ENTRIES-1:0] sibling_reads;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      sibling_reads[i] = read_busy[i] &&
+          entry_key[i*KEY_W+TILE_W+VER_W+:SLOT_W] == s2_key[TILE_W+VER_W+:SLOT_W] &&
+          entry_key[i*KEY_W+:TILE_W] == s2_key[TILE_W-1:0] &&
+          entry_key[i*KEY_W+TILE_W+:VER_W] != s2_key[TILE_W+:VER_W];
+    end
+  end
+
+  wire s2_refused = s2_valid && !s2_stale && !s2_merge && !s2_alloc;
+  wire [QW-1:0] s2_used = field(ctx_used, int'(s2_ctx));
+
+  error_several_targets :
+  cover property (s_beat_valid && s_beat_error && !beat_meta && pending[s_beat_id] >= 9'd2);
+  file_full :
+  cover property (valid == '1 && s2_valid && !s2_merge);
+  quota_reached :
+  cover property (s2_refused && s2_used >= field(ctx_quota, int'(s2_ctx)));
+  floor_reached :
+  cover property (s2_refused && free_count != '0 && s2_used < field(
+      ctx_quota, int'(s2_ctx)
+  ) && s2_used >= field(
+      reserve_past, int'(s2_ctx)
+  ) && (QW + 4)'(free_count) <= others_short);
+  sibling_in_flight :
+  cover property (s2_valid && sibling_reads != '0);
 
   // output handshakes
   fill_valid_held :
@@ -227,60 +465,72 @@ bind ctc_mshr ctc_mshr_chk #(
     .RETRY_DEPTH(RETRY_DEPTH),
     .RETRY_PTR_W(RETRY_PTR_W)
 ) u_ctc_mshr_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .enable           (enable),
-    .m_fill_valid     (m_fill_valid),
-    .m_fill_ready     (m_fill_ready),
-    .m_fill_data      (m_fill_data),
-    .m_inst_valid     (m_inst_valid),
-    .m_inst_ready     (m_inst_ready),
-    .m_inst_entry     (m_inst_entry),
-    .m_inst_line      (m_inst_line),
-    .m_inst_data      (m_inst_data),
-    .m_inst_tile      (m_inst_tile),
-    .m_retry_valid    (m_retry_valid),
-    .m_retry_ready    (m_retry_ready),
-    .m_retry_data     (m_retry_data),
-    .m_rd_valid       (m_rd_valid),
-    .m_rd_ready       (m_rd_ready),
-    .m_rd_id          (m_rd_id),
-    .m_rd_ctx         (m_rd_ctx),
-    .s_beat_valid     (s_beat_valid),
-    .s_beat_id        (s_beat_id),
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(enable),
+    .s_miss_valid(s_miss_valid),
+    .s_miss_target({s_miss_data[`CTC_REQ_L1], s_miss_data[`CTC_REQ_MISS_ID]}),
+    .m_fill_valid(m_fill_valid),
+    .m_fill_ready(m_fill_ready),
+    .m_fill_data(m_fill_data),
+    .m_inst_valid(m_inst_valid),
+    .m_inst_ready(m_inst_ready),
+    .m_inst_entry(m_inst_entry),
+    .m_inst_line(m_inst_line),
+    .m_inst_data(m_inst_data),
+    .m_inst_tile(m_inst_tile),
+    .m_retry_valid(m_retry_valid),
+    .m_retry_ready(m_retry_ready),
+    .m_retry_data(m_retry_data),
+    .m_rd_valid(m_rd_valid),
+    .m_rd_ready(m_rd_ready),
+    .m_rd_id(m_rd_id),
+    .m_rd_ctx(m_rd_ctx),
+    .s_beat_valid(s_beat_valid),
+    .s_beat_id(s_beat_id),
     .s_inst_done_valid(s_inst_done_valid),
     .s_inst_done_entry(s_inst_done_entry),
-    .valid            (valid_reg),
-    .visible          (cam_visible),
-    .read_queued      (read_queued_reg),
-    .read_busy        (read_busy_reg),
-    .entry_key        (entry_key),
-    .pending          (pending_reg),
-    .inst_busy        (inst_busy_reg),
-    .read_count       (read_count_reg),
-    .meta_queued      (meta_queued),
-    .meta_busy        (meta_busy),
-    .meta_wait        (meta_wait),
-    .beat_meta        (beat_meta),
-    .s_beat_last      (s_beat_last),
-    .s2_valid         (s2_valid),
-    .s2_stale         (s2_stale),
-    .s2_merge         (s2_merge),
-    .s2_alloc         (s2_alloc),
-    .s2_park          (s2_park),
-    .s2_add           (s2_add),
-    .s2_ctx           (s2_ctx),
-    .s2_match_live    (s2_match_live),
-    .free_idx         (free_idx_reg),
-    .free_fire        (free_fire),
-    .free_pick        (free_pick),
-    .ctx_used         (ctx_used),
-    .ctx_quota        (ctx_quota),
-    .ctx_reserve      (ctx_reserve),
-    .free_count       (free_count),
-    .retry_count      (retry_count),
-    .node_available   (node_available),
-    .list_nonempty    (list_nonempty)
+    .valid(valid_reg),
+    .outdated(outdated_reg),
+    .failed(failed_reg),
+    .inst_need(inst_need_reg),
+    .inst_done_delay(inst_done_valid_reg),
+    .inst_done_delay_entry(inst_done_entry_reg),
+    .visible(cam_visible),
+    .read_queued(read_queued_reg),
+    .read_busy(read_busy_reg),
+    .entry_key(entry_key),
+    .pending(pending_reg),
+    .inst_busy(inst_busy_reg),
+    .read_count(read_count_reg),
+    .meta_queued(meta_queued),
+    .meta_busy(meta_busy),
+    .meta_wait(meta_wait),
+    .beat_meta(beat_meta),
+    .s_beat_error(s_beat_error),
+    .s_beat_last(s_beat_last),
+    .s2_valid(s2_valid),
+    .s2_key({s2_data[`CTC_REQ_SLOT], s2_data[`CTC_REQ_VERSION], s2_data[`CTC_REQ_TILE]}),
+    .s2_stale(s2_stale),
+    .s2_merge(s2_merge),
+    .s2_alloc(s2_alloc),
+    .s2_park(s2_park),
+    .s2_add(s2_add),
+    .s2_ctx(s2_ctx),
+    .s2_entry(s2_entry),
+    .s2_payload(s2_payload),
+    .s2_match_live(s2_match_live),
+    .free_idx(free_idx_reg),
+    .free_fire(free_fire),
+    .free_pick(free_pick),
+    .may_alloc(may_alloc),
+    .ctx_used(ctx_used),
+    .ctx_quota(ctx_quota),
+    .ctx_reserve(ctx_reserve),
+    .free_count(free_count),
+    .retry_count(retry_count),
+    .node_available(node_available),
+    .list_nonempty(list_nonempty)
 );
 
 module ctc_mshr_meta_chk #(

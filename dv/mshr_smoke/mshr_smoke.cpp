@@ -141,6 +141,7 @@ class Smoke {
     random_test();
     random_compressed_test();
     reset_test();
+    file_full_test();
     leak_test();
     return tally_.finish();
   }
@@ -1247,6 +1248,35 @@ class Smoke {
     bool idle_ok = run_until_idle(4000);
     bool served = answer_count_ == 1 && error_count_ == 0 && read_count_[request.tile] == 1;
     finish_case("reset_in_traffic", quiet && idle_ok && served, quiet ? "" : "output valid during reset");
+  }
+
+  int reads_total() const {
+    int total = 0;
+    for (int c = 0; c < kContexts; c++) total += read_ctx_count_[c];
+    return total;
+  }
+
+  // eight contexts take all 64 entries while memory holds the data, and one more miss waits
+  void file_full_test() {
+    clear_counts();
+    run(4);
+    beats_held_ = true;
+    for (int i = 0; i < kEntries; i++) {
+      int ctx = i % kContexts;
+      issue(ctx, ctx, 24 + ctx, shadow_[24 + ctx], 0x09000000u + i, 0, 0);
+    }
+    run(400);
+    int reads_full = reads_total();
+    issue(0, 0, 24, shadow_[24], 0x09000000u + kEntries, 1, 0);
+    run(100);
+    int reads_waiting = reads_total();
+    beats_held_ = false;
+    bool idle_ok = run_until_idle(40000);
+    finish_case("file_full_miss_waits",
+                reads_full == kEntries && reads_waiting == kEntries && idle_ok &&
+                    answer_count_ == kEntries + 1 && reads_total() == kEntries + 1,
+                "reads " + std::to_string(reads_full) + " when full, " + std::to_string(reads_waiting) +
+                    " after one more miss");
   }
 
   // after all traffic every entry must be free again
