@@ -329,32 +329,37 @@ Formal assertion                   Checker assertion                            
 ================================== ================================================= =================================
 quota_kept                         ``ctc_mshr_chk.quota_kept``
 floor_kept                         ``ctc_mshr_chk.floor_kept``
-floor_reachable                    ``ctc_mshr_quota_chk.floor_reachable``            proposed
-quota_held                         ``ctc_mshr_quota_chk.quota_held``                 proposed
-permission_kept                    ``ctc_mshr_quota_chk.permission_kept``            proposed
-entries_conserved                  ``ctc_mshr_quota_chk.entries_conserved``          proposed
-reset_state                        ``ctc_mshr_quota_chk.reset_state``                proposed
+floor_reachable                    ``ctc_mshr_chk.floor_reachable``                  for every context
+quota_held                         ``ctc_mshr_chk.quota_held``                       for every context
+permission_kept                    ``ctc_mshr_chk.permission_kept``                  for every context
+entries_conserved                  ``ctc_mshr_chk.entries_conserved``
+reset_state                        ``ctc_mshr_chk.reset_state``
 unique_key                         ``ctc_mshr_chk.unique_key``                       every pair of entries
-match_complete                     ``ctc_mshr_chk.match_complete``                   proposed
-match_sound                        ``ctc_mshr_chk.match_sound``                      proposed, ``single_match`` is
-                                                                                     weaker
-merge_taken                        ``ctc_mshr_chk.merge_taken``                      proposed
-merge_into_key                     ``ctc_mshr_chk.merge_into_key``                   proposed,
+match_complete                     ``ctc_mshr_chk.match_complete``                   for every entry
+match_sound                        ``ctc_mshr_chk.match_sound``                      for every entry,
+                                                                                     ``single_match`` is weaker
+merge_taken                        ``ctc_mshr_chk.merge_taken``                      for every entry
+merge_into_key                     ``ctc_mshr_chk.merge_into_key``                   for every entry,
                                                                                      ``merge_needs_fresh_request`` is
                                                                                      weaker
-alloc_free                         ``ctc_mshr_chk.alloc_into_free_entry``
-visible_by_alloc                   ``ctc_mshr_chk.visible_by_alloc``                 proposed
-key_by_alloc                       ``ctc_mshr_chk.key_by_alloc``                     proposed
-installs_bounded                   ``ctc_mshr_chk.installs_bounded``                 proposed
+alloc_free                         ``ctc_mshr_chk.alloc_into_free_entry``            checked at each allocation
+                                                                                     instead of for the registered
+                                                                                     choice
+visible_by_alloc                   ``ctc_mshr_chk.visible_by_alloc``                 for every entry
+key_by_alloc                       ``ctc_mshr_chk.key_by_alloc``                     for every entry
+installs_bounded                   ``ctc_mshr_chk.installs_bounded``                 for every entry
 free_after_beats                   ``ctc_mshr_chk.free_after_reads``,
                                    ``free_after_last_beat``
 read_not_reissued                  ``ctc_mshr_chk.id_not_reissued``
-read_open_matches                  ``ctc_mshr_chk.read_open_matches``                proposed, counts the reads of an
-                                                                                     ID so that metadata reads are
-                                                                                     included
-fill_once                          ``ctc_mshr_chk.fill_once``                        proposed, for every target
-retry_once                         ``ctc_mshr_chk.retry_once``                       proposed, for every target
-add_once                           ``ctc_mshr_chk.add_once``                         proposed, for every target
+read_open_matches                  ``ctc_mshr_chk.read_open_matches``                counts the reads of an ID so
+                                                                                     that metadata reads are
+                                                                                     included, and requires one
+                                                                                     open while ``read_busy`` is set
+fill_once                          ``ctc_mshr_chk.fill_once``                        for every target, and the
+                                                                                     wrapper's rule on miss IDs is
+                                                                                     checked as ``miss_id_free``
+retry_once                         ``ctc_mshr_chk.retry_once``                       for every target
+add_once                           ``ctc_mshr_chk.add_once``                         for every target
 entry_kept                         ``ctc_mshr_chk.free_after_targets``
 node_kept, detach_to_slot,         none                                              internal to the line service and
 slot_kept, walk_own_slot,                                                            the target pool,

@@ -738,7 +738,7 @@ Cover point (checker.label)              Reached when
 ctc_l2_tag_chk.install_after_commit      A fill is installed after its slot was committed to another version (a version bump races a fill)
 ctc_l2_tag_chk.other_version_resident    A lookup finds its line resident under another version
 ctc_l2_tag_chk.sibling_other_version     A line is installed while the last install of the other line of its tile carried another version
-ctc_mshr_chk.sibling_in_flight           A request for one line of a tile while a read of that tile under another version is in flight
+ctc_mshr_chk.sibling_in_flight           A miss reaches the decision stage while a tile read of the same slot and tile under another version is in flight
 ctc_decomp_chk.constant_sector           A sector of a constant tile is decoded
 ctc_decomp_chk.coded_sector              A sector of a coded tile is decoded
 ctc_decomp_chk.raw_sector                A sector of a raw tile is passed through
@@ -751,7 +751,7 @@ ctc_l2_tag_chk.way_mask_under_load       WAY_MASK changes while lookups are in t
 ctc_l2_tag_chk.mode_under_load           The partition mode or a stereo pair changes while lookups are in the tag pipeline
 ctc_l2_tag_chk.stereo_pair_changed       The stereo pair changes while stereo mode stays on
 ctc_l2_tag_chk.empty_allocation_mask     A request is taken whose context may allocate in no way
-ctc_mshr_chk.error_several_targets       A tile read ends in SLVERR or DECERR while two or more targets wait on its entry
+ctc_mshr_chk.error_several_targets       A tile beat carries SLVERR or DECERR while two or more targets wait on its entry
 ctc_xbar_chk.reset_under_traffic         Reset is asserted in the clock after a request or fill was valid at the crossbar
 ctc_ctrl_chk.reset_with_access_open      Reset is asserted with an AXI4-Lite write or read accepted and not answered
 ctc_desc_table_chk.reset_in_walk         Reset is asserted during the init walk
@@ -761,10 +761,10 @@ ctc_ctrl_chk.access_after_walk           An AXI4-Lite write or read is accepted 
 ctc_xbar_chk.request_input_full          An L1 request waits at a full crossbar input
 ctc_xbar_chk.fill_input_held             A slice fill waits at the crossbar
 ctc_l2_tag_chk.hit_queue_full            A request waits because the hit queue has no credit
-ctc_mshr_chk.file_full                   All 64 entries of a slice are in use while a miss waits
+ctc_mshr_chk.file_full                   All 64 entries of a slice are in use while a miss that merges into none is in the decision stage
 ctc_xbar_chk.context_blocked             A slice blocks a context at the crossbar (quota reached or entries kept for floors)
-ctc_mshr_chk.quota_reached               A miss is refused because its context holds QUOTA entries
-ctc_mshr_chk.floor_reached               A miss is refused because the free entries are kept for the floors of other contexts
+ctc_mshr_chk.quota_reached               A miss is refused while its context holds QUOTA entries or more
+ctc_mshr_chk.floor_reached               A miss of a context at its reserve and below its quota is refused because the free entries are kept for the floors of other contexts
 ctc_ctrl_chk.write_waits_while_held      An AXI4-Lite write is offered while a version write is held
 ctc_ctrl_chk.read_while_held             An AXI4-Lite read is answered while a version write is held
 ctc_desc_table_chk.staging_conflict      A descriptor word is written for one slot while another slot is staged
@@ -776,7 +776,7 @@ ctc_desc_table_chk.texel_4_bytes         An enabled descriptor of 4-byte texels 
 ctc_desc_table_chk.texel_8_bytes         An enabled descriptor of 8-byte texels is committed
 ======================================== ==================================================================
 
-The points of ``ctc_mshr_chk`` are not written yet, because that checker is being changed at the same time. They are listed in ``dv/known_failures.txt`` until they are. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties yet. They are reached by construction in the tests named in the plan.
+The five points of ``ctc_mshr_chk`` are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties yet. They are reached by construction in the tests named in the plan.
 
 Pass rule
 ~~~~~~~~~
