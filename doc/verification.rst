@@ -804,7 +804,7 @@ Overall   2,776 / 2,777 100.0   1,135 / 1,136 99.9
 
 One branch was never taken: the missing ``else`` of the check read in ``ctc_scrubber.v``, a clock in CHECK_READ without the check operation. The excluded ``default`` of the context register write (see Exclusions) is no longer counted.
 
-Every cover point that is written was hit, from 17 times (``reset_in_walk``) to over a million (``request_input_full``), and ``build/coverage/report.txt`` lists them all. The five points of ``ctc_mshr_chk`` are not written yet and are listed in ``dv/known_failures.txt``.
+Every cover point that is written was hit, from 17 times (``reset_in_walk``) to over a million (``request_input_full``), and ``build/coverage/report.txt`` lists them all. The five points of ``ctc_mshr_chk`` were not yet written at that run. A coverage build of ``mshr-smoke`` alone hit them afterwards, from once (``file_full``) to 2,506 times (``floor_reached``).
 
 Known failures
 --------------

@@ -13,7 +13,10 @@ module ctc_mshr_chk #(
     // ports
     input logic                                    enable,
     input logic                                    s_miss_valid,
-    input logic [ `CTC_L1_ID_W+`CTC_MISS_ID_W-1:0] s_miss_target,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the target and key fields of the requests are read
+    input logic [                  `CTC_REQ_W-1:0] s_miss_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                    m_fill_valid,
     input logic                                    m_fill_ready,
     input logic [                 `CTC_FILL_W-1:0] m_fill_data,
@@ -39,15 +42,15 @@ module ctc_mshr_chk #(
     input logic [           `CTC_MSHR_ENTRIES-1:0] outdated,
     input logic [           `CTC_MSHR_ENTRIES-1:0] failed,
     input logic [         2*`CTC_MSHR_ENTRIES-1:0] inst_need,
-    input logic [                             1:0] inst_done_delay,
-    input logic [             `CTC_MSHR_IDX_W-1:0] inst_done_delay_entry[                2],
+    input logic [                             1:0] done_delay,
+    input logic [             `CTC_MSHR_IDX_W-1:0] done_delay_entry [                2],
     input logic [           `CTC_MSHR_ENTRIES-1:0] visible,
     input logic [           `CTC_MSHR_ENTRIES-1:0] read_queued,
     input logic [           `CTC_MSHR_ENTRIES-1:0] read_busy,
     input logic [     `CTC_MSHR_ENTRIES*KEY_W-1:0] entry_key,
-    input logic [                             8:0] pending              [`CTC_MSHR_ENTRIES],
-    input logic [                             1:0] inst_busy            [`CTC_MSHR_ENTRIES],
-    input logic [                             1:0] read_count           [`CTC_MSHR_ENTRIES],
+    input logic [                             8:0] pending          [`CTC_MSHR_ENTRIES],
+    input logic [                             1:0] inst_busy        [`CTC_MSHR_ENTRIES],
+    input logic [                             1:0] read_count       [`CTC_MSHR_ENTRIES],
     input logic [           `CTC_MSHR_ENTRIES-1:0] meta_queued,
     input logic [           `CTC_MSHR_ENTRIES-1:0] meta_busy,
     input logic [           `CTC_MSHR_ENTRIES-1:0] meta_wait,
@@ -56,7 +59,9 @@ module ctc_mshr_chk #(
     input logic                                    s_beat_last,
     // decision stage
     input logic                                    s2_valid,
-    input logic [                       KEY_W-1:0] s2_key,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [                  `CTC_REQ_W-1:0] s2_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                    s2_stale,
     input logic                                    s2_merge,
     input logic                                    s2_alloc,
@@ -121,6 +126,10 @@ module ctc_mshr_chk #(
   localparam VER_W = `CTC_VER_W;
   localparam SLOT_W = `CTC_SLOT_W;
 
+  wire [KEY_W-1:0] s2_key = {
+    s2_data[`CTC_REQ_SLOT], s2_data[`CTC_REQ_VERSION], s2_data[`CTC_REQ_TILE]
+  };
+
   logic [ENTRIES-1:0] key_visible;
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -179,7 +188,7 @@ module ctc_mshr_chk #(
       logic [2:0] delayed;
       delayed = '0;
       for (int d = 0; d < 2; d++) begin
-        if (inst_done_delay[d] && int'(inst_done_delay_entry[d]) == i) begin
+        if (done_delay[d] && int'(done_delay_entry[d]) == i) begin
           delayed += 3'd1;
         end
       end
@@ -364,6 +373,7 @@ module ctc_mshr_chk #(
   localparam TARGET_W = `CTC_L1_ID_W + `CTC_MISS_ID_W;
   localparam TARGETS = 1 << TARGET_W;
 
+  wire [TARGET_W-1:0] s_miss_target = {s_miss_data[`CTC_REQ_L1], s_miss_data[`CTC_REQ_MISS_ID]};
   wire [TARGET_W-1:0] fill_target = {m_fill_data[`CTC_FILL_L1], m_fill_data[`CTC_FILL_MISS_ID]};
   wire [TARGET_W-1:0] retry_target = {m_retry_data[`CTC_REQ_L1], m_retry_data[`CTC_REQ_MISS_ID]};
   wire fill_take = m_fill_valid && m_fill_ready;
@@ -421,19 +431,18 @@ module ctc_mshr_chk #(
 
   wire s2_refused = s2_valid && !s2_stale && !s2_merge && !s2_alloc;
   wire [QW-1:0] s2_used = field(ctx_used, int'(s2_ctx));
+  wire [QW-1:0] s2_quota = field(ctx_quota, int'(s2_ctx));
+  wire [QW-1:0] s2_reserve = field(reserve_past, int'(s2_ctx));
+  wire floors_kept = free_count != '0 && (QW + 4)'(free_count) <= others_short;
 
   error_several_targets :
   cover property (s_beat_valid && s_beat_error && !beat_meta && pending[s_beat_id] >= 9'd2);
   file_full :
   cover property (valid == '1 && s2_valid && !s2_merge);
   quota_reached :
-  cover property (s2_refused && s2_used >= field(ctx_quota, int'(s2_ctx)));
+  cover property (s2_refused && s2_used >= s2_quota);
   floor_reached :
-  cover property (s2_refused && free_count != '0 && s2_used < field(
-      ctx_quota, int'(s2_ctx)
-  ) && s2_used >= field(
-      reserve_past, int'(s2_ctx)
-  ) && (QW + 4)'(free_count) <= others_short);
+  cover property (s2_refused && s2_used < s2_quota && s2_used >= s2_reserve && floors_kept);
   sibling_in_flight :
   cover property (s2_valid && sibling_reads != '0);
 
@@ -465,72 +474,72 @@ bind ctc_mshr ctc_mshr_chk #(
     .RETRY_DEPTH(RETRY_DEPTH),
     .RETRY_PTR_W(RETRY_PTR_W)
 ) u_ctc_mshr_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .enable(enable),
-    .s_miss_valid(s_miss_valid),
-    .s_miss_target({s_miss_data[`CTC_REQ_L1], s_miss_data[`CTC_REQ_MISS_ID]}),
-    .m_fill_valid(m_fill_valid),
-    .m_fill_ready(m_fill_ready),
-    .m_fill_data(m_fill_data),
-    .m_inst_valid(m_inst_valid),
-    .m_inst_ready(m_inst_ready),
-    .m_inst_entry(m_inst_entry),
-    .m_inst_line(m_inst_line),
-    .m_inst_data(m_inst_data),
-    .m_inst_tile(m_inst_tile),
-    .m_retry_valid(m_retry_valid),
-    .m_retry_ready(m_retry_ready),
-    .m_retry_data(m_retry_data),
-    .m_rd_valid(m_rd_valid),
-    .m_rd_ready(m_rd_ready),
-    .m_rd_id(m_rd_id),
-    .m_rd_ctx(m_rd_ctx),
-    .s_beat_valid(s_beat_valid),
-    .s_beat_id(s_beat_id),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .enable           (enable),
+    .s_miss_valid     (s_miss_valid),
+    .s_miss_data      (s_miss_data),
+    .m_fill_valid     (m_fill_valid),
+    .m_fill_ready     (m_fill_ready),
+    .m_fill_data      (m_fill_data),
+    .m_inst_valid     (m_inst_valid),
+    .m_inst_ready     (m_inst_ready),
+    .m_inst_entry     (m_inst_entry),
+    .m_inst_line      (m_inst_line),
+    .m_inst_data      (m_inst_data),
+    .m_inst_tile      (m_inst_tile),
+    .m_retry_valid    (m_retry_valid),
+    .m_retry_ready    (m_retry_ready),
+    .m_retry_data     (m_retry_data),
+    .m_rd_valid       (m_rd_valid),
+    .m_rd_ready       (m_rd_ready),
+    .m_rd_id          (m_rd_id),
+    .m_rd_ctx         (m_rd_ctx),
+    .s_beat_valid     (s_beat_valid),
+    .s_beat_id        (s_beat_id),
     .s_inst_done_valid(s_inst_done_valid),
     .s_inst_done_entry(s_inst_done_entry),
-    .valid(valid_reg),
-    .outdated(outdated_reg),
-    .failed(failed_reg),
-    .inst_need(inst_need_reg),
-    .inst_done_delay(inst_done_valid_reg),
-    .inst_done_delay_entry(inst_done_entry_reg),
-    .visible(cam_visible),
-    .read_queued(read_queued_reg),
-    .read_busy(read_busy_reg),
-    .entry_key(entry_key),
-    .pending(pending_reg),
-    .inst_busy(inst_busy_reg),
-    .read_count(read_count_reg),
-    .meta_queued(meta_queued),
-    .meta_busy(meta_busy),
-    .meta_wait(meta_wait),
-    .beat_meta(beat_meta),
-    .s_beat_error(s_beat_error),
-    .s_beat_last(s_beat_last),
-    .s2_valid(s2_valid),
-    .s2_key({s2_data[`CTC_REQ_SLOT], s2_data[`CTC_REQ_VERSION], s2_data[`CTC_REQ_TILE]}),
-    .s2_stale(s2_stale),
-    .s2_merge(s2_merge),
-    .s2_alloc(s2_alloc),
-    .s2_park(s2_park),
-    .s2_add(s2_add),
-    .s2_ctx(s2_ctx),
-    .s2_entry(s2_entry),
-    .s2_payload(s2_payload),
-    .s2_match_live(s2_match_live),
-    .free_idx(free_idx_reg),
-    .free_fire(free_fire),
-    .free_pick(free_pick),
-    .may_alloc(may_alloc),
-    .ctx_used(ctx_used),
-    .ctx_quota(ctx_quota),
-    .ctx_reserve(ctx_reserve),
-    .free_count(free_count),
-    .retry_count(retry_count),
-    .node_available(node_available),
-    .list_nonempty(list_nonempty)
+    .valid            (valid_reg),
+    .outdated         (outdated_reg),
+    .failed           (failed_reg),
+    .inst_need        (inst_need_reg),
+    .done_delay       (inst_done_valid_reg),
+    .done_delay_entry (inst_done_entry_reg),
+    .visible          (cam_visible),
+    .read_queued      (read_queued_reg),
+    .read_busy        (read_busy_reg),
+    .entry_key        (entry_key),
+    .pending          (pending_reg),
+    .inst_busy        (inst_busy_reg),
+    .read_count       (read_count_reg),
+    .meta_queued      (meta_queued),
+    .meta_busy        (meta_busy),
+    .meta_wait        (meta_wait),
+    .beat_meta        (beat_meta),
+    .s_beat_error     (s_beat_error),
+    .s_beat_last      (s_beat_last),
+    .s2_valid         (s2_valid),
+    .s2_data          (s2_data),
+    .s2_stale         (s2_stale),
+    .s2_merge         (s2_merge),
+    .s2_alloc         (s2_alloc),
+    .s2_park          (s2_park),
+    .s2_add           (s2_add),
+    .s2_ctx           (s2_ctx),
+    .s2_entry         (s2_entry),
+    .s2_payload       (s2_payload),
+    .s2_match_live    (s2_match_live),
+    .free_idx         (free_idx_reg),
+    .free_fire        (free_fire),
+    .free_pick        (free_pick),
+    .may_alloc        (may_alloc),
+    .ctx_used         (ctx_used),
+    .ctx_quota        (ctx_quota),
+    .ctx_reserve      (ctx_reserve),
+    .free_count       (free_count),
+    .retry_count      (retry_count),
+    .node_available   (node_available),
+    .list_nonempty    (list_nonempty)
 );
 
 module ctc_mshr_meta_chk #(
