@@ -330,7 +330,10 @@ Formal assertion                   Checker assertion                            
 quota_kept                         ``ctc_mshr_chk.quota_kept``
 floor_kept                         ``ctc_mshr_chk.floor_kept``
 floor_reachable                    ``ctc_mshr_chk.floor_reachable``                  for every context
-quota_held                         ``ctc_mshr_chk.quota_held``                       for every context
+quota_held                         ``ctc_mshr_chk.quota_held``                       for every context, so a context
+                                                                                     given a quota below the reset
+                                                                                     value of 64 is exempt from then
+                                                                                     on, as in the proof
 permission_kept                    ``ctc_mshr_chk.permission_kept``                  for every context
 entries_conserved                  ``ctc_mshr_chk.entries_conserved``
 reset_state                        ``ctc_mshr_chk.reset_state``
@@ -413,3 +416,36 @@ held_released                      ``ctc_scrubber_chk.hold_bound``              
 ``l2_in_interval`` relates the scrubber's records to the lines of every slice, which no single checker sees. Its simulation form is therefore split. The scrubber checker requires that every slice takes each sweep index of a pass once and in order before the next walk moves ``o``, and the L2 tag checker requires that a line left valid by its sweep step carries the slice's shadow version. Together they give the property for every line that was resident when its pass began.
 
 ``ctc_l2_tag_chk`` was run with a planted fault (``r_forward`` tied to 0), which ``read_stage_current``, ``compare_stage_current``, ``decide_stage_current``, ``sweep_line_current`` and ``last_write_current`` report in ``make l2-tag-smoke``. ``ctc_scrubber_chk`` was run with a pass ended one step early, which ``sweep_pass_complete`` reports in ``make scrub-smoke``.
+
+Each assertion of ``ctc_mshr_chk`` in the table above was run against a planted fault in ``make mshr-smoke``, on a copy of the sources with one line of the RTL changed. The metadata cache checker holds the sweep rule of the L2 tag checker for metadata lines (``ctc_meta_cache_chk.sweep_leaves_current_lines``). It leaves out a line installed under an old version in the clock before the step, because the step compares the tag it read before that install and the MSHR file never sends such an install. It was run the same way in ``make meta-cache-smoke``.
+
+================ ============================================== =====================================================
+File             Change                                         Assertions that failed
+================ ============================================== =====================================================
+ctc_mshr_cam.v   ``forward_hit`` tied to 0                      ``match_complete``, ``merge_taken``,
+                                                                ``merge_into_key``, ``unique_key``, ``single_match``
+ctc_mshr.v       ``s2_match_live`` without the mask of visible  ``match_sound``, ``merge_into_key``,
+                 entries                                        ``alloc_lists_empty``, ``targets_conserved``
+ctc_mshr.v       ``failed_reg`` takes ``meta_fail`` alone and   ``visible_by_alloc``, ``installs_bounded``
+                 drops earlier failures
+ctc_mshr.v       the entry key written on every add instead of  ``key_by_alloc``
+                 every allocation
+ctc_mshr.v       ``freeable`` without the ``inst_busy_reg``     ``installs_bounded``, ``visible_by_alloc``,
+                 term                                           ``free_after_targets``, ``free_invisible``
+ctc_mshr.v       the last beat sets ``read_busy_reg`` instead   ``read_open_matches``, ``free_after_reads``,
+                 of clearing it                                 ``id_not_reissued``
+ctc_mshr.v       bit 0 of the walked payload inverted           ``fill_once``, ``retry_once``, ``add_once``,
+                                                                ``miss_id_free``
+ctc_mshr.v       ``s2_add`` on every miss of the decision stage ``add_once``, ``retry_once``, ``fill_once``,
+                                                                ``pool_bound``
+ctc_mshr_quota.v ``used_reg[c] < quota_reg[c]`` to ``<=`` in    ``quota_kept``, ``permission_kept``
+                 ``allow_idle``
+ctc_mshr_quota.v every permission withdrawn in the clock after  ``floor_reachable``
+                 an allocation
+ctc_mshr_quota.v the free count lowered by an allocation that   ``entries_conserved``, ``permission_kept``
+                 meets a release
+ctc_mshr_quota.v ``may_alloc_reg`` reset to all ones            ``reset_state``
+ctc_mshr_quota.v a release raises ``used_reg`` instead of       ``quota_held``, ``entries_conserved``,
+                 lowering it                                    ``permission_kept``
+ctc_meta_cache.v ``sweep_bump_now`` tied to 0                   ``sweep_leaves_current_lines``
+================ ============================================== =====================================================
