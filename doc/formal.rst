@@ -392,24 +392,40 @@ Formal assertion                   Checker assertion                            
 ================================== ================================================= =================================
 quota_kept                         ``ctc_mshr_chk.quota_kept``
 floor_kept                         ``ctc_mshr_chk.floor_kept``
-floor_reachable                    ``ctc_mshr_quota_chk.floor_reachable``            proposed
-quota_held                         ``ctc_mshr_quota_chk.quota_held``                 proposed
-permission_kept                    ``ctc_mshr_quota_chk.permission_kept``            proposed
-entries_conserved                  ``ctc_mshr_quota_chk.entries_conserved``          proposed
-reset_state                        ``ctc_mshr_quota_chk.reset_state``                proposed
+floor_reachable                    ``ctc_mshr_chk.floor_reachable``                  for every context
+quota_held                         ``ctc_mshr_chk.quota_held``                       for every context, so a context
+                                                                                     given a quota below the reset
+                                                                                     value of 64 is exempt from then
+                                                                                     on, as in the proof
+permission_kept                    ``ctc_mshr_chk.permission_kept``                  for every context
+entries_conserved                  ``ctc_mshr_chk.entries_conserved``
+reset_state                        ``ctc_mshr_chk.reset_state``
 unique_key                         ``ctc_mshr_chk.unique_key``                       every pair of entries
-match_complete                     ``ctc_mshr_chk.match_complete``                   proposed
-match_sound                        ``ctc_mshr_chk.match_sound``                      proposed, ``single_match`` is
-                                                                                     weaker
-merge_taken                        ``ctc_mshr_chk.merge_taken``                      proposed
-merge_into_key                     ``ctc_mshr_chk.merge_into_key``                   proposed,
+match_complete                     ``ctc_mshr_chk.match_complete``                   for every entry
+match_sound                        ``ctc_mshr_chk.match_sound``                      for every entry,
+                                                                                     ``single_match`` is weaker
+merge_taken                        ``ctc_mshr_chk.merge_taken``                      for every entry
+merge_into_key                     ``ctc_mshr_chk.merge_into_key``                   for every entry,
                                                                                      ``merge_needs_fresh_request`` is
                                                                                      weaker
-alloc_free                         ``ctc_mshr_chk.alloc_into_free_entry``
-visible_by_alloc                   ``ctc_mshr_chk.visible_by_alloc``                 proposed
-key_by_alloc                       ``ctc_mshr_chk.key_by_alloc``                     proposed
-installs_bounded                   ``ctc_mshr_chk.installs_bounded``                 proposed, counts dropped installs
-                                                                                     with completions
+alloc_free                         ``ctc_mshr_chk.alloc_into_free_entry``            checked at each allocation
+                                                                                     instead of for the registered
+                                                                                     choice
+visible_by_alloc                   ``ctc_mshr_chk.visible_by_alloc``                 for every entry
+key_by_alloc                       ``ctc_mshr_chk.key_by_alloc``                     for every entry
+installs_bounded                   ``ctc_mshr_chk.installs_bounded``                 for every entry
+free_after_beats                   ``ctc_mshr_chk.free_after_reads``,
+                                   ``free_after_last_beat``
+read_not_reissued                  ``ctc_mshr_chk.id_not_reissued``
+read_open_matches                  ``ctc_mshr_chk.read_open_matches``                counts the reads of an ID so
+                                                                                     that metadata reads are
+                                                                                     included, and requires one
+                                                                                     open while ``read_busy`` is set
+fill_once                          ``ctc_mshr_chk.fill_once``                        for every target, and the
+                                                                                     wrapper's rule on miss IDs is
+                                                                                     checked as ``miss_id_free``
+retry_once                         ``ctc_mshr_chk.retry_once``                       for every target
+add_once                           ``ctc_mshr_chk.add_once``                         for every target
 stage_contexts                     none                                              holds by construction at the
                                                                                      shipped size, where the 3-bit
                                                                                      field names the 8 contexts
@@ -418,11 +434,6 @@ used_matches_entries               ``ctc_mshr_chk.used_matches_entries``        
 alloc_permitted                    ``ctc_mshr_chk.alloc_permitted``                  proposed, needs ``may_alloc``
                                                                                      in the bind
 release_held                       ``ctc_mshr_chk.release_held``                     proposed
-free_after_beats                   ``ctc_mshr_chk.free_after_reads``,
-                                   ``free_after_last_beat``
-read_not_reissued                  ``ctc_mshr_chk.id_not_reissued``
-read_open_matches                  ``ctc_mshr_chk.read_open_matches``                proposed, counts the reads of an
-                                                                                     ID at the ports
 reads_consistent                   ``ctc_mshr_chk.reads_consistent``                 proposed, needs ``r_push`` and
                                                                                      ``r_entry`` in the bind for the
                                                                                      resolve stage
@@ -430,9 +441,6 @@ queues_consistent                  ``ctc_mshr_chk.read_queue_order``            
                                                                                      context pushed on ``r_push`` and
                                                                                      requires every tile read to name
                                                                                      the front of its context's queue
-fill_once                          ``ctc_mshr_chk.fill_once``                        proposed, for every target
-retry_once                         ``ctc_mshr_chk.retry_once``                       proposed, for every target
-add_once                           ``ctc_mshr_chk.add_once``                         proposed, for every target
 entry_kept                         ``ctc_mshr_chk.free_after_targets``
 node_kept, detach_to_slot,         none                                              internal to the line service and
 slot_kept, walk_own_slot,                                                            the target pool,
@@ -493,3 +501,36 @@ other scrubber helpers             none                                         
 ``l2_in_interval`` relates the scrubber's records to the lines of every slice, which no single checker sees. Its simulation form is therefore split. The scrubber checker requires that every slice takes each sweep index of a pass once and in order before the next walk moves ``o``, and the L2 tag checker requires that a line left valid by its sweep step carries the slice's shadow version. Together they give the property for every line that was resident when its pass began.
 
 ``ctc_l2_tag_chk`` was run with a planted fault (``r_forward`` tied to 0), which ``read_stage_current``, ``compare_stage_current``, ``decide_stage_current``, ``sweep_line_current`` and ``last_write_current`` report in ``make l2-tag-smoke``. ``ctc_scrubber_chk`` was run with a pass ended one step early, which ``sweep_pass_complete`` reports in ``make scrub-smoke``.
+
+The faults below were planted one at a time in a copy of the sources, each a change of one line of the RTL, and run in ``make mshr-smoke``. Each of ``floor_reachable``, ``quota_held``, ``permission_kept``, ``entries_conserved``, ``reset_state``, ``match_complete``, ``match_sound``, ``merge_taken``, ``merge_into_key``, ``visible_by_alloc``, ``key_by_alloc``, ``installs_bounded``, ``read_open_matches``, ``fill_once``, ``retry_once`` and ``add_once`` failed under at least one of them. The metadata cache checker holds the sweep rule of the L2 tag checker for metadata lines (``ctc_meta_cache_chk.sweep_leaves_current_lines``). It leaves out a line installed under an old version in the clock before the step, because the step compares the tag it read before that install and the MSHR file never sends such an install. It was run the same way in ``make meta-cache-smoke``.
+
+================ ============================================== =====================================================
+File             Change                                         Assertions that failed
+================ ============================================== =====================================================
+ctc_mshr_cam.v   ``forward_hit`` tied to 0                      ``match_complete``, ``merge_taken``,
+                                                                ``merge_into_key``, ``unique_key``, ``single_match``
+ctc_mshr.v       ``s2_match_live`` without the mask of visible  ``match_sound``, ``merge_into_key``,
+                 entries                                        ``alloc_lists_empty``, ``targets_conserved``
+ctc_mshr.v       ``failed_reg`` takes ``meta_fail`` alone and   ``visible_by_alloc``, ``installs_bounded``
+                 drops earlier failures
+ctc_mshr.v       the entry key written on every add instead of  ``key_by_alloc``
+                 every allocation
+ctc_mshr.v       ``freeable`` without the ``inst_busy_reg``     ``installs_bounded``, ``visible_by_alloc``,
+                 term                                           ``free_after_targets``, ``free_invisible``
+ctc_mshr.v       the last beat sets ``read_busy_reg`` instead   ``read_open_matches``, ``free_after_reads``,
+                 of clearing it                                 ``id_not_reissued``
+ctc_mshr.v       bit 0 of the walked payload inverted           ``fill_once``, ``retry_once``, ``add_once``,
+                                                                ``miss_id_free``
+ctc_mshr.v       ``s2_add`` on every miss of the decision stage ``add_once``, ``retry_once``, ``fill_once``,
+                                                                ``pool_bound``
+ctc_mshr_quota.v ``used_reg[c] < quota_reg[c]`` to ``<=`` in    ``quota_kept``, ``permission_kept``
+                 ``allow_idle``
+ctc_mshr_quota.v every permission withdrawn in the clock after  ``floor_reachable``
+                 an allocation
+ctc_mshr_quota.v the free count lowered by an allocation that   ``entries_conserved``, ``permission_kept``
+                 meets a release
+ctc_mshr_quota.v ``may_alloc_reg`` reset to all ones            ``reset_state``
+ctc_mshr_quota.v a release raises ``used_reg`` instead of       ``quota_held``, ``entries_conserved``,
+                 lowering it                                    ``permission_kept``
+ctc_meta_cache.v ``sweep_bump_now`` tied to 0                   ``sweep_leaves_current_lines``
+================ ============================================== =====================================================
