@@ -483,3 +483,5 @@ Reset against traffic                              Everything in flight is aband
 ================================================== ==========================================================================
 
 (1) A fill error abandons its whole L1 line, so later lookups of either sector of that line allocate a new line and request the sector again, even while the other sector's first fill is still pending. The lanes already waiting on that pending fill still take its data. Outdated quads also request sectors that are pending, because they never use shared lines.
+
+A lookup is later than a fill error when its quad is accepted after the clock in which the L1 takes the errored sector fill from the crossbar, because that transfer is the first point at which the L1 can know of the error. A quad accepted in that clock or earlier may still find the line before it is abandoned. It then takes the error, waits on the pending fill of the other sector, or requests that sector for the abandoned line, so the sector can be requested twice. The fill transfer is not visible at the top-level ports, but it always precedes the first response that carries its error.

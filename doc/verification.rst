@@ -399,10 +399,10 @@ Check                Rule
 Order                One response per accepted quad, in acceptance order, with the request's ``lane_valid``
 Lane data            The 64-byte sector of the lane under the quad's descriptor (Surface layout)
 Descriptor errors    Every valid lane errors when the slot is disabled or compressed with a texel size other than 4 bytes, and no miss is sent for it
-Fill errors          A lane may error only if an errored fill of its sector was taken after the quad was accepted
+Fill errors          A lane may error only if an errored fill of its sector was taken in or after the clock in which the quad was accepted
 Miss fields          Every ``CTC_REQ`` field matches a valid lane of an outstanding quad under a descriptor that quad may use, including the metadata address and nibble and ``CTC_REQ_L1``
 Outdated bit         Set only when the slot has a commit later than the descriptor of the miss
-Miss table           At most 32 misses outstanding, no ID reused while outstanding, at most one miss that is not outdated per slot, version and sector, except that an errored fill releases the other sector of its line
+Miss table           At most 32 misses outstanding, no ID reused while outstanding, and at most one miss that is not outdated per slot, version and sector, unless an errored fill of the line was taken between the acceptance of the oldest quad that could have sent the pending miss and the new miss
 Handshakes           Valid and payload held until ready on the response, miss and refill ports, and ``s_tex_req_ready`` and ``s_fill_ready`` independent of their own valid
 Reset                Every valid and ready output low from the second clock of reset, ``s_tex_req_ready`` low until ``enable``, ``init_done`` within 2,048 clocks
 Error pulses         One ``err_slot_disabled`` or ``err_bad_format`` pulse per quad with a faulty descriptor and a valid lane
@@ -416,36 +416,39 @@ The outdated test counts misses instead of timing them. Quads of a resident slot
 Tests
 ~~~~~
 
-======================== ====================================================================================
-Test                     Stimulus and pass condition
-======================== ====================================================================================
-l1-hits                  A region of four lines per bank swept twice: one miss per sector, then none
-l1-misses                8,000 quads over 24 slots with pitches up to the maximum, including 0
-l1-lane-merge            Four lanes in one fresh sector, or two in each of two: one miss per sector
-l1-bank-conflicts        Lanes on two to four lines of one bank, then an all-hit two-line stream at 0.475 quads per clock or more
-l1-pending-hits          Three quads on each slow sector, and two quads on a sector pending for 500 clocks: one miss per sector
-l1-fill-order            Fills over 1 to 600 clocks in random order, then in reverse order
-l1-victim-refs           A head quad on four slow lines of bank 0 while 400 quads thrash 256 lines of that bank
-l1-miss-table-full       96 fresh sectors with fills held: exactly 32 outstanding, all answered after release
-l1-error-fills           Errored fill with a second quad waiting on it: both error, a later lookup sends a new miss
-l1-error-sibling         Errored fill of one sector while the other sector of its line is pending, then a quad on the pending sector: it is requested again for a new line
-l1-outdated              Commit while quads wait before lookup, and a commit racing a refill
-l1-refill-race           Refill answer with the old descriptor 0 to 4 clocks before a commit: later quads use the new one
-l1-descriptor-errors     Disabled and badly formatted slots mixed with good ones, with error pulse counts
-l1-backpressure          Low ready rates on every port and 1,500-clock stalls of one port at a time
-l1-reset                 Five resets in mid-traffic, one during the init walk, quads offered in the first clock after
-l1-first-request         A quad offered in the first enabled clock after each of four resets
-l1-texel-sizes           Texel sizes of 1, 2, 4 and 8 bytes, a resident region twice and the far coordinate range
-l1-throughput            65,536 all-hit bilinear quads with the response always ready: 0.95 quads per clock or more
-l1-throughput-two-slots  16,384 all-hit quads alternating between two slots: 0.95 quads per clock or more
-l1-statistics            Random traffic with fill errors over eight slots, statistics compared per context
-l1-epochs                Random traffic with the miss epoch toggled every 200 to 600 clocks
-l1-random-a, -b, -c      12,000 quads over 6, 12 and 40 slots with commits, fill errors and backpressure
-======================== ====================================================================================
+============================ ====================================================================================
+Test                         Stimulus and pass condition
+============================ ====================================================================================
+l1-hits                      A region of four lines per bank swept twice: one miss per sector, then none
+l1-misses                    8,000 quads over 24 slots with pitches up to the maximum, including 0
+l1-lane-merge                Four lanes in one fresh sector, or two in each of two: one miss per sector
+l1-bank-conflicts            Lanes on two to four lines of one bank, then an all-hit two-line stream at 0.475 quads per clock or more
+l1-pending-hits              Three quads on each slow sector, and two quads on a sector pending for 500 clocks: one miss per sector
+l1-fill-order                Fills over 1 to 600 clocks in random order, then in reverse order
+l1-victim-refs               A head quad on four slow lines of bank 0 while 400 quads thrash 256 lines of that bank
+l1-miss-table-full           96 fresh sectors with fills held: exactly 32 outstanding, all answered after release
+l1-error-fills               Errored fill with a second quad waiting on it: both error, a later lookup sends a new miss
+l1-error-sibling             Errored fill of one sector while the other sector of its line is pending, then a quad on the pending sector: it is requested again for a new line
+l1-error-sibling-next-clock  As l1-error-sibling, with the quad on the pending sector accepted one to four clocks after the errored fill
+l1-outdated                  Commit while quads wait before lookup, and a commit racing a refill
+l1-refill-race               Refill answer with the old descriptor 0 to 4 clocks before a commit: later quads use the new one
+l1-descriptor-errors         Disabled and badly formatted slots mixed with good ones, with error pulse counts
+l1-backpressure              Low ready rates on every port and 1,500-clock stalls of one port at a time
+l1-reset                     Five resets in mid-traffic, one during the init walk, quads offered in the first clock after
+l1-first-request             A quad offered in the first enabled clock after each of four resets
+l1-texel-sizes               Texel sizes of 1, 2, 4 and 8 bytes, a resident region twice and the far coordinate range
+l1-throughput                65,536 all-hit bilinear quads with the response always ready: 0.95 quads per clock or more
+l1-throughput-two-slots      16,384 all-hit quads alternating between two slots: 0.95 quads per clock or more
+l1-statistics                Random traffic with fill errors over eight slots, statistics compared per context
+l1-epochs                    Random traffic with the miss epoch toggled every 200 to 600 clocks
+l1-random-a, -b, -c          12,000 quads over 6, 12 and 40 slots with commits, fill errors and backpressure
+============================ ====================================================================================
 
 The throughput figures are quads accepted per clock between the first and last acceptance of the trace.
 
 The expectation of l1-error-sibling was first "no second miss", from an earlier wording of the specification that allowed at most one fill of a sector in flight per L1. That wording contradicted the abandonment of a line after a fill error, so the specification was corrected (note (1) under "Where requests meet") and the test now expects the pending sector to be requested again.
+
+The miss table check once released the other sector of a line in the clock of its errored fill. A quad accepted a few clocks before that fill can still find the line before it is abandoned and request the other sector for it, so the check reported a second miss from a later quad as a duplicate at base seeds 13, 21, 26 and 35 (l1-error-fills). The specification now names the clock from which a lookup counts as later (note (1) under "Where requests meet"), and the check follows it.
 
 Running
 ~~~~~~~
@@ -455,15 +458,16 @@ Running
 Results
 ~~~~~~~
 
-========================= ================ ==================================================
-Test                      Result           Figure
-========================= ================ ==================================================
-l1-throughput             pass             1.000 quads per clock (4.00 lookups)
-l1-throughput-two-slots   pass             1.000 quads per clock
-l1-bank-conflicts         pass             0.500 quads per clock on two-line quads
-l1-error-sibling          pass             the pending sector is requested again for a new line
-Every other test          pass
-========================= ================ ==================================================
+============================= ================ ==================================================
+Test                          Result           Figure
+============================= ================ ==================================================
+l1-throughput                 pass             1.000 quads per clock (4.00 lookups)
+l1-throughput-two-slots       pass             1.000 quads per clock
+l1-bank-conflicts             pass             0.500 quads per clock on two-line quads
+l1-error-sibling              pass             the pending sector is requested again for a new line
+l1-error-sibling-next-clock   pass             the same with the quad accepted 1 to 4 clocks after the errored fill
+Every other test              pass
+============================= ================ ==================================================
 
 L2 slice testbench
 ------------------

@@ -102,6 +102,12 @@ const Completed* Env::find_completed(uint64_t id) const {
   return nullptr;
 }
 
+uint64_t Env::last_errored_fill(int slot, int version, uint64_t address) const {
+  auto found = errored_fills_.find(SectorKey{slot, version, address});
+  if (found == errored_fills_.end() || found->second.empty()) return 0;
+  return found->second.back();
+}
+
 void Env::clear_counters() {
   first_accept_edge_ = 0;
   last_accept_edge_ = 0;
@@ -278,7 +284,19 @@ bool Env::errored_fill_between(const SectorKey& key, uint64_t after, uint64_t un
   auto found = errored_fills_.find(key);
   if (found == errored_fills_.end()) return false;
   for (uint64_t delivered : found->second) {
-    if (delivered > after && delivered <= until) return true;
+    if (delivered >= after && delivered <= until) return true;
+  }
+  return false;
+}
+
+bool Env::line_abandoned_between(const SectorKey& key, uint64_t after, uint64_t before) const {
+  for (uint64_t half = 0; half < 2; half++) {
+    SectorKey sector{std::get<0>(key), std::get<1>(key), std::get<2>(key) ^ (half * 64)};
+    auto found = errored_fills_.find(sector);
+    if (found == errored_fills_.end()) continue;
+    for (uint64_t delivered : found->second) {
+      if (delivered >= after && delivered < before) return true;
+    }
   }
   return false;
 }
@@ -519,6 +537,7 @@ bool Env::check_miss(uint64_t now) {
   // attribute the miss to a lane
   bool found = false;
   size_t matched = 0;
+  uint64_t matched_accept = 0;
   std::string problem;
   for (const Accepted& entry : accepted_) {
     if (found) break;
@@ -546,6 +565,7 @@ bool Env::check_miss(uint64_t now) {
         if (wrong.empty()) {
           found = true;
           matched = index;
+          matched_accept = entry.accept_edge;
         } else if (problem.empty()) {
           problem = format("%s for %s lane %d: expected/seen", stimulus.c_str(),
                            describe(entry.quad).c_str(), lane) +
@@ -563,14 +583,19 @@ bool Env::check_miss(uint64_t now) {
     return fail(stimulus + ": outdated bit set, but its slot has no later commit");
   }
 
+  // A second miss for a pending sector is allowed only on a new line. That needs an errored fill
+  // of the line taken no earlier than the acceptance of the oldest quad that could have sent the
+  // pending miss, and before this miss.
   SectorKey key{miss.slot, miss.version, miss.address};
   if (!miss.outdated) {
-    auto pending = pending_sectors_.find(key);
-    if (pending != pending_sectors_.end()) {
-      return fail(format("%s: a second miss for the sector while id %d is outstanding", stimulus.c_str(),
-                         pending->second));
+    std::vector<Pending>& pending = pending_sectors_[key];
+    for (const Pending& other : pending) {
+      if (line_abandoned_between(key, other.earliest_accept, now)) continue;
+      return fail(format("%s: a second miss for the sector while id %d is outstanding, with no errored "
+                         "fill of its line since clock %" PRIu64,
+                         stimulus.c_str(), other.id, other.earliest_accept));
     }
-    pending_sectors_[key] = miss.id;
+    pending.push_back({miss.id, matched_accept});
   }
 
   uint32_t latency = latency_of ? latency_of(miss)
@@ -607,10 +632,13 @@ void Env::take_fill(uint64_t now) {
   if (miss.error) errored_fills_[key].push_back(now);
   outstanding_.erase(miss.id);
   auto pending = pending_sectors_.find(key);
-  if (pending != pending_sectors_.end() && pending->second == miss.id) pending_sectors_.erase(pending);
-
-  // an error abandons the line, so its other sector may be requested again for a new line
-  if (miss.error) pending_sectors_.erase(SectorKey{miss.slot, miss.version, miss.address ^ 64});
+  if (pending != pending_sectors_.end()) {
+    std::vector<Pending>& misses = pending->second;
+    misses.erase(std::remove_if(misses.begin(), misses.end(),
+                                [&miss](const Pending& entry) { return entry.id == miss.id; }),
+                 misses.end());
+    if (misses.empty()) pending_sectors_.erase(pending);
+  }
   fill_active_ = false;
 }
 

@@ -215,6 +215,7 @@ class Env {
   size_t outstanding() const { return outstanding_.size(); }
   size_t peak_outstanding() const { return peak_outstanding_; }
   const std::vector<Completed>& completed() const { return completed_; }
+  uint64_t last_errored_fill(int slot, int version, uint64_t address) const;
   const Completed* find_completed(uint64_t id) const;
   uint64_t first_accept_edge() const { return first_accept_edge_; }
   uint64_t last_accept_edge() const { return last_accept_edge_; }
@@ -247,6 +248,7 @@ class Env {
   bool lanes_match(const Accepted& accepted, const Descriptor& desc, uint8_t lane_error,
                    uint64_t now, std::string* problem);
   bool errored_fill_between(const SectorKey& key, uint64_t after, uint64_t until) const;
+  bool line_abandoned_between(const SectorKey& key, uint64_t after, uint64_t before) const;
   size_t last_broadcast(int slot, size_t from, uint64_t now) const;
   void drop_traffic();
   void start_fill();
@@ -269,7 +271,11 @@ class Env {
 
   std::vector<Miss> misses_;
   std::map<int, size_t> outstanding_;
-  std::map<SectorKey, int> pending_sectors_;
+  struct Pending {
+    int id;
+    uint64_t earliest_accept;
+  };
+  std::map<SectorKey, std::vector<Pending>> pending_sectors_;
   std::map<SectorKey, std::vector<uint64_t>> errored_fills_;
   size_t peak_outstanding_ = 0;
   bool fill_active_ = false;

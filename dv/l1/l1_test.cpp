@@ -598,6 +598,72 @@ Outcome test_error_sibling(uint32_t seed) {
   return verdict(env, true);
 }
 
+// the quad on the pending sector is accepted one to four clocks after the errored fill
+Outcome test_error_sibling_next_clock(uint32_t seed) {
+  Env env(seed);
+  Surfaces surfaces(seed);
+  const int slot = 18;
+  const uint32_t latency = 60;
+  env.preload(slot, surfaces.make(2));
+  if (!env.start()) return verdict(env, false);
+
+  std::string gaps;
+  for (int round = 0; round < 8; round++) {
+    uint64_t gap = 1 + round % 4;
+    const Descriptor& desc = env.current(slot);
+    uint32_t x = round * 8;
+    uint32_t y = round % 2 ? 4 : 0;
+    uint64_t pending = locate(desc, x, y).address;
+    uint64_t errored = locate(desc, x + 4, y).address;
+    env.hold_miss = [pending](const Miss& miss) { return miss.address == pending; };
+    env.error_miss = [errored](const Miss& miss) { return miss.address == errored; };
+    env.latency_of = [latency](const Miss&) { return latency; };
+
+    Quad first = bilinear(slot, x, y);
+    first.x[2] = x + 4;
+    first.x[3] = x + 5;
+    size_t before = env.misses().size();
+    env.queue(first);
+    if (!env.run_until([&] { return env.misses().size() >= before + 2; }, 400, "the two misses")) {
+      return verdict(env, false);
+    }
+    uint64_t due = 0;
+    for (size_t index = before; index < env.misses().size(); index++) {
+      if (env.misses()[index].address == errored) due = env.misses()[index].due_edge;
+    }
+
+    // queued after the edge before the target clock, so the next drive offers it
+    if (!env.run_until([&] { return env.edge() + 1 >= due + gap; }, 400, "the errored fill")) {
+      return verdict(env, false);
+    }
+    uint64_t late_id = env.queue(bilinear(slot, x + 1, y + 1));
+    if (!env.run_until([&] { return env.was_accepted(late_id); }, 400, "the late quad")) {
+      return verdict(env, false);
+    }
+    if (!env.run(100)) return verdict(env, false);
+    env.release_fills();
+    env.error_miss = nullptr;
+    env.latency_of = nullptr;
+    if (!env.run_until_idle()) return verdict(env, false);
+
+    uint64_t filled = env.last_errored_fill(slot, desc.version, errored);
+    const Completed* late = env.find_completed(late_id);
+    if (filled == 0 || late->accept_edge <= filled) {
+      return failure(format("round %d: the quad on the pending sector was accepted at clock %" PRIu64
+                            ", not after the errored fill at clock %" PRIu64,
+                            round, late->accept_edge, filled));
+    }
+    uint64_t seen_gap = late->accept_edge - filled;
+    gaps += format("%s%" PRIu64, gaps.empty() ? "" : " ", seen_gap);
+    if (count_misses(env, before) != 3) {
+      return failure(format("round %d: quad on the pending sector accepted %" PRIu64 " clocks after the "
+                            "errored fill of its sibling: expected 3 misses, seen %zu",
+                            round, seen_gap, count_misses(env, before)));
+    }
+  }
+  return verdict(env, true, "accepted after the errored fill by " + gaps + " clocks");
+}
+
 Outcome test_outdated(uint32_t seed) {
   Env env(seed);
   Surfaces surfaces(seed);
@@ -1050,6 +1116,7 @@ const Test kTests[] = {
     {"l1-miss-table-full", test_miss_table_full},
     {"l1-error-fills", test_error_fills},
     {"l1-error-sibling", test_error_sibling},
+    {"l1-error-sibling-next-clock", test_error_sibling_next_clock},
     {"l1-outdated", test_outdated},
     {"l1-refill-race", test_refill_race},
     {"l1-descriptor-errors", test_descriptor_errors},
