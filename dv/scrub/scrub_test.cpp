@@ -129,7 +129,9 @@ bool test_rate(uint32_t seed, std::string* why) {
     if (rate == 1) {
       // a held write runs at full rate although the setting is 1
       // the first commit of a slot sets o to the committed version, so commit twice before going back
-      uint32_t slot = env.random_slot();
+      // The slot is one the traffic never writes. A random version written to a traffic slot can
+      // leave o one above c, and then the bump itself aliases.
+      uint32_t slot = kSlots / 2;
       if (!env.used(slot)) {
         env.write_version(slot, 1);
         env.run_until([&env] { return !env.write_pending(); }, 64, "first commit at rate 1");
@@ -160,8 +162,12 @@ bool test_reset(uint32_t seed, std::string* why) {
   int in_hold = 0;
   for (int round = 0; round < 8 && env.ok(); round++) {
     if (round % 2) {
-      env.run_until([&env] { return env.holding(); }, 200000, "a held write");
-      env.run(env.bench.below(3000));
+      // the check of every write holds it for a few clocks, so wait for a hold that outlasts it
+      for (int tries = 0; tries < 16 && env.ok() && !env.holding(); tries++) {
+        env.run_until([&env] { return env.holding(); }, 200000, "a held write");
+        env.run(kCheckLimit + 1);
+      }
+      env.run(env.bench.below(64));
       in_hold += env.holding();
     } else {
       env.run(1000 + env.bench.below(6000));
