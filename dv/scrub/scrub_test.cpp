@@ -132,6 +132,10 @@ bool test_rate(uint32_t seed, std::string* why) {
       // The slot is one the traffic never writes. A random version written to a traffic slot can
       // leave o one above c, and then the bump itself aliases.
       uint32_t slot = kSlots / 2;
+
+      // the traffic stops, and its last write is committed before the first directed one
+      env.knobs.write_rate = 0;
+      env.run_until([&env] { return !env.write_pending(); }, 2 * kHoldBound + 1000, "the last random write");
       if (!env.used(slot)) {
         env.write_version(slot, 1);
         env.run_until([&env] { return !env.write_pending(); }, 64, "first commit at rate 1");
