@@ -13,7 +13,7 @@ LINT_LISTS ?= rtl/ctc_common.f rtl/ctc_top.f
 ELAB_LISTS ?= $(LINT_LISTS)
 
 # lists without a top of their own name every module to check
-ctc_common.tops := ctc_fifo ctc_skid ctc_rr_arb ctc_dwrr_arb ctc_ram_sp ctc_ram_1r1w
+ctc_common.tops := ctc_fifo ctc_skid ctc_rr_arb ctc_dwrr_arb ctc_ram_sp ctc_ram_1r1w ctc_init_walk
 
 list_name = $(basename $(notdir $(1)))
 list_tops = $(or $($(call list_name,$(1)).tops),$(call list_name,$(1)))

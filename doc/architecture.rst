@@ -18,7 +18,7 @@ The block is built from eleven units. Eight L1s (``ctc_l1``, each a tag and miss
                        ^
                  ctc_decomp <-- ctc_mem_port <--> m_axi p                      p = 0..3
 
-Shared definitions (widths, packet fields, encodings) are in ``rtl/include/ctc_defs.vh``. Packets between units are flat vectors whose fields are named there (``CTC_REQ_*`` for miss requests, ``CTC_FILL_*`` for sector fills, ``CTC_DESC_*`` for descriptors).
+Shared definitions (widths, packet fields, encodings) are in ``rtl/include/ctc_defs.vh``. The common cells in ``rtl/common`` are the FIFO, the skid buffer, the round-robin and deficit-weighted arbiters, the RAM wrappers and the initialization walk (``ctc_init_walk``). The walk counts from 0 to its last address, one step per clock from the end of reset, and then holds ``done``. The descriptor table, the scrubber, the L2 tag pipeline and the metadata cache clear their RAMs with it. Packets between units are flat vectors whose fields are named there (``CTC_REQ_*`` for miss requests, ``CTC_FILL_*`` for sector fills, ``CTC_DESC_*`` for descriptors).
 
 Unit manuals
 ------------

@@ -6,7 +6,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I. ctc_fifo.v ctc_ram_sp.v ctc_ram_1r1w.v ctc_l2_tag_shadow.v ctc_l2_tag_decide.v ctc_l2_tag_data.v ctc_l2_tag.v ctc_l2_tag_props.sv --top ctc_l2_tag_props
+read_slang -D FORMAL -I. ctc_fifo.v ctc_ram_sp.v ctc_ram_1r1w.v ctc_init_walk.v ctc_l2_tag_shadow.v ctc_l2_tag_decide.v ctc_l2_tag_data.v ctc_l2_tag.v ctc_l2_tag_props.sv --top ctc_l2_tag_props
 prep -top ctc_l2_tag_props
 
 [files]
@@ -14,6 +14,7 @@ prep -top ctc_l2_tag_props
 ../rtl/common/ctc_fifo.v
 ../rtl/common/ctc_ram_sp.v
 ../rtl/common/ctc_ram_1r1w.v
+../rtl/common/ctc_init_walk.v
 ../rtl/l2/ctc_l2_tag_shadow.v
 ../rtl/l2/ctc_l2_tag_decide.v
 ../rtl/l2/ctc_l2_tag_data.v

@@ -129,7 +129,7 @@ module ctc_l2_tag_props (
   wire [WAYS-1:0] d_exact_used = u_tag.d_exact;
   wire [TAG_W-1:0] hit_tag = d_array_tags[u_tag.d_hit_way*TAG_W+:TAG_W];
   wire hit_valid = d_array_state[u_tag.d_hit_way*STATE_W+ST_VALID];
-  wire in_walk = u_tag.init_busy_reg;
+  wire in_walk = u_tag.init_busy;
   wire [`CTC_SLOT_W+`CTC_VER_W-1:0] swept_key = d_array_tags[u_tag.d_way_reg*TAG_W+:`CTC_SLOT_W+`CTC_VER_W];
 
   always_comb begin
@@ -165,7 +165,7 @@ module ctc_l2_tag_props (
       // nothing is in flight during the init walk
       walk_idle :
       assert (!in_walk || !(u_tag.r_valid_reg || u_tag.c_valid_reg || u_tag.d_valid_reg ||
-                            u_tag.w1_valid_reg || u_tag.init_done_reg));
+                            u_tag.w1_valid_reg || u_tag.init_done));
     end
   end
 

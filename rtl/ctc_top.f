@@ -4,6 +4,7 @@ rtl/common/ctc_rr_arb.v
 rtl/common/ctc_ram_sp.v
 rtl/common/ctc_ram_1r1w.v
 rtl/common/ctc_dwrr_arb.v
+rtl/common/ctc_init_walk.v
 rtl/ctrl/ctc_ctrl.v
 rtl/ctrl/ctc_ctrl_regs.v
 rtl/ctrl/ctc_ctrl_stats.v

@@ -54,8 +54,8 @@ module ctc_l2_tag_chk (
     input [                           703:0] tags_next,
     input                                    state_we,
     input [                            63:0] state_next,
-    input                                    init_busy_reg,
-    input [                             6:0] init_addr_reg,
+    input                                    init_busy,
+    input [                             6:0] init_addr,
     input                                    r_valid_reg,
     input [                             6:0] r_set_reg,
     input [                           703:0] r_tags,
@@ -150,7 +150,7 @@ module ctc_l2_tag_chk (
   no_commit_in_walk :
   assert property (bcast_valid |-> init_done);
   walk_length :
-  assert property (init_busy_reg |-> !init_done);
+  assert property (init_busy |-> !init_done);
 
   // every accepted install is answered exactly once, within the pipeline depth
   int installs_open;
@@ -180,8 +180,8 @@ module ctc_l2_tag_chk (
   logic [ 15:0] valid_copy[128];
 
   always_ff @(posedge clk) begin
-    if (init_busy_reg) begin
-      valid_copy[init_addr_reg] <= '0;
+    if (init_busy) begin
+      valid_copy[init_addr] <= '0;
     end else if (state_we) begin
       for (int w = 0; w < WAYS; w++) begin
         valid_copy[d_set_reg][w] <= state_next[w*4+3];
@@ -216,8 +216,8 @@ module ctc_l2_tag_chk (
       tag_copy[d_set_reg][d_way_reg*TAG_W+:`CTC_SLOT_W+`CTC_VER_W];
 
   always_ff @(posedge clk) begin
-    if (init_busy_reg) begin
-      swept_copy[init_addr_reg] <= '0;
+    if (init_busy) begin
+      swept_copy[init_addr] <= '0;
     end else begin
       if (sweep_step && swept_valid_before && !swept_valid_after) begin
         swept_copy[d_set_reg][d_way_reg] <= 1'b1;
@@ -257,9 +257,9 @@ module ctc_l2_tag_chk (
   logic [127:0] tag_known;
 
   always_ff @(posedge clk) begin
-    if (init_busy_reg) begin
-      state_copy[init_addr_reg] <= '0;
-      tag_known[init_addr_reg]  <= 1'b0;
+    if (init_busy) begin
+      state_copy[init_addr] <= '0;
+      tag_known[init_addr]  <= 1'b0;
     end else if (state_we) begin
       state_copy[d_set_reg] <= state_next;
     end
@@ -296,7 +296,7 @@ module ctc_l2_tag_chk (
   last_write_current :
   assert property (w1_valid_reg |-> set_current(w1_set_reg, w1_tags_reg, w1_state_reg));
   walk_idle :
-  assert property (init_busy_reg |-> !(r_valid_reg || c_valid_reg || d_valid_reg ||
+  assert property (init_busy |-> !(r_valid_reg || c_valid_reg || d_valid_reg ||
                                        w1_valid_reg || init_done));
 
   // installs stay inside the mask computed when the install was in the read stage
@@ -428,8 +428,8 @@ bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (
     .tags_next           (tags_next),
     .state_we            (state_we),
     .state_next          (state_next),
-    .init_busy_reg       (init_busy_reg),
-    .init_addr_reg       (init_addr_reg),
+    .init_busy           (init_busy),
+    .init_addr           (init_addr),
     .r_valid_reg         (r_valid_reg),
     .r_set_reg           (r_set_reg),
     .r_tags              (r_tags),

@@ -1,8 +1,8 @@
 DESC_BUILD := $(BUILD_DIR)/desc
-DESC_RTL := rtl/common/ctc_fifo.v rtl/common/ctc_rr_arb.v rtl/common/ctc_ram_sp.v \
+DESC_RTL := rtl/common/ctc_fifo.v rtl/common/ctc_rr_arb.v rtl/common/ctc_ram_sp.v rtl/common/ctc_init_walk.v \
   rtl/desc/ctc_desc_table.v rtl/ctrl/ctc_ctrl_regs.v rtl/ctrl/ctc_ctrl_stats.v rtl/ctrl/ctc_ctrl.v
 DESC_CHECKERS := dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_rr_arb_chk.sv \
-  dv/checkers/ctc_desc_table_chk.sv dv/checkers/ctc_ctrl_chk.sv
+  dv/checkers/ctc_desc_table_chk.sv dv/checkers/ctc_ctrl_chk.sv dv/checkers/ctc_init_walk_chk.sv
 DESC_SOURCES := $(DESC_RTL) dv/desc/ctc_desc_harness.v $(DESC_CHECKERS)
 DESC_DEPS := $(DESC_SOURCES) $(INCLUDE_DIR)/ctc_defs.vh dv/desc/desc_bench.h dv/desc/desc_env.h
 

@@ -1,9 +1,9 @@
 L2_TAG_SMOKE_BUILD := $(BUILD_DIR)/l2_tag/smoke
 L2_TAG_SMOKE_DEPS := rtl/ctc_l2_tag.f $(shell cat rtl/ctc_l2_tag.f) rtl/include/ctc_defs.vh \
-  dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_fifo_chk.sv dv/l2_tag_smoke/l2_tag_smoke.cpp dv/common/harness.h
+  dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_init_walk_chk.sv dv/l2_tag_smoke/l2_tag_smoke.cpp dv/common/harness.h
 
 $(L2_TAG_SMOKE_BUILD)/Vdut: $(L2_TAG_SMOKE_DEPS)
-	$(call verilate,$(L2_TAG_SMOKE_BUILD),ctc_l2_tag,-f rtl/ctc_l2_tag.f dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_fifo_chk.sv,dv/l2_tag_smoke/l2_tag_smoke.cpp,)
+	$(call verilate,$(L2_TAG_SMOKE_BUILD),ctc_l2_tag,-f rtl/ctc_l2_tag.f dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_init_walk_chk.sv,dv/l2_tag_smoke/l2_tag_smoke.cpp,)
 
 l2-tag-smoke: $(L2_TAG_SMOKE_BUILD)/Vdut
 	$(call run_test,l2-tag-smoke,$(L2_TAG_SMOKE_BUILD)/Vdut)
@@ -12,7 +12,7 @@ l2-tag-smoke: $(L2_TAG_SMOKE_BUILD)/Vdut
 TEST_TARGETS += l2-tag-smoke
 
 $(L2_TAG_SMOKE_BUILD)-asap7/Vdut: $(L2_TAG_SMOKE_DEPS) rtl/ctc_asap7_models.f
-	$(call verilate,$(L2_TAG_SMOKE_BUILD)-asap7,ctc_l2_tag,+define+CTC_ASAP7 -f rtl/ctc_asap7_models.f -f rtl/ctc_l2_tag.f dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_fifo_chk.sv,dv/l2_tag_smoke/l2_tag_smoke.cpp,)
+	$(call verilate,$(L2_TAG_SMOKE_BUILD)-asap7,ctc_l2_tag,+define+CTC_ASAP7 -f rtl/ctc_asap7_models.f -f rtl/ctc_l2_tag.f dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_init_walk_chk.sv,dv/l2_tag_smoke/l2_tag_smoke.cpp,)
 
 l2-tag-smoke-asap7: $(L2_TAG_SMOKE_BUILD)-asap7/Vdut
 	$(call run_test,l2-tag-smoke-asap7,$(L2_TAG_SMOKE_BUILD)-asap7/Vdut)
@@ -23,7 +23,8 @@ TEST_TARGETS += l2-tag-smoke-asap7
 L2_SLICE_SMOKE_BUILD := $(BUILD_DIR)/l2_tag/slice_smoke
 L2_SLICE_SMOKE_CHECKERS := dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_mshr_chk.sv dv/checkers/ctc_mem_port_chk.sv \
   dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv dv/checkers/ctc_rr_arb_chk.sv \
-  dv/checkers/ctc_meta_cache_chk.sv dv/checkers/ctc_decomp_chk.sv dv/checkers/ctc_dwrr_arb_chk.sv
+  dv/checkers/ctc_meta_cache_chk.sv dv/checkers/ctc_decomp_chk.sv dv/checkers/ctc_dwrr_arb_chk.sv \
+  dv/checkers/ctc_init_walk_chk.sv
 L2_SLICE_SMOKE_DEPS := rtl/ctc_l2_slice.f $(shell cat rtl/ctc_l2_slice.f) rtl/include/ctc_defs.vh \
   $(L2_SLICE_SMOKE_CHECKERS) dv/l2_tag_smoke/l2_slice_smoke.cpp dv/common/harness.h dv/model/lossless.cpp \
   dv/model/lossless.h dv/model/results.h

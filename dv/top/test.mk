@@ -3,7 +3,7 @@ KNOWN_FAILURES := dv/known_failures.txt
 
 # checkers of the units inside ctc_top and of the common cells, as they land
 TOP_CHECKER_UNITS := fifo skid rr_arb dwrr_arb desc_table ctrl scrubber l1_tag l1_data xbar \
-  l2_slice l2_tag mshr meta_cache decomp mem_port
+  l2_slice l2_tag mshr meta_cache decomp mem_port init_walk
 TOP_CHECKERS := $(wildcard $(patsubst %,dv/checkers/ctc_%_chk.sv,$(TOP_CHECKER_UNITS)))
 
 TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \

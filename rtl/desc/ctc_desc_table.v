@@ -99,20 +99,19 @@ module ctc_desc_table #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // init walk
-  reg              init_done_reg;
-  reg [SLOT_W-1:0] init_slot_reg;
+  wire              init_busy;
+  wire [SLOT_W-1:0] init_slot;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_done_reg <= 1'b0;
-      init_slot_reg <= {SLOT_W{1'b0}};
-    end else if (!init_done_reg) begin
-      init_slot_reg <= init_slot_reg + 1'b1;
-      if (init_slot_reg == LAST_SLOT) begin
-        init_done_reg <= 1'b1;
-      end
-    end
-  end
+  ctc_init_walk #(
+      .ADDR_W(SLOT_W),
+      .LAST  (LAST_SLOT)
+  ) u_init_walk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .busy (init_busy),
+      .done (init_done),
+      .addr (init_slot)
+  );
 
   // descriptor write acceptance
   reg dwr_busy_reg;
@@ -202,7 +201,7 @@ module ctc_desc_table #(
           .count  (refill_queue_count[k*2+:2])
       );
 
-      assign s_refill_ready[k] = refill_queue_ready[k] && init_done_reg;
+      assign s_refill_ready[k] = refill_queue_ready[k] && init_done;
       assign refill_blocked[k] = commit_window &&
           (refill_head_slot[k*SLOT_W+:SLOT_W] == version_slot_reg);
     end
@@ -222,9 +221,9 @@ module ctc_desc_table #(
   );
 
   // port schedule: init walk, write back, commit read, descriptor read, refill
-  wire port_init = !init_done_reg;
-  wire port_write = init_done_reg && write_commit_reg;
-  wire port_free = init_done_reg && !write_commit_reg;
+  wire port_init = init_busy;
+  wire port_write = init_done && write_commit_reg;
+  wire port_free = init_done && !write_commit_reg;
   // a version write with wstrb[0] clear keeps the committed version, so it cannot alias and is not shown to the scrubber
   wire commit_go = port_free && version_pending_reg && !(version_strb_reg && commit_hold);
   wire drd_go = port_free && !commit_go && drd_pending_reg;
@@ -237,7 +236,7 @@ module ctc_desc_table #(
   reg  [SLOT_W-1:0] ram_addr;
   always @(*) begin
     if (port_init) begin
-      ram_addr = init_slot_reg;
+      ram_addr = init_slot;
     end else if (port_write || commit_go) begin
       ram_addr = version_slot_reg;
     end else if (drd_go) begin
@@ -428,11 +427,10 @@ module ctc_desc_table #(
     end
   end
 
-  assign init_done          = init_done_reg;
-  assign s_dwr_ready        = init_done_reg && !dwr_busy_reg;
+  assign s_dwr_ready        = init_done && !dwr_busy_reg;
   assign m_dwr_done         = dwr_done_reg;
   assign m_dwr_error        = dwr_error_reg;
-  assign s_drd_ready        = init_done_reg && !drd_busy_reg;
+  assign s_drd_ready        = init_done && !drd_busy_reg;
   assign m_drd_done         = drd_done_reg;
   assign m_drd_data         = drd_data_reg;
   assign pending_valid      = version_pending_reg && version_strb_reg;

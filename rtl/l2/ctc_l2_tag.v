@@ -78,27 +78,21 @@ module ctc_l2_tag (
   endfunction
 
   // init walk
-  reg init_busy_reg;
-  reg init_done_reg;
-  reg [SET_W-1:0] init_addr_reg;
+  wire init_busy;
+  wire [SET_W-1:0] init_addr;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_busy_reg <= 1'b1;
-      init_done_reg <= 1'b0;
-      init_addr_reg <= {SET_W{1'b0}};
-    end else if (init_busy_reg) begin
-      init_addr_reg <= init_addr_reg + 1'b1;
-      if (init_addr_reg == LAST_SET) begin
-        init_busy_reg <= 1'b0;
-        init_done_reg <= 1'b1;
-      end
-    end
-  end
+  ctc_init_walk #(
+      .ADDR_W(SET_W),
+      .LAST  (LAST_SET)
+  ) u_init_walk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .busy (init_busy),
+      .done (init_done),
+      .addr (init_addr)
+  );
 
-  assign init_done = init_done_reg;
-
-  wire run = enable && init_done_reg;
+  wire run = enable && init_done;
 
   // pipeline registers
   reg r_valid_reg;
@@ -240,8 +234,8 @@ module ctc_l2_tag (
   ctc_l2_tag_shadow u_shadow (
       .clk               (clk),
       .rst_n             (rst_n),
-      .init_valid        (init_busy_reg),
-      .init_addr         (init_addr_reg),
+      .init_valid        (init_busy),
+      .init_addr         (init_addr),
       .bcast_valid       (bcast_valid),
       .bcast_slot        (bcast_slot),
       .bcast_version     (bcast_desc[`CTC_DESC_VERSION]),
@@ -319,9 +313,9 @@ module ctc_l2_tag (
       .ADDR_W(SET_W)
   ) u_state (
       .clk  (clk),
-      .we   (init_busy_reg || state_we),
-      .waddr(init_busy_reg ? init_addr_reg : d_set_reg),
-      .wdata(init_busy_reg ? {STATES_W{1'b0}} : state_next),
+      .we   (init_busy || state_we),
+      .waddr(init_busy ? init_addr : d_set_reg),
+      .wdata(init_busy ? {STATES_W{1'b0}} : state_next),
       .re   (issue),
       .raddr(i_set),
       .rdata(state_rdata)

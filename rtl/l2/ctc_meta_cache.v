@@ -50,6 +50,9 @@ module ctc_meta_cache #(
   localparam ST_VALID = 3;
   localparam ROW_W = SET_W + WAY_W;
   localparam INIT_ROWS = 128;
+  localparam INIT_ADDR_W = 7;
+  localparam [31:0] LAST_ROW_WORD = INIT_ROWS - 1;
+  localparam [INIT_ADDR_W-1:0] LAST_ROW = LAST_ROW_WORD[INIT_ADDR_W-1:0];
 
   // only the version of a broadcast descriptor is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -57,26 +60,21 @@ module ctc_meta_cache #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // initialization walk of the shadow
-  reg init_busy_reg;
-  reg [6:0] init_addr_reg;
-  reg init_done_reg;
+  wire init_busy;
+  wire [INIT_ADDR_W-1:0] init_addr;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_busy_reg <= 1'b1;
-      init_addr_reg <= 7'd0;
-      init_done_reg <= 1'b0;
-    end else if (init_busy_reg) begin
-      init_addr_reg <= init_addr_reg + 1'b1;
-      if (init_addr_reg == INIT_ROWS[6:0] - 1'b1) begin
-        init_busy_reg <= 1'b0;
-        init_done_reg <= 1'b1;
-      end
-    end
-  end
+  ctc_init_walk #(
+      .ADDR_W(INIT_ADDR_W),
+      .LAST  (LAST_ROW)
+  ) u_init_walk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .busy (init_busy),
+      .done (init_done),
+      .addr (init_addr)
+  );
 
-  assign init_done = init_done_reg;
-  wire run = enable && init_done_reg;
+  wire run = enable && init_done;
 
   // broadcast history for installs in flight
   reg [2:0] bcast_hist_reg;
@@ -220,8 +218,8 @@ module ctc_meta_cache #(
   ) u_shadow (
       .clk               (clk),
       .rst_n             (rst_n),
-      .init_valid        (init_busy_reg),
-      .init_addr         (init_addr_reg),
+      .init_valid        (init_busy),
+      .init_addr         (init_addr),
       .bcast_valid       (bcast_valid),
       .bcast_slot        (bcast_slot),
       .bcast_version     (bcast_desc[`CTC_DESC_VERSION]),

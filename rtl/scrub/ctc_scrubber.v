@@ -116,20 +116,19 @@ module ctc_scrubber #(
   endfunction
 
   // record clearing walk
-  reg                  init_done_reg;
-  reg [SLOT_IDX_W-1:0] init_slot_reg;
+  wire                  init_busy;
+  wire [SLOT_IDX_W-1:0] init_slot;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_done_reg <= 1'b0;
-      init_slot_reg <= {SLOT_IDX_W{1'b0}};
-    end else if (!init_done_reg) begin
-      init_slot_reg <= init_slot_reg + 1'b1;
-      if (init_slot_reg == LAST_SLOT) begin
-        init_done_reg <= 1'b1;
-      end
-    end
-  end
+  ctc_init_walk #(
+      .ADDR_W(SLOT_IDX_W),
+      .LAST  (LAST_SLOT)
+  ) u_init_walk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .busy (init_busy),
+      .done (init_done),
+      .addr (init_slot)
+  );
 
   // pass state
   reg [1:0] phase_reg;
@@ -186,7 +185,7 @@ module ctc_scrubber #(
   wire [RECORD_W-1:0] ram_rdata;
 
   // step credit, one step per clock while a write is held
-  wire running = init_done_reg && enable;
+  wire running = init_done && enable;
   wire full_rate = (check_reg == CHECK_HELD);
   wire credit_full = (credit_reg >= STEP_COST);
   wire step_allowed = running && (full_rate || credit_full);
@@ -250,9 +249,9 @@ module ctc_scrubber #(
   wire check_aliases = record_used && aliases(op_version_reg, record_oldest, record_current);
   wire sweep_stale = op_tag_valid_reg && (op_version_reg != record_current);
 
-  wire write_enable = !init_done_reg || op_walk_reg || op_commit_reg;
-  wire [SLOT_IDX_W-1:0] write_slot = !init_done_reg ? init_slot_reg : op_slot_reg;
-  wire [RECORD_W-1:0] write_record = !init_done_reg ? {RECORD_W{1'b0}} :
+  wire write_enable = init_busy || op_walk_reg || op_commit_reg;
+  wire [SLOT_IDX_W-1:0] write_slot = init_busy ? init_slot : op_slot_reg;
+  wire [RECORD_W-1:0] write_record = init_busy ? {RECORD_W{1'b0}} :
       op_commit_reg ? commit_record : walk_record;
 
   ctc_ram_1r1w #(
@@ -475,7 +474,6 @@ module ctc_scrubber #(
     end
   end
 
-  assign init_done           = init_done_reg;
   assign commit_hold         = pending_valid && (check_reg != CHECK_CLEAR);
   assign epoch               = epoch_reg;
   assign m_l1_sweep_valid    = l1_sweep_reg;
