@@ -662,8 +662,8 @@ alias       200,000 clocks at full rate with every slice ready, six slots, 40% o
 wrap        Every version of one slot in turn, three times over, at SCRUB_RATE 1. At least 2 holds.
 stalls      SCRUB_RATE 256, 100 and 16 with every slice ready half of the time. The bounds that assume ready slices are not judged.
 epochs      1% of the misses last 12,000 clocks, 70% of the writes alias. At least 3 holds.
-rate        SCRUB_RATE 1, 16, 100 and 256 without aliasing writes, a pass completed at 16 and above, and at 1 a held write that must complete a pass at full rate. A slot not yet committed is committed once before that, because a first commit leaves nothing older in the interval.
-reset       Eight resets, every second one while a write is held (at least two), each followed by a version write in the first enabled clock.
+rate        SCRUB_RATE 1, 16, 100 and 256 without aliasing writes, a pass completed at 16 and above, and at 1 a held write that must complete a pass at full rate. The held write goes to a slot that the random writes never touch, after they have stopped and the last of them is committed, and the slot is committed twice before it, because a first commit leaves nothing older in the interval.
+reset       Eight resets, every second one while an aliasing write is held (at least two), each followed by a version write in the first enabled clock. A hold counts once it has outlasted the check of an ordinary write.
 =========== ==================================================================================================
 
 Results
@@ -809,6 +809,57 @@ Overall   2,776 / 2,777 100.0   1,135 / 1,136 99.9
 One branch was never taken: the missing ``else`` of the check read in ``ctc_scrubber.v``, a clock in CHECK_READ without the check operation. The excluded ``default`` of the context register write (see Exclusions) is no longer counted.
 
 Every cover point that is written was hit, from 17 times (``reset_in_walk``) to over a million (``request_input_full``), and ``build/coverage/report.txt`` lists them all. The five points of ``ctc_mshr_chk`` are not written yet and are listed in ``dv/known_failures.txt``.
+
+Regression
+----------
+
+``make regress`` repeats every test whose stimulus is drawn from its seed at 20 further seeds, 1001 to 1020, outside CI. At each seed it runs the unit binaries ``build/l1/Vdut``, ``build/l2/Vdut``, ``build/decomp/Vdut`` and both scrubber builds once, each with every test inside it, and the top-level tests random, random-compressed, upscaler, upscaler-compressed, errors, reset, versions, wrap-traffic, version-race, partition-rewrite, partition-burst, stats-exact and compression-errors once each. The top-level runs that measure a target (throughput, fill cost, fairness, isolation, quotas and progress) and the directed top-level runs are not repeated, and neither are the smoke tests, whose seeds are fixed in their sources. The target is meant to be run niced with at most three jobs (``nice make -j3 regress``). A top-level run takes one to three minutes on a loaded machine, so the whole target takes several hours.
+
+Every run writes its log to ``build/regress``. The target then counts the result line of every test in every log and writes ``build/regress/summary.txt`` with the runs, passes, known failures and failures of each test. A log without its closing count line is reported as unfinished and fails the target.
+
+A failure at a regression seed is listed in ``dv/known_failures.txt`` as the test name followed by ``@`` and the seed (``scrub-small-alias@1002``). Each run reads only the entries of its own seed, with the suffix removed, so an entry never applies at the base seed or at another seed. A listed run that passes fails the target, as in ``make test``.
+
+Results
+~~~~~~~
+
+The figures below were measured with the rules of ``make regress`` run job by job (``nice make -j3 regress-<job>``) on a shared 8-core machine. The whole target did not fit in the time available, so the top-level tests at the end of the list were run at fewer seeds, and the runs still missing are listed below the table. The L1, L2, decompressor and top-level runs used binaries built from commit b811f7d. The scrubber runs used commit 3292221, which adds the scrubber testbench corrections below and the common initialization walk. The walk changes no behaviour at any port.
+
+=============================== ===== ====== =====
+Test                            Runs  Passed Known
+=============================== ===== ====== =====
+every test of test-l1 (25)      20    20     0
+every test of test-decomp (7)   20    20     0
+l2-error-random                 20    19     1
+every other test of test-l2     20    20     0
+scrub-small-alias               20    18     2
+scrub-small-reset               20    14     6
+scrub-shipped-alias             20    19     1
+scrub-shipped-epochs            20    19     1
+every other scrubber run (10)   20    20     0
+top-random                      20    20     0
+top-random-compressed           20    20     0
+top-upscaler                    20    20     0
+top-errors                      20    20     0
+top-upscaler-compressed         20    20     0
+top-reset                       20    20     0
+top-versions                    20    17     3
+top-wrap-traffic                2     2      0
+top-version-race                2     2      0
+top-partition-rewrite           2     2      0
+top-partition-burst             2     2      0
+top-stats-exact                 3     3      0
+top-compression-errors          3     3      0
+=============================== ===== ====== =====
+
+The runs not made are those of wrap-traffic and version-race at seeds 1003 to 1020, of partition-rewrite and partition-burst at 1002 to 1019, and of stats-exact and compression-errors at 1003 to 1019.
+
+Five failures were testbench faults and were fixed before the scrubber figures were taken. The rate test bumped a slot that the random writes also used, while one of those writes could still be in flight, and a random version written earlier could leave the oldest version one above the current one, so that the bump itself aliased (scrub-small-rate at 1004, 1017 and 1018, scrub-shipped-rate at 1019). The reset test counted the short check of an ordinary write as a hold, so at 1009 fewer than two resets met an aliasing write (scrub-shipped-reset).
+
+The other failures are listed in ``dv/known_failures.txt`` with their seeds:
+
+* ``ctc_scrubber`` holds a version write that cannot alias for five clocks, while the interface specification allows two to four (Version reuse). It happens when the write is offered in the clock after a ``commit_done``, with L1 sweep answers due in that clock and the next. The record port serves the answer, then the waiting commit record, and only then the check. At seed 1004 of scrub-small-reset, ``commit_done`` is high at clock 245, the write of slot 1 version 2 (current 1) is offered from clock 246, answers arrive at 246 and 247, and ``commit_hold`` is still high at clock 250. All ten scrubber failures report the same held write, and the five that were traced (alias and reset at 1002, reset at 1004, 1013 and 1017) have this form.
+* At seed 1009 of l2-error-random, with 5% of reads failing, the slice reads tile 0x10010fff00 under ID 9 at clock 1596 while the clean read of ID 7 for the same slot and version is in flight. The case is not yet reduced, so whether the slice or the check is at fault is open.
+* At seed 1005 of top-versions, only 48 quads were accepted within 4 clocks of a B response of the racing commits, and the test needs 50 before it judges the race. The same shortfall, with 38 and 42 quads, fails seeds 1007 and 1014. It is a fault of the stimulus, not of the design, and stays listed until the race runs until enough quads have met a commit.
 
 Known failures
 --------------
