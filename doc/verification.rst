@@ -414,10 +414,10 @@ Check                Rule
 Order                One response per accepted quad, in acceptance order, with the request's ``lane_valid``
 Lane data            The 64-byte sector of the lane under the quad's descriptor (Surface layout)
 Descriptor errors    Every valid lane errors when the slot is disabled or compressed with a texel size other than 4 bytes, and no miss is sent for it
-Fill errors          A lane may error only if an errored fill of its sector was taken after the quad was accepted
+Fill errors          A lane may error only if an errored fill of its sector was taken in or after the clock in which the quad was accepted
 Miss fields          Every ``CTC_REQ`` field matches a valid lane of an outstanding quad under a descriptor that quad may use, including the metadata address and nibble and ``CTC_REQ_L1``
 Outdated bit         Set only when the slot has a commit later than the descriptor of the miss
-Miss table           At most 32 misses outstanding, no ID reused while outstanding, at most one miss that is not outdated per slot, version and sector, except that an errored fill releases the other sector of its line
+Miss table           At most 32 misses outstanding, no ID reused while outstanding, and at most one miss that is not outdated per slot, version and sector, unless an errored fill of the line was taken between the acceptance of the oldest quad that could have sent the pending miss and the new miss
 Handshakes           Valid and payload held until ready on the response, miss and refill ports, and ``s_tex_req_ready`` and ``s_fill_ready`` independent of their own valid
 Reset                Every valid and ready output low from the second clock of reset, ``s_tex_req_ready`` low until ``enable``, ``init_done`` within 2,048 clocks
 Error pulses         One ``err_slot_disabled`` or ``err_bad_format`` pulse per quad with a faulty descriptor and a valid lane
@@ -431,36 +431,39 @@ The outdated test counts misses instead of timing them. Quads of a resident slot
 Tests
 ~~~~~
 
-======================== ====================================================================================
-Test                     Stimulus and pass condition
-======================== ====================================================================================
-l1-hits                  A region of four lines per bank swept twice: one miss per sector, then none
-l1-misses                8,000 quads over 24 slots with pitches up to the maximum, including 0
-l1-lane-merge            Four lanes in one fresh sector, or two in each of two: one miss per sector
-l1-bank-conflicts        Lanes on two to four lines of one bank, then an all-hit two-line stream at 0.475 quads per clock or more
-l1-pending-hits          Three quads on each slow sector, and two quads on a sector pending for 500 clocks: one miss per sector
-l1-fill-order            Fills over 1 to 600 clocks in random order, then in reverse order
-l1-victim-refs           A head quad on four slow lines of bank 0 while 400 quads thrash 256 lines of that bank
-l1-miss-table-full       96 fresh sectors with fills held: exactly 32 outstanding, all answered after release
-l1-error-fills           Errored fill with a second quad waiting on it: both error, a later lookup sends a new miss
-l1-error-sibling         Errored fill of one sector while the other sector of its line is pending, then a quad on the pending sector: it is requested again for a new line
-l1-outdated              Commit while quads wait before lookup, and a commit racing a refill
-l1-refill-race           Refill answer with the old descriptor 0 to 4 clocks before a commit: later quads use the new one
-l1-descriptor-errors     Disabled and badly formatted slots mixed with good ones, with error pulse counts
-l1-backpressure          Low ready rates on every port and 1,500-clock stalls of one port at a time
-l1-reset                 Five resets in mid-traffic, one during the init walk, quads offered in the first clock after
-l1-first-request         A quad offered in the first enabled clock after each of four resets
-l1-texel-sizes           Texel sizes of 1, 2, 4 and 8 bytes, a resident region twice and the far coordinate range
-l1-throughput            65,536 all-hit bilinear quads with the response always ready: 0.95 quads per clock or more
-l1-throughput-two-slots  16,384 all-hit quads alternating between two slots: 0.95 quads per clock or more
-l1-statistics            Random traffic with fill errors over eight slots, statistics compared per context
-l1-epochs                Random traffic with the miss epoch toggled every 200 to 600 clocks
-l1-random-a, -b, -c      12,000 quads over 6, 12 and 40 slots with commits, fill errors and backpressure
-======================== ====================================================================================
+============================ ====================================================================================
+Test                         Stimulus and pass condition
+============================ ====================================================================================
+l1-hits                      A region of four lines per bank swept twice: one miss per sector, then none
+l1-misses                    8,000 quads over 24 slots with pitches up to the maximum, including 0
+l1-lane-merge                Four lanes in one fresh sector, or two in each of two: one miss per sector
+l1-bank-conflicts            Lanes on two to four lines of one bank, then an all-hit two-line stream at 0.475 quads per clock or more
+l1-pending-hits              Three quads on each slow sector, and two quads on a sector pending for 500 clocks: one miss per sector
+l1-fill-order                Fills over 1 to 600 clocks in random order, then in reverse order
+l1-victim-refs               A head quad on four slow lines of bank 0 while 400 quads thrash 256 lines of that bank
+l1-miss-table-full           96 fresh sectors with fills held: exactly 32 outstanding, all answered after release
+l1-error-fills               Errored fill with a second quad waiting on it: both error, a later lookup sends a new miss
+l1-error-sibling             Errored fill of one sector while the other sector of its line is pending, then a quad on the pending sector: it is requested again for a new line
+l1-error-sibling-next-clock  As l1-error-sibling, with the quad on the pending sector accepted one to four clocks after the errored fill
+l1-outdated                  Commit while quads wait before lookup, and a commit racing a refill
+l1-refill-race               Refill answer with the old descriptor 0 to 4 clocks before a commit: later quads use the new one
+l1-descriptor-errors         Disabled and badly formatted slots mixed with good ones, with error pulse counts
+l1-backpressure              Low ready rates on every port and 1,500-clock stalls of one port at a time
+l1-reset                     Five resets in mid-traffic, one during the init walk, quads offered in the first clock after
+l1-first-request             A quad offered in the first enabled clock after each of four resets
+l1-texel-sizes               Texel sizes of 1, 2, 4 and 8 bytes, a resident region twice and the far coordinate range
+l1-throughput                65,536 all-hit bilinear quads with the response always ready: 0.95 quads per clock or more
+l1-throughput-two-slots      16,384 all-hit quads alternating between two slots: 0.95 quads per clock or more
+l1-statistics                Random traffic with fill errors over eight slots, statistics compared per context
+l1-epochs                    Random traffic with the miss epoch toggled every 200 to 600 clocks
+l1-random-a, -b, -c          12,000 quads over 6, 12 and 40 slots with commits, fill errors and backpressure
+============================ ====================================================================================
 
 The throughput figures are quads accepted per clock between the first and last acceptance of the trace.
 
 The expectation of l1-error-sibling was first "no second miss", from an earlier wording of the specification that allowed at most one fill of a sector in flight per L1. That wording contradicted the abandonment of a line after a fill error, so the specification was corrected (note (1) under "Where requests meet") and the test now expects the pending sector to be requested again.
+
+The miss table check once released the other sector of a line in the clock of its errored fill. A quad accepted a few clocks before that fill can still find the line before it is abandoned and request the other sector for it, so the check reported a second miss from a later quad as a duplicate at base seeds 13, 21, 26 and 35 (l1-error-fills). The specification now names the clock from which a lookup counts as later (note (1) under "Where requests meet"), and the check follows it.
 
 Running
 ~~~~~~~
@@ -470,15 +473,16 @@ Running
 Results
 ~~~~~~~
 
-========================= ================ ==================================================
-Test                      Result           Figure
-========================= ================ ==================================================
-l1-throughput             pass             1.000 quads per clock (4.00 lookups)
-l1-throughput-two-slots   pass             1.000 quads per clock
-l1-bank-conflicts         pass             0.500 quads per clock on two-line quads
-l1-error-sibling          pass             the pending sector is requested again for a new line
-Every other test          pass
-========================= ================ ==================================================
+============================= ================ ==================================================
+Test                          Result           Figure
+============================= ================ ==================================================
+l1-throughput                 pass             1.000 quads per clock (4.00 lookups)
+l1-throughput-two-slots       pass             1.000 quads per clock
+l1-bank-conflicts             pass             0.500 quads per clock on two-line quads
+l1-error-sibling              pass             the pending sector is requested again for a new line
+l1-error-sibling-next-clock   pass             the same with the quad accepted 1 to 4 clocks after the errored fill
+Every other test              pass
+============================= ================ ==================================================
 
 L2 slice testbench
 ------------------
@@ -673,8 +677,8 @@ alias       200,000 clocks at full rate with every slice ready, six slots, 40% o
 wrap        Every version of one slot in turn, three times over, at SCRUB_RATE 1. At least 2 holds.
 stalls      SCRUB_RATE 256, 100 and 16 with every slice ready half of the time. The bounds that assume ready slices are not judged.
 epochs      1% of the misses last 12,000 clocks, 70% of the writes alias. At least 3 holds.
-rate        SCRUB_RATE 1, 16, 100 and 256 without aliasing writes, a pass completed at 16 and above, and at 1 a held write that must complete a pass at full rate. A slot not yet committed is committed once before that, because a first commit leaves nothing older in the interval.
-reset       Eight resets, every second one while a write is held (at least two), each followed by a version write in the first enabled clock.
+rate        SCRUB_RATE 1, 16, 100 and 256 without aliasing writes, a pass completed at 16 and above, and at 1 a held write that must complete a pass at full rate. The held write goes to a slot that the random writes never touch, after they have stopped and the last of them is committed, and the slot is committed twice before it, because a first commit leaves nothing older in the interval.
+reset       Eight resets, every second one while an aliasing write is held (at least two), each followed by a version write in the first enabled clock. A hold counts once it has outlasted the check of an ordinary write.
 =========== ==================================================================================================
 
 Results
@@ -820,6 +824,57 @@ Overall   2,776 / 2,777 100.0   1,135 / 1,136 99.9
 One branch was never taken: the missing ``else`` of the check read in ``ctc_scrubber.v``, a clock in CHECK_READ without the check operation. The excluded ``default`` of the context register write (see Exclusions) is no longer counted.
 
 Every cover point that is written was hit, from 17 times (``reset_in_walk``) to over a million (``request_input_full``), and ``build/coverage/report.txt`` lists them all. The five points of ``ctc_mshr_chk`` were not yet written at that run. A coverage build of ``mshr-smoke`` alone hit them afterwards, from once (``file_full``) to 2,506 times (``floor_reached``).
+
+Regression
+----------
+
+``make regress`` repeats every test whose stimulus is drawn from its seed at 20 further seeds, 1001 to 1020, outside CI. At each seed it runs the unit binaries ``build/l1/Vdut``, ``build/l2/Vdut``, ``build/decomp/Vdut`` and both scrubber builds once, each with every test inside it, and the top-level tests random, random-compressed, upscaler, upscaler-compressed, errors, reset, versions, wrap-traffic, version-race, partition-rewrite, partition-burst, stats-exact and compression-errors once each. The top-level runs that measure a target (throughput, fill cost, fairness, isolation, quotas and progress) and the directed top-level runs are not repeated, and neither are the smoke tests, whose seeds are fixed in their sources. The target is meant to be run niced with at most three jobs (``nice make -j3 regress``). A top-level run takes one to three minutes on a loaded machine, so the whole target takes several hours.
+
+Every run writes its log to ``build/regress``. The target then counts the result line of every test in every log and writes ``build/regress/summary.txt`` with the runs, passes, known failures and failures of each test. A log without its closing count line is reported as unfinished and fails the target.
+
+A failure at a regression seed is listed in ``dv/known_failures.txt`` as the test name followed by ``@`` and the seed (``scrub-small-alias@1002``). Each run reads only the entries of its own seed, with the suffix removed, so an entry never applies at the base seed or at another seed. A listed run that passes fails the target, as in ``make test``.
+
+Results
+~~~~~~~
+
+The figures below were measured with the rules of ``make regress`` run job by job (``nice make -j3 regress-<job>``) on a shared 8-core machine. The whole target did not fit in the time available, so the top-level tests at the end of the list were run at fewer seeds, and the runs still missing are listed below the table. The L1, L2, decompressor and top-level runs used binaries built from commit b811f7d. The scrubber runs used commit 3292221, which adds the scrubber testbench corrections below and the common initialization walk. The walk changes no behaviour at any port.
+
+=============================== ===== ====== =====
+Test                            Runs  Passed Known
+=============================== ===== ====== =====
+every test of test-l1 (25)      20    20     0
+every test of test-decomp (7)   20    20     0
+l2-error-random                 20    19     1
+every other test of test-l2     20    20     0
+scrub-small-alias               20    18     2
+scrub-small-reset               20    14     6
+scrub-shipped-alias             20    19     1
+scrub-shipped-epochs            20    19     1
+every other scrubber run (10)   20    20     0
+top-random                      20    20     0
+top-random-compressed           20    20     0
+top-upscaler                    20    20     0
+top-errors                      20    20     0
+top-upscaler-compressed         20    20     0
+top-reset                       20    20     0
+top-versions                    20    17     3
+top-wrap-traffic                2     2      0
+top-version-race                2     2      0
+top-partition-rewrite           2     2      0
+top-partition-burst             2     2      0
+top-stats-exact                 3     3      0
+top-compression-errors          3     3      0
+=============================== ===== ====== =====
+
+The runs not made are those of wrap-traffic and version-race at seeds 1003 to 1020, of partition-rewrite and partition-burst at 1002 to 1019, and of stats-exact and compression-errors at 1003 to 1019.
+
+Five failures were testbench faults and were fixed before the scrubber figures were taken. The rate test bumped a slot that the random writes also used, while one of those writes could still be in flight, and a random version written earlier could leave the oldest version one above the current one, so that the bump itself aliased (scrub-small-rate at 1004, 1017 and 1018, scrub-shipped-rate at 1019). The reset test counted the short check of an ordinary write as a hold, so at 1009 fewer than two resets met an aliasing write (scrub-shipped-reset).
+
+The other failures are listed in ``dv/known_failures.txt`` with their seeds:
+
+* ``ctc_scrubber`` holds a version write that cannot alias for five clocks, while the interface specification allows two to four (Version reuse). It happens when the write is offered in the clock after a ``commit_done``, with L1 sweep answers due in that clock and the next. The record port serves the answer, then the waiting commit record, and only then the check. At seed 1004 of scrub-small-reset, ``commit_done`` is high at clock 245, the write of slot 1 version 2 (current 1) is offered from clock 246, answers arrive at 246 and 247, and ``commit_hold`` is still high at clock 250. All ten scrubber failures report the same held write, and the five that were traced (alias and reset at 1002, reset at 1004, 1013 and 1017) have this form.
+* At seed 1009 of l2-error-random, with 5% of reads failing, the slice reads tile 0x10010fff00 under ID 9 at clock 1596 while the clean read of ID 7 for the same slot and version is in flight. The case is not yet reduced, so whether the slice or the check is at fault is open.
+* At seed 1005 of top-versions, only 48 quads were accepted within 4 clocks of a B response of the racing commits, and the test needs 50 before it judges the race. The same shortfall, with 38 and 42 quads, fails seeds 1007 and 1014. It is a fault of the stimulus, not of the design, and stays listed until the race runs until enough quads have met a commit.
 
 Known failures
 --------------
