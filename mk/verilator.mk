@@ -5,18 +5,25 @@ VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
   -I$(INCLUDE_DIR) -CFLAGS -O1
 
 # build directory, top module, sources and options, C++ sources, C++ defines
+# each build leaves its wall-clock seconds in build.seconds
 define verilate
 	@mkdir -p $(1)
 	@echo "verilate $(1)"
 	$(call verilate_setup,$(1),$(2))
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilate_extra,$(1),$(2)) --Mdir $(1) --top-module $(2) $(if $(5),-CFLAGS "$(5)") $(3) $(abspath $(4)) > $(1)/verilate.log 2>&1 || (cat $(1)/verilate.log; exit 1)
+	@start=$$(date +%s); \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilate_extra,$(1),$(2)) --Mdir $(1) --top-module $(2) $(if $(5),-CFLAGS "$(5)") $(3) $(abspath $(4)) > $(1)/verilate.log 2>&1 || { cat $(1)/verilate.log; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(1)/build.seconds
 endef
 
 # result name, command; the last line of the log is the test's own count
+# each run leaves its wall-clock seconds in <name>.seconds
 define run_test
 	@mkdir -p $(RESULTS_DIR)
 	@rm -f $(RESULTS_DIR)/$(1).pass
-	@if $(call run_setup,$(1)) $(2) > $(RESULTS_DIR)/$(1).log 2>&1; then \
+	@start=$$(date +%s); \
+	if $(call run_setup,$(1)) $(2) > $(RESULTS_DIR)/$(1).log 2>&1; then status=0; else status=1; fi; \
+	echo $$(( $$(date +%s) - start )) > $(RESULTS_DIR)/$(1).seconds; \
+	if [ $$status -eq 0 ]; then \
 	  touch $(RESULTS_DIR)/$(1).pass; echo "PASS $(1): $$(tail -n 1 $(RESULTS_DIR)/$(1).log)"; \
 	else \
 	  tail -n 20 $(RESULTS_DIR)/$(1).log; echo "FAIL $(1): see $(RESULTS_DIR)/$(1).log"; exit 1; \
