@@ -63,11 +63,17 @@ $(foreach list,$(ELAB_LISTS),$(foreach top,$(call list_tops,$(list)),$(eval $(ca
 
 elab: $(ELAB_RUNS)
 
-# every test target runs even after a failure, then the results are counted
+# Every test target runs even after a failure, then the results are counted. Targets with
+# the longest builds and runs are named first, because make starts the builds in goal order.
+TEST_FIRST := test-top test-l2 test-l1 test-scrub desc-unit
+TEST_ORDER = $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+
 test:
 	@rm -rf $(RESULTS_DIR)
 	@mkdir -p $(RESULTS_DIR)
-	@$(MAKE) --no-print-directory -k $(TEST_TARGETS) || true
+	@$(test_inputs) > $(BUILD_DIR)/inputs.cksum
+	@$(MAKE) --no-print-directory -k $(TEST_ORDER) || true
+	@mv $(BUILD_DIR)/inputs.cksum $(RESULTS_DIR)/inputs.cksum
 	@passed=0; failed=0; \
 	for target in $(TEST_TARGETS); do \
 	  if [ -f $(RESULTS_DIR)/$$target.pass ]; then passed=$$((passed + 1)); \

@@ -1,10 +1,13 @@
-COVERAGE_BUILD := build/coverage
-COVERAGE_DATA := $(COVERAGE_BUILD)/data
-COVERAGE_RESULTS := $(COVERAGE_BUILD)/results
+COVERAGE_BUILD := $(BUILD_DIR)/coverage
+COVERAGE_DATA := $(RESULTS_DIR)/coverage
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
 
-# The reference model test runs no RTL, so it is the one test left out. The top-level runs
-# are named first, because make starts builds in goal order and theirs is the longest.
-COVERAGE_TESTS = test-top $(filter-out test-top model-unit,$(TEST_TARGETS))
+# Every test build carries the coverage counters, so that make coverage reports on the data
+# of the last make test instead of building and running every test a second time.
+CTC_COVERAGE ?= 1
+
+# the reference model test runs no RTL, so it leaves no counts
+COVERAGE_TESTS = $(filter-out model-unit,$(TEST_TARGETS))
 
 # cover properties of the test plan, as checker.label
 COVER_POINTS := \
@@ -29,30 +32,41 @@ COVER_POINTS := \
 # With branch counters on the ?: of the shift levels in ctc_decomp, Verilator no longer splits
 # those arrays and reports them as UNOPTFLAT loops. Each level reads only the one before it,
 # and make elab checks for real loops.
-ifdef CTC_COVERAGE
+ifeq ($(CTC_COVERAGE),1)
 verilate_setup = @echo 'bind $(2) coverage_dump coverage_dump ();' > $(1)/coverage_bind.sv
-verilate_extra = --coverage-line --coverage-user -Wno-UNOPTFLAT dv/coverage/coverage_dump.sv \
-  $(1)/coverage_bind.sv $(abspath dv/coverage/coverage_dump.cpp)
-run_setup = CTC_COVERAGE_FILE=$(abspath $(COVERAGE_DATA))/$(1)
+verilate_extra = --coverage-line --coverage-toggle --coverage-expr --coverage-user -Wno-UNOPTFLAT \
+  dv/coverage/coverage.vlt dv/coverage/coverage_dump.sv $(1)/coverage_bind.sv $(abspath dv/coverage/coverage_dump.cpp)
+run_setup = mkdir -p $(abspath $(COVERAGE_DATA)) && CTC_COVERAGE_FILE=$(abspath $(COVERAGE_DATA))/$(1)
 endif
+
+# Fingerprint of everything a test run depends on. make test records it when its runs end,
+# and make coverage runs make test first unless the recorded one still holds.
+test_inputs = { echo "$(CTC_COVERAGE) $(TEST_TARGETS)"; \
+  find Makefile mk rtl dv sw scripts -type f -print0 | sort -z | xargs -0 cat; } | cksum
 
 .PHONY: coverage coverage-report
 
 coverage-report:
-	python3 scripts/coverage/report.py --data $(COVERAGE_DATA) --results $(COVERAGE_RESULTS) \
-	  --known dv/known_failures.txt --out $(COVERAGE_BUILD) --expect $(COVER_POINTS)
+	python3 scripts/coverage/report.py --data $(COVERAGE_DATA) --results $(RESULTS_DIR) \
+	  --known dv/known_failures.txt --exclusions $(COVERAGE_EXCLUSIONS) --out $(COVERAGE_BUILD) \
+	  --skip model-unit --expect $(COVER_POINTS)
 
 coverage:
-	@rm -rf $(COVERAGE_DATA) $(COVERAGE_RESULTS)
-	@mkdir -p $(COVERAGE_DATA) $(COVERAGE_RESULTS)
-	@$(MAKE) --no-print-directory -k BUILD_DIR=$(COVERAGE_BUILD) CTC_COVERAGE=1 $(COVERAGE_TESTS) || true
+	@if [ "$(CTC_COVERAGE)" != 1 ]; then echo "coverage: CTC_COVERAGE must be 1"; exit 1; fi
+	@if [ -f $(RESULTS_DIR)/inputs.cksum ] && [ "$$(cat $(RESULTS_DIR)/inputs.cksum)" = "$$($(test_inputs))" ]; then \
+	  echo "coverage: counts of the last make test, which ran on the same sources"; \
+	else \
+	  echo "coverage: no make test on the current sources, running it"; \
+	  $(MAKE) --no-print-directory test || true; \
+	fi
+	@rm -rf $(COVERAGE_BUILD)
+	@mkdir -p $(COVERAGE_BUILD)
 	@passed=0; failed=0; \
 	for target in $(COVERAGE_TESTS); do \
-	  if [ -f $(COVERAGE_RESULTS)/$$target.pass ]; then passed=$$((passed + 1)); \
+	  if [ -f $(RESULTS_DIR)/$$target.pass ]; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); echo "failed: $$target"; fi; \
 	done; \
 	echo "coverage tests: $$passed passed, $$failed failed"; \
 	status=0; [ $$failed -eq 0 ] && [ $$passed -gt 0 ] || status=1; \
-	python3 scripts/coverage/report.py --data $(COVERAGE_DATA) --results $(COVERAGE_RESULTS) \
-	  --known dv/known_failures.txt --out $(COVERAGE_BUILD) --expect $(COVER_POINTS) || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import collections
+import fnmatch
 import glob
 import os
 import re
@@ -8,12 +9,15 @@ import subprocess
 import sys
 
 TARGET = 90.0
+MEASURES = ("lines", "branches", "toggle", "expr")
 
 parser = argparse.ArgumentParser()
 parser.add_argument("--data", required=True)
 parser.add_argument("--results", required=True)
 parser.add_argument("--known", required=True)
+parser.add_argument("--exclusions", required=True)
 parser.add_argument("--out", required=True)
+parser.add_argument("--skip", nargs="*", default=[])
 parser.add_argument("--expect", nargs="*", default=[])
 args = parser.parse_args()
 
@@ -23,12 +27,42 @@ errors = []
 runs = sorted(os.path.basename(log)[:-4] for log in glob.glob(os.path.join(args.results, "*.log")))
 files = sorted(glob.glob(os.path.join(args.data, "*.dat")))
 for run in runs:
-    if not glob.glob(os.path.join(args.data, run + "-*.dat")):
+    if run not in args.skip and not glob.glob(os.path.join(args.data, run + "-*.dat")):
         errors.append(f"{run}: no coverage file")
 if not files:
     errors.append("no coverage files at all")
     print("\n".join("error: " + e for e in errors))
     sys.exit(1)
+
+# exclusions: measure, file, line or *, match, reason
+exclusions = []
+with open(args.exclusions) as stream:
+    for number, text in enumerate(stream, 1):
+        text = text.rstrip("\n")
+        if not text or text.startswith("#") or text.startswith("measure\t"):
+            continue
+        fields = text.split("\t")
+        if len(fields) != 5 or fields[0] not in MEASURES + ("region",) or not fields[4].strip():
+            errors.append(f"{args.exclusions}:{number}: needs measure, file, line, match and a reason")
+            continue
+        exclusions.append({"measure": fields[0], "file": fields[1], "line": fields[2], "match": fields[3],
+                           "reason": fields[4], "points": 0})
+
+# every region switched off in the RTL is listed, and every listed region is there
+marked = set()
+for path in sorted(glob.glob("rtl/**/*.v", recursive=True)):
+    with open(path) as stream:
+        for number, text in enumerate(stream, 1):
+            if re.search(r"verilator\s+coverage_off", text):
+                marked.add((path, str(number)))
+listed = {(e["file"], e["line"]) for e in exclusions if e["measure"] == "region"}
+for path, number in sorted(marked - listed):
+    errors.append(f"{path}:{number}: coverage_off without a row in {args.exclusions}")
+for path, number in sorted(listed - marked):
+    errors.append(f"{args.exclusions}: region {path}:{number} has no coverage_off in the RTL")
+for entry in exclusions:
+    if entry["measure"] == "region":
+        entry["points"] = 1
 
 merged = os.path.join(args.out, "merged.dat")
 annotated = os.path.join(args.out, "annotated")
@@ -61,29 +95,69 @@ with open(merged) as stream:
             first, _, last = part.partition("-")
             entry["lines"].update(range(int(first), int(last or first) + 1))
 
+
+def excluded(measure, path, line, match):
+    for entry in exclusions:
+        if entry["measure"] == measure and entry["file"] == path and entry["line"] in ("*", str(line)) \
+                and fnmatch.fnmatchcase(match, entry["match"]):
+            entry["points"] += 1
+            return True
+    return False
+
+
 # a source line is covered when every point attached to it was hit, as verilator_coverage counts it
 line_hits = collections.defaultdict(lambda: True)
-branches = collections.defaultdict(lambda: [0, 0])
+figures = {measure: collections.defaultdict(lambda: [0, 0]) for measure in MEASURES}
+toggle_bits = collections.defaultdict(lambda: True)
 cover_points = {}
-for (path, _, _, kind, comment, page), entry in points.items():
+misses_by_unit = collections.defaultdict(list)
+for (path, line, _, kind, comment, page), entry in points.items():
     if kind == "user":
         # a parameterized checker carries its parameters after "__" in the page name
         name = page.split("/", 1)[-1].split("__")[0] + "." + comment
         cover_points[name] = cover_points.get(name, 0) + entry["count"]
-    if not path.startswith("rtl/") or path.startswith("rtl/common/asap7/") or kind not in ("line", "branch"):
+    if not path.startswith("rtl/") or path.startswith("rtl/common/asap7/"):
         continue
     unit = path.split("/")[1]
-    for line in entry["lines"]:
-        line_hits[(unit, path, line)] &= entry["count"] > 0
-    # case items and the arms of an else-if chain are typed as lines, so arms are taken by comment
-    if kind == "branch" or comment in ("if", "else", "elsif", "case"):
-        branches[unit][0] += entry["count"] > 0
-        branches[unit][1] += 1
+    hit = entry["count"] > 0
+    if kind in ("line", "branch"):
+        # case items and the arms of an else-if chain are typed as lines, so arms are taken by comment
+        arm = kind == "branch" or comment in ("if", "else", "elsif", "case")
+        if arm and excluded("branches", path, line, comment):
+            continue
+        if excluded("lines", path, line, comment):
+            continue
+        for source_line in entry["lines"]:
+            line_hits[(unit, path, source_line)] &= hit
+        if arm:
+            figures["branches"][unit][0] += hit
+            figures["branches"][unit][1] += 1
+            if not hit:
+                misses_by_unit[unit].append(f"branch {path}:{line} {comment}")
+    elif kind == "toggle":
+        # a bit counts as toggled when it rose and fell, the two points of its name
+        signal, _, _ = comment.rpartition(":")
+        if excluded("toggle", path, line, signal):
+            continue
+        toggle_bits[(unit, path, signal)] &= hit
+    elif kind == "expr":
+        if excluded("expr", path, line, comment):
+            continue
+        figures["expr"][unit][0] += hit
+        figures["expr"][unit][1] += 1
+        if not hit:
+            misses_by_unit[unit].append(f"expr {path}:{line} {comment}")
 
-lines = collections.defaultdict(lambda: [0, 0])
-for (unit, _, _), hit in line_hits.items():
-    lines[unit][0] += hit
-    lines[unit][1] += 1
+for (unit, path, source_line), hit in line_hits.items():
+    figures["lines"][unit][0] += hit
+    figures["lines"][unit][1] += 1
+    if not hit:
+        misses_by_unit[unit].append(f"line {path}:{source_line}")
+for (unit, path, signal), hit in toggle_bits.items():
+    figures["toggle"][unit][0] += hit
+    figures["toggle"][unit][1] += 1
+    if not hit:
+        misses_by_unit[unit].append(f"toggle {path} {signal}")
 
 
 def percent(figure):
@@ -98,15 +172,26 @@ with open(args.known) as stream:
             known[words[0]] = words[1].strip() if len(words) > 1 else ""
 
 misses = []
-report = [f"{'unit':<12} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}"]
-total_lines = [sum(lines[u][0] for u in lines), sum(lines[u][1] for u in lines)]
-total_branches = [sum(branches[u][0] for u in branches), sum(branches[u][1] for u in branches)]
-for unit, line_figure, branch_figure in [(u, lines[u], branches[u]) for u in sorted(lines)] + \
-        [("overall", total_lines, total_branches)]:
-    report.append(f"{unit:<12} {line_figure[0]:>6}/{line_figure[1]:<6} {percent(line_figure):6.1f} "
-                  f"{branch_figure[0]:>6}/{branch_figure[1]:<6} {percent(branch_figure):6.1f}")
-    for kind, figure in (("lines", line_figure), ("branches", branch_figure)):
-        misses.append((f"coverage-{unit}-{kind}", percent(figure) < TARGET))
+units = sorted(set().union(*(figures[measure].keys() for measure in MEASURES)))
+totals = {measure: [sum(f[0] for f in figures[measure].values()), sum(f[1] for f in figures[measure].values())]
+          for measure in MEASURES}
+report = [f"{'unit':<10}" + "".join(f" {measure:>15} {'%':>6}" for measure in MEASURES)]
+for unit in units + ["overall"]:
+    row = f"{unit:<10}"
+    for measure in MEASURES:
+        figure = totals[measure] if unit == "overall" else figures[measure][unit]
+        row += f" {figure[0]:>7}/{figure[1]:<7} {percent(figure):6.1f}"
+        misses.append((f"coverage-{unit}-{measure}", percent(figure) < TARGET))
+    report.append(row)
+
+# every exclusion with what it took out, and a row that takes out nothing fails so the table stays true
+report.append("")
+report.append("exclusions")
+for entry in exclusions:
+    report.append(f"{entry['measure']:<8} {entry['file']}:{entry['line']} {entry['match']} "
+                  f"({entry['points']} points): {entry['reason']}")
+    if entry["points"] == 0:
+        errors.append(f"exclusion {entry['measure']} {entry['file']}:{entry['line']} {entry['match']} matches nothing")
 
 # a cover point of the plan that no build compiled is reported as not hit
 report.append("")
@@ -132,6 +217,9 @@ for name in known:
 report += failures + ["error: " + e for e in errors]
 with open(os.path.join(args.out, "report.txt"), "w") as stream:
     stream.write("\n".join(report) + "\n")
+with open(os.path.join(args.out, "uncovered.txt"), "w") as stream:
+    for unit in sorted(misses_by_unit):
+        stream.write("".join(f"{unit} {item}\n" for item in sorted(misses_by_unit[unit])))
 print("\n".join(report))
 print(f"coverage: {len(misses) - len(failures)} met or known, {len(failures) + len(errors)} failed")
 sys.exit(1 if failures or errors else 0)

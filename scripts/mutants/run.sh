@@ -65,9 +65,9 @@ if [ -n "$file" ]; then
 fi
 
 # lint warnings are not fatal here, because a fault that only trips a width warning must
-# still reach the test
+# still reach the test, and the copy leaves out the coverage counters, which only slow it
 timeout --kill-after=30 "$limit" make -C "$dir" --no-print-directory \
-  VERILATOR_WARNINGS=-Wno-fatal VERILATOR_BUILD_JOBS=1 "$test" > "$dir/make.log" 2>&1
+  VERILATOR_WARNINGS=-Wno-fatal VERILATOR_BUILD_JOBS=1 CTC_COVERAGE=0 "$test" > "$dir/make.log" 2>&1
 status=$?
 
 if [ -z "$file" ]; then
