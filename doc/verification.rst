@@ -682,14 +682,16 @@ reset         fail    fail           ``epoch_flips_on_hold`` and ``l1_answer_nex
 Coverage
 --------
 
-``make coverage`` builds every test of ``make test`` a second time in ``build/coverage`` with Verilator's line and user coverage (``--coverage-line --coverage-user``), runs each with its own seeds and arguments, and merges the counts with ``verilator_coverage``. It then reports lines and branches per unit (the folder under ``rtl/``) and overall, and the count of every cover property of the test plan. The reference model test (model-unit) is left out because it runs no RTL. Each coverage build binds a small module (``dv/coverage``) into its top, and its final block writes the counts of that model when the test ends. A test that builds several models writes one file per model.
+Every test build carries Verilator's coverage counters (``--coverage-line --coverage-toggle --coverage-expr --coverage-user``). Each build binds a small module (``dv/coverage``) into its top, and its final block writes the counts of that model to ``build/results/coverage`` when the test ends. A test that builds several models writes one file per model. ``make coverage`` merges the counts with ``verilator_coverage`` and reports four measures per unit (the folder under ``rtl/``) and overall, and the count of every cover property of the test plan. The reference model test (model-unit) runs no RTL and is left out.
 
-The merged data is left in ``build/coverage/merged.dat``, the report in ``build/coverage/report.txt``, and every source file annotated with the count of each of its points in ``build/coverage/annotated``. ``make coverage-report`` judges the data of the last run again without running the tests.
+``make test`` records a checksum of the sources it ran on (``Makefile``, ``mk``, ``rtl``, ``dv``, ``sw`` and ``scripts``). ``make coverage`` reports on the counts of that run when the checksum still holds, and otherwise runs ``make test`` first, so it also works alone from a clean tree. The mutant copies are built without counters (``CTC_COVERAGE=0``), and a test run with ``CTC_COVERAGE=0`` leaves no counts, which ``make coverage`` reports as an error.
+
+The merged data is left in ``build/coverage/merged.dat``, the report in ``build/coverage/report.txt``, every uncovered line, branch, toggle bit and expression term by unit in ``build/coverage/uncovered.txt``, and every source file annotated with the count of each of its points in ``build/coverage/annotated``. ``make coverage-report`` judges the data of the last run again.
 
 Counting
 ~~~~~~~~
 
-Verilator 5.052 places these points for ``--coverage-line`` and ``--coverage-user``. The type and the comment are fields of each point in ``coverage.dat``.
+Verilator 5.052 places these points. The type and the comment are fields of each point in ``coverage.dat``.
 
 ============ ============== ====================================================================
 Type         Comment        Placed on
@@ -703,29 +705,30 @@ Type         Comment        Placed on
 ``line``     ``case``       Each ``case`` item, the ``default`` included when it is written
 ``branch``   ``cond_then``, Each arm of a ``?:`` on the right of an assignment, continuous
              ``cond_else``  assignments included
+``toggle``   signal, bit    A rise (``0->1``) and a fall (``1->0``) of each bit of a port, net or
+             and direction  variable of at most 256 bits, continuous assignments included
+``expr``     terms          One row of the truth table of a logical expression of at most 32
+                            terms, in a condition or an assignment
 ``user``     label          Each ``cover property``
 ============ ============== ====================================================================
 
-Verilator therefore does not separate lines and branches by type, because case items and the arms of ``else if`` chains are typed as lines. The report takes the two figures as follows.
+Verilator does not separate lines and branches by type, because case items and the arms of ``else if`` chains are typed as lines. The report takes the four figures as follows.
 
-* Lines. Every point names the source lines that it spans, and a source line counts as covered when every point attached to it was hit. This is the rule of ``verilator_coverage --annotate`` ("lines with all attached points covered"), so an arm that was never taken leaves its own lines uncovered and also the line of its condition.
-* Branches. Every point except ``block`` counts as one branch, whatever its type. These are the arms of every ``if``, ``case`` and ``?:``.
+* Lines. Every line or branch point names the source lines that it spans, and a source line counts as covered when every point attached to it was hit. This is the rule of ``verilator_coverage --annotate`` ("lines with all attached points covered"), so an arm that was never taken leaves its own lines uncovered and also the line of its condition. Continuous assignments without a ``?:``, declarations and port lists carry no such point.
+* Branches. Every line or branch point except ``block`` counts as one branch, whatever its type. These are the arms of every ``if``, ``case`` and ``?:``. A case without a ``default`` has no point for the values that no item names.
+* Toggle. A bit counts as covered when both its rise and its fall were seen. This is the measure that reaches a unit written in continuous assignments, such as ``ctc_xbar`` and ``ctc_top``. Memories (unpacked arrays of the RAM models) and signals wider than 256 bits (``--coverage-max-width``) carry no toggle point.
+* Expressions. Every row counts once. Verilator lists, for each term of the expression, the values of the terms that make it decide the result, with the result (``(valid==1 && full==0) => 1``).
 
-Points are merged over instances and builds by file, line, column and comment, so a point counts as hit when any instance in any test hit it. Continuous assignments without a ``?:``, declarations and port lists carry no point, so they count in neither figure, and a case without a ``default`` has no point for the values that no item names.
+Points are merged over instances, parameter sets and builds by file, line, column and comment, so a point counts as hit when any instance in any test hit it.
 
-Only files under ``rtl/`` are counted. The testbench wrappers, the checkers, the coverage module and the C++ are not, and neither are the ASAP7 macro models in ``rtl/common/asap7``, which stand in for PDK macros. Verilator places points only in code that a build elaborates. The macro branches of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` are selected by ``CTC_ASAP7``, which only the five ASAP7 smoke builds define, so their figures come from those tests alone, and a macro geometry that no instance uses has no points at all. The same holds for any generate branch that no build selects.
+Only files under ``rtl/`` are counted. The testbench wrappers, the checkers, the coverage module and the C++ are not, and neither are the ASAP7 macro models in ``rtl/common/asap7``, which stand in for PDK macros. ``dv/coverage/coverage.vlt`` switches the counters off in those files, which also saves run time. The cover properties of the checkers are kept. Verilator places points only in code that a build elaborates. The macro branches of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` are selected by ``CTC_ASAP7``, which only the five ASAP7 smoke builds define, so their figures come from those tests alone, and a macro geometry that no instance uses has no points at all. The same holds for any generate branch that no build selects.
 
 Exclusions
 ~~~~~~~~~~
 
-One region is excluded, marked in the RTL with ``// verilator coverage_off`` and ``// verilator coverage_on``.
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its measure, file, line (or ``*``), the comment or signal it matches and its reason. The report takes the matching points out, prints every row with the number of points it took out, and fails when a row matches nothing, so the table stays true when the RTL moves. A region switched off in the RTL with ``// verilator coverage_off`` is listed as a ``region`` row, and the report fails when the RTL and the table disagree on such a region.
 
-=============================== ===================================================================================
-Region                          Reason
-=============================== ===================================================================================
-``ctc_ctrl_regs``, ``default``  Context register words 6 and 7 set ``write_error`` and never reach the write
-of the context register write   ``case``, so its ``default`` item cannot be taken
-=============================== ===================================================================================
+@EXCLUSIONS@
 
 Cover points
 ~~~~~~~~~~~~
@@ -781,7 +784,7 @@ The points of ``ctc_mshr_chk`` are not written yet, because that checker is bein
 Pass rule
 ~~~~~~~~~
 
-``make coverage`` fails when a test fails, when a test leaves no coverage file, or when a line of the merged data cannot be parsed. The target is 90% of lines and 90% of branches for every unit and overall, and every cover point hit. A missed target is reported and fails the run unless ``dv/known_failures.txt`` lists it, with the names ``coverage-<unit>-lines``, ``coverage-<unit>-branches`` (``overall`` for the whole design) and ``coverage-<checker>.<label>``. A listed target that is met fails as well, so the list stays true. A cover point that no build compiles counts as not hit.
+``make coverage`` fails when a test fails, when a test leaves no coverage file, or when a line of the merged data cannot be parsed. It also fails when an exclusion matches nothing or a region switched off in the RTL has no row. The target is 90% on each of the four measures for every unit and overall, and every cover point hit. A missed target is reported and fails the run unless ``dv/known_failures.txt`` lists it, with the names ``coverage-<unit>-<measure>`` (``lines``, ``branches``, ``toggle`` or ``expr``, and ``overall`` for the whole design) and ``coverage-<checker>.<label>``. A listed target that is met fails as well, so the list stays true. A cover point that no build compiles counts as not hit.
 
 Results
 ~~~~~~~

@@ -47,7 +47,7 @@ test_inputs = { echo "$(CTC_COVERAGE) $(TEST_TARGETS)"; \
 .PHONY: coverage coverage-report
 
 coverage-report:
-	python3 scripts/coverage/report.py --data $(COVERAGE_DATA) --results $(RESULTS_DIR) \
+	@python3 scripts/coverage/report.py --data $(COVERAGE_DATA) --results $(RESULTS_DIR) \
 	  --known dv/known_failures.txt --exclusions $(COVERAGE_EXCLUSIONS) --out $(COVERAGE_BUILD) \
 	  --skip model-unit --expect $(COVER_POINTS)
 
