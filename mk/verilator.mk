@@ -2,7 +2,13 @@ VERILATOR_WARNINGS ?= -Wall
 
 VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
   --assert $(VERILATOR_WARNINGS) --x-assign unique --x-initial unique --prefix Vdut \
-  -I$(INCLUDE_DIR) -CFLAGS -O1
+  -I$(INCLUDE_DIR)
+
+# An optimization level given with -CFLAGS would also reach the files that Verilator marks
+# slow (constructors, initial blocks and the registration of every coverage point), which are
+# most of the compile time of a coverage build. The level of a build therefore goes to OPT_FAST
+# only, and the slow files are compiled without optimization, as Verilator intends.
+verilate_opt = -MAKEFLAGS OPT_FAST=$(or $(lastword $(filter -O%,$(1))),-O1) -MAKEFLAGS OPT_SLOW=-O0
 
 # processor seconds of the children of the recipe shell, read from the second line of times
 cpu_seconds = awk 'NR == 2 { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
@@ -15,7 +21,8 @@ define verilate
 	@echo "verilate $(1)"
 	$(call verilate_setup,$(1),$(2))
 	@start=$$(date +%s); \
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilate_extra,$(1),$(2)) --Mdir $(1) --top-module $(2) $(if $(5),-CFLAGS "$(5)") $(3) $(abspath $(4)) > $(1)/verilate.log 2>&1 || { cat $(1)/verilate.log; exit 1; }; \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilate_extra,$(1),$(2)) --Mdir $(1) --top-module $(2) \
+	  $(call verilate_opt,$(5)) $(if $(filter-out -O%,$(5)),-CFLAGS "$(filter-out -O%,$(5))") $(3) $(abspath $(4)) > $(1)/verilate.log 2>&1 || { cat $(1)/verilate.log; exit 1; }; \
 	times > $(1)/build.times; \
 	echo "$$(( $$(date +%s) - start )) $$($(cpu_seconds) $(1)/build.times)" > $(1)/build.seconds
 endef
