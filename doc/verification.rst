@@ -728,7 +728,15 @@ Exclusions
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its measure, file, line (or ``*``), the comment or signal it matches and its reason. The report takes the matching points out, prints every row with the number of points it took out, and fails when a row matches nothing, so the table stays true when the RTL moves. A region switched off in the RTL with ``// verilator coverage_off`` is listed as a ``region`` row, and the report fails when the RTL and the table disagree on such a region.
 
-@EXCLUSIONS@
+======== ================================ =====================================================================
+Measure  Point                            Reason
+======== ================================ =====================================================================
+region   ``ctc_ctrl_regs.v``, ``default`` Context register words 6 and 7 set ``write_error`` and never reach
+         of the context register write    the write ``case``, so its ``default`` item cannot be taken.
+branches ``ctc_scrubber.v``, the missing  The check state enters CHECK_READ in the clock that sets
+         ``else`` of ``op_check_reg`` in  ``op_check_reg``, both from ``check_go``, and one reset clears both,
+         CHECK_READ                       so ``op_check_reg`` is always set in CHECK_READ.
+======== ================================ =====================================================================
 
 Cover points
 ~~~~~~~~~~~~
@@ -808,6 +816,21 @@ Overall   2,776 / 2,777 100.0   1,135 / 1,136 99.9
 One branch was never taken: the missing ``else`` of the check read in ``ctc_scrubber.v``, a clock in CHECK_READ without the check operation. The excluded ``default`` of the context register write (see Exclusions) is no longer counted.
 
 Every cover point that is written was hit, from 17 times (``reset_in_walk``) to over a million (``request_input_full``), and ``build/coverage/report.txt`` lists them all. The five points of ``ctc_mshr_chk`` are not written yet and are listed in ``dv/known_failures.txt``.
+
+Run time in CI
+--------------
+
+``.ci/run`` installs the build packages, checks the tools and runs ``make -j<cores> ci``. The ``ci`` target runs the six targets of the test command side by side under one job server, each into ``build/ci/<target>.log``, then prints the logs in the order of the test command with the wall-clock seconds of each target, and counts each target once. ``test`` is the first goal and names ``test-top`` first, because the top-level model and its runs are the longest pole. ``coverage`` waits for ``test`` and then only merges and reports. The mutants run through ``xargs`` with one build job each, outside the job server, so with few cores the machine is oversubscribed while they overlap the tests.
+
+Three changes cut the processor time of a run.
+
+* The coverage counters are built into the test models, so ``make coverage`` no longer builds and runs every test a second time.
+* Verilator splits a large model into files for the clock loop and files it marks slow (constructors, initial blocks and the registration of every coverage point). The build's optimization level (``-O1``, ``-O2``) now reaches only the clock-loop files and the testbench, and the slow files are compiled with ``-O0``, as Verilator does by default. Before, the level was passed with ``-CFLAGS`` and reached every file.
+* The mutant copies are built without the coverage counters.
+
+Every Verilator build leaves its wall-clock and processor seconds in ``build.seconds`` in its build directory, and every test run in ``build/results/<run>.seconds``.
+
+@CITIME@
 
 Known failures
 --------------

@@ -28,6 +28,9 @@ ci: $(addprefix ci-,$(CI_TARGETS))
 	  if [ "$$(cut -d' ' -f1 $(CI_DIR)/$$target.status 2> /dev/null)" = 0 ]; then passed=$$((passed + 1)); \
 	  else echo "make $$target failed" >&2; failed=$$((failed + 1)); fi; \
 	done; \
+	echo "longest builds and runs (wall-clock s, processor s):"; \
+	find $(BUILD_DIR) \( -name build.seconds -o -path '*/results/*.seconds' \) -exec sh -c 'echo "$$(cat "$$1") $$1"' sh {} \; \
+	  | sort -k2,2nr | head -n 20; \
 	for target in lint elab test mutants coverage formal; do \
 	  echo "make $$target: $$(cut -d' ' -f2 $(CI_DIR)/$$target.status 2> /dev/null) s"; \
 	done; \

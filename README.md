@@ -56,8 +56,9 @@ make lint elab test mutants coverage formal
 | `elab` | Yosys reads the whole design with `read_slang` and fails on any latch, combinational loop, undriven or multiply driven net |
 | `test` | Every unit and top-level testbench, with assertions on, fixed seeds, backpressure and resets under traffic |
 | `mutants` | Plants each one-line fault of `dv/mutants/mutants.tsv` in a copy of the RTL and runs the test named for it |
-| `coverage` | Builds and runs every test of `test` again with Verilator line coverage and the checkers' cover properties, then reports lines, branches and cover points per unit against 90% (`doc/verification.rst`); `coverage-report` judges the last run's data again |
+| `coverage` | Reports lines, branches, toggled bits and expression terms per unit against 90%, and the checkers' cover properties, from the counts that every test build of `make test` writes; when the sources changed after the last `make test`, it runs `make test` first (`doc/verification.rst`). `coverage-report` judges the last data again |
 | `formal` | Runs the SymbiYosys jobs of `formal/` that fit in CI (`doc/formal.rst`) |
+| `ci` | Runs the six targets of the test command side by side under one job server, each into `build/ci/<target>.log`, and counts each once; this is what `.ci/run` runs |
 | `formal-long` | Runs the MSHR merge induction and the eight quota induction steps, which take over half an hour of processor time; outside CI |
 | `model` | Runs the Murphi protocol models (needs the Debian package `rumur`); outside CI |
 | `synth`, `synth-unit UNIT=<top>`, `synth-place UNIT=<top>` | ASAP7 synthesis, and placement for a unit, with a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, results in `doc/synthesis.rst` |
