@@ -180,8 +180,10 @@ for unit in units + ["overall"]:
     row = f"{unit:<10}"
     for measure in MEASURES:
         figure = totals[measure] if unit == "overall" else figures[measure][unit]
-        row += f" {figure[0]:>7}/{figure[1]:<7} {percent(figure):6.1f}"
-        misses.append((f"coverage-{unit}-{measure}", percent(figure) < TARGET))
+        # a unit without points of a measure has nothing to miss
+        shown = f"{percent(figure):6.1f}" if figure[1] else f"{'-':>6}"
+        row += f" {figure[0]:>7}/{figure[1]:<7} {shown}"
+        misses.append((f"coverage-{unit}-{measure}", figure[1] > 0 and percent(figure) < TARGET))
     report.append(row)
 
 # every exclusion with what it took out, and a row that takes out nothing fails so the table stays true
