@@ -797,7 +797,7 @@ Pass rule
 Results
 ~~~~~~~
 
-The figures below are from ``make -j8 coverage`` within one run of ``.ci/run`` on an otherwise idle 8-core machine. Every test target passed (every run of ``test-top`` and ``test-scrub`` included), and the target took about 10 minutes.
+The figures below are from ``make -j8 coverage`` within one run of ``.ci/run`` on an otherwise idle 8-core machine, when coverage still had builds of its own with line counters only. Every test target passed (every run of ``test-top`` and ``test-scrub`` included), and the target took about 10 minutes. The suite has not yet run whole with the toggle and expression counters. The scrubber unit tests alone (``test-scrub``) reach 171 of 171 lines, 96 of 96 branches, 772 of 773 toggle bits and 139 of 139 expression terms of ``ctc_scrubber``, with the branch of the exclusion table taken out.
 
 ========= ============= ======= ============= =======
 Unit      Lines         %       Branches      %
@@ -813,7 +813,7 @@ xbar      17 / 17       100.0   2 / 2         100.0
 Overall   2,776 / 2,777 100.0   1,135 / 1,136 99.9
 ========= ============= ======= ============= =======
 
-One branch was never taken: the missing ``else`` of the check read in ``ctc_scrubber.v``, a clock in CHECK_READ without the check operation. The excluded ``default`` of the context register write (see Exclusions) is no longer counted.
+One branch was never taken: the missing ``else`` of the check read in ``ctc_scrubber.v``, a clock in CHECK_READ without the check operation. It cannot be taken and is now excluded (see Exclusions), as is the ``default`` of the context register write.
 
 Every cover point that is written was hit, from 17 times (``reset_in_walk``) to over a million (``request_input_full``), and ``build/coverage/report.txt`` lists them all. The five points of ``ctc_mshr_chk`` are not written yet and are listed in ``dv/known_failures.txt``.
 
@@ -830,7 +830,23 @@ Three changes cut the processor time of a run.
 
 Every Verilator build leaves its wall-clock and processor seconds in ``build.seconds`` in its build directory, and every test run in ``build/results/<run>.seconds``.
 
-@CITIME@
+Verilator groups the files of a model into as many compile units as the build has jobs (``--build-jobs``, from ``VERILATOR_BUILD_JOBS``, 2 by default). The top-level model is therefore compiled as two units of clock-loop code at ``-O1`` and two units of slow code, and each clock-loop unit is the longest single job of the run. Its C++ is 95 MB without coverage counters (20 MB of it slow) and 154 MB with them (67 MB slow), so the counters add about 15% to the clock-loop code and the rest lands in the slow files.
+
+The last full run before these changes took 40 minutes on 8 cores and 247 processor minutes, which is more than 120 minutes on 2 cores. The figures below were measured with ``make -j3 VERILATOR_BUILD_JOBS=2 test`` while the 8-core machine carried a load of 24 to 43 runnable jobs from other work, so wall-clock times are three to four times those of an idle machine, and processor times are inflated as well.
+
+=========================================== ============== ================ ==================================
+Job (with coverage counters)                Wall-clock (s) Processor (s)    Note
+=========================================== ============== ================ ==================================
+``ctc_l2_slice`` build (``test-l2``)        1,380          475
+``ctc_l1`` build (``test-l1``)              838            252
+``ctc_desc_harness`` build (``desc-unit``)  249            82
+``ctc_scrubber`` shipped build              256            87
+``ctc_scrubber`` small build                171            60
+``ctc_top`` build                           over 2,400     over 780         not finished, one clock-loop unit
+                                                                            alone took over 7 processor minutes
+=========================================== ============== ================ ==================================
+
+The whole run was not measured after the changes, on 8 cores or on 2, and neither were the top-level runs with the toggle counters, so the aim of 30 minutes on 8 cores and the limit of 120 minutes on 2 cores are not yet shown to be met.
 
 Known failures
 --------------

@@ -87,10 +87,15 @@ Each figure below is measured by the make target named beside it, on the design 
 | Longest hold of an aliasing version write under traffic on all eight ports | 8,192 clocks plus the return of its misses | 6,144 clocks (bound 8,364) | `top-wrap-traffic` |
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
 | Crossbar progress of a weight-1 context while other weights are rewritten | at most the bound of the weights in force (47 clocks) | 34 clocks | `top-xbar-rewrite` |
-| Line and branch coverage of the RTL, every unit | 90% | lines 2,776 of 2,777, branches 1,135 of 1,136; every unit at least 99.0% | `coverage` |
+| Line and branch coverage of the RTL, every unit | 90% | lines 2,776 of 2,777, branches 1,135 of 1,136; every unit at least 99.0% (line coverage build, before toggle and expression counters were added) | `coverage` |
+| Toggle and expression coverage of the RTL, every unit | 90% | not yet measured over the whole suite; the scrubber's own tests alone reach 99.9% of its toggle bits and 100% of its expression terms | `coverage` |
 | Cover points of the test plan | all hit | 34 written, all hit; 5 of the MSHR file not yet written | `coverage` |
+| CI run time (`.ci/run`), 8 cores | 30 minutes | 40 minutes and 247 processor minutes in the last full run before the coverage counters moved into the test builds; not measured since | `ci` |
+| CI run time (`.ci/run`), 2 cores | well inside 120 minutes | not measured; the last full run implies over 120 minutes before the change | `ci` |
 | SymbiYosys jobs in CI | every job proved or bounded as stated | 8 of 8 passed, longest 402 s | `formal` |
 | Protocol models | no error | 2,147,232 and 12,183,154 states, no error | `model` |
+
+Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
 
 The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, so a streaming context gets less than the port's 32 bytes per clock. The unit manual of the memory port gives the bandwidth with and without floors.
 
@@ -112,4 +117,6 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | L1 testbench model after an errored fill | The model of `test-l1` counts a request for the other half of a line in the first clocks after that line's errored fill as a duplicate miss, which the specification allows. `test-l1` passes at its seed, and fails at seeds 13, 14, 21, 24, 25, 26 and 35, with the RTL before and after the spare pass. The specification does not yet name the clock from which a lookup counts as later than the errored fill. |
 | Formal proofs | `make formal` runs in CI. The MSHR merge induction and the eight quota induction steps take too long for CI and run in `make formal-long`, which was not run after the last RTL changes. The MSHR proofs cover raw descriptors only, and the scrubber's aliasing proofs are bounded (see `doc/formal.rst`). The merge, target and quota properties of the MSHR wrappers have no concurrent counterpart in `ctc_mshr_chk` yet. |
 | Cover points of the MSHR file | Five cover points of the test plan (an error with several targets waiting, a full MSHR file, quota reached, floor reached, a sibling read in flight under another version) are not yet written in `ctc_mshr_chk`, and are listed in `dv/known_failures.txt`. |
+| Toggle and expression coverage | Every test build carries the counters, but the whole suite has not yet run with them, so no unit's toggle or expression figure is known except the scrubber's from its own tests, and no tests or exclusions have been added for these measures. `make coverage` fails for each unit below 90% on them until tests or listed exclusions bring it there. |
+| CI run time | The whole `.ci/run` has not been timed since the coverage counters moved into the test builds, on 8 cores or on 2. |
 | Not yet run | Placement of the full top, clock tree, routing and hold, place and route (`make pnr`) and the gate-level run from X. |
