@@ -5,8 +5,8 @@ VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
   -I$(INCLUDE_DIR)
 
 # An optimization level given with -CFLAGS would also reach the files that Verilator marks
-# slow (constructors, initial blocks and the registration of every coverage point), which are
-# most of the compile time of a coverage build. The level of a build therefore goes to OPT_FAST
+# slow (constructors, initial blocks and the registration of every coverage point), which
+# grow threefold with the coverage counters. The level of a build therefore goes to OPT_FAST
 # only, and the slow files are compiled without optimization, as Verilator intends.
 verilate_opt = -MAKEFLAGS OPT_FAST=$(or $(lastword $(filter -O%,$(1))),-O1) -MAKEFLAGS OPT_SLOW=-O0
 
