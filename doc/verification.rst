@@ -822,11 +822,12 @@ Run time in CI
 
 ``.ci/run`` installs the build packages, checks the tools and runs ``make -j<cores> ci``. The ``ci`` target runs the six targets of the test command side by side under one job server, each into ``build/ci/<target>.log``, then prints the logs in the order of the test command with the wall-clock seconds of each target, and counts each target once. ``test`` is the first goal and names ``test-top`` first, because the top-level model and its runs are the longest pole. ``coverage`` waits for ``test`` and then only merges and reports. The mutants run through ``xargs`` with one build job each, outside the job server, so with few cores the machine is oversubscribed while they overlap the tests.
 
-Three changes cut the processor time of a run.
+Four changes cut the processor time of a run.
 
 * The coverage counters are built into the test models, so ``make coverage`` no longer builds and runs every test a second time.
 * Verilator splits a large model into files for the clock loop and files it marks slow (constructors, initial blocks and the registration of every coverage point). The build's optimization level (``-O1``, ``-O2``) now reaches only the clock-loop files and the testbench, and the slow files are compiled with ``-O0``, as Verilator does by default. Before, the level was passed with ``-CFLAGS`` and reached every file.
 * The mutant copies are built without the coverage counters.
+* The Verilator runtime library is compiled once for each setting of the coverage counters into ``build/verilated`` and copied into every build directory between verilation and the C++ build, instead of being compiled by every build. Mutant copies use the library of the tree that started them.
 
 Every Verilator build leaves its wall-clock and processor seconds in ``build.seconds`` in its build directory, and every test run in ``build/results/<run>.seconds``.
 
@@ -842,9 +843,13 @@ Job (with coverage counters)                Wall-clock (s) Processor (s)    Note
 ``ctc_desc_harness`` build (``desc-unit``)  249            82
 ``ctc_scrubber`` shipped build              256            87
 ``ctc_scrubber`` small build                171            60
-``ctc_top`` build                           over 2,400     over 780         not finished, one clock-loop unit
-                                                                            alone took over 7 processor minutes
+``ctc_scrubber`` shipped run                20             6
+``ctc_top`` build (``test-top``)            2,703          1,652
+``ctc_fifo`` build (``common-fifo-d8``)     124            45               before the library was shared
+``ctc_skid`` build (``common-skid``)        16             9                library shared, load about 22
 =========================================== ============== ================ ==================================
+
+Before the runtime library was shared, even the smallest build cost 34 to 45 processor seconds, about half of it in compiling ``verilated.cpp`` and its companions (23 processor seconds measured alone). With the library shared, the builds of ``common-skid`` and ``common-fifo-d2`` took 9 processor seconds each (16 s wall-clock, load about 22). A run has about 35 test builds and 41 mutant builds.
 
 The whole run was not measured after the changes, on 8 cores or on 2, and neither were the top-level runs with the toggle counters, so the aim of 30 minutes on 8 cores and the limit of 120 minutes on 2 cores are not yet shown to be met.
 

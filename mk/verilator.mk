@@ -1,6 +1,6 @@
 VERILATOR_WARNINGS ?= -Wall
 
-VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
+VERILATOR_SIM_FLAGS := --cc --exe --build-jobs $(VERILATOR_BUILD_JOBS) \
   --assert $(VERILATOR_WARNINGS) --x-assign unique --x-initial unique --prefix Vdut \
   -I$(INCLUDE_DIR)
 
@@ -8,7 +8,29 @@ VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
 # slow (constructors, initial blocks and the registration of every coverage point), which
 # grow threefold with the coverage counters. The level of a build therefore goes to OPT_FAST
 # only, and the slow files are compiled without optimization, as Verilator intends.
-verilate_opt = -MAKEFLAGS OPT_FAST=$(or $(lastword $(filter -O%,$(1))),-O1) -MAKEFLAGS OPT_SLOW=-O0
+verilate_opt = OPT_FAST=$(or $(lastword $(filter -O%,$(1))),-O1) OPT_SLOW=-O0
+
+# The Verilator runtime library takes about half of the processor time of a small build and
+# is the same in every build, so it is compiled once per setting of VM_COVERAGE and copied
+# into each build directory between verilation and the C++ build, where make finds it newer
+# than the generated makefile. Mutant copies find the library of the tree that started them
+# through the environment.
+VERILATOR_INCLUDE := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2> /dev/null)/include
+VERILATED_LIB ?= $(abspath $(BUILD_DIR))/verilated
+export VERILATED_LIB
+VERILATED_UNITS := verilated verilated_cov verilated_dpi verilated_threads verilated_covergroup
+VERILATED_FLAGS = -Os -I$(VERILATOR_INCLUDE) -I$(VERILATOR_INCLUDE)/vltstd -DVERILATOR=1 \
+  -DVM_COVERAGE=$(if $(filter 1,$(CTC_COVERAGE)),1,0) -DVM_SC=0 -DVM_TIMING=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 \
+  -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0 -faligned-new -fcf-protection=none
+verilated_dir = $(VERILATED_LIB)/coverage-$(if $(filter 1,$(CTC_COVERAGE)),1,0)
+
+$(VERILATED_LIB)/coverage-%/done: $(addprefix $(VERILATOR_INCLUDE)/,$(addsuffix .cpp,$(VERILATED_UNITS)))
+	@mkdir -p $(@D)
+	@for unit in $(VERILATED_UNITS); do \
+	  $(CXX) $(VERILATED_FLAGS) -c -o $(@D)/$$unit.o.$$$$ $(VERILATOR_INCLUDE)/$$unit.cpp && \
+	  mv $(@D)/$$unit.o.$$$$ $(@D)/$$unit.o || exit 1; \
+	done
+	@touch $@
 
 # processor seconds of the children of the recipe shell, read from the second line of times
 cpu_seconds = awk 'NR == 2 { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
@@ -20,9 +42,12 @@ define verilate
 	@mkdir -p $(1)
 	@echo "verilate $(1)"
 	$(call verilate_setup,$(1),$(2))
+	@flock $(VERILATED_LIB).lock $(MAKE) --no-print-directory $(verilated_dir)/done
 	@start=$$(date +%s); \
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilate_extra,$(1),$(2)) --Mdir $(1) --top-module $(2) \
-	  $(call verilate_opt,$(5)) $(if $(filter-out -O%,$(5)),-CFLAGS "$(filter-out -O%,$(5))") $(3) $(abspath $(4)) > $(1)/verilate.log 2>&1 || { cat $(1)/verilate.log; exit 1; }; \
+	{ $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilate_extra,$(1),$(2)) --Mdir $(1) --top-module $(2) \
+	    $(if $(filter-out -O%,$(5)),-CFLAGS "$(filter-out -O%,$(5))") $(3) $(abspath $(4)) && \
+	  cp $(verilated_dir)/*.o $(1)/ && \
+	  make -C $(1) -f Vdut.mk -j$(VERILATOR_BUILD_JOBS) $(call verilate_opt,$(5)); } > $(1)/verilate.log 2>&1 || { cat $(1)/verilate.log; exit 1; }; \
 	times > $(1)/build.times; \
 	echo "$$(( $$(date +%s) - start )) $$($(cpu_seconds) $(1)/build.times)" > $(1)/build.seconds
 endef
