@@ -706,9 +706,9 @@ Type         Comment        Placed on
 ``branch``   ``cond_then``, Each arm of a ``?:`` on the right of an assignment, continuous
              ``cond_else``  assignments included
 ``toggle``   signal, bit    A rise (``0->1``) and a fall (``1->0``) of each bit of a port, net or
-             and direction  variable of at most 256 bits, continuous assignments included
-``expr``     terms          One row of the truth table of a logical expression of at most 32
-                            terms, in a condition or an assignment
+             and direction  variable, continuous assignments included
+``expr``     terms          One row of the truth table of a logical expression, up to 32 rows
+                            per expression (``--coverage-expr-max``)
 ``user``     label          Each ``cover property``
 ============ ============== ====================================================================
 
@@ -716,8 +716,8 @@ Verilator does not separate lines and branches by type, because case items and t
 
 * Lines. Every line or branch point names the source lines that it spans, and a source line counts as covered when every point attached to it was hit. This is the rule of ``verilator_coverage --annotate`` ("lines with all attached points covered"), so an arm that was never taken leaves its own lines uncovered and also the line of its condition. Continuous assignments without a ``?:``, declarations and port lists carry no such point.
 * Branches. Every line or branch point except ``block`` counts as one branch, whatever its type. These are the arms of every ``if``, ``case`` and ``?:``. A case without a ``default`` has no point for the values that no item names.
-* Toggle. A bit counts as covered when both its rise and its fall were seen. This is the measure that reaches a unit written in continuous assignments, such as ``ctc_xbar`` and ``ctc_top``. Memories (unpacked arrays of the RAM models) and signals wider than 256 bits (``--coverage-max-width``) carry no toggle point.
-* Expressions. Every row counts once. Verilator lists, for each term of the expression, the values of the terms that make it decide the result, with the result (``(valid==1 && full==0) => 1``).
+* Toggle. A bit counts as covered when both its rise and its fall were seen. This is the measure that reaches a unit written in continuous assignments, such as ``ctc_xbar`` and ``ctc_top``. Signals and arrays above ``--coverage-max-width`` (256 bits) carry no toggle point, so the storage arrays of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` have none.
+* Expressions. Every row counts once. A row gives the values of the terms that decide the expression and the result they give (``(valid==1 && full==0) => 1``).
 
 Points are merged over instances, parameter sets and builds by file, line, column and comment, so a point counts as hit when any instance in any test hit it.
 
