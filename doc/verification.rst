@@ -797,7 +797,7 @@ Pass rule
 Results
 ~~~~~~~
 
-The figures below are from ``make -j8 coverage`` within one run of ``.ci/run`` on an otherwise idle 8-core machine, when coverage still had builds of its own with line counters only. Every test target passed (every run of ``test-top`` and ``test-scrub`` included), and the target took about 10 minutes. The suite has not yet run whole with the toggle and expression counters. The scrubber unit tests alone (``test-scrub``) reach 171 of 171 lines, 96 of 96 branches, 772 of 773 toggle bits and 139 of 139 expression terms of ``ctc_scrubber``, with the branch of the exclusion table taken out.
+The figures below are from ``make -j8 coverage`` within one run of ``.ci/run`` on an otherwise idle 8-core machine, when coverage still had builds of its own with line counters only. Every test target passed (every run of ``test-top`` and ``test-scrub`` included), and the target took about 10 minutes. The suite has not yet run whole with the toggle and expression counters. The second table below gives the four measures from a partial run of ``make -j3 test`` on the committed RTL, in which only ``test-scrub`` (both builds) and 19 of the 45 runs of ``test-top`` had finished (smoke, registers, random-11 to -13, errors, reset, versions, wrap, upscaler, compression, compression-errors, fill-cost, random-compressed-14 to -16, upscaler-compressed, throughput and stats), with the exclusions of the table above taken out. Points only gain hits as more runs are merged, but builds that had not yet run (such as the crossbar smoke tests, whose two branches are counted here with one hit) can add points of their own.
 
 ========= ============= ======= ============= =======
 Unit      Lines         %       Branches      %
@@ -812,6 +812,22 @@ top       5 / 5         100.0   2 / 2         100.0
 xbar      17 / 17       100.0   2 / 2         100.0
 Overall   2,776 / 2,777 100.0   1,135 / 1,136 99.9
 ========= ============= ======= ============= =======
+
+Partial run with all four measures:
+
+========= =============== ====== ============= ====== =============== ====== ============= ======
+Unit      Lines           %      Branches      %      Toggle bits     %      Expr. terms   %
+========= =============== ====== ============= ====== =============== ====== ============= ======
+common    137 / 137       100.0  72 / 72       100.0  3,953 / 4,039   97.9   143 / 144     99.3
+ctrl      219 / 221       99.1   115 / 116     99.1   5,232 / 5,550   94.3   184 / 191     96.3
+desc      152 / 152       100.0  59 / 59       100.0  2,104 / 2,120   99.2   165 / 165     100.0
+l1        810 / 815       99.4   266 / 268     99.3   13,045 / 13,292 98.1   590 / 619     95.3
+l2        1,268 / 1,278   99.2   508 / 512     99.2   29,045 / 29,450 98.6   1,374 / 1,443 95.2
+scrub     171 / 171       100.0  96 / 96       100.0  772 / 773       99.9   139 / 139     100.0
+top       5 / 5           100.0  2 / 2         100.0  2,082 / 2,159   96.4   50 / 50       100.0
+xbar      16 / 17         94.1   1 / 2         50.0   11,959 / 11,960 100.0  35 / 36       97.2
+Overall   2,778 / 2,796   99.4   1,119 / 1,127 99.3   68,192 / 69,343 98.3   2,680 / 2,787 96.2
+========= =============== ====== ============= ====== =============== ====== ============= ======
 
 One branch was never taken: the missing ``else`` of the check read in ``ctc_scrubber.v``, a clock in CHECK_READ without the check operation. It cannot be taken and is now excluded (see Exclusions), as is the ``default`` of the context register write.
 
@@ -845,13 +861,14 @@ Job (with coverage counters)                Wall-clock (s) Processor (s)    Note
 ``ctc_scrubber`` small build                171            60
 ``ctc_scrubber`` shipped run                20             6
 ``ctc_top`` build (``test-top``)            2,703          1,652
+``test-top`` runs, 19 of 45                 2,395          1,056            21 to 195 s each
 ``ctc_fifo`` build (``common-fifo-d8``)     124            45               before the library was shared
 ``ctc_skid`` build (``common-skid``)        16             9                library shared, load about 22
 =========================================== ============== ================ ==================================
 
 Before the runtime library was shared, even the smallest build cost 34 to 45 processor seconds, about half of it in compiling ``verilated.cpp`` and its companions (23 processor seconds measured alone). With the library shared, the builds of ``common-skid`` and ``common-fifo-d2`` took 9 processor seconds each (16 s wall-clock, load about 22). A run has about 35 test builds and 41 mutant builds.
 
-The whole run was not measured after the changes, on 8 cores or on 2, and neither were the top-level runs with the toggle counters, so the aim of 30 minutes on 8 cores and the limit of 120 minutes on 2 cores are not yet shown to be met.
+Each top-level run with the counters writes about 22 MB of counts. The whole run was not measured after the changes, on 8 cores or on 2, and the top-level runs were not measured without the counters for comparison, so the aim of 30 minutes on 8 cores and the limit of 120 minutes on 2 cores are not yet shown to be met.
 
 Known failures
 --------------

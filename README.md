@@ -88,7 +88,7 @@ Each figure below is measured by the make target named beside it, on the design 
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
 | Crossbar progress of a weight-1 context while other weights are rewritten | at most the bound of the weights in force (47 clocks) | 34 clocks | `top-xbar-rewrite` |
 | Line and branch coverage of the RTL, every unit | 90% | lines 2,776 of 2,777, branches 1,135 of 1,136; every unit at least 99.0% (line coverage build, before toggle and expression counters were added) | `coverage` |
-| Toggle and expression coverage of the RTL, every unit | 90% | not yet measured over the whole suite; the scrubber's own tests alone reach 99.9% of its toggle bits and 100% of its expression terms | `coverage` |
+| Toggle and expression coverage of the RTL, every unit | 90% | partial run (`test-scrub` and 19 of the 45 top-level runs): toggle bits 68,192 of 69,343 (98.3%), every unit at least 94.3%; expression terms 2,680 of 2,787 (96.2%), every unit at least 95.2%; not yet measured over the whole suite | `coverage` |
 | Cover points of the test plan | all hit | 34 written, all hit; 5 of the MSHR file not yet written | `coverage` |
 | CI run time (`.ci/run`), 8 cores | 30 minutes | 40 minutes and 247 processor minutes in the last full run before the coverage counters moved into the test builds; not measured since | `ci` |
 | CI run time (`.ci/run`), 2 cores | well inside 120 minutes | not measured; the last full run implies over 120 minutes before the change | `ci` |
@@ -117,6 +117,6 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | L1 testbench model after an errored fill | The model of `test-l1` counts a request for the other half of a line in the first clocks after that line's errored fill as a duplicate miss, which the specification allows. `test-l1` passes at its seed, and fails at seeds 13, 14, 21, 24, 25, 26 and 35, with the RTL before and after the spare pass. The specification does not yet name the clock from which a lookup counts as later than the errored fill. |
 | Formal proofs | `make formal` runs in CI. The MSHR merge induction and the eight quota induction steps take too long for CI and run in `make formal-long`, which was not run after the last RTL changes. The MSHR proofs cover raw descriptors only, and the scrubber's aliasing proofs are bounded (see `doc/formal.rst`). The merge, target and quota properties of the MSHR wrappers have no concurrent counterpart in `ctc_mshr_chk` yet. |
 | Cover points of the MSHR file | Five cover points of the test plan (an error with several targets waiting, a full MSHR file, quota reached, floor reached, a sibling read in flight under another version) are not yet written in `ctc_mshr_chk`, and are listed in `dv/known_failures.txt`. |
-| Toggle and expression coverage | Every test build carries the counters, but the whole suite has not yet run with them, so no unit's toggle or expression figure is known except the scrubber's from its own tests, and no tests or exclusions have been added for these measures. `make coverage` fails for each unit below 90% on them until tests or listed exclusions bring it there. |
+| Toggle and expression coverage | Every test build carries the counters, but the whole suite has not yet run with them. A partial run puts every unit above 90% on both measures, so no tests or exclusions were added for them. `make coverage` fails for any unit that the whole run finds below 90%. |
 | CI run time | The whole `.ci/run` has not been timed since the coverage counters moved into the test builds, on 8 cores or on 2. |
 | Not yet run | Placement of the full top, clock tree, routing and hold, place and route (`make pnr`) and the gate-level run from X. |
