@@ -1,6 +1,6 @@
 VERILATOR_WARNINGS ?= -Wall
 
-VERILATOR_SIM_FLAGS := --cc --exe --build-jobs $(VERILATOR_BUILD_JOBS) \
+VERILATOR_SIM_FLAGS := --cc --exe --build-jobs $(VERILATOR_BUILD_JOBS) --output-groups $(VERILATOR_BUILD_JOBS) \
   --assert $(VERILATOR_WARNINGS) --x-assign unique --x-initial unique --prefix Vdut \
   -I$(INCLUDE_DIR)
 
