@@ -701,14 +701,16 @@ reset         fail    fail           ``epoch_flips_on_hold`` and ``l1_answer_nex
 Coverage
 --------
 
-``make coverage`` builds every test of ``make test`` a second time in ``build/coverage`` with Verilator's line and user coverage (``--coverage-line --coverage-user``), runs each with its own seeds and arguments, and merges the counts with ``verilator_coverage``. It then reports lines and branches per unit (the folder under ``rtl/``) and overall, and the count of every cover property of the test plan. The reference model test (model-unit) is left out because it runs no RTL. Each coverage build binds a small module (``dv/coverage``) into its top, and its final block writes the counts of that model when the test ends. A test that builds several models writes one file per model.
+Every test build carries Verilator's coverage counters (``--coverage-line --coverage-toggle --coverage-expr --coverage-user``). Each build binds a small module (``dv/coverage``) into its top, and its final block writes the counts of that model to ``build/results/coverage`` when the test ends. A test that builds several models writes one file per model. ``make coverage`` merges the counts with ``verilator_coverage`` and reports four measures per unit (the folder under ``rtl/``) and overall, and the count of every cover property of the test plan. The reference model test (model-unit) runs no RTL and is left out.
 
-The merged data is left in ``build/coverage/merged.dat``, the report in ``build/coverage/report.txt``, and every source file annotated with the count of each of its points in ``build/coverage/annotated``. ``make coverage-report`` judges the data of the last run again without running the tests.
+``make test`` records a checksum of the sources it ran on (``Makefile``, ``mk``, ``rtl``, ``dv``, ``sw`` and ``scripts``). ``make coverage`` reports on the counts of that run when the checksum still holds, and otherwise runs ``make test`` first, so it also works alone from a clean tree. The mutant copies are built without counters (``CTC_COVERAGE=0``), and a test run with ``CTC_COVERAGE=0`` leaves no counts, which ``make coverage`` reports as an error.
+
+The merged data is left in ``build/coverage/merged.dat``, the report in ``build/coverage/report.txt``, every uncovered line, branch, toggle bit and expression term by unit in ``build/coverage/uncovered.txt``, and every source file annotated with the count of each of its points in ``build/coverage/annotated``. ``make coverage-report`` judges the data of the last run again.
 
 Counting
 ~~~~~~~~
 
-Verilator 5.052 places these points for ``--coverage-line`` and ``--coverage-user``. The type and the comment are fields of each point in ``coverage.dat``.
+Verilator 5.052 places these points. The type and the comment are fields of each point in ``coverage.dat``.
 
 ============ ============== ====================================================================
 Type         Comment        Placed on
@@ -722,29 +724,38 @@ Type         Comment        Placed on
 ``line``     ``case``       Each ``case`` item, the ``default`` included when it is written
 ``branch``   ``cond_then``, Each arm of a ``?:`` on the right of an assignment, continuous
              ``cond_else``  assignments included
+``toggle``   signal, bit    A rise (``0->1``) and a fall (``1->0``) of each bit of a port, net or
+             and direction  variable, continuous assignments included
+``expr``     terms          One row of the truth table of a logical expression, up to 32 rows
+                            per expression (``--coverage-expr-max``)
 ``user``     label          Each ``cover property``
 ============ ============== ====================================================================
 
-Verilator therefore does not separate lines and branches by type, because case items and the arms of ``else if`` chains are typed as lines. The report takes the two figures as follows.
+Verilator does not separate lines and branches by type, because case items and the arms of ``else if`` chains are typed as lines. The report takes the four figures as follows.
 
-* Lines. Every point names the source lines that it spans, and a source line counts as covered when every point attached to it was hit. This is the rule of ``verilator_coverage --annotate`` ("lines with all attached points covered"), so an arm that was never taken leaves its own lines uncovered and also the line of its condition.
-* Branches. Every point except ``block`` counts as one branch, whatever its type. These are the arms of every ``if``, ``case`` and ``?:``.
+* Lines. Every line or branch point names the source lines that it spans, and a source line counts as covered when every point attached to it was hit. This is the rule of ``verilator_coverage --annotate`` ("lines with all attached points covered"), so an arm that was never taken leaves its own lines uncovered and also the line of its condition. Continuous assignments without a ``?:``, declarations and port lists carry no such point.
+* Branches. Every line or branch point except ``block`` counts as one branch, whatever its type. These are the arms of every ``if``, ``case`` and ``?:``. A case without a ``default`` has no point for the values that no item names.
+* Toggle. A bit counts as covered when both its rise and its fall were seen. This is the measure that reaches a unit written in continuous assignments, such as ``ctc_xbar`` and ``ctc_top``. Signals and arrays above ``--coverage-max-width`` (256 bits) carry no toggle point, so the storage arrays of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` have none.
+* Expressions. Every row counts once. A row gives the values of the terms that decide the expression and the result they give (``(valid==1 && full==0) => 1``).
 
-Points are merged over instances and builds by file, line, column and comment, so a point counts as hit when any instance in any test hit it. Continuous assignments without a ``?:``, declarations and port lists carry no point, so they count in neither figure, and a case without a ``default`` has no point for the values that no item names.
+Points are merged over instances, parameter sets and builds by file, line, column and comment, so a point counts as hit when any instance in any test hit it.
 
-Only files under ``rtl/`` are counted. The testbench wrappers, the checkers, the coverage module and the C++ are not, and neither are the ASAP7 macro models in ``rtl/common/asap7``, which stand in for PDK macros. Verilator places points only in code that a build elaborates. The macro branches of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` are selected by ``CTC_ASAP7``, which only the five ASAP7 smoke builds define, so their figures come from those tests alone, and a macro geometry that no instance uses has no points at all. The same holds for any generate branch that no build selects.
+Only files under ``rtl/`` are counted. The testbench wrappers, the checkers, the coverage module and the C++ are not, and neither are the ASAP7 macro models in ``rtl/common/asap7``, which stand in for PDK macros. ``dv/coverage/coverage.vlt`` switches the counters off in those files, which also saves run time. The cover properties of the checkers are kept. Verilator places points only in code that a build elaborates. The macro branches of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` are selected by ``CTC_ASAP7``, which only the five ASAP7 smoke builds define, so their figures come from those tests alone, and a macro geometry that no instance uses has no points at all. The same holds for any generate branch that no build selects.
 
 Exclusions
 ~~~~~~~~~~
 
-One region is excluded, marked in the RTL with ``// verilator coverage_off`` and ``// verilator coverage_on``.
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its measure, file, line (or ``*``), the comment or signal it matches and its reason. The report takes the matching points out, prints every row with the number of points it took out, and fails when a row matches nothing, so the table stays true when the RTL moves. A region switched off in the RTL with ``// verilator coverage_off`` is listed as a ``region`` row, and the report fails when the RTL and the table disagree on such a region.
 
-=============================== ===================================================================================
-Region                          Reason
-=============================== ===================================================================================
-``ctc_ctrl_regs``, ``default``  Context register words 6 and 7 set ``write_error`` and never reach the write
-of the context register write   ``case``, so its ``default`` item cannot be taken
-=============================== ===================================================================================
+======== ================================ =====================================================================
+Measure  Point                            Reason
+======== ================================ =====================================================================
+region   ``ctc_ctrl_regs.v``, ``default`` Context register words 6 and 7 set ``write_error`` and never reach
+         of the context register write    the write ``case``, so its ``default`` item cannot be taken.
+branches ``ctc_scrubber.v``, the missing  The check state enters CHECK_READ in the clock that sets
+         ``else`` of ``op_check_reg`` in  ``op_check_reg``, both from ``check_go``, and one reset clears both,
+         CHECK_READ                       so ``op_check_reg`` is always set in CHECK_READ.
+======== ================================ =====================================================================
 
 Cover points
 ~~~~~~~~~~~~
@@ -800,12 +811,12 @@ The five points of ``ctc_mshr_chk`` are reached in ``mshr-smoke``. Its case ``fi
 Pass rule
 ~~~~~~~~~
 
-``make coverage`` fails when a test fails, when a test leaves no coverage file, or when a line of the merged data cannot be parsed. The target is 90% of lines and 90% of branches for every unit and overall, and every cover point hit. A missed target is reported and fails the run unless ``dv/known_failures.txt`` lists it, with the names ``coverage-<unit>-lines``, ``coverage-<unit>-branches`` (``overall`` for the whole design) and ``coverage-<checker>.<label>``. A listed target that is met fails as well, so the list stays true. A cover point that no build compiles counts as not hit.
+``make coverage`` fails when a test fails, when a test leaves no coverage file, or when a line of the merged data cannot be parsed. It also fails when an exclusion matches nothing or a region switched off in the RTL has no row. The target is 90% on each of the four measures for every unit and overall, and every cover point hit. A missed target is reported and fails the run unless ``dv/known_failures.txt`` lists it, with the names ``coverage-<unit>-<measure>`` (``lines``, ``branches``, ``toggle`` or ``expr``, and ``overall`` for the whole design) and ``coverage-<checker>.<label>``. A listed target that is met fails as well, so the list stays true. A cover point that no build compiles counts as not hit.
 
 Results
 ~~~~~~~
 
-The figures below are from ``make -j8 coverage`` within one run of ``.ci/run`` on an otherwise idle 8-core machine. Every test target passed (every run of ``test-top`` and ``test-scrub`` included), and the target took about 10 minutes.
+The figures below are from ``make -j8 coverage`` within one run of ``.ci/run`` on an otherwise idle 8-core machine, when coverage still had builds of its own with line counters only. Every test target passed (every run of ``test-top`` and ``test-scrub`` included), and the target took about 10 minutes. The suite has not yet run whole with the toggle and expression counters. The second table below gives the four measures from a partial run of ``make -j3 test`` on the committed RTL, in which only ``test-scrub`` (both builds) and 19 of the 45 runs of ``test-top`` had finished (smoke, registers, random-11 to -13, errors, reset, versions, wrap, upscaler, compression, compression-errors, fill-cost, random-compressed-14 to -16, upscaler-compressed, throughput and stats), with the exclusions of the table above taken out. Points only gain hits as more runs are merged, but builds that had not yet run (such as the crossbar smoke tests, whose two branches are counted here with one hit) can add points of their own.
 
 ========= ============= ======= ============= =======
 Unit      Lines         %       Branches      %
@@ -821,7 +832,23 @@ xbar      17 / 17       100.0   2 / 2         100.0
 Overall   2,776 / 2,777 100.0   1,135 / 1,136 99.9
 ========= ============= ======= ============= =======
 
-One branch was never taken: the missing ``else`` of the check read in ``ctc_scrubber.v``, a clock in CHECK_READ without the check operation. The excluded ``default`` of the context register write (see Exclusions) is no longer counted.
+Partial run with all four measures:
+
+========= =============== ====== ============= ====== =============== ====== ============= ======
+Unit      Lines           %      Branches      %      Toggle bits     %      Expr. terms   %
+========= =============== ====== ============= ====== =============== ====== ============= ======
+common    137 / 137       100.0  72 / 72       100.0  3,953 / 4,039   97.9   143 / 144     99.3
+ctrl      219 / 221       99.1   115 / 116     99.1   5,232 / 5,550   94.3   184 / 191     96.3
+desc      152 / 152       100.0  59 / 59       100.0  2,104 / 2,120   99.2   165 / 165     100.0
+l1        810 / 815       99.4   266 / 268     99.3   13,045 / 13,292 98.1   590 / 619     95.3
+l2        1,268 / 1,278   99.2   508 / 512     99.2   29,045 / 29,450 98.6   1,374 / 1,443 95.2
+scrub     171 / 171       100.0  96 / 96       100.0  772 / 773       99.9   139 / 139     100.0
+top       5 / 5           100.0  2 / 2         100.0  2,082 / 2,159   96.4   50 / 50       100.0
+xbar      16 / 17         94.1   1 / 2         50.0   11,959 / 11,960 100.0  35 / 36       97.2
+Overall   2,778 / 2,796   99.4   1,119 / 1,127 99.3   68,192 / 69,343 98.3   2,680 / 2,787 96.2
+========= =============== ====== ============= ====== =============== ====== ============= ======
+
+One branch was never taken: the missing ``else`` of the check read in ``ctc_scrubber.v``, a clock in CHECK_READ without the check operation. It cannot be taken and is now excluded (see Exclusions), as is the ``default`` of the context register write.
 
 Every cover point that is written was hit, from 17 times (``reset_in_walk``) to over a million (``request_input_full``), and ``build/coverage/report.txt`` lists them all. The five points of ``ctc_mshr_chk`` were not yet written at that run. A coverage build of ``mshr-smoke`` alone hit them afterwards, from once (``file_full``) to 2,506 times (``floor_reached``).
 
@@ -875,6 +902,43 @@ The other failures are listed in ``dv/known_failures.txt`` with their seeds:
 * ``ctc_scrubber`` holds a version write that cannot alias for five clocks, while the interface specification allows two to four (Version reuse). It happens when the write is offered in the clock after a ``commit_done``, with L1 sweep answers due in that clock and the next. The record port serves the answer, then the waiting commit record, and only then the check. At seed 1004 of scrub-small-reset, ``commit_done`` is high at clock 245, the write of slot 1 version 2 (current 1) is offered from clock 246, answers arrive at 246 and 247, and ``commit_hold`` is still high at clock 250. All ten scrubber failures report the same held write, and the five that were traced (alias and reset at 1002, reset at 1004, 1013 and 1017) have this form.
 * At seed 1009 of l2-error-random, with 5% of reads failing, the slice reads tile 0x10010fff00 under ID 9 at clock 1596 while the clean read of ID 7 for the same slot and version is in flight. The case is not yet reduced, so whether the slice or the check is at fault is open.
 * At seed 1005 of top-versions, only 48 quads were accepted within 4 clocks of a B response of the racing commits, and the test needs 50 before it judges the race. The same shortfall, with 38 and 42 quads, fails seeds 1007 and 1014. It is a fault of the stimulus, not of the design, and stays listed until the race runs until enough quads have met a commit.
+
+Run time in CI
+--------------
+
+``.ci/run`` installs the build packages, checks the tools and runs ``make -j<cores> ci``. The ``ci`` target runs the six targets of the test command side by side under one job server, each into ``build/ci/<target>.log``, then prints the logs in the order of the test command with the wall-clock seconds of each target, and counts each target once. ``test`` is the first goal and names ``test-top`` first, because the top-level model and its runs are the longest pole. ``coverage`` waits for ``test`` and then only merges and reports. The mutants run through ``xargs`` with one build job each, outside the job server, so with few cores the machine is oversubscribed while they overlap the tests.
+
+Four changes cut the processor time of a run.
+
+* The coverage counters are built into the test models, so ``make coverage`` no longer builds and runs every test a second time.
+* Verilator splits a large model into files for the clock loop and files it marks slow (constructors, initial blocks and the registration of every coverage point). The build's optimization level (``-O1``, ``-O2``) now reaches only the clock-loop files and the testbench, and the slow files are compiled with ``-O0``, as Verilator does by default. Before, the level was passed with ``-CFLAGS`` and reached every file.
+* The mutant copies are built without the coverage counters.
+* The Verilator runtime library is compiled once for each setting of the coverage counters into ``build/verilated`` and copied into every build directory between verilation and the C++ build, instead of being compiled by every build. Mutant copies use the library of the tree that started them.
+
+Every Verilator build leaves its wall-clock and processor seconds in ``build.seconds`` in its build directory, and every test run in ``build/results/<run>.seconds``.
+
+Verilator groups the files of a model into as many compile units as the build has jobs (``--build-jobs``, from ``VERILATOR_BUILD_JOBS``, 2 by default). The top-level model is therefore compiled as two units of clock-loop code at ``-O1`` and two units of slow code, and each clock-loop unit is the longest single job of the run. Its C++ is 95 MB without coverage counters (20 MB of it slow) and 154 MB with them (67 MB slow), so the counters add about 15% to the clock-loop code and the rest lands in the slow files.
+
+The last full run before these changes took 40 minutes on 8 cores and 247 processor minutes, which is more than 120 minutes on 2 cores. The figures below were measured with ``make -j3 VERILATOR_BUILD_JOBS=2 test`` while the 8-core machine carried a load of 24 to 43 runnable jobs from other work, so wall-clock times are three to four times those of an idle machine, and processor times are inflated as well.
+
+=========================================== ============== ================ ==================================
+Job (with coverage counters)                Wall-clock (s) Processor (s)    Note
+=========================================== ============== ================ ==================================
+``ctc_l2_slice`` build (``test-l2``)        1,380          475
+``ctc_l1`` build (``test-l1``)              838            252
+``ctc_desc_harness`` build (``desc-unit``)  249            82
+``ctc_scrubber`` shipped build              256            87
+``ctc_scrubber`` small build                171            60
+``ctc_scrubber`` shipped run                20             6
+``ctc_top`` build (``test-top``)            2,703          1,652
+``test-top`` runs, 19 of 45                 2,395          1,056            21 to 195 s each
+``ctc_fifo`` build (``common-fifo-d8``)     124            45               before the library was shared
+``ctc_skid`` build (``common-skid``)        16             9                library shared, load about 22
+=========================================== ============== ================ ==================================
+
+Before the runtime library was shared, even the smallest build cost 34 to 45 processor seconds, about half of it in compiling ``verilated.cpp`` and its companions (23 processor seconds measured alone). With the library shared, the builds of ``common-skid`` and ``common-fifo-d2`` took 9 processor seconds each (16 s wall-clock, load about 22). A run has about 35 test builds and 41 mutant builds.
+
+Each top-level run with the counters writes about 22 MB of counts. The whole run was not measured after the changes, on 8 cores or on 2, and the top-level runs were not measured without the counters for comparison, so the aim of 30 minutes on 8 cores and the limit of 120 minutes on 2 cores are not yet shown to be met.
 
 Known failures
 --------------
