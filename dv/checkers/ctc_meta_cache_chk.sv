@@ -114,15 +114,19 @@ module ctc_meta_cache_chk #(
   endfunction
 
   // A line installed under an old version, which no MSHR file sends, can outlive the step right
-  // behind its install, because that step compares the tag read before the install.
+  // behind its install, because that step takes the line's own version for the shadow. A
+  // broadcast of its slot in the install clock reaches that step, so the step is judged then.
+  logic [KEY_W-1:0] install_key;
   logic             old_install;
   logic [SET_W-1:0] old_install_set;
   logic [      3:0] old_install_way;
+  assign install_key = tag_wdata[victim_way*TAG_W+:KEY_W];
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       old_install <= 1'b0;
     end else begin
-      old_install <= tag_we && !key_current(tag_wdata[victim_way*TAG_W+:KEY_W]);
+      old_install <= tag_we && !key_current(install_key) &&
+          !(bcast_valid && bcast_slot == install_key[`CTC_VER_W+:`CTC_SLOT_W]);
     end
     old_install_set <= tag_set;
     old_install_way <= victim_way;

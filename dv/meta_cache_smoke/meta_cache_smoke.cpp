@@ -54,6 +54,7 @@ class Smoke {
     refuse_window_test();
     sweep_test();
     displaced_test();
+    sweep_after_install_test();
     random_test();
     model_test();
     return tally_.finish();
@@ -408,6 +409,40 @@ class Smoke {
                 "dropped " + std::to_string(dropped_ - dropped_before));
   }
 
+  // a step one clock behind the install into its way drops the line when a broadcast of the
+  // line's slot lands in the step's write clock, and keeps it when the broadcast is a clock later
+  void sweep_after_install_test() {
+    bool ok = true;
+    std::string detail;
+    for (int late = 0; late <= 1; late++) {
+      uint32_t slot = 75 + late;
+      Key key = key_in_set(15 - late, slot, 1, 1100 + late);
+      commit(slot, 1);
+      run(4);
+      install(key);
+      step();
+      Vdut* dut = bench_.dut();
+      dut->sweep_valid = 1;
+      dut->sweep_index = 15 - late;
+      bench_.settle();
+      bool taken = dut->sweep_ready;
+      step();
+      if (late) step();
+      commit(slot, 2);
+      run(4);
+      bool present = hits(key);
+      if (!taken) {
+        ok = false;
+        detail += "step refused ";
+      }
+      if (present == !late) {
+        ok = false;
+        detail += late ? "line dropped before the broadcast " : "line outlived the broadcast at its step ";
+      }
+    }
+    finish_case("sweep_bump_beats_install", ok, detail);
+  }
+
   // way state of the reference model, run one operation at a time in issue order
   struct ModelWay {
     bool valid = false;
@@ -646,7 +681,10 @@ class Smoke {
         uint32_t filled_way = 0;
         int result = -1;
         if (due.kind == 3 && last_fill_clock + 1 == issue && last_fill_set == due.set && last_fill_way == due.way) {
-          result = -1;
+          ModelWay& way = model_[due.set][due.way];
+          for (const Broadcast& b : broadcasts_) {
+            if (b.slot == way.slot && b.clock == issue + 1 && b.version != way.version) way.valid = false;
+          }
         } else if (due.kind != 0) {
           result = model_apply(due, issue, &filled, &filled_way);
         }

@@ -383,13 +383,31 @@ module ctc_meta_cache #(
   assign w_write = tag_we;
   assign w_write_way = victim_way;
 
-  // sweep drops a line whose version is not the shadow's, unless it was just written
-  wire [`CTC_VER_W-1:0] sweep_current = w_sweep_bump_reg ? w_sweep_bump_version_reg : shadow_version;
-  wire sweep_bump_now = bump_valid && (bump_slot == w_sweep_slot_reg);
-  wire [`CTC_VER_W-1:0] sweep_shadow = sweep_bump_now ? bump_version : sweep_current;
+  // sweep drops a line whose version is not the shadow's
   wire sweep_fresh = w_forward && (last_way_reg == w_sweep_way_reg);
-  wire sweep_drop = w_sweep_reg && !sweep_fresh && w_state[w_sweep_way_reg*STATE_W+ST_VALID] &&
-      (w_sweep_version_reg != sweep_shadow);
+  wire [`CTC_SLOT_W-1:0] sweep_slot = sweep_fresh ? last_tag_reg[`CTC_VER_W+:`CTC_SLOT_W] :
+      w_sweep_slot_reg;
+  wire [`CTC_VER_W-1:0] sweep_line_version = sweep_fresh ? last_tag_reg[`CTC_VER_W-1:0] :
+      w_sweep_version_reg;
+  wire sweep_bump_now = bump_valid && (bump_slot == sweep_slot);
+  reg [`CTC_VER_W-1:0] sweep_shadow;
+
+  // A line installed one clock earlier passed the install check, so its own version stands for
+  // the shadow read at Compare. A broadcast of its slot landing now still overrides it.
+  always @(*) begin
+    if (sweep_bump_now) begin
+      sweep_shadow = bump_version;
+    end else if (sweep_fresh) begin
+      sweep_shadow = sweep_line_version;
+    end else if (w_sweep_bump_reg) begin
+      sweep_shadow = w_sweep_bump_version_reg;
+    end else begin
+      sweep_shadow = shadow_version;
+    end
+  end
+
+  wire sweep_drop = w_sweep_reg && w_state[w_sweep_way_reg*STATE_W+ST_VALID] &&
+      (sweep_line_version != sweep_shadow);
 
   integer s;
   always @(posedge clk) begin
