@@ -159,7 +159,7 @@ The isolation target was first met by lowering the reset ``BEAT_CAP`` to 128 bea
 Review of the compression and scrubber RTL
 ------------------------------------------
 
-The metadata cache, the compressed path of the MSHR file, the decompressor, the scrubber and the sweep ports were read by a reviewer with no part in them, against the specification, with directed and random unit cases. A top-level test of weight rewrites under load added at the same time found a fourth case.
+The metadata cache, the compressed path of the MSHR file, the decompressor, the scrubber and the sweep ports were read by a reviewer with no part in them, against the specification, with directed and random unit cases. A top-level test of weight rewrites under load added at the same time found a fourth case. Writing the sweep assertion of the metadata cache checker found RR-6.
 
 .. list-table::
    :header-rows: 1
@@ -195,6 +195,11 @@ The metadata cache, the compressed path of the MSHR file, the decompressor, the 
      - Isolation lost, progress bound of 4,096 clocks per pass
      - Installs keep their priority. A sweep step takes every slot that no lookup can use, and after it takes a slot from a waiting lookup the next contested slot goes to a lookup, in the L2 tag pipeline and in the metadata cache. A pass at full rate is bounded by 5,128 clocks, a hold by 10,264 clocks, and the sweep term of the crossbar bound by the lookups taken plus one. The retry term is stated from the retry path.
      - ``top-held-isolation``, ``sweep_every_other_slot`` and ``sweep_refused_once`` in ``ctc_l2_tag_chk``, ``sweep_step_refused_once`` in ``ctc_l2_sweep_chk``, ``top-wrap-traffic``
+   * - RR-6
+     - A metadata install writes way 0 of a set in clock ``t``, a sweep step of that way is at Write in ``t + 1``, and a broadcast of the line's slot offered in ``t`` lands at the step. The install is outside its refusal window, and the step left the line valid because it ignored every way written one clock ahead, so an outdated line outlived its step against the rule that the sweep compare uses the shadow in force when the tag is written. The line stays within the scrubber's interval, because the outcome is that of a step taken just before the install and the next pass removes it before the walk moves ``o`` past its version.
+     - Specification and RTL disagree, no wrong data
+     - The step compares the installed line's own slot and version, and a broadcast of that slot landing at Write replaces the version, as in the L2 tag pipeline. The checker skips a line installed under an old version only when no broadcast of its slot arrives in the install clock.
+     - ``meta-cache-smoke`` (``sweep_bump_beats_install``, ``model_lookups``), ``sweep_leaves_current_lines`` in ``ctc_meta_cache_chk``
 
 Cases that held
 ---------------

@@ -502,7 +502,7 @@ other scrubber helpers             none                                         
 
 ``ctc_l2_tag_chk`` was run with a planted fault (``r_forward`` tied to 0), which ``read_stage_current``, ``compare_stage_current``, ``decide_stage_current``, ``sweep_line_current`` and ``last_write_current`` report in ``make l2-tag-smoke``. ``ctc_scrubber_chk`` was run with a pass ended one step early, which ``sweep_pass_complete`` reports in ``make scrub-smoke``.
 
-The faults below were planted one at a time in a copy of the sources, each a change of one line of the RTL, and run in ``make mshr-smoke``. Each of ``floor_reachable``, ``quota_held``, ``permission_kept``, ``entries_conserved``, ``reset_state``, ``match_complete``, ``match_sound``, ``merge_taken``, ``merge_into_key``, ``visible_by_alloc``, ``key_by_alloc``, ``installs_bounded``, ``read_open_matches``, ``fill_once``, ``retry_once`` and ``add_once`` failed under at least one of them. The metadata cache checker holds the sweep rule of the L2 tag checker for metadata lines (``ctc_meta_cache_chk.sweep_leaves_current_lines``). It leaves out a line installed under an old version in the clock before the step, because the step compares the tag it read before that install and the MSHR file never sends such an install. It was run the same way in ``make meta-cache-smoke``.
+The faults below were planted one at a time in a copy of the sources, each a change of one line of the RTL, and run in ``make mshr-smoke``. Each of ``floor_reachable``, ``quota_held``, ``permission_kept``, ``entries_conserved``, ``reset_state``, ``match_complete``, ``match_sound``, ``merge_taken``, ``merge_into_key``, ``visible_by_alloc``, ``key_by_alloc``, ``installs_bounded``, ``read_open_matches``, ``fill_once``, ``retry_once`` and ``add_once`` failed under at least one of them. The metadata cache checker holds the sweep rule of the L2 tag checker for metadata lines (``ctc_meta_cache_chk.sweep_leaves_current_lines``). It leaves out a line installed under an old version in the clock before the step, unless a broadcast of its slot arrives in the install clock, because that step takes the line's own version for the shadow and the MSHR file never sends such an install. It was run the same way in ``make meta-cache-smoke``.
 
 ================ ============================================== =====================================================
 File             Change                                         Assertions that failed

@@ -89,7 +89,7 @@ An install is skipped when the line is already present. It is refused, and write
 Sweep
 -----
 
-A sweep step with ``sweep_index[10:8]`` equal to 0 names metadata line ``sweep_index[7:0]``, set ``[3:0]`` and way ``[7:4]``. At Write the line is invalidated when it is valid and its version differs from the shadow version of its slot. The shadow is read at Compare, and a broadcast of the same slot that lands at Compare or Write replaces the value read. A step whose way was written by the install one clock ahead does nothing, because that install would have been refused under a broadcast of its slot, so the line holds the current version. Other steps are taken and do nothing. Every accepted step has written its result three clocks after it was taken.
+A sweep step with ``sweep_index[10:8]`` equal to 0 names metadata line ``sweep_index[7:0]``, set ``[3:0]`` and way ``[7:4]``. At Write the line is invalidated when it is valid and its version differs from the shadow version of its slot. The shadow is read at Compare, and a broadcast of the same slot that lands at Compare or Write replaces the value read. A step whose way was written by the install one clock ahead judges the installed line, whose slot is not the one read at Compare. The line's own version stands for its shadow, because the install was refused under any broadcast of its slot applied before its write, and a broadcast of that slot that lands at Write replaces it as usual. Other steps are taken and do nothing. Every accepted step has written its result three clocks after it was taken.
 
 A metadata step takes the slot whenever no install and no lookup is offered. When a lookup is offered, the step takes the slot unless the previous slot that a step took from a lookup has not yet been followed by a lookup, which ``sweep_yield_reg`` records. At most every other lookup offered while steps wait is therefore lost. ``sweep_ready`` is low in a clock that takes an install, and for a metadata step in a clock that it leaves to a lookup, so a step is refused in at most one clock without an install.
 
