@@ -41,3 +41,40 @@ synth-place:
 	$(call synth_flow,$(UNIT),$(abspath $(SYNTH_DIR))/results/asap7/$(UNIT)/base/$(SYNTH_PLACE_STEP).odb \
 	  GPL_ROUTABILITY_DRIVEN=0)
 	$(call synth_timing,$(UNIT),$(SYNTH_PLACE_STEP).odb,2_floorplan.sdc,ctc_timing_place)
+
+# layout pieces, smallest first
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_PIECES ?= ctc_scrubber ctc_desc_table ctc_meta_cache ctc_ctrl
+PNR_REPORT := python3 syn/pnr_report.py $(abspath $(PNR_DIR))
+
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) \
+  WORK_HOME=$(abspath $(PNR_DIR)) CTC_TOP=$(1) NUM_CORES=$(SYNTH_CORES) $(2)
+
+check_piece = @case " $(PNR_PIECES) " in *" $(PIECE) "*) ;; \
+  *) echo "PIECE must be one of: $(PNR_PIECES)"; exit 1;; esac
+
+.PHONY: pnr pnr-piece pnr-report
+
+pnr:
+	$(check_flow)
+	-@for piece in $(PNR_PIECES); do \
+	  $(MAKE) --no-print-directory pnr-piece PIECE=$$piece; \
+	done
+	$(PNR_REPORT) $(PNR_PIECES)
+
+# stock flow to the end of routing, then timing at both corners with
+# extracted parasitics
+pnr-piece:
+	$(check_piece)
+	$(check_flow)
+	$(call pnr_flow,$(PIECE),route)
+	@mkdir -p $(PNR_DIR)/logs/asap7/$(PIECE)/base
+	git rev-parse --short HEAD > $(PNR_DIR)/logs/asap7/$(PIECE)/base/ctc_commit.txt
+	git status --porcelain -- rtl syn >> $(PNR_DIR)/logs/asap7/$(PIECE)/base/ctc_commit.txt
+	CTC_TIMING_DB=5_route.odb CTC_TIMING_SDC=5_route.sdc CTC_TIMING_PATHS=$(SYNTH_PATHS) \
+	  CTC_TIMING_FANOUT=$(SYNTH_HEAVY_FANOUT) \
+	  $(call pnr_flow,$(PIECE),run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ctc_timing_route)
+	$(PNR_REPORT) $(PIECE)
+
+pnr-report:
+	$(PNR_REPORT) $(PNR_PIECES)

@@ -1,15 +1,26 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
-# Only the reported corner is loaded, so the timer keeps one set of arrivals
-# for the full top instead of two.
+# Before routing only the reported corner is loaded, so the timer keeps one
+# set of arrivals for the full top instead of two.
 set corner WC
-set ::env(CORNERS) $corner
+set stage [string index [file tail $::env(CTC_TIMING_DB)] 0]
+set placed [expr {$stage >= 3}]
+set routed [expr {$stage >= 5}]
+if { !$routed } {
+  set ::env(CORNERS) $corner
+}
 load_design $::env(CTC_TIMING_DB) $::env(CTC_TIMING_SDC)
 
 set path_count $::env(CTC_TIMING_PATHS)
 set heavy_fanout $::env(CTC_TIMING_FANOUT)
-set placed [expr {[string index [file tail $::env(CTC_TIMING_DB)] 0] >= 3}]
-if { $placed } {
+if { $routed } {
+  set_propagated_clock [all_clocks]
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $::env(RCX_RULES)
+  set spef [file join $::env(RESULTS_DIR) ctc_route.spef]
+  write_spef $spef
+  read_spef $spef
+} elseif { $placed } {
   estimate_parasitics -placement
 }
 
@@ -203,6 +214,34 @@ foreach entry [lrange $heavy_nets 0 29] {
 # worst path in full
 puts ""
 report_checks -path_delay max -scenes $corner -fields {fanout cap slew} -digits 1
+
+# routed checks at both corners
+if { $routed } {
+  puts ""
+  foreach scene $::env(CORNERS) {
+    puts [format "corner %s worst setup slack %.1f ps, worst hold slack %.1f ps" $scene \
+      [sta::worst_slack -max -scene $scene] [sta::worst_slack -min -scene $scene]]
+  }
+  puts "failing setup endpoints [sta::endpoint_violation_count max]"
+  puts "failing hold endpoints [sta::endpoint_violation_count min]"
+
+  # A net with two or more pins and no wire is unrouted.
+  set net_count 0
+  set open_count 0
+  foreach net [[ord::get_db_block] getNets] {
+    if { [$net isSpecial] || [$net getSigType] ni {SIGNAL CLOCK RESET} } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    incr net_count
+    if { [$net getWire] == "NULL" } {
+      incr open_count
+    }
+  }
+  puts "routed nets [expr {$net_count - $open_count}] of $net_count"
+}
 
 if { [sta::worst_slack -max -scene $corner] < 0 } {
   puts "setup fails at corner $corner"
