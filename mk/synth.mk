@@ -44,7 +44,11 @@ synth-place:
 
 # layout pieces, smallest first
 PNR_DIR := $(BUILD_DIR)/pnr
-PNR_PIECES ?= ctc_scrubber ctc_desc_table ctc_meta_cache ctc_ctrl
+PNR_PIECES ?= ctc_scrubber ctc_desc_table ctc_meta_cache ctc_ctrl \
+  ctc_mshr_retry ctc_l1_tag_split ctc_mshr_quota ctc_mshr_fill_store ctc_mshr_cam \
+  ctc_l1_data_fill ctc_mshr_reads ctc_l1_miss_table ctc_l1_addr_gen ctc_l1_desc_cache \
+  ctc_l1_tag_bank ctc_xbar_port ctc_l1_data_rob ctc_mshr_service ctc_mshr_meta ctc_mem_port \
+  ctc_decomp ctc_l1_data_out ctc_mshr_targets ctc_l2_tag ctc_xbar_fill
 PNR_REPORT := python3 syn/pnr_report.py $(abspath $(PNR_DIR))
 
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) \

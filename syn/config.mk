@@ -1,7 +1,27 @@
 # design selection
 CTC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 CTC_TOP ?= ctc_top
-CTC_FILE_LIST ?= $(CTC_ROOT)/rtl/$(CTC_TOP).f
+
+# a layout piece without a file list of its own is read from its parent's
+CTC_LIST_ctc_l1_addr_gen = ctc_l1_tag
+CTC_LIST_ctc_l1_desc_cache = ctc_l1_tag
+CTC_LIST_ctc_l1_tag_split = ctc_l1_tag
+CTC_LIST_ctc_l1_tag_bank = ctc_l1_tag
+CTC_LIST_ctc_l1_miss_table = ctc_l1_tag
+CTC_LIST_ctc_l1_data_fill = ctc_l1_data
+CTC_LIST_ctc_l1_data_rob = ctc_l1_data
+CTC_LIST_ctc_l1_data_out = ctc_l1_data
+CTC_LIST_ctc_mshr_cam = ctc_mshr
+CTC_LIST_ctc_mshr_quota = ctc_mshr
+CTC_LIST_ctc_mshr_retry = ctc_mshr
+CTC_LIST_ctc_mshr_reads = ctc_mshr
+CTC_LIST_ctc_mshr_fill_store = ctc_mshr
+CTC_LIST_ctc_mshr_targets = ctc_mshr
+CTC_LIST_ctc_mshr_service = ctc_mshr
+CTC_LIST_ctc_mshr_meta = ctc_mshr
+CTC_LIST_ctc_xbar_port = ctc_xbar
+CTC_LIST_ctc_xbar_fill = ctc_xbar
+CTC_FILE_LIST ?= $(CTC_ROOT)/rtl/$(or $(CTC_LIST_$(CTC_TOP)),$(CTC_TOP)).f
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(CTC_TOP)
@@ -20,6 +40,8 @@ CTC_MACROS_ctc_l1_data = fakeram7_64x256
 CTC_MACROS_ctc_l2_slice = fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46
 CTC_MACROS_ctc_l2_tag = fakeram7_256x256 fakeregfile_128x64
 CTC_MACROS_ctc_mshr = fakeregfile_128x64
+CTC_MACROS_ctc_mshr_retry = fakeregfile_128x64
+CTC_MACROS_ctc_mshr_fill_store = fakeregfile_128x64
 CTC_MACROS_ctc_meta_cache = fakeregfile_128x64 fakeregfile_32x46
 CTC_MACROS_ctc_desc_table = fakeram_256x128
 CTC_MACROS_ctc_scrubber = fakeregfile_128x64
