@@ -1,7 +1,7 @@
 Copan-TC synthesis and timing
 =============================
 
-The design is synthesized with the OpenROAD flow scripts on the ASAP7 platform. One flow configuration (``syn/config.mk``) and one constraint file (``syn/constraints.sdc``) serve the whole top and every unit, and the variable ``CTC_TOP`` chooses the top module and its file list (``rtl/<top>.f``). Yosys reads the RTL through slang with ``CTC_ASAP7`` defined, so ``ctc_ram_sp`` and ``ctc_ram_1r1w`` instantiate the platform's fakeram and fakeregfile macros, which the flow keeps as black boxes with their LEF and Liberty views. Timing is checked at the slow corner (``WC``: SS cells, 0.63 V, 100 C) at 320 MHz.
+The design is synthesized with the OpenROAD flow scripts on the ASAP7 platform. One flow configuration (``syn/config.mk``) and one constraint file (``syn/constraints.sdc``) serve the whole top and every unit, and the variable ``CTC_TOP`` chooses the top module and its file list (``rtl/<top>.f``). Yosys reads the RTL through slang with ``CTC_ASAP7`` defined, so ``ctc_ram_sp`` and ``ctc_ram_1r1w`` instantiate the platform's fakeram and fakeregfile macros, which the flow keeps as black boxes with their LEF and Liberty views. Timing is checked at the slow corner (``WC``: SS cells, 0.63 V, 100 C) at 320 MHz, and after routing also at the fast corner (``BC``: FF cells).
 
 slang elaborates every instance into a module of its own, named after the instance path, even where the bodies are the same. ``syn/share_modules.tcl`` runs in the flow right after elaboration (``SYNTH_CANONICALIZE_TCL``). It numbers the private names of each module, compares the bodies leaves first, and points every instance at one module per distinct body, so the eight L1s, the four slices and every repeated FIFO and arbiter are synthesized once. A module left with one body takes its plain name (``ctc_l1_tag_bank``), and one with several keeps the instance path of its first instance (``ctc_fifo$ctc_top.u_ctrl.u_aw_queue``).
 
@@ -10,15 +10,18 @@ The flow is not part of the repository. ``FLOW_HOME`` must point to an OpenROAD-
 Running
 -------
 
-=================================== ====================================================================
-Target                              Action
-=================================== ====================================================================
-``make synth``                      Synthesizes ``ctc_top`` at full size and reports its timing
-``make synth-unit UNIT=<top>``      Synthesizes one unit and reports its timing
-``make synth-place UNIT=<top>``     Synthesizes one unit if needed, then runs floorplan, global placement with ``repair_design``, detailed placement and ``repair_timing``, and reports timing with placement parasitics
-=================================== ====================================================================
+================================ ====================================================================================================================================================================================
+Target                           Action
+================================ ====================================================================================================================================================================================
+``make synth``                   Synthesizes ``ctc_top`` at full size and reports its timing
+``make synth-unit UNIT=<top>``   Synthesizes one unit and reports its timing
+``make synth-place UNIT=<top>``  Synthesizes one unit if needed, then runs floorplan, global placement with ``repair_design``, detailed placement and ``repair_timing``, and reports timing with placement parasitics
+``make pnr``                     Lays out every piece of Place and route to the end of routing and prints the table of pieces
+``make pnr-piece PIECE=<piece>`` Lays out one piece and prints its row
+``make pnr-report``              Prints the rows of the pieces laid out so far
+================================ ====================================================================================================================================================================================
 
-``UNIT`` is one of ``ctc_l1``, ``ctc_xbar``, ``ctc_l2_slice``, ``ctc_desc_table``, ``ctc_ctrl``, ``ctc_meta_cache``, ``ctc_decomp`` and ``ctc_scrubber``. Each target fails when the worst setup slack at ``WC`` is negative. The work area is ``build/synth``. The timing report is written to ``build/synth/logs/asap7/<top>/base/ctc_timing_synth.log`` (or ``ctc_timing_place.log``), and the flow's own logs and reports lie beside it.
+``UNIT`` is one of ``ctc_l1``, ``ctc_xbar``, ``ctc_l2_slice``, ``ctc_desc_table``, ``ctc_ctrl``, ``ctc_meta_cache``, ``ctc_decomp`` and ``ctc_scrubber``. The three synthesis targets fail when the worst setup slack at ``WC`` is negative. Their work area is ``build/synth``. The timing report is written to ``build/synth/logs/asap7/<top>/base/ctc_timing_synth.log`` (or ``ctc_timing_place.log``), and the flow's own logs and reports lie beside it.
 
 ======================== ============================= ==========================================================
 Variable                 Default                       Meaning
@@ -136,6 +139,80 @@ Before placement ``rst_n`` reaches every flop of the design on one unbuffered ne
 
 Before placement, other high-fanout nets that abc did not buffer (ports, nets into macro pins) have no repair, and wires have no delay. A path whose slack is mostly heavy delay is then a buffering question. After ``make synth-place`` the nets are buffered and the wires carry placement parasitics, which is the figure to fix RTL against. Hold is not reported before clock tree synthesis.
 
+Place and route
+---------------
+
+``make pnr`` lays out the block piece by piece with the stock flow, from the same ``syn/config.mk`` and ``syn/constraints.sdc``. Each piece runs through synthesis, floorplan, placement, clock tree synthesis with its setup and hold repair, global routing with its repair, and detailed routing (the flow's ``route`` target). The routed database is then timed at both corners with parasitics extracted by OpenRCX from the platform's rules, and ``syn/pnr_report.py`` prints one row per piece. The work area is ``build/pnr``.
+
+A piece passes only when all of these hold:
+
+* every signal and clock net with two or more pins has a wire,
+* the violation report of the detailed router (``5_route_drc.rpt``) lists no violation,
+* the worst setup slack and the worst hold slack are at least 0 ps at ``WC`` and at ``BC``, with the propagated clock,
+* no endpoint fails setup or hold.
+
+The report script fails on a missing timing log, violation report or commit record, on a required line missing from the timing log, and on any line of the violation report that it cannot parse. ``make pnr`` runs every piece even after a failure, then fails if any row fails.
+
+The timing step is ``syn/timing.tcl`` run on ``5_route.odb``. For a routed database it loads both corners, propagates the clock, extracts the parasitics and reads them back (``ctc_route.spef``), and adds the worst setup and hold slack of each corner, the failing setup and hold endpoints and the routed net count to the report of Timing report. Its log is ``build/pnr/logs/asap7/<piece>/base/ctc_timing_route.log``. The commit of the RTL, and any uncommitted change below ``rtl`` or ``syn``, is recorded beside it in ``ctc_commit.txt``.
+
+Pieces
+~~~~~~
+
+A unit under 40,000 cells is laid out whole. ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` are laid out as their submodules. Every piece has the constraints of Constraints on its own ports, and its parameters keep their defaults, which are the values of its instance. About 30,000 cells route in an hour and 60,000 cells take about 18 GB, so the pieces of up to 50,000 cells finish within two hours on a machine of 24 GB. ``ctc_l2_tag`` and ``ctc_xbar_fill`` have about 70,000 cells each and need about 21 GB, which is a machine of their own.
+
+The cells of the whole units are those of Units. The others come from ``make synth-unit`` of ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` at ``5e4ff91``. ``ctc_l1_miss_table`` has no count of its own, because synthesis flattened it into the commit stage.
+
+.. table:: Layout pieces (cells after synthesis)
+
+   ======================= ================== ====== ====== ======================================
+   Piece                   Unit               Cells  Macros Laid out
+   ======================= ================== ====== ====== ======================================
+   ``ctc_scrubber``        ``ctc_scrubber``   1,975  8      Whole
+   ``ctc_desc_table``      ``ctc_desc_table`` 4,822  4      Whole
+   ``ctc_ctrl``            ``ctc_ctrl``       23,153 0      Whole
+   ``ctc_l1_tag_split``    ``ctc_l1``         3,504  0      Submodule
+   ``ctc_l1_data_fill``    ``ctc_l1``         7,760  0      Submodule
+   ``ctc_l1_miss_table``   ``ctc_l1``                0      Submodule
+   ``ctc_l1_addr_gen``     ``ctc_l1``         13,842 0      Submodule
+   ``ctc_l1_desc_cache``   ``ctc_l1``         23,428 0      Submodule
+   ``ctc_l1_tag_bank``     ``ctc_l1``         29,754 0      Submodule, one of four identical banks
+   ``ctc_l1_data_rob``     ``ctc_l1``         30,537 0      Submodule
+   ``ctc_l1_data_out``     ``ctc_l1``         43,245 0      Submodule
+   ``ctc_xbar_port``       ``ctc_xbar``       29,731 0      Submodule, one of four identical ports
+   ``ctc_xbar_fill``       ``ctc_xbar``       69,662 0      Submodule
+   ``ctc_mshr_retry``      ``ctc_l2_slice``   2,711  3      Submodule
+   ``ctc_mshr_quota``      ``ctc_l2_slice``   4,066  0      Submodule
+   ``ctc_mshr_fill_store`` ``ctc_l2_slice``   4,294  16     Submodule
+   ``ctc_mshr_cam``        ``ctc_l2_slice``   5,295  0      Submodule
+   ``ctc_mshr_reads``      ``ctc_l2_slice``   7,833  0      Submodule
+   ``ctc_meta_cache``      ``ctc_l2_slice``   19,959 28     Submodule
+   ``ctc_mshr_service``    ``ctc_l2_slice``   31,408 0      Submodule
+   ``ctc_mshr_meta``       ``ctc_l2_slice``   34,328 0      Submodule
+   ``ctc_mem_port``        ``ctc_l2_slice``   37,642 0      Submodule
+   ``ctc_decomp``          ``ctc_l2_slice``   43,117 0      Submodule
+   ``ctc_mshr_targets``    ``ctc_l2_slice``   49,612 0      Submodule
+   ``ctc_l2_tag``          ``ctc_l2_slice``   69,416 47     Submodule
+   ======================= ================== ====== ====== ======================================
+
+.. table:: Logic of the large units in no piece
+
+   ================ ======= ==============================================================================================================================================================================================================
+   Unit             Cells   Left out of every piece
+   ================ ======= ==============================================================================================================================================================================================================
+   ``ctc_l1``       253,657 The logic of the commit stage outside the tag banks and the miss table (10,694 cells with the miss table), the 16 data macros of ``ctc_l1_data`` with their bank selection, and the glue of ``ctc_l1`` (1,631)
+   ``ctc_xbar``     238,681 The 32 request queues and the eight input skid stages in ``ctc_xbar`` itself (50,095)
+   ``ctc_l2_slice`` 386,402 The entry table and window logic of ``ctc_mshr`` (54,800), the header store of the fill window (16,142), and the slice glue with its fill output skid (5,779)
+   ================ ======= ==============================================================================================================================================================================================================
+
+A piece leaves out the logic of its parent that lies in no piece, and the wires between pieces. Paths between pieces are timed only in the synthesized top (``make synth``), without wire delay.
+
+``syn/config.mk`` reads a piece without a file list of its own from the list of its parent (``CTC_LIST_<piece>``) and gives it the macros it holds (``CTC_MACROS_<piece>``).
+
+Layout results
+~~~~~~~~~~~~~~
+
+No piece has finished routing yet (see Not run).
+
 Results
 -------
 
@@ -234,19 +311,20 @@ The RTL was that of commit ``d5a9fe6``, except for ``ctc_l2_slice``, which was r
    ``ctc_scrubber``   1,975          255                8                       2,247              +1823
    ================== ============== ================== ======================= ================== ==================
 
-Later runs of ``make synth-unit`` on changed units gave these figures after synthesis:
+Later runs of ``make synth-unit`` on changed units gave these figures. The cells of the ``b055bed`` row were counted at the floorplan step and are not those of its netlist (see Slice size).
 
-================ ==================================================================== ============== ================
-Unit             RTL                                                                  Standard cells Worst slack (ps)
-================ ==================================================================== ============== ================
-``ctc_l1``       sweep ports and the shortened completion term (``3f81b89``)          235,614        +1490
-``ctc_l2_slice`` sweep ports and the registered data access, no metadata cache yet    220,547        +1135
-``ctc_l2_slice`` metadata cache and decompressor (``56602c6``), at the floorplan step 367,383        +636
-``ctc_l1``       before the spare pass (``a193a74``)                                  245,750        +1392
-``ctc_l1``       spare pass and reorder queue head copies (``96d5447``)               253,657        +1587
-``ctc_l2_slice`` memory port request stage (``4a1e349``), at the floorplan step       385,829        +589
-``ctc_l2_slice`` registered bucket flag and arbiter credit cut (``b055bed``), floorplan 454,009        +631
-================ ==================================================================== ============== ================
+================ ================================================================================== ============== ================
+Unit             RTL                                                                                Standard cells Worst slack (ps)
+================ ================================================================================== ============== ================
+``ctc_l1``       sweep ports and the shortened completion term (``3f81b89``)                        235,614        +1490
+``ctc_l2_slice`` sweep ports and the registered data access, no metadata cache yet                  220,547        +1135
+``ctc_l2_slice`` metadata cache and decompressor (``56602c6``), at the floorplan step               367,383        +636
+``ctc_l1``       before the spare pass (``a193a74``)                                                245,750        +1392
+``ctc_l1``       spare pass and reorder queue head copies (``96d5447``)                             253,657        +1587
+``ctc_l2_slice`` memory port request stage (``4a1e349``), at the floorplan step                     385,829        +589
+``ctc_l2_slice`` registered bucket flag and arbiter credit cut (``b055bed``), at the floorplan step 454,009        +631
+``ctc_l2_slice`` current RTL (``5e4ff91``), after synthesis                                         386,402        +631
+================ ================================================================================== ============== ================
 
 The spare pass takes the L1 stall chain out of the worst families. Before it, the worst L1 path ran from ``m_look_set_reg`` of the commit stage to ``spare_quad_reg`` and ``out_quad_reg`` of the address stage (40 levels). After it, the worst path runs from ``m_look_set_reg`` through the miss choice to the tag bank state (35 levels), and the reorder queue is in neither list. The request stage takes the ``enable`` to request queue path of the slice out of its 20 worst families. The slice's worst family at ``4a1e349`` starts at input ``cfg_tb_rate`` and runs through the token bucket check, the deficit round robin of ``ctc_mem_port``, issue and the queue pop to ``ctx_beats_reg``, the bucket levels, the deficits and the queue storage (44 levels). The next commit registers each bucket's full-rate flag, which takes the input off that path, but the issue decision itself stays in one clock. At ``b055bed`` the input is off the path, and the worst family runs from the memory port's queue read state through the token buckets and the deficit round robin to ``deficit_reg`` (53 levels, +630.9 ps at the floorplan step). Placement of this RTL was started and had reached global placement when the work stopped.
 
@@ -272,6 +350,47 @@ Apart from the slice, no unit has a failing setup endpoint at either step, so th
 The slice row is the slice with the metadata cache and the decompressor (merge commit ``56602c6``), placed with the settings of Slice floorplan. Its 367,383 cells after synthesis had +636 ps at the floorplan step. Detailed placement legalized every cell, so the floorplan fault is fixed. ``repair_timing`` then started from a worst slack of -813 ps, a total of -1,588 ns and 2,780 failing endpoints, and it was stopped after 5 minutes without a finished pass, so the figure is that of ``3_5_place_dp``. The earlier slice at ``f5005ad`` without the new units had +216 ps after ``repair_design``.
 
 The 2,000 worst endpoints of the slice form one family: input ``enable`` through three wire buffers (330 ps) to the read issue logic of ``ctc_mshr_reads`` (14 levels), then ``ctc_mshr`` (20 levels) and ``ctc_mem_port`` (8 levels), to the storage of the per-context request queues of the memory port (46 levels). The path is combinational from the port to the queue write, so it needs a register stage in the RTL, at the output of ``ctc_mshr`` toward ``ctc_mem_port`` or after ``enable``.
+
+Slice size
+~~~~~~~~~~
+
+``make synth-unit UNIT=ctc_l2_slice`` at ``5e4ff91`` gives 386,402 standard cells (49,990 um2), 94 macros and a worst setup slack of +630.9 ps. The table gives each submodule with its own submodules included. The flops and their arrays are counted from the register names in the synthesized netlist (``1_2_yosys.v``).
+
+.. table:: ``ctc_l2_slice`` by submodule after synthesis (``5e4ff91``)
+
+   ======================================= ====== ====== ====== ==============================================================================================
+   Submodule                               Cells  Flops  Macros Largest flop arrays (bits)
+   ======================================= ====== ====== ====== ==============================================================================================
+   ``ctc_l2_tag``                          69,416 10,717 47     Install payload in three stages (3 x 1,024), fill FIFO (3,647), tags in three stages (3 x 704)
+   ``ctc_l2_tag_data`` (in ``ctc_l2_tag``) 18,806 1,042  32     ``access_data_reg`` (1,024)
+   ``ctc_meta_cache``                      19,959 2,730  28     Way state (1,024), tags of the write stage (784)
+   ``ctc_mem_port``                        37,642 4,251  0      Per-context read queues (8 x 8 x 44)
+   ``ctc_mshr``, own logic                 54,800 7,719  0      ``entry_clear_reg`` (64 x 32), ``entry_tile_reg`` (64 x 32), ``entry_slot_reg`` (64 x 10)
+   ``ctc_mshr_targets``                    49,612 8,492  0      ``pool_reg`` (256 x 16), ``head_reg`` (256 x 8), recycle FIFO (256 x 8)
+   ``ctc_decomp``                          43,117 2,476  0      Output skid (2 x 517), ``stage1_window_reg`` (752), ``stage2_groups_reg`` (512)
+   ``ctc_mshr_meta``                       34,328 6,333  0      ``line_reg`` (64 x 35), ``slot_line_reg`` (8 x 256)
+   ``ctc_mshr_service``                    31,408 4,390  0      ``buffer_reg`` (8 x 512)
+   Header store (``u_window.u_headers``)   16,142 3,120  0      ``ctc_ram_1r1w`` of 64 x 48 in flops
+   ``ctc_mshr_reads``                      7,833  492    0      ``next_reg`` (64 x 6)
+   ``ctc_mshr_cam``                        5,295  344    0
+   ``ctc_mshr_fill_store``                 4,294  2      16
+   ``ctc_mshr_quota``                      4,066  239    0
+   ``ctc_mshr_retry``                      2,711  486    3
+   Slice glue and fill output skid         5,779  1,045  0      ``u_fill_out`` (2 x 521)
+   ======================================= ====== ====== ====== ==============================================================================================
+
+The rows other than ``ctc_l2_tag_data`` add up to the slice. The MSHR file with its submodules holds 253,606 cells, two thirds of the slice, and 52,841 of the slice's cells are flops.
+
+The slice had 220,547 cells after synthesis before the metadata cache, and 367,383 with the metadata cache and the decompressor (``56602c6``). The compression path accounts for most of the growth. ``ctc_decomp``, ``ctc_mshr_meta``, ``ctc_meta_cache``, the header store and the fill store hold 117,840 cells at ``5e4ff91``. The figure of 454,009 cells at ``b055bed`` was counted at the floorplan step, and the 68,000 cells it adds are not in the netlist. The RTL of ``5e4ff91`` differs from ``b055bed`` in one line of ``ctc_meta_cache``, and its netlist has 386,402 cells and the same worst slack of +630.9 ps as the ``b055bed`` figure. A floorplan database also holds cells that synthesis does not make: a tie cell for each constant pin after ``repair_tie_fanout``, and after the tap cell step the tap and end cap cells of every row of the 503,169 um2 slice core, with two end caps wherever a row meets a macro. The figure was not counted again at the floorplan step. Cell counts are compared after synthesis from here on.
+
+Most of the slice is flop storage with its write enables and read multiplexers. Some of it is read and written like a RAM but is kept in flops, because ``ctc_ram_1r1w`` keeps every array of up to 4,096 bits in flops or because the array is not behind a wrapper at all:
+
+* The header store of the fill window is a ``ctc_ram_1r1w`` of 64 x 48 bits and costs 16,142 cells. The platform's ``fakeregfile_64x64`` would hold it in one macro.
+* The recycle FIFO of ``ctc_mshr_targets`` is a ``ctc_fifo`` of 256 x 8 bits and costs 11,272 cells. It holds the numbers of free nodes, each at most once.
+* The target pool (256 x 16) and the list heads (256 x 8) of ``ctc_mshr_targets`` are flop arrays written at one address per clock. The pool width was chosen to stay at 4,096 bits.
+* ``line_reg`` of ``ctc_mshr_meta`` (64 x 35) has one write and one read (``issue_line``). ``entry_clear_reg`` of ``ctc_mshr`` (64 x 32) is written at allocation and read once, at the window lookup.
+
+Two more structures are wider or more often repeated than their use. The 1,024-bit install payload of ``ctc_l2_tag`` is copied from ``r_payload_reg`` to ``c_payload_reg`` and ``d_payload_reg`` and read only in the last stage, for the data write and the request packet. ``ctc_mem_port`` computes the part of the reserve of each context with a multiplier of its own (``part_product``, eight products of 21 by 7 bits), although the inputs change only when a floor or the beat cap is written. Its eight read queues (2,816 bits) also hold reads that ``ctc_mshr_reads`` keeps in per-context lists.
 
 Worst paths
 ~~~~~~~~~~~
@@ -322,7 +441,8 @@ Flat synthesis (``SYNTH_HIERARCHICAL=0``) was compared on ``ctc_ctrl`` only. It 
 Not run
 -------
 
-* Clock tree synthesis, global and detailed routing, and ``make pnr``. Timing with a propagated clock, hold at either corner, and setup at ``BC`` were therefore not checked.
+* ``make pnr`` as a whole, and every piece not listed in Layout results. Timing with a propagated clock, hold at either corner and setup at ``BC`` were checked only on the pieces listed there.
+* Place and route of ``ctc_top`` and of the logic of the large units that lies in no piece (see Pieces).
 * A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice failed setup by 813 ps after detailed placement at ``56602c6``.
 * ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at their current RTL. Both placements were started after their RTL changes and stopped in global placement, because synthesis took three times as long as usual on the loaded machine.
 * Routability-driven placement, which ``make synth-place`` turns off.

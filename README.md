@@ -39,7 +39,7 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 | `sw/ctc_regs.h` | Register header |
 | `model/` | Murphi protocol models |
 | `formal/` | SymbiYosys jobs and their property wrappers |
-| `syn/` | Elaboration script, ASAP7 synthesis configuration, constraints and timing report script |
+| `syn/` | Elaboration script, ASAP7 flow configuration, constraints, timing report script and the layout report script |
 | `scripts/mutants/` | Mutant draw and run scripts |
 
 ## Build and test
@@ -61,6 +61,7 @@ make lint elab test mutants coverage formal
 | `formal-long` | Runs the MSHR merge induction and the eight quota induction steps, which take over half an hour of processor time; outside CI |
 | `model` | Runs the Murphi protocol models (needs the Debian package `rumur`); outside CI |
 | `synth`, `synth-unit UNIT=<top>`, `synth-place UNIT=<top>` | ASAP7 synthesis, and placement for a unit, with a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, results in `doc/synthesis.rst` |
+| `pnr`, `pnr-piece PIECE=<piece>`, `pnr-report` | Place and route of every layout piece to the end of routing, timed at both corners, one report row per piece; outside CI, results in `doc/synthesis.rst` |
 
 The tools expected on the machine are Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, Verible, eqy, SymbiYosys with Bitwuzla, python3 and g++. `.ci/run` installs the Debian build packages it needs and fails when one of these tools is missing.
 
@@ -94,6 +95,18 @@ Each figure below is measured by the make target named beside it, on the design 
 The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, so a streaming context gets less than the port's 32 bytes per clock. The unit manual of the memory port gives the bandwidth with and without floors.
 
 The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.81 million standard cells and 516 macros, worst setup slack +730.7 ps on data paths and +351.9 ps from the unbuffered `rst_n`, with the RTL before the memory port request stage, the L1 spare pass and the arbiter credit cut. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. After placement (`make synth-place`) `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. The slice has not been placed at its current RTL (see Known issues). Details are in `doc/synthesis.rst`.
+
+## Place and route
+
+`make pnr` lays out the block in pieces from the one flow configuration and constraint file. `ctc_desc_table`, `ctc_ctrl` and `ctc_scrubber` are under 40,000 cells and are laid out whole. The three large units are laid out as submodules, and a repeated submodule (an L1 tag bank, a crossbar port) is laid out once.
+
+| Unit | Pieces | Left out |
+|---|---|---|
+| `ctc_l1` | `ctc_l1_tag_split`, `ctc_l1_data_fill`, `ctc_l1_miss_table`, `ctc_l1_addr_gen`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_l1_data_rob`, `ctc_l1_data_out` | The commit stage logic outside the banks and miss table, the 16 data macros with their bank selection, the unit glue |
+| `ctc_xbar` | `ctc_xbar_port`, `ctc_xbar_fill` | The 32 request queues and eight input skid stages of `ctc_xbar` itself |
+| `ctc_l2_slice` | `ctc_l2_tag`, `ctc_meta_cache`, `ctc_mem_port`, `ctc_decomp`, `ctc_mshr_targets`, `ctc_mshr_service`, `ctc_mshr_meta`, `ctc_mshr_reads`, `ctc_mshr_cam`, `ctc_mshr_quota`, `ctc_mshr_fill_store`, `ctc_mshr_retry` | The MSHR entry table and window logic, the 64 x 48 header store, the slice glue and fill output skid |
+
+Every piece is timed on its own ports with the block's port budgets, and the wires between pieces are left out.
 
 ## Known issues
 
