@@ -158,9 +158,9 @@ The timing step is ``syn/timing.tcl`` run on ``5_route.odb``. For a routed datab
 Pieces
 ~~~~~~
 
-A unit under 40,000 cells is laid out whole. ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` are laid out as their submodules. Every piece has the constraints of Constraints on its own ports, and its parameters keep their defaults, which are the values of its instance. About 30,000 cells route in an hour and 60,000 cells take about 18 GB, so the pieces of up to 50,000 cells finish within two hours on a machine of 24 GB. ``ctc_l2_tag`` and ``ctc_xbar_fill`` have about 70,000 cells each and need about 21 GB, which is a machine of their own.
+A unit under 40,000 cells is laid out whole. ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` are laid out as their submodules. Every piece has the constraints of Constraints on its own ports, and its parameters keep their defaults, which are the values of its instance. About 30,000 cells route in an hour and 60,000 cells take about 18 GB, so at that rate the pieces of up to 50,000 cells finish within two hours on a machine of 24 GB. ``ctc_l2_tag`` and ``ctc_xbar_fill`` have about 70,000 cells each and need about 21 GB, which is a machine of their own.
 
-The cells of the whole units are those of Units. The others come from ``make synth-unit`` of ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` at ``5e4ff91``. ``ctc_l1_miss_table`` has no count of its own, because synthesis flattened it into the commit stage.
+The cells of the whole units are those of Units. The others come from the synthesis of ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` with this configuration at ``5e4ff91``. ``ctc_l1_miss_table`` has no count of its own, because synthesis flattened it into the commit stage.
 
 .. table:: Layout pieces (cells after synthesis)
 

@@ -45,15 +45,23 @@ set usage [sta::redirect_string_end]
 set usage_count {}
 set usage_area {}
 foreach line [split $usage "\n"] {
-  if { [regexp {^\s*(Macro|Total)\s+([0-9]+)\s+([0-9.]+)} $line -> kind count area] } {
+  if { [regexp {^\s*(Macro|Fill cell|Total)\s+([0-9]+)\s+([0-9.]+)} $line -> kind count area] } {
     dict set usage_count $kind $count
     dict set usage_area $kind $area
   }
 }
-set macro_count [expr {[dict exists $usage_count Macro] ? [dict get $usage_count Macro] : 0}]
-set macro_area [expr {[dict exists $usage_area Macro] ? [dict get $usage_area Macro] : 0.0}]
-set cell_count [expr {[dict get $usage_count Total] - $macro_count}]
-set cell_area [expr {[dict get $usage_area Total] - $macro_area}]
+foreach kind {Macro {Fill cell}} {
+  if { ![dict exists $usage_count $kind] } {
+    dict set usage_count $kind 0
+    dict set usage_area $kind 0.0
+  }
+}
+set macro_count [dict get $usage_count Macro]
+set macro_area [dict get $usage_area Macro]
+
+# filler cells of a routed design are left out of the count
+set cell_count [expr {[dict get $usage_count Total] - $macro_count - [dict get $usage_count {Fill cell}]}]
+set cell_area [expr {[dict get $usage_area Total] - $macro_area - [dict get $usage_area {Fill cell}]}]
 
 puts ""
 puts "design $::env(DESIGN_NAME) from $::env(CTC_TIMING_DB), corner $corner"
