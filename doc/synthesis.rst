@@ -211,7 +211,17 @@ A piece leaves out the logic of its parent that lies in no piece, and the wires 
 Layout results
 ~~~~~~~~~~~~~~
 
-No piece has finished routing yet (see Not run).
+.. table:: Routed pieces (``make pnr-piece PIECE=<piece>``)
+
+   ================ =========== ===== =============== ====== =========== =========== =========== =========== === ==============
+   Piece            RTL         Cells Cell area (um2) Macros WNS WC (ps) WHS WC (ps) WNS BC (ps) WHS BC (ps) DRC Routed nets
+   ================ =========== ===== =============== ====== =========== =========== =========== =========== === ==============
+   ``ctc_scrubber`` ``7b15732`` 4,366 383.5           8      +1680.9     +61.9       +1787.1     +16.0       0   4,039 of 4,039
+   ================ =========== ===== =============== ====== =========== =========== =========== =========== === ==============
+
+The RTL of ``7b15732`` is that of ``5e4ff91``. The cells after routing include the tap and end cap cells and the buffers that the flow added, and leave out the filler cells. ``ctc_scrubber`` has 1,975 cells after synthesis. The flow added 746 tap and end cap cells and 528 hold buffers, the latter all at clock tree synthesis, where hold repair found 156 failing endpoints, the worst (-123 ps) at the address pins of the record macros. No endpoint failed setup or hold after global routing. The worst setup path runs from input ``pending_valid`` through the slot record read to the read address of a record macro (23 levels). The detailed router left 709 violations after its first pass and none after its sixth.
+
+The run took 46 minutes in detailed routing and about 7 minutes in the other steps, with at most 3.6 GB resident, on a machine shared with other jobs at a load of about 30. A first attempt was stopped at detailed routing when the machine ran out of memory, and the flow resumed from global routing.
 
 Results
 -------
@@ -390,7 +400,7 @@ Most of the slice is flop storage with its write enables and read multiplexers. 
 * The target pool (256 x 16) and the list heads (256 x 8) of ``ctc_mshr_targets`` are flop arrays written at one address per clock. The pool width was chosen to stay at 4,096 bits.
 * ``line_reg`` of ``ctc_mshr_meta`` (64 x 35) has one write and one read (``issue_line``). ``entry_clear_reg`` of ``ctc_mshr`` (64 x 32) is written at allocation and read once, at the window lookup.
 
-Two more structures are wider or more often repeated than their use. The 1,024-bit install payload of ``ctc_l2_tag`` is copied from ``r_payload_reg`` to ``c_payload_reg`` and ``d_payload_reg`` and read only in the last stage, for the data write and the request packet. ``ctc_mem_port`` computes the part of the reserve of each context with a multiplier of its own (``part_product``, eight products of 21 by 7 bits), although the inputs change only when a floor or the beat cap is written. Its eight read queues (2,816 bits) also hold reads that ``ctc_mshr_reads`` keeps in per-context lists.
+``ctc_mem_port`` repeats logic per context where one copy would serve. It computes the part of the reserve of each context with a multiplier of its own (``part_product``, eight products of 21 by 7 bits), although the inputs change only when a floor or the beat cap is written.
 
 Worst paths
 ~~~~~~~~~~~

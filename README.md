@@ -91,10 +91,11 @@ Each figure below is measured by the make target named beside it, on the design 
 | Cover points of the test plan | all hit | 34 written, all hit; 5 of the MSHR file not yet written | `coverage` |
 | SymbiYosys jobs in CI | every job proved or bounded as stated | 8 of 8 passed, longest 402 s | `formal` |
 | Protocol models | no error | 2,147,232 and 12,183,154 states, no error | `model` |
+| Place and route of `ctc_scrubber` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 4,039 nets routed, 0 violations, setup +1680.9 / +1787.1 ps, hold +61.9 / +16.0 ps | `pnr-piece PIECE=ctc_scrubber` |
 
 The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, so a streaming context gets less than the port's 32 bytes per clock. The unit manual of the memory port gives the bandwidth with and without floors.
 
-The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.81 million standard cells and 516 macros, worst setup slack +730.7 ps on data paths and +351.9 ps from the unbuffered `rst_n`, with the RTL before the memory port request stage, the L1 spare pass and the arbiter credit cut. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. After placement (`make synth-place`) `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. The slice has not been placed at its current RTL (see Known issues). Details are in `doc/synthesis.rst`.
+The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.81 million standard cells and 516 macros, worst setup slack +730.7 ps on data paths and +351.9 ps from the unbuffered `rst_n`, with the RTL before the memory port request stage, the L1 spare pass and the arbiter credit cut. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. At the current RTL a slice synthesizes to 386,402 standard cells with +630.9 ps (`make synth-unit UNIT=ctc_l2_slice`), two thirds of them in the MSHR file. After placement (`make synth-place`) `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. The slice has not been placed at its current RTL (see Known issues). Details are in `doc/synthesis.rst`.
 
 ## Place and route
 
@@ -107,6 +108,8 @@ The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.8
 | `ctc_l2_slice` | `ctc_l2_tag`, `ctc_meta_cache`, `ctc_mem_port`, `ctc_decomp`, `ctc_mshr_targets`, `ctc_mshr_service`, `ctc_mshr_meta`, `ctc_mshr_reads`, `ctc_mshr_cam`, `ctc_mshr_quota`, `ctc_mshr_fill_store`, `ctc_mshr_retry` | The MSHR entry table and window logic, the 64 x 48 header store, the slice glue and fill output skid |
 
 Every piece is timed on its own ports with the block's port budgets, and the wires between pieces are left out.
+
+Of the pieces, `ctc_scrubber` has been laid out (`make pnr-piece PIECE=ctc_scrubber`, RTL of `5e4ff91`): 4,366 cells after routing, every net routed, no DRC violation, worst setup slack +1680.9 ps at WC and +1787.1 ps at BC, worst hold slack +61.9 ps at WC and +16.0 ps at BC. The other pieces have not been run, which `doc/synthesis.rst` records.
 
 ## Known issues
 
