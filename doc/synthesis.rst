@@ -151,7 +151,7 @@ A piece passes only when all of these hold:
 * the worst setup slack and the worst hold slack are at least 0 ps at ``WC`` and at ``BC``, with the propagated clock,
 * no endpoint fails setup or hold.
 
-The report script fails on a missing timing log, violation report or commit record, on a required line missing from the timing log, and on any line of the violation report that it cannot parse. ``make pnr`` runs every piece even after a failure, then fails if any row fails.
+The report script fails on a missing timing log, router log, violation report or commit record, on a required line missing from a log, on any line of the violation report that it cannot parse, and when the violation report and the last count of the router log disagree. ``make pnr`` runs every piece even after a failure, then fails if any row fails.
 
 The timing step is ``syn/timing.tcl`` run on ``5_route.odb``. For a routed database it loads both corners, propagates the clock, extracts the parasitics and reads them back (``ctc_route.spef``), and adds the worst setup and hold slack of each corner, the failing setup and hold endpoints and the routed net count to the report of Timing report. Its log is ``build/pnr/logs/asap7/<piece>/base/ctc_timing_route.log``. The commit of the RTL, and any uncommitted change below ``rtl`` or ``syn``, is recorded beside it in ``ctc_commit.txt``.
 

@@ -41,6 +41,13 @@ def read_drc(path):
     return count
 
 
+def read_router_log(path):
+    counts = re.findall(r"Number of violations = (\d+)\.", path.read_text())
+    if not counts:
+        raise ValueError(f"{path}: no violation count")
+    return int(counts[-1])
+
+
 def read_commit(path):
     lines = path.read_text().splitlines()
     if not lines or not re.fullmatch(r"[0-9a-f]{7,40}", lines[0]):
@@ -51,12 +58,15 @@ def read_commit(path):
 def piece_row(work, piece):
     logs = work / "logs" / "asap7" / piece / "base"
     reports = work / "reports" / "asap7" / piece / "base"
-    for path in (logs / "ctc_timing_route.log", reports / "5_route_drc.rpt", logs / "ctc_commit.txt"):
+    for path in (logs / "ctc_timing_route.log", logs / "5_2_route.log", reports / "5_route_drc.rpt",
+                 logs / "ctc_commit.txt"):
         if not path.is_file():
             raise ValueError(f"{path}: missing")
 
     timing = read_timing(logs / "ctc_timing_route.log")
     drc = read_drc(reports / "5_route_drc.rpt")
+    if read_router_log(logs / "5_2_route.log") != drc:
+        raise ValueError(f"{reports / '5_route_drc.rpt'}: count differs from the router log")
     commit = read_commit(logs / "ctc_commit.txt")
 
     slacks = [float(value) for corner in ("WC", "BC") for value in timing[corner]]
