@@ -109,7 +109,7 @@ The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.8
 
 Every piece is timed on its own ports with the block's port budgets, and the wires between pieces are left out.
 
-Of the pieces, `ctc_scrubber` has been laid out (`make pnr-piece PIECE=ctc_scrubber`, RTL of `5e4ff91`): 4,366 cells after routing, every net routed, no DRC violation, worst setup slack +1680.9 ps at WC and +1787.1 ps at BC, worst hold slack +61.9 ps at WC and +16.0 ps at BC. `ctc_desc_table` stops at clock tree synthesis, because its inputs reach flops with a minimum delay of 0 ps while the flops see the insertion delay of the tree, and hold repair reaches its buffer limit with 484 endpoints failing by up to 250 ps. The other pieces have not been run, which `doc/synthesis.rst` records.
+Of the pieces, `ctc_scrubber` has been laid out (`make pnr-piece PIECE=ctc_scrubber`, RTL of `5e4ff91`): 4,366 cells after routing, every net routed, no DRC violation, worst setup slack +1680.9 ps at WC and +1787.1 ps at BC, worst hold slack +61.9 ps at WC and +16.0 ps at BC. `ctc_desc_table` stops at clock tree synthesis, because its inputs reach flops with a minimum delay of 0 ps while the flops see the insertion delay of the tree, and hold repair reaches its buffer limit with 484 endpoints failing by up to 250 ps. `ctc_meta_cache` meets the same failure, with 2,534 endpoints failing hold by up to 384 ps when its hold repair starts. The other pieces have not been run, which `doc/synthesis.rst` records.
 
 ## Known issues
 
@@ -127,5 +127,5 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | L1 testbench model after an errored fill | The model of `test-l1` counts a request for the other half of a line in the first clocks after that line's errored fill as a duplicate miss, which the specification allows. `test-l1` passes at its seed, and fails at seeds 13, 14, 21, 24, 25, 26 and 35, with the RTL before and after the spare pass. The specification does not yet name the clock from which a lookup counts as later than the errored fill. |
 | Formal proofs | `make formal` runs in CI. The MSHR merge induction and the eight quota induction steps take too long for CI and run in `make formal-long`, which was not run after the last RTL changes. The MSHR proofs cover raw descriptors only, and the scrubber's aliasing proofs are bounded (see `doc/formal.rst`). The merge, target and quota properties of the MSHR wrappers have no concurrent counterpart in `ctc_mshr_chk` yet. |
 | Cover points of the MSHR file | Five cover points of the test plan (an error with several targets waiting, a full MSHR file, quota reached, floor reached, a sibling read in flight under another version) are not yet written in `ctc_mshr_chk`, and are listed in `dv/known_failures.txt`. |
-| Input hold after clock tree synthesis | `make pnr-piece PIECE=ctc_desc_table` fails at clock tree synthesis. Every input has a minimum delay of 0 ps from the ideal clock edge, so an input that reaches a flop through little logic fails hold by about the insertion delay of the piece's tree, and hold repair stops at its buffer limit. The constraints do not yet model the clock latency of the neighbouring unit. |
+| Input hold after clock tree synthesis | `make pnr-piece PIECE=ctc_desc_table` and `PIECE=ctc_meta_cache` fail at clock tree synthesis. Every input has a minimum delay of 0 ps from the ideal clock edge, so an input that reaches a flop through little logic fails hold by about the insertion delay of the piece's tree, and hold repair stops at its buffer limit. The constraints do not yet model the clock latency of the neighbouring unit. |
 | Not yet run | Place and route (`make pnr`) of every piece except `ctc_scrubber`, placement of the full top, and the gate-level run from X. |
