@@ -42,7 +42,7 @@ synth-place:
 	  GPL_ROUTABILITY_DRIVEN=0)
 	$(call synth_timing,$(UNIT),$(SYNTH_PLACE_STEP).odb,2_floorplan.sdc,ctc_timing_place)
 
-# layout pieces, smallest first
+# layout pieces, the whole units first, then smallest first
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_PIECES ?= ctc_scrubber ctc_desc_table ctc_meta_cache ctc_ctrl \
   ctc_mshr_retry ctc_l1_tag_split ctc_mshr_quota ctc_mshr_fill_store ctc_mshr_cam \
@@ -71,10 +71,11 @@ pnr:
 pnr-piece:
 	$(check_piece)
 	$(check_flow)
-	$(call pnr_flow,$(PIECE),route)
 	@mkdir -p $(PNR_DIR)/logs/asap7/$(PIECE)/base
+	rm -f $(PNR_DIR)/logs/asap7/$(PIECE)/base/ctc_timing_route.log
 	git rev-parse --short HEAD > $(PNR_DIR)/logs/asap7/$(PIECE)/base/ctc_commit.txt
 	git status --porcelain -- rtl syn >> $(PNR_DIR)/logs/asap7/$(PIECE)/base/ctc_commit.txt
+	$(call pnr_flow,$(PIECE),route)
 	CTC_TIMING_DB=5_route.odb CTC_TIMING_SDC=5_route.sdc CTC_TIMING_PATHS=$(SYNTH_PATHS) \
 	  CTC_TIMING_FANOUT=$(SYNTH_HEAVY_FANOUT) \
 	  $(call pnr_flow,$(PIECE),run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ctc_timing_route)
