@@ -223,7 +223,7 @@ The RTL of ``7b15732`` is that of ``5e4ff91``. The cells after routing include t
 
 The run took 46 minutes in detailed routing and about 7 minutes in the other steps, with at most 3.6 GB resident, on a machine shared with other jobs at a load of about 30. A first attempt was stopped at detailed routing when the machine ran out of memory, and the flow resumed from global routing.
 
-``ctc_desc_table`` fails at clock tree synthesis and has no row. Its clock tree has three buffer levels to 770 sinks, and after it 484 endpoints fail hold by up to 250 ps (total -81.1 ns). The worst are flops loaded from inputs, such as the refill queues (``g_refill[*].u_queue.storage_reg`` from ``s_refill_slot``) and ``drd_slot_reg`` (from ``s_drd_slot``). An input has a minimum delay of 0 ps from the ideal clock edge, while the capturing flop sees the insertion delay of the tree, so every input that reaches a flop through little logic fails hold by about that delay. Hold repair inserted 1,350 buffers, reached the buffer limit of ``repair_timing`` (RSZ-0060) at -194 ps and stopped the flow. ``ctc_scrubber`` passed because its tree is shallower and its hold repair needed 528 buffers. ``ctc_meta_cache`` meets the same failure. Its tree has four to five buffer levels to 2,870 sinks, and its hold repair started from 2,534 failing endpoints at up to -384 ps (total -215.3 ns), the worst being flops loaded straight from inputs (``c_ctx_reg`` from ``s_inst_ctx``, ``c_data_reg`` from ``s_inst_data``). It inserted 4,615 buffers and stopped at the same limit with -184.9 ps (total -41.3 ns). The same failure is expected on every piece with many inputs that reach flops directly, which is most of them. It is a question of how the port budgets model the clock of the neighbouring unit, and the constraints were left unchanged.
+``ctc_desc_table`` fails at clock tree synthesis and has no row. Its clock tree has three buffer levels to 770 sinks, and after it 484 endpoints fail hold by up to 250 ps (total -81.1 ns). The worst are flops loaded from inputs, such as the refill queues (``g_refill[*].u_queue.storage_reg`` from ``s_refill_slot``) and ``drd_slot_reg`` (from ``s_drd_slot``). An input has a minimum delay of 0 ps from the ideal clock edge, while the capturing flop sees the insertion delay of the tree, so every input that reaches a flop through little logic fails hold by about that delay. Hold repair inserted 1,350 buffers, reached the buffer limit of ``repair_timing`` (RSZ-0060) at -194 ps and stopped the flow. ``ctc_scrubber`` passed because its tree is shallower and its hold repair needed 528 buffers. ``ctc_meta_cache`` meets the same failure. Its tree has four to five buffer levels to 2,870 sinks, and its hold repair started from 2,534 failing endpoints at up to -384 ps (total -215.3 ns), the worst being flops loaded straight from inputs (``c_ctx_reg`` from ``s_inst_ctx``, ``c_data_reg`` from ``s_inst_data``). It inserted 4,615 buffers and stopped at the same limit with -184.9 ps (total -41.3 ns). ``ctc_ctrl`` passed clock tree synthesis. Hold repair started from 780 endpoints failing by up to 246 ps and met hold with 3,531 buffers, which added 7.6% to the cell area. Its run was stopped in global routing for lack of time. The same failure is expected on every piece with many inputs that reach flops directly, where the number of hold buffers needed exceeds the limit. It is a question of how the port budgets model the clock of the neighbouring unit, and the constraints were left unchanged.
 
 Results
 -------
@@ -453,7 +453,7 @@ Flat synthesis (``SYNTH_HIERARCHICAL=0``) was compared on ``ctc_ctrl`` only. It 
 Not run
 -------
 
-* ``make pnr`` as a whole, and every piece other than ``ctc_scrubber``, ``ctc_desc_table`` and ``ctc_meta_cache``. Timing with a propagated clock, hold at either corner and setup at ``BC`` were checked after routing only on ``ctc_scrubber``.
+* ``make pnr`` as a whole, routing of ``ctc_ctrl``, and every piece other than ``ctc_scrubber``, ``ctc_desc_table``, ``ctc_meta_cache`` and ``ctc_ctrl``. Timing with a propagated clock, hold at either corner and setup at ``BC`` were checked after routing only on ``ctc_scrubber``.
 * Place and route of ``ctc_top`` and of the logic of the large units that lies in no piece (see Pieces).
 * A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice failed setup by 813 ps after detailed placement at ``56602c6``.
 * ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at their current RTL. Both placements were started after their RTL changes and stopped in global placement, because synthesis took three times as long as usual on the loaded machine.

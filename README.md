@@ -109,7 +109,7 @@ The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.8
 
 Every piece is timed on its own ports with the block's port budgets, and the wires between pieces are left out.
 
-Of the pieces, `ctc_scrubber` has been laid out (`make pnr-piece PIECE=ctc_scrubber`, RTL of `5e4ff91`): 4,366 cells after routing, every net routed, no DRC violation, worst setup slack +1680.9 ps at WC and +1787.1 ps at BC, worst hold slack +61.9 ps at WC and +16.0 ps at BC. `ctc_desc_table` stops at clock tree synthesis, because its inputs reach flops with a minimum delay of 0 ps while the flops see the insertion delay of the tree, and hold repair reaches its buffer limit with 484 endpoints failing by up to 250 ps. `ctc_meta_cache` meets the same failure, with 2,534 endpoints failing hold by up to 384 ps before repair and up to 185 ps when repair stops. The other pieces have not been run, which `doc/synthesis.rst` records.
+Of the pieces, `ctc_scrubber` has been laid out (`make pnr-piece PIECE=ctc_scrubber`, RTL of `5e4ff91`): 4,366 cells after routing, every net routed, no DRC violation, worst setup slack +1680.9 ps at WC and +1787.1 ps at BC, worst hold slack +61.9 ps at WC and +16.0 ps at BC. `ctc_desc_table` stops at clock tree synthesis, because its inputs reach flops with a minimum delay of 0 ps while the flops see the insertion delay of the tree, and hold repair reaches its buffer limit with 484 endpoints failing by up to 250 ps. `ctc_meta_cache` meets the same failure, with 2,534 endpoints failing hold by up to 384 ps before repair and up to 185 ps when repair stops. `ctc_ctrl` met hold after clock tree synthesis with 3,531 hold buffers, and its run was stopped in global routing. The other pieces have not been run, which `doc/synthesis.rst` records.
 
 ## Known issues
 
