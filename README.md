@@ -39,7 +39,7 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 | `sw/ctc_regs.h` | Register header |
 | `model/` | Murphi protocol models |
 | `formal/` | SymbiYosys jobs and their property wrappers |
-| `syn/` | Elaboration script, ASAP7 synthesis configuration, constraints and timing report script |
+| `syn/` | Elaboration script, ASAP7 flow configuration, constraints, timing report script and the layout report script |
 | `scripts/mutants/` | Mutant draw and run scripts |
 
 ## Build and test
@@ -61,6 +61,7 @@ make lint elab test mutants coverage formal
 | `ci` | Runs the six targets of the test command side by side under one job server, each into `build/ci/<target>.log`, and counts each once; this is what `.ci/run` runs |
 | `model` | Runs the Murphi protocol models (needs the Debian package `rumur`); outside CI |
 | `synth`, `synth-unit UNIT=<top>`, `synth-place UNIT=<top>` | ASAP7 synthesis, and placement for a unit, with a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, results in `doc/synthesis.rst` |
+| `pnr`, `pnr-piece PIECE=<piece>`, `pnr-report` | Place and route of every layout piece to the end of routing, timed at both corners, one report row per piece; outside CI, results in `doc/synthesis.rst` |
 
 The tools expected on the machine are Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, Verible, eqy, SymbiYosys with Bitwuzla, python3 and g++. `.ci/run` installs the Debian build packages it needs and fails when one of these tools is missing.
 
@@ -93,12 +94,27 @@ Each figure below is measured by the make target named beside it, on the design 
 | CI run time (`.ci/run`), 2 cores | well inside 120 minutes | not measured; the last full run implies over 120 minutes before the change | `ci` |
 | SymbiYosys jobs in CI | every job proved or bounded as stated | 8 of 8 passed, longest 402 s | `formal` |
 | Protocol models | no error | 2,147,232 and 12,183,154 states, no error | `model` |
+| Place and route of `ctc_scrubber` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 4,039 nets routed, 0 violations, setup +1680.9 / +1787.1 ps, hold +61.9 / +16.0 ps | `pnr-piece PIECE=ctc_scrubber` |
 
 Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
 
 The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, so a streaming context gets less than the port's 32 bytes per clock. The unit manual of the memory port gives the bandwidth with and without floors.
 
-The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.81 million standard cells and 516 macros, worst setup slack +730.7 ps on data paths and +351.9 ps from the unbuffered `rst_n`, with the RTL before the memory port request stage, the L1 spare pass and the arbiter credit cut. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. After placement (`make synth-place`) `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. The slice has not been placed at its current RTL (see Known issues). Details are in `doc/synthesis.rst`.
+The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.81 million standard cells and 516 macros, worst setup slack +730.7 ps on data paths and +351.9 ps from the unbuffered `rst_n`, with the RTL before the memory port request stage, the L1 spare pass and the arbiter credit cut. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. At the current RTL a slice synthesizes to 386,402 standard cells with +630.9 ps (`make synth-unit UNIT=ctc_l2_slice`), two thirds of them in the MSHR file. After placement (`make synth-place`) `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. The slice has not been placed at its current RTL (see Known issues). Details are in `doc/synthesis.rst`.
+
+## Place and route
+
+`make pnr` lays out the block in pieces from the one flow configuration and constraint file. `ctc_desc_table`, `ctc_ctrl` and `ctc_scrubber` are under 40,000 cells and are laid out whole. The three large units are laid out as submodules, and a repeated submodule (an L1 tag bank, a crossbar port) is laid out once.
+
+| Unit | Pieces | Left out |
+|---|---|---|
+| `ctc_l1` | `ctc_l1_tag_split`, `ctc_l1_data_fill`, `ctc_l1_miss_table`, `ctc_l1_addr_gen`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_l1_data_rob`, `ctc_l1_data_out` | The commit stage logic outside the banks and miss table, the 16 data macros with their bank selection, the unit glue |
+| `ctc_xbar` | `ctc_xbar_port`, `ctc_xbar_fill` | The 32 request queues and eight input skid stages of `ctc_xbar` itself |
+| `ctc_l2_slice` | `ctc_l2_tag`, `ctc_meta_cache`, `ctc_mem_port`, `ctc_decomp`, `ctc_mshr_targets`, `ctc_mshr_service`, `ctc_mshr_meta`, `ctc_mshr_reads`, `ctc_mshr_cam`, `ctc_mshr_quota`, `ctc_mshr_fill_store`, `ctc_mshr_retry` | The MSHR entry table and window logic, the 64 x 48 header store, the slice glue and fill output skid |
+
+Every piece is timed on its own ports with the block's port budgets, and the wires between pieces are left out.
+
+Of the pieces, `ctc_scrubber` has been laid out (`make pnr-piece PIECE=ctc_scrubber`, RTL of `5e4ff91`): 4,366 cells after routing, every net routed, no DRC violation, worst setup slack +1680.9 ps at WC and +1787.1 ps at BC, worst hold slack +61.9 ps at WC and +16.0 ps at BC. `ctc_desc_table` stops at clock tree synthesis, because its inputs reach flops with a minimum delay of 0 ps while the flops see the insertion delay of the tree, and hold repair reaches its buffer limit with 484 endpoints failing by up to 250 ps. `ctc_meta_cache` meets the same failure, with 2,534 endpoints failing hold by up to 384 ps before repair and up to 185 ps when repair stops. `ctc_ctrl` met hold after clock tree synthesis with 3,531 hold buffers, and its run was stopped in global routing. The other pieces have not been run, which `doc/synthesis.rst` records.
 
 ## Known issues
 
@@ -119,3 +135,5 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Toggle and expression coverage | Every test build carries the counters, but the whole suite has not yet run with them. A partial run puts every unit above 90% on both measures, so no tests or exclusions were added for them. `make coverage` fails for any unit that the whole run finds below 90%. |
 | CI run time | The whole `.ci/run` has not been timed since the coverage counters moved into the test builds, on 8 cores or on 2. |
 | Not yet run | Placement of the full top, clock tree, routing and hold, place and route (`make pnr`) and the gate-level run from X. |
+| Input hold after clock tree synthesis | `make pnr-piece PIECE=ctc_desc_table` and `PIECE=ctc_meta_cache` fail at clock tree synthesis. Every input has a minimum delay of 0 ps from the ideal clock edge, so an input that reaches a flop through little logic fails hold by about the insertion delay of the piece's tree, and hold repair stops at its buffer limit. The constraints do not yet model the clock latency of the neighbouring unit. |
+| Not yet run | Place and route (`make pnr`) of every piece except `ctc_scrubber`, placement of the full top, and the gate-level run from X. |
