@@ -55,6 +55,8 @@ module ctc_mshr_chk #(
     input logic [           `CTC_MSHR_ENTRIES-1:0] meta_busy,
     input logic [           `CTC_MSHR_ENTRIES-1:0] meta_wait,
     input logic                                    beat_meta,
+    input logic                                    r_push,
+    input logic [             `CTC_MSHR_IDX_W-1:0] r_entry,
     input logic                                    s_beat_error,
     input logic                                    s_beat_last,
     // decision stage
@@ -317,6 +319,35 @@ module ctc_mshr_chk #(
     end
   end
 
+  // occupancy against the entries, by the context recorded at allocation
+  logic [`CTC_CTX_W-1:0] entry_ctx[ENTRIES];
+  always_ff @(posedge clk) begin
+    if (s2_alloc) begin
+      entry_ctx[free_idx] <= s2_ctx;
+    end
+  end
+
+  logic [QW-1:0] held_count[NUM_CTX];
+  logic [NUM_CTX-1:0] used_wrong;
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      held_count[c] = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (valid[i] && int'(entry_ctx[i]) == c) begin
+          held_count[c] += QW'(1);
+        end
+      end
+      used_wrong[c] = field(ctx_used, c) != held_count[c];
+    end
+  end
+
+  used_matches_entries :
+  assert property (used_wrong == '0);
+  alloc_permitted :
+  assert property (s2_alloc |-> may_alloc[s2_ctx]);
+  release_held :
+  assert property (free_fire |-> field(ctx_used, int'(entry_ctx[free_pick])) != '0);
+
   quota_held :
   assert property (past_valid |-> over_quota == '0);
   floor_reachable :
@@ -345,6 +376,68 @@ module ctc_mshr_chk #(
   assert property (m_rd_valid && !meta_queued[m_rd_id] && meta_busy[m_rd_id] |-> read_count[m_rd_id] == 2'd1);
   inst_done_expected :
   assert property (s_inst_done_valid |-> inst_busy[s_inst_done_entry] != '0);
+
+  // read state of every entry
+  logic [ENTRIES-1:0] reads_wrong;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      reads_wrong[i] = read_count[i] != 2'(meta_busy[i] && !meta_queued[i]) + 2'(read_busy[i]) ||
+          (meta_queued[i] && !(read_queued[i] && meta_busy[i])) ||
+          (read_queued[i] && (!valid[i] || read_busy[i])) ||
+          (!valid[i] && (read_count[i] != '0 || meta_busy[i] || meta_queued[i] || read_busy[i]));
+    end
+  end
+
+  reads_consistent :
+  assert property (reads_wrong == '0);
+  push_idle_entry :
+  assert property (r_push |-> valid[r_entry] && !read_queued[r_entry] && !read_busy[r_entry] &&
+                   read_count[r_entry] == '0 && !meta_busy[r_entry] && !meta_queued[r_entry] &&
+                   pending[r_entry] != '0);
+
+  // read queues, one model queue per context
+  localparam IW = `CTC_MSHR_IDX_W;
+
+  wire [`CTC_CTX_W-1:0] push_ctx = entry_ctx[r_entry];
+  wire tile_issue = m_rd_valid && !meta_queued[m_rd_id];
+
+  logic [IW-1:0] queue_entry[NUM_CTX][ENTRIES];
+  logic [IW-1:0] queue_head[NUM_CTX];
+  logic [IW:0] queue_length[NUM_CTX];
+  logic [ENTRIES-1:0] queued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        queue_head[c]   <= '0;
+        queue_length[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        queue_length[c] <= queue_length[c] + (IW + 1)'(r_push && int'(push_ctx) == c) -
+            (IW + 1)'(tile_issue && int'(m_rd_ctx) == c);
+        if (tile_issue && int'(m_rd_ctx) == c) begin
+          queue_head[c] <= queue_head[c] + IW'(1);
+        end
+      end
+      if (r_push) begin
+        queue_entry[push_ctx][IW'(queue_head[push_ctx]+IW'(queue_length[push_ctx]))] <= r_entry;
+        queued[r_entry] <= 1'b1;
+      end
+      if (tile_issue) begin
+        queued[m_rd_id] <= 1'b0;
+      end
+    end
+  end
+
+  read_queue_order :
+  assert property (m_rd_valid |->
+                   queue_length[m_rd_ctx] != '0 && queue_entry[m_rd_ctx][queue_head[m_rd_ctx]] == m_rd_id);
+  read_queue_members :
+  assert property (queued == read_queued);
+  read_queue_room :
+  assert property (r_push |-> queue_length[push_ctx] < (IW + 1)'(ENTRIES));
 
   // reads open at the ports, metadata reads included
   logic [1:0] reads_open[ENTRIES];
@@ -417,6 +510,31 @@ module ctc_mshr_chk #(
   assign park_count = retry_count[s2_ctx*RC_W+:RC_W];
   retry_no_overflow :
   assert property (s2_park |-> park_count < RC_W'(RETRY_DEPTH));
+
+  // retry term of the crossbar bound
+  // The worst interval ending in this clock is tracked as its retries taken, less its parks and
+  // the requests stored at its start. Two more may have waited in the output queue.
+  int stored_total;
+  always_comb begin
+    stored_total = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      stored_total += int'(retry_count[c*RC_W+:RC_W]);
+    end
+  end
+
+  int retry_excess;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_excess <= 0;
+    end else if (retry_excess < -stored_total) begin
+      retry_excess <= -stored_total + int'(retry_take) - int'(s2_park);
+    end else begin
+      retry_excess <= retry_excess + int'(retry_take) - int'(s2_park);
+    end
+  end
+
+  retry_within_parks :
+  assert property (retry_excess <= 2);
 
   // cover points of the test plan
   logic [ENTRIES-1:0] sibling_reads;
@@ -516,6 +634,8 @@ bind ctc_mshr ctc_mshr_chk #(
     .meta_busy        (meta_busy),
     .meta_wait        (meta_wait),
     .beat_meta        (beat_meta),
+    .r_push           (r_push),
+    .r_entry          (r_entry),
     .s_beat_error     (s_beat_error),
     .s_beat_last      (s_beat_last),
     .s2_valid         (s2_valid),
