@@ -429,18 +429,26 @@ add_once                           ``ctc_mshr_chk.add_once``                    
 stage_contexts                     none                                              holds by construction at the
                                                                                      shipped size, where the 3-bit
                                                                                      field names the 8 contexts
-used_matches_entries               ``ctc_mshr_chk.used_matches_entries``             proposed, against the context
-                                                                                     recorded at each allocation
-alloc_permitted                    ``ctc_mshr_chk.alloc_permitted``                  proposed, needs ``may_alloc``
-                                                                                     in the bind
-release_held                       ``ctc_mshr_chk.release_held``                     proposed
-reads_consistent                   ``ctc_mshr_chk.reads_consistent``                 proposed, needs ``r_push`` and
-                                                                                     ``r_entry`` in the bind for the
-                                                                                     resolve stage
-queues_consistent                  ``ctc_mshr_chk.read_queue_order``                 proposed, keeps a queue per
-                                                                                     context pushed on ``r_push`` and
-                                                                                     requires every tile read to name
-                                                                                     the front of its context's queue
+used_matches_entries               ``ctc_mshr_chk.used_matches_entries``             for every context, against the
+                                                                                     context that the checker records
+                                                                                     at each allocation
+alloc_permitted                    ``ctc_mshr_chk.alloc_permitted``
+release_held                       ``ctc_mshr_chk.release_held``                     against the context recorded at
+                                                                                     allocation
+reads_consistent                   ``ctc_mshr_chk.reads_consistent``,                for every entry, and for the
+                                   ``push_idle_entry``                               resolve stage only in a clock
+                                                                                     that pushes (``r_push``). The
+                                                                                     read lengths of the wrapper's
+                                                                                     memory and the metadata unit's
+                                                                                     own resolve stage are left out
+queues_consistent                  ``ctc_mshr_chk.read_queue_order``,                keeps a queue per context, pushed
+                                   ``read_queue_members``,                           on ``r_push`` and popped by each
+                                   ``read_queue_room``                               tile read, and requires every read
+                                                                                     to name the front of its
+                                                                                     context's queue and the queued
+                                                                                     entries to be those with
+                                                                                     ``read_queued`` set. The links of
+                                                                                     the RTL queues are not read
 entry_kept                         ``ctc_mshr_chk.free_after_targets``
 node_kept, detach_to_slot,         none                                              internal to the line service and
 slot_kept, walk_own_slot,                                                            the target pool,
@@ -502,35 +510,51 @@ other scrubber helpers             none                                         
 
 ``ctc_l2_tag_chk`` was run with a planted fault (``r_forward`` tied to 0), which ``read_stage_current``, ``compare_stage_current``, ``decide_stage_current``, ``sweep_line_current`` and ``last_write_current`` report in ``make l2-tag-smoke``. ``ctc_scrubber_chk`` was run with a pass ended one step early, which ``sweep_pass_complete`` reports in ``make scrub-smoke``.
 
-The faults below were planted one at a time in a copy of the sources, each a change of one line of the RTL, and run in ``make mshr-smoke``. Each of ``floor_reachable``, ``quota_held``, ``permission_kept``, ``entries_conserved``, ``reset_state``, ``match_complete``, ``match_sound``, ``merge_taken``, ``merge_into_key``, ``visible_by_alloc``, ``key_by_alloc``, ``installs_bounded``, ``read_open_matches``, ``fill_once``, ``retry_once`` and ``add_once`` failed under at least one of them. The metadata cache checker holds the sweep rule of the L2 tag checker for metadata lines (``ctc_meta_cache_chk.sweep_leaves_current_lines``). It leaves out a line installed under an old version in the clock before the step, because the step compares the tag it read before that install and the MSHR file never sends such an install. It was run the same way in ``make meta-cache-smoke``.
+The retry term of the crossbar bound (interface specification, Progress bound) has no formal job and is checked in simulation by ``ctc_mshr_chk.retry_within_parks``. Over every interval, the retries taken on ``m_retry`` must be at most the requests in the retry stores at its start, plus the requests parked at the decision stage in it, plus the 2 that may wait in the output queue. The checker keeps one running value, the largest excess of any interval that ends in the current clock, and uses the store count at the start of each interval rather than its limit of 128. The bound on retries that are parked again (8 per allocation or limit write) is not checked.
 
-================ ============================================== =====================================================
-File             Change                                         Assertions that failed
-================ ============================================== =====================================================
-ctc_mshr_cam.v   ``forward_hit`` tied to 0                      ``match_complete``, ``merge_taken``,
-                                                                ``merge_into_key``, ``unique_key``, ``single_match``
-ctc_mshr.v       ``s2_match_live`` without the mask of visible  ``match_sound``, ``merge_into_key``,
-                 entries                                        ``alloc_lists_empty``, ``targets_conserved``
-ctc_mshr.v       ``failed_reg`` takes ``meta_fail`` alone and   ``visible_by_alloc``, ``installs_bounded``
-                 drops earlier failures
-ctc_mshr.v       the entry key written on every add instead of  ``key_by_alloc``
-                 every allocation
-ctc_mshr.v       ``freeable`` without the ``inst_busy_reg``     ``installs_bounded``, ``visible_by_alloc``,
-                 term                                           ``free_after_targets``, ``free_invisible``
-ctc_mshr.v       the last beat sets ``read_busy_reg`` instead   ``read_open_matches``, ``free_after_reads``,
-                 of clearing it                                 ``id_not_reissued``
-ctc_mshr.v       bit 0 of the walked payload inverted           ``fill_once``, ``retry_once``, ``add_once``,
-                                                                ``miss_id_free``
-ctc_mshr.v       ``s2_add`` on every miss of the decision stage ``add_once``, ``retry_once``, ``fill_once``,
-                                                                ``pool_bound``
-ctc_mshr_quota.v ``used_reg[c] < quota_reg[c]`` to ``<=`` in    ``quota_kept``, ``permission_kept``
-                 ``allow_idle``
-ctc_mshr_quota.v every permission withdrawn in the clock after  ``floor_reachable``
-                 an allocation
-ctc_mshr_quota.v the free count lowered by an allocation that   ``entries_conserved``, ``permission_kept``
-                 meets a release
-ctc_mshr_quota.v ``may_alloc_reg`` reset to all ones            ``reset_state``
-ctc_mshr_quota.v a release raises ``used_reg`` instead of       ``quota_held``, ``entries_conserved``,
-                 lowering it                                    ``permission_kept``
-ctc_meta_cache.v ``sweep_bump_now`` tied to 0                   ``sweep_leaves_current_lines``
-================ ============================================== =====================================================
+The faults below were planted one at a time in a copy of the sources, each a change of one line of the RTL, and run in ``make mshr-smoke``. Each of ``floor_reachable``, ``quota_held``, ``permission_kept``, ``entries_conserved``, ``reset_state``, ``match_complete``, ``match_sound``, ``merge_taken``, ``merge_into_key``, ``visible_by_alloc``, ``key_by_alloc``, ``installs_bounded``, ``read_open_matches``, ``fill_once``, ``retry_once``, ``add_once``, ``used_matches_entries``, ``alloc_permitted``, ``release_held``, ``reads_consistent``, ``push_idle_entry``, ``read_queue_order`` and ``retry_within_parks`` failed under at least one of them. In two rows the assertion that fails first under the fault was turned off in the copy, as the table says, so that the one behind it could be seen to fail. The metadata cache checker holds the sweep rule of the L2 tag checker for metadata lines (``ctc_meta_cache_chk.sweep_leaves_current_lines``). It leaves out a line installed under an old version in the clock before the step, because the step compares the tag it read before that install and the MSHR file never sends such an install. It was run the same way in ``make meta-cache-smoke``.
+
+================= ============================================== =====================================================
+File              Change                                         Assertions that failed
+================= ============================================== =====================================================
+ctc_mshr_cam.v    ``forward_hit`` tied to 0                      ``match_complete``, ``merge_taken``,
+                                                                 ``merge_into_key``, ``unique_key``, ``single_match``
+ctc_mshr.v        ``s2_match_live`` without the mask of visible  ``match_sound``, ``merge_into_key``,
+                  entries                                        ``alloc_lists_empty``, ``targets_conserved``
+ctc_mshr.v        ``failed_reg`` takes ``meta_fail`` alone and   ``visible_by_alloc``, ``installs_bounded``
+                  drops earlier failures
+ctc_mshr.v        the entry key written on every add instead of  ``key_by_alloc``
+                  every allocation
+ctc_mshr.v        ``freeable`` without the ``inst_busy_reg``     ``installs_bounded``, ``visible_by_alloc``,
+                  term                                           ``free_after_targets``, ``free_invisible``
+ctc_mshr.v        the last beat sets ``read_busy_reg`` instead   ``read_open_matches``, ``free_after_reads``,
+                  of clearing it                                 ``id_not_reissued``, ``reads_consistent``,
+                                                                 ``push_idle_entry``
+ctc_mshr.v        bit 0 of the walked payload inverted           ``fill_once``, ``retry_once``, ``add_once``,
+                                                                 ``miss_id_free``
+ctc_mshr.v        ``s2_add`` on every miss of the decision stage ``add_once``, ``retry_once``, ``fill_once``,
+                                                                 ``pool_bound``
+ctc_mshr.v        ``free_ctx`` read at ``free_idx_reg`` instead  ``used_matches_entries``, ``quota_held``,
+                  of ``free_pick``                               ``entries_conserved``, ``permission_kept``
+ctc_mshr_decide.v ``s2_alloc`` without ``may_alloc``             ``alloc_permitted``, ``quota_kept``, ``floor_kept``
+ctc_mshr_fetch.v  ``push_entry`` taken from the allocation       ``push_idle_entry``, ``read_queue_order``,
+                  stage instead of the resolve stage             ``read_queue_room``, ``reads_consistent``,
+                                                                 ``id_not_reissued``
+ctc_mshr_reads.v  ``m_rd_id`` taken from the tail of its         ``read_queue_order``, ``id_not_reissued``,
+                  context's queue                                ``reads_consistent``
+ctc_mshr_retry.v  a context eligible for a retry while its       ``retry_within_parks``, ``retry_no_overflow``,
+                  store is empty, with ``retry_once`` off        ``miss_id_free``, ``add_once``, ``fill_once``
+ctc_mshr_quota.v  ``used_reg[c] < quota_reg[c]`` to ``<=`` in    ``quota_kept``, ``permission_kept``
+                  ``allow_idle``
+ctc_mshr_quota.v  every permission withdrawn in the clock after  ``floor_reachable``
+                  an allocation
+ctc_mshr_quota.v  the free count lowered by an allocation that   ``entries_conserved``, ``permission_kept``
+                  meets a release
+ctc_mshr_quota.v  ``may_alloc_reg`` reset to all ones            ``reset_state``
+ctc_mshr_quota.v  a release that meets an allocation of its      ``release_held``, ``quota_held``,
+                  own context lowers ``used_reg``, with          ``entries_conserved``, ``permission_kept``
+                  ``used_matches_entries`` off
+ctc_mshr_quota.v  a release raises ``used_reg`` instead of       ``quota_held``, ``entries_conserved``,
+                  lowering it                                    ``permission_kept``
+ctc_meta_cache.v  ``sweep_bump_now`` tied to 0                   ``sweep_leaves_current_lines``
+================= ============================================== =====================================================
