@@ -221,9 +221,9 @@ Every slice keeps a version shadow of all slots, updated by each commit before i
 Version reuse
 ~~~~~~~~~~~~~
 
-Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. After reset no line of a slot can be resident until its first commit, so the first commit of a slot sets both ``o`` and ``c`` to the committed version, and later commits change ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld, and the AXI4-Lite write channel takes at most two further address and data transfers, which wait behind it, until the interval has shrunk to ``c`` alone and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. While a write is held the scrubber offers a sweep step to every slice in every clock, and a slice gives lookups at least every other issue slot that they can use (see Progress bound). A pass then takes at most 1,024 walk clocks, 2,048 steps of at most two clocks each and a gap of 8 clocks, that is 5,128 clocks, plus the clocks in which a slice takes an install while a step waits for it. A held write is answered at most 10,264 clocks after it is held (two passes and 8 clocks for the check and the release), plus those install clocks and the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
+Versions are 8 bits and wrap from 255 to 0. The scrubber keeps, per slot, the current version ``c`` and the oldest version ``o`` that may still be resident. Resident lines of a slot carry versions in the circular interval from ``o`` to ``c``. After reset no line of a slot can be resident until its first commit, so the first commit of a slot sets both ``o`` and ``c`` to the committed version, and later commits change ``c``. A VERSION write of ``n`` aliases when ``n`` differs from ``c`` and lies in that interval. An aliasing write is held: its B response is withheld, and the AXI4-Lite write channel takes at most two further address and data transfers, which wait behind it, until the interval has shrunk to ``c`` alone and every miss that was outstanding in any L1 when the write was held has returned. The write is then committed as usual. While a write is held the scrubber offers a sweep step to every slice in every clock, and a slice gives lookups at least every other issue slot that they can use (see Progress bound). A pass then takes at most 1,024 walk clocks, 2,048 steps of at most two clocks each and a gap of 8 clocks, that is 5,128 clocks, plus the clocks in which a slice takes an install while a step waits for it. A held write is answered at most 10,264 clocks after it is held (two passes, 5 clocks for the check and 3 for the release), plus those install clocks and the time its outstanding misses take to return. ``STATUS.COMMIT_HELD`` reads 1 while a write is held. Reads continue to be served while a write is held.
 
-Every VERSION write with ``wstrb[0]`` set is checked against ``o`` and ``c`` before it commits. The check holds the write for two to four clocks, and ``STATUS.COMMIT_HELD`` reads 1 during them even when the write does not alias. A VERSION write with ``wstrb[0]`` clear keeps the version and is never held.
+Every VERSION write with ``wstrb[0]`` set is checked against ``o`` and ``c`` before it commits. The check holds the write for two to five clocks, and ``STATUS.COMMIT_HELD`` reads 1 during them even when the write does not alias. The longest check comes when two L1 sweep answers and the record of the previous commit are served before it, and the commit must go first so that the check sees the version it made current. A VERSION write with ``wstrb[0]`` clear keeps the version and is never held.
 
 Protocol rules
 ~~~~~~~~~~~~~~

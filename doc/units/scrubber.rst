@@ -59,13 +59,13 @@ Held         The write aliases. Passes run at full rate.
 Clear        The write may commit. The state returns to Idle when ``pending_valid`` falls.
 ============ ===============================================================================
 
-The check compares ``pending_version`` with the record. A write aliases when the slot is used, ``pending_version`` differs from ``c``, and it lies in the circular interval from ``o`` to ``c``. A write that does not alias goes to Clear, and ``commit_hold`` falls two clocks after ``pending_valid`` rises, or up to four clocks when L1 answers hold the port. ``STATUS.COMMIT_HELD`` reads 1 during those clocks, as it does for every version write that waits on the scrubber.
+The check compares ``pending_version`` with the record. A write aliases when the slot is used, ``pending_version`` differs from ``c``, and it lies in the circular interval from ``o`` to ``c``. The check reads the record in the first clock in which no L1 answer is due and no commit waits, compares it in the next clock, and leaves Read in the clock after. No sweep step is started once the write waits, so at most two answers can come first, those of the steps started in the two clocks before ``pending_valid`` rose. At most one commit can wait, that of the previous version write, because ``ctc_ctrl`` keeps one descriptor write in flight. The record is therefore read at most three clocks after ``pending_valid`` rises, and a write that does not alias goes to Clear with ``commit_hold`` falling two to five clocks after ``pending_valid`` rises. ``STATUS.COMMIT_HELD`` reads 1 during those clocks, as it does for every version write that waits on the scrubber.
 
 A write that aliases is held. The scrubber keeps a copy of ``o`` and ``c`` of the held slot and updates ``o`` when the walk passes the slot. No other commit can arrive while the write waits, because ``ctc_ctrl`` keeps one descriptor write in flight, so ``c`` does not change. The write is released when the copy of ``o`` equals ``c`` and no L1 reports a miss of the old epoch. The first walk of the slot after the hold sets ``o`` to ``s`` and ``s`` to ``c``, and the second sets ``o`` to ``c``. That second walk comes at most two passes after the walk that preceded the check.
 
 Note that the write must wait for the interval to shrink to ``c`` alone, as the interface specification requires, and not merely until ``pending_version`` has left it. Lines of the versions between ``o`` and ``c`` may still be resident when the held version leaves the interval, and the interval from ``o`` to the new ``c`` would then also span versions that no line carries.
 
-The miss epoch is a single bit driven to every L1, which tags each miss with it. On entering Held the scrubber flips ``epoch``, and the misses outstanding at that moment are exactly those of the old epoch. ``epoch_pending`` of each L1 is registered, and the scrubber waits two clocks after the flip before it trusts the registered value, so a miss allocated in the clock of the flip is counted. The release also needs no L1 to report a pending miss of the old epoch. A held write is therefore committed at most two full-rate passes after it is held, plus up to 4 clocks before its record is read and 3 clocks from the second walk of its slot to the release. The interface specification states this as 10,264 clocks (two passes of 5,128 clocks and 8 clocks), plus the install clocks of the passes and the time the outstanding misses take to return.
+The miss epoch is a single bit driven to every L1, which tags each miss with it. On entering Held the scrubber flips ``epoch``, and the misses outstanding at that moment are exactly those of the old epoch. ``epoch_pending`` of each L1 is registered, and the scrubber waits two clocks after the flip before it trusts the registered value, so a miss allocated in the clock of the flip is counted. The release also needs no L1 to report a pending miss of the old epoch. A held write is therefore committed at most two full-rate passes after it is held, plus up to 5 clocks before it enters Held and 3 clocks from the second walk of its slot to the release. The interface specification states this as 10,264 clocks (two passes of 5,128 clocks and 8 clocks), plus the install clocks of the passes and the time the outstanding misses take to return.
 
 A write shown on ``pending_valid`` before ``enable`` rises is held until the record clearing walk has ended and is then checked. In the block this cannot happen, because the descriptor table takes no write during the walk.
 

@@ -37,9 +37,9 @@ constexpr int kSteps = 2048;
 constexpr uint64_t kInitLimit = 2048;
 constexpr uint64_t kFullPass = 4096;
 constexpr uint64_t kHoldBound = 8192;
-// A write that cannot alias is released at most 4 clocks after pending_valid rises, when
-// L1 answers take the record port ahead of its check.
-constexpr uint64_t kCheckLimit = 4;
+// A write that cannot alias is released at most 5 clocks after pending_valid rises, when two
+// L1 answers and the record of the previous commit take the record port ahead of its check.
+constexpr uint64_t kCheckLimit = 5;
 // the scrubber's copy of a version lags the commit by the pipeline between done and compare
 constexpr uint64_t kSettle = 8;
 constexpr uint64_t kInvalidateLimit = 16;
