@@ -90,6 +90,8 @@ l1_inv_matches_answer  An invalidate carries the slot and version of a valid ans
                        earlier
 init_quiet             Nothing is swept before the records are cleared
 walk_after_gap         A walk step comes at least 8 clocks after the last slice step was taken
+check_waits_three      A write waits at most three clocks for the record port once the records are
+                       cleared and ``enable`` is high
 commit_only_clear      A write is committed only after its check found it clear
 release_when_closed    A held write is released only when its copy of ``o`` equals ``c`` and no
                        L1 reports a miss of the old epoch

@@ -12,6 +12,7 @@ module ctc_scrubber_chk #(
     input                          clk,
     input                          rst_n,
     input                          init_done,
+    input                          enable,
     input                          pending_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // slot bits above NUM_SLOT are unused at reduced sizes
@@ -213,6 +214,10 @@ module ctc_scrubber_chk #(
   check_reading :
   assert property (check_state == CHECK_READ |-> pending_valid && op_check &&
                    (op_slot == pending_slot[SLOT_IDX_W-1:0]) && (op_version == pending_version));
+  // two l1 answers and one waiting commit record can go ahead of the check
+  check_waits_three :
+  assert property ((pending_valid && (check_state == CHECK_IDLE) && init_done && enable) [* 4] |=>
+                   check_state != CHECK_IDLE);
   no_commit_in_check :
   assert property (pending_valid && (check_state != CHECK_IDLE) |-> !commit_wait && !op_commit);
 
@@ -307,6 +312,7 @@ bind ctc_scrubber ctc_scrubber_chk #(
     .clk                     (clk),
     .rst_n                   (rst_n),
     .init_done               (init_done),
+    .enable                  (enable),
     .pending_valid           (pending_valid),
     .pending_slot            (pending_slot),
     .pending_version         (pending_version),
