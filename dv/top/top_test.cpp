@@ -565,9 +565,6 @@ bool test_versions(TopEnv& env, const Options&, std::string* why) {
   flip.version = 40;
   env.commit(201, flip, true);
   env.set_backpressure(1.0, 0.9);
-  for (int k = 0; k < 4; k++) {
-    for (int i = 0; i < 1200; i++) env.issue(k, env.bilinear(first, env.below(48), env.below(24)));
-  }
   std::vector<uint64_t> b_clocks;
   env.on_b = [&b_clocks](const AxilOp& op, uint64_t clock) {
     if (op.addr == reg::slot(201, kWordVersion)) b_clocks.push_back(clock);
@@ -576,23 +573,35 @@ bool test_versions(TopEnv& env, const Options&, std::string* why) {
   env.on_answer = [&accepted](int, const Pending& pending, const QuadResponse&, uint64_t) {
     if (pending.quad.slot == 201) accepted.push_back(pending.accepted);
   };
+
+  // rounds of traffic until enough quads have met a commit, because the flips are drawn at random
   int flips = 0;
-  while (env.ok() && (env.port[0].busy() || env.port[1].busy() || env.port[2].busy() || env.port[3].busy())) {
-    if (env.axil.idle() && flips < 30 && env.chance(0.02)) {
-      flip.base = (flips % 2 == 0) ? second.descriptor.base : first.descriptor.base;
-      flip.version++;
-      env.queue_commit(201, flip);
-      flips++;
+  int near = 0;
+  bool drained = true;
+  for (int round = 0; round < 4 && drained && (b_clocks.size() < 10 || near < 50); round++) {
+    for (int k = 0; k < 4; k++) {
+      for (int i = 0; i < 1200; i++) env.issue(k, env.bilinear(first, env.below(48), env.below(24)));
     }
-    env.step();
+    int round_flips = 0;
+    while (env.ok() && (env.port[0].busy() || env.port[1].busy() || env.port[2].busy() || env.port[3].busy())) {
+      if (env.axil.idle() && round_flips < 30 && env.chance(0.02)) {
+        flip.base = (flips % 2 == 0) ? second.descriptor.base : first.descriptor.base;
+        flip.version++;
+        env.queue_commit(201, flip);
+        flips++;
+        round_flips++;
+      }
+      env.step();
+    }
+    drained = env.drain();
+    near = 0;
+    for (uint64_t clock : accepted) {
+      for (uint64_t b : b_clocks) near += clock + 4 >= b && clock <= b + 4;
+    }
   }
   env.on_b = nullptr;
-  if (!env.drain()) return settle(env, why);
   env.on_answer = nullptr;
-  int near = 0;
-  for (uint64_t clock : accepted) {
-    for (uint64_t b : b_clocks) near += clock + 4 >= b && clock <= b + 4;
-  }
+  if (!drained) return settle(env, why);
   std::printf("%d commits raced traffic on slot 201, %d quads accepted within 4 clocks of their B\n", flips, near);
   expect(b_clocks.size() >= 10 && near >= 50, "too few quads met a commit", why);
 
