@@ -67,8 +67,8 @@ random               12   As above with surfaces of at most 176 by 104 texels.
 random               13   As seed 12, with response ready at 30%, ARREADY at 30%, a beat in only half of the clocks and AXI4-Lite responses taken at 30%.
 errors               21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where every sector at or after the failing beat must fail. ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep.
 reset                31   Three resets in mid-traffic with reads, responses and a commit in flight, registers back at reset values afterwards, a reset inside the init walk, and accesses held into the first clock after each walk.
-versions             41   24 bumps between passes over one surface, two of every three with new contents. 30 commits that swap a slot between two bases while four ports issue a quad per clock, with the count of quads accepted within 4 clocks of a B response. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
-wrap                 42   A surface read under version 7, 255 bumps without new contents, then new contents committed as version 7 again. The write must be held (STATUS.COMMIT_HELD), answered within 8,192 clocks plus slack, and the surface must then read back new.
+versions             41   24 bumps between passes over one surface, two of every three with new contents. Commits that swap a slot between two bases while four ports issue a quad per clock. Each round sends 1,200 quads per port with up to 30 commits, and rounds are repeated, at most four, until at least 10 B responses have come and 50 quads were accepted within 4 clocks of one. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
+wrap                 42   A surface read under version 7, 255 bumps without new contents, then new contents committed as version 7 again. The write must be held (STATUS.COMMIT_HELD), answered within 10,264 clocks plus slack, and the surface must then read back new.
 upscaler             51   Three frames of the two-pass upscaler (see below) on ports 6 and 7 while ports 0 to 3 carry random traffic.
 compression          61   A compressed surface with constant, near-constant, coded, raw and boundary tiles (widths 8, 8, 8, 3 coded as 7, and 8, 8, 8, 4 raw), read twice, then new codes under a new version. Every tile read is as long as its code, or 8 beats. A constant tile is read only as the whole-tile read that follows a metadata read.
 compression-errors   62   Reserved codes 9 to 15, a width of 9 in each channel, payloads longer than their codes, then SLVERR on a metadata read, followed by a clean sweep.
@@ -110,7 +110,7 @@ In upscaler-compressed both surfaces are compressed, and the testbench encodes e
 Versions and partitions
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The version tests judge every held VERSION write by its hold, measured from the W transfer of the write to the first clock of its B response, while STATUS is read continuously. A write must be held when its version lies in the circular interval from the version that was current one pass time ago (2,048 steps at the set rate), at the last release of a held write or at the first commit of the slot after reset, whichever is latest, up to the current version. The first commit sets ``o``, so no version written before it counts as resident. Such a write must read STATUS.COMMIT_HELD as 1, take more than 32 clocks, and be answered within 8,192 clocks plus the time until every quad accepted before its W transfer has been answered, plus 64. A quad is answered only after its misses have returned, so this allowance covers the return of the misses outstanding at the hold. A write that need not be held and is answered within 32 clocks counts as not held. COMMIT_HELD is not required of such a write, because its check of two to five clocks can fall between two reads of STATUS. The setups run at SCRUB_RATE 1, where no pass completes, so the versions they leave behind stay in the interval, and a held write sweeps at full rate whatever the setting. Surface memory is rewritten only while no quad of the slot is outstanding or queued, and quads of the slot resume only after the B response that follows.
+The version tests judge every held VERSION write by its hold, measured from the W transfer of the write to the first clock of its B response, while STATUS is read continuously. A write must be held when its version lies in the circular interval from the version that was current one pass time ago (2,048 steps at the set rate), at the last release of a held write or at the first commit of the slot after reset, whichever is latest, up to the current version. The first commit sets ``o``, so no version written before it counts as resident. Such a write must read STATUS.COMMIT_HELD as 1, take more than 32 clocks, and be answered within 10,264 clocks plus the time until every quad accepted before its W transfer has been answered, plus 64. A quad is answered only after its misses have returned, so this allowance covers the return of the misses outstanding at the hold. A write that need not be held and is answered within 32 clocks counts as not held. COMMIT_HELD is not required of such a write, because its check of two to five clocks can fall between two reads of STATUS. The setups run at SCRUB_RATE 1, where no pass completes, so the versions they leave behind stay in the interval, and a held write sweeps at full rate whatever the setting. Surface memory is rewritten only while no quad of the slot is outstanding or queued, and quads of the slot resume only after the B response that follows.
 
 =================== ==============================================================================================
 Test                Stimulus and pass condition
@@ -118,11 +118,11 @@ Test                Stimulus and pass condition
 partition-rewrite   The compositor (context 0, ports 0 and 1), two eye contexts (2 and 3, ports 2 and 3) and a streamer (context 1, ports 4 to 7, 1 MiB of fresh lines) run while WAY_MASK of contexts 0 to 3 and CONTROL are written 80 times, 150 to 600 clocks apart, with empty and full masks and every mode, STEREO_A and STEREO_B mostly 2 and 3. Then, partitioned with masks 0x000F, 0xFFFF, 0x0F00 and 0xF000, the streamer (now on ports 6 and 7) fills every way with 1 MiB. Three writes follow under load: the streamer's mask to 0xFFF0, then stereo mode with the pairs (1, 2) and (3, 1). From 8 clocks after each B response a new 32-tile working set of the compositor is read once, and after 1 MiB more of streaming it is read from a second L1 that never read it. That read must cause no L2 miss of context 0 (L2_MISSES). Lines read once stay as old as the streamer's under RRIP, so a streamer that can allocate in ways 0 to 3 evicts many of them. In a run with the streamer's mask left at 0xFFFF, the first stereo check lost 104 of 128 lines and the second 126, while the partitioned check lost none, so that check alone would not reveal a streamer outside its mask. Every texel is checked against the model throughout.
 wrap-traffic        At the reset rate, one slot (a 48 by 32 surface) is bumped 300 times while all eight ports read it and two other surfaces, so lines of many versions are resident in the L1s and slices. Every 40th bump follows new contents. Six returns to versions 1 to 3 back follow, each after new contents. Every hold is judged as above, and the log prints the worst.
 version-race        Line 0 of a tile is read while the memory model holds back beats 4 to 7 of the tile's read. The tile is rewritten, the next version is committed and the old version is written again, which must be held. After its B response the beats are released, and both lines are read from the L1 that held line 0 and from a fresh one. They must return the new contents, and the tile must be read again. Four tiles.
-wrap-outstanding    A surface read under version 9 into the L1 of port 0 is bumped 253 times, rewritten, and bumped twice more. A quad of another tile misses, and its read is held in memory after its first beat for longer than a whole hold. Version 9 is then written. Its B response must come after the last beat of the held read and at most 8,192 clocks plus slack after it, and port 0 must then read the new contents.
-wrap-blocked-port   Port 5 takes no response. 80 quads fill its reorder queue with lines of the first version, and after their misses have returned the slot is bumped 255 times and returned to the first version. The write must be held and answered within 8,192 clocks plus slack while no response is taken. The port then drains, and new contents under the next version must reach it.
+wrap-outstanding    A surface read under version 9 into the L1 of port 0 is bumped 253 times, rewritten, and bumped twice more. A quad of another tile misses, and its read is held in memory after its first beat for longer than a whole hold. Version 9 is then written. Its B response must come after the last beat of the held read and at most 10,264 clocks plus slack after it, and port 0 must then read the new contents.
+wrap-blocked-port   Port 5 takes no response. 80 quads fill its reorder queue with lines of the first version, and after their misses have returned the slot is bumped 255 times and returned to the first version. The write must be held and answered within 10,264 clocks plus slack while no response is taken. The port then drains, and new contents under the next version must reach it.
 scrub-reset         Three rounds. A reset at SCRUB_RATE 256 in mid-pass with quads of a wrapped slot in flight, then a reset while a write of the wrap is held. After each reset a VERSION write offered in the first clock after the walk must be answered within 32 clocks, and COMMIT_HELD must read 0. In the last round the same wrap must be held again and then return new contents on every port.
 held-channel        A held write of a wrap is followed, 40 clocks after its W transfer, by three register writes with AW and W offered at once and B always ready, while STATUS and other registers are read. At most two further AW and W transfers may be taken while the write is held, the third write must wait, at least two reads must be answered in that time, and the B responses must follow in order with the responses the register model predicts.
-scrub-rate          SCRUB_RATE writes of 0, 257 and 511 return SLVERR and leave 16. At 256, a version replaced 12,788 clocks (more than three full-rate passes) earlier is written again with new contents and must not be held. At 1, the same write must be held. Both surfaces are then read on every port.
+scrub-rate          SCRUB_RATE writes of 0, 257 and 511 return SLVERR and leave 16. At 256, a version replaced 15,884 clocks (more than three full-rate passes) earlier is written again with new contents and must not be held. At 1, the same write must be held. Both surfaces are then read on every port.
 throughput-scrub    A surface of another slot is read into every L1 and bumped before the throughput trace of 98,304 quads per port runs at the reset rate. After the trace the old version is written again with new contents and must not be held, which needs a pass that started after the bump to have completed during the trace. The throughput target applies as in top-throughput.
 =================== ==============================================================================================
 
@@ -130,12 +130,12 @@ throughput-scrub    A surface of another slot is read into every L1 and bumped b
 Run                Result                Figure
 ================== ===================== ==================================================================
 partition-rewrite  pass                  80 writes under load, 8 into stereo mode, no line of a working set lost in the three checks
-wrap-traffic       pass                  7 holds, worst 6,144 clocks (bound with miss return 8,364)
+wrap-traffic       pass                  7 holds, worst 6,144 clocks
 throughput-scrub   pass                  4.000 lookups per clock on every L1 with a pass completed during the trace
 every other test   pass
 ================== ===================== ==================================================================
 
-These results are from the last full run of ``make test`` on the design with ``ctc_scrubber``.
+These results are from the last full run of ``make test``, made before held sweeps began to share the tag slots with lookups, when a hold was bounded by 8,192 clocks plus the return of the outstanding misses.
 
 The bound checker of ``ctc_l2_tag``, compiled into the top build, judges each install against the mask that the tag pipeline computed two clocks before its write from the ``cfg_*`` vectors it receives. The bound checker of ``ctc_ctrl`` checks that those vectors equal the register values from 6 clocks after the B response of a write to WAY_MASK or CONTROL, so together the two checkers cover the 8-clock rule of the interface specification.
 
@@ -200,7 +200,7 @@ Fairness 3:1    the same, weight-1 context floored   0.2510 and 0.7490          
 Isolation       L2 hit rate within 2 points of solo  equal to solo in every run (+0.00)            top-isolation, -2, -3
 Isolation       p99 latency within 10% of solo       +4.2%, +0.5% and +7.2% over three seeds       top-isolation, -2, -3
 Isolation       the same beside a floored streamer   +4.7%                                         top-isolation-floored-streamer
-Isolation       the same beside held version writes  +456.4% p99, +0.00 points (known failure)     top-held-isolation
+Isolation       the same beside held version writes  -1.1% p99, +0.00 points                      top-held-isolation
 Progress, port  at most 221 beats of other reads     200 beats                                     top-progress-memory
 Progress, xbar  at most 39 clocks (slice 0)          25 clocks                                     top-progress-xbar
 Progress, xbar  at most 108 clocks (every slice)     27 clocks                                     top-progress-xbar-slices
@@ -232,13 +232,13 @@ The reset BEAT_CAP is 128 beats, and while the compositor has a floor each port 
 
 ``top-held-isolation`` runs the same compositor beside held version writes in place of the streamer. Context 1 owns slot 803, a 64 by 32 surface of 32-bit texels, and switches it between two versions. Ports 1 to 4 read the whole surface under the current version, and once no quad of the slot is left the contents are rewritten and the other version is committed. From the third commit on, every write names the version that was current before the last one, whose lines were read while it was current, so it aliases and must be held. Each write is judged as in the version tests (see Versions and partitions). The measured phase ends with the B response of the 14th commit, so 12 writes are held, and the solo run repeats the same number of compositor quads. The run fails when no write was held or a write that aliases was answered without a hold, and it prints the number of holds, their total and median, and the longest. New contents under a reused version also let the scoreboard show that no line of an earlier commit under that version is hit.
 
-=================== ============== =================================================================================
-Run                 Result         Figure
-=================== ============== =================================================================================
-held-isolation      known failure  12 of 14 writes held for 71,798 of 84,375 measured clocks, longest 6,221 clocks (bound with miss return 8,514). L2 hit rate 87.50% against 87.50% solo. p99 latency 2,003 clocks against 360 solo (+456.4%). The 3,800 compositor quads took 84,375 clocks against 48,921 solo
-=================== ============== =================================================================================
+=================== ====== =================================================================================
+Run                 Result Figure
+=================== ====== =================================================================================
+held-isolation      pass   12 of 14 writes held for 81,733 clocks in all, median hold 7,037 clocks, longest 7,181 (bound with miss return 10,671). L2 hit rate 87.50% with the held writes and solo. p99 latency 366 clocks against 370 solo (-1.1%)
+=================== ====== =================================================================================
 
-The compositor's L2 hit rate equals that of the solo run, but its latency rises, and its port takes quads more slowly, which the latency from acceptance does not show. The interface specification lets a slice refuse a request for a sweep step in every clock while a write is held (Progress bound in the interface specification), so it sets no limit on this delay, and nothing in it keeps the isolation target while writes are held.
+The run was made on the current RTL, in which a held sweep step leaves every other contested tag slot to a lookup.
 
 Quotas and floors
 ~~~~~~~~~~~~~~~~~
@@ -293,13 +293,13 @@ Run              Result        Figure
 ================ ============= ==========================================================================================
 head-of-line     pass          Port 1 took 2,192, 2,187 and 2,184 quads in the three phases. At QUOTA 1 context 4 made 54 reads and counted 15,401 stall clocks, and the working-set quads of port 0 waited 2,868 clocks on average against 396. With two blocked contexts, 45 of the 53 reads of context 6 overlapped a read of context 4
 stats-exact      pass          Every counter exact in both phases, every tile read once, STALL_CYCLES 5,493 within 4,025 to 5,771
-qos-rewrite      known failure 36 weight, 27 bucket and 31 BEAT_CAP writes. One of 466 gaps is above its bound (see below), and the token bucket bound came within 0.1 beats of zero without passing -16
+qos-rewrite      pass          Every gap within its bound since the arbiter cuts a carried credit when a weight is lowered (see below)
 quota-rewrite    pass          After every write the entries in flight came down to the new quota, and after the raise to 64 they reached 57, the most that the floors of the seven idle contexts leave
 xbar-rewrite     pass          47 weight writes, 2,043 gaps, the longest 34 clocks against its bound of 47
 partition-burst  pass          No line of the working set lost after twelve mode changes over 1,792 held beats each. The control set lost lines in shared mode (128 L2 misses)
 ================ ============= ==========================================================================================
 
-In qos-rewrite the weight of context 1 was written 15, 12, 7 and 1 at clocks 7,323, 8,084 and 8,668 while its TB_RATE was 17. Between the reads of context 0 at port 2 offered at clocks 8,807 and 9,146, context 1 was issued four reads (32 beats) with weight 1 in force since clock 8,676, where the bound allows it 15, so the gap came to 112 beats against 109. The same run with only weight writes, and with only bucket and cap writes, passes. The interface specification does not say how the deficit of a context is treated when its weight is lowered, and this has to be settled in the specification or the design.
+Before the credit cut, qos-rewrite made 36 weight, 27 bucket and 31 BEAT_CAP writes, and one of its 466 gaps was above its bound. The weight of context 1 was written 15, 12, 7 and 1 at clocks 7,323, 8,084 and 8,668 while its TB_RATE was 17. Between the reads of context 0 at port 2 offered at clocks 8,807 and 9,146, context 1 was issued four reads (32 beats) with weight 1 in force since clock 8,676, where the bound allows it 15, so the gap came to 112 beats against 109. The token bucket bound came within 0.1 beats of zero without passing -16. The interface specification now cuts the carried credit of a context to ``8 * weight + 7`` beats of its new weight when the weight is lowered (Progress bound), and the arbiters do so (design review RR-4).
 
 Test plan
 ---------
@@ -352,7 +352,7 @@ Two lanes of one quad in one sector              random                         
 Two quads or two ports on one sector             stats-exact, errors                   Exactly one read per tile for misses of two L1s on both lines. The errors run prints the reads of its merged tiles
 Same tile and slot under two versions            versions, version-race                Scoreboard, and a second read of the tile in version-race
 Commit against a fill for the old version        version-race                          As above
-Ordering point of a commit                       versions                              30 commits while four ports issue a quad per clock, at least 50 quads accepted within 4 clocks of a B response
+Ordering point of a commit                       versions                              Commits while four ports issue a quad per clock, at least 50 quads accepted within 4 clocks of a B response
 Outdated quads never hit, merge or install       every run with commits                 Data only at the top. The misses are counted by ``l1-outdated`` and the merges by ``l2-merge-late``
 Staged write to a second slot                    registers                             SLVERR and no effect, against the register model
 Descriptor read against a commit (order free)    registers, held-channel               The register model accepts the value from before or after the write
@@ -372,7 +372,7 @@ Statistics                                       stats, stats-exact, head-of-lin
 Gaps
 ~~~~
 
-The audit found these gaps. The first seven are closed by the runs named.
+The audit found these gaps. The first seven are closed by the runs named, and so are the progress bound after a weight is lowered under load (qos-rewrite) and the compositor's latency while version writes of another context are held (held-isolation).
 
 * Head-of-line blocking within a texture port had no test (head-of-line).
 * STALL_CYCLES was never compared with anything, and L1_HITS, L1_MISSES and L2 counters were checked only as sums (stats-exact, head-of-line).
@@ -384,8 +384,6 @@ The audit found these gaps. The first seven are closed by the runs named.
 
 These remain open:
 
-* The progress bound fails after a weight is lowered under load (qos-rewrite, a known failure).
-* The compositor's p99 latency is far above its solo run while version writes of another context are held (held-isolation, a known failure).
 * A constant tile whose code is resident is not checked for the absence of a read at the top, because a lookup that meets a metadata install or sweep step may read the line again. ``l2-comp-constant-reads`` checks it at the slice.
 * Outdated quads are judged for data only at the top.
 * The capture register of the statistics counters and their saturation need more than 2\ :sup:`32` events and are not reached.
@@ -659,7 +657,7 @@ Check            Rule
 ================ ================================================================================================
 Alias rule       A write that must be held is held. A write that cannot alias is committed at most 5 clocks after ``pending_valid`` rises, the longest check that the interface specification allows.
 Release          No commit names a version that a modelled L1, L2 or metadata line of the slot carries. When a write that must be held, or was held for more than 5 clocks, is released, every modelled line of the slot carries ``c``, and no L1 miss allocated before the first held clock is outstanding.
-Hold bound       With every slice ready, a held write is released at most 8,192 clocks after its first held clock, plus the time until the last miss outstanding then returns, plus 16.
+Hold bound       With every slice ready, a held write is released at most 8,192 clocks (two passes) after its first held clock, plus the time until the last miss outstanding then returns, plus 16. The bound of 10,264 clocks at the block allows for slices that leave contested slots to lookups.
 L1 sweep         A sweep answer whose version differs from ``c`` is followed by a matching invalidate within 16 clocks. No invalidate clears a line of the current version, and every L1 line is read between two pass ends. Both rules wait 8 clocks after a commit of the slot.
 Slice sweep      A step is held with its index until taken, a new index is offered only after every slice has taken the current one, and each slice takes every index once per pass.
 Pacing           At most SCRUB_RATE + 1 steps are offered in any 256 clocks in which no write is held. With every slice ready a pass takes at most 4,096 clocks at full rate (SCRUB_RATE 256, or held throughout), and at most 2,048 x 256 / SCRUB_RATE + 2 x NUM_SLOT + 512 clocks at a lower rate.
@@ -684,19 +682,14 @@ reset       Eight resets, every second one while an aliasing write is held (at l
 Results
 ~~~~~~~
 
-Each run is listed in ``dv/known_failures.txt`` by its own name when it fails, so ``test-scrub`` passes while the runs that pass keep passing.
+Both builds pass every test at seed 1. The figures below are from an earlier run of the same tests.
 
-============= ======= ============== ====================================================================================
-Run           Small   Shipped        Figure or first failure
-============= ======= ============== ====================================================================================
-init          pass    pass           4 first commits, none held
-alias         fail    fail           A held write is released once its version leaves the interval, before the interval is ``c`` alone (shipped: slot 1023 version 112 at clock 42421, L1 0 line 160 still holds 110)
-wrap          pass    pass           768 commits and 3 holds at the shipped size, worst hold 6,136 clocks
-stalls        fail    fail           ``pass_bound`` and ``hold_bound`` of the bound checker count clocks in which a slice refuses a step
-epochs        pass    pass           14 holds at the shipped size, worst 12,883 clocks with misses of 12,000 clocks outstanding
-rate          fail    pass           Small: the release of the alias run (slot 0 version 1 at clock 60235, L1 0 line 0 still holds 4)
-reset         fail    fail           ``epoch_flips_on_hold`` and ``l1_answer_next_clock`` of the bound checker take ``$past`` from before a reset of one clock
-============= ======= ============== ====================================================================================
+============= ====================================================================================
+Run           Figure
+============= ====================================================================================
+wrap          768 commits and 3 holds at the shipped size, worst hold 6,136 clocks
+epochs        14 holds at the shipped size, worst 12,883 clocks with misses of 12,000 clocks outstanding
+============= ====================================================================================
 
 Coverage
 --------
@@ -899,10 +892,10 @@ Five failures were testbench faults and were fixed before the scrubber figures w
 
 The ten scrubber failures were one fault of the specification. ``ctc_scrubber`` held a version write that cannot alias for five clocks, where the interface specification then allowed two to four (Version reuse). The write was offered in the clock after a ``commit_done``, with L1 sweep answers due in that clock and the next, and the record port served both answers and the waiting commit record before the check (at seed 1004 of scrub-small-reset, ``commit_done`` at clock 245, the write offered from clock 246 and ``commit_hold`` still high at clock 250). The commit must be read before the check, so that the check sees the version the commit made current, and at most two answers and one commit can come first. The specification now allows two to five clocks and the scrubber testbench follows it. Both scrubber builds then pass at seed 1 and at seeds 1001, 1002, 1004, 1007, 1009, 1012, 1013, 1017, 1018 and 1019, and the remaining regression seeds were not rerun.
 
-The other failures are listed in ``dv/known_failures.txt`` with their seeds:
+The other failures at the regression seeds were these:
 
-* At seed 1009 of l2-error-random, with 5% of reads failing, the slice reads tile 0x10010fff00 under ID 9 at clock 1596 while the clean read of ID 7 for the same slot and version is in flight. The case is not yet reduced, so whether the slice or the check is at fault is open.
-* At seed 1005 of top-versions, only 48 quads were accepted within 4 clocks of a B response of the racing commits, and the test needs 50 before it judges the race. The same shortfall, with 38 and 42 quads, fails seeds 1007 and 1014. It is a fault of the stimulus, not of the design, and stays listed until the race runs until enough quads have met a commit.
+* At seed 1009 of l2-error-random, with 5% of reads failing, the slice read tile 0x10010fff00 under ID 9 at clock 1596 while the clean read of ID 7 for the same slot and version was in flight. The run passes on the current RTL and has left ``dv/known_failures.txt``. The case was not reduced, so whether the slice or the check was at fault is not known.
+* At seed 1005 of top-versions, only 48 quads were accepted within 4 clocks of a B response of the racing commits, and the test needs 50 before it judges the race. The same shortfall, with 38 and 42 quads, failed seeds 1007 and 1014. It was a fault of the stimulus, not of the design. The test now repeats its race until enough quads have met a commit (see Tests), and these three seeds, still listed in ``dv/known_failures.txt``, have not been rerun since.
 
 Run time in CI
 --------------
