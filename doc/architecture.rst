@@ -201,7 +201,7 @@ L2 slice
 Tag pipeline and MSHR file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One operation enters ``ctc_l2_tag`` per clock: an install (highest priority), a retried request, or a new request. The tag pipeline compares the 16 ways, marks lines of the same slot and address under another version stale, answers hits from the data array, and passes every miss to ``ctc_mshr``, which always accepts it in the same clock.
+One operation enters ``ctc_l2_tag`` per clock: an install (highest priority), a sweep step, a retried request, or a new request. A sweep step takes every slot that no lookup can use and shares the others with the lookups, so that after a step has taken a slot from a waiting lookup the next contested slot goes to a lookup. The tag pipeline compares the 16 ways, marks lines of the same slot and address under another version stale, answers hits from the data array, and passes every miss to ``ctc_mshr``, which always accepts it in the same clock.
 
 =================== ========= ======= =============================================================
 Signal              Direction Width   Meaning
@@ -279,7 +279,7 @@ A raw sector's window starts at beat ``2 * sector`` and its data is the first tw
 Sweep ports
 ~~~~~~~~~~~
 
-The scrubber sweeps every L1 line, L2 line and metadata line once per pass. A sweep step never waits on traffic.
+The scrubber sweeps every L1 line, L2 line and metadata line once per pass. An L1 never refuses a sweep read. A slice can hold a step back for its installs and for one contested slot in two. The bounds of a pass and of a held write that follow are given in the scrubber manual.
 
 Each L1 reads the tag of a named line from its tag flops and answers one clock later. The scrubber compares the answer with its own copy of the slot's current version and, when they differ, sends an invalidate that clears the line's tag valid bit only if the line still holds the same slot and version. Invalidation never frees a line that a quad in the reorder queue uses or that has a sector pending, and lanes already waiting on the line still take its data.
 
@@ -298,7 +298,7 @@ inv_slot            in        10      Cleared only if the line is valid with thi
 inv_version         in        8       and this version
 =================== ========= ======= =============================================================
 
-A slice sweeps against its own version shadow, so the four slices sweep in parallel without the scrubber. One step names one L2 line and, in the first 256 steps of a pass, one metadata line. The slice offers a step to the tag pipeline and the metadata tag pipeline at once, keeps it offered to each until that pipeline has taken it, and raises ``sweep_ready`` in the clock in which the last of the two takes it, because either pipeline may be busy with an install. The step enters the tag pipeline (and the metadata tag pipeline) as an operation of its own, under the pipeline's forwarding rules, and invalidates the line if it is valid and its version differs from the shadow of its slot in the write stage. Every accepted step has written its result within 8 clocks of being taken.
+A slice sweeps against its own version shadow, so the four slices sweep in parallel without the scrubber. One step names one L2 line and, in the first 256 steps of a pass, one metadata line. The slice offers a step to the tag pipeline and the metadata tag pipeline at once, keeps it offered to each until that pipeline has taken it, and raises ``sweep_ready`` in the clock in which the last of the two takes it, because either pipeline may be busy with an install or may leave the slot to a waiting lookup. The step enters the tag pipeline (and the metadata tag pipeline) as an operation of its own, under the pipeline's forwarding rules, and invalidates the line if it is valid and its version differs from the shadow of its slot in the write stage. Every accepted step has written its result within 8 clocks of being taken.
 
 =================== ========= ======= =============================================================
 Signal              Direction Width   Meaning (``ctc_l2_slice``, seen from the slice)

@@ -39,7 +39,7 @@ Findings
      - After a version bump every metadata line of the intermediate surface misses. Each compressed miss waits for the metadata read and then issues the tile read, about 128 clocks more than a raw miss.
      - Fill-cost target missed
      - On a metadata miss the entry issues the metadata read and an 8-beat tile read under the same ID. Entries waiting on that metadata line issue their tile reads at once.
-     - ``top-fill-cost`` (a compressed miss costs at most 1 clock more than a raw miss, with the metadata resident or missing), ``top-upscaler-compressed`` (the intermediate surface read back compressed after its bump), ``test-l2`` (l2-comp-constant-reads: one metadata beat and the 8-beat tile read under the same ID)
+     - ``top-fill-cost`` (a compressed miss costs at most 3 clocks more than a raw miss, with the metadata resident or missing), ``top-upscaler-compressed`` (the intermediate surface read back compressed after its bump), ``test-l2`` (l2-comp-constant-reads: one metadata beat and the 8-beat tile read under the same ID)
    * - DR-6
      - Two contexts weighted 3:1 each issue 32 entries per slice at once. The queue forms inside memory, bandwidth splits 50:50, and a compositor read waits behind about 384 streamer beats.
      - Fairness and isolation targets missed
@@ -49,7 +49,7 @@ Findings
      - The scrubber's drain waited for L1 retire. A texture unit holding its response ready low froze every pass, the oldest version stopped advancing, and after 255 bumps the AXI4-Lite write channel stalled for ever.
      - Hang
      - No drain on retire. Outdated quads allocate private lines and slices check every install against their version shadow, so a pass is a fixed walk and sweep.
-     - ``test-l1`` (l1-outdated), ``test-l2`` (l2-version-race, l2-outdated-request), ``top-wrap-blocked-port`` (a port that takes no response for the whole pass while a held write waits), ``top-wrap-traffic`` (every hold under traffic on all eight ports against the 8,192-clock bound), ``test-scrub`` (rate: a held write completes a pass at full rate at SCRUB_RATE 1, and the hold bound in every test with ready slices).
+     - ``test-l1`` (l1-outdated), ``test-l2`` (l2-version-race, l2-outdated-request), ``top-wrap-blocked-port`` (a port that takes no response for the whole pass while a held write waits), ``top-wrap-traffic`` (every hold under traffic on all eight ports against the 10,264-clock bound), ``test-scrub`` (rate: a held write completes a pass at full rate at SCRUB_RATE 1, and the hold bound in every test with ready slices).
    * - DR-8
      - A compressed stream over 8 MiB needs twice the shared metadata cache and evicts every compositor metadata line, adding a round trip to about 6% of the compositor's misses and doubling its 99th-percentile latency.
      - Isolation target missed
@@ -159,7 +159,7 @@ The isolation target was first met by lowering the reset ``BEAT_CAP`` to 128 bea
 Review of the compression and scrubber RTL
 ------------------------------------------
 
-The metadata cache, the compressed path of the MSHR file, the decompressor, the scrubber and the sweep ports were read by a reviewer with no part in them, against the specification, with directed and random unit cases. A top-level test of weight rewrites under load added at the same time found a fourth case. Writing the sweep assertion of the metadata cache checker found RR-6.
+The metadata cache, the compressed path of the MSHR file, the decompressor, the scrubber and the sweep ports were read by a reviewer with no part in them, against the specification, with directed and random unit cases. A top-level test of weight rewrites under load added at the same time found a fourth case. The top-level test of compositor isolation beside held version writes found RR-5, and writing the sweep assertion of the metadata cache checker found RR-6.
 
 .. list-table::
    :header-rows: 1

@@ -130,12 +130,12 @@ throughput-scrub    A surface of another slot is read into every L1 and bumped b
 Run                Result                Figure
 ================== ===================== ==================================================================
 partition-rewrite  pass                  80 writes under load, 8 into stereo mode, no line of a working set lost in the three checks
-wrap-traffic       pass                  7 holds, worst 6,144 clocks
+wrap-traffic       pass                  7 holds, longest 7,225 clocks (bound with miss return 11,626)
 throughput-scrub   pass                  4.000 lookups per clock on every L1 with a pass completed during the trace
 every other test   pass
 ================== ===================== ==================================================================
 
-These results are from the last full run of ``make test``, made before held sweeps began to share the tag slots with lookups, when a hold was bounded by 8,192 clocks plus the return of the outstanding misses.
+The wrap-traffic run was made on the current RTL. The other rows are from the last full run of ``make test``, made before held sweeps began to share the tag slots with lookups.
 
 The bound checker of ``ctc_l2_tag``, compiled into the top build, judges each install against the mask that the tag pipeline computed two clocks before its write from the ``cfg_*`` vectors it receives. The bound checker of ``ctc_ctrl`` checks that those vectors equal the register values from 6 clocks after the B response of a write to WAY_MASK or CONTROL, so together the two checkers cover the 8-clock rule of the interface specification.
 
