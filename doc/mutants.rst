@@ -169,7 +169,7 @@ M35  l1_data    const-off-by-one l1-data-smoke        survived, waived
 M37  mshr       swap-mux         mshr-smoke           killed
 ==== ========== ================ ==================== ================
 
-The lines of M01, M02, M04, M14, M15, M20, M21, M32 and M33 had moved since their draws and were followed. After the MSHR file was split, its rows were run alone with ``scripts/mutants/run.sh`` against ``mshr-smoke``, which passed unmodified. M32, M33 and M37 were killed, and M36 survived and then left the table as stated above. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog. M35 sets the row of every idle data bank of the reorder queue to all ones instead of zero. A bank is enabled only by a fill write, which takes the write address, or by a read of a lane that goes, which takes that lane's row, so the default row never reaches a RAM access. No proof was run for it, and it is waived with that reason in ``dv/mutants/waivers.tsv``.
+In that run the lines of M01, M02, M04, M14, M15, M20, M21, M32 and M33 had moved since their draws and were followed. On the current RTL the lines of M09, M19, M26, M29, M30 and M31 have moved as well, and the text of every row is still found exactly once in its file, so every row still applies. After the MSHR file was split, its rows were run alone with ``scripts/mutants/run.sh`` against ``mshr-smoke``, which passed unmodified. M32, M33 and M37 were killed, and M36 survived and then left the table as stated above. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog. M35 sets the row of every idle data bank of the reorder queue to all ones instead of zero. A bank is enabled only by a fill write, which takes the write address, or by a read of a lane that goes, which takes that lane's row, so the default row never reaches a RAM access. No proof was run for it, and it is waived with that reason in ``dv/mutants/waivers.tsv``.
 
 Rows that survived an earlier run are killed by checks added to their tests:
 
