@@ -260,9 +260,9 @@ Progress bound
 
 At the memory ports, context 0 with weight 1 streams misses from port 0 against contexts with weights 15, 7 and 3 on three, two and two ports. BEAT_CAP is 32, and FLOOR is 8, 24, 16 and 12 with QUOTA 16, 24, 16 and 12, so every heavier context holds more reads at each port than it may issue in one turn. The board counts the beats of other contexts' reads accepted between two consecutive reads of context 0 on the same port. The bound is the sum of ``8 * weight + 7`` over the other contexts, 221 beats. Every one of the 172 waits is 200 beats (15, 7 and 3 reads of 8 beats).
 
-The crossbar cannot be seen at the ports, so its bound is measured through a path that adds a constant delay. Context 0 with weight 1 sends single-lane quads from port 0, which offers and takes at 100% because a held response would delay the next one. Its lanes fall on 192 tiles of slice 0 that stay in the L2 under WAY_MASK 0x00FF, so each response follows exactly one request into slice 0. Contexts with weights 15 and 7 on ports 1 to 4 and 5 to 7 sweep loops of 192 tiles each over all slices under WAY_MASK 0xFF00. Their loops stay in the L2 and are larger than an L1, so they keep every slice input busy. The wait of context 0 is the gap between the first valid clocks of two consecutive responses on port 0, and the bound is the sum of the other weights plus one, 23 clocks. At least 20 quads of port 0 are outstanding at every response, and the test requires that context 0 made no memory read in the window. L2_HITS and L2_MISSES read at both ends of the window give the requests of every context per request of context 0. A heavy loop holds 48 tiles of each slice, so a quarter of its requests reach slice 0.
+The crossbar cannot be seen at the ports, so its bound is measured through a path that adds a constant delay. Context 0 with weight 1 sends single-lane quads from port 0, which offers and takes at 100% because a held response would delay the next one. Its lanes fall on 192 tiles of slice 0 that stay in the L2 under WAY_MASK 0x00FF, so each response follows exactly one request into slice 0. Contexts with weights 15 and 7 on ports 1 to 4 and 5 to 7 sweep loops of 192 tiles each over all slices under WAY_MASK 0xFF00. Their loops stay in the L2 and are larger than an L1, so they keep every slice input busy. The wait of context 0 is the gap between the first valid clocks of two consecutive responses on port 0, and the bound is the sum of the other weights plus one, 23 clocks in which slice 0 takes a request. In plain clocks it is 39, with the sweep steps that the reset SCRUB_RATE adds to the interval. At least 20 quads of port 0 are outstanding at every response, and the test requires that context 0 made no memory read in the window. L2_HITS and L2_MISSES read at both ends of the window give the requests of every context per request of context 0. A heavy loop holds 48 tiles of each slice, so a quarter of its requests reach slice 0.
 
-In 30,000 clocks every one of the 1,199 gaps is 25 clocks, and each round carries exactly 15, 7 and 1 requests. The arbiter's shares are therefore exact, but every round takes 2 clocks more than the bound, either as clocks without a grant in the crossbar or as clocks in which slice 0 takes no request. The ports cannot tell these apart.
+In 30,000 clocks every one of the 1,199 gaps is 25 clocks, and each round carries exactly 15, 7 and 1 requests. The arbiter's shares are therefore exact, but every round takes 2 clocks more than the 23 taken clocks, either as clocks without a grant in the crossbar or as clocks in which slice 0 takes no request. The ports cannot tell these apart.
 
 Blocked contexts and rewrites under load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
