@@ -263,7 +263,7 @@ retry_no_overflow            A park never finds its context's store full
 fill, inst and retry         Valid held and payload stable until taken
 ============================ ==============================================================
 
-The checker also holds the concurrent form of every property of the MSHR formal jobs, paired with the proof assertions in the formal verification manual (Concurrent forms), and ``retry_within_parks``, which bounds the retries taken in any interval by the requests in the retry stores at its start, the requests parked in it and the 2 that may wait in the output queue. Its cover properties are ``sibling_in_flight``, ``error_several_targets``, ``file_full``, ``quota_reached`` and ``floor_reached``.
+The checker also holds the concurrent form of every property of the MSHR formal jobs, paired with the proof assertions in the formal verification manual (Concurrent forms), and ``retry_within_parks`` for the retry term of the crossbar bound. Its cover properties are ``sibling_in_flight``, ``error_several_targets``, ``file_full``, ``quota_reached`` and ``floor_reached``.
 
 ``ctc_mshr_meta_chk`` asserts that every waiting entry and every reading owner points at a live place, that a miss joins only a live place, that metadata installs are always taken and each answer matches an install in flight, and that a waiting entry takes its code only from a place whose data has arrived. ``ctc_mshr_window_chk`` asserts that the decompressor takes every sector it is offered, that no decoded sector appears without a request, and that at most six sectors are between the service and the decoded output.
 
