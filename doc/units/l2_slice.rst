@@ -16,7 +16,8 @@ MSHR file to memory port         read requests (``s_rd_*``) and beats (``m_beat_
 MSHR file to metadata cache      lookups (``m_look_*``, answered on ``s_look_*``) and
                                  installs (``m_meta_inst_*``, answered on
                                  ``s_meta_inst_done_*``)
-scrubber to metadata cache       ``sweep_valid``, ``sweep_ready``, ``sweep_index``
+scrubber to tag pipeline and     ``sweep_valid``, ``sweep_ready``, ``sweep_index``
+metadata cache
 memory port to memory            ``m_axi_*``
 configuration                    way masks and partition mode to the tag pipeline and the
                                  metadata cache, quotas
@@ -28,7 +29,7 @@ commit broadcast                 tag pipeline (version shadow), MSHR file and me
 
 ``ctx_blocked`` and the ``err_*`` pulses come from the MSHR file, ``stat_*`` from the tag pipeline, and ``fill_stat_*`` from the memory port. ``init_done`` is high once the tag pipeline, the MSHR file and the metadata cache have finished their walks.
 
-The slice's ``sweep_ready`` is the metadata cache's ready. The tag pipeline's sweep port is not connected in the slice yet, so a sweep step reaches only the metadata lines.
+A sweep step is offered to the tag pipeline and the metadata cache at once. Each is marked when it takes the step (``tag_swept_reg``, ``meta_swept_reg``) and is not offered it again, and ``sweep_ready`` rises in the clock in which the last of the two takes it. The two units may take a step in different clocks, because each gives way to its own installs and to its own waiting lookups. ``ctc_l2_sweep_chk``, bound into the slice, checks that a step is refused in at most one clock without an install.
 
 Fill output
 -----------
