@@ -200,7 +200,7 @@ Fairness 3:1    the same, weight-1 context floored   0.2510 and 0.7490          
 Isolation       L2 hit rate within 2 points of solo  equal to solo in every run (+0.00)            top-isolation, -2, -3
 Isolation       p99 latency within 10% of solo       +4.2%, +0.5% and +7.2% over three seeds       top-isolation, -2, -3
 Isolation       the same beside a floored streamer   +4.7%                                         top-isolation-floored-streamer
-Isolation       the same beside held version writes  -1.1% p99, +0.00 points                      top-held-isolation
+Isolation       the same beside held version writes  -1.1% p99, +0.00 points                       top-held-isolation
 Progress, port  at most 221 beats of other reads     200 beats                                     top-progress-memory
 Progress, xbar  at most 39 clocks (slice 0)          25 clocks                                     top-progress-xbar
 Progress, xbar  at most 108 clocks (every slice)     27 clocks                                     top-progress-xbar-slices
