@@ -319,6 +319,25 @@ Synthesis took about 10 minutes for ``ctc_l1`` and 5 to 6 minutes for ``ctc_l2_s
 
 Flat synthesis (``SYNTH_HIERARCHICAL=0``) was compared on ``ctc_ctrl`` only. It gave 21,788 cells and +1672 ps against 23,153 cells and +1615 ps. The large units were run hierarchically only.
 
+Gate-level netlist
+------------------
+
+The full top does not fit a gate-level simulation on these machines, so the netlist is checked on a reduced top with one L1 and one slice. ``make netlist-synth`` synthesizes ``ctc_top`` from the same RTL, file list and flow configuration as ``make synth``, with ``NUM_L1`` and ``NUM_SLICE`` set to 1 through the flow variable ``VERILOG_TOP_PARAMS``. Its work area is ``build/netlist/flow``, and both checks read the netlist that Yosys writes there (``results/asap7/ctc_top/base/1_2_yosys.v``). The ASAP7 cell models are read in place from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and the macro models are those of ``rtl/common/asap7``, which have no initial values.
+
+=================================== ====================================================================
+Target                              Action
+=================================== ====================================================================
+``make netlist-synth``              Synthesizes the reduced top
+``make netlist-test``               Builds the data test with Verilator on the reduced RTL and on the netlist, and runs it on both (``netlist-rtl``, ``netlist-gate``)
+``make netlist-x``                  Runs the netlist from X in Icarus
+=================================== ====================================================================
+
+The data test (``dv/netlist/netlist_test.cpp``) drives the reduced top with the reference model, the register model and one AXI4 memory model of ``dv/model``, with random response ready and memory latencies of 100 to 300 clocks. A quad to a disabled slot and a STATUS read are offered from the first clock after reset. A raw surface of 64 by 32 texels is then read twice, so the first pass misses to memory and the second hits, and a compressed surface of constant, coded and raw tiles is read once its metadata line is resident. Every response is compared with the reference model, and ERR_STATUS must show only the disabled slot at the end. The same test runs on the RTL first, so a failure seen only on the netlist belongs to the netlist. Verilator does not accept the UDP tables of the library flops, so the gate-level build reads the library's logic cells with a plain model of the one flop that synthesis maps to (``DFFHQx4``, in ``dv/netlist/asap7_flops.v``).
+
+The X run (``dv/netlist/netlist_x_tb.v``) reads the library's own sequential cells, whose flops start unknown, so every flop and every macro output is X at time zero. The testbench holds ``rst_n`` low for 8 clocks with every input known. From the first rising edge of reset it checks in every clock that every valid and ready output of the texture, AXI4-Lite and AXI4 ports and ``irq`` is neither X nor Z, and low while in reset, for 2,600 clocks after reset. That covers the init walk, which ends at most 2,048 clocks after reset. A quad to a disabled slot, a write of ERR_IRQ_EN and a read of STATUS are offered from the first clock after reset. The quad must return four lane errors, the write must be answered OKAY, and the read must return INIT_DONE alone, which is the done flag of the walk as software sees it.
+
+Both targets fail on a mismatch, an unknown output, a missing netlist or a run past ``NETLIST_TIMEOUT`` (3,600 s). Neither runs in CI.
+
 Not run
 -------
 

@@ -37,15 +37,14 @@ $(NETLIST_DIR)/rtl/Vdut: rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) d
 	  -f rtl/ctc_top.f,$(NETLIST_MODEL) $(NETLIST_HARNESS),$(NETLIST_CFLAGS))
 
 # Gate-level warnings of the cell models are not the design's, so they are not fatal here.
-# Verilator takes the flow's flop models in place of the UDP tables of the library.
-$(NETLIST_DIR)/gate/Vdut: $(NETLIST) $(MACRO_MODELS) $(NETLIST_CXX_DEPS)
+$(NETLIST_DIR)/gate/Vdut: $(NETLIST) $(MACRO_MODELS) dv/netlist/asap7_flops.v $(NETLIST_CXX_DEPS)
 	$(check_flow)
 	$(check_netlist)
 	@mkdir -p $(NETLIST_DIR)/gate
 	@echo "verilate $(NETLIST_DIR)/gate"
-	@$(VERILATOR) --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	@$(VERILATOR) --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
 	  --x-assign unique --x-initial unique --prefix Vdut --Mdir $(NETLIST_DIR)/gate --top-module ctc_top \
-	  -CFLAGS "-O1 $(NETLIST_CFLAGS)" $(NETLIST) $(CELL_LOGIC) $(CELL_DIR)/dff.v $(MACRO_MODELS) \
+	  -CFLAGS "-O1 $(NETLIST_CFLAGS)" $(NETLIST) $(CELL_LOGIC) dv/netlist/asap7_flops.v $(MACRO_MODELS) \
 	  $(abspath $(NETLIST_MODEL) $(NETLIST_HARNESS)) > $(NETLIST_DIR)/gate/verilate.log 2>&1 \
 	  || (tail -n 40 $(NETLIST_DIR)/gate/verilate.log; exit 1)
 

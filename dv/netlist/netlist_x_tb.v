@@ -114,6 +114,18 @@ module netlist_x_tb;
     irq
   };
 
+  // done flags, by their names in the netlist
+  wire [6:0] init_flags = {
+    dut.desc_init_done,
+    dut.scrub_init_done,
+    dut.\g_l1[0].u_l1.data_init_done ,
+    dut.\g_slice[0].u_slice.tag_init_done ,
+    dut.\g_slice[0].u_slice.meta_init_done ,
+    dut.\g_slice[0].u_slice.mshr_init_done ,
+    dut.enable_reg
+  };
+  wire [2:0] access_flags = {dut.commit_done, dut.dwr_done, dut.drd_done};
+
   integer clock = 0;
   integer errors = 0;
   integer ready_clock = -1;
@@ -147,6 +159,10 @@ module netlist_x_tb;
       if (^control === 1'bx) begin
         fail("a control output is X or Z");
         $display("  control %b", control);
+      end
+      if (^{init_flags, access_flags} === 1'bx) begin
+        fail("a done flag is X or Z");
+        $display("  init %b, access %b", init_flags, access_flags);
       end
       if (!rst_n && control !== 10'd0) fail("a valid, ready or irq output is high in reset");
     end
@@ -198,6 +214,7 @@ module netlist_x_tb;
     @(negedge clk);
     #1;
     if (ready_clock < 0) fail("no port ready after reset");
+    if (init_flags !== 7'h7f) fail("a done flag of the init walk is low");
     if (quad_clock < 0) fail("the quad was not answered");
     if (read_clock < 0) fail("the STATUS read was not answered");
     if (write_clock < 0) fail("the ERR_IRQ_EN write was not answered");

@@ -61,6 +61,7 @@ make lint elab test mutants coverage formal
 | `formal-long` | Runs the MSHR merge induction and the eight quota induction steps, which take over half an hour of processor time; outside CI |
 | `model` | Runs the Murphi protocol models (needs the Debian package `rumur`); outside CI |
 | `synth`, `synth-unit UNIT=<top>`, `synth-place UNIT=<top>` | ASAP7 synthesis, and placement for a unit, with a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, results in `doc/synthesis.rst` |
+| `netlist-synth`, `netlist-test`, `netlist-x` | Synthesizes a reduced top (one L1, one slice), runs a data test on its netlist and on its RTL against the reference model, and runs the netlist from X in Icarus; outside CI, results in `doc/synthesis.rst` |
 
 The tools expected on the machine are Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, Verible, eqy, SymbiYosys with Bitwuzla, python3 and g++. `.ci/run` installs the Debian build packages it needs and fails when one of these tools is missing.
 
