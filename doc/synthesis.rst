@@ -338,6 +338,23 @@ The X run (``dv/netlist/netlist_x_tb.v``) reads the library's own sequential cel
 
 Both targets fail on a mismatch, an unknown output, a missing netlist or a run past ``NETLIST_TIMEOUT`` (3,600 s). Neither runs in CI.
 
+The runs below used the RTL of commit ``5e4ff91``, and the testbenches of commit ``a3552b1``. The machine had a load of about 25 and was shared with a layout run and several Verilator builds.
+
+.. table:: Reduced top (``NUM_L1`` = 1, ``NUM_SLICE`` = 1)
+
+   ============================================= =============================================================================
+   Item                                          Result
+   ============================================= =============================================================================
+   Cells after synthesis (``synth_stat.txt``)    681,407, standard cells and macros together
+   ``make netlist-synth``                        38 min 44 s, 1.5 GB peak, abc mapping 26 minutes of it
+   Data test on the RTL (``netlist-rtl``)        Pass at seeds 1 to 5. At seed 1, 2,913 clocks, 306 quads, 32 raw tile reads, one metadata read and 4 coded tile reads shorter than 8 beats, init walk of 1,025 clocks
+   Data test on the netlist (``netlist-gate``)   Not run. The Verilator build of the netlist was stopped after 40 minutes, still in Verilator's own passes at 5.6 GB, before any C++ was written
+   ``make netlist-x``                            Pass. Every control output and done flag known from the first edge of reset to 2,600 clocks after it. First ready in clock 1,025 after reset. The STATUS read and the ERR_IRQ_EN write were answered in clock 1,027, the quad in clock 1,044
+   X run cost                                    2 minutes and 4.3 GB to compile, 16 min 39 s and 2.4 GB to simulate 2,608 clocks
+   ============================================= =============================================================================
+
+The data test on the RTL was run as ``build/netlist/rtl/Vdut --seed N`` after the RTL build of ``make netlist-test``. At about 2.6 clocks a second of Icarus on this netlist, a longer X run or an X run of the full top is not practical here.
+
 Not run
 -------
 
@@ -345,5 +362,5 @@ Not run
 * A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice failed setup by 813 ps after detailed placement at ``56602c6``.
 * ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at their current RTL. Both placements were started after their RTL changes and stopped in global placement, because synthesis took three times as long as usual on the loaded machine.
 * Routability-driven placement, which ``make synth-place`` turns off.
-* A gate-level simulation of any netlist.
+* The data test on the netlist of the reduced top (``netlist-gate``, see Gate-level netlist), and any gate-level run of the full top.
 * Placement of ``ctc_top``. Paths that cross a unit boundary were timed only without wire delay and reset buffering, in the synthesized top.

@@ -91,6 +91,8 @@ Each figure below is measured by the make target named beside it, on the design 
 | Cover points of the test plan | all hit | 34 written, all hit; 5 of the MSHR file not yet written | `coverage` |
 | SymbiYosys jobs in CI | every job proved or bounded as stated | 8 of 8 passed, longest 402 s | `formal` |
 | Protocol models | no error | 2,147,232 and 12,183,154 states, no error | `model` |
+| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (run on 2026-12-21 at commit `a3552b1`, RTL of `5e4ff91`) | `netlist-x` |
+| Data test of the reduced top against the reference model, netlist | pass | not run, the gate-level Verilator build did not finish; passes on the reduced RTL (same date and commit) | `netlist-test` |
 
 The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, so a streaming context gets less than the port's 32 bytes per clock. The unit manual of the memory port gives the bandwidth with and without floors.
 
@@ -112,4 +114,4 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | L1 testbench model after an errored fill | The model of `test-l1` counts a request for the other half of a line in the first clocks after that line's errored fill as a duplicate miss, which the specification allows. `test-l1` passes at its seed, and fails at seeds 13, 14, 21, 24, 25, 26 and 35, with the RTL before and after the spare pass. The specification does not yet name the clock from which a lookup counts as later than the errored fill. |
 | Formal proofs | `make formal` runs in CI. The MSHR merge induction and the eight quota induction steps take too long for CI and run in `make formal-long`, which was not run after the last RTL changes. The MSHR proofs cover raw descriptors only, and the scrubber's aliasing proofs are bounded (see `doc/formal.rst`). The merge, target and quota properties of the MSHR wrappers have no concurrent counterpart in `ctc_mshr_chk` yet. |
 | Cover points of the MSHR file | Five cover points of the test plan (an error with several targets waiting, a full MSHR file, quota reached, floor reached, a sibling read in flight under another version) are not yet written in `ctc_mshr_chk`, and are listed in `dv/known_failures.txt`. |
-| Not yet run | Placement of the full top, clock tree, routing and hold, place and route (`make pnr`) and the gate-level run from X. |
+| Not yet run | Placement of the full top, clock tree, routing and hold, and place and route (`make pnr`). The data test on the synthesized netlist (`netlist-test`) has run only on the reduced RTL, because the Verilator build of the 681,407-cell netlist did not finish in 40 minutes. Neither netlist check covers the full top, which is too large for a gate-level run here. |
