@@ -62,6 +62,7 @@ make lint elab test mutants coverage formal
 | `model` | Runs the Murphi protocol models (needs the Debian package `rumur`); outside CI |
 | `synth`, `synth-unit UNIT=<top>`, `synth-place UNIT=<top>` | ASAP7 synthesis, and placement for a unit, with a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, results in `doc/synthesis.rst` |
 | `pnr`, `pnr-piece PIECE=<piece>`, `pnr-report` | Place and route of every layout piece to the end of routing, timed at both corners, one report row per piece; outside CI, results in `doc/synthesis.rst` |
+| `netlist-synth`, `netlist-test`, `netlist-x` | Synthesizes a reduced top (one L1, one slice), runs a data test on its netlist and on its RTL against the reference model, and runs the netlist from X in Icarus; outside CI, results in `doc/synthesis.rst` |
 
 The tools expected on the machine are Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, Verible, eqy, SymbiYosys with Bitwuzla, python3 and g++. `.ci/run` installs the Debian build packages it needs and fails when one of these tools is missing.
 
@@ -97,6 +98,8 @@ Each figure below is measured by the make target named beside it, on the design 
 | Place and route of `ctc_scrubber` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 4,039 nets routed, 0 violations, setup +1680.9 / +1787.1 ps, hold +61.9 / +16.0 ps | `pnr-piece PIECE=ctc_scrubber` |
 
 Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
+| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (run on 2026-12-21 at commit `a3552b1`, RTL of `5e4ff91`) | `netlist-x` |
+| Data test of the reduced top against the reference model, netlist | pass | not run, the gate-level Verilator build did not finish; passes on the reduced RTL (same date and commit) | `netlist-test` |
 
 The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, so a streaming context gets less than the port's 32 bytes per clock. The unit manual of the memory port gives the bandwidth with and without floors.
 
@@ -137,3 +140,4 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Not yet run | Placement of the full top, clock tree, routing and hold, place and route (`make pnr`) and the gate-level run from X. |
 | Input hold after clock tree synthesis | `make pnr-piece PIECE=ctc_desc_table` and `PIECE=ctc_meta_cache` fail at clock tree synthesis. Every input has a minimum delay of 0 ps from the ideal clock edge, so an input that reaches a flop through little logic fails hold by about the insertion delay of the piece's tree, and hold repair stops at its buffer limit. The constraints do not yet model the clock latency of the neighbouring unit. |
 | Not yet run | Place and route (`make pnr`) of every piece except `ctc_scrubber`, placement of the full top, and the gate-level run from X. |
+| Not yet run | Placement of the full top, clock tree, routing and hold, and place and route (`make pnr`). The data test on the synthesized netlist (`netlist-test`) has run only on the reduced RTL, because the Verilator build of the 681,407-cell netlist did not finish in 40 minutes. Neither netlist check covers the full top, which is too large for a gate-level run here. |
