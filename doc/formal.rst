@@ -41,7 +41,7 @@ The whole CI run must finish well inside 120 minutes on a 2-core machine, so the
 Results
 -------
 
-Every job passes. The rows below were measured job by job with ``make formal-<job>`` or small groups of jobs, on an 8-core machine shared with Verilator builds and other formal runs at load averages of 16 to 33, so the wall-clock seconds are several times those of an idle machine. CPU seconds are the process time that ``sby`` reports for the job and depend far less on the load. Memory is the largest resident size of one process of the job, in MB. The BMC depth is in clocks from the first reset.
+Every job passed in the runs below. The rows were measured job by job with ``make formal-<job>`` or small groups of jobs, on an 8-core machine shared with Verilator builds and other formal runs at load averages of 16 to 33, so the wall-clock seconds are several times those of an idle machine. CPU seconds are the process time that ``sby`` reports for the job and depend far less on the load. Memory is the largest resident size of one process of the job, in MB. The BMC depth is in clocks from the first reset.
 
 ====================== =============== ===================== ========== ======= ====== ====== ======
 Job                    Unit            Properties            Mode       Result  CPU s  Wall s MB
