@@ -358,7 +358,7 @@ module ctc_scrubber_props #(
       if (op_reads) begin
         record_forwarded : assert (u_dut.record == op_record);
       end
-      if (!u_dut.init_done_reg) begin
+      if (!u_dut.init_done) begin
         quiet_in_init :
         assert ((write_state_reg == WRITE_IDLE) && (check_state == 2'd0) &&
                 !u_dut.commit_wait_reg && !u_dut.op_commit_reg && !u_dut.op_check_reg);
@@ -455,7 +455,7 @@ module ctc_scrubber_props #(
       end else begin
         pass_index : assert (index < 11'd4);
       end
-      if (!u_dut.init_done_reg) begin
+      if (!u_dut.init_done) begin
         lines_clear_in_init :
         assert ((l1_valid_reg == '0) && (l2_valid_reg == '0) && (committed_reg == '0) &&
                 (shadow_enabled_reg == '0));
@@ -538,10 +538,10 @@ module ctc_scrubber_props #(
       wire [VER_W-1:0] snapshot = record[3*VER_W-1:2*VER_W];
 
       always_comb begin
-        if (reset_seen && rst_n && !u_dut.init_done_reg && (slot < u_dut.init_slot_reg)) begin
+        if (reset_seen && rst_n && !u_dut.init_done && (slot < u_dut.init_slot)) begin
           cleared_in_init : assert (record == '0);
         end
-        if (reset_seen && rst_n && u_dut.init_done_reg && used) begin
+        if (reset_seen && rst_n && u_dut.init_done && used) begin
           snapshot_inside : assert (in_interval(snapshot, oldest, current));
           table_does_not_alias :
           assert ((table_version_reg[slot] == current) || !in_interval(
@@ -572,7 +572,7 @@ module ctc_scrubber_props #(
       wire l2_new = in_flight && (l2_version == table_version_reg[slot]);
 
       always_comb begin
-        if (reset_seen && rst_n && u_dut.init_done_reg) begin
+        if (reset_seen && rst_n && u_dut.init_done) begin
           if (!in_flight) begin
             table_is_record :
             assert ((committed_reg[slot] == used) && (!used || (table_version_reg[slot] == current)));
