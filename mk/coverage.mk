@@ -29,12 +29,15 @@ COVER_POINTS := \
   ctc_mshr_chk.floor_reached ctc_mshr_chk.sibling_in_flight
 
 # Coverage builds bind a module into each top that writes the counts when the model ends.
+# The top-level build leaves toggle counters out, because they made its runs two and a half
+# times slower, and the top-level runs are most of the processor time of make test. Toggles
+# are counted in the unit builds.
 # With branch counters on the ?: of the shift levels in ctc_decomp, Verilator no longer splits
 # those arrays and reports them as UNOPTFLAT loops. Each level reads only the one before it,
 # and make elab checks for real loops.
 ifeq ($(CTC_COVERAGE),1)
 verilate_setup = @echo 'bind $(2) coverage_dump coverage_dump ();' > $(1)/coverage_bind.sv
-verilate_extra = --coverage-line --coverage-toggle --coverage-expr --coverage-user -Wno-UNOPTFLAT \
+verilate_extra = --coverage-line $(if $(filter ctc_top,$(2)),,--coverage-toggle) --coverage-expr --coverage-user -Wno-UNOPTFLAT \
   dv/coverage/coverage.vlt dv/coverage/coverage_dump.sv $(1)/coverage_bind.sv $(abspath dv/coverage/coverage_dump.cpp)
 run_setup = mkdir -p $(abspath $(COVERAGE_DATA)) && CTC_COVERAGE_FILE=$(abspath $(COVERAGE_DATA))/$(1)
 endif
