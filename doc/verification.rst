@@ -696,7 +696,7 @@ epochs        14 holds at the shipped size, worst 12,883 clocks with misses of 1
 Coverage
 --------
 
-Every test build carries Verilator's coverage counters (``--coverage-line --coverage-toggle --coverage-expr --coverage-user``). Each build binds a small module (``dv/coverage``) into its top, and its final block writes the counts of that model to ``build/results/coverage`` when the test ends. A test that builds several models writes one file per model. ``make coverage`` merges the counts with ``verilator_coverage`` and reports four measures per unit (the folder under ``rtl/``) and overall, and the count of every cover property of the test plan. The reference model test (model-unit) runs no RTL and is left out.
+Every test build carries Verilator's coverage counters (``--coverage-line --coverage-toggle --coverage-expr --coverage-user``), except that the top-level build has no toggle counters (see Run time in CI). Each build binds a small module (``dv/coverage``) into its top, and its final block writes the counts of that model to ``build/results/coverage`` when the test ends. A test that builds several models writes one file per model. ``make coverage`` merges the counts with ``verilator_coverage`` and reports four measures per unit (the folder under ``rtl/``) and overall, and the count of every cover property of the test plan. The reference model test (model-unit) runs no RTL and is left out.
 
 ``make test`` records a checksum of the sources it ran on (``Makefile``, ``mk``, ``rtl``, ``dv``, ``sw`` and ``scripts``). ``make coverage`` reports on the counts of that run when the checksum still holds, and otherwise runs ``make test`` first, so it also works alone from a clean tree. The mutant copies are built without counters (``CTC_COVERAGE=0``), and a test run with ``CTC_COVERAGE=0`` leaves no counts, which ``make coverage`` reports as an error.
 
@@ -730,7 +730,7 @@ Verilator does not separate lines and branches by type, because case items and t
 
 * Lines. Every line or branch point names the source lines that it spans, and a source line counts as covered when every point attached to it was hit. This is the rule of ``verilator_coverage --annotate`` ("lines with all attached points covered"), so an arm that was never taken leaves its own lines uncovered and also the line of its condition. Continuous assignments without a ``?:``, declarations and port lists carry no such point.
 * Branches. Every line or branch point except ``block`` counts as one branch, whatever its type. These are the arms of every ``if``, ``case`` and ``?:``. A case without a ``default`` has no point for the values that no item names.
-* Toggle. A bit counts as covered when both its rise and its fall were seen. This is the measure that reaches a unit written in continuous assignments, such as ``ctc_xbar`` and ``ctc_top``. Signals and arrays above ``--coverage-max-width`` (256 bits) carry no toggle point, so the storage arrays of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` have none.
+* Toggle. A bit counts as covered when both its rise and its fall were seen. This is the measure that reaches a unit written in continuous assignments, such as ``ctc_xbar``. It is counted in the unit builds only, so ``ctc_top`` has no toggle points. Signals and arrays above ``--coverage-max-width`` (256 bits) carry no toggle point, so the storage arrays of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` have none.
 * Expressions. Every row counts once. A row gives the values of the terms that decide the expression and the result they give (``(valid==1 && full==0) => 1``).
 
 Points are merged over instances, parameter sets and builds by file, line, column and comment, so a point counts as hit when any instance in any test hit it.
@@ -811,41 +811,25 @@ Pass rule
 Results
 ~~~~~~~
 
-The figures below are from ``make -j8 coverage`` within one run of ``.ci/run`` on an otherwise idle 8-core machine, when coverage still had builds of its own with line counters only. Every test target passed (every run of ``test-top`` and ``test-scrub`` included), and the target took about 10 minutes. The suite has not yet run whole with the toggle and expression counters. The second table below gives the four measures from a partial run of ``make -j3 test`` on the committed RTL, in which only ``test-scrub`` (both builds) and 19 of the 45 runs of ``test-top`` had finished (smoke, registers, random-11 to -13, errors, reset, versions, wrap, upscaler, compression, compression-errors, fill-cost, random-compressed-14 to -16, upscaler-compressed, throughput and stats), with the exclusions of the table above taken out. Points only gain hits as more runs are merged, but builds that had not yet run (such as the crossbar smoke tests, whose two branches are counted here with one hit) can add points of their own.
+The figures below are from ``make coverage`` within the run of ``make -j6 ci`` on a clean clone of ``d2b11f6`` (see Run time in CI). Every test target passed, and the report was judged again with the exclusion table of the committed design, whose scrubber row had moved by one line.
 
-========= ============= ======= ============= =======
-Unit      Lines         %       Branches      %
-========= ============= ======= ============= =======
-common    153 / 153     100.0   80 / 80       100.0
-ctrl      220 / 220     100.0   116 / 116     100.0
-desc      152 / 152     100.0   59 / 59       100.0
-l1        806 / 806     100.0   268 / 268     100.0
-l2        1,253 / 1,253 100.0   512 / 512     100.0
-scrub     170 / 171     99.4    96 / 97       99.0
-top       5 / 5         100.0   2 / 2         100.0
-xbar      17 / 17       100.0   2 / 2         100.0
-Overall   2,776 / 2,777 100.0   1,135 / 1,136 99.9
-========= ============= ======= ============= =======
+========= ============= ====== ============= ====== =============== ====== ============= ======
+Unit      Lines         %      Branches      %      Toggle bits     %      Expr. terms   %
+========= ============= ====== ============= ====== =============== ====== ============= ======
+common    172 / 176     97.7   89 / 93       95.7   6,162 / 6,513   94.6   208 / 214     97.2
+ctrl      221 / 221     100.0  116 / 116     100.0  5,556 / 5,934   93.6   190 / 193     98.4
+desc      144 / 144     100.0  54 / 54       100.0  2,104 / 2,120   99.2   159 / 159     100.0
+l1        815 / 815     100.0  268 / 268     100.0  13,231 / 13,292 99.5   613 / 619     99.0
+l2        1,301 / 1,301 100.0  528 / 528     100.0  33,326 / 33,691 98.9   1,516 / 1,533 98.9
+scrub     162 / 163     99.4   91 / 92       98.9   772 / 773       99.9   135 / 135     100.0
+top       5 / 5         100.0  2 / 2         100.0  none                   50 / 50       100.0
+xbar      17 / 17       100.0  2 / 2         100.0  12,027 / 12,098 99.4   44 / 44       100.0
+Overall   2,837 / 2,842 99.8   1,150 / 1,155 99.6   73,178 / 74,421 98.3   2,915 / 2,947 98.9
+========= ============= ====== ============= ====== =============== ====== ============= ======
 
-Partial run with all four measures:
+The run with toggle counters in the top-level build as well gave the same lines, branches and expression terms, 75,505 of 76,580 toggle bits overall, and 2,085 of 2,159 (96.6%) for ``ctc_top``.
 
-========= =============== ====== ============= ====== =============== ====== ============= ======
-Unit      Lines           %      Branches      %      Toggle bits     %      Expr. terms   %
-========= =============== ====== ============= ====== =============== ====== ============= ======
-common    137 / 137       100.0  72 / 72       100.0  3,953 / 4,039   97.9   143 / 144     99.3
-ctrl      219 / 221       99.1   115 / 116     99.1   5,232 / 5,550   94.3   184 / 191     96.3
-desc      152 / 152       100.0  59 / 59       100.0  2,104 / 2,120   99.2   165 / 165     100.0
-l1        810 / 815       99.4   266 / 268     99.3   13,045 / 13,292 98.1   590 / 619     95.3
-l2        1,268 / 1,278   99.2   508 / 512     99.2   29,045 / 29,450 98.6   1,374 / 1,443 95.2
-scrub     171 / 171       100.0  96 / 96       100.0  772 / 773       99.9   139 / 139     100.0
-top       5 / 5           100.0  2 / 2         100.0  2,082 / 2,159   96.4   50 / 50       100.0
-xbar      16 / 17         94.1   1 / 2         50.0   11,959 / 11,960 100.0  35 / 36       97.2
-Overall   2,778 / 2,796   99.4   1,119 / 1,127 99.3   68,192 / 69,343 98.3   2,680 / 2,787 96.2
-========= =============== ====== ============= ====== =============== ====== ============= ======
-
-One branch was never taken: the missing ``else`` of the check read in ``ctc_scrubber.v``, a clock in CHECK_READ without the check operation. It cannot be taken and is now excluded (see Exclusions), as is the ``default`` of the context register write.
-
-Every cover point that is written was hit, from 17 times (``reset_in_walk``) to over a million (``request_input_full``), and ``build/coverage/report.txt`` lists them all. The five points of ``ctc_mshr_chk`` were not yet written at that run. A coverage build of ``mshr-smoke`` alone hit them afterwards, from once (``file_full``) to 2,506 times (``floor_reached``).
+Every cover point that is written was hit, 42 in all with the 41 of the test plan, from once (``file_full``, in ``mshr-smoke``) to over a million (``request_input_full``). ``build/coverage/report.txt`` lists them all.
 
 Regression
 ----------
@@ -915,26 +899,18 @@ Every Verilator build leaves its wall-clock and processor seconds in ``build.sec
 
 Verilator groups the files of a model into as many compile units as the build has jobs (``--build-jobs``, from ``VERILATOR_BUILD_JOBS``, 2 by default). The top-level model is therefore compiled as two units of clock-loop code at ``-O1`` and two units of slow code, and each clock-loop unit is the longest single job of the run. Its C++ is 95 MB without coverage counters (20 MB of it slow) and 154 MB with them (67 MB slow), so the counters add about 15% to the clock-loop code and the rest lands in the slow files.
 
-The last full run before these changes took 40 minutes on 8 cores and 247 processor minutes, which is more than 120 minutes on 2 cores. The figures below were measured with ``make -j3 VERILATOR_BUILD_JOBS=2 test`` while the 8-core machine carried a load of 24 to 43 runnable jobs from other work, so wall-clock times are three to four times those of an idle machine, and processor times are inflated as well.
+The top-level build carries line, expression and cover counters but no toggle counters. With toggle counters the top-level runs took two and a half times as long (``top-fill-cost`` 116 processor seconds against 45 without any counters), and those runs are most of the processor time of ``make test``. Toggles are therefore counted in the unit builds only, and the signals of ``ctc_top`` itself have no toggle points.
 
-=========================================== ============== ================ ==================================
-Job (with coverage counters)                Wall-clock (s) Processor (s)    Note
-=========================================== ============== ================ ==================================
-``ctc_l2_slice`` build (``test-l2``)        1,380          475
-``ctc_l1`` build (``test-l1``)              838            252
-``ctc_desc_harness`` build (``desc-unit``)  249            82
-``ctc_scrubber`` shipped build              256            87
-``ctc_scrubber`` small build                171            60
-``ctc_scrubber`` shipped run                20             6
-``ctc_top`` build (``test-top``)            2,703          1,652
-``test-top`` runs, 19 of 45                 2,395          1,056            21 to 195 s each
-``ctc_fifo`` build (``common-fifo-d8``)     124            45               before the library was shared
-``ctc_skid`` build (``common-skid``)        16             9                library shared, load about 22
-=========================================== ============== ================ ==================================
+The last full run before these changes took 40 minutes on 8 cores and 247 processor minutes. Two whole runs of ``make -j6 ci`` were made on clean clones, each on six cores of an 8-core machine whose other two cores ran a two-core copy of the run. Processor seconds are the sums of the ``.seconds`` records and exclude the formal jobs.
 
-Before the runtime library was shared, even the smallest build cost 34 to 45 processor seconds, about half of it in compiling ``verilated.cpp`` and its companions (23 processor seconds measured alone). With the library shared, the builds of ``common-skid`` and ``common-fifo-d2`` took 9 processor seconds each (16 s wall-clock, load about 22). A run has about 35 test builds and 41 mutant builds.
+=================================== ================= ======================= ==========================
+Run                                 ``make ci`` (min) ``make test`` (min)     Processor minutes
+=================================== ================= ======================= ==========================
+Toggle counters in every build      79                72                      155 runs, 76 builds
+No toggle counters in the top build 45                44                      102 runs, 86 builds
+=================================== ================= ======================= ==========================
 
-Each top-level run with the counters writes about 22 MB of counts. The whole run was not measured after the changes, on 8 cores or on 2, and the top-level runs were not measured without the counters for comparison, so the aim of 30 minutes on 8 cores and the limit of 120 minutes on 2 cores are not yet shown to be met.
+In the second run the top-level runs took 94 processor minutes, the three isolation runs and the floored streamer about 9 minutes each, and the top-level build 24 minutes of wall clock. A two-core run of the first variant was stopped after 86 minutes with 25 test targets passed, and a two-core run of the second had not finished when the work stopped, so the limit of 120 minutes on 2 cores is not shown to be met.
 
 Known failures
 --------------

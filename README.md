@@ -47,65 +47,67 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants coverage formal
+make -j"$(nproc)" ci
 ```
+
+`make ci` runs the six targets `lint`, `elab`, `test`, `mutants`, `coverage` and `formal` side by side under one job server, writes each to `build/ci/<target>.log`, prints the logs in that order with the longest builds and runs, and fails when any target fails. Each target can also be run alone.
 
 | Target | What it does |
 |---|---|
 | `lint` | Verible format check, then Verilator `-Wall` and slang `-Wextra -Werror` on the shipped build and on each common cell |
 | `elab` | Yosys reads the whole design with `read_slang` and fails on any latch, combinational loop, undriven or multiply driven net |
-| `test` | Every unit and top-level testbench, with assertions on, fixed seeds, backpressure and resets under traffic |
+| `test` | Every unit and top-level testbench, with assertions on, fixed seeds, backpressure and resets under traffic; every build carries the coverage counters |
 | `mutants` | Plants each one-line fault of `dv/mutants/mutants.tsv` in a copy of the RTL and runs the test named for it |
-| `coverage` | Reports lines, branches, toggled bits and expression terms per unit against 90%, and the checkers' cover properties, from the counts that every test build of `make test` writes; when the sources changed after the last `make test`, it runs `make test` first (`doc/verification.rst`). `coverage-report` judges the last data again |
-| `formal` | Runs the SymbiYosys jobs of `formal/` that fit in CI (`doc/formal.rst`) |
-| `ci` | Runs the six targets of the test command side by side under one job server, each into `build/ci/<target>.log`, and counts each once; this is what `.ci/run` runs |
+| `coverage` | Reports lines, branches, toggled bits and expression terms per unit against 90%, and the checkers' cover properties, from the counts of the last `make test`; when the sources changed after it, runs `make test` first (`doc/verification.rst`). `coverage-report` judges the last data again |
+| `formal` | Runs the SymbiYosys jobs of `formal/` (`doc/formal.rst`) |
+| `regress` | Runs every random unit and top-level test at 20 further fixed seeds; outside CI |
 | `model` | Runs the Murphi protocol models (needs the Debian package `rumur`); outside CI |
 | `synth`, `synth-unit UNIT=<top>`, `synth-place UNIT=<top>` | ASAP7 synthesis, and placement for a unit, with a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, results in `doc/synthesis.rst` |
 | `pnr`, `pnr-piece PIECE=<piece>`, `pnr-report` | Place and route of every layout piece to the end of routing, timed at both corners, one report row per piece; outside CI, results in `doc/synthesis.rst` |
 | `netlist-synth`, `netlist-test`, `netlist-x` | Synthesizes a reduced top (one L1, one slice), runs a data test on its netlist and on its RTL against the reference model, and runs the netlist from X in Icarus; outside CI, results in `doc/synthesis.rst` |
 
-The tools expected on the machine are Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, Verible, eqy, SymbiYosys with Bitwuzla, python3 and g++. `.ci/run` installs the Debian build packages it needs and fails when one of these tools is missing.
+The tools expected on the machine are Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, Verible, eqy, SymbiYosys with Bitwuzla, python3 and g++. `.ci/run` installs the Debian build packages it needs and fails when one of these tools is missing. The layout and netlist targets also need OpenROAD-flow-scripts in `FLOW_HOME` and Icarus Verilog.
 
 ## Measured results
 
-Each figure below is measured by the make target named beside it, on the design as committed.
+Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from one run of `make -j6 ci` on a clean clone of `d2b11f6`, whose sources are those of the committed design, on six cores of a machine that also ran a two-core copy of the run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 lookups per clock, all-hit bilinear trace of 64K quads, all eight L1s | 3.80 (95% of 4) | 4.00 on every L1 | `top-throughput` |
 | The same with scrubber passes running at the reset SCRUB_RATE | 3.80 | 4.00 on every L1 | `top-throughput-scrub` |
-| Fill bandwidth share, weights 1:1 | 0.5 within 5% | 0.4999 | `top-fairness-1to1` |
-| Fill bandwidth share, weights 3:1 | 0.25 within 5% | 0.2504 | `top-fairness-3to1` |
-| Fill bandwidth share, weights 3:1, weight-1 context with a floor | 0.25 within 5% | 0.2510 | `top-fairness-3to1-floor` |
-| Compositor L2 hit rate beside an 8 MiB stream | within 2 points of solo | equal to solo in every run | `top-isolation`, `-2`, `-3` |
-| Compositor 99th-percentile miss latency beside an 8 MiB stream, three seeds | within 10% of solo | +4.2%, +0.5%, +7.2% | `top-isolation`, `top-isolation-2`, `top-isolation-3` |
-| The same beside a streamer that has a floor | within 10% of solo | +4.7% | `top-isolation-floored-streamer` |
-| Compressed miss cost over an uncompressed one, metadata resident or missing | at most 4 clocks | at most +3 clocks | `top-fill-cost` |
+| Fill bandwidth share, weights 1:1 | 0.5 within 5% | 0.5004 | `top-fairness-1to1` |
+| Fill bandwidth share, weights 3:1 | 0.25 within 5% | 0.2515 | `top-fairness-3to1` |
+| Fill bandwidth share, weights 3:1, weight-1 context with a floor | 0.25 within 5% | 0.2503 | `top-fairness-3to1-floor` |
+| Compositor L2 hit rate beside an 8 MiB stream, three seeds | within 2 points of solo | equal to solo in every run | `top-isolation`, `-2`, `-3` |
+| Compositor 99th-percentile miss latency beside an 8 MiB stream, three seeds | within 10% of solo | +2.2%, +2.1%, +4.3% | `top-isolation`, `top-isolation-2`, `top-isolation-3` |
+| The same beside a streamer that has a floor | within 10% of solo | +5.8%, hit rate equal to solo | `top-isolation-floored-streamer` |
+| The same beside another context whose version writes are held (12 of 14 writes held, longest hold 7,181 clocks) | within 10% of solo, hit rate within 2 points | -1.1%, hit rate equal to solo | `top-held-isolation` |
+| Compressed miss cost over an uncompressed one, metadata resident or missing | at most 4 clocks | at most +2 clocks | `top-fill-cost` |
 | Slice memory bandwidth, all misses, 128-clock latency | 1 beat per clock | 1.000 beat per clock | `test-l2` (l2-bandwidth) |
 | Memory port progress of a weight-1 context (weights 15, 7, 3) | at most 221 beats of other reads | 200 beats | `top-progress-memory` |
 | Crossbar progress of a weight-1 context, heavy traffic in slice 0 | at most 39 clocks | 25 clocks | `top-progress-xbar` |
-| Crossbar progress of a weight-1 context, heavy traffic in every slice | at most 108 clocks | 27 clocks | `top-progress-xbar-slices` |
-| Longest hold of an aliasing version write under traffic on all eight ports | 8,192 clocks plus the return of its misses | 6,144 clocks (bound 8,364) | `top-wrap-traffic` |
-| Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
+| Crossbar progress of a weight-1 context, heavy traffic in every slice | at most 108 clocks | 31 clocks | `top-progress-xbar-slices` |
 | Crossbar progress of a weight-1 context while other weights are rewritten | at most the bound of the weights in force (47 clocks) | 34 clocks | `top-xbar-rewrite` |
-| Line and branch coverage of the RTL, every unit | 90% | lines 2,776 of 2,777, branches 1,135 of 1,136; every unit at least 99.0% (line coverage build, before toggle and expression counters were added) | `coverage` |
-| Toggle and expression coverage of the RTL, every unit | 90% | partial run (`test-scrub` and 19 of the 45 top-level runs): toggle bits 68,192 of 69,343 (98.3%), every unit at least 94.3%; expression terms 2,680 of 2,787 (96.2%), every unit at least 95.2%; not yet measured over the whole suite | `coverage` |
-| Cover points of the test plan | all hit | 34 written, all hit; 5 of the MSHR file not yet written | `coverage` |
-| CI run time (`.ci/run`), 8 cores | 30 minutes | 40 minutes and 247 processor minutes in the last full run before the coverage counters moved into the test builds; not measured since | `ci` |
-| CI run time (`.ci/run`), 2 cores | well inside 120 minutes | not measured; the last full run implies over 120 minutes before the change | `ci` |
-| SymbiYosys jobs in CI | every job proved or bounded as stated | 8 of 8 passed, longest 402 s | `formal` |
-| Protocol models | no error | 2,147,232 and 12,183,154 states, no error | `model` |
+| Longest hold of an aliasing version write under traffic on all eight ports | 10,264 clocks plus the return of its misses | 7,203 clocks (bound with miss return 11,656) | `top-wrap-traffic` |
+| Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
+| Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,837 of 2,842, branches 1,150 of 1,155, toggle bits 73,178 of 74,421 (unit builds only), expression terms 2,915 of 2,947; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
+| Cover points | every point of the test plan hit | 41 of the test plan and 42 in all written, all hit | `coverage` |
+| SymbiYosys jobs | every job proved or bounded as stated | 9 of 9 passed, longest 1,142 s of wall clock (`ctc_l1_data`) | `formal` |
+| Protocol models | no error | 2,147,232 and 12,183,154 states, no error (not rerun since the models last changed) | `model` |
 | Place and route of `ctc_scrubber` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 4,039 nets routed, 0 violations, setup +1680.9 / +1787.1 ps, hold +61.9 / +16.0 ps | `pnr-piece PIECE=ctc_scrubber` |
+| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked | `netlist-x` |
+| Data test of the reduced top against the reference model, netlist | pass | not run on the netlist, passes on the reduced RTL | `netlist-test` |
+| CI run time, `make ci` | 30 minutes on 8 cores | 45 minutes on 6 cores shared with a two-core run, 213 processor minutes | `ci` |
+| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | not finished when the work stopped (see Known issues) | `ci` |
 
 Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
-| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (run on 2026-12-21 at commit `a3552b1`, RTL of `5e4ff91`) | `netlist-x` |
-| Data test of the reduced top against the reference model, netlist | pass | not run, the gate-level Verilator build did not finish; passes on the reduced RTL (same date and commit) | `netlist-test` |
 
 The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the requirements' sizing at 400 ns). With the requirements' memory latency of 100 to 300 clocks the port is limited by the cap, so a streaming context gets less than the port's 32 bytes per clock. The unit manual of the memory port gives the bandwidth with and without floors.
 
-The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.81 million standard cells and 516 macros, worst setup slack +730.7 ps on data paths and +351.9 ps from the unbuffered `rst_n`, with the RTL before the memory port request stage, the L1 spare pass and the arbiter credit cut. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. At the current RTL a slice synthesizes to 386,402 standard cells with +630.9 ps (`make synth-unit UNIT=ctc_l2_slice`), two thirds of them in the MSHR file. After placement (`make synth-place`) `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. The slice has not been placed at its current RTL (see Known issues). Details are in `doc/synthesis.rst`.
+## Synthesis and layout
 
-## Place and route
+The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.81 million standard cells and 516 macros, worst setup slack +730.7 ps on data paths and +351.9 ps from the unbuffered `rst_n`, with the RTL of `a193a74`. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. A slice with the memory port's queue head registers (`585ea84`) synthesizes to 387,297 standard cells and 94 macros with a worst setup slack of +980.9 ps (`make synth-unit UNIT=ctc_l2_slice`), and the memory port's issue path has left its worst path families. After placement (`make synth-place`) `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. Details are in `doc/synthesis.rst`.
 
 `make pnr` lays out the block in pieces from the one flow configuration and constraint file. `ctc_desc_table`, `ctc_ctrl` and `ctc_scrubber` are under 40,000 cells and are laid out whole. The three large units are laid out as submodules, and a repeated submodule (an L1 tag bank, a crossbar port) is laid out once.
 
@@ -117,27 +119,36 @@ The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.8
 
 Every piece is timed on its own ports with the block's port budgets, and the wires between pieces are left out.
 
-Of the pieces, `ctc_scrubber` has been laid out (`make pnr-piece PIECE=ctc_scrubber`, RTL of `5e4ff91`): 4,366 cells after routing, every net routed, no DRC violation, worst setup slack +1680.9 ps at WC and +1787.1 ps at BC, worst hold slack +61.9 ps at WC and +16.0 ps at BC. `ctc_desc_table` stops at clock tree synthesis, because its inputs reach flops with a minimum delay of 0 ps while the flops see the insertion delay of the tree, and hold repair reaches its buffer limit with 484 endpoints failing by up to 250 ps. `ctc_meta_cache` meets the same failure, with 2,534 endpoints failing hold by up to 384 ps before repair and up to 185 ps when repair stops. `ctc_ctrl` met hold after clock tree synthesis with 3,531 hold buffers, and its run was stopped in global routing. The other pieces have not been run, which `doc/synthesis.rst` records.
+| Piece | Cells after routing | Nets routed | DRC | Setup WC / BC (ps) | Hold WC / BC (ps) | RTL | Make target |
+|---|---|---|---|---|---|---|---|
+| `ctc_scrubber` | 4,366 | 4,039 of 4,039 | 0 | +1680.9 / +1787.1 | +61.9 / +16.0 | `5e4ff91` | `pnr-piece PIECE=ctc_scrubber` |
+| `ctc_desc_table` | stopped at clock tree synthesis, 484 endpoints fail hold by up to 250 ps | | | | | `5e4ff91` | `pnr-piece PIECE=ctc_desc_table` |
+| `ctc_meta_cache` | stopped at clock tree synthesis, 2,534 endpoints fail hold by up to 384 ps | | | | | `5e4ff91` | `pnr-piece PIECE=ctc_meta_cache` |
+| `ctc_ctrl` | hold met after clock tree synthesis with 3,531 buffers, stopped in global routing | | | | | `5e4ff91` | `pnr-piece PIECE=ctc_ctrl` |
+
+The other 21 pieces have not been laid out.
+
+The netlist checks ran on 2026-12-21 on a reduced top of one L1 and one slice (681,407 cells), synthesized from the RTL of `5e4ff91` by `make netlist-synth`, because a gate-level run of the 3.8 million-cell top does not fit the machine. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed. The data test of `make netlist-test` passes on the reduced RTL, and its run on the netlist has not been done, because the Verilator build of the netlist did not finish in 40 minutes.
 
 ## Known issues
 
-A test that fails stays in the suite and is listed in `dv/known_failures.txt`, where it does not fail CI. At present it holds only the five cover points of the MSHR file named below. This list holds the weaknesses found, the timing not yet met and the checks not yet run.
+A test that fails stays in the suite and is listed in `dv/known_failures.txt`, where it does not fail CI. The list is empty at present. This table holds the weaknesses found, the timing not yet met and the checks not yet run.
 
 | Issue | Reason |
 |---|---|
-| Slice timing after placement | `ctc_l2_slice` missed 320 MHz after detailed placement by 813 ps on the path from `enable` through the MSHR read pick into the memory port's request queues (RTL of `56602c6`). That path now ends at a request stage at the memory port input. After synthesis the slice has +630.9 ps (`make synth-place UNIT=ctc_l2_slice`, floorplan step, RTL of `b055bed`), and its worst family is the memory port's issue path from the queue state through the token buckets and the deficit round robin to the deficits (53 levels), which is likely to miss after placement. The placement of the current slice did not finish, and `repair_timing` has never run to its end on the slice. |
-| Memory port issue path | The issue decision of `ctc_mem_port` (queue head, token check, deficit round robin, pop) is one clock of 44 to 53 levels. It needs a register stage after the token check or after the grant. |
-| Sweep steps ahead of lookups while a write is held | At full scrub rate a slice takes a sweep step every clock, and steps go ahead of lookups, so lookups at every slice wait for up to two passes of 2,048 steps while an aliasing version write is held. The crossbar bound in the specification includes this wait. |
+| Slice placement | `ctc_l2_slice` has not been placed at its current RTL, and `repair_timing` has never run to its end on the slice. Its last placement (`56602c6`, before the request stage and the queue head registers) missed 320 MHz by 813 ps on a path that those changes removed. After synthesis the slice now has +980.9 ps (`585ea84`). |
+| Full-top synthesis | `make synth` last ran at `a193a74`, before the memory port request stage and queue heads, the L1 spare pass, the shared sweep slots and the shared initialization walk cell. |
+| Input hold after clock tree synthesis | `make pnr-piece` stops at clock tree synthesis on `ctc_desc_table` and `ctc_meta_cache`. Every input has a minimum delay of 0 ps from the ideal clock edge, so an input that reaches a flop through little logic fails hold by about the insertion delay of the piece's tree, and hold repair stops at its buffer limit. The constraints do not yet model the clock latency of the neighbouring unit. |
+| Place and route not run | Of the 25 layout pieces only `ctc_scrubber` has been routed. The other pieces, placement of the full top and the routed timing of the paths between pieces have not been run. |
+| Gate-level data test | The data test has not run on the synthesized netlist (see Synthesis and layout), and neither netlist check covers the full top. |
+| Slice size | The slice holds 387,297 cells, two thirds of them in the MSHR file. `doc/synthesis.rst` lists the storage held in flops that could move behind the RAM wrappers (the fill window's header store, the recycle queue of the target pool, the metadata line and clear value tables) and the multiplier of the memory port that one shared copy could serve. None of these changes has been made. |
+| Memory port reserve pick | The issue decision of `ctc_mem_port` starts from flops, but the pick of a floored context's reserve still runs through the debt test and the bypass arbiter in the grant clock (50 levels in a generic Yosys map). After synthesis it is not among the slice's worst families. A read that finds its context queue empty reaches AR one clock later than before the head registers. |
+| Formal proofs | The MSHR proofs run at a reduced size (8 entries, 3 contexts, and 4 entries for the release proof). The target proof (every target served exactly once) is a BMC of 11 clocks, and an induction with a copy of the target chains in the wrapper did not close. The scrubber's hold bound is a BMC of 70 clocks. The data of the decompressor, the install drop after a decode error and the properties of `ctc_mshr_meta` itself are checked in simulation only. |
+| Retry term of the crossbar bound | `ctc_mshr_chk.retry_within_parks` checks that the retries taken in an interval are at most the stored requests at its start, the requests parked in it and 2. The bound on requests parked again (8 per allocation or limit write) that the specification states is not asserted. |
+| Seed regression | `make regress` ran at most of its seeds on the RTL of `b811f7d`, before the shared sweep slots and the shared walk cell. Six top-level tests ran at only 2 or 3 of the 20 seeds (`doc/verification.rst`). A failure of `l2-error-random` at seed 1009 on that RTL (a second read of a tile while a clean read of it under the same slot and version was in flight) passes on the current RTL and was not reduced. |
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
-| Retries in the crossbar bound | The plain-clock crossbar progress bound has no term for retried requests, which the specification states. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
-| L1 testbench model after an errored fill | The model of `test-l1` counts a request for the other half of a line in the first clocks after that line's errored fill as a duplicate miss, which the specification allows. `test-l1` passes at its seed, and fails at seeds 13, 14, 21, 24, 25, 26 and 35, with the RTL before and after the spare pass. The specification does not yet name the clock from which a lookup counts as later than the errored fill. |
-| Formal proofs | `make formal` runs in CI. The MSHR proofs run at a reduced size (8 entries, 3 contexts). The MSHR target proof and the scrubber's aliasing proofs are bounded (see `doc/formal.rst`). The merge, target and quota properties of the MSHR wrappers have no concurrent counterpart in `ctc_mshr_chk` yet. |
-| Cover points of the MSHR file | Five cover points of the test plan (an error with several targets waiting, a full MSHR file, quota reached, floor reached, a sibling read in flight under another version) are not yet written in `ctc_mshr_chk`, and are listed in `dv/known_failures.txt`. |
-| Toggle and expression coverage | Every test build carries the counters, but the whole suite has not yet run with them. A partial run puts every unit above 90% on both measures, so no tests or exclusions were added for them. `make coverage` fails for any unit that the whole run finds below 90%. |
-| CI run time | The whole `.ci/run` has not been timed since the coverage counters moved into the test builds, on 8 cores or on 2. |
-| Not yet run | Placement of the full top, clock tree, routing and hold, place and route (`make pnr`) and the gate-level run from X. |
-| Input hold after clock tree synthesis | `make pnr-piece PIECE=ctc_desc_table` and `PIECE=ctc_meta_cache` fail at clock tree synthesis. Every input has a minimum delay of 0 ps from the ideal clock edge, so an input that reaches a flop through little logic fails hold by about the insertion delay of the piece's tree, and hold repair stops at its buffer limit. The constraints do not yet model the clock latency of the neighbouring unit. |
-| Not yet run | Place and route (`make pnr`) of every piece except `ctc_scrubber`, placement of the full top, and the gate-level run from X. |
-| Not yet run | Placement of the full top, clock tree, routing and hold, and place and route (`make pnr`). The data test on the synthesized netlist (`netlist-test`) has run only on the reduced RTL, because the Verilator build of the 681,407-cell netlist did not finish in 40 minutes. Neither netlist check covers the full top, which is too large for a gate-level run here. |
+| Sweep step timing | The sweep step's ready in `ctc_l2_tag` and `ctc_meta_cache` now depends on the lookups' valids, and the metadata sweep step compares the installed line's slot and version behind an install. Neither change has been synthesized. |
+| CI run time | The aim is 30 minutes on 8 cores and well inside 120 minutes on 2. No run was timed on an idle machine. On 6 cores shared with a two-core run the whole `make ci` took 45 minutes, and a two-core run of the same commit had not finished when the work stopped. The top-level runs are the long pole, about 94 processor minutes of the run's 213, so a two-core machine is not yet shown to finish inside 120 minutes. |
+| Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
