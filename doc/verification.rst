@@ -811,7 +811,7 @@ Pass rule
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` within the run of ``make -j6 ci`` on a clean clone of ``d2b11f6`` (see Run time in CI). Every test target passed, and the report was judged again with the exclusion table of the committed design, whose scrubber row had moved by one line.
+The figures below are from ``make coverage`` within the run of ``make -j6 ci`` on a clean clone of ``b4f5cea`` (see Run time in CI). Every test target passed, and the report was judged again with the exclusion table of the committed design, whose scrubber row had moved by one line.
 
 ========= ============= ====== ============= ====== =============== ====== ============= ======
 Unit      Lines         %      Branches      %      Toggle bits     %      Expr. terms   %
