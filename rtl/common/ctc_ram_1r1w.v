@@ -1,7 +1,11 @@
 module ctc_ram_1r1w #(
-    parameter WIDTH  = 64,
-    parameter DEPTH  = 128,
-    parameter ADDR_W = 7
+    parameter WIDTH = 64,
+    parameter DEPTH = 128,
+    parameter ADDR_W = 7,
+    // largest array in bits that is kept in flops on ASAP7
+    /* verilator lint_off UNUSEDPARAM */
+    parameter FLOP_LIMIT = 4096
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input               clk,
     input               we,
@@ -22,7 +26,7 @@ module ctc_ram_1r1w #(
   localparam MAP_NONE = 4;
 
 `ifdef CTC_ASAP7
-  localparam MAP = (WIDTH * DEPTH <= 4096) ? MAP_FLOPS :
+  localparam MAP = (WIDTH * DEPTH <= FLOP_LIMIT) ? MAP_FLOPS :
       (DEPTH % 128 == 0) ? MAP_128X64 :
       (DEPTH % 64 == 0) ? MAP_64X64 :
       (DEPTH % 32 == 0) ? MAP_32X46 : MAP_NONE;
