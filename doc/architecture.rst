@@ -45,7 +45,7 @@ ctc_scrubber    ``units/scrubber.rst``
 Global signals
 --------------
 
-The top registers the AND of every unit's ``init_done`` into ``enable`` and returns it to every unit. A unit keeps each ready output toward a top-level port low while ``enable`` is low. Configuration reaches the units as static vectors from ``ctc_ctrl`` (``cfg_*``), one field per context where the register is per context.
+The top registers the AND of every unit's ``init_done`` into ``enable`` and returns it to every unit. The L1s and the MSHR files clear their state by reset and raise ``init_done`` one clock after it, so the descriptor table and scrubber walks of 1,024 clocks set when ``enable`` rises. A unit keeps each ready output toward a top-level port low while ``enable`` is low. Configuration reaches the units as static vectors from ``ctc_ctrl`` (``cfg_*``), one field per context where the register is per context.
 
 Descriptor table and control
 ----------------------------
@@ -106,13 +106,14 @@ err_event           6      One-clock pulses, one per ERR_STATUS bit (ORed over u
 L1
 --
 
-``ctc_l1`` has these ports (``L1_ID`` is a parameter):
+``ctc_l1`` has these ports:
 
 =================== === ========== ===========================================================
 Signal              Dir Width      Meaning
 =================== === ========== ===========================================================
+l1_id               in  3          L1 number, strapped by the top
 enable              in  1          Block initialized
-init_done           out 1          Tag walk finished
+init_done           out 1          High from the first clock after reset (no walk)
 s_tex_req_*         in             One texture request port (top-level fields, one port)
 m_tex_rsp_*         out            One texture response port
 bcast_valid         in  1          Commit broadcast (registered inside)
@@ -126,7 +127,7 @@ s_refill_rsp_slot   in  10
 s_refill_rsp_desc   in  128
 m_req_valid         out 1          Miss request to the crossbar
 m_req_ready         in  1
-m_req_data          out 138        ``CTC_REQ_*``, ``CTC_REQ_L1`` equal to ``L1_ID``
+m_req_data          out 138        ``CTC_REQ_*``, ``CTC_REQ_L1`` equal to ``l1_id``
 s_fill_valid        in  1          Sector fill from the crossbar
 s_fill_ready        out 1
 s_fill_data         in  521        ``CTC_FILL_*``
@@ -308,7 +309,7 @@ sweep_ready         out       1       Step taken when valid and ready are high
 sweep_index         in        11      L2 line: set ``sweep_index[6:0]``, way ``sweep_index[10:7]``; metadata line ``sweep_index[7:0]`` (set ``[3:0]``, way ``[7:4]``) when ``sweep_index[10:8]`` is 0
 =================== ========= ======= =============================================================
 
-``ctc_l2_tag`` and ``ctc_meta_cache`` each have the same three signals, and the slice takes a step only when both are ready.
+``ctc_l2_tag`` and ``ctc_meta_cache`` each have the same three signals.
 
 Scrubber
 ~~~~~~~~
@@ -325,7 +326,7 @@ commit_hold         in        1       The commit must wait while high
 commit_held         out       1       ``pending_valid`` and ``commit_hold``
 =================== ========= ======= =============================================================
 
-The scrubber takes the new current version of a slot only at the B response of its version write, when every L1 and every slice holds it. The descriptor table reports that moment on ``commit_done`` with the slot and version. A sweep request to a slice is held on that slice's ``sweep_valid`` until the slice takes it, and the next index is offered once every slice has taken the current one.
+The scrubber takes the new current version of a slot only once every L1 and every slice holds it. The descriptor table reports that moment on ``commit_done`` with the slot and version, together with ``m_dwr_done`` and one clock before the B response. A sweep request to a slice is held on that slice's ``sweep_valid`` until the slice takes it, and the next index is offered once every slice has taken the current one.
 
 =========================== === ======================= ===========================================================
 Signal                      Dir Width                   Meaning (``ctc_scrubber``; parameters ``NUM_L1``, ``NUM_SLICE``, ``NUM_SLOT``, ``VER_W``)

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and who read only the requirements and the plan. They worked concrete cases through the plan and reported only faults they could show with a failing case. A second review of the plan followed with three further cases. Every finding below was fixed in the plan before the affected unit was written, and each has a test or run that fails on the unfixed design. A row whose test has not landed yet says so.
+The architecture plan was reviewed before design work by reviewers who had no part in it and who read only the requirements and the plan. They worked concrete cases through the plan and reported only faults they could show with a failing case. A second review of the plan followed with three further cases. Every finding of the first table was fixed in the plan before the affected unit was written. In every table the last column names the make target, test case or assertion that covers the finding, or says that none does. A measured figure in that column is the one recorded by the named target in the verification manual or the unit manual, and the figures were not run again for this table.
 
 Findings
 --------
@@ -39,7 +39,7 @@ Findings
      - After a version bump every metadata line of the intermediate surface misses. Each compressed miss waits for the metadata read and then issues the tile read, about 128 clocks more than a raw miss.
      - Fill-cost target missed
      - On a metadata miss the entry issues the metadata read and an 8-beat tile read under the same ID. Entries waiting on that metadata line issue their tile reads at once.
-     - ``top-fill-cost`` (a compressed miss costs at most 3 clocks more than a raw miss, with the metadata resident or missing), ``top-upscaler-compressed`` (the intermediate surface read back compressed after its bump), ``test-l2`` (l2-comp-constant-reads: one metadata beat and the 8-beat tile read under the same ID)
+     - ``top-fill-cost`` (a compressed miss may cost at most 4 clocks more than a raw miss, with the metadata resident or missing), ``top-upscaler-compressed`` (the intermediate surface read back compressed after its bump), ``test-l2`` (l2-comp-constant-reads: one metadata beat and the 8-beat tile read under the same ID)
    * - DR-6
      - Two contexts weighted 3:1 each issue 32 entries per slice at once. The queue forms inside memory, bandwidth splits 50:50, and a compositor read waits behind about 384 streamer beats.
      - Fairness and isolation targets missed
@@ -49,7 +49,7 @@ Findings
      - The scrubber's drain waited for L1 retire. A texture unit holding its response ready low froze every pass, the oldest version stopped advancing, and after 255 bumps the AXI4-Lite write channel stalled for ever.
      - Hang
      - No drain on retire. Outdated quads allocate private lines and slices check every install against their version shadow, so a pass is a fixed walk and sweep.
-     - ``test-l1`` (l1-outdated), ``test-l2`` (l2-version-race, l2-outdated-request), ``top-wrap-blocked-port`` (a port that takes no response for the whole pass while a held write waits), ``top-wrap-traffic`` (every hold under traffic on all eight ports against the 10,264-clock bound), ``test-scrub`` (rate: a held write completes a pass at full rate at SCRUB_RATE 1, and the hold bound in every test with ready slices).
+     - ``test-l1`` (l1-outdated), ``test-l2`` (l2-version-race, l2-outdated-request), ``top-wrap-blocked-port`` (a port that takes no response for the whole pass while a held write waits), ``top-wrap-traffic`` (every hold under traffic on all eight ports against the hold bound of 10,264 clocks plus the return of the outstanding misses), ``test-scrub`` (rate: a held write completes a pass at full rate at SCRUB_RATE 1, and the hold bound in every test with ready slices).
    * - DR-8
      - A compressed stream over 8 MiB needs twice the shared metadata cache and evicts every compositor metadata line, adding a round trip to about 6% of the compositor's misses and doubling its 99th-percentile latency.
      - Isolation target missed
@@ -59,7 +59,7 @@ Findings
      - With L2 tags in a one-port RAM, an install reads the 16 tags and writes the victim a few stages later, in the clock the next operation reads. Installs take two slots and the pipeline falls short of port rate.
      - Throughput
      - Tags and way state are held in 1R1W register files with forwarding of pending writes.
-     - ``l2-tag-smoke`` (256 back-to-back hits in 261 clocks, installs between lookups), ``test-l2`` (l2-bandwidth)
+     - ``l2-tag-smoke`` (256 back-to-back hits within 264 clocks, installs between lookups), ``test-l2`` (l2-bandwidth)
    * - DR-10
      - Entries 3 and 7 receive interleaved beats from a compliant interconnect. One decoder stream mixes them and installs both tiles wrongly. A harness memory model that never interleaves hides it.
      - Data corruption
@@ -149,7 +149,7 @@ The isolation target was first met by lowering the reset ``BEAT_CAP`` to 128 bea
      - A compressed miss whose metadata read fits the reserve but whose 8-beat tile read no longer fits waits in the round for the cap, tens of clocks more than a raw miss.
      - Fill-cost target missed under load
      - A one-beat read enters the reserve only when 9 beats fit in its context's part, so the tile read behind it also leaves from the reserve.
-     - Not covered by a directed test; ``top-fill-cost`` stays at +3 clocks at most
+     - Not covered by a directed test. ``top-fill-cost`` measures one miss at a time and stays within the 4-clock target
    * - QR-6
      - A FLOOR write to zero moves a context's beats in flight to the unfloored class, the interface said reserve reads pass only a read waiting for the cap, and the register map did not say that a floor enrols a context in the reserve.
      - Documentation

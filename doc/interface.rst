@@ -10,7 +10,7 @@ Clocking and reset
 
 The block has one clock, ``clk``, with a target frequency of 320 MHz, and one synchronous, active-low reset, ``rst_n``. All ports are sampled on the rising edge of ``clk``. There is no other clock domain, so a reset always resets the whole block, and the AXI4 memory peers and the AXI4-Lite master must be reset together with it.
 
-From the first rising edge of ``clk`` with ``rst_n`` low, every ``valid`` and ``ready`` output is low and ``irq`` is low. After ``rst_n`` rises the block runs an initialization walk that clears every L1 and L2 tag, every metadata tag, every descriptor slot and every scrubber record. During the walk every ready output stays low. The walk ends at most 2,048 clocks after ``rst_n`` rises, after which ``STATUS.INIT_DONE`` reads 1 and the ports accept transfers. A transfer offered in the first clock after the walk ends is accepted under the normal rules.
+From the first rising edge of ``clk`` with ``rst_n`` low, every ``valid`` and ``ready`` output is low and ``irq`` is low. The L1 tags are cleared by reset itself. After ``rst_n`` rises the block runs an initialization walk that clears every L2 tag, every metadata tag, every descriptor slot and every scrubber record. During the walk every ready output stays low. The walk ends at most 2,048 clocks after ``rst_n`` rises, after which ``STATUS.INIT_DONE`` reads 1 and the ports accept transfers. A transfer offered in the first clock after the walk ends is accepted under the normal rules.
 
 A reset asserted during traffic abandons every request in flight. No texture response, AXI4-Lite response or AXI4 read is produced for work accepted before the reset, and all registers return to their reset values. Memory contents outside the block are not affected.
 
@@ -363,7 +363,7 @@ With only hits, no context blocked in the slice and no retries, the bound is ``4
 Register map
 ------------
 
-All registers are 32 bits wide at word-aligned addresses, and ``addr[1:0]`` is ignored. An access to an address not listed returns SLVERR, has no effect, and sets ``ERR_STATUS.CONFIG``. Reads and writes are served independently; the order between a read and a write that are in flight at the same time is free. A configuration write takes effect in every unit at most 8 clocks after its B response.
+All registers are 32 bits wide at word-aligned addresses, and ``addr[1:0]`` is ignored. An access to an address not listed returns SLVERR, has no effect, and sets ``ERR_STATUS.CONFIG``. Byte strobes apply to register writes as to descriptor words: a byte whose strobe is clear keeps its value, and the rules below are checked on the merged value. Reads and writes are served independently, and the order between a read and a write that are in flight at the same time is free. A configuration write takes effect in every unit at most 8 clocks after its B response.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -374,8 +374,8 @@ Offset Name         Acc  Reset         Bits
 0x0000 ID           RO   0x43544331    Block identifier
 0x0004 STATUS       RO   0             [0] INIT_DONE, [1] COMMIT_HELD
 0x0008 CONTROL      RW   0             [1:0] PART_MODE, [6:4] STEREO_A, [10:8] STEREO_B
-0x000C ERR_STATUS   W1C  0             One sticky bit per error class (below)
-0x0010 ERR_IRQ_EN   RW   0             Interrupt enable per ERR_STATUS bit
+0x000C ERR_STATUS   W1C  0             [5:0] one sticky bit per error class (below)
+0x0010 ERR_IRQ_EN   RW   0             [5:0] interrupt enable per ERR_STATUS bit
 0x0014 BEAT_CAP     RW   128           [9:0] outstanding-beat cap per memory port, 8 to 512, also
                                          sets the beat reserve ``min(BEAT_CAP / 4, BEAT_CAP - 8)``
 0x0018 SCRUB_RATE   RW   16            [8:0] scrub steps per 256 clocks while no write is held, 1 to 256
@@ -432,7 +432,7 @@ i   Name         Counts, for requests of context c
 5   STALL_CYCLES Clocks in which the context was blocked at one or more slices
 === ============ ===================================================================
 
-Lanes with a descriptor error and outdated quads count as misses in neither L1 counter.
+Lanes with a descriptor error and the lanes of outdated quads are counted in neither L1 counter, although outdated quads send miss requests.
 
 Errors
 ------

@@ -94,7 +94,7 @@ The pipeline model uses 1-bit versions (current and other), lets any request car
 Running
 -------
 
-``make model`` runs each verifier under a limit of ``MODEL_TIMEOUT`` seconds (default 900) and fails when rumur is missing, when a verifier reports an error, or when it does not finish with ``No error found``. The log and the first error trace go to ``build/model``. The verifier uses every hardware thread of the machine it was generated on.
+``make model`` runs each verifier under a limit of ``MODEL_TIMEOUT`` seconds (default 900) and fails when rumur is missing, when a verifier reports an error, or when it does not finish with ``No error found``. The log and the first error trace go to ``build/model``. The verifier uses every hardware thread of the machine it was generated on. ``ctc_version`` runs longer than the five minutes allowed for a model and has not been cut down.
 
 ============= ============ ======== ==========================================================
 Model         States       Time     Machine
@@ -124,7 +124,7 @@ The plan left the following points open. Each was settled as stated, and the mod
 Counterexamples
 ---------------
 
-Each counterexample was produced by a copy of a model with one mechanism removed or changed, as described in its section. The copies are made in ``build/model`` only. Every case becomes a directed test of the L2 slice or top-level testbench. Expected values come from the reference model, which follows decision 1.
+Each counterexample was produced by a copy of a model with one mechanism removed or changed, as described in its section. The copies are made in ``build/model`` only. Each case names the tests that cover it, and says where no test at the top level exists. Expected values come from the reference model, which follows decision 1.
 
 V1. Outdated mark removed
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -136,7 +136,7 @@ The copy no longer marks entries outdated on a broadcast or at allocation, so on
 3. Software writes version 5. The write aliases and is held while the scrubber walks, sweeps the L1 line of version 5 and walks again. It is then applied.
 4. A new quad at version 5 misses in the L1, matches E in the slice and is served E's data, which was read before the rewrite.
 
-Test (top level). Slot 9 holds a raw 32-bit surface at version 5. A quad reads line 0 of tile T. The memory model returns beats 0 to 3 of T's read at once and holds beats 4 to 7 for 30,000 clocks, so E outlives the quad. After the response the testbench rewrites T in memory, writes version 6, writes version 5 and waits for its B response, then reads lines 0 and 1 of T at version 5, once before and once after beats 4 to 7 return. Expected: every response equals the decode of the rewritten tile, and a new read of T is issued after the second version write.
+Test (``top-version-race``). A slot holds a raw 32-bit surface at version 5, and the scrubber runs at a slow rate. For each of four tiles, a quad reads line 0 of tile T while the memory model holds beats 4 to 7 of T's read, so E outlives the quad. After the response the testbench rewrites T in memory, writes version 6, then writes version 5, which must be held, and waits for its B response. It then releases the held beats and reads line 0 of T from the same L1 and lines 0 and 1 of T from another L1. Expected: every response equals the decode of the rewritten tile, and a new read of T is issued after the second version write.
 
 V2. Scrubber updated with the table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -149,7 +149,7 @@ The copy gives the scrubber the new version when the write is applied, before th
 4. The quad misses and allocates a shared L1 line tagged version 0. It is not outdated, because the broadcast has not reached the L1.
 5. The broadcast arrives, the write is acknowledged, and the next walk sets ``o`` to 1 while the line of version 0 is still resident. A write of version 0 would no longer be held.
 
-Test (top level). The scrubber runs at full rate. For each offset from 4 clocks before to 12 clocks after the W transfer of a version write of S (0 to 1), one L1 accepts a quad of S that misses, so that some quads reach the tag stage between the table's update and the L1's broadcast. After the B response the quads are drained, S is rewritten in memory and version 0 is written. Expected: quads of S at version 0 return the rewritten data.
+Test. No top-level test places quads around the version write in this way. The two halves of the case are covered apart. ``l1-tag-smoke`` (commit_sweep) places a version commit from 1 clock before to 11 clocks after the acceptance of a quad that misses, and requires a quad that took the old descriptor and is not outdated to send its miss request no later than 5 clocks after the broadcast, ahead of the earliest B response. ``desc-unit`` requires the B response of a version write to come at least three clocks after its broadcast, and the descriptor table checker requires ``commit_done`` to come with ``m_dwr_done`` of that write.
 
 V3. Refill not dropped
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -161,7 +161,7 @@ The copy lets a refill that a broadcast overtook fill the descriptor cache. It b
 3. The refill arrives and installs version 0.
 4. A quad accepted after the acknowledge takes version 0 and allocates a shared line of version 0 that lies outside the scrubber's interval.
 
-Test (top level). Sixteen other slots are touched so that S leaves the descriptor cache, a quad of S is issued to start a refill, and a version write of S (0 to 1) is placed at each offset from 4 clocks before to 12 clocks after the refill request. After the B response S is rewritten and written to version 0. Expected: every quad accepted after the first B response uses version 1 or later, and quads at version 0 after the second write return the rewritten data.
+Test. No top-level test runs this sequence. ``l1-refill-race`` holds the refill answer of a slot's descriptor and places the broadcast of a new descriptor from one clock before the answer leaves to four clocks after it, and requires a quad accepted after the commit to use the new descriptor. ``desc-unit`` (refill_race) streams refills of one slot from every L1 while that slot is committed 60 times and checks that no refill answer is older than a broadcast sent before it.
 
 V4. Software rule limited to the current version
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -172,7 +172,7 @@ The copy lets software rewrite a surface while requests of earlier versions of t
 2. The write is acknowledged. No request of version 1 is outstanding, so software rewrites the surface and writes version 2.
 3. The outdated quad misses, its entry reads the rewritten memory, and the quad returns data that is not the surface under version 0.
 
-No design can prevent this, because the quad's read reaches memory after the rewrite. The fault lies in the software rule, which decision 1 replaces. Test: the upscaler client and every driver sequence of the testbench wait until every request of a slot has returned before they rewrite its surface, and the reference model flags a rewrite that breaks this.
+No design can prevent this, because the quad's read reaches memory after the rewrite. The fault lies in the software rule, which decision 1 replaces. Test: the upscaler client and the version tests of the testbench wait until every request of a slot has returned before they rewrite its surface. The reference model does not itself flag a rewrite that breaks the rule.
 
 P1. Forwarding to the next clock only
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -184,7 +184,7 @@ The copy forwards the row written in the write stage only to the operation in th
 3. Clock 8: the install of line 1 chooses way 0 and writes its whole row, which clears way 1. Lookup B of line 0 enters in the same clock and reads the row before that write.
 4. Clock 10: B hits way 1 from its own copy while way 1 is invalid. Line 0 has been lost as well.
 
-Test (L2 slice). Operations on one set are placed at distances of 1, 2 and 3 clocks: two installs (both lines of one tile, or lines of two tiles chosen by the set hash), and lookups of each installed line from 0 to 4 clocks after each install, plus a sweep step of the set 2 clocks after an install of a current line. Expected: every lookup returns the data of its own line, both installed lines hit afterwards without a memory read, the swept current line stays, and the checker never sees two valid ways with one tag.
+Test (L2 slice). ``l2-install-race`` places lookups of lines resident in one set at 20 delays from the last beat of a fill whose installs replace them, ``l2-tag-smoke`` looks up the replaced line 0 to 4 clocks behind an install, and ``l2-sweep-distance`` places lookups and sweep steps near the installs of two reads that end within a few clocks of each other. Expected: every lookup returns the data of its own line, and the tag checker never sees two valid ways with one tag.
 
 P2. Allocation not forwarded to the compare stage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -195,7 +195,7 @@ The copy searches the CAM only against the table at the start of the compare clo
 2. Clock 3: A misses and allocates entry E1, while B searches the CAM and does not see E1.
 3. Clock 4: B allocates E2, so T is read twice and both entries would install it.
 
-Test (L2 slice). Two requests for one tile and version (from two L1s, and line 0 and line 1 from one L1) enter the slice in consecutive clocks, and again with one idle clock between them. Expected: one memory read of the tile, both requests answered, and the MSHR checker never sees two non-outdated entries with one key.
+Test (``l2-merge-back-to-back``). Two requests for one tile and version (two L1s on one sector, two L1s on both sectors of a line, one L1 on both lines, two L1s on both lines) enter the slice in consecutive clocks, and again with one or two idle clocks between them. Expected: one memory read of the tile, both requests answered, and the MSHR checker never sees two non-outdated entries with one key.
 
 P3. Entry freed under a pending merge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -207,7 +207,7 @@ The copy frees an entry without regard to lookups that matched it. It fails with
 3. Before clock 4, E's data arrives, A is served, and a broadcast for the slot marks E outdated, so no install remains and E frees.
 4. Clock 4: B merges into the free entry and is never answered. Had E been reallocated, B would have taken another tile's data.
 
-Test (L2 slice). As in P2, with E's data served first and a version write of the slot timed so that its broadcast reaches the slice in the clock between B's compare and write stages, swept over offsets of 8 clocks either side. A second form serves E's last target in that clock instead, with E's installs already done and its line evicted. Expected: B is answered exactly once with the tile's data, and the watchdog never fires.
+Test (``l2-merge-late``). A second request for the tile of a lone miss, on the same sector or on line 1 and from another L1, is taken from 16 clocks before to 16 clocks after the last beat of the first read, and both must be answered from one read. A second form commits the slot from 8 clocks before to 8 clocks after that last beat, with the second request from 3 clocks before to 3 clocks after the commit and a request of the new version behind them. Every request must be answered, with at most one read of the tile per version.
 
 Deadlock checks
 ~~~~~~~~~~~~~~~

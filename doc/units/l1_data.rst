@@ -141,7 +141,7 @@ backpressure_mix   All of the above with responses taken 60% of clocks          
 reset_in_traffic   Reset with quads and fills in flight, then fresh traffic             pass
 ================== =================================================================== ========
 
-``make l1-wrapper-smoke`` runs the whole ``ctc_l1`` (``L1_ID`` of 3) with stand-ins for the descriptor table and the crossbar. Fills come from a memory image in random order 10 to 40 clocks after each miss request, and every response is compared with the sector that the interface specification's address formulas select.
+``make l1-wrapper-smoke`` runs the whole ``ctc_l1`` (``l1_id`` of 3) with stand-ins for the descriptor table and the crossbar. Fills come from a memory image in random order 10 to 40 clocks after each miss request, and every response is compared with the sector that the interface specification's address formulas select.
 
 ================ =============================================================== =====================
 Case             Stimulus                                                        Result

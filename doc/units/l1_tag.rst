@@ -28,7 +28,7 @@ C       ``c_*``, ``spare_*``   Four-way tag compare in each bank, with forwardin
 M       ``m_*``                Hit, victim, miss, line state and reference count update, push.
 ======= ====================== ===================================================================
 
-A quad whose lanes fall in distinct banks, or share lines, is one pass and the unit takes one quad per clock. Each extra line in one bank costs one pass. The smoke test measures 1.000 quads per clock on warm bilinear footprints and 0.505 on quads with two lines in one bank.
+A quad whose lanes fall in distinct banks, or share lines, is one pass and the unit takes one quad per clock. Each extra line in one bank costs one pass. ``make l1-tag-smoke`` measures 1.000 quads per clock on warm bilinear footprints and 0.505 on quads with two lines in one bank.
 
 Descriptor cache
 ----------------
@@ -90,7 +90,7 @@ Every way a pass can need is either free, held by quads already in the reorder q
 Misses, fills and retires
 -------------------------
 
-The miss ID is the lowest free miss table entry. The entry records the ``epoch`` input, and ``epoch_pending[e]`` is the OR of the busy entries of epoch ``e``. The request carries the quad's slot, version, context, compression, clear value, tile, line, half, metadata address and nibble, ``L1_ID`` and the outdated flag. It is registered once and then enters a four-entry queue toward ``m_req``.
+The miss ID is the lowest free miss table entry. The entry records the ``epoch`` input, and ``epoch_pending[e]`` is the OR of the busy entries of epoch ``e``. The request carries the quad's slot, version, context, compression, clear value, tile, line, half, metadata address and nibble, ``l1_id`` and the outdated flag. It is registered once and then enters a four-entry queue toward ``m_req``.
 
 =============== ================== =========================================================
 Event           Clock              Meaning
@@ -207,7 +207,7 @@ invalidated_line_stays_invalid               Nothing but an allocation sets a cl
 Smoke test
 ----------
 
-``make l1-tag-smoke`` runs ``dv/l1_tag_smoke`` on ``ctc_l1_tag`` alone (``L1_ID`` of 5), with C++ stand-ins for the descriptor table and the data unit. Fills return the requested sector's address as data after a random delay, and at retire every lane's data must equal the sector address computed from the interface specification. Requests are checked field by field against the same reference.
+``make l1-tag-smoke`` runs ``dv/l1_tag_smoke`` on ``ctc_l1_tag`` alone (``l1_id`` of 5), with C++ stand-ins for the descriptor table and the data unit. Fills return the requested sector's address as data after a random delay, and at retire every lane's data must equal the sector address computed from the interface specification. Requests are checked field by field against the same reference.
 
 =================== ================================================================ =============
 Case                Stimulus                                                         Expected

@@ -27,7 +27,7 @@ commit broadcast                 tag pipeline (version shadow), MSHR file and me
                                  cache (its own shadow for the sweep)
 ================================ =========================================================
 
-``ctx_blocked`` and the ``err_*`` pulses come from the MSHR file, ``stat_*`` from the tag pipeline, and ``fill_stat_*`` from the memory port. ``init_done`` is high once the tag pipeline, the MSHR file and the metadata cache have finished their walks.
+``ctx_blocked`` and the ``err_*`` pulses come from the MSHR file, ``stat_*`` from the tag pipeline, and ``fill_stat_*`` from the memory port. ``init_done`` is high once the tag pipeline and the metadata cache have finished their walks and the MSHR file, which has none, has left reset.
 
 A sweep step is offered to the tag pipeline and the metadata cache at once. Each is marked when it takes the step (``tag_swept_reg``, ``meta_swept_reg``) and is not offered it again, and ``sweep_ready`` rises in the clock in which the last of the two takes it. The two units may take a step in different clocks, because each gives way to its own installs and to its own waiting lookups. ``ctc_l2_sweep_chk``, bound into the slice, checks that a step is refused in at most one clock without an install.
 
