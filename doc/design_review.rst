@@ -109,7 +109,7 @@ The protocol models and a review of the integrated RTL found three more cases.
      - A texture port sends quads of a context that is blocked at one slice, then a quad of another context for another slice. The second request waits about 1,000 clocks behind the first in the port's request queue.
      - Isolation within one port
      - None in the RTL. Miss requests of one port leave it in order, as the plan intended, and the specification now states this head-of-line blocking. Clients of different ports are not affected.
-     - Not covered by a test
+     - ``top-head-of-line`` (a port without the blocked contexts keeps at least 90% of its quads, and the delay inside the mixed port is printed, not bounded)
 
 Review of the quality-of-service change
 ---------------------------------------
