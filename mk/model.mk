@@ -1,7 +1,7 @@
 RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
-MODEL_TIMEOUT ?= 900
+MODEL_TIMEOUT ?= 300
 MODEL_DIR := $(BUILD_DIR)/model
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
 

@@ -81,6 +81,13 @@ begin
   requests[r].state := REQUEST_IDLE;
 end;
 
+-- data is not checked, so a request that waits on an entry keeps no key
+procedure waitForEntry(r: RequestId);
+begin
+  undefine requests[r];
+  requests[r].state := REQUEST_ENTRY;
+end;
+
 function freeEntry(): boolean;
 begin
   return exists e: EntryIndex do !mshr[e].valid end;
@@ -126,7 +133,7 @@ begin
     end;
   end;
   for r: RequestId do
-    if requests[r].state != REQUEST_IDLE then
+    if requests[r].state = REQUEST_PIPE | requests[r].state = REQUEST_RETRY then
       requests[r].version := 1 - requests[r].version;
     end;
   end;
@@ -187,7 +194,7 @@ begin
       error "merge into an entry of another key";
     end;
     mshr[op.matchEntry].target[r] := true;
-    requests[r].state := REQUEST_ENTRY;
+    waitForEntry(r);
   elsif freeEntry() then
     done := false;
     for e: EntryIndex do
@@ -203,7 +210,7 @@ begin
         end;
       end;
     end;
-    requests[r].state := REQUEST_ENTRY;
+    waitForEntry(r);
   else
     requests[r].state := REQUEST_RETRY;
     blocked := true;

@@ -1,5 +1,7 @@
 const
-  VERSIONS: 4;
+  -- three values are the fewest at which one version write is held while
+  -- another, with an older version still resident, is not
+  VERSIONS: 3;
   QUADS: 2;
   L1_WAYS: 2;
   L2_WAYS: 2;
@@ -174,10 +176,16 @@ begin
   scrubCurrent := shifted(scrubCurrent, d);
   scrubOldest := shifted(scrubOldest, d);
   scrubSnapshot := shifted(scrubSnapshot, d);
-  if descriptorValid then descriptorVersion := shifted(descriptorVersion, d); end;
-  if refillActive then refillVersion := shifted(refillVersion, d); end;
+  if descriptorValid & descriptorEnabled then
+    descriptorVersion := shifted(descriptorVersion, d);
+  end;
+  if refillActive & !refillDrop & refillEnabled then
+    refillVersion := shifted(refillVersion, d);
+  end;
   for q: QuadIndex do
-    if rob[q].valid then rob[q].version := shifted(rob[q].version, d); end;
+    if rob[q].valid & !rob[q].tagged then
+      rob[q].version := shifted(rob[q].version, d);
+    end;
   end;
   for w: L1Way do
     if l1[w].tagValid then l1[w].version := shifted(l1[w].version, d); end;
@@ -187,7 +195,9 @@ begin
     if l2[v].valid then l2[v].version := shifted(l2[v].version, d); end;
   end;
   for e: EntryIndex do
-    if mshr[e].valid then mshr[e].version := shifted(mshr[e].version, d); end;
+    if mshr[e].valid & !mshr[e].outdated then
+      mshr[e].version := shifted(mshr[e].version, d);
+    end;
   end;
 end;
 
@@ -203,6 +213,15 @@ begin
   if !l1[w].tagValid & !l1[w].pending & l1[w].references = 0 then
     undefine l1[w].fresh;
   end;
+end;
+
+-- a tagged quad needs only its way
+procedure tagQuad(q: QuadIndex; w: L1Way);
+begin
+  rob[q].way := w;
+  rob[q].tagged := true;
+  undefine rob[q].version;
+  undefine rob[q].outdated;
 end;
 
 procedure clearL2(v: L2Way);
@@ -226,10 +245,12 @@ begin
   end;
 end;
 
--- an outdated entry serves its own targets and never installs
+-- an outdated entry serves its own targets and never installs, so its
+-- version is no longer needed
 procedure markOutdated(e: EntryIndex);
 begin
   mshr[e].outdated := true;
+  undefine mshr[e].version;
   mshr[e].installed := true;
   tryFree(e);
 end;
@@ -261,7 +282,7 @@ begin
   refillActive := true;
   refillDrop := false;
   refillEnabled := false;
-  refillVersion := 0;
+  undefine refillVersion;
   for q: QuadIndex do clearQuad(q); end;
   for w: L1Way do
     undefine l1[w];
@@ -358,7 +379,12 @@ begin
     descriptorVersion := commitVersion;
     descriptorEnabled := true;
   end;
-  if refillActive then refillDrop := true; end;
+  -- the answer of a dropped refill is read again when it is reissued
+  if refillActive then
+    refillDrop := true;
+    undefine refillEnabled;
+    undefine refillVersion;
+  end;
   for q: QuadIndex do
     if rob[q].valid & !rob[q].tagged then rob[q].outdated := true; end;
   end;
@@ -399,6 +425,13 @@ end;
 
 -- l1 descriptor cache
 
+-- the version of a disabled descriptor is never used
+procedure readTable();
+begin
+  refillEnabled := slotEnabled;
+  if slotEnabled then refillVersion := 0; else undefine refillVersion; end;
+end;
+
 -- only a refill that a broadcast can overtake matters, so the descriptor is
 -- evicted and refetched only while a version write waits
 rule "evict and refetch descriptor"
@@ -410,8 +443,7 @@ begin
   undefine descriptorVersion;
   refillActive := true;
   refillDrop := false;
-  refillEnabled := slotEnabled;
-  refillVersion := 0;
+  readTable();
 end;
 
 -- a refill overtaken by a broadcast is dropped and reissued
@@ -420,13 +452,16 @@ rule "descriptor refill arrives"
 ==>
 begin
   if refillDrop then
-    refillEnabled := slotEnabled;
-    refillVersion := 0;
+    readTable();
   else
     if descriptorValid then error "refill for a cached descriptor"; end;
     descriptorValid := true;
     descriptorEnabled := refillEnabled;
-    descriptorVersion := refillVersion;
+    if refillEnabled then
+      descriptorVersion := refillVersion;
+    else
+      undefine descriptorVersion;
+    end;
     refillActive := false;
     undefine refillEnabled;
     undefine refillVersion;
@@ -455,8 +490,7 @@ ruleset q: QuadIndex; w: L1Way do
   ==>
   begin
     l1[w].references := l1[w].references + 1;
-    rob[q].way := w;
-    rob[q].tagged := true;
+    tagQuad(q, w);
   end;
 
   -- an outdated quad allocates a private line with its tag invalid
@@ -473,8 +507,7 @@ ruleset q: QuadIndex; w: L1Way do
     tidyL1(w);
     miss[w].valid := true;
     miss[w].version := rob[q].version;
-    rob[q].way := w;
-    rob[q].tagged := true;
+    tagQuad(q, w);
   end;
 end;
 
