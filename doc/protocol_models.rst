@@ -6,7 +6,7 @@ Two Murphi models check the protocols that decide data correctness in the L2 sli
 Version protocol model
 ----------------------
 
-The model holds one slot, one tile of one single-sector line, one L1 and one slice. Versions are 2 bits wide, so a version value is reused after four commits.
+The model holds one slot, one tile of one single-sector line, one L1 and one slice. A version takes one of three values, so a value is reused after three commits. Three is the fewest at which one version write is held while another is applied with an older version still resident.
 
 ================= ===================================================================================================
 Part              Contents
@@ -19,9 +19,11 @@ Slice             Version shadow, 2 lines, 2 MSHR entries with merging and the o
 Scrubber          Current version ``c``, oldest version ``o``, snapshot ``s`` and a flag that the slot has been committed. A pass is a walk followed by a sweep of every L1 and L2 line. A write that aliases is held until the interval ``o`` to ``c`` has shrunk to ``c`` and every L1 miss that was outstanding when the write was held has returned. The first commit sets ``o``, ``s`` and ``c`` to the committed version.
 ================= ===================================================================================================
 
-Versions are stored relative to the table's current version, which is always 0 in the model, and every stored version is rotated when a write is applied. Traces therefore show the current version as 0 and the previous one as 3. The counterexamples below are given in absolute versions.
+Versions are stored relative to the table's current version, which is always 0 in the model, and every stored version is rotated when a write is applied. Traces therefore show the current version as 0 and the previous one as 2. The counterexamples below are given in absolute versions.
 
 The data generation is kept as one bit per datum. Because no request is outstanding across a rewrite, every request expects the current generation, so a line, an entry or a fill only needs to say whether its data is current or older. A rewrite marks every stored datum as older.
+
+A field that no rule reads in the present state is undefined, so states that differ only in that field are stored once. This applies to the version and the outdated mark of a quad once it is tagged, the version of an outdated entry, the answer of a dropped refill and the version of a disabled descriptor. The verifier reports a read of an undefined field as an error, so this changes no behaviour.
 
 A lookup in either cache, an install and a sweep step of one line are atomic here. Their timing inside the slice is the subject of the pipeline model.
 
@@ -38,7 +40,7 @@ Install        Skipped unless the entry is not outdated and its version equals t
 Sweep step     Invalidates the way it names if the line's version differs from the shadow.
 ============== ================================================================================================
 
-A retried lookup enters only while its context is not blocked, and a new lookup only when no retry waits. The version shadow is kept as 0, and a broadcast flips every stored version and marks every entry outdated.
+A retried lookup enters only while its context is not blocked, and a new lookup only when no retry waits. The version shadow is kept as 0, and a broadcast flips every stored version and marks every entry outdated. A request that waits on an entry keeps no line or version, because data is not checked here.
 
 The model writes the whole tag row and state word of a set from the operation's own copy, which covers register files written without a bit mask. The row written in the write stage is forwarded to both younger operations of that clock, the one in the compare stage and the one reading the set. An allocation made in the write stage is forwarded to the lookup in the compare stage. An entry frees once its data has arrived, its targets are served and each install has reached the write stage, but never while a lookup in the write stage holds a CAM match to it.
 
@@ -87,6 +89,8 @@ Left out
 
 Both models leave out errors (SLVERR, DECERR, decode errors), compression and the metadata cache, way masks and partition modes, quotas and floors, more than one context, slot, L1 or slice, the data arrays and their bank timing, RRPV values (the victim is any valid way when no way is invalid or stale) and the scrubber's rate.
 
+The version model has three version values where the RTL has 256. Cases that need four distinct versions at once are left out, for example a write of a version outside an interval ``o`` to ``c`` that already spans three values. With three values such an interval spans every value, so every write is held.
+
 The version model also leaves out the second line of a tile and the second sector of a line, so sibling-line cases are covered only by the pipeline model. The L1 descriptor is evicted only while a version write waits, which is the only time its refill can race a broadcast. A version write of the current value is not issued. Stale marking is left out of this model.
 
 The pipeline model uses 1-bit versions (current and other), lets any request carry either, and does not check data, only tags, keys and targets.
@@ -94,14 +98,18 @@ The pipeline model uses 1-bit versions (current and other), lets any request car
 Running
 -------
 
-``make model`` runs each verifier under a limit of ``MODEL_TIMEOUT`` seconds (default 900) and fails when rumur is missing, when a verifier reports an error, or when it does not finish with ``No error found``. The log and the first error trace go to ``build/model``. The verifier uses every hardware thread of the machine it was generated on. ``ctc_version`` runs longer than the five minutes allowed for a model and has not been cut down.
+``make model`` runs each verifier under a limit of ``MODEL_TIMEOUT`` seconds (default 300, the five minutes allowed for a model) and fails when rumur is missing, when a verifier reports an error, when the limit is reached, or when it does not finish with ``No error found``. The log and the first error trace go to ``build/model``. The verifier uses every hardware thread of the machine it was generated on.
 
-============= ============ ======== ==========================================================
-Model         States       Time     Machine
-============= ============ ======== ==========================================================
-ctc_l2_pipe   2,147,232    46 s     8 cores, shared with other jobs (load average 8 to 12)
-ctc_version   12,183,154   452 s    8 cores, shared with other jobs (load average 22 to 25)
-============= ============ ======== ==========================================================
+The figures below were measured by ``make model``, run on cores 2 to 7 of an 8-core machine shared with other jobs (load average 30 to 35).
+
+============= ========== ============ ======
+Model         States     Rules fired  Time
+============= ========== ============ ======
+ctc_l2_pipe   961,128    5,702,229    101 s
+ctc_version   589,320    2,592,387    23 s
+============= ========== ============ ======
+
+The time of a run depends mostly on the load of the machine.
 
 Decisions
 ---------
@@ -111,7 +119,7 @@ The plan left the following points open. Each was settled as stated, and the mod
 1. Software changes the memory of a surface only while no request of the slot is outstanding under any version, and commits a new version before the surface is read again (counterexample V4).
 2. The scrubber takes a committed version only after every L1 descriptor cache and every slice shadow holds it, at the write acknowledge (V2).
 3. A descriptor refill that a broadcast overtakes is dropped and reissued, as the plan states (V3).
-4. The hold for L1 misses outstanding when an aliasing write is held is kept in the model. With decision 1 and the outdated mark, the model also passes without it (19,541,457 states), so it is a second guard and not needed for any check above.
+4. The hold for L1 misses outstanding when an aliasing write is held is kept in the model. With decision 1 and the outdated mark, the model also passes without it (487,847 states), so it is a second guard and not needed for any check above.
 5. A version write without a rewrite may come at any time, which is what creates outdated quads and old-version entries in flight.
 6. The slice tag pipeline is read, compare and write, one clock each, and every write rewrites the whole row of its set.
 7. The row written in the write stage is forwarded to both younger operations on the set, over the full read-to-write distance (P1).
@@ -124,12 +132,12 @@ The plan left the following points open. Each was settled as stated, and the mod
 Counterexamples
 ---------------
 
-Each counterexample was produced by a copy of a model with one mechanism removed or changed, as described in its section. The copies are made in ``build/model`` only. Each case names the tests that cover it, and says where no test at the top level exists. Expected values come from the reference model, which follows decision 1.
+Each counterexample was produced by a copy of a model with one mechanism removed or changed, as described in its section. The copies are made in the build folder only. Every copy was run against the models as they now stand, with a verifier of one thread (rumur ``--threads 1``) so that the count of states before the error is repeatable, and every one failed as stated. Each case names the tests that cover it, and says where no test at the top level exists. Expected values come from the reference model, which follows decision 1.
 
 V1. Outdated mark removed
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The copy no longer marks entries outdated on a broadcast or at allocation, so only the shadow check guards installs. It fails with data of an earlier generation after 1,183,167 states.
+The copy no longer marks entries outdated on a broadcast or at allocation, so only the shadow check guards installs. It fails with data of an earlier generation after 274,012 states.
 
 1. Slot 9 is at version 5. A quad misses in the L1 and the slice, and entry E is allocated. E's data arrives and the quad is answered, but E still lives because its install has not gone through.
 2. Software rewrites the surface and writes version 6, which is acknowledged.
@@ -141,20 +149,19 @@ Test (``top-version-race``). A slot holds a raw 32-bit surface at version 5, and
 V2. Scrubber updated with the table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The copy gives the scrubber the new version when the write is applied, before the L1 has taken it. It breaks the resident-version invariant after 7,567 states.
+The copy gives the scrubber the new version when the write is applied, before the L1 has taken it. It breaks the resident-version invariant after 6,436 states.
 
-1. Slot S is at version 0. A descriptor refill in the L1 reads version 0 just before a write of version 1 is applied.
-2. The scrubber and the slice take version 1, and the refill installs version 0 in the L1, which has not yet seen the broadcast.
-3. A quad of S is accepted with version 0, and the scrubber walks (``s`` becomes 1) and sweeps.
-4. The quad misses and allocates a shared L1 line tagged version 0. It is not outdated, because the broadcast has not reached the L1.
-5. The broadcast arrives, the write is acknowledged, and the next walk sets ``o`` to 1 while the line of version 0 is still resident. A write of version 0 would no longer be held.
+1. Slot S is at version 0. A write of version 1 is applied, and the scrubber and the slice take version 1 while the L1 descriptor still holds version 0.
+2. A quad of S is accepted with version 0, and the scrubber walks (``s`` becomes 1) and sweeps.
+3. The quad misses and allocates a shared L1 line tagged version 0. It is not outdated, because the broadcast has not reached the L1.
+4. The broadcast arrives, the write is acknowledged, and the next walk sets ``o`` to 1 while the line of version 0 is still resident. A write of version 0 would no longer be held.
 
 Test. No top-level test places quads around the version write in this way. The two halves of the case are covered apart. ``l1-tag-smoke`` (commit_sweep) places a version commit from 1 clock before to 11 clocks after the acceptance of a quad that misses, and requires a quad that took the old descriptor and is not outdated to send its miss request no later than 5 clocks after the broadcast, ahead of the earliest B response. ``desc-unit`` requires the B response of a version write to come at least three clocks after its broadcast, and the descriptor table checker requires ``commit_done`` to come with ``m_dwr_done`` of that write.
 
 V3. Refill not dropped
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The copy lets a refill that a broadcast overtook fill the descriptor cache. It breaks the resident-version invariant after 5,504 states.
+The copy lets a refill that a broadcast overtook fill the descriptor cache. It breaks the resident-version invariant after 12,371 states.
 
 1. Slot S is at version 0, its L1 descriptor has been evicted, and a refill reads version 0.
 2. A write of version 1 is applied, broadcast and acknowledged.
@@ -166,7 +173,7 @@ Test. No top-level test runs this sequence. ``l1-refill-race`` holds the refill 
 V4. Software rule limited to the current version
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The copy lets software rewrite a surface while requests of earlier versions of the slot are outstanding. It fails with data of a later generation after 17,786 states.
+The copy lets software rewrite a surface while requests of earlier versions of the slot are outstanding. In the copy a quad keeps its version once tagged, and a quad that is outstanding at a rewrite expects the earlier generation. It fails with data of a later generation after 16,826 states.
 
 1. Slot S is at version 0. Software writes version 1 without a rewrite, and a quad accepted before the L1's broadcast keeps version 0 and becomes outdated.
 2. The write is acknowledged. No request of version 1 is outstanding, so software rewrites the surface and writes version 2.
@@ -177,7 +184,7 @@ No design can prevent this, because the quad's read reaches memory after the rew
 P1. Forwarding to the next clock only
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The copy forwards the row written in the write stage only to the operation in the compare stage. It fails with a lookup that hits a line being replaced after 120,518 states. Clocks are counted from the first lookup.
+The copy forwards the row written in the write stage only to the operation in the compare stage. It fails with a lookup that hits a line being replaced after 44,287 states. Clocks are counted from the first lookup.
 
 1. Clock 1: lookup A of line 0 of tile T enters. In clock 3 it misses and allocates entry E, whose data then arrives.
 2. Clock 4: the install of line 0 enters. In clock 6 it writes line 0 into way 1, while the install of line 1 enters and reads the row without it.
@@ -189,7 +196,7 @@ Test (L2 slice). ``l2-install-race`` places lookups of lines resident in one set
 P2. Allocation not forwarded to the compare stage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The copy searches the CAM only against the table at the start of the compare clock. It breaks the one-entry-per-key invariant after 246 states.
+The copy searches the CAM only against the table at the start of the compare clock. It breaks the one-entry-per-key invariant after 172 states.
 
 1. Clock 1: lookup A of tile T enters. Clock 2: lookup B of T with the same version enters.
 2. Clock 3: A misses and allocates entry E1, while B searches the CAM and does not see E1.
@@ -200,7 +207,7 @@ Test (``l2-merge-back-to-back``). Two requests for one tile and version (two L1s
 P3. Entry freed under a pending merge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The copy frees an entry without regard to lookups that matched it. It fails with a merge into a free entry after 6,574 states.
+The copy frees an entry without regard to lookups that matched it. It fails with a merge into a free entry after 2,468 states.
 
 1. Clock 1: lookup A of tile T enters. Clock 2: lookup B of T enters.
 2. Clock 3: A allocates entry E, and B matches E through the forwarded allocation.
@@ -212,4 +219,4 @@ Test (``l2-merge-late``). A second request for the tile of a lone miss, on the s
 Deadlock checks
 ~~~~~~~~~~~~~~~
 
-Two further copies confirm that the deadlock check bites. A version model whose scrubber does not run for a held write while draining reports a deadlock after 1,622 states, and a pipeline model that never releases a blocked context reports one after 98,868 states.
+Two further copies confirm that the deadlock check bites. A version model whose scrubber does not run for a held write while draining reports a deadlock after 2,301 states, and a pipeline model that never releases a blocked context reports one after 44,087 states.
