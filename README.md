@@ -94,7 +94,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,837 of 2,842, branches 1,150 of 1,155, toggle bits 73,178 of 74,421 (unit builds only), expression terms 2,915 of 2,947; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
 | Cover points | every point of the test plan hit | 41 of the test plan and 42 in all written, all hit | `coverage` |
 | SymbiYosys jobs | every job proved or bounded as stated | 9 of 9 passed, longest 1,142 s of wall clock (`ctc_l1_data`) | `formal` |
-| Protocol models | no error | 2,147,232 and 12,183,154 states, no error, from the last run of `make model`, which was not repeated | `model` |
+| Protocol models | no error | 961,128 and 589,320 states, no error, 101 s and 23 s on a loaded machine (limit 300 s each) | `model` |
 | Place and route of `ctc_scrubber` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 4,039 nets routed, 0 violations, setup +1680.9 / +1787.1 ps, hold +61.9 / +16.0 ps | `pnr-piece PIECE=ctc_scrubber` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked | `netlist-x` |
 | Data test of the reduced top against the reference model, netlist | pass | not run on the netlist, passes on the reduced RTL | `netlist-test` |
