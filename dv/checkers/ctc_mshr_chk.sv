@@ -84,7 +84,11 @@ module ctc_mshr_chk #(
     input logic [                `CTC_QUOTA_W-1:0] free_count,
     input logic [`CTC_NUM_CTX*(RETRY_PTR_W+1)-1:0] retry_count,
     input logic                                    node_available,
-    input logic [         4*`CTC_MSHR_ENTRIES-1:0] list_nonempty
+    input logic [         4*`CTC_MSHR_ENTRIES-1:0] list_nonempty,
+    // clear table
+    input logic                                    read_valid,
+    input logic [             `CTC_MSHR_IDX_W-1:0] read_entry,
+    input logic [                `CTC_TEXEL_W-1:0] window_clear
 );
 
   localparam ENTRIES = `CTC_MSHR_ENTRIES;
@@ -564,6 +568,27 @@ module ctc_mshr_chk #(
   sibling_in_flight :
   cover property (s2_valid && sibling_reads != '0);
 
+  // clear table against a copy written at allocation
+  // The table is read in the clock of the sector request, so a write there would give the old
+  // value. The request must name a live entry that is not being allocated.
+  logic [`CTC_TEXEL_W-1:0] clear_copy[ENTRIES];
+  logic [`CTC_TEXEL_W-1:0] clear_expect;
+  logic clear_check;
+  always_ff @(posedge clk) begin
+    if (s2_alloc) begin
+      clear_copy[free_idx] <= s2_data[`CTC_REQ_CLEAR];
+    end
+    if (read_valid) begin
+      clear_expect <= clear_copy[read_entry];
+    end
+    clear_check <= rst_n && read_valid;
+  end
+
+  clear_read_live :
+  assert property (read_valid |-> valid[read_entry] && !(s2_alloc && free_idx == read_entry));
+  clear_read_value :
+  assert property (clear_check |-> window_clear == clear_expect);
+
   // output handshakes
   fill_valid_held :
   assert property (m_fill_valid && !m_fill_ready |=> m_fill_valid);
@@ -659,7 +684,10 @@ bind ctc_mshr ctc_mshr_chk #(
     .free_count       (free_count),
     .retry_count      (retry_count),
     .node_available   (node_available),
-    .list_nonempty    (list_nonempty)
+    .list_nonempty    (list_nonempty),
+    .read_valid       (read_valid),
+    .read_entry       (read_entry),
+    .window_clear     (window_clear)
 );
 
 module ctc_mshr_meta_chk #(

@@ -204,6 +204,9 @@ class Smoke {
   // metadata of tile t is nibble t & 1 of byte kMetaBase + t / 2, raw unless the case sets a code
   static uint64_t meta_addr_of(uint32_t tile) { return kMetaBase + tile / 2; }
 
+  // the clear value differs from tile to tile, so a value taken from another entry shows
+  static uint32_t clear_of(uint32_t tile) { return kClear ^ (tile * 0x9e3779b1u); }
+
   int code_of(uint32_t tile) const {
     auto found = codes_.find(tile);
     return found == codes_.end() ? 8 : found->second;
@@ -223,11 +226,11 @@ class Smoke {
 
   uint8_t expected_byte(uint32_t tile, bool comp, uint64_t address) const {
     int code = code_of(tile);
-    if (comp && code == 0) return static_cast<uint8_t>(kClear >> (8 * (address % 4)));
+    if (comp && code == 0) return static_cast<uint8_t>(clear_of(tile) >> (8 * (address % 4)));
     if (comp && code >= 1 && code <= 7) {
       const std::vector<uint8_t>& payload = payloads_.at(tile);
       uint8_t decoded[ctc::kTileBytes];
-      if (!ctc::decode_tile(static_cast<uint8_t>(code), payload.data(), payload.size(), kClear, decoded)) return 0;
+      if (!ctc::decode_tile(static_cast<uint8_t>(code), payload.data(), payload.size(), clear_of(tile), decoded)) return 0;
       return decoded[address & 0xff];
     }
     return tile_byte(address);
@@ -299,7 +302,7 @@ class Smoke {
     put(kReqVersion, 8, request.version);
     put(kReqCtx, 3, request.ctx);
     put(kReqComp, 1, request.comp);
-    put(kReqClear, 32, kClear);
+    put(kReqClear, 32, clear_of(request.tile));
     put(kReqTile, 32, request.tile);
     put(kReqLine, 1, request.line);
     put(kReqSector, 1, request.half);
@@ -868,7 +871,7 @@ class Smoke {
         raw[4 * texel + channel] = static_cast<uint8_t>(base + residual);
       }
     }
-    ctc::EncodedTile encoded = ctc::encode_tile(raw, kClear);
+    ctc::EncodedTile encoded = ctc::encode_tile(raw, clear_of(tile));
     if (encoded.code != code) fail("testbench encoder chose code " + std::to_string(encoded.code));
     codes_[tile] = encoded.code;
     payloads_[tile] = encoded.payload;

@@ -129,7 +129,6 @@ module ctc_mshr #(
   reg [ENTRIES-1:0] comp_reg;
   reg [1:0] read_count_reg[0:ENTRIES-1];
   wire [3*ENTRIES-1:0] line0_last;
-  reg [`CTC_TEXEL_W-1:0] entry_clear_reg[0:ENTRIES-1];
   reg [2*ENTRIES-1:0] inst_need_reg;
   reg [1:0] inst_busy_reg[0:ENTRIES-1];
   reg [BEAT_W-1:0] beats_reg[0:ENTRIES-1];
@@ -438,10 +437,29 @@ module ctc_mshr #(
   wire [`CTC_SECTOR_W-1:0] decoded_data;
   wire decoded_error;
   wire [SERVICE_SLOT_W+1:0] decoded_tag;
+  wire [`CTC_TEXEL_W-1:0] window_clear;
   /* verilator lint_off UNUSEDSIGNAL */
   // checked by the bound checker
   wire decomp_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // clear values
+  // The table is read with the sector request, so the value is out when the window's request
+  // register looks up the entry. A flop limit of zero puts it in a register file on ASAP7.
+  ctc_ram_1r1w #(
+      .WIDTH     (`CTC_TEXEL_W),
+      .DEPTH     (ENTRIES),
+      .ADDR_W    (ENTRY_W),
+      .FLOP_LIMIT(0)
+  ) u_clear (
+      .clk  (clk),
+      .we   (s2_alloc),
+      .waddr(free_idx_reg),
+      .wdata(s2_data[`CTC_REQ_CLEAR]),
+      .re   (read_valid),
+      .raddr(read_entry),
+      .rdata(window_clear)
+  );
 
   ctc_mshr_window #(
       .ENTRIES(ENTRIES),
@@ -463,7 +481,7 @@ module ctc_mshr #(
       .look_failed  (failed_reg[window_entry]),
       .look_constant(kind_constant[window_entry]),
       .look_code    (entry_code[window_entry*CODE_W+:CODE_W]),
-      .look_clear   (entry_clear_reg[window_entry]),
+      .look_clear   (window_clear),
       .look_raw     (kind_raw[window_entry]),
       .line0_last   (line0_last),
       .m_valid      (decoded_valid),
@@ -651,7 +669,6 @@ module ctc_mshr #(
       entry_version_reg[free_idx_reg] <= s2_data[`CTC_REQ_VERSION];
       entry_tile_reg[free_idx_reg]    <= s2_data[`CTC_REQ_TILE];
       entry_ctx_reg[free_idx_reg]     <= s2_ctx;
-      entry_clear_reg[free_idx_reg]   <= s2_data[`CTC_REQ_CLEAR];
     end
   end
 
