@@ -42,6 +42,7 @@ CTC_MACROS_ctc_l2_tag = fakeram7_256x256 fakeregfile_128x64
 CTC_MACROS_ctc_mshr = fakeregfile_128x64 fakeregfile_64x64
 CTC_MACROS_ctc_mshr_retry = fakeregfile_128x64
 CTC_MACROS_ctc_mshr_fill_store = fakeregfile_128x64
+CTC_MACROS_ctc_mshr_meta = fakeregfile_64x64
 CTC_MACROS_ctc_meta_cache = fakeregfile_128x64 fakeregfile_32x46
 CTC_MACROS_ctc_desc_table = fakeram_256x128
 CTC_MACROS_ctc_scrubber = fakeregfile_128x64

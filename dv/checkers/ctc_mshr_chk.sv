@@ -692,7 +692,8 @@ bind ctc_mshr ctc_mshr_chk #(
 
 module ctc_mshr_meta_chk #(
     parameter SLOTS  = 8,
-    parameter SLOT_W = 3
+    parameter SLOT_W = 3,
+    parameter LINE_W = `CTC_ADDR_W - 5
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -712,7 +713,16 @@ module ctc_mshr_meta_chk #(
     input logic                         s_inst_done_valid,
     input logic [           SLOT_W-1:0] s_inst_done_tag,
     input logic                         res_valid,
-    input logic [  `CTC_MSHR_IDX_W-1:0] res_entry
+    input logic [  `CTC_MSHR_IDX_W-1:0] res_entry,
+    // line table
+    input logic                         line_write,
+    input logic [  `CTC_MSHR_IDX_W-1:0] line_entry,
+    input logic [           LINE_W-1:0] line_value,
+    input logic                         head_load,
+    input logic [  `CTC_MSHR_IDX_W-1:0] head_load_entry,
+    input logic                         issue_meta,
+    input logic [  `CTC_MSHR_IDX_W-1:0] issue_entry,
+    input logic [           LINE_W-1:0] issue_line
 );
 
   localparam ENTRIES = `CTC_MSHR_ENTRIES;
@@ -755,11 +765,26 @@ module ctc_mshr_meta_chk #(
   resolve_from_data :
   assert property (res_valid |-> wait_entries[res_entry] && slot_data[table_of[res_entry]]);
 
+  // metadata read address against a copy of the line table written at allocation
+  // A table read in the clock of a write to the same entry would return the old line.
+  logic [LINE_W-1:0] line_copy[ENTRIES];
+  always_ff @(posedge clk) begin
+    if (line_write) begin
+      line_copy[line_entry] <= line_value;
+    end
+  end
+
+  line_read_after_write :
+  assert property (head_load |-> !(line_write && line_entry == head_load_entry));
+  issue_line_value :
+  assert property (issue_meta |-> issue_line == line_copy[issue_entry]);
+
 endmodule
 
 bind ctc_mshr_meta ctc_mshr_meta_chk #(
     .SLOTS (SLOTS),
-    .SLOT_W(SLOT_W)
+    .SLOT_W(SLOT_W),
+    .LINE_W(LINE_W)
 ) u_ctc_mshr_meta_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -779,7 +804,15 @@ bind ctc_mshr_meta ctc_mshr_meta_chk #(
     .s_inst_done_valid(s_inst_done_valid),
     .s_inst_done_tag  (s_inst_done_tag),
     .res_valid        (res_valid_reg),
-    .res_entry        (res_entry_reg)
+    .res_entry        (res_entry_reg),
+    .line_write       (d_valid && d_alloc),
+    .line_entry       (d_entry),
+    .line_value       (d_line),
+    .head_load        (head_load),
+    .head_load_entry  (head_load_entry),
+    .issue_meta       (issue_meta),
+    .issue_entry      (issue_entry),
+    .issue_line       (issue_line)
 );
 
 module ctc_mshr_window_chk (

@@ -134,6 +134,7 @@ class Smoke {
     outdated_test();
     broadcast_test();
     compressed_test();
+    queued_metadata_test();
     fill_cost_test();
     mixed_stream_test();
     quota_test();
@@ -185,6 +186,7 @@ class Smoke {
   int blocked_seen_ = 0;
   int pending_bcast_slot_ = -1;
   bool beats_held_ = false;
+  uint32_t read_ready_mask_ = 0xff;
   double fill_ready_chance_ = 1.0;
   double inst_ready_chance_ = 1.0;
   double retry_ready_chance_ = 1.0;
@@ -456,7 +458,7 @@ class Smoke {
     dut->bcast_valid = pending_bcast_slot_ >= 0;
     dut->bcast_slot = pending_bcast_slot_ >= 0 ? pending_bcast_slot_ : 0;
 
-    dut->m_rd_ready = 0xff;
+    dut->m_rd_ready = read_ready_mask_;
     dut->m_fill_ready = bench_.chance(fill_ready_chance_);
     dut->m_inst_ready = bench_.chance(inst_ready_chance_);
     bench_.settle();
@@ -854,6 +856,40 @@ class Smoke {
     finish_case("compressed_metadata_error", idle_ok && failed && nothing,
                 "errors " + std::to_string(error_count_) + ", err_meta_read pulses " + std::to_string(err_meta_pulses_));
     meta_error_lines_.clear();
+  }
+
+  // Compressed misses on separate metadata lines queue up in one context while its read port is
+  // held, then leave back to back, so every metadata read after the first is issued by an entry
+  // that reached the head of its queue in the clock before.
+  void queued_metadata_test() {
+    clear_counts();
+    const int kQueued = 12;
+    const int ctx = 2;
+    const int slot = 90;
+    std::vector<uint64_t> lines;
+    read_ready_mask_ = 0xff & ~(1u << ctx);
+    for (int index = 0; index < kQueued; index++) {
+      uint32_t tile = 0x05600000u + 64u * index;
+      if (index % 3 == 2) {
+        place_coded(tile, 4);
+      } else {
+        codes_[tile] = index % 3 == 0 ? 8 : 0;
+      }
+      lines.push_back(meta_addr_of(tile) & ~uint64_t(31));
+      issue(index % kL1s, ctx, slot, shadow_[slot], tile, index & 1, (index >> 1) & 1, true);
+    }
+    run(60);
+    bool held = meta_read_count_.empty() && read_ctx_count_[ctx] == 0;
+    read_ready_mask_ = 0xff;
+    bool idle_ok = run_until_idle(8000);
+    bool each_once = meta_read_count_.size() == lines.size();
+    for (uint64_t line : lines) {
+      if (meta_read_count_[line] != 1) each_once = false;
+    }
+    finish_case("queued_metadata_reads",
+                idle_ok && held && each_once && answer_count_ == kQueued && error_count_ == 0,
+                "metadata reads " + std::to_string(meta_read_count_.size()) + " of " + std::to_string(kQueued) +
+                    ", answers " + std::to_string(answer_count_));
   }
 
   // a coded tile of the given code, with channel widths chosen so the encoder picks that code

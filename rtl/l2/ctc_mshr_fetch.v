@@ -116,6 +116,9 @@ module ctc_mshr_fetch #(
   assign m_look_nibble = {miss_meta_addr[4:0], s_miss_data[`CTC_REQ_META_NIBBLE]};
 
   wire meta_push;
+  wire head_load;
+  wire [IW-1:0] head_load_entry;
+  wire head_push;
   wire issue_meta;
   wire [LINE_W-1:0] issue_line;
   wire [ENTRIES-1:0] long_read;
@@ -123,6 +126,7 @@ module ctc_mshr_fetch #(
   ctc_mshr_meta #(
       .ENTRIES (ENTRIES),
       .ENTRY_W (ENTRY_W),
+      .NUM_CTX (NUM_CTX),
       .LINE_W  (LINE_W),
       .NIBBLE_W(NIBBLE_W),
       .CODE_W  (CODE_W),
@@ -157,6 +161,11 @@ module ctc_mshr_fetch #(
       .issue_meta       (issue_meta),
       .issue_entry      (m_rd_id),
       .issue_line       (issue_line),
+      .issue_ctx        (m_rd_ctx),
+      .head_load        (head_load),
+      .head_load_entry  (head_load_entry),
+      .head_push        (head_push),
+      .push_ctx         (r_ctx_reg),
       .s_beat_valid     (s_beat_valid),
       .s_beat_id        (s_beat_id),
       .s_beat_data      (s_beat_data),
@@ -187,17 +196,20 @@ module ctc_mshr_fetch #(
       .ENTRY_W(ENTRY_W),
       .NUM_CTX(NUM_CTX)
   ) u_reads (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable    (enable),
-      .push_valid(push_valid),
-      .push_entry(r_entry_reg),
-      .push_ctx  (r_ctx_reg),
-      .m_rd_ready(m_rd_ready),
-      .pop_hold  (meta_queued[m_rd_id]),
-      .m_rd_valid(m_rd_valid),
-      .m_rd_id   (m_rd_id),
-      .m_rd_ctx  (m_rd_ctx)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (enable),
+      .push_valid     (push_valid),
+      .push_entry     (r_entry_reg),
+      .push_ctx       (r_ctx_reg),
+      .m_rd_ready     (m_rd_ready),
+      .pop_hold       (meta_queued[m_rd_id]),
+      .m_rd_valid     (m_rd_valid),
+      .m_rd_id        (m_rd_id),
+      .m_rd_ctx       (m_rd_ctx),
+      .head_load      (head_load),
+      .head_load_entry(head_load_entry),
+      .head_push      (head_push)
   );
 
   assign issue_meta = m_rd_valid && meta_queued[m_rd_id];

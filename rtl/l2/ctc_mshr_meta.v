@@ -3,6 +3,7 @@
 module ctc_mshr_meta #(
     parameter ENTRIES  = `CTC_MSHR_ENTRIES,
     parameter ENTRY_W  = `CTC_MSHR_IDX_W,
+    parameter NUM_CTX  = `CTC_NUM_CTX,
     parameter LINE_W   = `CTC_ADDR_W - 5,
     parameter NIBBLE_W = 6,
     parameter CODE_W   = 4,
@@ -41,6 +42,11 @@ module ctc_mshr_meta #(
     input                            issue_meta,
     input      [        ENTRY_W-1:0] issue_entry,
     output     [         LINE_W-1:0] issue_line,
+    input      [     `CTC_CTX_W-1:0] issue_ctx,
+    input                            head_load,
+    input      [        ENTRY_W-1:0] head_load_entry,
+    input                            head_push,
+    input      [     `CTC_CTX_W-1:0] push_ctx,
     input                            s_beat_valid,
     input      [        ENTRY_W-1:0] s_beat_id,
     input      [`CTC_AXI_DATA_W-1:0] s_beat_data,
@@ -63,12 +69,14 @@ module ctc_mshr_meta #(
 );
 
   localparam IW = ENTRY_W;
+  localparam CW = `CTC_CTX_W;
   localparam KEY_W = LINE_W + `CTC_SLOT_W + `CTC_VER_W;
   localparam [CODE_W-1:0] CODE_RAW = `CTC_META_RAW;
   localparam [CODE_W-1:0] CODE_CONSTANT = `CTC_META_CONSTANT;
 
   integer i;
   integer t;
+  integer c;
 
   // per-entry state
   reg [ENTRIES-1:0] known_reg;
@@ -80,7 +88,6 @@ module ctc_mshr_meta #(
   reg [CODE_W-1:0] code_reg[0:ENTRIES-1];
   reg [SLOT_W-1:0] table_of_reg[0:ENTRIES-1];
   reg [NIBBLE_W-1:0] nibble_reg[0:ENTRIES-1];
-  reg [LINE_W-1:0] line_reg[0:ENTRIES-1];
 
   // lines in flight
   reg [SLOTS-1:0] slot_valid_reg;
@@ -350,7 +357,6 @@ module ctc_mshr_meta #(
   always @(posedge clk) begin
     if (d_valid && d_alloc) begin
       nibble_reg[d_entry] <= d_nibble;
-      line_reg[d_entry]   <= d_line;
     end
     if (r_valid_reg) begin
       code_reg[r_entry_reg] <= look_code;
@@ -363,6 +369,50 @@ module ctc_mshr_meta #(
       code_reg[res_entry_reg] <= res_code;
     end
   end
+
+  // metadata line of every entry, and of every read queue head
+  // The table is read when an entry moves up to the head of its queue. The head can issue in the
+  // next clock, when the registered read returns, so the line is taken from the read data in that
+  // clock and from the context's head register after it. A push into an empty queue takes the
+  // line from the resolve stage, where the table write of the decision stage has just landed.
+  wire [LINE_W-1:0] loaded_line;
+  wire [LINE_W-1:0] r_line = r_key_reg[KEY_W-1-:LINE_W];
+  reg load_valid_reg;
+  reg [CW-1:0] load_ctx_reg;
+  reg [LINE_W-1:0] head_line_reg[0:NUM_CTX-1];
+
+  ctc_ram_1r1w #(
+      .WIDTH     (LINE_W),
+      .DEPTH     (ENTRIES),
+      .ADDR_W    (ENTRY_W),
+      .FLOP_LIMIT(0)
+  ) u_lines (
+      .clk  (clk),
+      .we   (d_valid && d_alloc),
+      .waddr(d_entry),
+      .wdata(d_line),
+      .re   (head_load),
+      .raddr(head_load_entry),
+      .rdata(loaded_line)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_valid_reg <= 1'b0;
+    end else begin
+      load_valid_reg <= head_load;
+    end
+    load_ctx_reg <= issue_ctx;
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      if (head_push && (push_ctx == c[CW-1:0])) begin
+        head_line_reg[c] <= r_line;
+      end else if (load_valid_reg && (load_ctx_reg == c[CW-1:0])) begin
+        head_line_reg[c] <= loaded_line;
+      end
+    end
+  end
+
+  wire load_bypass = load_valid_reg && (load_ctx_reg == issue_ctx);
 
   // failures and error pulses
   wire o_reserved = o_valid_reg && !o_error_reg && (o_code > CODE_RAW);
@@ -404,7 +454,7 @@ module ctc_mshr_meta #(
   assign meta_queued = queued_reg;
   assign meta_busy   = busy_reg;
   assign meta_wait   = wait_reg;
-  assign issue_line  = line_reg[issue_entry];
+  assign issue_line  = load_bypass ? loaded_line : head_line_reg[issue_ctx];
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ready = m_inst_ready;

@@ -15,7 +15,11 @@ module ctc_mshr_reads #(
     input                   pop_hold,
     output                  m_rd_valid,
     output [   ENTRY_W-1:0] m_rd_id,
-    output [`CTC_CTX_W-1:0] m_rd_ctx
+    output [`CTC_CTX_W-1:0] m_rd_ctx,
+    // entries that become the head of a queue
+    output                  head_load,
+    output [   ENTRY_W-1:0] head_load_entry,
+    output                  head_push
 );
 
   localparam IW = ENTRY_W;
@@ -96,6 +100,12 @@ module ctc_mshr_reads #(
       next_reg[tail_reg[push_ctx]] <= push_entry;
     end
   end
+
+  // a pop names the entry behind the head, and a push into an empty queue is its own head
+  assign head_load = pop && !pop_last;
+  assign head_load_entry = next_reg[head_reg[grant_idx]];
+  assign head_push = push_valid &&
+      (!nonempty_reg[push_ctx] || (pop && (grant_idx == push_ctx) && pop_last));
 
   assign m_rd_valid = grant_valid;
   assign m_rd_id = head_reg[grant_idx];
