@@ -135,6 +135,18 @@ ctx             3
 
 The metadata fields (code, whether it is known, whether the entry reads or waits on a metadata line, the line address and the code position) are kept in ``ctc_mshr_meta``.
 
+Two fields are written only at allocation and read at one place, so they are kept in 1R1W tables (``ctc_ram_1r1w`` with ``FLOP_LIMIT`` 0, one ``fakeregfile_64x64`` each under ASAP7) instead of flops. Each table is read a clock before its value is used, as the table below gives, and neither read adds a clock to a miss.
+
+=============== ======= ====================================== ==========================================
+Table           Size    Read issued                            Value used
+=============== ======= ====================================== ==========================================
+clear           64 x 32 With the sector request of the service At the window's request register (Service)
+metadata line   64 x 35 When the entry becomes the head of its At the entry's metadata read (Memory reads)
+                        context's read queue
+=============== ======= ====================================== ==========================================
+
+A table read returns the old value when the same entry is written in the same clock. Neither table is read in the allocation clock of the entry it names, and the bound checker asserts this for both.
+
 An entry is released when it has no pending targets, no read queued, no read under its ID without its last beat, no wait on a metadata line, no install in flight, and no install still needed unless it is outdated or failed. One entry is released per clock.
 
 Quotas and floors
@@ -174,6 +186,8 @@ metadata miss, line in flight                 one 8-beat tile read
 
 An entry that reads its metadata line stays at the head of its queue after the metadata read, so its tile read follows it into the memory port, and the port keeps the order of one context. The two reads return in order because they share the ID, so the first beat under the ID while the metadata read is open is the metadata beat.
 
+The line address of a metadata read comes from the metadata line table. ``ctc_mshr_reads`` reports each entry that becomes the head of a queue. A pop that leaves an entry behind the head reads that entry's line from the table, and the new head can be granted in the next clock, when the read returns. In that clock the line is taken from the read data, and after it from a head register of the context, which is loaded from the read data. A push into an empty queue loads the head register from the Resolve stage, one clock after the table write of the Decision stage. Since a queue is only entered in the Resolve stage, a pop never reads the table in the allocation clock of the entry it names. A metadata read therefore leaves in the same clock as it would from flops. ``mshr-smoke`` (case ``queued_metadata_reads``) holds the read port of one context while twelve compressed misses on separate metadata lines queue behind each other, then releases it, so every metadata read after the first leaves in the clock after its entry became head.
+
 Metadata lines in flight
 ------------------------
 
@@ -206,7 +220,7 @@ Service
 
 A line is ready when both of its sectors have arrived and a list of the line is not empty, or when the whole tile has arrived without error and the line still needs its install. Lines of failed entries are ready as soon as they have targets. A registered 128-bit ready vector feeds a round-robin pick of one line per clock. The pick detaches the line's two lists (a target prepended in the same clock goes with them) and takes the line's install.
 
-Four line slots of 1,024 bits each hold the picked lines. They are taken in ring order, and a line is picked only when the next slot of the ring is free. Four slots are needed because a slot is held for about nine clocks from its pick to its last target (two clocks to the decompressor, up to three in it, and the walk), and a line must be picked every four clocks at one beat per clock. A slot requests each sector it needs once (a sector with targets, or both sectors for an install), one request per clock. ``ctc_mshr_window`` registers the request, so the line pick never reaches the storage address in the clock it is made, chooses the kind (failed, raw, constant or coded) and the first beat of the sector from the entry, reads the three-beat window and the header, and hands them to ``ctc_decomp`` in the next clock. The decoded sector returns to its slot, tagged with the slot's list, at most three clocks later. The slots walk their lists one target per clock onto ``m_fill``, oldest slot first, and the oldest slot with an install keeps ``m_inst`` until the install is taken. The same decoded sectors give the install data, which is offered on ``m_inst`` once both sectors are in, so both lines of a tile are filled from one decode. A slot is freed when its lists are walked, its install is taken and its last target has left ``m_fill``. Targets that merge after the data has arrived form new lists, and the line is picked again and read again. An entry's targets are answered in any order, each exactly once, and the eight targets of one line leave on consecutive clocks while ``m_fill`` is taken.
+Four line slots of 1,024 bits each hold the picked lines. They are taken in ring order, and a line is picked only when the next slot of the ring is free. Four slots are needed because a slot is held for about nine clocks from its pick to its last target (two clocks to the decompressor, up to three in it, and the walk), and a line must be picked every four clocks at one beat per clock. A slot requests each sector it needs once (a sector with targets, or both sectors for an install), one request per clock. ``ctc_mshr_window`` registers the request, so the line pick never reaches the storage address in the clock it is made. The clear value table is read with the request, so the entry's clear value is out when the window looks up the registered request. The window then chooses the kind (failed, raw, constant or coded) and the first beat of the sector from the entry, reads the three-beat window and the header, and hands them to ``ctc_decomp`` in the next clock. The decoded sector returns to its slot, tagged with the slot's list, at most three clocks later. The slots walk their lists one target per clock onto ``m_fill``, oldest slot first, and the oldest slot with an install keeps ``m_inst`` until the install is taken. The same decoded sectors give the install data, which is offered on ``m_inst`` once both sectors are in, so both lines of a tile are filled from one decode. A slot is freed when its lists are walked, its install is taken and its last target has left ``m_fill``. Targets that merge after the data has arrived form new lists, and the line is picked again and read again. An entry's targets are answered in any order, each exactly once, and the eight targets of one line leave on consecutive clocks while ``m_fill`` is taken.
 
 Errors
 ------
@@ -260,10 +274,12 @@ floor_kept                   An allocation keeps every other context's reserve r
 id_not_reissued              A read is issued only for a queued entry with no read in flight
 read_after_enable            A read is presented only when ``enable`` was high in the previous clock
 retry_no_overflow            A park never finds its context's store full
+clear_read_live              A sector request names a valid entry that is not being allocated
+clear_read_value             The clear value at the window equals the one written at allocation
 fill, inst and retry         Valid held and payload stable until taken
 ============================ ==============================================================
 
 The checker also holds the concurrent form of every property of the MSHR formal jobs, paired with the proof assertions in the formal verification manual (Concurrent forms), and ``retry_within_parks`` for the retry term of the crossbar bound. Its cover properties are ``sibling_in_flight``, ``error_several_targets``, ``file_full``, ``quota_reached`` and ``floor_reached``.
 
-``ctc_mshr_meta_chk`` asserts that every waiting entry and every reading owner points at a live place, that a miss joins only a live place, that metadata installs are always taken and each answer matches an install in flight, and that a waiting entry takes its code only from a place whose data has arrived. ``ctc_mshr_window_chk`` asserts that the decompressor takes every sector it is offered, that no decoded sector appears without a request, and that at most six sectors are between the service and the decoded output.
+``ctc_mshr_meta_chk`` asserts that every waiting entry and every reading owner points at a live place, that a miss joins only a live place, that metadata installs are always taken and each answer matches an install in flight, that a waiting entry takes its code only from a place whose data has arrived, that every metadata read address carries the line written at the entry's allocation (``issue_line_value``), and that a head load never reads an entry in the clock it is written (``line_read_after_write``). ``ctc_mshr_window_chk`` asserts that the decompressor takes every sector it is offered, that no decoded sector appears without a request, and that at most six sectors are between the service and the decoded output.
 
