@@ -84,7 +84,11 @@ module ctc_mshr_chk #(
     input logic [                `CTC_QUOTA_W-1:0] free_count,
     input logic [`CTC_NUM_CTX*(RETRY_PTR_W+1)-1:0] retry_count,
     input logic                                    node_available,
-    input logic [         4*`CTC_MSHR_ENTRIES-1:0] list_nonempty
+    input logic [         4*`CTC_MSHR_ENTRIES-1:0] list_nonempty,
+    // clear table
+    input logic                                    read_valid,
+    input logic [             `CTC_MSHR_IDX_W-1:0] read_entry,
+    input logic [                `CTC_TEXEL_W-1:0] window_clear
 );
 
   localparam ENTRIES = `CTC_MSHR_ENTRIES;
@@ -564,6 +568,27 @@ module ctc_mshr_chk #(
   sibling_in_flight :
   cover property (s2_valid && sibling_reads != '0);
 
+  // clear table against a copy written at allocation
+  // The table is read in the clock of the sector request, so a write there would give the old
+  // value. The request must name a live entry that is not being allocated.
+  logic [`CTC_TEXEL_W-1:0] clear_copy[ENTRIES];
+  logic [`CTC_TEXEL_W-1:0] clear_expect;
+  logic clear_check;
+  always_ff @(posedge clk) begin
+    if (s2_alloc) begin
+      clear_copy[free_idx] <= s2_data[`CTC_REQ_CLEAR];
+    end
+    if (read_valid) begin
+      clear_expect <= clear_copy[read_entry];
+    end
+    clear_check <= rst_n && read_valid;
+  end
+
+  clear_read_live :
+  assert property (read_valid |-> valid[read_entry] && !(s2_alloc && free_idx == read_entry));
+  clear_read_value :
+  assert property (clear_check |-> window_clear == clear_expect);
+
   // output handshakes
   fill_valid_held :
   assert property (m_fill_valid && !m_fill_ready |=> m_fill_valid);
@@ -659,12 +684,16 @@ bind ctc_mshr ctc_mshr_chk #(
     .free_count       (free_count),
     .retry_count      (retry_count),
     .node_available   (node_available),
-    .list_nonempty    (list_nonempty)
+    .list_nonempty    (list_nonempty),
+    .read_valid       (read_valid),
+    .read_entry       (read_entry),
+    .window_clear     (window_clear)
 );
 
 module ctc_mshr_meta_chk #(
     parameter SLOTS  = 8,
-    parameter SLOT_W = 3
+    parameter SLOT_W = 3,
+    parameter LINE_W = `CTC_ADDR_W - 5
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -684,7 +713,16 @@ module ctc_mshr_meta_chk #(
     input logic                         s_inst_done_valid,
     input logic [           SLOT_W-1:0] s_inst_done_tag,
     input logic                         res_valid,
-    input logic [  `CTC_MSHR_IDX_W-1:0] res_entry
+    input logic [  `CTC_MSHR_IDX_W-1:0] res_entry,
+    // line table
+    input logic                         line_write,
+    input logic [  `CTC_MSHR_IDX_W-1:0] line_entry,
+    input logic [           LINE_W-1:0] line_value,
+    input logic                         head_load,
+    input logic [  `CTC_MSHR_IDX_W-1:0] head_load_entry,
+    input logic                         issue_meta,
+    input logic [  `CTC_MSHR_IDX_W-1:0] issue_entry,
+    input logic [           LINE_W-1:0] issue_line
 );
 
   localparam ENTRIES = `CTC_MSHR_ENTRIES;
@@ -727,11 +765,26 @@ module ctc_mshr_meta_chk #(
   resolve_from_data :
   assert property (res_valid |-> wait_entries[res_entry] && slot_data[table_of[res_entry]]);
 
+  // metadata read address against a copy of the line table written at allocation
+  // A table read in the clock of a write to the same entry would return the old line.
+  logic [LINE_W-1:0] line_copy[ENTRIES];
+  always_ff @(posedge clk) begin
+    if (line_write) begin
+      line_copy[line_entry] <= line_value;
+    end
+  end
+
+  line_read_after_write :
+  assert property (head_load |-> !(line_write && line_entry == head_load_entry));
+  issue_line_value :
+  assert property (issue_meta |-> issue_line == line_copy[issue_entry]);
+
 endmodule
 
 bind ctc_mshr_meta ctc_mshr_meta_chk #(
     .SLOTS (SLOTS),
-    .SLOT_W(SLOT_W)
+    .SLOT_W(SLOT_W),
+    .LINE_W(LINE_W)
 ) u_ctc_mshr_meta_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -751,7 +804,15 @@ bind ctc_mshr_meta ctc_mshr_meta_chk #(
     .s_inst_done_valid(s_inst_done_valid),
     .s_inst_done_tag  (s_inst_done_tag),
     .res_valid        (res_valid_reg),
-    .res_entry        (res_entry_reg)
+    .res_entry        (res_entry_reg),
+    .line_write       (d_valid && d_alloc),
+    .line_entry       (d_entry),
+    .line_value       (d_line),
+    .head_load        (head_load),
+    .head_load_entry  (head_load_entry),
+    .issue_meta       (issue_meta),
+    .issue_entry      (issue_entry),
+    .issue_line       (issue_line)
 );
 
 module ctc_mshr_window_chk (

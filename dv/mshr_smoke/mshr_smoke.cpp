@@ -134,6 +134,7 @@ class Smoke {
     outdated_test();
     broadcast_test();
     compressed_test();
+    queued_metadata_test();
     fill_cost_test();
     mixed_stream_test();
     quota_test();
@@ -185,6 +186,7 @@ class Smoke {
   int blocked_seen_ = 0;
   int pending_bcast_slot_ = -1;
   bool beats_held_ = false;
+  uint32_t read_ready_mask_ = 0xff;
   double fill_ready_chance_ = 1.0;
   double inst_ready_chance_ = 1.0;
   double retry_ready_chance_ = 1.0;
@@ -203,6 +205,9 @@ class Smoke {
 
   // metadata of tile t is nibble t & 1 of byte kMetaBase + t / 2, raw unless the case sets a code
   static uint64_t meta_addr_of(uint32_t tile) { return kMetaBase + tile / 2; }
+
+  // the clear value differs from tile to tile, so a value taken from another entry shows
+  static uint32_t clear_of(uint32_t tile) { return kClear ^ (tile * 0x9e3779b1u); }
 
   int code_of(uint32_t tile) const {
     auto found = codes_.find(tile);
@@ -223,11 +228,11 @@ class Smoke {
 
   uint8_t expected_byte(uint32_t tile, bool comp, uint64_t address) const {
     int code = code_of(tile);
-    if (comp && code == 0) return static_cast<uint8_t>(kClear >> (8 * (address % 4)));
+    if (comp && code == 0) return static_cast<uint8_t>(clear_of(tile) >> (8 * (address % 4)));
     if (comp && code >= 1 && code <= 7) {
       const std::vector<uint8_t>& payload = payloads_.at(tile);
       uint8_t decoded[ctc::kTileBytes];
-      if (!ctc::decode_tile(static_cast<uint8_t>(code), payload.data(), payload.size(), kClear, decoded)) return 0;
+      if (!ctc::decode_tile(static_cast<uint8_t>(code), payload.data(), payload.size(), clear_of(tile), decoded)) return 0;
       return decoded[address & 0xff];
     }
     return tile_byte(address);
@@ -299,7 +304,7 @@ class Smoke {
     put(kReqVersion, 8, request.version);
     put(kReqCtx, 3, request.ctx);
     put(kReqComp, 1, request.comp);
-    put(kReqClear, 32, kClear);
+    put(kReqClear, 32, clear_of(request.tile));
     put(kReqTile, 32, request.tile);
     put(kReqLine, 1, request.line);
     put(kReqSector, 1, request.half);
@@ -453,7 +458,7 @@ class Smoke {
     dut->bcast_valid = pending_bcast_slot_ >= 0;
     dut->bcast_slot = pending_bcast_slot_ >= 0 ? pending_bcast_slot_ : 0;
 
-    dut->m_rd_ready = 0xff;
+    dut->m_rd_ready = read_ready_mask_;
     dut->m_fill_ready = bench_.chance(fill_ready_chance_);
     dut->m_inst_ready = bench_.chance(inst_ready_chance_);
     bench_.settle();
@@ -853,6 +858,40 @@ class Smoke {
     meta_error_lines_.clear();
   }
 
+  // Compressed misses on separate metadata lines queue up in one context while its read port is
+  // held, then leave back to back, so every metadata read after the first is issued by an entry
+  // that reached the head of its queue in the clock before.
+  void queued_metadata_test() {
+    clear_counts();
+    const int kQueued = 12;
+    const int ctx = 2;
+    const int slot = 90;
+    std::vector<uint64_t> lines;
+    read_ready_mask_ = 0xff & ~(1u << ctx);
+    for (int index = 0; index < kQueued; index++) {
+      uint32_t tile = 0x05600000u + 64u * index;
+      if (index % 3 == 2) {
+        place_coded(tile, 4);
+      } else {
+        codes_[tile] = index % 3 == 0 ? 8 : 0;
+      }
+      lines.push_back(meta_addr_of(tile) & ~uint64_t(31));
+      issue(index % kL1s, ctx, slot, shadow_[slot], tile, index & 1, (index >> 1) & 1, true);
+    }
+    run(60);
+    bool held = meta_read_count_.empty() && read_ctx_count_[ctx] == 0;
+    read_ready_mask_ = 0xff;
+    bool idle_ok = run_until_idle(8000);
+    bool each_once = meta_read_count_.size() == lines.size();
+    for (uint64_t line : lines) {
+      if (meta_read_count_[line] != 1) each_once = false;
+    }
+    finish_case("queued_metadata_reads",
+                idle_ok && held && each_once && answer_count_ == kQueued && error_count_ == 0,
+                "metadata reads " + std::to_string(meta_read_count_.size()) + " of " + std::to_string(kQueued) +
+                    ", answers " + std::to_string(answer_count_));
+  }
+
   // a coded tile of the given code, with channel widths chosen so the encoder picks that code
   void place_coded(uint32_t tile, int code) {
     static const int kWidths[8][4] = {{0, 0, 0, 0}, {1, 1, 1, 0}, {2, 2, 2, 1}, {3, 3, 3, 2},
@@ -868,7 +907,7 @@ class Smoke {
         raw[4 * texel + channel] = static_cast<uint8_t>(base + residual);
       }
     }
-    ctc::EncodedTile encoded = ctc::encode_tile(raw, kClear);
+    ctc::EncodedTile encoded = ctc::encode_tile(raw, clear_of(tile));
     if (encoded.code != code) fail("testbench encoder chose code " + std::to_string(encoded.code));
     codes_[tile] = encoded.code;
     payloads_[tile] = encoded.payload;
