@@ -37,16 +37,16 @@ export SDC_FILE = $(CTC_ROOT)/syn/constraints.sdc
 # macros behind ctc_ram_sp and ctc_ram_1r1w
 CTC_MACROS_ctc_l1 = fakeram7_64x256
 CTC_MACROS_ctc_l1_data = fakeram7_64x256
-CTC_MACROS_ctc_l2_slice = fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46
+CTC_MACROS_ctc_l2_slice = fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 CTC_MACROS_ctc_l2_tag = fakeram7_256x256 fakeregfile_128x64
-CTC_MACROS_ctc_mshr = fakeregfile_128x64
+CTC_MACROS_ctc_mshr = fakeregfile_128x64 fakeregfile_64x64
 CTC_MACROS_ctc_mshr_retry = fakeregfile_128x64
 CTC_MACROS_ctc_mshr_fill_store = fakeregfile_128x64
 CTC_MACROS_ctc_meta_cache = fakeregfile_128x64 fakeregfile_32x46
 CTC_MACROS_ctc_desc_table = fakeram_256x128
 CTC_MACROS_ctc_scrubber = fakeregfile_128x64
-CTC_MACROS_ctc_top = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46 \
-  fakeram_256x128
+CTC_MACROS_ctc_top = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 \
+  fakeregfile_32x46 fakeram_256x128
 CTC_MACROS ?= $(CTC_MACROS_$(CTC_TOP))
 
 export ADDITIONAL_LEFS = $(foreach macro,$(CTC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

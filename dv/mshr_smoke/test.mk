@@ -11,3 +11,15 @@ mshr-smoke: $(MSHR_SMOKE_BUILD)/Vdut
 
 .PHONY: mshr-smoke
 TEST_TARGETS += mshr-smoke
+
+# the same test on the ASAP7 macro models, with the header store in its register file macro
+MSHR_SMOKE_ASAP7_BUILD := $(BUILD_DIR)/mshr/smoke_asap7
+
+$(MSHR_SMOKE_ASAP7_BUILD)/Vdut: $(MSHR_SMOKE_DEPS) rtl/ctc_asap7_models.f
+	$(call verilate,$(MSHR_SMOKE_ASAP7_BUILD),ctc_mshr,+define+CTC_ASAP7 -f rtl/ctc_asap7_models.f -f rtl/ctc_mshr.f dv/checkers/ctc_mshr_chk.sv dv/checkers/ctc_decomp_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_rr_arb_chk.sv,dv/mshr_smoke/mshr_smoke.cpp dv/model/lossless.cpp,-std=c++17)
+
+mshr-smoke-asap7: $(MSHR_SMOKE_ASAP7_BUILD)/Vdut
+	$(call run_test,mshr-smoke-asap7,$(MSHR_SMOKE_ASAP7_BUILD)/Vdut)
+
+.PHONY: mshr-smoke-asap7
+TEST_TARGETS += mshr-smoke-asap7

@@ -37,6 +37,7 @@ module ctc_mshr_window #(
 
   localparam HEADER_W = `CTC_DECOMP_HEADER_W;
   localparam [CODE_W-1:0] CODE_RAW = `CTC_META_RAW;
+  localparam HEADER_FLOP_LIMIT = 2048;
 
   // request register
   reg b_valid_reg;
@@ -138,10 +139,13 @@ module ctc_mshr_window #(
       .read_window(window)
   );
 
+  // the 64 x 48 store is held in a register file macro rather than in flops, which the wrapper would
+  // otherwise choose at this size
   ctc_ram_1r1w #(
-      .WIDTH (HEADER_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(ENTRY_W)
+      .WIDTH     (HEADER_W),
+      .DEPTH     (ENTRIES),
+      .ADDR_W    (ENTRY_W),
+      .FLOP_LIMIT(HEADER_FLOP_LIMIT)
   ) u_headers (
       .clk  (clk),
       .we   (write_header),
