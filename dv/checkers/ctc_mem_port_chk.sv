@@ -11,6 +11,7 @@ module ctc_mem_port_chk #(
     input                               rst_n,
     input                               enable,
     input [        `CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
+    input [   NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
     input                               s_rd_valid,
     input [                NUM_CTX-1:0] s_rd_ready,
     input [          `CTC_AXI_ID_W-1:0] s_rd_id,
@@ -47,6 +48,10 @@ module ctc_mem_port_chk #(
     input                               reserve_on,
     input [        `CTC_BEAT_CAP_W-1:0] reserve,
     input [        `CTC_BEAT_CAP_W-1:0] part          [NUM_CTX],
+    input                               walk_busy,
+    input                               walk_due,
+    input                               walk_start,
+    input                               walk_commit,
     input [                ENTRY_W-1:0] rd_entry,
     input [                NUM_CTX-1:0] stage_take,
     input [                ENTRY_W-1:0] stage_entry,
@@ -365,8 +370,93 @@ module ctc_mem_port_chk #(
                    held_beats + issue_cost <= int'(cfg_beat_cap));
   parts_within_reserve :
   assert property (part_sum <= int'(reserve));
+
+  // parts of the reserve after a FLOOR or BEAT_CAP change
+  // the checker forms the parts by the formula of the interface specification, for floor sums up to 64 as
+  // the register rules allow, and requires them once no walk runs or is due. Until then the parts of
+  // earlier settings stay in force, and they change only together, in the clock after a walk ends.
+  localparam int FLOOR_W = `CTC_QUOTA_W;
+  localparam int WALK_CLOCKS = NUM_CTX + 2;
+  localparam int WALK_BOUND = 2 * NUM_CTX + 3;
+
+  wire parts_current = !walk_busy && !walk_due;
+  int expected_reserve;
+  int expected_part[NUM_CTX];
+  logic floors_legal;
+  logic [NUM_CTX-1:0] expected_floored;
+
+  always_comb begin
+    int floor_sum;
+    int unit;
+    int quarter;
+    int spare;
+    floor_sum = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      floor_sum += int'(cfg_floor[c*FLOOR_W+:FLOOR_W]);
+      expected_floored[c] = cfg_floor[c*FLOOR_W+:FLOOR_W] != '0;
+    end
+    floors_legal = floor_sum <= 64;
+    quarter = int'(cfg_beat_cap) / 4;
+    spare = int'(cfg_beat_cap) - TILE_BEATS;
+    if ((floor_sum == 0) || (spare < 0)) expected_reserve = 0;
+    else expected_reserve = (quarter < spare) ? quarter : spare;
+    unit = (floor_sum == 0) ? 0 : expected_reserve * (1024 / floor_sum);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      expected_part[c] = unit * int'(cfg_floor[c*FLOOR_W+:FLOOR_W]) / 1024;
+    end
+  end
+
+  logic [`CTC_BEAT_CAP_W-1:0] settings_cap_previous;
+  logic [NUM_CTX*FLOOR_W-1:0] settings_floor_previous;
+  logic [`CTC_BEAT_CAP_W-1:0] reserve_previous;
+  logic [NUM_CTX-1:0] floored_previous;
+  logic [`CTC_BEAT_CAP_W-1:0] part_held[NUM_CTX];
+  logic commit_previous;
+  int settings_clocks;
+
+  wire settings_moved = (cfg_beat_cap != settings_cap_previous) || (cfg_floor != settings_floor_previous);
+  wire [31:0] settings_age = settings_moved ? 0 : settings_clocks;
+  logic parts_moved;
+
+  always_comb begin
+    parts_moved = (reserve != reserve_previous) || (floored != floored_previous);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (part[c] != part_held[c]) parts_moved = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    settings_cap_previous <= cfg_beat_cap;
+    settings_floor_previous <= cfg_floor;
+    reserve_previous <= reserve;
+    floored_previous <= floored;
+    for (int c = 0; c < NUM_CTX; c++) part_held[c] <= part[c];
+    commit_previous <= walk_commit;
+    if (!rst_n) settings_clocks <= 0;
+    else settings_clocks <= (settings_age < WALK_BOUND) ? int'(settings_age) + 1 : WALK_BOUND;
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_parts
+    part_exact :
+    assert property (parts_current && floors_legal |-> int'(part[c]) == expected_part[c]);
+  end
+
   reserve_holds_burst :
-  assert property (reserve_on && parts_same && (parts_settled == 4) |-> int'(reserve) + TILE_BEATS <= int'(cfg_beat_cap));
+  assert property (reserve_on && parts_current |-> int'(reserve) + TILE_BEATS <= int'(cfg_beat_cap));
+  reserve_exact :
+  assert property (parts_current |-> (int'(reserve) == expected_reserve) && (floored == expected_floored));
+  parts_move_together :
+  assert property ($past(rst_n) && parts_moved |-> commit_previous);
+  walk_length :
+  assert property (walk_start |-> ##(WALK_CLOCKS-1) walk_commit);
+  walk_within_bound :
+  assert property (int'(settings_age) >= WALK_BOUND |-> parts_current);
+
+  setting_during_walk :
+  cover property (walk_busy && settings_moved);
+  reserve_pick_during_walk :
+  cover property (walk_busy && bypass_issue);
+
   context_count_positive :
   assert property (r_fire |-> ctx_beats[id_ctx[m_axi_rid]] > 0);
 
@@ -391,6 +481,7 @@ bind ctc_mem_port ctc_mem_port_chk #(
     .rst_n         (rst_n),
     .enable        (enable),
     .cfg_beat_cap  (cfg_beat_cap),
+    .cfg_floor     (cfg_floor),
     .s_rd_valid    (s_rd_valid),
     .s_rd_ready    (s_rd_ready),
     .s_rd_id       (s_rd_id),
@@ -427,6 +518,10 @@ bind ctc_mem_port ctc_mem_port_chk #(
     .reserve_on    (reserve_reg != '0),
     .reserve       (reserve_reg),
     .part          (part_reg),
+    .walk_busy     (walk_state_reg != WALK_IDLE),
+    .walk_due      (settings_changed),
+    .walk_start    (walk_start),
+    .walk_commit   (walk_last),
     .rd_entry      ({s_rd_id, rd_beat_addr, rd_burst}),
     .stage_take    (stage_take_reg),
     .stage_entry   (stage_entry_reg),

@@ -73,6 +73,11 @@ class PortBench {
   Bench& bench() { return bench_; }
 
   void configure(const Setup& setup) {
+    // reads granted under a higher cap may still reach AR in the next few clocks
+    if (setup.beat_cap < setup_.beat_cap) {
+      lowered_cap_ = bench_.cycle() < lowered_until_ ? std::max(lowered_cap_, setup_.beat_cap) : setup_.beat_cap;
+      lowered_until_ = bench_.cycle() + 4;
+    }
     setup_ = setup;
     Vdut* dut = bench_.dut();
     uint32_t weights = 0;
@@ -297,7 +302,8 @@ class PortBench {
       ctx_presented_beats_[read.ctx] -= offer.beats;
       presented_[read.id].pop_front();
     }
-    if (bus_beats_ > setup_.beat_cap) {
+    int cap = bench_.cycle() < lowered_until_ ? std::max(lowered_cap_, setup_.beat_cap) : setup_.beat_cap;
+    if (bus_beats_ > cap) {
       fail("outstanding beats " + std::to_string(bus_beats_) + " above cap " + std::to_string(setup_.beat_cap));
       return false;
     }
@@ -396,6 +402,8 @@ class PortBench {
   int beat_id_ = 0;
   int bus_beats_ = 0;
   int max_bus_beats_ = 0;
+  int lowered_cap_ = 0;
+  uint64_t lowered_until_ = 0;
   int ctx_bus_beats_[kCtx] = {};
   int ctx_bus_peak_[kCtx] = {};
   struct Presented {
@@ -639,6 +647,58 @@ int main(int argc, char** argv) {
     bool ok = port.reset(3, 0);
     ok = ok && run_for(port, 8000, true) && drain(port, 5000);
     tally.record("traffic after a mid-traffic reset", ok, port.take_error());
+  }
+
+  // FLOOR and BEAT_CAP written under traffic, some writes landing while the parts of the last one are
+  // still being formed; the bound checker judges the parts in force in every clock
+  {
+    Setup setup;
+    for (int c = 0; c < kCtx; c++) setup.ctx_rate[c] = 0.0;
+    setup.ctx_rate[0] = 0.01;
+    setup.ctx_rate[1] = 1.0;
+    setup.ctx_rate[2] = 0.005;
+    setup.ctx_rate[3] = 0.01;
+    setup.floor[0] = 16;
+    setup.floor[3] = 4;
+    setup.beat_cap = 128;
+    setup.raw_only = true;
+    setup.error_rate = 0.02;
+    setup.id_first[0] = 0;
+    setup.id_last[0] = 15;
+    setup.id_first[1] = 16;
+    setup.id_last[1] = 47;
+    setup.id_first[2] = 48;
+    setup.id_last[2] = 55;
+    setup.id_first[3] = 56;
+    setup.id_last[3] = 63;
+    port.configure(setup);
+    bool ok = port.reset(3, 0);
+    const int caps[] = {16, 48, 64, 96, 128, 128};
+    const int floored[] = {0, 2, 3};
+    int writes = 0;
+    int close_writes = 0;
+    uint64_t next_write = 0;
+    for (uint64_t clock = 0; ok && clock < 30000; clock++) {
+      if (clock == next_write) {
+        bool cap_write = port.bench().below(4) == 0;
+        if (cap_write) {
+          setup.beat_cap = caps[port.bench().below(6)];
+        } else {
+          // floors of at most 16 on three contexts stay inside the register rules
+          setup.floor[floored[port.bench().below(3)]] = static_cast<int>(port.bench().below(17));
+        }
+        port.configure(setup);
+        writes++;
+        bool close = port.bench().below(4) == 0;
+        if (close) close_writes++;
+        next_write = clock + (close ? 1 + port.bench().below(12) : 20 + port.bench().below(100));
+      }
+      ok = run_for(port, 1, true);
+    }
+    ok = ok && drain(port, 10000);
+    tally.record("FLOOR and BEAT_CAP written under traffic", ok && writes >= 100, port.take_error());
+    std::printf("settings under traffic: %d writes, %d of them within 12 clocks of the one before\n", writes,
+                close_writes);
   }
 
   std::printf("cycles %llu\n", static_cast<unsigned long long>(port.bench().cycle()));

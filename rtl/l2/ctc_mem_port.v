@@ -514,8 +514,18 @@ module ctc_mem_port #(
 
   // parts of the reserve
   // each floored context owns R * f / sum f beats, rounded down, formed as R * (1024 / sum f) * f / 1024 from a
-  // constant table of reciprocals. The rounding never hands out more than R in all. The three stages
-  // follow a FLOOR or BEAT_CAP write by three clocks, and the floored flags move with the parts.
+  // constant table of reciprocals. The rounding never hands out more than R in all. A change of FLOOR or
+  // BEAT_CAP starts a walk that takes a copy of the settings, forms the unit and then one part per clock
+  // through one multiplier. The parts, the reserve and the floored flags are replaced together when the
+  // walk ends, and the old ones stay in force until then. A change that arrives during a walk is taken up
+  // by the next walk.
+  localparam WALK_W = 2;
+  localparam [WALK_W-1:0] WALK_IDLE = 2'd0;
+  localparam [WALK_W-1:0] WALK_UNIT = 2'd1;
+  localparam [WALK_W-1:0] WALK_PARTS = 2'd2;
+  localparam [31:0] LAST_CTX_WORD = NUM_CTX - 1;
+  localparam [CTX_W-1:0] LAST_CTX = LAST_CTX_WORD[CTX_W-1:0];
+
   wire [RECIPROCAL_W-1:0] reciprocal_table[0:MAX_FLOOR_SUM];
 
   genvar entry;
@@ -526,19 +536,26 @@ module ctc_mem_port #(
     end
   endgenerate
 
-  reg  [   FLOOR_SUM_W-1:0] floor_sum_reg;
-  reg  [         CAP_W-1:0] staged_reserve_reg;
-  reg  [       FLOOR_W-1:0] staged_floor_reg                            [0:NUM_CTX-1];
-  reg  [        UNIT_W-1:0] unit_reg;
-  reg  [         CAP_W-1:0] unit_reserve_reg;
-  reg  [       FLOOR_W-1:0] unit_floor_reg                              [0:NUM_CTX-1];
-  reg  [  RECIPROCAL_W-1:0] reciprocal;
-  wire [        UNIT_W-1:0] unit_next = staged_reserve_reg * reciprocal;
+  reg [WALK_W-1:0] walk_state_reg;
+  reg [CTX_W-1:0] walk_ctx_reg;
+  reg [CAP_W-1:0] walk_cap_reg;
+  reg [FLOOR_W-1:0] walk_floor_reg[0:NUM_CTX-1];
+  reg [FLOOR_SUM_W-1:0] floor_sum_reg;
+  reg [CAP_W-1:0] staged_reserve_reg;
+  reg [UNIT_W-1:0] unit_reg;
+  reg [CAP_W-1:0] pending_part_reg[0:NUM_CTX-1];
+  reg [RECIPROCAL_W-1:0] reciprocal;
+  reg settings_changed;
+  wire [UNIT_W-1:0] unit_next = staged_reserve_reg * reciprocal;
+  wire walk_start = (walk_state_reg == WALK_IDLE) && settings_changed;
+  wire walk_last = (walk_state_reg == WALK_PARTS) && (walk_ctx_reg == LAST_CTX);
 
   // the product keeps its upper bits only for the width rules, a part never exceeds the reserve
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [PART_PRODUCT_W-1:0] part_product                                [0:NUM_CTX-1];
+  wire [PART_PRODUCT_W-1:0] part_product = unit_reg *
+      {{(UNIT_W - FLOOR_W) {1'b0}}, walk_floor_reg[walk_ctx_reg]};
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [CAP_W-1:0] part_next = part_product[RECIPROCAL_SHIFT+:CAP_W];
 
   always @(*) begin
     if (floor_sum_reg > MAX_FLOOR_SUM[FLOOR_SUM_W-1:0]) begin
@@ -546,35 +563,87 @@ module ctc_mem_port #(
     end else begin
       reciprocal = reciprocal_table[floor_sum_reg[6:0]];
     end
+    settings_changed = (cfg_beat_cap != walk_cap_reg);
     for (floor_ctx = 0; floor_ctx < NUM_CTX; floor_ctx = floor_ctx + 1) begin
-      part_product[floor_ctx] = unit_reg * {{(UNIT_W - FLOOR_W) {1'b0}}, unit_floor_reg[floor_ctx]};
+      if (cfg_floor[floor_ctx*FLOOR_W+:FLOOR_W] != walk_floor_reg[floor_ctx]) begin
+        settings_changed = 1'b1;
+      end
     end
   end
 
+  // walk state
   always @(posedge clk) begin
     if (!rst_n) begin
+      walk_state_reg <= WALK_IDLE;
+      walk_ctx_reg   <= {CTX_W{1'b0}};
+    end else begin
+      case (walk_state_reg)
+        WALK_IDLE: begin
+          if (settings_changed) begin
+            walk_state_reg <= WALK_UNIT;
+          end
+        end
+        WALK_UNIT: begin
+          walk_state_reg <= WALK_PARTS;
+          walk_ctx_reg   <= {CTX_W{1'b0}};
+        end
+        default: begin
+          if (walk_ctx_reg == LAST_CTX) begin
+            walk_state_reg <= WALK_IDLE;
+          end else begin
+            walk_ctx_reg <= walk_ctx_reg + 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // settings of the walk
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_cap_reg       <= {CAP_W{1'b0}};
       floor_sum_reg      <= {FLOOR_SUM_W{1'b0}};
       staged_reserve_reg <= {CAP_W{1'b0}};
-      unit_reg           <= {UNIT_W{1'b0}};
-      unit_reserve_reg   <= {CAP_W{1'b0}};
-      floored_reg        <= {NUM_CTX{1'b0}};
-      reserve_reg        <= {CAP_W{1'b0}};
       for (floor_ctx = 0; floor_ctx < NUM_CTX; floor_ctx = floor_ctx + 1) begin
-        staged_floor_reg[floor_ctx] <= {FLOOR_W{1'b0}};
-        unit_floor_reg[floor_ctx]   <= {FLOOR_W{1'b0}};
-        part_reg[floor_ctx]         <= {CAP_W{1'b0}};
+        walk_floor_reg[floor_ctx] <= {FLOOR_W{1'b0}};
       end
-    end else begin
+    end else if (walk_start) begin
+      walk_cap_reg       <= cfg_beat_cap;
       floor_sum_reg      <= floor_sum_next;
       staged_reserve_reg <= reserve_next;
-      unit_reg           <= unit_next;
-      unit_reserve_reg   <= staged_reserve_reg;
-      reserve_reg        <= unit_reserve_reg;
       for (floor_ctx = 0; floor_ctx < NUM_CTX; floor_ctx = floor_ctx + 1) begin
-        staged_floor_reg[floor_ctx] <= cfg_floor[floor_ctx*FLOOR_W+:FLOOR_W];
-        unit_floor_reg[floor_ctx]   <= staged_floor_reg[floor_ctx];
-        floored_reg[floor_ctx]      <= (unit_floor_reg[floor_ctx] != {FLOOR_W{1'b0}});
-        part_reg[floor_ctx]         <= part_product[floor_ctx][RECIPROCAL_SHIFT+:CAP_W];
+        walk_floor_reg[floor_ctx] <= cfg_floor[floor_ctx*FLOOR_W+:FLOOR_W];
+      end
+    end
+  end
+
+  // unit and parts
+  always @(posedge clk) begin
+    if (walk_state_reg == WALK_UNIT) begin
+      unit_reg <= unit_next;
+    end
+    if (walk_state_reg == WALK_PARTS) begin
+      pending_part_reg[walk_ctx_reg] <= part_next;
+    end
+  end
+
+  // the last part goes straight from the multiplier into its register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      floored_reg <= {NUM_CTX{1'b0}};
+      reserve_reg <= {CAP_W{1'b0}};
+      for (floor_ctx = 0; floor_ctx < NUM_CTX; floor_ctx = floor_ctx + 1) begin
+        part_reg[floor_ctx] <= {CAP_W{1'b0}};
+      end
+    end else if (walk_last) begin
+      reserve_reg <= staged_reserve_reg;
+      for (floor_ctx = 0; floor_ctx < NUM_CTX; floor_ctx = floor_ctx + 1) begin
+        floored_reg[floor_ctx] <= (walk_floor_reg[floor_ctx] != {FLOOR_W{1'b0}});
+        if (floor_ctx == NUM_CTX - 1) begin
+          part_reg[floor_ctx] <= part_next;
+        end else begin
+          part_reg[floor_ctx] <= pending_part_reg[floor_ctx];
+        end
       end
     end
   end
