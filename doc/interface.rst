@@ -332,7 +332,7 @@ reserve pick    the context is floored, its own beats in flight plus the read's 
 
 The weighted round robin chooses one read at a time, and a chosen read that does not fit waits until it does. A read of a floored context whose bucket holds its beats does not wait behind it when it fits the context's own part. It is issued past the waiting read, outside the round, and its beats are charged against the context's deficit, which may go negative by at most ``p[c]`` and is repaid by the quanta of later visits. A floored context therefore never waits for other contexts' reads to return while its own reads stay inside its part, and no other context, floored or not, can take that part from it. Beyond its part its reads take their turns in the round like any other. A one-beat read is admitted only with room for 9 beats, so a metadata read and the 8-beat tile read that follows it under the same ID are issued from the part together.
 
-Each beat counts against its context from the grant of its read until two clocks after it is received, so both limits can leave up to two beats unused. A ``FLOOR`` or ``BEAT_CAP`` write changes the parts 3 clocks after it reaches the port. A ``FLOOR`` write to 0 removes the context's part while its reads are in flight, and those beats then count as held by a context without a floor. For at most one memory latency after such a write, a read of another floored context can wait for them.
+Each beat counts against its context from the grant of its read until two clocks after it is received, so both limits can leave up to two beats unused. A ``FLOOR`` or ``BEAT_CAP`` write changes the parts, the reserve and the set of floored contexts 10 clocks after it reaches the port, or up to 19 clocks after when it arrives while the parts of an earlier change are being formed. All three change together in one clock, and until then those of the earlier settings stay in force. The cap itself applies from the clock the write reaches the port. A ``FLOOR`` write to 0 removes the context's part while its reads are in flight, and those beats then count as held by a context without a floor. For at most one memory latency after such a write, a read of another floored context can wait for them.
 
 Progress bound
 ~~~~~~~~~~~~~~

@@ -735,7 +735,7 @@ Verilator does not separate lines and branches by type, because case items and t
 
 Points are merged over instances, parameter sets and builds by file, line, column and comment, so a point counts as hit when any instance in any test hit it.
 
-Only files under ``rtl/`` are counted. The testbench wrappers, the checkers, the coverage module and the C++ are not, and neither are the ASAP7 macro models in ``rtl/common/asap7``, which stand in for PDK macros. ``dv/coverage/coverage.vlt`` switches the counters off in those files, which also saves run time. The cover properties of the checkers are kept. Verilator places points only in code that a build elaborates. The macro branches of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` are selected by ``CTC_ASAP7``, which only the five ASAP7 smoke builds define, so their figures come from those tests alone, and a macro geometry that no instance uses has no points at all. The same holds for any generate branch that no build selects.
+Only files under ``rtl/`` are counted. The testbench wrappers, the checkers, the coverage module and the C++ are not, and neither are the ASAP7 macro models in ``rtl/common/asap7``, which stand in for PDK macros. ``dv/coverage/coverage.vlt`` switches the counters off in those files, which also saves run time. The cover properties of the checkers are kept. Verilator places points only in code that a build elaborates. The macro branches of ``ctc_ram_sp`` and ``ctc_ram_1r1w`` are selected by ``CTC_ASAP7``, which only the six ASAP7 smoke builds define, so their figures come from those tests alone, and a macro geometry that no instance uses has no points at all. The same holds for any generate branch that no build selects.
 
 Exclusions
 ~~~~~~~~~~
@@ -799,9 +799,11 @@ ctc_desc_table_chk.texel_1_byte          An enabled descriptor of 1-byte texels 
 ctc_desc_table_chk.texel_2_bytes         An enabled descriptor of 2-byte texels is committed
 ctc_desc_table_chk.texel_4_bytes         An enabled descriptor of 4-byte texels is committed
 ctc_desc_table_chk.texel_8_bytes         An enabled descriptor of 8-byte texels is committed
+ctc_mem_port_chk.setting_during_walk     FLOOR or BEAT_CAP changes while the parts of the beat reserve are being formed
+ctc_mem_port_chk.pick_during_walk        A reserve pick is issued under the old parts while new parts are being formed
 ======================================== ==================================================================
 
-The five points of ``ctc_mshr_chk`` are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties yet. They are reached by construction in the tests named in the plan.
+The five points of ``ctc_mshr_chk`` are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
 
 Pass rule
 ~~~~~~~~~

@@ -60,7 +60,7 @@ While any ``FLOOR`` is nonzero the reserve is ``R = min(BEAT_CAP / 4, BEAT_CAP -
 
 ``p[c] = floor(floor(R * floor(1024 / S)) * f[c] / 1024)``
 
-where ``f[c]`` is its ``FLOOR`` and ``S`` is the sum of the floors (at most 64 by the register rules). The quotient ``1024 / S`` comes from a constant table, so no divide is made on signals, and the parts never add up to more than R. Contexts without a floor own nothing. The parts are formed in three register stages from ``cfg_floor`` and ``cfg_beat_cap``.
+where ``f[c]`` is its ``FLOOR`` and ``S`` is the sum of the floors (at most 64 by the register rules). The quotient ``1024 / S`` comes from a constant table, so no divide is made on signals, and the parts never add up to more than R. Contexts without a floor own nothing.
 
 .. table:: Parts of the reserve at the reset cap (R = 32)
 
@@ -73,6 +73,22 @@ where ``f[c]`` is its ``FLOOR`` and ``S`` is the sum of the floors (at most 64 b
    16, 16                                16 and 16
    8, 24, 16, 12 (cap 32, R = 8)         1, 3, 2, 1
    ===================================== ===================
+
+The parts, the reserve and the floored flags are formed by a walk that shares one multiplier among the contexts, because ``cfg_floor`` and ``cfg_beat_cap`` change only when a register is written. In a clock in which no walk runs and either input differs from the copy of the last walk, a walk starts and takes a new copy of both, with the floor sum and R. It forms the unit ``R * floor(1024 / S)`` in the next clock and then one part per clock, context 0 first. In the clock of the last part the parts, the reserve and the floored flags are all replaced at once, so they always belong to one setting and the parts never add up to more than the reserve in force.
+
+.. table:: Reserve walk (``NUM_CTX`` = 8)
+
+   ========= =========================================================================
+   Clock     Action
+   ========= =========================================================================
+   0         a setting differs from the copy while no walk runs: copy, floor sum and R
+   1         unit ``R * floor(1024 / S)``
+   2 to 9    part of context 0 to 7, one per clock, the last written with the others
+             in clock 9 together with the reserve and the floored flags
+   10        new parts in force
+   ========= =========================================================================
+
+The old parts, reserve and floored flags stay in force until the walk ends, while ``BEAT_CAP`` itself takes effect in the cap check at once. A change that arrives while a walk runs is taken up by the next walk, which starts in the clock after the running one ends. A ``FLOOR`` or ``BEAT_CAP`` change is therefore in force 10 clocks after it reaches the port when no walk runs, and at most 19 clocks after (``2 x NUM_CTX + 3``) when one does. Until then reserve picks are judged against the old parts, and a grant in the round against the beats the old parts hold. Because the walk always completes, a stream of writes cannot keep the parts from following the settings. Reset clears the copy along with the parts, so a walk starts in the first clock after reset and the reset settings are in force 10 clocks later.
 
 Each context also has a count of its own beats in flight. It rises by the read's beats at the grant and falls one clock after each beat, from the beat register, whose context is already looked up for the statistics. A context holds the larger of its count and its part. The sum of what all contexts hold is registered, so it lags the counts by one clock, and the read granted in the previous clock is added to it from a one-read record.
 
@@ -154,8 +170,10 @@ issue enable                  1         ``enable`` one clock late
 outstanding-beat count        1         10 bits
 context beat count            per ctx   10 bits
 held sum                      1         13 bits, with the last grant's length
-reserve settings              1         three stages: floor sum, unit ``R * 1024 / S``, parts (10 bits
-                                        per context), floored flag per context, reserve
+reserve walk                  1         state, context index, copy of ``cfg_floor`` and
+                                        ``cfg_beat_cap``, floor sum, R, unit ``R * 1024 / S``, parts
+                                        being formed (10 bits per context)
+reserve settings              1         parts (10 bits per context), floored flag per context, reserve
 read address register         1         ``ctc_skid``, two reads
 ID context table              64        3 bits each, written from a one-clock record
 beat register                 1         valid, ID, data, error, last, context
@@ -177,7 +195,8 @@ The bound checker (``ctc_mem_port_chk``) asserts:
 * at most two reads outstanding per ID, the second only as an 8-beat read behind a 1-beat read,
 * a beat only for an ID with a read outstanding, and RLAST exactly on the last beat of the oldest read of its ID,
 * every grant within the cap, and the bus count never above the port's own count,
-* one read per clock, a reserve pick only for a floored context, the parts within the reserve and the reserve at most the cap less 8, and, with the parts and the cap unchanged for four clocks, a reserve pick within its own part and a grant in the round within the cap less the unused parts, both against the checker's own per-context counts from grant to R handshake,
+* one read per clock, a reserve pick only for a floored context, the parts within the reserve, and, with the parts and the cap unchanged for four clocks, a reserve pick within its own part and a grant in the round within the cap less the unused parts, both against the checker's own per-context counts from grant to R handshake,
+* the parts, the reserve and the floored flags equal to those that the checker forms from ``cfg_floor`` and ``cfg_beat_cap`` by the formula of the interface specification (floor sums up to 64), and the reserve at most the cap less 8, whenever no walk runs and none is due; these change only in the clock after a walk ends, a walk ends ``NUM_CTX + 1`` clocks after it starts, and settings unchanged for ``2 x NUM_CTX + 3`` clocks are in force,
 * ``m_beat_*`` one clock after each R handshake with the same fields, and ``m_axi_rready`` equal to ``enable``.
 
 The smoke test (``make mem-port-smoke``) drives an MSHR model and a C++ AXI slave that returns reads after random latency, interleaves beats of different IDs and answers some beats with SLVERR or DECERR.
@@ -197,6 +216,10 @@ the same, other context with ``FLOOR`` 1        waits at most 3 clocks, other co
 weights 3:1, weight-1 context ``FLOOR`` 1,      context 0 share 0.7499, 0.556 beats per clock
 cap 128
 reset in mid-traffic                            outputs quiet, traffic resumes
+``FLOOR`` and ``BEAT_CAP`` written under        every beat delivered, parts checked in every clock,
+traffic                                         600 writes, 153 within 12 clocks of the one before
 =============================================== =================================================
 
 The saturated cases use a latency of 100 to 300 clocks and a cap of 256 beats, except the floored 3:1 case, which uses the reset cap and is therefore limited by the cap. In the light-context cases the light context presents a tile read in 2% of clocks over 40,000 clocks, and the wait runs from presenting a read to its AR handshake, taken over the reads that fit in 30 beats together with the context's earlier reads still in flight or queued, two beats short of the light context's part because the port releases beats late. The 1:1 share is measured against contexts with 40 and 24 IDs, and the context with fewer IDs is not always backlogged at the port.
+
+In the settings case a context streams raw reads beside three light contexts, two of them floored at the start, for 30,000 clocks, at a latency of 100 to 300 clocks with 2% error reads. Every 20 to 120 clocks, and in a quarter of the cases within 12 clocks of the write before, ``FLOOR`` of one light context is set to 0 to 16 or ``BEAT_CAP`` to 16, 48, 64, 96 or 128, so that writes land while a walk runs. The bound checker judges the parts in force in every clock, and its cover points ``setting_during_walk`` (a setting changed while a walk runs) and ``pick_during_walk`` (a reserve pick under the old parts while a walk runs) are both reached. A read granted under a higher cap may reach AR after the cap is lowered, so the testbench judges the beats outstanding at each AR handshake against the higher cap for 4 clocks after a lowering.

@@ -190,7 +190,7 @@ Waiting entries issue their tile reads as 8-beat reads before they know the code
 Fill storage
 ------------
 
-Beats are written by RID into four banks of 128 rows by 256 bits (``ctc_ram_1r1w``, four ``fakeregfile_128x64`` each under ASAP7). Beat ``k`` of an entry goes to bank ``k mod 4``, row ``{entry, k[2]}``, so any three consecutive beats lie in three banks and are read in one clock, while a beat write proceeds in the same clock. Beats of different IDs may interleave in any order. The 48-bit header of every entry is written from its first tile beat into a 64 by 48 array, and the four first beats of its coded sectors and the last beat of its line 0 are computed from the header with ``ctc_decomp_locate`` in the same clock.
+Beats are written by RID into four banks of 128 rows by 256 bits (``ctc_ram_1r1w``, four ``fakeregfile_128x64`` each under ASAP7). Beat ``k`` of an entry goes to bank ``k mod 4``, row ``{entry, k[2]}``, so any three consecutive beats lie in three banks and are read in one clock, while a beat write proceeds in the same clock. Beats of different IDs may interleave in any order. The 48-bit header of every entry is written from its first tile beat into a 64 by 48 array (``ctc_ram_1r1w``, one ``fakeregfile_64x64`` under ASAP7, whose upper 16 bits are unused), and the four first beats of its coded sectors and the last beat of its line 0 are computed from the header with ``ctc_decomp_locate`` in the same clock.
 
 ================= ================================================================================
 Kind              Line ready for service

@@ -454,7 +454,7 @@ module ctc_mem_port_chk #(
 
   setting_during_walk :
   cover property (walk_busy && settings_moved);
-  reserve_pick_during_walk :
+  pick_during_walk :
   cover property (walk_busy && bypass_issue);
 
   context_count_positive :
