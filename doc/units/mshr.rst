@@ -154,7 +154,11 @@ Retries leave one per clock through ``m_retry``, chosen round-robin among contex
 Targets
 -------
 
-A target is the L1 number and miss ID of a request, held in a pool of 256 nodes of 16 bits (successor and target, 4,096 bits of flops). Each entry has four lists, one per sector, with a head and a non-empty bit. A target is prepended in the decision stage, and a list ends at the node that points to itself. Nodes come from a counter until all 256 have been used once, and after that from a 256-entry recycle queue. The pool equals the 256 sector misses that the eight L1s can hold, so it never runs out. The bound checker asserts this.
+A target is the L1 number and miss ID of a request, held in a pool of 256 nodes of 16 bits (successor and target, 4,096 bits of flops). Each entry has four lists, one per sector, with a head and a non-empty bit. A target is prepended in the decision stage, and a list ends at the node that points to itself. The pool equals the 256 sector misses that the eight L1s can hold, so it never runs out. The bound checker asserts this.
+
+Free nodes are marked in a 256-bit free vector. One free node is kept outside the vector in a pick register, so a node is ready for an add in every clock. When an add takes the pick, or the pick is empty, the register is loaded in the same clock with the lowest free node of the registered vector and that node's bit is cleared. The search is a binary tree of 8 levels, each a 2-to-1 multiplexer and an OR, so it fits in one clock with the decode that clears the bit. A walked node's bit is set at the end of its clock and can be picked in the next clock. When the vector is empty, a node walked in that clock goes straight to the pick register. An add can therefore be made in every clock, a walked node can be handed out again from the next clock, and ``node_available`` is the valid bit of the pick register. After reset node 0 is in the pick register and the other nodes are free.
+
+The pool (256 x 16) and the list heads (256 x 8) are kept in flops, not behind ``ctc_ram_1r1w``. A slot walks a node and follows its successor in the same clock, so its targets leave on consecutive clocks, and a failed line can be walked in the clock after its pick. A registered read would add a clock to every walk. The heads are read at three addresses in one clock (the merge head and the two lists of the detached line), in the clock that chooses them, and the wrapper has one registered read port. Both arrays are also within the 4,096 bits that the wrapper keeps in flops on ASAP7.
 
 Memory reads
 ------------

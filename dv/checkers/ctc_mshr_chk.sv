@@ -662,6 +662,63 @@ bind ctc_mshr ctc_mshr_chk #(
     .list_nonempty    (list_nonempty)
 );
 
+module ctc_mshr_targets_chk #(
+    parameter POOL   = `CTC_TARGET_POOL,
+    parameter NODE_W = 8
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              add_valid,
+    input logic              release_valid,
+    input logic [NODE_W-1:0] release_node,
+    input logic [  POOL-1:0] free,
+    input logic              pick_valid,
+    input logic [NODE_W-1:0] pick
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // nodes taken by adds and not yet walked
+  logic [NODE_W:0] in_use;
+  logic [NODE_W:0] free_count;
+  assign free_count = (NODE_W + 1)'($countones(free));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_use <= '0;
+    end else begin
+      in_use <= in_use + (NODE_W + 1)'(add_valid) - (NODE_W + 1)'(release_valid);
+    end
+  end
+
+  pick_not_free :
+  assert property (pick_valid |-> !free[pick]);
+  pick_held_while_free :
+  assert property (!pick_valid |-> free == '0);
+  release_in_use :
+  assert property (release_valid |-> !free[release_node] && !(pick_valid && pick == release_node));
+  nodes_conserved :
+  assert property (free_count + (NODE_W + 1)'(pick_valid) + in_use == (NODE_W + 1)'(POOL));
+
+endmodule
+
+bind ctc_mshr_targets ctc_mshr_targets_chk #(
+    .POOL  (POOL),
+    .NODE_W(NODE_W)
+) u_ctc_mshr_targets_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .add_valid    (add_valid),
+    .release_valid(release_valid),
+    .release_node (release_node),
+    .free         (free_reg),
+    .pick_valid   (pick_valid_reg),
+    .pick         (pick_reg)
+);
+
 module ctc_mshr_meta_chk #(
     parameter SLOTS  = 8,
     parameter SLOT_W = 3

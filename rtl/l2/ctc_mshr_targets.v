@@ -31,9 +31,9 @@ module ctc_mshr_targets #(
   localparam NODE_W = TARGET_W;
   localparam PAYLOAD_W = `CTC_L1_ID_W + `CTC_MISS_ID_W;
 
-  // the fresh counter ends at its top bit
+  // the search tree needs a power of two
   generate
-    if ((1 << TARGET_W) != TARGETS) begin : g_pool_check
+    if ((1 << TARGET_W) != TARGETS || TARGET_W < 2) begin : g_pool_check
       ctc_mshr_targets_pool_not_power_of_two u_error ();
     end
   endgenerate
@@ -44,20 +44,72 @@ module ctc_mshr_targets #(
   reg [NODE_W-1:0] head_reg[0:LISTS-1];
   reg [LISTS-1:0] nonempty_reg;
 
-  // nodes never used since reset are handed out first, then recycled ones
-  reg [NODE_W:0] fresh_reg;
+  // free nodes, and one of them taken out of the vector for the next add
+  reg [POOL-1:0] free_reg;
+  reg [POOL-1:0] free_next;
+  reg [NODE_W-1:0] pick_reg;
+  reg pick_valid_reg;
 
-  wire fresh_left = !fresh_reg[NODE_W];
-  wire recycled_valid;
-  wire recycled_ready;
-  wire [NODE_W-1:0] recycled_node;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the recycle queue cannot fill because it holds at most every node once
-  wire recycle_s_ready;
-  wire [NODE_W:0] recycle_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // lowest free node, a binary tree over the registered vector
+  genvar level;
+  genvar branch;
+  generate
+    for (level = 1; level <= NODE_W; level = level + 1) begin : g_search
+      localparam BRANCHES = POOL >> level;
+      wire [BRANCHES-1:0] any;
+      wire [BRANCHES*level-1:0] offset;
 
-  wire [NODE_W-1:0] new_node = fresh_left ? fresh_reg[NODE_W-1:0] : recycled_node;
+      for (branch = 0; branch < BRANCHES; branch = branch + 1) begin : g_branch
+        if (level == 1) begin : g_leaf
+          assign any[branch] = free_reg[2*branch] || free_reg[2*branch+1];
+          assign offset[branch] = !free_reg[2*branch];
+        end else begin : g_inner
+          wire low_any = g_search[level-1].any[2*branch];
+          wire high_any = g_search[level-1].any[2*branch+1];
+          wire [level-2:0] low_offset = g_search[level-1].offset[2*branch*(level-1)+:level-1];
+          wire [level-2:0] high_offset = g_search[level-1].offset[(2*branch+1)*(level-1)+:level-1];
+
+          assign any[branch] = low_any || high_any;
+          assign offset[branch*level+:level] = low_any ? {1'b0, low_offset} : {1'b1, high_offset};
+        end
+      end
+    end
+  endgenerate
+
+  wire search_valid = g_search[NODE_W].any[0];
+  wire [NODE_W-1:0] search_node = g_search[NODE_W].offset;
+
+  // The pick is reloaded whenever an add takes it. A node released while the vector is
+  // empty goes straight to the pick, so it can be handed out in the next clock.
+  wire pick_load = !pick_valid_reg || add_valid;
+  wire take_search = pick_load && search_valid;
+  wire take_release = pick_load && !search_valid && release_valid;
+
+  integer n;
+  always @(*) begin
+    for (n = 0; n < POOL; n = n + 1) begin
+      free_next[n] = (free_reg[n] && !(take_search && search_node == n[NODE_W-1:0])) ||
+          (release_valid && !take_release && release_node == n[NODE_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_reg       <= {{(POOL - 1) {1'b1}}, 1'b0};
+      pick_reg       <= {NODE_W{1'b0}};
+      pick_valid_reg <= 1'b1;
+    end else begin
+      free_reg <= free_next;
+      if (pick_load) begin
+        pick_valid_reg <= take_search || take_release;
+        pick_reg       <= search_valid ? search_node : release_node;
+      end
+    end
+  end
+
+  wire [NODE_W-1:0] new_node = pick_reg;
+  assign node_available = pick_valid_reg;
+
   // a new entry's lists are always empty, so only a merge links to an old head, and the
   // head is read with the match index before the merge decision settles
   wire merge_nonempty = nonempty_reg[merge_list];
@@ -67,9 +119,6 @@ module ctc_mshr_targets #(
   wire [ENTRY_W+1:0] detach_list1 = {detach_line, 1'b1};
   wire add_hits0 = add_valid && add_list == detach_list0;
   wire add_hits1 = add_valid && add_list == detach_list1;
-
-  assign recycled_ready = add_valid && !fresh_left;
-  assign node_available = fresh_left || recycled_valid;
 
   // prepend
   always @(posedge clk) begin
@@ -83,7 +132,6 @@ module ctc_mshr_targets #(
   always @(posedge clk) begin
     if (!rst_n) begin
       nonempty_reg <= {LISTS{1'b0}};
-      fresh_reg    <= {(NODE_W + 1) {1'b0}};
     end else begin
       if (add_valid) begin
         nonempty_reg[add_list] <= 1'b1;
@@ -91,9 +139,6 @@ module ctc_mshr_targets #(
       if (detach_valid) begin
         nonempty_reg[detach_list0] <= 1'b0;
         nonempty_reg[detach_list1] <= 1'b0;
-      end
-      if (add_valid && fresh_left) begin
-        fresh_reg <= fresh_reg + 1'b1;
       end
     end
   end
@@ -106,22 +151,6 @@ module ctc_mshr_targets #(
   // walk
   assign walk_next = pool_reg[walk_node][NODE_W+PAYLOAD_W-1:PAYLOAD_W];
   assign walk_payload = pool_reg[walk_node][PAYLOAD_W-1:0];
-
-  ctc_fifo #(
-      .WIDTH  (NODE_W),
-      .DEPTH  (POOL),
-      .COUNT_W(NODE_W + 1)
-  ) u_recycle (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(release_valid),
-      .s_ready(recycle_s_ready),
-      .s_data (release_node),
-      .m_valid(recycled_valid),
-      .m_ready(recycled_ready),
-      .m_data (recycled_node),
-      .count  (recycle_count)
-  );
 
   assign list_nonempty = nonempty_reg;
 
