@@ -8,19 +8,20 @@ Sizes
 
 The geometry of the L2 slice and the depth of the L1 reorder queue come from ``ctc_defs.vh``, so those proofs run at the shipped size. The MSHR file and the version scrubber have size parameters, and their jobs run at reduced sizes at which requests still collide. With 8 entries and 3 contexts, floors and quotas can fill the file, a context can be held at its quota while another is below its floor, and misses of all three contexts merge into, allocate beside and park behind each other. Two metadata lines in flight let a third compressed miss find both places taken. At 4 entries the three contexts still compete for the IDs, and a metadata read and a tile read still share one. The request format is unchanged, so keys, target IDs and data keep their shipped widths.
 
-============== ========================================================================
-Unit           Size proved
-============== ========================================================================
-ctc_mshr_quota 3 contexts, 8 entries, 4-bit quotas and floors
-ctc_mshr       8 entries, 32 target nodes, 3 contexts, 4-bit quotas and floors, retry
-               store of 8 per context, 2 metadata lines in flight, and for
-               ``ctc_mshr-release`` 4 entries, 16 target nodes and 3-bit quotas and
-               floors
-ctc_l2_tag     128 sets of 16 ways, version shadow of 1,024 slots
-ctc_l1_data    reorder queue of 64 quads, 256 lines, 32 miss IDs
-ctc_scrubber   4 slots, 3-bit versions, one L1, one slice, sweep of 4 indices, gap of 3
-               clocks
-============== ========================================================================
+================ ========================================================================
+Unit             Size proved
+================ ========================================================================
+ctc_mshr_quota   3 contexts, 8 entries, 4-bit quotas and floors
+ctc_mshr         8 entries, 32 target nodes, 3 contexts, 4-bit quotas and floors, retry
+                 store of 8 per context, 2 metadata lines in flight, and for
+                 ``ctc_mshr-release`` 4 entries, 16 target nodes and 3-bit quotas and
+                 floors
+ctc_mshr_service 2 entries, 8 target nodes, 4 line slots
+ctc_l2_tag       128 sets of 16 ways, version shadow of 1,024 slots
+ctc_l1_data      reorder queue of 64 quads, 256 lines, 32 miss IDs
+ctc_scrubber     4 slots, 3-bit versions, one L1, one slice, sweep of 4 indices, gap of 3
+                 clocks
+================ ========================================================================
 
 The MSHR wrapper also sets ``TAG_STAGES`` to 1 and ``XBAR_STAGES`` to 0, which only lowers the retry store depth that elaboration requires, to 7. A miss's context field keeps its 3 bits, so the wrapper assumes that every miss names one of the 3 contexts and proves that the compare and decision stages hold only such misses (``stage_contexts``).
 
@@ -43,23 +44,26 @@ Results
 
 Every job passed in the runs below. The rows were measured job by job with ``make formal-<job>`` or small groups of jobs, on an 8-core machine shared with Verilator builds and other formal runs at load averages of 16 to 33, so the wall-clock seconds are several times those of an idle machine. CPU seconds are the process time that ``sby`` reports for the job and depend far less on the load. Memory is the largest resident size of one process of the job, in MB. The BMC depth is in clocks from the first reset.
 
-====================== =============== ===================== ========== ======= ====== ====== ======
-Job                    Unit            Properties            Mode       Result  CPU s  Wall s MB
-====================== =============== ===================== ========== ======= ====== ====== ======
-ctc_scrubber-safety    ctc_scrubber    aliasing, residency   induction  pass    9      54     -
-ctc_l1_data            ctc_l1_data     return order          induction  pass    342    1348   99
-ctc_mshr-targets       ctc_mshr        targets served once   BMC 11     pass    154    511    419
-ctc_mshr-release       ctc_mshr        release after reads   induction  pass    8      44     114
-ctc_scrubber-bound     ctc_scrubber    hold bound            BMC 70     pass    101    110    -
-ctc_mshr-merge         ctc_mshr        merging               induction  pass    21     118    118
-ctc_mshr-visible       ctc_mshr        entry lemmas          induction  pass    11     74     118
-ctc_l2_tag             ctc_l2_tag      tag forwarding        induction  pass    80     175    162
-ctc_mshr_quota         ctc_mshr_quota  quotas and floors     induction  pass    2      17     40
-====================== =============== ===================== ========== ======= ====== ====== ======
+====================== ================ ===================== ========== ======= ====== ====== ======
+Job                    Unit             Properties            Mode       Result  CPU s  Wall s MB
+====================== ================ ===================== ========== ======= ====== ====== ======
+ctc_scrubber-safety    ctc_scrubber     aliasing, residency   induction  pass    9      54     -
+ctc_l1_data            ctc_l1_data      return order          induction  pass    342    1348   99
+ctc_mshr-targets       ctc_mshr         targets served once   BMC 11     pass    154    511    419
+ctc_mshr-release       ctc_mshr         release after reads   induction  pass    8      44     114
+ctc_mshr-pool          ctc_mshr_service target pool          induction  pass    164    1516   -
+ctc_scrubber-bound     ctc_scrubber     hold bound            BMC 70     pass    101    110    -
+ctc_mshr-merge         ctc_mshr         merging               induction  pass    21     118    118
+ctc_mshr-visible       ctc_mshr         entry lemmas          induction  pass    11     74     118
+ctc_l2_tag             ctc_l2_tag       tag forwarding        induction  pass    80     175    162
+ctc_mshr_quota         ctc_mshr_quota   quotas and floors     induction  pass    2      17     40
+====================== ================ ===================== ========== ======= ====== ====== ======
 
-The MSHR rows give the CPU seconds of a ``make -j2`` run of the five MSHR jobs on the current ``ctc_mshr``. Their wall-clock seconds and memory are those of the run before the last change to the unit (a term removed that the condition beside it implies), whose CPU seconds were within 24 of these. The two ``ctc_scrubber`` rows are from a run of those two jobs alone after the safety job became an induction and the bound job's slice began to refuse every step once. Their memory was not recorded. The ``ctc_l1_data`` and ``ctc_l2_tag`` rows are from an earlier run of the whole target, before the sweep of ``ctc_l2_tag`` began to share the contested slots with lookups and before the common initialization walk, and these two jobs were not run again.
+The other MSHR rows give the CPU seconds of a ``make -j2`` run of the five MSHR jobs on ``ctc_mshr`` before the free vector of the target pool. Their wall-clock seconds and memory are those of the run before the last change to the unit (a term removed that the condition beside it implies), whose CPU seconds were within 24 of these. The two ``ctc_scrubber`` rows are from a run of those two jobs alone after the safety job became an induction and the bound job's slice began to refuse every step once. Their memory was not recorded. The ``ctc_l1_data`` and ``ctc_l2_tag`` rows are from an earlier run of the whole target, before the sweep of ``ctc_l2_tag`` began to share the contested slots with lookups and before the common initialization walk, and these two jobs were not run again.
 
-The rows add up to about 730 seconds of CPU time, within the 15 minutes stated under Running in CI. They come from separate runs, so this is not the figure of one run of ``make formal``.
+The ``ctc_mshr-pool`` row is from a run of that job alone at load averages of 35 to 57, at which ``ctc_mshr-merge`` took 110 seconds of CPU time and 1,113 of wall clock, so the row overstates the job several times. Its memory was not recorded.
+
+The rows add up to about 890 seconds of CPU time, within the 15 minutes stated under Running in CI. They come from separate runs, so this is not the figure of one run of ``make formal``.
 
 At the shipped size the MSHR properties took 945 seconds of CPU time with release and targets bounded and without the merge and quota proofs, and the merge induction alone took 2,254 seconds. The release induction at 8 entries passed its base case, but its induction step was stopped after 345 seconds of CPU time without a result, while the same wrapper at 4 entries passes in under 10 seconds. The release job therefore runs at 4 entries and the other MSHR jobs at 8.
 
@@ -194,7 +198,43 @@ installs_match_port   Helper: installs in flight equal those taken on ``m_inst``
                       completed, plus those held by a line slot or in the completion delay
 ===================== =========================================================================
 
-Together these show that an added target leaves exactly once, as data or error, or returns once through the retry store. The job is bounded at 11 clocks from the first reset, which covers a miss, its allocation and read, and the whole path of a target from its miss to ``m_fill``, but not the last beat of a read or the reuse of its ID. Its inductive form would need a copy of every list of the target pool, of the recycle queue and of the chains held by the line slots, and it has not been written. A target that stays in a chain forever without being walked is not caught by a safety property. The job assumes that an L1 does not reuse a miss ID before its fill, that beats follow the rule of the merge jobs, and that the tag pipeline completes only installs taken on ``m_inst``.
+Together these show that an added target leaves exactly once, as data or error, or returns once through the retry store. The job is bounded at 11 clocks from the first reset, which covers a miss, its allocation and read, and the whole path of a target from its miss to ``m_fill``, but not the last beat of a read or the reuse of its ID. A target that stays in a chain forever without being walked is not caught by a safety property. The job assumes that an L1 does not reuse a miss ID before its fill, that beats follow the rule of the merge jobs, and that the tag pipeline completes only installs taken on ``m_inst``.
+
+The pool and the line slots are proved without a bound by ``ctc_mshr-pool`` (below), which covers ``node_kept``, ``walk_once``, ``walk_own_slot``, ``detach_to_slot`` and ``slot_kept`` for every node and slot. The properties at the ports of ``ctc_mshr`` have no inductive form yet. Such a form also needs the pending count of every entry against its nodes, its chains and the fill register (for ``entry_kept``, and for the empty lists that an allocation relies on), the single copy of the target across the compare and decision stages, the retry store and its output queue (for ``add_once`` and ``retry_once``), and a bound on the parks of each context. The wrapper drives ``s_miss`` freely, so nine parks of one context can overfill its retry store of 8. In the slice the crossbar stops a blocked context first (interface specification, Progress bound), and the bound checker asserts this as ``retry_no_overflow``. The inductive form needs an assumption that models the crossbar and the tag pipeline to the same timing, and it has not been written.
+
+``ctc_mshr-pool`` instantiates ``ctc_mshr_service``, which holds ``ctc_mshr_targets``, on its own, at 2 entries and 8 nodes with the 4 line slots of the shipped unit. Its inputs are free, so any line can be picked with or without an install, decoded sectors arrive for any list at any time, and ``m_fill`` and ``m_inst`` are taken at will. The wrapper records the list or slot chain of every node in use and its place, counted from the end of the list, where the node that points to itself has place 0. A node is then free exactly when it is in no list, no chain and not in the pick register, and the places make each list one chain without a cycle from its head, so a walk meets every node of its chain once and no node of another.
+
+===================== =========================================================================
+Assertion             Statement
+===================== =========================================================================
+nodes_partitioned     Every node is in exactly one of the free vector, the pick register, and
+                      one list or slot chain
+add_takes_free        An add takes the pick register, which holds a node in no list or chain
+walk_own_chain        A walk gives back a node of a chain held by the walking slot
+detach_to_slot        Detaching a line with a non-empty list always opens a line slot
+slot_kept             A slot is released only when none of its chains holds a node
+lists_linked          Helper: the successor of a node in use is in the same list at the next
+                      lower place, and a node that points to itself has place 0
+places_distinct       Helper: no two nodes of one list share a place, and every place is below
+                      the number of nodes in the list
+members_reachable     Helper: a node in use belongs to a non-empty list, or to a chain of a
+                      busy slot, whose head is in the same list at a place no lower
+heads_in_list         Helper: the head of every non-empty list and chain is a node of it
+===================== =========================================================================
+
+============================ ============================================================
+Assumption                   Reason
+============================ ============================================================
+A node for every add         ``ctc_mshr`` adds only while ``node_available`` is set, because
+                             the pool holds as many nodes as the L1s hold sector misses
+                             (checked in simulation by ``pool_never_empty_on_add``)
+A merge names its own list   On a merge ``s2_entry`` is the matched entry, so ``merge_list``
+                             equals ``add_list``
+An allocation finds its list An add without a merge goes to an empty list (checked in
+empty                        simulation by ``alloc_lists_empty``)
+============================ ============================================================
+
+The invariants name no size, but the induction step grows quickly with the pool. At 2 entries and 8 nodes it passed in 164 seconds of CPU time (``make formal-ctc_mshr-pool``). At 2 entries and 16 nodes it was stopped without a result after about 2 minutes of CPU time, and at 4 entries and 16 nodes after about 4 minutes. All three runs were made at load averages of 30 to 57, at which ``ctc_mshr-merge`` took 110 seconds of CPU time against the 21 of the table above. The job therefore runs at 8 nodes, below the 16 and 32 nodes of the other MSHR jobs, and the larger pools are covered only by the BMC of ``ctc_mshr-targets`` and by simulation.
 
 Compressed descriptors
 ----------------------
@@ -450,11 +490,20 @@ queues_consistent                  ``ctc_mshr_chk.read_queue_order``,           
                                                                                      ``read_queued`` set. The links of
                                                                                      the RTL queues are not read
 entry_kept                         ``ctc_mshr_chk.free_after_targets``
-node_kept, detach_to_slot,         none                                              internal to the line service and
-slot_kept, walk_own_slot,                                                            the target pool,
-walk_once, fill_holds_target                                                         ``targets_conserved`` and
-                                                                                     ``fill_once`` check their
-                                                                                     outcome
+node_kept, walk_once,               ``ctc_mshr_service_chk.add_takes_free``,          for every node
+walk_own_slot                      ``walk_own_chain``
+detach_to_slot                     ``ctc_mshr_service_chk.detach_to_slot``
+slot_kept                          ``ctc_mshr_service_chk.slot_kept``                for every slot
+fill_holds_target                  none                                              internal to the line service,
+                                                                                     ``targets_conserved`` and
+                                                                                     ``fill_once`` check its outcome
+nodes_partitioned, add_takes_free, ``ctc_mshr_service_chk``, same names
+walk_own_chain, lists_linked,
+members_reachable, heads_in_list
+places_distinct                    ``ctc_mshr_service_chk.heads_in_list``            counts the nodes of each list
+                                                                                     against the place of its head,
+                                                                                     which with ``lists_linked``
+                                                                                     gives distinct places
 installs_match_port                ``ctc_l2_tag_chk.inst_done_matched``,             counts installs, does not
                                    ``ctc_mshr_chk.inst_done_expected``               split them by entry
 hit_resident                       ``ctc_l2_tag_chk.hit_line_resident``

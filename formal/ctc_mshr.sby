@@ -3,6 +3,7 @@ visible
 merge
 release
 targets
+pool
 
 [options]
 visible: mode prove
@@ -13,6 +14,8 @@ release: mode prove
 release: depth 1
 targets: mode bmc
 targets: depth 11
+pool: mode prove
+pool: depth 1
 
 [engines]
 smtbmc bitwuzla
@@ -26,7 +29,12 @@ visible: cutpoint w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done
 merge: cutpoint w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done_valid w:u_mshr.fill_done_entry w:u_mshr.list_nonempty w:u_mshr.node_available w:u_mshr.inst_drop_valid w:u_mshr.inst_drop_entry
 release: cutpoint w:u_mshr.pick_line w:u_mshr.pick_inst_taken w:u_mshr.fill_done_valid w:u_mshr.fill_done_entry w:u_mshr.list_nonempty w:u_mshr.node_available w:u_mshr.inst_drop_valid w:u_mshr.inst_drop_entry
 targets: cutpoint w:u_mshr.line_ready w:u_mshr.may_alloc
-prep -top ctc_mshr_props
+pool: read_slang -D FORMAL -I. -f files.f ctc_mshr_service_props.sv --top ctc_mshr_service_props
+visible: prep -top ctc_mshr_props
+merge: prep -top ctc_mshr_props
+release: prep -top ctc_mshr_props
+targets: prep -top ctc_mshr_props
+pool: prep -top ctc_mshr_service_props
 memory_map
 opt -fast
 
@@ -51,6 +59,7 @@ opt -fast
 ../rtl/l2/ctc_mshr_window.v
 ../rtl/l2/ctc_mshr.v
 ctc_mshr_props.sv
+ctc_mshr_service_props.sv
 
 [file files.f]
 ctc_fifo.v

@@ -7,6 +7,7 @@ FORMAL_JOBS := \
   ctc_mshr:targets \
   ctc_scrubber:bound \
   ctc_l2_tag \
+  ctc_mshr:pool \
   ctc_mshr:merge \
   ctc_mshr:visible \
   ctc_scrubber:safety \

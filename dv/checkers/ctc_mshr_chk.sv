@@ -719,6 +719,201 @@ bind ctc_mshr_targets ctc_mshr_targets_chk #(
     .pick         (pick_reg)
 );
 
+module ctc_mshr_service_chk #(
+    parameter ENTRIES  = `CTC_MSHR_ENTRIES,
+    parameter ENTRY_W  = `CTC_MSHR_IDX_W,
+    parameter TARGETS  = `CTC_TARGET_POOL,
+    parameter TARGET_W = 8,
+    parameter SLOTS    = 4,
+    parameter SLOT_W   = 2
+) (
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            add_valid,
+    input logic [                             ENTRY_W+1:0] add_list,
+    input logic                                            add_merge,
+    input logic [                             ENTRY_W+1:0] merge_list,
+    input logic [                           4*ENTRIES-1:0] list_nonempty,
+    input logic [                            TARGET_W-1:0] new_node,
+    input logic [                             TARGETS-1:0] free,
+    input logic                                            pick_valid,
+    input logic [                            TARGET_W-1:0] pick,
+    input logic [                            TARGET_W-1:0] pool_head     [4*ENTRIES],
+    input logic [TARGET_W+`CTC_L1_ID_W+`CTC_MISS_ID_W-1:0] pool          [  TARGETS],
+    input logic                                            detach,
+    input logic [                               ENTRY_W:0] pick_line,
+    input logic [                                     1:0] detach_present,
+    input logic                                            slot_alloc,
+    input logic [                              SLOT_W-1:0] free_slot,
+    input logic                                            walk,
+    input logic [                                SLOT_W:0] walk_list,
+    input logic [                            TARGET_W-1:0] walk_node,
+    input logic [                               SLOTS-1:0] busy,
+    input logic [                             2*SLOTS-1:0] present,
+    input logic [                            TARGET_W-1:0] slot_head     [  2*SLOTS],
+    input logic [                               SLOTS-1:0] release_slot
+);
+
+  localparam POOL = TARGETS;
+  localparam NODE_W = TARGET_W;
+  localparam PAYLOAD_W = `CTC_L1_ID_W + `CTC_MISS_ID_W;
+  localparam POOL_LISTS = 4 * ENTRIES;
+  localparam POOL_LIST_W = ENTRY_W + 2;
+  localparam SLOT_LIST_W = SLOT_W + 1;
+  localparam LIST_ID_W = (POOL_LIST_W > SLOT_LIST_W) ? POOL_LIST_W : SLOT_LIST_W;
+  localparam PLACE_W = NODE_W + 1;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // list and place of every node in use, the place counted from the end of its list
+  logic [POOL-1:0] used;
+  logic [POOL-1:0] in_slot;
+  logic [LIST_ID_W-1:0] list_of[POOL];
+  logic [PLACE_W-1:0] place[POOL];
+
+  wire add_to_slot = detach && add_list[POOL_LIST_W-1:1] == pick_line;
+  wire add_linked = add_merge && list_nonempty[merge_list];
+
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < POOL; n++) begin
+      if (!rst_n) begin
+        used[n] <= 1'b0;
+      end else begin
+        if (detach && used[n] && !in_slot[n] && list_of[n][POOL_LIST_W-1:1] == pick_line) begin
+          in_slot[n] <= 1'b1;
+          list_of[n] <= LIST_ID_W'({free_slot, list_of[n][0]});
+        end
+        if (walk && walk_node == NODE_W'(n)) used[n] <= 1'b0;
+        if (add_valid && new_node == NODE_W'(n)) begin
+          used[n] <= 1'b1;
+          place[n] <= add_linked ? place[pool_head[merge_list]] + PLACE_W'(1) : '0;
+          in_slot[n] <= add_to_slot;
+          list_of[n] <= add_to_slot ? LIST_ID_W'({free_slot, add_list[0]}) : LIST_ID_W'(add_list);
+        end
+      end
+    end
+  end
+
+  // each list's members are counted, which with the links makes their places distinct
+  logic [PLACE_W-1:0] pool_members[POOL_LISTS];
+  logic [PLACE_W-1:0] slot_members[2*SLOTS];
+  logic [POOL-1:0] partition_wrong;
+  logic [POOL-1:0] link_wrong;
+  logic [POOL-1:0] member_wrong;
+  logic [POOL_LISTS-1:0] pool_head_wrong;
+  logic [2*SLOTS-1:0] slot_head_wrong;
+  logic [SLOTS-1:0] slot_holds;
+
+  always_comb begin
+    for (int l = 0; l < POOL_LISTS; l++) pool_members[l] = '0;
+    for (int l = 0; l < 2 * SLOTS; l++) slot_members[l] = '0;
+    slot_holds = '0;
+    for (int n = 0; n < POOL; n++) begin
+      logic [NODE_W-1:0] next;
+      logic [NODE_W-1:0] head;
+      logic active;
+      next = pool[n][NODE_W+PAYLOAD_W-1:PAYLOAD_W];
+      if (in_slot[n]) begin
+        head   = slot_head[list_of[n][SLOT_LIST_W-1:0]];
+        active = busy[list_of[n][SLOT_LIST_W-1:1]] && present[list_of[n][SLOT_LIST_W-1:0]];
+      end else begin
+        head   = pool_head[list_of[n][POOL_LIST_W-1:0]];
+        active = list_nonempty[list_of[n][POOL_LIST_W-1:0]];
+      end
+      partition_wrong[n] = 2'(free[n]) + 2'(pick_valid && pick == NODE_W'(n)) + 2'(used[n]) != 2'd1;
+      link_wrong[n] = 1'b0;
+      member_wrong[n] = 1'b0;
+      if (used[n]) begin
+        if (next == NODE_W'(n)) begin
+          link_wrong[n] = place[n] != '0;
+        end else begin
+          link_wrong[n] = !used[next] || in_slot[next] != in_slot[n] ||
+              list_of[next] != list_of[n] || place[next] + PLACE_W'(1) != place[n];
+        end
+        member_wrong[n] = !active || !used[head] || in_slot[head] != in_slot[n] ||
+            list_of[head] != list_of[n] || place[n] > place[head];
+        if (in_slot[n]) begin
+          slot_members[list_of[n][SLOT_LIST_W-1:0]] += PLACE_W'(1);
+          slot_holds[list_of[n][SLOT_LIST_W-1:1]] = 1'b1;
+        end else begin
+          pool_members[list_of[n][POOL_LIST_W-1:0]] += PLACE_W'(1);
+        end
+      end
+    end
+    for (int l = 0; l < POOL_LISTS; l++) begin
+      logic [NODE_W-1:0] head;
+      head = pool_head[l];
+      pool_head_wrong[l] = list_nonempty[l] &&
+          (!used[head] || in_slot[head] || list_of[head] != LIST_ID_W'(l) ||
+           pool_members[l] != place[head] + PLACE_W'(1));
+    end
+    for (int l = 0; l < 2 * SLOTS; l++) begin
+      logic [NODE_W-1:0] head;
+      head = slot_head[l];
+      slot_head_wrong[l] = busy[l/2] && present[l] &&
+          (!used[head] || !in_slot[head] || list_of[head] != LIST_ID_W'(l) ||
+           slot_members[l] != place[head] + PLACE_W'(1));
+    end
+  end
+
+  nodes_partitioned :
+  assert property (partition_wrong == '0);
+  lists_linked :
+  assert property (link_wrong == '0);
+  members_reachable :
+  assert property (member_wrong == '0);
+  heads_in_list :
+  assert property (pool_head_wrong == '0 && slot_head_wrong == '0);
+  add_takes_free :
+  assert property (add_valid |-> pick_valid && !used[new_node]);
+  walk_own_chain :
+  assert property (walk |-> used[walk_node] && in_slot[walk_node] &&
+                   list_of[walk_node] == LIST_ID_W'(walk_list));
+  detach_to_slot :
+  assert property (detach && detach_present != 2'b00 |-> slot_alloc);
+  slot_kept :
+  assert property ((release_slot & slot_holds) == '0);
+
+endmodule
+
+bind ctc_mshr_service ctc_mshr_service_chk #(
+    .ENTRIES (ENTRIES),
+    .ENTRY_W (ENTRY_W),
+    .TARGETS (TARGETS),
+    .TARGET_W(TARGET_W),
+    .SLOTS   (SLOTS),
+    .SLOT_W  (SLOT_W)
+) u_ctc_mshr_service_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .add_valid     (add_valid),
+    .add_list      (add_list),
+    .add_merge     (add_merge),
+    .merge_list    (merge_list),
+    .list_nonempty (list_nonempty),
+    .new_node      (u_targets.new_node),
+    .free          (u_targets.free_reg),
+    .pick_valid    (u_targets.pick_valid_reg),
+    .pick          (u_targets.pick_reg),
+    .pool_head     (u_targets.head_reg),
+    .pool          (u_targets.pool_reg),
+    .detach        (pick_fire),
+    .pick_line     (pick_line),
+    .detach_present(detach_present),
+    .slot_alloc    (slot_alloc),
+    .free_slot     (free_slot),
+    .walk          (walk_fire),
+    .walk_list     (walk_list),
+    .walk_node     (walk_node),
+    .busy          (busy_reg),
+    .present       (present_reg),
+    .slot_head     (head_reg),
+    .release_slot  (release_slot)
+);
+
 module ctc_mshr_meta_chk #(
     parameter SLOTS  = 8,
     parameter SLOT_W = 3
