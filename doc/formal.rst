@@ -51,7 +51,7 @@ ctc_scrubber-safety    ctc_scrubber     aliasing, residency   induction  pass   
 ctc_l1_data            ctc_l1_data      return order          induction  pass    342    1348   99
 ctc_mshr-targets       ctc_mshr         targets served once   BMC 11     pass    154    511    419
 ctc_mshr-release       ctc_mshr         release after reads   induction  pass    8      44     114
-ctc_mshr-pool          ctc_mshr_service target pool          induction  pass    164    1516   -
+ctc_mshr-pool          ctc_mshr_service target pool          induction  pass    43     291    -
 ctc_scrubber-bound     ctc_scrubber     hold bound            BMC 70     pass    101    110    -
 ctc_mshr-merge         ctc_mshr         merging               induction  pass    21     118    118
 ctc_mshr-visible       ctc_mshr         entry lemmas          induction  pass    11     74     118
@@ -61,9 +61,9 @@ ctc_mshr_quota         ctc_mshr_quota   quotas and floors     induction  pass   
 
 The other MSHR rows give the CPU seconds of a ``make -j2`` run of the five MSHR jobs on ``ctc_mshr`` before the free vector of the target pool. Their wall-clock seconds and memory are those of the run before the last change to the unit (a term removed that the condition beside it implies), whose CPU seconds were within 24 of these. The two ``ctc_scrubber`` rows are from a run of those two jobs alone after the safety job became an induction and the bound job's slice began to refuse every step once. Their memory was not recorded. The ``ctc_l1_data`` and ``ctc_l2_tag`` rows are from an earlier run of the whole target, before the sweep of ``ctc_l2_tag`` began to share the contested slots with lookups and before the common initialization walk, and these two jobs were not run again.
 
-The ``ctc_mshr-pool`` row is from a run of that job alone at load averages of 35 to 57, at which ``ctc_mshr-merge`` took 110 seconds of CPU time and 1,113 of wall clock, so the row overstates the job several times. Its memory was not recorded.
+The ``ctc_mshr-pool`` row is from a run of that job alone at a load average of about 30. An earlier run of the same problem at load averages of 35 to 57 took 164 seconds of CPU time, and ``ctc_mshr-merge`` took 110 seconds in that period, so the CPU time of a job moves several times with the load. The memory of the pool job was not recorded.
 
-The rows add up to about 890 seconds of CPU time, within the 15 minutes stated under Running in CI. They come from separate runs, so this is not the figure of one run of ``make formal``.
+The rows add up to about 770 seconds of CPU time, within the 15 minutes stated under Running in CI. They come from separate runs, so this is not the figure of one run of ``make formal``.
 
 At the shipped size the MSHR properties took 945 seconds of CPU time with release and targets bounded and without the merge and quota proofs, and the merge induction alone took 2,254 seconds. The release induction at 8 entries passed its base case, but its induction step was stopped after 345 seconds of CPU time without a result, while the same wrapper at 4 entries passes in under 10 seconds. The release job therefore runs at 4 entries and the other MSHR jobs at 8.
 
@@ -191,12 +191,15 @@ detach_to_slot        Detaching the target's list always opens a line slot
 slot_kept             The line slot holding the target's chain is not freed before the target
                       is walked
 walk_own_slot         The target's node is walked by the slot that holds its chain
-walk_once             The target's node is walked only while a slot holds it
+walk_once             While the target holds its node, the node is walked only from the chain
+                      of a slot
 fill_holds_target     After its walk the target is offered on ``m_fill`` until taken
 entry_kept            The entry of the target is not released while the target is in the unit
 installs_match_port   Helper: installs in flight equal those taken on ``m_inst`` and not yet
                       completed, plus those held by a line slot or in the completion delay
 ===================== =========================================================================
+
+A walked node is free in the next clock, and the lowest free node is picked first, so a node can carry another target and be walked again while the first target still waits in the fill register. ``walk_once`` therefore applies only while the target holds its node. Its earlier form also covered the wait in the fill register, which the recycle queue never reached within the bound, and it failed 10 clocks after reset once nodes came from the free vector.
 
 Together these show that an added target leaves exactly once, as data or error, or returns once through the retry store. The job is bounded at 11 clocks from the first reset, which covers a miss, its allocation and read, and the whole path of a target from its miss to ``m_fill``, but not the last beat of a read or the reuse of its ID. A target that stays in a chain forever without being walked is not caught by a safety property. The job assumes that an L1 does not reuse a miss ID before its fill, that beats follow the rule of the merge jobs, and that the tag pipeline completes only installs taken on ``m_inst``.
 
@@ -234,7 +237,9 @@ An allocation finds its list An add without a merge goes to an empty list (check
 empty                        simulation by ``alloc_lists_empty``)
 ============================ ============================================================
 
-The invariants name no size, but the induction step grows quickly with the pool. At 2 entries and 8 nodes it passed in 164 seconds of CPU time (``make formal-ctc_mshr-pool``). At 2 entries and 16 nodes it was stopped without a result after about 2 minutes of CPU time, and at 4 entries and 16 nodes after about 4 minutes. All three runs were made at load averages of 30 to 57, at which ``ctc_mshr-merge`` took 110 seconds of CPU time against the 21 of the table above. The job therefore runs at 8 nodes, below the 16 and 32 nodes of the other MSHR jobs, and the larger pools are covered only by the BMC of ``ctc_mshr-targets`` and by simulation.
+The invariants name no size, but the induction step grows quickly with the pool. At 2 entries and 8 nodes it passed in 43 seconds of CPU time (``make formal-ctc_mshr-pool``). At 2 entries and 16 nodes it was stopped without a result after about 2 minutes of CPU time, and at 4 entries and 16 nodes after about 4 minutes, at load averages of 30 to 57. The job therefore runs at 8 nodes, below the 16 and 32 nodes of the other MSHR jobs, and the larger pools are covered only by the BMC of ``ctc_mshr-targets`` and by simulation.
+
+Two faults were planted one at a time in a copy of ``ctc_mshr_targets.v``, each a change of one line, and the wrapper was run as a BMC of 6 clocks. With the bit of the picked node no longer cleared in ``free_next``, ``nodes_partitioned`` fails 2 clocks after reset. With the new node no longer passed to ``detach_head`` of list 0 when an add meets the detach of its list, ``members_reachable`` fails 3 clocks after reset. Neither fault was run against the induction or in simulation.
 
 Compressed descriptors
 ----------------------

@@ -629,8 +629,10 @@ module ctc_mshr_props #(
       if (walk_target && place == AT_SLOT) begin
         walk_own_slot : assert (u_mshr.u_service.walk_slot == node_slot);
       end
+      // A walked node is free at once and may carry another target before this one leaves
+      // the fill register, so a walk of the same node is checked only while it is the target's.
       if (walk_target && place != AT_SLOT) begin
-        walk_once : assert (!held);
+        walk_once : assert (place != AT_LIST);
       end
       if (place == AT_FILL) begin
         fill_holds_target :
