@@ -59,7 +59,7 @@ ctc_l2_tag             ctc_l2_tag       tag forwarding        induction  pass   
 ctc_mshr_quota         ctc_mshr_quota   quotas and floors     induction  pass    2      17     40
 ====================== ================ ===================== ========== ======= ====== ====== ======
 
-The other MSHR rows give the CPU seconds of a ``make -j2`` run of the five MSHR jobs on ``ctc_mshr`` before the free vector of the target pool. Their wall-clock seconds and memory are those of the run before the last change to the unit (a term removed that the condition beside it implies), whose CPU seconds were within 24 of these. The two ``ctc_scrubber`` rows are from a run of those two jobs alone after the safety job became an induction and the bound job's slice began to refuse every step once. Their memory was not recorded. The ``ctc_l1_data`` and ``ctc_l2_tag`` rows are from an earlier run of the whole target, before the sweep of ``ctc_l2_tag`` began to share the contested slots with lookups and before the common initialization walk, and these two jobs were not run again.
+The other MSHR rows give the CPU seconds of a ``make -j2`` run of the five MSHR jobs on ``ctc_mshr`` before the free vector of the target pool. With the free vector, ``ctc_mshr-visible``, ``ctc_mshr-merge``, ``ctc_mshr-release`` and ``ctc_mshr-targets`` were run again at load averages of 27 to 57 and passed in 7, 110, 5 and 141 seconds of CPU time, the last after the change to ``walk_once`` described under MSHR release and targets. Their wall-clock seconds and memory are those of the run before the last change to the unit (a term removed that the condition beside it implies), whose CPU seconds were within 24 of these. The two ``ctc_scrubber`` rows are from a run of those two jobs alone after the safety job became an induction and the bound job's slice began to refuse every step once. Their memory was not recorded. The ``ctc_l1_data`` and ``ctc_l2_tag`` rows are from an earlier run of the whole target, before the sweep of ``ctc_l2_tag`` began to share the contested slots with lookups and before the common initialization walk, and these two jobs were not run again.
 
 The ``ctc_mshr-pool`` row is from a run of that job alone at a load average of about 30. An earlier run of the same problem at load averages of 35 to 57 took 164 seconds of CPU time, and ``ctc_mshr-merge`` took 110 seconds in that period, so the CPU time of a job moves several times with the load. The memory of the pool job was not recorded.
 
