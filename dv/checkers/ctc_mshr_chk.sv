@@ -779,7 +779,9 @@ module ctc_mshr_service_chk #(
     input logic [                               SLOTS-1:0] busy,
     input logic [                             2*SLOTS-1:0] present,
     input logic [                            TARGET_W-1:0] slot_head     [  2*SLOTS],
-    input logic [                               SLOTS-1:0] release_slot
+    input logic [                               SLOTS-1:0] release_slot,
+    input logic [                              SLOT_W-1:0] oldest,
+    input logic [                              SLOT_W-1:0] next
 );
 
   localparam POOL = TARGETS;
@@ -905,6 +907,21 @@ module ctc_mshr_service_chk #(
   slot_kept :
   assert property ((release_slot & slot_holds) == '0);
 
+  // busy slots lie in ring order from the oldest slot up to the allocation pointer
+  logic [SLOTS-1:0] in_ring;
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (next == oldest) in_ring[slot] = busy[oldest];
+      else in_ring[slot] = SLOT_W'(SLOT_W'(slot) - oldest) < SLOT_W'(next - oldest);
+    end
+  end
+
+  busy_in_ring :
+  assert property ((busy & ~in_ring) == '0);
+
+  oldest_busy :
+  assert property (busy == '0 || busy[oldest]);
+
 endmodule
 
 bind ctc_mshr_service ctc_mshr_service_chk #(
@@ -937,6 +954,8 @@ bind ctc_mshr_service ctc_mshr_service_chk #(
     .walk_list     (walk_list),
     .walk_node     (walk_node),
     .busy          (busy_reg),
+    .oldest        (oldest_reg),
+    .next          (next_reg),
     .present       (present_reg),
     .slot_head     (head_reg),
     .release_slot  (release_slot)

@@ -224,11 +224,14 @@ module ctc_mshr_service #(
       busy_next[s] = (busy_reg[s] && !release_slot[s]) ||
           (slot_alloc && (free_slot == s[SLOT_W-1:0]));
     end
-    oldest_next  = next_reg + {{(SLOT_W - 1) {1'b0}}, slot_alloc};
+
+    // A slot is allocated at next_reg, behind every busy slot in ring order, so the oldest
+    // slot is searched among the slots that stay busy and the line pick is kept off this path.
+    oldest_next  = next_reg;
     oldest_found = 1'b0;
     for (k = 0; k < SLOTS; k = k + 1) begin
       release_age = oldest_reg + k[SLOT_W-1:0];
-      if (busy_next[release_age] && !oldest_found) begin
+      if (busy_reg[release_age] && !release_slot[release_age] && !oldest_found) begin
         oldest_found = 1'b1;
         oldest_next  = release_age;
       end
