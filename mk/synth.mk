@@ -68,10 +68,21 @@ pnr:
 
 # stock flow to the end of routing, then timing at both corners with
 # extracted parasitics
+# The flow keeps the constraints it read at synthesis and does not see a
+# changed clock latency, so a piece whose latency differs from that of its
+# last run, or that has no record of it, is cleaned and run from synthesis.
+pnr_latency = $(or $(shell sed -n 's/^CTC_CLOCK_LATENCY_$(1) *= *\([0-9]*\).*/\1/p' $(SYNTH_CONFIG)),0)
+pnr_latency_file = $(PNR_DIR)/logs/asap7/$(1)/base/ctc_latency.txt
+
 pnr-piece:
 	$(check_piece)
 	$(check_flow)
+	@if [ "$$(cat $(call pnr_latency_file,$(PIECE)) 2>/dev/null)" != "$(call pnr_latency,$(PIECE))" ]; then \
+	  echo "$(PIECE): clock latency $(call pnr_latency,$(PIECE)) ps is new to this work area, cleaning the piece"; \
+	  $(call pnr_flow,$(PIECE),clean_all); \
+	fi
 	@mkdir -p $(PNR_DIR)/logs/asap7/$(PIECE)/base
+	echo $(call pnr_latency,$(PIECE)) > $(call pnr_latency_file,$(PIECE))
 	rm -f $(PNR_DIR)/logs/asap7/$(PIECE)/base/ctc_timing_route.log
 	git rev-parse --short HEAD > $(PNR_DIR)/logs/asap7/$(PIECE)/base/ctc_commit.txt
 	git status --porcelain -- rtl syn >> $(PNR_DIR)/logs/asap7/$(PIECE)/base/ctc_commit.txt

@@ -61,6 +61,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# clock insertion delay of each layout piece (ps)
+# Each value is the mean sink latency of the piece's clock tree at the worst
+# corner, from report_clock_skew in reports/asap7/<piece>/base/4_cts_final.rpt
+# of the clock tree synthesis step (4_1_cts). The constraints give it to the
+# port delays as the latency of the neighbour's clock. Take it again from the
+# same report when the piece's tree moves by more than 20%. Synthesis and
+# every top without a value use 0, which is the ideal clock before a tree.
+
+export CTC_CLOCK_LATENCY = $(or $(CTC_CLOCK_LATENCY_$(CTC_TOP)),0)
+
 # synthesis
 # The generic abc pass is skipped so that adders keep their Kogge-Stone map
 # instead of becoming ripple chains. The adder map is left empty because it
