@@ -62,13 +62,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # clock insertion delay of each layout piece (ps)
-# Each value is the mean sink latency of the piece's clock tree at the worst
-# corner, from report_clock_skew in reports/asap7/<piece>/base/4_cts_final.rpt
-# of the clock tree synthesis step (4_1_cts). The constraints give it to the
+# Each value is the mean of the two sink latencies that report_clock_skew
+# gives in reports/asap7/<piece>/base/4_cts_final.rpt of the clock tree
+# synthesis step (4_1_cts), run without timing repair. The constraints give it to the
 # port delays as the latency of the neighbour's clock. Take it again from the
 # same report when the piece's tree moves by more than 20%. Synthesis and
 # every top without a value use 0, which is the ideal clock before a tree.
 
+CTC_CLOCK_LATENCY_ctc_scrubber = 137
+CTC_CLOCK_LATENCY_ctc_desc_table = 303
 export CTC_CLOCK_LATENCY = $(or $(CTC_CLOCK_LATENCY_$(CTC_TOP)),0)
 
 # synthesis
