@@ -64,10 +64,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # clock insertion delay of each layout piece (ps)
 # Each value is the mean of the two sink latencies that report_clock_skew
 # gives in reports/asap7/<piece>/base/4_cts_final.rpt of the clock tree
-# synthesis step (4_1_cts), run without timing repair. The constraints give it to the
-# port delays as the latency of the neighbour's clock. Take it again from the
-# same report when the piece's tree moves by more than 20%. Synthesis and
-# every top without a value use 0, which is the ideal clock before a tree.
+# synthesis step (4_1_cts), run without timing repair. The constraints use
+# it as the latency of the neighbour's clock at the ports. Take it again
+# from the same report when the piece's tree moves by more than 20%.
+# Synthesis and every top without a value use 0, the ideal clock.
 
 CTC_CLOCK_LATENCY_ctc_scrubber = 137
 CTC_CLOCK_LATENCY_ctc_desc_table = 303
