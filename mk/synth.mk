@@ -51,13 +51,16 @@ PNR_PIECES ?= ctc_scrubber ctc_desc_table ctc_meta_cache ctc_ctrl \
   ctc_decomp ctc_l1_data_out ctc_mshr_targets ctc_l2_tag ctc_xbar_fill
 PNR_REPORT := python3 syn/pnr_report.py $(abspath $(PNR_DIR))
 
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) \
-  WORK_HOME=$(abspath $(PNR_DIR)) CTC_TOP=$(1) NUM_CORES=$(SYNTH_CORES) $(2)
+PNR_LATENCY_DIR ?= $(BUILD_DIR)/pnr_latency
+
+pnr_flow_in = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) \
+  WORK_HOME=$(abspath $(1)) CTC_TOP=$(2) NUM_CORES=$(SYNTH_CORES) $(3)
+pnr_flow = $(call pnr_flow_in,$(PNR_DIR),$(1),$(2))
 
 check_piece = @case " $(PNR_PIECES) " in *" $(PIECE) "*) ;; \
   *) echo "PIECE must be one of: $(PNR_PIECES)"; exit 1;; esac
 
-.PHONY: pnr pnr-piece pnr-report
+.PHONY: pnr pnr-piece pnr-report pnr-latency
 
 pnr:
 	$(check_flow)
@@ -94,3 +97,12 @@ pnr-piece:
 
 pnr-report:
 	$(PNR_REPORT) $(PNR_PIECES)
+
+# clock tree of one piece without timing repair, and the clock latency that
+# syn/config.mk takes from it
+pnr-latency:
+	$(check_piece)
+	$(check_flow)
+	$(call pnr_flow_in,$(PNR_LATENCY_DIR),$(PIECE),cts SKIP_CTS_REPAIR_TIMING=1)
+	$(call pnr_flow_in,$(PNR_LATENCY_DIR),$(PIECE),run RUN_SCRIPT=$(abspath syn/clock_latency.tcl) \
+	  RUN_LOG_NAME_STEM=ctc_clock_latency)

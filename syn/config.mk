@@ -62,15 +62,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # clock insertion delay of each layout piece (ps)
-# Each value is the mean of the two sink latencies that report_clock_skew
-# gives in reports/asap7/<piece>/base/4_cts_final.rpt of the clock tree
-# synthesis step (4_1_cts), run without timing repair. The constraints use
-# it as the latency of the neighbour's clock at the ports. Take it again
-# from the same report when the piece's tree moves by more than 20%.
-# Synthesis and every top without a value use 0, the ideal clock.
+# Each value is the clock latency that make pnr-latency prints for the piece
+# (logs/asap7/<piece>/base/ctc_clock_latency.log, read from the tree that
+# clock tree synthesis builds in step 4_1_cts). It is the mean of the
+# earliest and latest sink latency at WC and at BC, because one value has to
+# serve both corners while the tree is about 30% faster at BC. Take it again
+# when the piece's tree moves by more than 20%. Synthesis and every top
+# without a value use 0, the ideal clock.
 
-CTC_CLOCK_LATENCY_ctc_scrubber = 137
-CTC_CLOCK_LATENCY_ctc_desc_table = 303
+CTC_CLOCK_LATENCY_ctc_scrubber = 164
+CTC_CLOCK_LATENCY_ctc_desc_table = 255
 export CTC_CLOCK_LATENCY = $(or $(CTC_CLOCK_LATENCY_$(CTC_TOP)),0)
 
 # synthesis
