@@ -160,9 +160,13 @@ A piece passes only when all of these hold:
 * the worst setup slack and the worst hold slack are at least 0 ps at ``WC`` and at ``BC``, with the propagated clock,
 * no endpoint fails setup or hold.
 
-The report script fails on a missing timing log, router log, violation report or commit record, on a required line missing from a log, on any line of the violation report that it cannot parse, and when the violation report and the last count of the router log disagree. ``make pnr`` runs every piece even after a failure, then fails if any row fails.
+The report script fails on a missing timing log, router log, violation report, commit record or routed constraint file, on a required line missing from a log, on a routed constraint file without a source latency of ``clk_io``, on any line of the violation report that it cannot parse, and when the violation report and the last count of the router log disagree. ``make pnr`` runs every piece even after a failure, then fails if any row fails.
 
 The timing step is ``syn/timing.tcl`` run on ``5_route.odb``. For a routed database it loads both corners, propagates the clock, extracts the parasitics and reads them back (``ctc_route.spef``), and adds the worst setup and hold slack of each corner, the failing setup and hold endpoints and the routed net count to the report of Timing report. Its log is ``build/pnr/logs/asap7/<piece>/base/ctc_timing_route.log``. The commit of the RTL, and any uncommitted change below ``rtl`` or ``syn``, is recorded beside it in ``ctc_commit.txt``.
+
+The flow evaluates ``syn/constraints.sdc`` once, at synthesis, and every later step reads the constraints written then. ``make pnr-piece`` therefore records the clock latency of each run in ``ctc_latency.txt``, and a piece whose latency in ``syn/config.mk`` differs from the record, or that has no record, is cleaned and run again from synthesis. The latency column of the report is read back from the routed constraints (``5_route.sdc``), so it is the value that the layout was timed with.
+
+To measure the latency of a new piece, it is run to clock tree synthesis without timing repair in a work area of its own, for example ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/probe CTC_TOP=<piece> SKIP_CTS_REPAIR_TIMING=1 cts``, and the value is taken from ``4_cts_final.rpt`` as in Constraints. Because the ideal latency of ``clk`` keeps the pre-tree timing independent of the value, that tree is the one the full run builds.
 
 Pieces
 ~~~~~~
