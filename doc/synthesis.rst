@@ -10,16 +10,17 @@ The flow is not part of the repository. ``FLOW_HOME`` must point to an OpenROAD-
 Running
 -------
 
-================================ ====================================================================================================================================================================================
-Target                           Action
-================================ ====================================================================================================================================================================================
-``make synth``                   Synthesizes ``ctc_top`` at full size and reports its timing
-``make synth-unit UNIT=<top>``   Synthesizes one unit and reports its timing
-``make synth-place UNIT=<top>``  Synthesizes one unit if needed, then runs floorplan, global placement with ``repair_design``, detailed placement and ``repair_timing``, and reports timing with placement parasitics
-``make pnr``                     Lays out every piece of Place and route to the end of routing and prints the table of pieces
-``make pnr-piece PIECE=<piece>`` Lays out one piece and prints its row
-``make pnr-report``              Prints the rows of the pieces laid out so far
-================================ ====================================================================================================================================================================================
+================================== ====================================================================================================================================================================================
+Target                             Action
+================================== ====================================================================================================================================================================================
+``make synth``                     Synthesizes ``ctc_top`` at full size and reports its timing
+``make synth-unit UNIT=<top>``     Synthesizes one unit and reports its timing
+``make synth-place UNIT=<top>``    Synthesizes one unit if needed, then runs floorplan, global placement with ``repair_design``, detailed placement and ``repair_timing``, and reports timing with placement parasitics
+``make pnr``                       Lays out every piece of Place and route to the end of routing and prints the table of pieces
+``make pnr-piece PIECE=<piece>``   Lays out one piece and prints its row
+``make pnr-report``                Prints the rows of the pieces laid out so far
+``make pnr-latency PIECE=<piece>`` Builds the clock tree of one piece without timing repair and prints its clock latency
+================================== ====================================================================================================================================================================================
 
 ``UNIT`` is one of ``ctc_l1``, ``ctc_xbar``, ``ctc_l2_slice``, ``ctc_desc_table``, ``ctc_ctrl``, ``ctc_meta_cache``, ``ctc_decomp`` and ``ctc_scrubber``. The three synthesis targets fail when the worst setup slack at ``WC`` is negative. Their work area is ``build/synth``. The timing report is written to ``build/synth/logs/asap7/<top>/base/ctc_timing_synth.log`` (or ``ctc_timing_place.log``), and the flow's own logs and reports lie beside it.
 
@@ -58,7 +59,7 @@ The minimum delays model the neighbour's flop alone. Synthesis maps every flop t
 
 ``CTC_CLOCK_LATENCY`` is set in ``syn/config.mk`` for each layout piece (``CTC_CLOCK_LATENCY_<piece>``, in ps) and is 0 for every other top, including the synthesis runs. The constraint file reads it from the environment and takes 0 when it is unset. The same value is given to ``clk`` as ideal network latency, so that before clock tree synthesis a port path sees the same offset at both ends as it will after. The pre-tree timing (synthesis, placement, ``make synth-place``) is then the same as with a latency of 0, and the value can be changed without moving those results. Once the flow propagates the clock, the built tree replaces the ideal latency of ``clk``, and the source latency of ``clk_io`` stays.
 
-Each value is the mean of the largest and smallest sink latency of the piece's clock tree at ``WC``, as given by ``report_clock_skew`` in ``4_cts_final.rpt`` of the clock tree step (``4_1_cts``). The tree depends only on the placement and the clock net, so it is taken from a run of the piece to that step without timing repair. It is taken again when the tree of a piece moves by more than 20%.
+The value of a piece is printed by ``make pnr-latency PIECE=<piece>``. It runs the piece to clock tree synthesis without timing repair (``SKIP_CTS_REPAIR_TIMING``) in ``build/pnr_latency`` and then ``syn/clock_latency.tcl``, which reads the earliest and the latest sink latency of ``clk`` at ``WC`` and at ``BC`` with placement parasitics (``report_clock_latency``) and prints their mean. One value has to serve both corners, while the tree is about 30% faster at ``BC``, so at each corner the modelled neighbour is off by about half the corner difference. At ``WC`` the modelled edge comes early, which tightens input hold and eases output hold, and at ``BC`` it comes late, which does the reverse. The value is taken again when the tree of a piece moves by more than 20%.
 
 There are no false paths, multicycle paths or other timing exceptions. No clock uncertainty is applied.
 
@@ -166,7 +167,7 @@ The timing step is ``syn/timing.tcl`` run on ``5_route.odb``. For a routed datab
 
 The flow evaluates ``syn/constraints.sdc`` once, at synthesis, and every later step reads the constraints written then. ``make pnr-piece`` therefore records the clock latency of each run in ``ctc_latency.txt``, and a piece whose latency in ``syn/config.mk`` differs from the record, or that has no record, is cleaned and run again from synthesis. The latency column of the report is read back from the routed constraints (``5_route.sdc``), so it is the value that the layout was timed with.
 
-To measure the latency of a new piece, it is run to clock tree synthesis without timing repair in a work area of its own, for example ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/probe CTC_TOP=<piece> SKIP_CTS_REPAIR_TIMING=1 cts``, and the value is taken from ``4_cts_final.rpt`` as in Constraints. Because the ideal latency of ``clk`` keeps the pre-tree timing independent of the value, that tree is the one the full run builds.
+The latency of a new piece comes from ``make pnr-latency`` (see Constraints). Because the ideal latency of ``clk`` keeps the pre-tree timing independent of the value, the tree that it measures is the one that the full run builds.
 
 Pieces
 ~~~~~~

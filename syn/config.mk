@@ -73,6 +73,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 CTC_CLOCK_LATENCY_ctc_scrubber = 164
 CTC_CLOCK_LATENCY_ctc_desc_table = 255
 CTC_CLOCK_LATENCY_ctc_meta_cache = 313
+CTC_CLOCK_LATENCY_ctc_ctrl = 207
 export CTC_CLOCK_LATENCY = $(or $(CTC_CLOCK_LATENCY_$(CTC_TOP)),0)
 
 # synthesis
