@@ -225,19 +225,33 @@ A piece leaves out the logic of its parent that lies in no piece, and the wires 
 Layout results
 ~~~~~~~~~~~~~~
 
-.. table:: Routed pieces (``make pnr-piece PIECE=<piece>``)
+The pieces below were run with the constraints of Constraints, at the RTL of ``d9a7b88``. The clock latency of each comes from ``make pnr-latency``.
 
-   ================ =========== ===== =============== ====== =========== =========== =========== =========== === ==============
-   Piece            RTL         Cells Cell area (um2) Macros WNS WC (ps) WHS WC (ps) WNS BC (ps) WHS BC (ps) DRC Routed nets
-   ================ =========== ===== =============== ====== =========== =========== =========== =========== === ==============
-   ``ctc_scrubber`` ``7b15732`` 4,366 383.5           8      +1680.9     +61.9       +1787.1     +16.0       0   4,039 of 4,039
-   ================ =========== ===== =============== ====== =========== =========== =========== =========== === ==============
+.. table:: Clock latency of the pieces (``make pnr-latency PIECE=<piece>``)
 
-The RTL of ``7b15732`` is that of ``5e4ff91``. The cells after routing include the tap and end cap cells and the buffers that the flow added, and leave out the filler cells. ``ctc_scrubber`` has 1,975 cells after synthesis. The flow added 746 tap and end cap cells and 528 hold buffers, the latter all at clock tree synthesis, where hold repair found 156 failing endpoints, the worst (-123 ps) at the address pins of the record macros. No endpoint failed setup or hold after global routing. The worst setup path runs from input ``pending_valid`` through the slot record read to the read address of a record macro (23 levels). The detailed router left 709 violations after its first pass and none after its sixth.
+   ================== ==================== ==================== ============ ============
+   Piece              Sinks at WC (ps)     Sinks at BC (ps)     Latency (ps) Sinks
+   ================== ==================== ==================== ============ ============
+   ``ctc_scrubber``   152.5 to 230.1       96.2 to 178.0        164          243 + 16
+   ``ctc_desc_table`` 251.6 to 350.4       171.4 to 247.7       255          737 + 4
+   ``ctc_meta_cache`` 294.1 to 417.4       215.9 to 323.1       313          2,730 + 56
+   ``ctc_ctrl``       225.7 to 269.9       147.3 to 184.2       207          3,391 + 0
+   ================== ==================== ==================== ============ ============
 
-The run took 46 minutes in detailed routing and about 7 minutes in the other steps, with at most 3.6 GB resident, on a machine shared with other jobs at a load of about 30. A first attempt was stopped at detailed routing when the machine ran out of memory, and the flow resumed from global routing.
+The sinks are the flops and the macro clock pins (flops + macro pins). The macro clock pins sit at the late end of the range in ``ctc_scrubber`` and ``ctc_desc_table``.
 
-``ctc_desc_table`` fails at clock tree synthesis and has no row. Its clock tree has three buffer levels to 770 sinks, and after it 484 endpoints fail hold by up to 250 ps (total -81.1 ns). The worst are flops loaded from inputs, such as the refill queues (``g_refill[*].u_queue.storage_reg`` from ``s_refill_slot``) and ``drd_slot_reg`` (from ``s_drd_slot``). An input has a minimum delay of 0 ps from the ideal clock edge, while the capturing flop sees the insertion delay of the tree, so every input that reaches a flop through little logic fails hold by about that delay. Hold repair inserted 1,350 buffers, reached the buffer limit of ``repair_timing`` (RSZ-0060) at -194 ps and stopped the flow. ``ctc_scrubber`` passed because its tree is shallower and its hold repair needed 528 buffers. ``ctc_meta_cache`` meets the same failure. Its tree has four to five buffer levels to 2,870 sinks, and its hold repair started from 2,534 failing endpoints at up to -384 ps (total -215.3 ns), the worst being flops loaded straight from inputs (``c_ctx_reg`` from ``s_inst_ctx``, ``c_data_reg`` from ``s_inst_data``). It inserted 4,615 buffers and stopped at the same limit with -184.9 ps (total -41.3 ns). ``ctc_ctrl`` passed clock tree synthesis. Hold repair started from 780 endpoints failing by up to 246 ps and met hold with 3,531 buffers, which added 7.6% to the cell area. Its run was stopped in global routing for lack of time. The same failure is expected on every piece with many inputs that reach flops directly, where the number of hold buffers needed exceeds the limit. It is a question of how the port budgets model the clock of the neighbouring unit, and the constraints were left unchanged.
+.. table:: Hold repair with the latency model
+
+   ================== ============================== ============================== ==================================
+   Piece              Clock tree synthesis           Global routing                 Worst endpoints before repair
+   ================== ============================== ============================== ==================================
+   ``ctc_scrubber``   76 endpoints, -34.7 ps, 207    63 endpoints, -10.5 ps, 58     Outputs ``m_l1_inv_*``, record macro address pins
+   ``ctc_desc_table`` 359 endpoints, -47.5 ps, 864   602 endpoints, -42.7 ps, 1,141 Outputs ``m_drd_data``, ``m_bcast_desc``, ``m_refill_rsp_desc``
+   ================== ============================== ============================== ==================================
+
+Each cell gives the failing hold endpoints, the worst hold slack and the hold buffers inserted. Both pieces met hold after each repair, and no endpoint failed setup. Under the earlier constraints (minimum delays of 0 ps against the ideal clock) the worst endpoints were flops loaded straight from inputs, failing by about the insertion delay, and hold repair on ``ctc_desc_table`` (-250 ps) and ``ctc_meta_cache`` (-384 ps) stopped at the buffer limit of ``repair_timing`` (RSZ-0060). With the latency model the input paths meet hold with little repair, and most of the buffers go on registered outputs at ``BC``. There the tree is faster than the single latency value, so the modelled neighbour captures late (see Constraints). A first run of ``ctc_desc_table`` with a latency of 303 ps, taken from the sink pair of ``report_clock_skew`` at ``WC`` alone, failed at clock tree synthesis with 361 endpoints at up to -94 ps on those outputs and stopped at the buffer limit. That is why the latency is taken from both corners.
+
+No piece has finished routing with these constraints yet, so there is no table of routed pieces. The state of each run is given in Not run. The earlier routed result of ``ctc_scrubber`` (+61.9 ps and +16.0 ps of hold at ``WC`` and ``BC``) was timed with minimum delays of 0 ps against the ideal clock and no longer stands.
 
 Results
 -------
@@ -506,7 +520,9 @@ The data test on the RTL was run as ``build/netlist/rtl/Vdut --seed N`` after th
 Not run
 -------
 
-* ``make pnr`` as a whole, routing of ``ctc_ctrl``, and every piece other than ``ctc_scrubber``, ``ctc_desc_table``, ``ctc_meta_cache`` and ``ctc_ctrl``. Timing with a propagated clock, hold at either corner and setup at ``BC`` were checked after routing only on ``ctc_scrubber``.
+* ``make pnr`` as a whole. With the latency model, ``ctc_scrubber`` and ``ctc_desc_table`` passed clock tree synthesis and global routing with hold met and were in detailed routing at the time of these figures, ``ctc_meta_cache`` was in placement, and ``ctc_ctrl`` was queued behind them. None of them has a routed row yet. The machine was shared with simulations and other flow runs at a load of 23 to 57 on 8 cores, and detailed routing of ``ctc_scrubber`` took over 30 minutes for its first two passes.
+* Every piece other than those four, for lack of time. ``ctc_l2_tag`` and ``ctc_xbar_fill`` need about 21 GB each, which is a machine of their own. The pieces of ``ctc_mshr*`` and ``ctc_mem_port`` were left until their RTL settles. The others have no clock latency yet and need ``make pnr-latency`` first.
+* Timing with a propagated clock after routing under the latency model, on any piece.
 * Place and route of ``ctc_top`` and of the logic of the large units that lies in no piece (see Pieces).
 * A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice failed setup by 813 ps after detailed placement at ``56602c6``.
 * ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at their current RTL. Both placements were started after their RTL changes and stopped in global placement, because synthesis took three times as long as usual on the loaded machine.
