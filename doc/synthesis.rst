@@ -38,7 +38,7 @@ Later steps of the flow take the same configuration directly, for example ``make
 Constraints
 -----------
 
-Every port is taken to meet a flop of a neighbouring unit. Every unit is clocked from one balanced tree, so that flop sees the clock edge at about the insertion delay of the piece's own tree. The port delays therefore refer to a virtual clock ``clk_io`` of the same period, whose source latency is that insertion delay (``CTC_CLOCK_LATENCY``). The maximum delays leave 20% of the period to the neighbour for its clock-to-output time or its setup time and wiring. A path from an input to a flop therefore has 2500 ps, and a combinational path from an input to an output has 1875 ps. When both sides of a unit boundary are combinational, only the top-level run checks the sum.
+Every port is taken to meet a flop of a neighbouring unit. All units are clocked from one balanced tree, so that flop sees the clock edge at about the insertion delay of the piece's own tree. The port delays therefore refer to a virtual clock ``clk_io`` of the same period, whose source latency is that insertion delay (``CTC_CLOCK_LATENCY``). The maximum delays leave 20% of the period to the neighbour for its clock-to-output time or its setup time and wiring. A path from an input to a flop therefore has 2500 ps, and a combinational path from an input to an output has 1875 ps. When both sides of a unit boundary are combinational, only the top-level run checks the sum.
 
 ========================== ================================================= ===================================================
 Constraint                 Value                                             Applies to
@@ -55,7 +55,7 @@ Driving cell               ``BUFx2_ASAP7_75t_R``                             Eve
 Load                       4 fF                                              Every output
 ========================== ================================================= ===================================================
 
-The minimum delays model the neighbour's flop alone. Synthesis maps every flop to ``DFFHQx4_ASAP7_75t_R``. Its smallest clock-to-output time in the platform's FF sequential library (``asap7sc7p5t_SEQ_RVT_FF_nldm_220123``) is 46.2 ps, at 5 ps of clock slew and 1.44 fF, which gives the minimum input delay. Its largest hold time in the same library is 33.8 ps, which gives the minimum output delay of -34 ps. The same values apply at both corners, which is pessimistic at ``WC``.
+The minimum delays model the neighbour's flop alone. Synthesis maps every flop to ``DFFHQx4_ASAP7_75t_R``. Its smallest clock-to-output time in the platform's FF sequential library (``asap7sc7p5t_SEQ_RVT_FF_nldm_220123``) is 46.2 ps, at 5 ps of clock slew and 1.44 fF, which gives the minimum input delay. Its largest hold time in the same library is 33.8 ps, which gives the minimum output delay of -34 ps. The same values apply at both corners. At ``WC`` the flop is slower, so the minimum input delay is pessimistic there (92.6 ps in the SS library), while the hold time of the SS library reaches 67.6 ps at slow data slew, so the minimum output delay can be optimistic there by up to 34 ps.
 
 ``CTC_CLOCK_LATENCY`` is set in ``syn/config.mk`` for each layout piece (``CTC_CLOCK_LATENCY_<piece>``, in ps) and is 0 for every other top, including the synthesis runs. The constraint file reads it from the environment and takes 0 when it is unset. The same value is given to ``clk`` as ideal network latency, so that before clock tree synthesis a port path sees the same offset at both ends as it will after. The pre-tree timing (synthesis, placement, ``make synth-place``) is then the same as with a latency of 0, and the value can be changed without moving those results. Once the flow propagates the clock, the built tree replaces the ideal latency of ``clk``, and the source latency of ``clk_io`` stays.
 

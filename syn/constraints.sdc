@@ -17,7 +17,8 @@ if { [info exists ::env(CTC_CLOCK_LATENCY)] && $::env(CTC_CLOCK_LATENCY) ne "" }
 # setup time. The minimum input delay is the smallest clock-to-output of
 # DFFHQx4_ASAP7_75t_R in the FF Liberty (46.2 ps at 5 ps slew and 1.44 fF).
 # The minimum output delay is minus the largest hold time of that flop in
-# the same Liberty (33.8 ps).
+# the same Liberty (33.8 ps). Both figures are for the fast corner and are
+# applied at both corners.
 set io_max_delay [expr {$clk_period * 0.2}]
 set io_min_input_delay 46
 set io_min_output_delay -34
