@@ -247,9 +247,10 @@ The sinks are the flops and the macro clock pins (flops + macro pins). The macro
    ================== ============================== ============================== ==================================
    ``ctc_scrubber``   76 endpoints, -34.7 ps, 207    63 endpoints, -10.5 ps, 58     Outputs ``m_l1_inv_*``, record macro address pins
    ``ctc_desc_table`` 359 endpoints, -47.5 ps, 864   602 endpoints, -42.7 ps, 1,141 Outputs ``m_drd_data``, ``m_bcast_desc``, ``m_refill_rsp_desc``
+   ``ctc_meta_cache`` 513 endpoints, -47.4 ps, 742   not reached yet                Data pins of the shadow, data and tag macros
    ================== ============================== ============================== ==================================
 
-Each cell gives the failing hold endpoints, the worst hold slack and the hold buffers inserted. Both pieces met hold after each repair, and no endpoint failed setup. Under the earlier constraints (minimum delays of 0 ps against the ideal clock) the worst endpoints were flops loaded straight from inputs, failing by about the insertion delay, and hold repair on ``ctc_desc_table`` (-250 ps) and ``ctc_meta_cache`` (-384 ps) stopped at the buffer limit of ``repair_timing`` (RSZ-0060). With the latency model the input paths meet hold with little repair, and most of the buffers go on registered outputs at ``BC``. There the tree is faster than the single latency value, so the modelled neighbour captures late (see Constraints). A first run of ``ctc_desc_table`` with a latency of 303 ps, taken from the sink pair of ``report_clock_skew`` at ``WC`` alone, failed at clock tree synthesis with 361 endpoints at up to -94 ps on those outputs and stopped at the buffer limit. That is why the latency is taken from both corners.
+Each cell gives the failing hold endpoints, the worst hold slack and the hold buffers inserted. Every repair shown met hold, and no endpoint failed setup. Under the earlier constraints (minimum delays of 0 ps against the ideal clock) the worst endpoints were flops loaded straight from inputs, failing by about the insertion delay, and hold repair on ``ctc_desc_table`` (-250 ps) and ``ctc_meta_cache`` (-384 ps, 4,615 buffers) stopped at the buffer limit of ``repair_timing`` (RSZ-0060). With the latency model no input-to-flop path is among the worst endpoints. On ``ctc_scrubber`` and ``ctc_desc_table`` most of the buffers go on registered outputs at ``BC``, where the tree is faster than the single latency value, so the modelled neighbour captures late (see Constraints). On ``ctc_meta_cache`` they go on macro pins, which have a hold time of 50 ps in the fakeram view. A first run of ``ctc_desc_table`` with a latency of 303 ps, taken from the sink pair of ``report_clock_skew`` at ``WC`` alone, failed at clock tree synthesis with 361 endpoints at up to -94 ps on those outputs and stopped at the buffer limit. That is why the latency is taken from both corners.
 
 No piece has finished routing with these constraints yet, so there is no table of routed pieces. The state of each run is given in Not run. The earlier routed result of ``ctc_scrubber`` (+61.9 ps and +16.0 ps of hold at ``WC`` and ``BC``) was timed with minimum delays of 0 ps against the ideal clock and no longer stands.
 
@@ -520,7 +521,7 @@ The data test on the RTL was run as ``build/netlist/rtl/Vdut --seed N`` after th
 Not run
 -------
 
-* ``make pnr`` as a whole. With the latency model, ``ctc_scrubber`` and ``ctc_desc_table`` passed clock tree synthesis and global routing with hold met and were in detailed routing at the time of these figures, ``ctc_meta_cache`` was in placement, and ``ctc_ctrl`` was queued behind them. None of them has a routed row yet. The machine was shared with simulations and other flow runs at a load of 23 to 57 on 8 cores, and detailed routing of ``ctc_scrubber`` took over 30 minutes for its first two passes.
+* ``make pnr`` as a whole. With the latency model, ``ctc_scrubber`` and ``ctc_desc_table`` passed clock tree synthesis and global routing with hold met and were in detailed routing at the time of these figures, ``ctc_meta_cache`` had passed clock tree synthesis with hold met, and ``ctc_ctrl`` was queued behind them. None of them has a routed row yet. The machine was shared with simulations and other flow runs at a load of 23 to 57 on 8 cores, and detailed routing of ``ctc_scrubber`` took over 30 minutes for its first two passes.
 * Every piece other than those four, for lack of time. ``ctc_l2_tag`` and ``ctc_xbar_fill`` need about 21 GB each, which is a machine of their own. The pieces of ``ctc_mshr*`` and ``ctc_mem_port`` were left until their RTL settles. The others have no clock latency yet and need ``make pnr-latency`` first.
 * Timing with a propagated clock after routing under the latency model, on any piece.
 * Place and route of ``ctc_top`` and of the logic of the large units that lies in no piece (see Pieces).
