@@ -252,7 +252,17 @@ The sinks are the flops and the macro clock pins (flops + macro pins). The macro
 
 Each cell gives the failing hold endpoints, the worst hold slack and the hold buffers inserted. Every repair shown met hold, and no endpoint failed setup. Under the earlier constraints (minimum delays of 0 ps against the ideal clock) the worst endpoints were flops loaded straight from inputs, failing by about the insertion delay, and hold repair on ``ctc_desc_table`` (-250 ps) and ``ctc_meta_cache`` (-384 ps, 4,615 buffers) stopped at the buffer limit of ``repair_timing`` (RSZ-0060). With the latency model no input-to-flop path is among the worst endpoints. On ``ctc_scrubber`` and ``ctc_desc_table`` most of the buffers go on registered outputs at ``BC``, where the tree is faster than the single latency value, so the modelled neighbour captures late (see Constraints). On ``ctc_meta_cache`` they go on macro pins, which have a hold time of 50 ps in the fakeram view. A first run of ``ctc_desc_table`` with a latency of 303 ps, taken from the sink pair of ``report_clock_skew`` at ``WC`` alone, failed at clock tree synthesis with 361 endpoints at up to -94 ps on those outputs and stopped at the buffer limit. That is why the latency is taken from both corners.
 
-No piece has finished routing with these constraints yet, so there is no table of routed pieces. The state of each run is given in Not run. The earlier routed result of ``ctc_scrubber`` (+61.9 ps and +16.0 ps of hold at ``WC`` and ``BC``) was timed with minimum delays of 0 ps against the ideal clock and no longer stands.
+.. table:: Routed pieces (``make pnr-piece PIECE=<piece>``)
+
+   ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
+   Piece            RTL         Cells Cell area (um2) Macros Latency (ps) WNS WC (ps) WHS WC (ps) WNS BC (ps) WHS BC (ps) DRC Routed nets
+   ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
+   ``ctc_scrubber`` ``312ddf7`` 4,146 366.5           8      164          +1759.2     +74.1       +1821.3     -10.3       0   3,821 of 3,821
+   ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
+
+The RTL of ``312ddf7`` is that of ``d9a7b88``. ``ctc_scrubber`` fails. After detailed routing 66 endpoints fail hold at ``BC``, by up to 10.3 ps, and every one of them is an output port driven straight from a flop through buffers (``m_l1_inv_*``, ``m_l1_sweep_*``, ``m_slice_sweep_*``, ``epoch``, ``init_done``, ``commit_hold``). The worst runs from ``m_slice_sweep_index[7]`` (clock at 80 ps) through three hold buffers and the output buffer to ``m_l1_sweep_line[7]``, which must arrive after 198 ps (latency 164 ps plus the hold time of 34 ps). Global routing had repaired these endpoints with estimated parasitics, and the flow does no hold repair after detailed routing, so the extracted wires left them short. They are the outputs that the single latency value makes pessimistic at ``BC``, where the flops that drive these outputs see the clock at about 80 ps after routing. No endpoint fails at ``WC``, and every net is routed without a violation. The earlier result of this piece (hold +61.9 ps and +16.0 ps at ``WC`` and ``BC``) was timed with minimum delays of 0 ps against the ideal clock and no longer stands.
+
+Detailed routing of ``ctc_scrubber`` took 69 minutes and six passes, with at most 2.6 GB resident, and the other steps about 35 minutes, on a machine at a load of 23 to 57.
 
 Results
 -------
@@ -521,9 +531,8 @@ The data test on the RTL was run as ``build/netlist/rtl/Vdut --seed N`` after th
 Not run
 -------
 
-* ``make pnr`` as a whole. With the latency model, ``ctc_scrubber`` and ``ctc_desc_table`` passed clock tree synthesis and global routing with hold met and were in detailed routing at the time of these figures, ``ctc_meta_cache`` had passed clock tree synthesis with hold met, and ``ctc_ctrl`` was queued behind them. None of them has a routed row yet. The machine was shared with simulations and other flow runs at a load of 23 to 57 on 8 cores, and detailed routing of ``ctc_scrubber`` took over 30 minutes for its first two passes.
+* ``make pnr`` as a whole. With the latency model only ``ctc_scrubber`` has a routed row. ``ctc_desc_table`` had passed clock tree synthesis and global routing with hold met and was in detailed routing at the time of these figures, ``ctc_meta_cache`` had passed clock tree synthesis with hold met and was in global routing, and ``ctc_ctrl`` was in synthesis. The machine was shared with simulations and other flow runs at a load of 23 to 57 on 8 cores.
 * Every piece other than those four, for lack of time. ``ctc_l2_tag`` and ``ctc_xbar_fill`` need about 21 GB each, which is a machine of their own. The pieces of ``ctc_mshr*`` and ``ctc_mem_port`` were left until their RTL settles. The others have no clock latency yet and need ``make pnr-latency`` first.
-* Timing with a propagated clock after routing under the latency model, on any piece.
 * Place and route of ``ctc_top`` and of the logic of the large units that lies in no piece (see Pieces).
 * A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice failed setup by 813 ps after detailed placement at ``56602c6``.
 * ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at their current RTL. Both placements were started after their RTL changes and stopped in global placement, because synthesis took three times as long as usual on the loaded machine.
