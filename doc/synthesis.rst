@@ -167,7 +167,7 @@ The timing step is ``syn/timing.tcl`` run on ``5_route.odb``. For a routed datab
 
 The flow evaluates ``syn/constraints.sdc`` once, at synthesis, and every later step reads the constraints written then. ``make pnr-piece`` therefore records the clock latency of each run in ``ctc_latency.txt``, and a piece whose latency in ``syn/config.mk`` differs from the record, or that has no record, is cleaned and run again from synthesis. The latency column of the report is read back from the routed constraints (``5_route.sdc``), so it is the value that the layout was timed with.
 
-The latency of a new piece comes from ``make pnr-latency`` (see Constraints). Because the ideal latency of ``clk`` keeps the pre-tree timing independent of the value, the tree that it measures is the one that the full run builds.
+``make pnr-piece`` refuses a piece without a latency in ``syn/config.mk``, whose ports would otherwise be timed against the ideal clock. The latency of a new piece comes from ``make pnr-latency`` (see Constraints). Because the ideal latency of ``clk`` keeps the pre-tree timing independent of the value, the tree that it measures is the one that the full run builds.
 
 Pieces
 ~~~~~~

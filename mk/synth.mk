@@ -74,12 +74,16 @@ pnr:
 # The flow keeps the constraints it read at synthesis and does not see a
 # changed clock latency, so a piece whose latency differs from that of its
 # last run, or that has no record of it, is cleaned and run from synthesis.
+# A piece without a latency is refused, because a latency of 0 times its
+# ports against the ideal clock.
 pnr_latency = $(or $(shell sed -n 's/^CTC_CLOCK_LATENCY_$(1) *= *\([0-9]*\).*/\1/p' $(SYNTH_CONFIG)),0)
 pnr_latency_file = $(PNR_DIR)/logs/asap7/$(1)/base/ctc_latency.txt
 
 pnr-piece:
 	$(check_piece)
 	$(check_flow)
+	@grep -q '^CTC_CLOCK_LATENCY_$(PIECE) *= *[0-9]' $(SYNTH_CONFIG) || \
+	  { echo "$(PIECE) has no clock latency in syn/config.mk, run make pnr-latency PIECE=$(PIECE)"; exit 1; }
 	@if [ "$$(cat $(call pnr_latency_file,$(PIECE)) 2>/dev/null)" != "$(call pnr_latency,$(PIECE))" ]; then \
 	  echo "$(PIECE): clock latency $(call pnr_latency,$(PIECE)) ps is new to this work area, cleaning the piece"; \
 	  $(call pnr_flow,$(PIECE),clean_all); \
