@@ -10,16 +10,17 @@ The flow is not part of the repository. ``FLOW_HOME`` must point to an OpenROAD-
 Running
 -------
 
-================================ ====================================================================================================================================================================================
-Target                           Action
-================================ ====================================================================================================================================================================================
-``make synth``                   Synthesizes ``ctc_top`` at full size and reports its timing
-``make synth-unit UNIT=<top>``   Synthesizes one unit and reports its timing
-``make synth-place UNIT=<top>``  Synthesizes one unit if needed, then runs floorplan, global placement with ``repair_design``, detailed placement and ``repair_timing``, and reports timing with placement parasitics
-``make pnr``                     Lays out every piece of Place and route to the end of routing and prints the table of pieces
-``make pnr-piece PIECE=<piece>`` Lays out one piece and prints its row
-``make pnr-report``              Prints the rows of the pieces laid out so far
-================================ ====================================================================================================================================================================================
+================================== ====================================================================================================================================================================================
+Target                             Action
+================================== ====================================================================================================================================================================================
+``make synth``                     Synthesizes ``ctc_top`` at full size and reports its timing
+``make synth-unit UNIT=<top>``     Synthesizes one unit and reports its timing
+``make synth-place UNIT=<top>``    Synthesizes one unit if needed, then runs floorplan, global placement with ``repair_design``, detailed placement and ``repair_timing``, and reports timing with placement parasitics
+``make pnr``                       Lays out every piece of Place and route to the end of routing and prints the table of pieces
+``make pnr-piece PIECE=<piece>``   Lays out one piece and prints its row
+``make pnr-report``                Prints the rows of the pieces laid out so far
+``make pnr-latency PIECE=<piece>`` Builds the clock tree of one piece without timing repair and prints its clock latency
+================================== ====================================================================================================================================================================================
 
 ``UNIT`` is one of ``ctc_l1``, ``ctc_xbar``, ``ctc_l2_slice``, ``ctc_desc_table``, ``ctc_ctrl``, ``ctc_meta_cache``, ``ctc_decomp`` and ``ctc_scrubber``. The three synthesis targets fail when the worst setup slack at ``WC`` is negative. Their work area is ``build/synth``. The timing report is written to ``build/synth/logs/asap7/<top>/base/ctc_timing_synth.log`` (or ``ctc_timing_place.log``), and the flow's own logs and reports lie beside it.
 
@@ -37,21 +38,30 @@ Later steps of the flow take the same configuration directly, for example ``make
 Constraints
 -----------
 
-====================== ================================= ===================================================
-Constraint             Value                             Applies to
-====================== ================================= ===================================================
-Clock ``clk``          3125 ps period                    Port ``clk``
-Input delay, maximum   625 ps                            Every input except ``clk``, ``rst_n`` included
-Input delay, minimum   0 ps                              Every input except ``clk``, ``rst_n`` included
-Output delay, maximum  625 ps                            Every output
-Output delay, minimum  0 ps                              Every output
-Driving cell           ``BUFx2_ASAP7_75t_R``             Every input except ``clk``
-Load                   4 fF                              Every output
-====================== ================================= ===================================================
+Every port is taken to meet a flop of a neighbouring unit. All units are clocked from one balanced tree, so that flop sees the clock edge at about the insertion delay of the piece's own tree. The port delays therefore refer to a virtual clock ``clk_io`` of the same period, whose source latency is that insertion delay (``CTC_CLOCK_LATENCY``). The maximum delays leave 20% of the period to the neighbour for its clock-to-output time or its setup time and wiring. A path from an input to a flop therefore has 2500 ps, and a combinational path from an input to an output has 1875 ps. When both sides of a unit boundary are combinational, only the top-level run checks the sum.
 
-Every port is taken to meet a flop in the neighbouring unit. The maximum delays leave 20% of the period to that neighbour for its clock-to-output time or its setup time and wiring. The minimum delays of 0 ps check hold against a neighbour that launches on the same edge. A path from an input to a flop therefore has 2500 ps, and a combinational path from an input to an output has 1875 ps. When both sides of a unit boundary are combinational, only the top-level run checks the sum.
+========================== ================================================= ===================================================
+Constraint                 Value                                             Applies to
+========================== ================================================= ===================================================
+Clock ``clk``              3125 ps period                                    Port ``clk``
+Clock ``clk_io``           3125 ps period, virtual                           Reference of every port delay
+Source latency             ``CTC_CLOCK_LATENCY``                             ``clk_io``
+Ideal network latency      ``CTC_CLOCK_LATENCY``                             ``clk``, until the clock is propagated
+Input delay, maximum       625 ps                                            Every input except ``clk``, ``rst_n`` included
+Input delay, minimum       46 ps                                             Every input except ``clk``, ``rst_n`` included
+Output delay, maximum      625 ps                                            Every output
+Output delay, minimum      -34 ps                                            Every output
+Driving cell               ``BUFx2_ASAP7_75t_R``                             Every input except ``clk``
+Load                       4 fF                                              Every output
+========================== ================================================= ===================================================
 
-There are no false paths, multicycle paths or other timing exceptions. No clock uncertainty is applied, because the clock is ideal until clock tree synthesis and the routed flow times the propagated clock.
+The minimum delays model the neighbour's flop alone. Synthesis maps every flop to ``DFFHQx4_ASAP7_75t_R``. Its smallest clock-to-output time in the platform's FF sequential library (``asap7sc7p5t_SEQ_RVT_FF_nldm_220123``) is 46.2 ps, at 5 ps of clock slew and 1.44 fF, which gives the minimum input delay. Its largest hold time in the same library is 33.8 ps, which gives the minimum output delay of -34 ps. The same values apply at both corners. At ``WC`` the flop is slower, so the minimum input delay is pessimistic there (92.6 ps in the SS library), while the hold time of the SS library reaches 67.6 ps at slow data slew, so the minimum output delay can be optimistic there by up to 34 ps.
+
+``CTC_CLOCK_LATENCY`` is set in ``syn/config.mk`` for each layout piece (``CTC_CLOCK_LATENCY_<piece>``, in ps) and is 0 for every other top, including the synthesis runs. The constraint file reads it from the environment and takes 0 when it is unset. The same value is given to ``clk`` as ideal network latency, so that before clock tree synthesis a port path sees the same offset at both ends as it will after. The pre-tree timing (synthesis, placement, ``make synth-place``) is then the same as with a latency of 0, and the value can be changed without moving those results. Once the flow propagates the clock, the built tree replaces the ideal latency of ``clk``, and the source latency of ``clk_io`` stays.
+
+The value of a piece is printed by ``make pnr-latency PIECE=<piece>``. It runs the piece to clock tree synthesis without timing repair (``SKIP_CTS_REPAIR_TIMING``) in ``build/pnr_latency`` and then ``syn/clock_latency.tcl``, which reads the earliest and the latest sink latency of ``clk`` at ``WC`` and at ``BC`` with placement parasitics (``report_clock_latency``) and prints their mean. One value has to serve both corners, while the tree is about 30% faster at ``BC``, so at each corner the modelled neighbour is off by about half the corner difference. At ``WC`` the modelled edge comes early, which tightens input hold and eases output hold, and at ``BC`` it comes late, which does the reverse. The value is taken again when the tree of a piece moves by more than 20%.
+
+There are no false paths, multicycle paths or other timing exceptions. No clock uncertainty is applied.
 
 Flow settings
 -------------
@@ -151,9 +161,13 @@ A piece passes only when all of these hold:
 * the worst setup slack and the worst hold slack are at least 0 ps at ``WC`` and at ``BC``, with the propagated clock,
 * no endpoint fails setup or hold.
 
-The report script fails on a missing timing log, router log, violation report or commit record, on a required line missing from a log, on any line of the violation report that it cannot parse, and when the violation report and the last count of the router log disagree. ``make pnr`` runs every piece even after a failure, then fails if any row fails.
+The report script fails on a missing timing log, router log, violation report, commit record or routed constraint file, on a required line missing from a log, on a routed constraint file without a source latency of ``clk_io``, on any line of the violation report that it cannot parse, and when the violation report and the last count of the router log disagree. ``make pnr`` runs every piece even after a failure, then fails if any row fails.
 
 The timing step is ``syn/timing.tcl`` run on ``5_route.odb``. For a routed database it loads both corners, propagates the clock, extracts the parasitics and reads them back (``ctc_route.spef``), and adds the worst setup and hold slack of each corner, the failing setup and hold endpoints and the routed net count to the report of Timing report. Its log is ``build/pnr/logs/asap7/<piece>/base/ctc_timing_route.log``. The commit of the RTL, and any uncommitted change below ``rtl`` or ``syn``, is recorded beside it in ``ctc_commit.txt``.
+
+The flow evaluates ``syn/constraints.sdc`` once, at synthesis, and every later step reads the constraints written then. ``make pnr-piece`` therefore records the clock latency of each run in ``ctc_latency.txt``, and a piece whose latency in ``syn/config.mk`` differs from the record, or that has no record, is cleaned and run again from synthesis. The latency column of the report is read back from the routed constraints (``5_route.sdc``), so it is the value that the layout was timed with.
+
+``make pnr-piece`` refuses a piece without a latency in ``syn/config.mk``, whose ports would otherwise be timed against the ideal clock. The latency of a new piece comes from ``make pnr-latency`` (see Constraints). Because the ideal latency of ``clk`` keeps the pre-tree timing independent of the value, the tree that it measures is the one that the full run builds.
 
 Pieces
 ~~~~~~
@@ -211,19 +225,44 @@ A piece leaves out the logic of its parent that lies in no piece, and the wires 
 Layout results
 ~~~~~~~~~~~~~~
 
+The pieces below were run with the constraints of Constraints, at the RTL of ``d9a7b88``. The clock latency of each comes from ``make pnr-latency``.
+
+.. table:: Clock latency of the pieces (``make pnr-latency PIECE=<piece>``)
+
+   ================== ==================== ==================== ============ ============
+   Piece              Sinks at WC (ps)     Sinks at BC (ps)     Latency (ps) Sinks
+   ================== ==================== ==================== ============ ============
+   ``ctc_scrubber``   152.5 to 230.1       96.2 to 178.0        164          243 + 16
+   ``ctc_desc_table`` 251.6 to 350.4       171.4 to 247.7       255          737 + 4
+   ``ctc_meta_cache`` 294.1 to 417.4       215.9 to 323.1       313          2,730 + 56
+   ``ctc_ctrl``       225.7 to 269.9       147.3 to 184.2       207          3,391 + 0
+   ================== ==================== ==================== ============ ============
+
+The sinks are the flops and the macro clock pins (flops + macro pins). The macro clock pins sit at the late end of the range in ``ctc_scrubber`` and ``ctc_desc_table``.
+
+.. table:: Hold repair with the latency model
+
+   ================== ============================== ============================== ==================================
+   Piece              Clock tree synthesis           Global routing                 Worst endpoints before repair
+   ================== ============================== ============================== ==================================
+   ``ctc_scrubber``   76 endpoints, -34.7 ps, 207    63 endpoints, -10.5 ps, 58     Outputs ``m_l1_inv_*``, record macro address pins
+   ``ctc_desc_table`` 359 endpoints, -47.5 ps, 864   602 endpoints, -42.7 ps, 1,141 Outputs ``m_drd_data``, ``m_bcast_desc``, ``m_refill_rsp_desc``
+   ``ctc_meta_cache`` 513 endpoints, -47.4 ps, 742   not reached yet                Data pins of the shadow, data and tag macros
+   ================== ============================== ============================== ==================================
+
+Each cell gives the failing hold endpoints, the worst hold slack and the hold buffers inserted. Every repair shown met hold, and no endpoint failed setup. Under the earlier constraints (minimum delays of 0 ps against the ideal clock) the worst endpoints were flops loaded straight from inputs, failing by about the insertion delay, and hold repair on ``ctc_desc_table`` (-250 ps) and ``ctc_meta_cache`` (-384 ps, 4,615 buffers) stopped at the buffer limit of ``repair_timing`` (RSZ-0060). With the latency model no input-to-flop path is among the worst endpoints. On ``ctc_scrubber`` and ``ctc_desc_table`` most of the buffers go on registered outputs at ``BC``, where the tree is faster than the single latency value, so the modelled neighbour captures late (see Constraints). On ``ctc_meta_cache`` they go on macro pins, which have a hold time of 50 ps in the fakeram view. A first run of ``ctc_desc_table`` with a latency of 303 ps, taken from the sink pair of ``report_clock_skew`` at ``WC`` alone, failed at clock tree synthesis with 361 endpoints at up to -94 ps on those outputs and stopped at the buffer limit. That is why the latency is taken from both corners.
+
 .. table:: Routed pieces (``make pnr-piece PIECE=<piece>``)
 
-   ================ =========== ===== =============== ====== =========== =========== =========== =========== === ==============
-   Piece            RTL         Cells Cell area (um2) Macros WNS WC (ps) WHS WC (ps) WNS BC (ps) WHS BC (ps) DRC Routed nets
-   ================ =========== ===== =============== ====== =========== =========== =========== =========== === ==============
-   ``ctc_scrubber`` ``7b15732`` 4,366 383.5           8      +1680.9     +61.9       +1787.1     +16.0       0   4,039 of 4,039
-   ================ =========== ===== =============== ====== =========== =========== =========== =========== === ==============
+   ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
+   Piece            RTL         Cells Cell area (um2) Macros Latency (ps) WNS WC (ps) WHS WC (ps) WNS BC (ps) WHS BC (ps) DRC Routed nets
+   ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
+   ``ctc_scrubber`` ``312ddf7`` 4,146 366.5           8      164          +1759.2     +74.1       +1821.3     -10.3       0   3,821 of 3,821
+   ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
 
-The RTL of ``7b15732`` is that of ``5e4ff91``. The cells after routing include the tap and end cap cells and the buffers that the flow added, and leave out the filler cells. ``ctc_scrubber`` has 1,975 cells after synthesis. The flow added 746 tap and end cap cells and 528 hold buffers, the latter all at clock tree synthesis, where hold repair found 156 failing endpoints, the worst (-123 ps) at the address pins of the record macros. No endpoint failed setup or hold after global routing. The worst setup path runs from input ``pending_valid`` through the slot record read to the read address of a record macro (23 levels). The detailed router left 709 violations after its first pass and none after its sixth.
+The RTL of ``312ddf7`` is that of ``d9a7b88``. ``ctc_scrubber`` fails. After detailed routing 66 endpoints fail hold at ``BC``, by up to 10.3 ps, and every one of them is an output port driven straight from a flop through buffers (``m_l1_inv_*``, ``m_l1_sweep_*``, ``m_slice_sweep_*``, ``epoch``, ``init_done``, ``commit_hold``). The worst runs from ``m_slice_sweep_index[7]`` (clock at 80 ps) through three hold buffers and the output buffer to ``m_l1_sweep_line[7]``, which must arrive after 198 ps (latency 164 ps plus the hold time of 34 ps). Global routing had repaired these endpoints with estimated parasitics, and the flow does no hold repair after detailed routing, so the extracted wires left them short. They are the outputs that the single latency value makes pessimistic at ``BC``, where the flops that drive these outputs see the clock at about 80 ps after routing. No endpoint fails at ``WC``, and every net is routed without a violation. The earlier result of this piece (hold +61.9 ps and +16.0 ps at ``WC`` and ``BC``) was timed with minimum delays of 0 ps against the ideal clock and no longer stands.
 
-The run took 46 minutes in detailed routing and about 7 minutes in the other steps, with at most 3.6 GB resident, on a machine shared with other jobs at a load of about 30. A first attempt was stopped at detailed routing when the machine ran out of memory, and the flow resumed from global routing.
-
-``ctc_desc_table`` fails at clock tree synthesis and has no row. Its clock tree has three buffer levels to 770 sinks, and after it 484 endpoints fail hold by up to 250 ps (total -81.1 ns). The worst are flops loaded from inputs, such as the refill queues (``g_refill[*].u_queue.storage_reg`` from ``s_refill_slot``) and ``drd_slot_reg`` (from ``s_drd_slot``). An input has a minimum delay of 0 ps from the ideal clock edge, while the capturing flop sees the insertion delay of the tree, so every input that reaches a flop through little logic fails hold by about that delay. Hold repair inserted 1,350 buffers, reached the buffer limit of ``repair_timing`` (RSZ-0060) at -194 ps and stopped the flow. ``ctc_scrubber`` passed because its tree is shallower and its hold repair needed 528 buffers. ``ctc_meta_cache`` meets the same failure. Its tree has four to five buffer levels to 2,870 sinks, and its hold repair started from 2,534 failing endpoints at up to -384 ps (total -215.3 ns), the worst being flops loaded straight from inputs (``c_ctx_reg`` from ``s_inst_ctx``, ``c_data_reg`` from ``s_inst_data``). It inserted 4,615 buffers and stopped at the same limit with -184.9 ps (total -41.3 ns). ``ctc_ctrl`` passed clock tree synthesis. Hold repair started from 780 endpoints failing by up to 246 ps and met hold with 3,531 buffers, which added 7.6% to the cell area. Its run was stopped in global routing for lack of time. The same failure is expected on every piece with many inputs that reach flops directly, where the number of hold buffers needed exceeds the limit. It is a question of how the port budgets model the clock of the neighbouring unit, and the constraints were left unchanged.
+Detailed routing of ``ctc_scrubber`` took 69 minutes and six passes, with at most 2.6 GB resident, and the other steps about 35 minutes, on a machine at a load of 23 to 57.
 
 Results
 -------
@@ -492,7 +531,8 @@ The data test on the RTL was run as ``build/netlist/rtl/Vdut --seed N`` after th
 Not run
 -------
 
-* ``make pnr`` as a whole, routing of ``ctc_ctrl``, and every piece other than ``ctc_scrubber``, ``ctc_desc_table``, ``ctc_meta_cache`` and ``ctc_ctrl``. Timing with a propagated clock, hold at either corner and setup at ``BC`` were checked after routing only on ``ctc_scrubber``.
+* ``make pnr`` as a whole. With the latency model only ``ctc_scrubber`` has a routed row. ``ctc_desc_table`` had passed clock tree synthesis and global routing with hold met and was in detailed routing at the time of these figures, ``ctc_meta_cache`` had passed clock tree synthesis with hold met and was in global routing, and ``ctc_ctrl`` was in synthesis. The machine was shared with simulations and other flow runs at a load of 23 to 57 on 8 cores.
+* Every piece other than those four, for lack of time. ``ctc_l2_tag`` and ``ctc_xbar_fill`` need about 21 GB each, which is a machine of their own. The pieces of ``ctc_mshr*`` and ``ctc_mem_port`` were left until their RTL settles. The others have no clock latency yet and need ``make pnr-latency`` first.
 * Place and route of ``ctc_top`` and of the logic of the large units that lies in no piece (see Pieces).
 * A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice failed setup by 813 ps after detailed placement at ``56602c6``.
 * ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at their current RTL. Both placements were started after their RTL changes and stopped in global placement, because synthesis took three times as long as usual on the loaded machine.

@@ -62,6 +62,21 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# clock insertion delay of each layout piece (ps)
+# Each value is the clock latency that make pnr-latency prints for the piece
+# (logs/asap7/<piece>/base/ctc_clock_latency.log, read from the tree that
+# clock tree synthesis builds in step 4_1_cts). It is the mean of the
+# earliest and latest sink latency at WC and at BC, because one value has to
+# serve both corners while the tree is about 30% faster at BC. Take it again
+# when the piece's tree moves by more than 20%. Synthesis and every top
+# without a value use 0, the ideal clock.
+
+CTC_CLOCK_LATENCY_ctc_scrubber = 164
+CTC_CLOCK_LATENCY_ctc_desc_table = 255
+CTC_CLOCK_LATENCY_ctc_meta_cache = 313
+CTC_CLOCK_LATENCY_ctc_ctrl = 207
+export CTC_CLOCK_LATENCY = $(or $(CTC_CLOCK_LATENCY_$(CTC_TOP)),0)
+
 # synthesis
 # The generic abc pass is skipped so that adders keep their Kogge-Stone map
 # instead of becoming ripple chains. The adder map is left empty because it
