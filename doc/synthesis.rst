@@ -375,7 +375,7 @@ Unit             RTL                                                            
 ``ctc_l2_slice`` memory port request stage (``4a1e349``), at the floorplan step                     385,829        +589
 ``ctc_l2_slice`` registered bucket flag and arbiter credit cut (``b055bed``), at the floorplan step 454,009        +631
 ``ctc_l2_slice`` current RTL (``5e4ff91``), after synthesis                                         386,402        +631
-``ctc_l2_slice`` memory port queue heads and token check a clock ahead (``585ea84``)              387,297        +981
+``ctc_l2_slice`` memory port queue heads and token check a clock ahead (``585ea84``)                387,297        +981
 ================ ================================================================================== ============== ================
 
 The spare pass takes the L1 stall chain out of the worst families. Before it, the worst L1 path ran from ``m_look_set_reg`` of the commit stage to ``spare_quad_reg`` and ``out_quad_reg`` of the address stage (40 levels). After it, the worst path runs from ``m_look_set_reg`` through the miss choice to the tag bank state (35 levels), and the reorder queue is in neither list. The request stage takes the ``enable`` to request queue path of the slice out of its 20 worst families. The slice's worst family at ``4a1e349`` starts at input ``cfg_tb_rate`` and runs through the token bucket check, the deficit round robin of ``ctc_mem_port``, issue and the queue pop to ``ctx_beats_reg``, the bucket levels, the deficits and the queue storage (44 levels). The next commit registers each bucket's full-rate flag, which takes the input off that path, but the issue decision itself stays in one clock. At ``b055bed`` the input is off the path, and the worst family runs from the memory port's queue read state through the token buckets and the deficit round robin to ``deficit_reg`` (53 levels, +630.9 ps at the floorplan step). Placement of this RTL was started and had reached global placement when the work stopped.
