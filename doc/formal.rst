@@ -51,7 +51,7 @@ ctc_scrubber-safety    ctc_scrubber     aliasing, residency   induction  pass   
 ctc_l1_data            ctc_l1_data      return order          induction  pass    342    1348   99
 ctc_mshr-targets       ctc_mshr         targets served once   BMC 11     pass    154    511    419
 ctc_mshr-release       ctc_mshr         release after reads   induction  pass    8      44     114
-ctc_mshr-pool          ctc_mshr_service target pool          induction  pass    43     291    -
+ctc_mshr-pool          ctc_mshr_service target pool           induction  pass    43     291    -
 ctc_scrubber-bound     ctc_scrubber     hold bound            BMC 70     pass    101    110    -
 ctc_mshr-merge         ctc_mshr         merging               induction  pass    21     118    118
 ctc_mshr-visible       ctc_mshr         entry lemmas          induction  pass    11     74     118
