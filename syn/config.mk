@@ -107,4 +107,9 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = $(or $(CTC_HALO_$(CTC_TOP)),2 2)
 export TNS_END_PERCENT ?= 100
+
+# Hold is repaired at clock tree synthesis and after global routing only, and
+# the routed parasitics then moved registered outputs of ctc_scrubber by up to
+# 20 ps at BC, so both repairs aim at a margin above zero.
+export HOLD_SLACK_MARGIN ?= 25
 export GPL_TIMING_DRIVEN ?= $(or $(CTC_GPL_TIMING_$(CTC_TOP)),1)
