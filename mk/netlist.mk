@@ -24,33 +24,82 @@ netlist_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONF
   WORK_HOME=$(NETLIST_WORK) CTC_TOP=ctc_top NUM_CORES=$(NETLIST_CORES) \
   VERILOG_TOP_PARAMS="$(NETLIST_PARAMS)" $(1)
 
-.PHONY: netlist-synth netlist-test netlist-x
+NETLIST_SEED ?= 1
+NETLIST_VECTORS := $(NETLIST_DIR)/vectors/seed$(NETLIST_SEED).txt
+NETLIST_FLOPS := dv/netlist/asap7_flops.v
+
+.PHONY: netlist-synth netlist-test netlist-rtl netlist-replay netlist-replay-rtl netlist-x
 
 netlist-synth:
 	$(check_flow)
 	$(call netlist_flow,$(NETLIST))
 
-# the same test on the reduced RTL, so that a failure on the netlist is the netlist's own
-$(NETLIST_DIR)/rtl/Vdut: rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) dv/xbar_smoke/one_slice.vlt \
-  $(NETLIST_CXX_DEPS)
-	$(call verilate,$(NETLIST_DIR)/rtl,ctc_top,-GNUM_L1=1 -GNUM_SLICE=1 dv/xbar_smoke/one_slice.vlt \
-	  -f rtl/ctc_top.f,$(NETLIST_MODEL) $(NETLIST_HARNESS),$(NETLIST_CFLAGS))
+# The RTL is built as it was synthesized, with the macro models behind the RAM wrappers, and
+# every variable starts at zero so that the netlist can start from the same state.
+$(NETLIST_DIR)/rtl/Vdut: rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(MACRO_MODELS) \
+  dv/xbar_smoke/one_slice.vlt $(NETLIST_CXX_DEPS)
+	$(call verilate,$(NETLIST_DIR)/rtl,ctc_top,--x-assign 0 --x-initial 0 -DCTC_ASAP7 -GNUM_L1=1 -GNUM_SLICE=1 \
+	  dv/xbar_smoke/one_slice.vlt -f rtl/ctc_top.f $(MACRO_MODELS), \
+	  $(NETLIST_MODEL) $(NETLIST_HARNESS),$(NETLIST_CFLAGS))
 
-# Gate-level warnings of the cell models are not the design's, so they are not fatal here.
-$(NETLIST_DIR)/gate/Vdut: $(NETLIST) $(MACRO_MODELS) dv/netlist/asap7_flops.v $(NETLIST_CXX_DEPS)
+# data test on the RTL, recording every port in every clock
+netlist-rtl: $(NETLIST_DIR)/rtl/Vdut
+	@mkdir -p $(dir $(NETLIST_VECTORS))
+	@rm -f $(NETLIST_VECTORS)
+	$(call run_test,netlist-rtl,timeout $(NETLIST_TIMEOUT) $(NETLIST_DIR)/rtl/Vdut --seed $(NETLIST_SEED) \
+	  --record $(NETLIST_VECTORS))
+
+$(NETLIST_DIR)/replay/zero_state.vpi: dv/netlist/zero_state.c
+	@mkdir -p $(@D)
+	cd $(@D) && iverilog-vpi --name=zero_state $(abspath $<) > iverilog-vpi.log 2>&1 \
+	  || { cat iverilog-vpi.log; exit 1; }
+
+$(NETLIST_DIR)/replay/netlist_replay.vvp: $(NETLIST) $(MACRO_MODELS) $(NETLIST_FLOPS) dv/netlist/netlist_replay_tb.v
 	$(check_flow)
 	$(check_netlist)
-	@mkdir -p $(NETLIST_DIR)/gate
-	@echo "verilate $(NETLIST_DIR)/gate"
-	@$(VERILATOR) --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  --x-assign unique --x-initial unique --prefix Vdut --Mdir $(NETLIST_DIR)/gate --top-module ctc_top \
-	  -CFLAGS "-O1 $(NETLIST_CFLAGS)" $(NETLIST) $(CELL_LOGIC) dv/netlist/asap7_flops.v $(MACRO_MODELS) \
-	  $(abspath $(NETLIST_MODEL) $(NETLIST_HARNESS)) > $(NETLIST_DIR)/gate/verilate.log 2>&1 \
-	  || (tail -n 40 $(NETLIST_DIR)/gate/verilate.log; exit 1)
+	@mkdir -p $(@D)
+	iverilog -g2012 -I$(INCLUDE_DIR) -s netlist_replay_tb -o $@ dv/netlist/netlist_replay_tb.v $(NETLIST) \
+	  $(CELL_LOGIC) $(NETLIST_FLOPS) $(MACRO_MODELS) > $(@D)/iverilog.log 2>&1 \
+	  || (grep -v sorry $(@D)/iverilog.log; exit 1)
 
-netlist-test: $(NETLIST_DIR)/rtl/Vdut $(NETLIST_DIR)/gate/Vdut
-	$(call run_test,netlist-rtl,timeout $(NETLIST_TIMEOUT) $(NETLIST_DIR)/rtl/Vdut --seed 1)
-	$(call run_test,netlist-gate,timeout $(NETLIST_TIMEOUT) $(NETLIST_DIR)/gate/Vdut --seed 1)
+# result name, compiled testbench; the log must end on the testbench's own pass line
+define replay_run
+	@mkdir -p $(RESULTS_DIR)
+	@rm -f $(RESULTS_DIR)/$(1).pass
+	@test -f $(NETLIST_VECTORS) || { echo "FAIL $(1): no vectors at $(NETLIST_VECTORS), run make netlist-rtl"; exit 1; }
+	@start=$$(date +%s); \
+	timeout $(NETLIST_TIMEOUT) vvp -n -M $(NETLIST_DIR)/replay -m zero_state $(2) +vectors=$(NETLIST_VECTORS) \
+	  > $(RESULTS_DIR)/$(1).log 2>&1; \
+	echo "$$(( $$(date +%s) - start ))" > $(RESULTS_DIR)/$(1).seconds; \
+	tail -n 14 $(RESULTS_DIR)/$(1).log; \
+	tail -n 1 $(RESULTS_DIR)/$(1).log | grep -qx 'PASS netlist-replay' \
+	  || { echo "FAIL $(1): see $(RESULTS_DIR)/$(1).log"; exit 1; }
+	@touch $(RESULTS_DIR)/$(1).pass
+endef
+
+# the recorded inputs replayed on the netlist, every output compared in every clock
+netlist-replay: $(NETLIST_DIR)/replay/netlist_replay.vvp $(NETLIST_DIR)/replay/zero_state.vpi
+	$(call replay_run,netlist-replay,$<)
+
+# The same replay on the RTL in Icarus checks the testbench and the vectors without the netlist.
+$(NETLIST_DIR)/replay-rtl/netlist_replay.vvp: rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(MACRO_MODELS) \
+  dv/netlist/netlist_replay_tb.v
+	@mkdir -p $(@D)
+	iverilog -g2012 -DCTC_ASAP7 -DCTC_REPLAY_RTL -I$(INCLUDE_DIR) -s netlist_replay_tb -o $@ \
+	  dv/netlist/netlist_replay_tb.v $(shell cat rtl/ctc_top.f) $(MACRO_MODELS) > $(@D)/iverilog.log 2>&1 \
+	  || (grep -v sorry $(@D)/iverilog.log; exit 1)
+
+netlist-replay-rtl: $(NETLIST_DIR)/replay-rtl/netlist_replay.vvp $(NETLIST_DIR)/replay/zero_state.vpi
+	$(call replay_run,netlist-replay-rtl,$<)
+
+# The replay needs the vectors of the RTL run, so the two run in turn. They leave their logs
+# apart from those of make test and carry no coverage counters, so that make coverage never
+# counts the RTL as built for the netlist.
+NETLIST_RESULTS := $(NETLIST_DIR)/results
+
+netlist-test:
+	@$(MAKE) --no-print-directory CTC_COVERAGE=0 RESULTS_DIR=$(NETLIST_RESULTS) netlist-rtl
+	@$(MAKE) --no-print-directory CTC_COVERAGE=0 RESULTS_DIR=$(NETLIST_RESULTS) netlist-replay
 
 # Icarus with the library's own flops, so every flop and macro output starts unknown
 $(NETLIST_DIR)/x/netlist_x.vvp: $(NETLIST) $(MACRO_MODELS) dv/netlist/netlist_x_tb.v

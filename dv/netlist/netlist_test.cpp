@@ -39,6 +39,103 @@ struct LiteOp {
   uint32_t mask = 0xFFFFFFFFu;
 };
 
+// one line a clock of every port of the reduced top in hex, inputs first, in the order of the
+// replay testbench
+class VectorFile {
+ public:
+  bool open(const char* path) {
+    file_ = std::fopen(path, "w");
+    if (file_) std::fprintf(file_, "ctc_top vectors\n");
+    return file_ != nullptr;
+  }
+  bool is_open() const { return file_ != nullptr; }
+
+  void record(Vdut* d) {
+    if (!file_) return;
+    hex(d->rst_n, 1);
+    hex(d->s_tex_req_valid, 1);
+    hex(d->s_tex_req_slot, kSlotWidth);
+    hex(d->s_tex_req_lane_valid, kLanes);
+    hex(d->s_tex_req_x, kLanes * kCoordWidth);
+    hex(d->s_tex_req_y, kLanes * kCoordWidth);
+    hex(d->m_tex_rsp_ready, 1);
+    hex(d->s_axil_awvalid, 1);
+    hex(d->s_axil_awaddr, 16);
+    hex(d->s_axil_awprot, 3);
+    hex(d->s_axil_wvalid, 1);
+    hex(d->s_axil_wdata, 32);
+    hex(d->s_axil_wstrb, 4);
+    hex(d->s_axil_bready, 1);
+    hex(d->s_axil_arvalid, 1);
+    hex(d->s_axil_araddr, 16);
+    hex(d->s_axil_arprot, 3);
+    hex(d->s_axil_rready, 1);
+    hex(d->m_axi_arready, 1);
+    hex(d->m_axi_rvalid, 1);
+    hex(d->m_axi_rid, kAxiIdWidth);
+    hex(d->m_axi_rdata, kBeatWords * 32);
+    hex(d->m_axi_rresp, 2);
+    hex(d->m_axi_rlast, 1);
+
+    hex(d->s_tex_req_ready, 1);
+    hex(d->m_tex_rsp_valid, 1);
+    hex(d->m_tex_rsp_lane_valid, kLanes);
+    hex(d->m_tex_rsp_lane_error, kLanes);
+    hex(d->m_tex_rsp_data, kLanes * kSectorBytes * 8);
+    hex(d->s_axil_awready, 1);
+    hex(d->s_axil_wready, 1);
+    hex(d->s_axil_bvalid, 1);
+    hex(d->s_axil_bresp, 2);
+    hex(d->s_axil_arready, 1);
+    hex(d->s_axil_rvalid, 1);
+    hex(d->s_axil_rdata, 32);
+    hex(d->s_axil_rresp, 2);
+    hex(d->m_axi_arvalid, 1);
+    hex(d->m_axi_arid, kAxiIdWidth);
+    hex(d->m_axi_araddr, kAddrWidth);
+    hex(d->m_axi_arlen, 8);
+    hex(d->m_axi_arsize, 3);
+    hex(d->m_axi_arburst, 2);
+    hex(d->m_axi_arcache, 4);
+    hex(d->m_axi_arprot, 3);
+    hex(d->m_axi_rready, 1);
+    hex(d->irq, 1);
+    std::fputc('\n', file_);
+    first_ = true;
+    clocks_++;
+  }
+
+  // the closing line is written only after a passing run, so a replay of a failed or cut run fails
+  bool close(bool passed) {
+    if (!file_) return true;
+    if (passed) std::fprintf(file_, "end %llu\n", static_cast<unsigned long long>(clocks_));
+    bool written = std::ferror(file_) == 0;
+    written = std::fclose(file_) == 0 && written;
+    file_ = nullptr;
+    return written;
+  }
+
+ private:
+  static constexpr int kSlotWidth = 10;
+  static constexpr int kCoordWidth = 16;
+  static constexpr int kAxiIdWidth = 6;
+  static constexpr int kAddrWidth = 40;
+
+  template <typename Port>
+  void hex(const Port& port, int width) {
+    if (!first_) std::fputc(' ', file_);
+    first_ = false;
+    for (int digit = (width + 3) / 4 - 1; digit >= 0; digit--) {
+      int take = width - 4 * digit < 4 ? width - 4 * digit : 4;
+      std::fputc("0123456789abcdef"[field(port, 4 * digit, take)], file_);
+    }
+  }
+
+  FILE* file_ = nullptr;
+  bool first_ = true;
+  uint64_t clocks_ = 0;
+};
+
 struct Surface {
   uint32_t slot = 0;
   uint32_t width = 0;
@@ -69,6 +166,7 @@ class Env {
   Reference reference;
   RegisterModel registers;
   AxiMemory axi;
+  VectorFile vectors;
   std::deque<Quad> quads;
   std::deque<Pending> inflight;
   std::deque<LiteOp> lite;
@@ -101,6 +199,7 @@ class Env {
   void step() {
     drive();
     bench.settle();
+    vectors.record(dut());
     observe(now());
     if (!bench.tick()) fail("assertion failed");
   }
@@ -366,13 +465,19 @@ void cover(Env& env, const Surface& surface, uint32_t step) {
 int main(int argc, char** argv) {
   uint32_t seed = 1;
   bool trace = false;
+  const char* record = nullptr;
   for (int i = 1; i < argc; i++) {
     if (std::strcmp(argv[i], "--seed") == 0 && i + 1 < argc) seed = static_cast<uint32_t>(std::strtoul(argv[++i], nullptr, 0));
     if (std::strcmp(argv[i], "--trace") == 0) trace = true;
+    if (std::strcmp(argv[i], "--record") == 0 && i + 1 < argc) record = argv[++i];
   }
   std::printf("seed %u\n", seed);
   Env env(seed);
   env.trace = trace;
+  if (record && !env.vectors.open(record)) {
+    std::printf("FAIL record: cannot write %s\n", record);
+    return 1;
+  }
   Tally tally;
 
   // a quad and a register read offered from the first clock after reset
@@ -384,7 +489,8 @@ int main(int argc, char** argv) {
   env.read(reg::kId, kIdValue);
   env.drain();
   std::printf("init walk %llu clocks\n", static_cast<unsigned long long>(env.ready_clock - env.release_clock));
-  tally.record("first-access", env.ok() && env.answered == 1 && env.lane_errors == 1, env.error);
+  bool passed = env.ok() && env.answered == 1 && env.lane_errors == 1;
+  tally.record("first-access", passed, env.error);
 
   // raw surface, misses then hits
   Surface raw = raw_surface(env, 5, 64, 32);
@@ -398,6 +504,7 @@ int main(int argc, char** argv) {
   env.drain();
   std::printf("raw surface: %llu quads, %llu reads\n", static_cast<unsigned long long>(env.answered - 1),
               static_cast<unsigned long long>(reads));
+  passed = passed && reads > 0;
   tally.record("raw", env.ok() && reads > 0, env.error.empty() ? "no read reached memory" : env.error);
 
   // compressed surface
@@ -417,6 +524,7 @@ int main(int argc, char** argv) {
   std::printf("compressed surface: %llu quads, %llu coded tile reads, %llu metadata reads\n",
               static_cast<unsigned long long>(env.answered - before), static_cast<unsigned long long>(env.coded_reads),
               static_cast<unsigned long long>(env.meta_reads));
+  passed = passed && env.coded_reads > 0;
   tally.record("compressed", env.ok() && env.coded_reads > 0,
                env.error.empty() ? "no coded tile was read" : env.error);
 
@@ -426,5 +534,8 @@ int main(int argc, char** argv) {
   tally.record("errors", env.ok(), env.error);
   std::printf("%llu clocks, %llu quads answered\n", static_cast<unsigned long long>(env.now()),
               static_cast<unsigned long long>(env.answered));
+  if (env.vectors.is_open()) {
+    tally.record("record", env.vectors.close(passed && env.ok()), std::string("cannot write ") + record);
+  }
   return tally.finish();
 }
