@@ -1,11 +1,32 @@
-// A library flop is a UDP, whose state cannot be set from outside, so the replay reads this
-// model of the one flop that synthesis maps to and sets Q to zero at time zero.
+// A library flop is a UDP without an initial value, so the replay reads this model of the
+// one flop that synthesis maps to, whose state starts at zero. It is a UDP as well, because
+// Icarus compares every behavioural clock event with every other on the same net, which
+// took over half an hour for the 80,000 flops of the reduced top.
+primitive ctc_dff_zero (q, d, clk);
+  output q;
+  input d, clk;
+  reg q;
+
+  initial q = 1'b0;
+
+  table
+    // d  clk  : q : q+
+    0 (01) : ? : 0;
+    1 (01) : ? : 1;
+    0 (0x) : 0 : -;
+    1 (0x) : 1 : -;
+    ? (?0) : ? : -;
+    ? (1x) : ? : -;
+    * ? : ? : -;
+  endtable
+endprimitive
+
 module DFFHQx4_ASAP7_75t_R (
-    output reg Q,
-    input wire D,
-    input wire CLK
+    output Q,
+    input  D,
+    input  CLK
 );
 
-  always @(posedge CLK) Q <= D;
+  ctc_dff_zero u_flop (Q, D, CLK);
 
 endmodule

@@ -256,7 +256,6 @@ module netlist_replay_tb;
   integer clock = 0;
   integer mismatches = 0;
   integer first_mismatch = -1;
-  integer state_count;
   integer macro_count;
   integer recorded;
 
@@ -360,17 +359,17 @@ module netlist_replay_tb;
   endfunction
 
 `ifdef CTC_REPLAY_RTL
-  defparam dut.NUM_L1 = 1; defparam dut.NUM_SLICE = 1;
-  localparam STATE_MODULE = "ctc_top";
-`else
-  localparam STATE_MODULE = "DFFHQx4_ASAP7_75t_R";
+  defparam dut.NUM_L1 = 1, dut.NUM_SLICE = 1;
 `endif
 
   // Every flop and macro starts at zero, as every variable of the RTL build does, so the two
-  // runs can be compared from the first clock.
+  // runs can be compared from the first clock. The flop model of the netlist starts at zero
+  // by itself.
   initial begin : replay
     reg ok;
-    state_count = $ctc_zero_state(dut, STATE_MODULE);
+`ifdef CTC_REPLAY_RTL
+    if ($ctc_zero_state(dut, "ctc_top") != 1) finish_fail("the RTL was not zeroed");
+`endif
     macro_count = $ctc_zero_state(
         dut,
         "fakeram7_64x256",
@@ -381,8 +380,8 @@ module netlist_replay_tb;
         "fakeregfile_64x64",
         "fakeregfile_32x46"
     );
-    $display("zeroed %0d of %0s and %0d macros", state_count, STATE_MODULE, macro_count);
-    if (state_count == 0 || macro_count == 0) finish_fail("no flop or no macro was zeroed");
+    $display("zeroed %0d macros", macro_count);
+    if (macro_count == 0) finish_fail("no macro was zeroed");
 
     if (!$value$plusargs("vectors=%s", path)) finish_fail("no +vectors=<file>");
     file = $fopen(path, "r");
