@@ -456,38 +456,67 @@ Flat synthesis (``SYNTH_HIERARCHICAL=0``) was compared on ``ctc_ctrl`` only. It 
 Gate-level netlist
 ------------------
 
-The full top does not fit a gate-level simulation on these machines, so the netlist is checked on a reduced top with one L1 and one slice. ``make netlist-synth`` synthesizes ``ctc_top`` from the same RTL, file list and flow configuration as ``make synth``, with ``NUM_L1`` and ``NUM_SLICE`` set to 1 through the flow variable ``VERILOG_TOP_PARAMS``. Its work area is ``build/netlist/flow``, and both checks read the netlist that Yosys writes there (``results/asap7/ctc_top/base/1_2_yosys.v``). The ASAP7 cell models are read in place from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and the macro models are those of ``rtl/common/asap7``, which have no initial values.
+The full top does not fit a gate-level simulation on these machines, so the netlist is checked on a reduced top with one L1 and one slice. ``make netlist-synth`` synthesizes ``ctc_top`` from the same RTL, file list and flow configuration as ``make synth``, with ``NUM_L1`` and ``NUM_SLICE`` set to 1 through the flow variable ``VERILOG_TOP_PARAMS``. Its work area is ``build/netlist/flow``, and the checks read the netlist that Yosys writes there (``results/asap7/ctc_top/base/1_2_yosys.v``). The ASAP7 logic cell models are read in place from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and the macro models are those of ``rtl/common/asap7``.
 
 =================================== ====================================================================
 Target                              Action
 =================================== ====================================================================
 ``make netlist-synth``              Synthesizes the reduced top
-``make netlist-test``               Builds the data test with Verilator on the reduced RTL and on the netlist, and runs it on both (``netlist-rtl``, ``netlist-gate``)
+``make netlist-test``               Runs ``netlist-rtl`` and then ``netlist-replay``, without coverage counters, with logs in ``build/netlist/results``
+``make netlist-rtl``                Runs the data test on the reduced RTL at seed ``NETLIST_SEED`` (1) and records its vectors
+``make netlist-replay``             Replays the recorded vectors on the netlist in Icarus
+``make netlist-replay-rtl``         Replays the recorded vectors on the reduced RTL in Icarus
 ``make netlist-x``                  Runs the netlist from X in Icarus
 =================================== ====================================================================
 
-The data test (``dv/netlist/netlist_test.cpp``) drives the reduced top with the reference model, the register model and one AXI4 memory model of ``dv/model``, with random response ready and memory latencies of 100 to 300 clocks. A quad to a disabled slot and a STATUS read are offered from the first clock after reset. A raw surface of 64 by 32 texels is then read twice, so the first pass misses to memory and the second hits, and a compressed surface of constant, coded and raw tiles is read once its metadata line is resident. Every response is compared with the reference model, and ERR_STATUS must show only the disabled slot at the end. The same test runs on the RTL first, so a failure seen only on the netlist belongs to the netlist. Verilator does not accept the UDP tables of the library flops, so the gate-level build reads the library's logic cells with a plain model of the one flop that synthesis maps to (``DFFHQx4``, in ``dv/netlist/asap7_flops.v``).
+Data test
+~~~~~~~~~
+
+The data test (``dv/netlist/netlist_test.cpp``) drives the reduced RTL in Verilator with the reference model, the register model and one AXI4 memory model of ``dv/model``, with random response ready and memory latencies of 100 to 300 clocks. A quad to a disabled slot and an ID read are offered from the first clock after reset. A raw surface of 64 by 32 texels is then read twice, so the first pass misses to memory and the second hits, and a compressed surface of constant, coded and raw tiles is read once its metadata line is resident. Every response is compared with the reference model, and ERR_STATUS must show only the disabled slot at the end.
+
+The RTL is built as it was synthesized. ``CTC_ASAP7`` is defined, so the RAM wrappers instantiate the macro models, and Verilator's ``--x-initial 0`` and ``--x-assign 0`` start every variable, RAM contents included, at zero instead of at the random values of ``make test``. The netlist starts from the same state, so the two runs can be compared bit for bit from the first clock.
+
+In every clock, after the inputs are applied and before the rising edge, the test writes one line to ``build/netlist/vectors/seed<N>.txt``. The line holds every input of ``ctc_top`` except ``clk`` and then every output, each group in the order of the port list, as lower-case hex with exactly as many digits as the port needs, separated by single spaces. The file begins with the line ``ctc_top vectors`` and ends with ``end <clocks>``, which is written only when every check of the RTL run passed. The inputs include the AXI4 read data of the memory model and the random ready patterns, so the replay needs no model.
+
+Replay
+~~~~~~
+
+The netlist is simulated in Icarus only, because a Verilator build of it was stopped after 40 minutes, still in Verilator's own passes at 5.6 GB. The replay testbench (``dv/netlist/netlist_replay_tb.v``) reads the netlist with the library's logic cells, the macro models and a model of ``DFFHQx4``, the one flop that synthesis maps to (``dv/netlist/asap7_flops.v``). The library's flop has no initial value, so the model is a UDP of the same function whose state starts at zero. At time zero the VPI function ``$ctc_zero_state`` (``dv/netlist/zero_state.c``) sets every word and read register of every macro to zero. The netlist must contain no other sequential cell, or the compile fails on a missing module.
+
+The testbench applies the inputs of one line while the clock is low, compares all 2,168 output bits with the recorded ones 1 ns later with a case inequality, and then raises the clock (3.125 ns period). An X or Z on any compared bit is a mismatch. No output bit and no clock is excluded, which includes the data fields whose valid is low and which the interface leaves free. The first 10 mismatching clocks are listed port by port, and the run stops after 100.
+
+The replay fails on any mismatch, on a missing vector file or header, on a line that does not parse (a field with the wrong number of digits, a character that is not lower-case hex, a value wider than its port, a wrong separator or a missing newline), on a file that ends before its closing line, on a closing line whose count differs from the clocks replayed, and on any line after it. The recipe fails unless the log ends on ``PASS netlist-replay``, or when the run takes longer than ``NETLIST_TIMEOUT`` (3,600 s). ``make netlist-replay-rtl`` compiles the reduced RTL with ``CTC_ASAP7`` in Icarus in place of the netlist and runs the same testbench on it. It checks the vectors and the testbench without the netlist, in about a minute.
+
+X run
+~~~~~
 
 The X run (``dv/netlist/netlist_x_tb.v``) reads the library's own sequential cells, whose flops start unknown, so every flop and every macro output is X at time zero. The testbench holds ``rst_n`` low for 8 clocks with every input known. From the first rising edge of reset it checks in every clock that every valid and ready output of the texture, AXI4-Lite and AXI4 ports and ``irq`` is neither X nor Z, and low while in reset, for 2,600 clocks after reset. That covers the init walk, which ends at most 2,048 clocks after reset. A quad to a disabled slot, a write of ERR_IRQ_EN and a read of STATUS are offered from the first clock after reset. The quad must return four lane errors, the write must be answered OKAY, and the read must return INIT_DONE alone, which is the done flag of the walk as software sees it.
 
-Both targets fail on a mismatch, an unknown output, a missing netlist or a run past ``NETLIST_TIMEOUT`` (3,600 s). Neither runs in CI.
+The data test on the netlist starts from zero, and only the X run covers a start from unknown state. None of these targets runs in CI.
 
-The runs below used the RTL of commit ``5e4ff91``, and the testbenches of commit ``a3552b1``. The machine had a load of about 25 and was shared with a layout run and several Verilator builds.
+Results
+~~~~~~~
+
+The runs below used the RTL of commit ``d9a7b88`` and the testbenches of commit ``9202331``. The machine had a load of about 30 and was shared with several synthesis and Verilator builds.
 
 .. table:: Reduced top (``NUM_L1`` = 1, ``NUM_SLICE`` = 1)
 
    ============================================= =============================================================================
    Item                                          Result
    ============================================= =============================================================================
-   Cells after synthesis (``synth_stat.txt``)    681,407, standard cells and macros together
-   ``make netlist-synth``                        38 min 44 s, 1.5 GB peak, abc mapping 26 minutes of it
-   Data test on the RTL (``netlist-rtl``)        Pass at seeds 1 to 5. At seed 1, 2,913 clocks, 306 quads, 32 raw tile reads, one metadata read and 4 coded tile reads shorter than 8 beats, init walk of 1,025 clocks
-   Data test on the netlist (``netlist-gate``)   Not run. The Verilator build of the netlist was stopped after 40 minutes, still in Verilator's own passes at 5.6 GB, before any C++ was written
+   Cells after synthesis (``synth_stat.txt``)    687,651, standard cells and macros together
+   ``make netlist-synth``                        31 min 59 s, 1.5 GB peak, abc mapping 14 minutes of it
+   Data test on the RTL (``netlist-rtl``)        Pass at seed 1. 2,930 clocks, 306 quads, 32 raw tile reads, one metadata read and 4 coded tile reads shorter than 8 beats, init walk of 1,025 clocks. Also passes at seeds 2 to 5
+   Replay on the RTL (``netlist-replay-rtl``)    Pass. 2,930 clocks, every output bit equal in every clock, 80 s
+   Replay on the netlist (``netlist-replay``)    Fail. 16 of 2,930 clocks differ, all in ``m_tex_rsp_data`` while ``m_tex_rsp_valid`` is high with four valid lanes and no lane error. Clocks 2,002 to 2,004 and 2,188 to 2,189 lie in the second pass over the raw surface (about 1,030 of 2,048 bits differ), and 11 clocks from 2,574 on in the compressed surface (256 bits). Every other output bit is equal in every clock
+   Replay cost                                   About 3 minutes and 6.2 GB to compile, 7 min 28 s and 2.2 GB to simulate 2,930 clocks
    ``make netlist-x``                            Pass. Every control output and done flag known from the first edge of reset to 2,600 clocks after it. First ready in clock 1,025 after reset. The STATUS read and the ERR_IRQ_EN write were answered in clock 1,027, the quad in clock 1,044
-   X run cost                                    2 minutes and 4.3 GB to compile, 16 min 39 s and 2.4 GB to simulate 2,608 clocks
+   X run cost                                    27 min 20 s for compile and simulation of 2,608 clocks, about 25 minutes of it simulation, 6.6 GB peak in the compile
    ============================================= =============================================================================
 
-The data test on the RTL was run as ``build/netlist/rtl/Vdut --seed N`` after the RTL build of ``make netlist-test``. At about 2.6 clocks a second of Icarus on this netlist, a longer X run or an X run of the full top is not practical here.
+The data test on the RTL at seeds 2 to 5 was run as ``build/netlist/rtl/Vdut --seed N``, and only the vectors of seed 1 were replayed.
+
+The differing responses are hits. A temporary copy of the replay testbench printed the ports of the eight L1 data RAMs (``g_ram``) from clock 1,000 to 2,002 in the netlist and in the RTL in Icarus. Enable, write enable and address agree in every clock, and the write data agree except in two writes. The fill writes of row 0x30 of RAMs 2 and 3 in clocks 1,797 and 1,798 carry zero data in the netlist and the filled sector in the RTL, so the later hits on that line read zeros. The synthesized netlist therefore returns wrong texels on this test. Where the fill data is lost before the RAM has not been traced, and the compressed-surface mismatches were not examined. ``netlist-replay`` is listed in ``dv/known_failures.txt``.
 
 Not run
 -------
@@ -497,5 +526,5 @@ Not run
 * A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice failed setup by 813 ps after detailed placement at ``56602c6``.
 * ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at their current RTL. Both placements were started after their RTL changes and stopped in global placement, because synthesis took three times as long as usual on the loaded machine.
 * Routability-driven placement, which ``make synth-place`` turns off.
-* The data test on the netlist of the reduced top (``netlist-gate``, see Gate-level netlist), and any gate-level run of the full top.
+* Any gate-level run of the full top, and the data test on the netlist of the reduced top at seeds other than 1 (see Gate-level netlist).
 * Placement of ``ctc_top``. Paths that cross a unit boundary were timed only without wire delay and reset buffering, in the synthesized top.

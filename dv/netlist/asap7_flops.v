@@ -1,7 +1,7 @@
 // A library flop is a UDP without an initial value, so the replay reads this model of the
 // one flop that synthesis maps to, whose state starts at zero. It is a UDP as well, because
-// Icarus compares every behavioural clock event with every other on the same net, which
-// took over half an hour for the 80,000 flops of the reduced top.
+// Icarus compares every behavioural clock event with every other on the same net, and with
+// an always block per flop the compile of the reduced top did not end in half an hour.
 primitive ctc_dff_zero (q, d, clk);
   output q;
   input d, clk;
