@@ -516,7 +516,7 @@ The runs below used the RTL of commit ``d9a7b88`` and the testbenches of commit 
 
 The data test on the RTL at seeds 2 to 5 was run as ``build/netlist/rtl/Vdut --seed N``, and only the vectors of seed 1 were replayed.
 
-The differing responses are hits. A temporary copy of the replay testbench printed the ports of the eight L1 data RAMs (``g_ram``) from clock 1,000 to 2,002 in the netlist and in the RTL in Icarus. Enable, write enable and address agree in every clock, and the write data agree except in two writes. The fill writes of row 0x30 of RAMs 2 and 3 in clocks 1,797 and 1,798 carry zero data in the netlist and the filled sector in the RTL, so the later hits on that line read zeros. The synthesized netlist therefore returns wrong texels on this test. Where the fill data is lost before the RAM has not been traced, and the compressed-surface mismatches were not examined. ``netlist-replay`` is listed in ``dv/known_failures.txt``.
+The differing responses are hits. Temporary copies of the replay testbench printed internal ports in the netlist and in the RTL in Icarus. The ports of the eight L1 data RAMs (``g_ram``) agree from clock 1,000 to 2,002 except in two writes. The fill writes of row 0x30 of RAMs 2 and 3 (line 0x70) in clocks 1,797 and 1,798 carry zero data in the netlist and the filled sector in the RTL, so the later hits on that line read zeros. One step back, the two fill transfers that the L1 fill unit (``u_fill``) accepts from the crossbar in clocks 1,796 and 1,797 carry zero data in the netlist, with the same valid, ready and low 9 bits as in the RTL. The data is therefore lost in the crossbar or the slice, which has not been traced further, and the compressed-surface mismatches were not examined. The synthesized netlist returns wrong texels on this test. ``netlist-replay`` is listed in ``dv/known_failures.txt``.
 
 Not run
 -------
