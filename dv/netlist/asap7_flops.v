@@ -1,3 +1,5 @@
+`timescale 1ns / 1ps
+
 // A library flop is a UDP without an initial value, so the replay reads this model of the
 // one flop that synthesis maps to, whose state starts at zero. It is a UDP as well, because
 // Icarus compares every behavioural clock event with every other on the same net, and with
@@ -27,6 +29,9 @@ module DFFHQx4_ASAP7_75t_R (
     input  CLK
 );
 
-  ctc_dff_zero u_flop (Q, D, CLK);
+  // The output changes 10 ps after the edge. The macro models sample their pins in an always
+  // block at the same edge, and a zero-delay flop that drives a macro pin directly can change
+  // it first, which lost every write of the L2 data macros.
+  ctc_dff_zero #0.010 u_flop (Q, D, CLK);
 
 endmodule
