@@ -481,7 +481,7 @@ In every clock, after the inputs are applied and before the rising edge, the tes
 Replay
 ~~~~~~
 
-The netlist is simulated in Icarus only, because a Verilator build of it was stopped after 40 minutes, still in Verilator's own passes at 5.6 GB. The replay testbench (``dv/netlist/netlist_replay_tb.v``) reads the netlist with the library's logic cells, the macro models and a model of ``DFFHQx4``, the one flop that synthesis maps to (``dv/netlist/asap7_flops.v``). The library's flop has no initial value, so the model is a UDP of the same function whose state starts at zero. At time zero the VPI function ``$ctc_zero_state`` (``dv/netlist/zero_state.c``) sets every word and read register of every macro to zero. The netlist must contain no other sequential cell, or the compile fails on a missing module.
+The netlist is simulated in Icarus only, because a Verilator build of it was stopped after 40 minutes, still in Verilator's own passes at 5.6 GB. The replay testbench (``dv/netlist/netlist_replay_tb.v``) reads the netlist with the library's logic cells, the macro models and a model of ``DFFHQx4``, the one flop that synthesis maps to (``dv/netlist/asap7_flops.v``). The library's flop has no initial value, so the model is a UDP of the same function whose state starts at zero. Its output changes 10 ps after the rising edge. The macro models sample their pins in an ``always`` block at the edge, and with a zero-delay flop a pin that a flop drives directly can change before the macro reads it, so the macro takes the next clock's enable, address or data. At time zero the VPI function ``$ctc_zero_state`` (``dv/netlist/zero_state.c``) sets every word and read register of every macro to zero. The netlist must contain no other sequential cell, or the compile fails on a missing module.
 
 The testbench applies the inputs of one line while the clock is low, compares all 2,168 output bits with the recorded ones 1 ns later with a case inequality, and then raises the clock (3.125 ns period). An X or Z on any compared bit is a mismatch. No output bit and no clock is excluded, which includes the data fields whose valid is low and which the interface leaves free. The first 10 mismatching clocks are listed port by port, and the run stops after 100.
 
@@ -492,12 +492,12 @@ X run
 
 The X run (``dv/netlist/netlist_x_tb.v``) reads the library's own sequential cells, whose flops start unknown, so every flop and every macro output is X at time zero. The testbench holds ``rst_n`` low for 8 clocks with every input known. From the first rising edge of reset it checks in every clock that every valid and ready output of the texture, AXI4-Lite and AXI4 ports and ``irq`` is neither X nor Z, and low while in reset, for 2,600 clocks after reset. That covers the init walk, which ends at most 2,048 clocks after reset. A quad to a disabled slot, a write of ERR_IRQ_EN and a read of STATUS are offered from the first clock after reset. The quad must return four lane errors, the write must be answered OKAY, and the read must return INIT_DONE alone, which is the done flag of the walk as software sees it.
 
-The data test on the netlist starts from zero, and only the X run covers a start from unknown state. None of these targets runs in CI.
+The library's flops change their outputs at the clock edge with no delay, so in the X run a macro whose pins a flop drives directly can sample the next clock's values, as in the replay before its flop model had a delay. The X run was not repeated with a delayed flop, and which of its checks read data from a macro was not examined. The data test on the netlist starts from zero, and only the X run covers a start from unknown state. None of these targets runs in CI.
 
 Results
 ~~~~~~~
 
-The runs below used the RTL of commit ``d9a7b88`` and the testbenches of commit ``9202331``. The machine had a load of about 30 and was shared with several synthesis and Verilator builds.
+The runs below used the RTL of commit ``d9a7b88``. The replay on the netlist used the flop model of commit ``729f461``, and the other runs the testbenches of commit ``9202331``. The RTL and the flow configuration are unchanged since ``d9a7b88``, so ``make netlist-synth`` was not rerun and the replay read the netlist of that synthesis. The machine had a load of about 30 and was shared with several synthesis and Verilator builds.
 
 .. table:: Reduced top (``NUM_L1`` = 1, ``NUM_SLICE`` = 1)
 
@@ -508,15 +508,15 @@ The runs below used the RTL of commit ``d9a7b88`` and the testbenches of commit 
    ``make netlist-synth``                        31 min 59 s, 1.5 GB peak, abc mapping 14 minutes of it
    Data test on the RTL (``netlist-rtl``)        Pass at seed 1. 2,930 clocks, 306 quads, 32 raw tile reads, one metadata read and 4 coded tile reads shorter than 8 beats, init walk of 1,025 clocks. Also passes at seeds 2 to 5
    Replay on the RTL (``netlist-replay-rtl``)    Pass. 2,930 clocks, every output bit equal in every clock, 80 s
-   Replay on the netlist (``netlist-replay``)    Fail. 16 of 2,930 clocks differ, all in ``m_tex_rsp_data`` while ``m_tex_rsp_valid`` is high with four valid lanes and no lane error. Clocks 2,002 to 2,004 and 2,188 to 2,189 lie in the second pass over the raw surface (about 1,030 of 2,048 bits differ), and 11 clocks from 2,574 on in the compressed surface (256 bits). Every other output bit is equal in every clock
-   Replay cost                                   About 3 minutes and 6.2 GB to compile, 7 min 28 s and 2.2 GB to simulate 2,930 clocks
+   Replay on the netlist (``netlist-replay``)    Pass. 2,930 clocks, every output bit equal in every clock
+   Replay cost                                   1.5 to 3 minutes and 6.2 GB to compile, 6 min 30 s to simulate 2,930 clocks
    ``make netlist-x``                            Pass. Every control output and done flag known from the first edge of reset to 2,600 clocks after it. First ready in clock 1,025 after reset. The STATUS read and the ERR_IRQ_EN write were answered in clock 1,027, the quad in clock 1,044
    X run cost                                    27 min 20 s for compile and simulation of 2,608 clocks, about 25 minutes of it simulation, 6.6 GB peak in the compile
    ============================================= =============================================================================
 
 The data test on the RTL at seeds 2 to 5 was run as ``build/netlist/rtl/Vdut --seed N``, and only the vectors of seed 1 were replayed.
 
-The differing responses are hits. Temporary copies of the replay testbench printed internal ports in the netlist and in the RTL in Icarus. The ports of the eight L1 data RAMs (``g_ram``) agree from clock 1,000 to 2,002 except in two writes. The fill writes of row 0x30 of RAMs 2 and 3 (line 0x70) in clocks 1,797 and 1,798 carry zero data in the netlist and the filled sector in the RTL, so the later hits on that line read zeros. One step back, the two fill transfers that the L1 fill unit (``u_fill``) accepts from the crossbar in clocks 1,796 and 1,797 carry zero data in the netlist, with the same valid, ready and low 9 bits as in the RTL. The data is therefore lost in the crossbar or the slice, which has not been traced further, and the compressed-surface mismatches were not examined. The synthesized netlist returns wrong texels on this test. ``netlist-replay`` is listed in ``dv/known_failures.txt``.
+With a flop model of no delay, the replay on the netlist differed in 16 clocks, all in ``m_tex_rsp_data`` of valid responses. Internal ports printed in the netlist and in the RTL in Icarus traced the zero data of two L1 fills back through the crossbar and the slice's fill output to ``read_data`` of the L2 data array (``ctc_l2_tag_data``), whose inputs agreed and whose output was zero in the first read of the run (clock 1,792). The macro contents showed that no write of that array had taken effect. Its banks take enable, write enable and address from flops of the same module, and at the edge the write enable already held the next clock's value when the macro model sampled it. The same netlist module, driven alone in Icarus with its inputs changed away from the clock edge, read back every bank correctly. With the delayed flop model all 16 clocks agree, those in the compressed surface included, which were not traced separately. The netlist of the reduced top returns correct texels on this test at seed 1.
 
 Not run
 -------
