@@ -101,13 +101,15 @@ netlist-test:
 	@$(MAKE) --no-print-directory CTC_COVERAGE=0 RESULTS_DIR=$(NETLIST_RESULTS) netlist-rtl
 	@$(MAKE) --no-print-directory CTC_COVERAGE=0 RESULTS_DIR=$(NETLIST_RESULTS) netlist-replay
 
-# Icarus with the library's own flops, so every flop and macro output starts unknown
-$(NETLIST_DIR)/x/netlist_x.vvp: $(NETLIST) $(MACRO_MODELS) dv/netlist/netlist_x_tb.v
+# Icarus with the flop model of the replay started unknown, so every flop and macro output
+# starts unknown. The library's own flops change their outputs at the edge without delay,
+# which races the macro models as described for the replay.
+$(NETLIST_DIR)/x/netlist_x.vvp: $(NETLIST) $(MACRO_MODELS) $(NETLIST_FLOPS) dv/netlist/netlist_x_tb.v
 	$(check_flow)
 	$(check_netlist)
 	@mkdir -p $(NETLIST_DIR)/x
-	iverilog -g2012 -I$(INCLUDE_DIR) -s netlist_x_tb -o $@ dv/netlist/netlist_x_tb.v $(NETLIST) \
-	  $(CELL_LOGIC) $(CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(MACRO_MODELS) \
+	iverilog -g2012 -I$(INCLUDE_DIR) -DCTC_NETLIST_X -s netlist_x_tb -o $@ dv/netlist/netlist_x_tb.v $(NETLIST) \
+	  $(CELL_LOGIC) $(NETLIST_FLOPS) $(MACRO_MODELS) \
 	  > $(NETLIST_DIR)/x/iverilog.log 2>&1 || (grep -v sorry $(NETLIST_DIR)/x/iverilog.log; exit 1)
 
 # the log must end on the testbench's own pass line

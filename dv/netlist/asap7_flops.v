@@ -1,15 +1,17 @@
 `timescale 1ns / 1ps
 
-// A library flop is a UDP without an initial value, so the replay reads this model of the
-// one flop that synthesis maps to, whose state starts at zero. It is a UDP as well, because
-// Icarus compares every behavioural clock event with every other on the same net, and with
-// an always block per flop the compile of the reduced top did not end in half an hour.
+// Model of the one flop that synthesis maps to. Its state starts at zero for the replay and
+// unknown for the X run (CTC_NETLIST_X). It is a UDP because Icarus compares every
+// behavioural clock event with every other on the same net, and with an always block per
+// flop the compile of the reduced top did not end in half an hour.
 primitive ctc_dff_zero (q, d, clk);
   output q;
   input d, clk;
   reg q;
 
+`ifndef CTC_NETLIST_X
   initial q = 1'b0;
+`endif
 
   table
     // d  clk  : q : q+
