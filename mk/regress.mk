@@ -40,16 +40,22 @@ $(foreach seed,$(REGRESS_SEEDS),\
 regress:
 	@rm -rf $(REGRESS_DIR)
 	@$(MAKE) --no-print-directory -k $(REGRESS_JOBS) || true
+	@$(MAKE) --no-print-directory regress-summary
+
+# The count of a run made job by job. A job without a log is reported as not run and, like an
+# unfinished one, fails the count.
+regress-summary:
 	@mkdir -p $(REGRESS_DIR); cd $(REGRESS_DIR) || exit 1; status=0; \
 	for job in $(patsubst regress-%,%,$(REGRESS_JOBS)); do \
 	  seed=$${job##*-}; \
-	  if ! grep -Eq '^[0-9]+ passed, [0-9]+ failed$$' $$job.log 2> /dev/null; then \
+	  if [ ! -f $$job.log ]; then echo "not run $$job"; status=1; continue; fi; \
+	  if ! grep -Eq '^[0-9]+ passed, [0-9]+ failed$$' $$job.log; then \
 	    echo "unfinished $$job"; status=1; continue; \
 	  fi; \
 	  sed -n -E "s/^(PASS|FAIL|KNOWN FAILURE|UNEXPECTED PASS) ([^ :]+).*/\1|\2@$$seed/p" $$job.log; \
 	  [ -f $$job.pass ] || status=1; \
 	done > outcomes.txt; \
-	awk -F'|' '/^unfinished/ { print; next } \
+	awk -F'|' '/^(unfinished|not run)/ { next } \
 	  { split($$2, parts, "@"); name = parts[1]; runs[name]++; \
 	    if ($$1 == "PASS") passed[name]++; \
 	    else if ($$1 == "KNOWN FAILURE") known[name]++; \
@@ -58,10 +64,12 @@ regress:
 	    for (name in runs) printf "%-36s %5d %6d %5d %6d\n", name, runs[name], passed[name], known[name], failed[name] | "sort"; \
 	    close("sort"); \
 	    if (failures != "") print "failed:" failures }' outcomes.txt > summary.txt; \
+	grep -E '^(unfinished|not run)' outcomes.txt >> summary.txt; \
 	cat summary.txt; \
-	tests=$$(awk -F'|' '!/^unfinished/ { split($$2, parts, "@"); print parts[1] }' outcomes.txt | sort -u | wc -l); \
-	runs=$$(grep -vc '^unfinished' outcomes.txt); \
-	echo "regress: $$runs runs of $$tests tests at $(words $(REGRESS_SEEDS)) seeds"; \
+	tests=$$(awk -F'|' '!/^(unfinished|not run)/ { split($$2, parts, "@"); print parts[1] }' outcomes.txt | sort -u | wc -l); \
+	runs=$$(grep -Evc '^(unfinished|not run)' outcomes.txt); \
+	missing=$$(grep -Ec '^(unfinished|not run)' outcomes.txt); \
+	echo "regress: $$runs runs of $$tests tests at $(words $(REGRESS_SEEDS)) seeds, $$missing of $(words $(REGRESS_JOBS)) jobs not run or unfinished"; \
 	exit $$status
 
-.PHONY: regress
+.PHONY: regress regress-summary
