@@ -834,54 +834,45 @@ Every cover point that is written was hit, 42 in all with the 41 of the test pla
 Regression
 ----------
 
-``make regress`` repeats every test whose stimulus is drawn from its seed at 20 further seeds, 1001 to 1020, outside CI. At each seed it runs the unit binaries ``build/l1/Vdut``, ``build/l2/Vdut``, ``build/decomp/Vdut`` and both scrubber builds once, each with every test inside it, and the top-level tests random, random-compressed, upscaler, upscaler-compressed, errors, reset, versions, wrap-traffic, version-race, partition-rewrite, partition-burst, stats-exact and compression-errors once each. The top-level runs that measure a target (throughput, fill cost, fairness, isolation, quotas and progress) and the directed top-level runs are not repeated, and neither are the smoke tests, whose seeds are fixed in their sources. The target is meant to be run niced with at most three jobs (``nice make -j3 regress``). A top-level run takes one to three minutes on a loaded machine, so the whole target takes several hours.
+``make regress`` repeats every test whose stimulus is drawn from its seed at 20 further seeds, 1001 to 1020, outside CI. At each seed it runs the unit binaries ``build/l1/Vdut``, ``build/l2/Vdut``, ``build/decomp/Vdut`` and both scrubber builds once, each with every test inside it, and the top-level tests random, random-compressed, upscaler, upscaler-compressed, errors, reset, versions, wrap-traffic, version-race, partition-rewrite, partition-burst, stats-exact and compression-errors once each. The top-level runs that measure a target (throughput, fill cost, fairness, isolation, quotas and progress) and the directed top-level runs are not repeated, and neither are the smoke tests, whose seeds are fixed in their sources. The target is meant to be run niced with at most three jobs (``nice make -j3 regress``). On a loaded machine and without the coverage counters, a top-level run takes from a few seconds (errors, compression-errors) to 13 minutes (partition-rewrite), the thirteen top-level runs of one seed about 15 minutes on one job, and the whole target about two and a half hours on three jobs.
 
 Every run writes its log to ``build/regress``. The target then counts the result line of every test in every log and writes ``build/regress/summary.txt`` with the runs, passes, known failures and failures of each test. A log without its closing count line is reported as unfinished and fails the target.
+
+``make regress-summary`` takes the same count over the logs already in ``build/regress`` and runs nothing, so a regression made job by job (``make regress-<job>``) is counted by the same rules. A job without a log is reported as not run and fails the count, as does an unfinished one.
 
 A failure at a regression seed is listed in ``dv/known_failures.txt`` as the test name followed by ``@`` and the seed (``scrub-small-alias@1002``). Each run reads only the entries of its own seed, with the suffix removed, so an entry never applies at the base seed or at another seed. A listed run that passes fails the target, as in ``make test``.
 
 Results
 ~~~~~~~
 
-The figures below were measured with the rules of ``make regress`` run job by job (``nice make -j3 regress-<job>``) on a shared 8-core machine. The whole target did not fit in the time available, so the top-level tests at the end of the list were run at fewer seeds, and the runs still missing are listed below the table. The L1, L2, decompressor and top-level runs used binaries built from commit b811f7d. The scrubber runs used commit 3292221, which adds the scrubber testbench corrections below and the common initialization walk. The walk changes no behaviour at any port.
+The figures below were measured on commit d9a7b88 with the rules of ``make regress``, run job by job on at most three jobs (``nice -n 19 make regress-<job>``) on a shared 8-core machine and counted by ``make regress-summary``. The binaries were built from that commit without the coverage counters (``CTC_COVERAGE=0``), which change neither the design nor the testbench. Every unit job ran first at all 20 seeds, and the top-level tests then ran seed by seed. Every one of the 360 jobs ran to its closing count line, and none was left out.
 
-=============================== ===== ====== =====
-Test                            Runs  Passed Known
-=============================== ===== ====== =====
-every test of test-l1 (25)      20    20     0
-every test of test-decomp (7)   20    20     0
-l2-error-random                 20    19     1
-every other test of test-l2     20    20     0
-scrub-small-alias               20    18     2
-scrub-small-reset               20    14     6
-scrub-shipped-alias             20    19     1
-scrub-shipped-epochs            20    19     1
-every other scrubber run (10)   20    20     0
-top-random                      20    20     0
-top-random-compressed           20    20     0
-top-upscaler                    20    20     0
-top-errors                      20    20     0
-top-upscaler-compressed         20    20     0
-top-reset                       20    20     0
-top-versions                    20    17     3
-top-wrap-traffic                2     2      0
-top-version-race                2     2      0
-top-partition-rewrite           2     2      0
-top-partition-burst             2     2      0
-top-stats-exact                 3     3      0
-top-compression-errors          3     3      0
-=============================== ===== ====== =====
+============================================== ===== ====== ===== ======
+Test                                           Runs  Passed Known Failed
+============================================== ===== ====== ===== ======
+every test of the L1 binary (25)               20    20     0     0
+every test of the L2 binary (39)               20    20     0     0
+every test of the decompressor binary (7)      20    20     0     0
+every test of the small scrubber build (7)     20    20     0     0
+every test of the shipped scrubber build (7)   20    20     0     0
+top-compression-errors                         20    20     0     0
+top-errors                                     20    20     0     0
+top-partition-burst                            20    20     0     0
+top-partition-rewrite                          20    20     0     0
+top-random                                     20    20     0     0
+top-random-compressed                          20    20     0     0
+top-reset                                      20    20     0     0
+top-stats-exact                                20    20     0     0
+top-upscaler                                   20    20     0     0
+top-upscaler-compressed                        20    20     0     0
+top-version-race                               20    20     0     0
+top-versions                                   20    20     0     0
+top-wrap-traffic                               20    20     0     0
+============================================== ===== ====== ===== ======
 
-The runs not made are those of wrap-traffic and version-race at seeds 1003 to 1020, of partition-rewrite and partition-burst at 1002 to 1019, and of stats-exact and compression-errors at 1003 to 1019.
+Every run passed, and ``dv/known_failures.txt`` holds no entry for a regression seed. A unit binary runs each of its tests once per seed, so the 1,700 unit runs are 85 tests at 20 seeds, and with the 260 top-level runs the regression made 1,960 runs.
 
-Five failures were testbench faults and were fixed before the scrubber figures were taken. The rate test bumped a slot that the random writes also used, while one of those writes could still be in flight, and a random version written earlier could leave the oldest version one above the current one, so that the bump itself aliased (scrub-small-rate at 1004, 1017 and 1018, scrub-shipped-rate at 1019). The reset test counted the short check of an ordinary write as a hold, so at 1009 fewer than two resets met an aliasing write (scrub-shipped-reset).
-
-The ten scrubber failures were one fault of the specification. ``ctc_scrubber`` held a version write that cannot alias for five clocks, where the interface specification then allowed two to four (Version reuse). The write was offered in the clock after a ``commit_done``, with L1 sweep answers due in that clock and the next, and the record port served both answers and the waiting commit record before the check (at seed 1004 of scrub-small-reset, ``commit_done`` at clock 245, the write offered from clock 246 and ``commit_hold`` still high at clock 250). The commit must be read before the check, so that the check sees the version the commit made current, and at most two answers and one commit can come first. The specification now allows two to five clocks and the scrubber testbench follows it. Both scrubber builds then pass at seed 1 and at seeds 1001, 1002, 1004, 1007, 1009, 1012, 1013, 1017, 1018 and 1019, and the remaining regression seeds were not rerun.
-
-The other failures at the regression seeds were these:
-
-* At seed 1009 of l2-error-random, with 5% of reads failing, the slice read tile 0x10010fff00 under ID 9 at clock 1596 while the clean read of ID 7 for the same slot and version was in flight. The run passes on the current RTL and has left ``dv/known_failures.txt``. The case was not reduced, so whether the slice or the check was at fault is not known.
-* At seed 1005 of top-versions, only 48 quads were accepted within 4 clocks of a B response of the racing commits, and the test needs 50 before it judges the race. The same shortfall, with 38 and 42 quads, failed seeds 1007 and 1014. It was a fault of the stimulus, not of the design. The test now repeats its race until enough quads have met a commit (see Tests), and these three seeds, still listed in ``dv/known_failures.txt``, have not been rerun since.
+The failures of the earlier, partial regression on older RTL were fixed before this run. They were testbench faults in scrub-small-rate, scrub-shipped-rate and scrub-shipped-reset, a version write check of five clocks that the interface specification then did not allow (it now allows two to five, see Version reuse), and a shortfall of the stimulus of top-versions, which now repeats its commit race until enough quads have met a commit. A failure of l2-error-random at seed 1009 on that RTL was never reduced. Every run that failed then passes here.
 
 Run time in CI
 --------------
