@@ -65,7 +65,7 @@ registers            2    Reset values of every register and counter, range rule
 random               11   Six surfaces with texel sizes of 1, 2, 4 and 8 bytes on all eight ports, 1,500 quads per port of bilinear footprints, scattered lanes, repeated lanes, partial and empty lane masks and disabled slots. Descriptor commits that swap a slot between two bases, and legal writes of partition mode, way masks (empty ones too), weights, quotas, floors, token buckets and BEAT_CAP, all under traffic. One surface grows to 512 by 256 texels, far beyond an L1.
 random               12   As above with surfaces of at most 176 by 104 texels.
 random               13   As seed 12, with response ready at 30%, ARREADY at 30%, a beat in only half of the clocks and AXI4-Lite responses taken at 30%.
-errors               21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where every sector at or after the failing beat must fail. ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep.
+errors               21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where every sector at or after the failing beat must fail (checked for each tile read exactly once; a tile read again is reported and left out of that check, and none was in the runs at the 20 regression seeds). ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep.
 reset                31   Three resets in mid-traffic with reads, responses and a commit in flight, registers back at reset values afterwards, a reset inside the init walk, and accesses held into the first clock after each walk.
 versions             41   24 bumps between passes over one surface, two of every three with new contents. Commits that swap a slot between two bases while four ports issue a quad per clock. Each round sends 1,200 quads per port with up to 30 commits, and rounds are repeated, at most four, until at least 10 B responses have come and 50 quads were accepted within 4 clocks of one. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
 wrap                 42   A surface read under version 7, 255 bumps without new contents, then new contents committed as version 7 again. The write must be held (STATUS.COMMIT_HELD), answered within 10,264 clocks plus slack, and the surface must then read back new.
