@@ -98,6 +98,7 @@ Top                  Macro                      Count Use
 ``ctc_l2_slice``     ``fakeram7_256x256``       32    Data array (``ctc_l2_tag_data``)
 ``ctc_l2_slice``     ``fakeregfile_128x64``     45    Tags (11), way state (1), version shadow copies (3), MSHR window store (16), retry store (3), metadata data (8), metadata shadow copies (3)
 ``ctc_l2_slice``     ``fakeregfile_32x46``      18    Metadata tags (``ctc_meta_cache``)
+``ctc_l2_slice``     ``fakeregfile_64x64``      3     Fill window header store, MSHR clear values, metadata line table
 ``ctc_meta_cache``   ``fakeregfile_128x64``     11    Metadata data (8) and shadow copies (3)
 ``ctc_meta_cache``   ``fakeregfile_32x46``      18    Metadata tags
 ``ctc_desc_table``   ``fakeram_256x128``        4     Committed descriptors
@@ -106,6 +107,7 @@ Top                  Macro                      Count Use
 ``ctc_top``          ``fakeram7_256x256``       128   Four slices
 ``ctc_top``          ``fakeregfile_128x64``     188   Four slices and the scrubber
 ``ctc_top``          ``fakeregfile_32x46``      72    Four slices
+``ctc_top``          ``fakeregfile_64x64``      12    Four slices
 ``ctc_top``          ``fakeram_256x128``        4     Descriptor table
 ==================== ========================== ===== ==========================================================================================
 
@@ -376,6 +378,8 @@ Unit             RTL                                                            
 ``ctc_l2_slice`` registered bucket flag and arbiter credit cut (``b055bed``), at the floorplan step 454,009        +631
 ``ctc_l2_slice`` current RTL (``5e4ff91``), after synthesis                                         386,402        +631
 ``ctc_l2_slice`` memory port queue heads and token check a clock ahead (``585ea84``)                387,297        +981
+``ctc_l2_slice`` before the storage reductions (``d6f6ef7``)                                        385,976        +939
+``ctc_l2_slice`` storage reductions (``36e15a7``)                                                   340,654        +1003
 ================ ================================================================================== ============== ================
 
 The spare pass takes the L1 stall chain out of the worst families. Before it, the worst L1 path ran from ``m_look_set_reg`` of the commit stage to ``spare_quad_reg`` and ``out_quad_reg`` of the address stage (40 levels). After it, the worst path runs from ``m_look_set_reg`` through the miss choice to the tag bank state (35 levels), and the reorder queue is in neither list. The request stage takes the ``enable`` to request queue path of the slice out of its 20 worst families. The slice's worst family at ``4a1e349`` starts at input ``cfg_tb_rate`` and runs through the token bucket check, the deficit round robin of ``ctc_mem_port``, issue and the queue pop to ``ctx_beats_reg``, the bucket levels, the deficits and the queue storage (44 levels). The next commit registers each bucket's full-rate flag, which takes the input off that path, but the issue decision itself stays in one clock. At ``b055bed`` the input is off the path, and the worst family runs from the memory port's queue read state through the token buckets and the deficit round robin to ``deficit_reg`` (53 levels, +630.9 ps at the floorplan step). Placement of this RTL was started and had reached global placement when the work stopped.
@@ -437,14 +441,32 @@ The rows other than ``ctc_l2_tag_data`` add up to the slice. The MSHR file with 
 
 The slice had 220,547 cells after synthesis before the metadata cache, and 367,383 with the metadata cache and the decompressor (``56602c6``). The compression path accounts for most of the growth. ``ctc_decomp``, ``ctc_mshr_meta``, ``ctc_meta_cache``, the header store and the fill store hold 117,840 cells at ``5e4ff91``. The figure of 454,009 cells at ``b055bed`` was counted at the floorplan step, and the 68,000 cells it adds are not in the netlist. The RTL of ``5e4ff91`` differs from ``b055bed`` in one line of ``ctc_meta_cache``, and its netlist has 386,402 cells and the same worst slack of +630.9 ps as the ``b055bed`` figure. A floorplan database also holds cells that synthesis does not make: a tie cell for each constant pin after ``repair_tie_fanout``, and after the tap cell step the tap and end cap cells of every row of the 503,169 um2 slice core, with two end caps wherever a row meets a macro. The figure was not counted again at the floorplan step. Cell counts are compared after synthesis from here on.
 
-Most of the slice is flop storage with its write enables and read multiplexers. Some of it is read and written like a RAM but is kept in flops, because ``ctc_ram_1r1w`` keeps every array of up to 4,096 bits in flops or because the array is not behind a wrapper at all:
+Most of the slice was flop storage with its write enables and read multiplexers, some of it read and written like a RAM. Four reductions move that storage behind the RAM wrappers or remove it, and each keeps its unit's function, read timing, throughput, checkers and proofs:
 
-* The header store of the fill window is a ``ctc_ram_1r1w`` of 64 x 48 bits and costs 16,142 cells. The platform's ``fakeregfile_64x64`` would hold it in one macro.
-* The recycle FIFO of ``ctc_mshr_targets`` is a ``ctc_fifo`` of 256 x 8 bits and costs 11,272 cells. It holds the numbers of free nodes, each at most once.
-* The target pool (256 x 16) and the list heads (256 x 8) of ``ctc_mshr_targets`` are flop arrays written at one address per clock. The pool width was chosen to stay at 4,096 bits.
-* ``line_reg`` of ``ctc_mshr_meta`` (64 x 35) has one write and one read (``issue_line``). ``entry_clear_reg`` of ``ctc_mshr`` (64 x 32) is written at allocation and read once, at the window lookup.
+* The header store of the fill window (``u_window.u_headers``, 64 x 48) sets ``FLOP_LIMIT`` of ``ctc_ram_1r1w`` to 2,048 bits, so the wrapper maps it to one ``fakeregfile_64x64`` with the upper 16 bits unused. The read stays the wrapper's one-clock registered read.
+* ``ctc_mshr_targets`` keeps its free nodes in a 256-bit free vector with a registered pick in place of the recycle FIFO (256 x 8) and the fresh counter. The lowest free node is found by a binary tree of 8 levels over the registered vector, and a node freed while the vector is empty goes straight to the pick. The pool (256 x 16) and the list heads (256 x 8) stay in flops, because a walk follows a node's successor in the clock it reads the node and the heads are read at three addresses in one clock.
+* The clear value table of ``ctc_mshr`` (64 x 32) and the metadata line table of ``ctc_mshr_meta`` (64 x 35) are ``ctc_ram_1r1w`` instances with ``FLOP_LIMIT`` 0, each one ``fakeregfile_64x64``. The clear value is read with the sector request, a clock before the window uses it. The line table is read when an entry moves up to the head of its read queue, and each context keeps the line of its head in ``head_line_reg`` (8 x 35).
+* ``ctc_mem_port`` forms the parts of its beat reserve through one multiplier. A change of ``cfg_floor`` or ``cfg_beat_cap`` starts a walk that forms one part per clock, and the new parts, reserve and floored flags replace the old ones together 10 clocks after the change, or at most 19 clocks when a walk is already running. The eight multipliers of 21 by 7 bits are gone. The fairness, bandwidth and progress figures do not move, because the parts in force between writes are the same as before.
 
-``ctc_mem_port`` repeats logic per context where one copy would serve. It computes the part of the reserve of each context with a multiplier of its own (``part_product``, eight products of 21 by 7 bits), although the inputs change only when a floor or the beat cap is written.
+The table compares ``make synth-unit UNIT=ctc_l2_slice`` at ``d6f6ef7``, before the reductions, with the same target at ``36e15a7``, which has all four. The cells, flops and macros of each instance include everything below it, and are counted from ``1_2_yosys.v`` with ``syn/cell_count.py``, which fails on any statement of the netlist that it cannot parse. Standard cells exclude the macros, as in the timing report. Each reduction was also synthesized on its own against ``d6f6ef7``, and its own rows moved by the same amounts within 260 cells.
+
+.. table:: ``ctc_l2_slice`` before and after the storage reductions (``make synth-unit UNIT=ctc_l2_slice``)
+
+   ========================================= ============ =========== ============ =========== ============= ============
+   Instance                                  Cells before Cells after Flops before Flops after Macros before Macros after
+   ========================================= ============ =========== ============ =========== ============= ============
+   ``ctc_l2_slice``                          385,976      340,654     52,889       43,961      94            97
+   ``ctc_mshr`` with its submodules          251,479      208,947     34,093       25,142      19            22
+   Header store (``u_window.u_headers``)     16,142       2           3,120        0           0             1
+   Fill window (``u_window``)                66,747       50,516      6,231        3,111       16            17
+   ``ctc_mshr_targets``                      48,604       39,845      8,492        6,665       0             0
+   ``ctc_mshr_service`` with the pool        80,035       71,313      12,882       11,055      0             0
+   ``ctc_mshr_meta`` with its line table     33,898       26,776      6,333        4,377       0             1
+   ``ctc_mshr_reads``                        7,863        8,684       492          492         0             0
+   ``ctc_mem_port``                          39,222       36,365      4,299        4,322       0             0
+   ========================================= ============ =========== ============ =========== ============= ============
+
+The clear value table leaves ``ctc_mshr``'s own logic, which fell from 50,094 to 38,872 cells and from 7,075 to 5,027 flops in the run of that change alone. ``ctc_mshr_reads`` grows by 821 cells for the entry behind the granted head, which addresses the line table, and the memory port has 23 more flops for the copy of the settings and the part being formed. The standard cell area of the slice fell from 49,988 um2 to 43,389 um2 and its macro area rose from 103,574 um2 to 104,276 um2. The worst setup slack after synthesis is +1003.1 ps at ``36e15a7`` against +939.4 ps at ``d6f6ef7``, with no failing endpoint in either run. Modules whose RTL did not change differ by up to 800 cells from run to run, which is the spread of the mapping.
 
 Worst paths
 ~~~~~~~~~~~
