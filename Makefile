@@ -64,9 +64,15 @@ $(foreach list,$(ELAB_LISTS),$(foreach top,$(call list_tops,$(list)),$(eval $(ca
 elab: $(ELAB_RUNS)
 
 # Every test target runs even after a failure, then the results are counted. Targets with
-# the longest builds and runs are named first, because make starts the builds in goal order.
-TEST_FIRST := test-top test-l2 test-l1 test-scrub desc-unit
-TEST_ORDER = $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+# the longest builds and runs are named first, because make starts jobs in goal order. The
+# runs of over a minute come before the rest, longest first, so that on two cores the last
+# jobs are short ones.
+TEST_LONG_RUNS := top-isolation-floored-streamer top-isolation top-isolation-2 top-isolation-3 \
+  top-fairness-3to1-floor top-partition-rewrite top-held-isolation top-fairness-3to1 top-fairness-1to1 \
+  test-l2 top-throughput top-throughput-scrub top-progress-memory top-qos-rewrite top-partition-burst
+TEST_FIRST := $(TEST_LONG_RUNS) test-top test-l1 test-scrub desc-unit
+TEST_ORDER = $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS) $(TOP_RUNS))) \
+  $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 
 test:
 	@rm -rf $(RESULTS_DIR)
