@@ -64,10 +64,13 @@ if [ -n "$file" ]; then
   mv "$dir/$file.mutant" "$dir/$file"
 fi
 
-# lint warnings are not fatal here, because a fault that only trips a width warning must
-# still reach the test, and the copy leaves out the coverage counters, which only slow it
+# Lint warnings are not fatal here, because a fault that only trips a width warning must
+# still reach the test, and the copy leaves out the coverage counters, which only slow it.
+# Without the counters the model is small, so it is compiled as one file, which saves the
+# two precompiled headers of a split build.
 timeout --kill-after=30 "$limit" make -C "$dir" --no-print-directory \
-  VERILATOR_WARNINGS=-Wno-fatal VERILATOR_BUILD_JOBS=1 CTC_COVERAGE=0 "$test" > "$dir/make.log" 2>&1
+  VERILATOR_WARNINGS=-Wno-fatal VERILATOR_BUILD_JOBS=1 CTC_COVERAGE=0 \
+  VERILATOR_MAKE_FLAGS=VM_PARALLEL_BUILDS=0 "$test" > "$dir/make.log" 2>&1
 status=$?
 
 if [ -z "$file" ]; then
