@@ -886,14 +886,15 @@ The other failures at the regression seeds were these:
 Run time in CI
 --------------
 
-``.ci/run`` installs the build packages, checks the tools and runs ``make -j<cores> ci``. The ``ci`` target runs the six targets of the test command side by side under one job server, each into ``build/ci/<target>.log``, then prints the logs in the order of the test command with the wall-clock seconds of each target, and counts each target once. ``test`` is the first goal and names ``test-top`` first, because the top-level model and its runs are the longest pole. ``coverage`` waits for ``test`` and then only merges and reports. The mutants run through ``xargs`` with one build job each, outside the job server, so with few cores the machine is oversubscribed while they overlap the tests.
+``.ci/run`` installs the build packages, checks the tools and runs ``make -j<cores> ci``. The ``ci`` target runs the six targets of the test command side by side under one job server, each into ``build/ci/<target>.log``, then prints the logs in the order of the test command with the wall-clock seconds of each target, and counts each target once. ``test`` is the first goal, because the top-level model and its runs are the longest pole. It names its runs of over a minute first, longest first (``TEST_LONG_RUNS`` in the ``Makefile``), then ``test-top`` and the unit targets, so that on two cores no long run is left alone at the end. ``coverage`` waits for ``test`` and then only merges and reports. The mutants run through ``xargs`` with one build job each, outside the job server, so with few cores the machine is oversubscribed while they overlap the tests.
 
-Four changes cut the processor time of a run.
+Five changes cut the processor time of a run.
 
 * The coverage counters are built into the test models, so ``make coverage`` no longer builds and runs every test a second time.
 * Verilator splits a large model into files for the clock loop and files it marks slow (constructors, initial blocks and the registration of every coverage point). The build's optimization level (``-O1``, ``-O2``) now reaches only the clock-loop files and the testbench, and the slow files are compiled with ``-O0``, as Verilator does by default. Before, the level was passed with ``-CFLAGS`` and reached every file.
 * The mutant copies are built without the coverage counters.
 * The Verilator runtime library is compiled once for each setting of the coverage counters into ``build/verilated`` and copied into every build directory between verilation and the C++ build, instead of being compiled by every build. Mutant copies use the library of the tree that started them.
+* A mutant copy compiles its model as one file (``VM_PARALLEL_BUILDS=0``, passed to the generated makefile through ``VERILATOR_MAKE_FLAGS``). Without coverage counters and with one build job its model has one unit of clock-loop code and a few small slow files, and the split build spent about a fifth of its time on two precompiled headers. The mutant builds of mshr-smoke, xbar-smoke, desc-unit and l1-tag-smoke, made side by side in both forms, took 142 processor seconds as one file against 167 split.
 
 Every Verilator build leaves its wall-clock and processor seconds in ``build.seconds`` in its build directory, and every test run in ``build/results/<run>.seconds``.
 
@@ -910,7 +911,47 @@ Toggle counters in every build      79                72                      15
 No toggle counters in the top build 45                44                      102 runs, 86 builds
 =================================== ================= ======================= ==========================
 
-In the second run the top-level runs took 94 processor minutes, the three isolation runs and the floored streamer about 9 minutes each, and the top-level build 24 minutes of wall clock. A two-core run of the first variant was stopped after 86 minutes with 25 test targets passed, and a two-core run of the second had not finished when the work stopped, so the limit of 120 minutes on 2 cores is not shown to be met.
+In the second run the top-level runs took 94 processor minutes, the three isolation runs and the floored streamer about 9 minutes each, and the top-level build 24 minutes of wall clock.
+
+Two cores
+~~~~~~~~~
+
+Two whole runs of ``.ci/run`` were timed on two cores, each on a clean clone with an empty ``HOME`` and limited with ``taskset -c 0,1``, so that ``nproc`` gave 2 and the test command was ``make -j2 ci``. Both passed. The other six cores of the 8-core machine ran other builds and layouts at the same time, and the scheduler also placed some of their unpinned processes on the two cores, so the processor time of each run (user and system, from ``/usr/bin/time -v``) is below twice its wall clock. The same load makes the processor seconds of one build vary from run to run. The top-level build, which no change touched, took 778 processor seconds in the first run and 1,049 in the second.
+
+The seconds of each target are the wall clock that ``make ci`` prints for it. The targets run side by side, so they overlap.
+
+=============================== ============ =========== ======= ======= ====== ==== ==== ========
+Commit                          ``.ci/run``  Processor   test    mutants formal lint elab coverage
+                                (min)        (min)       (s)     (s)     (s)    (s)  (s)  (s)
+=============================== ============ =========== ======= ======= ====== ==== ==== ========
+``d9a7b88``                     79.5         122         4,734   1,260   648    43   62   36
+``e695140``                     73.5         141         4,346   1,150   734    39   86   61
+=============================== ============ =========== ======= ======= ====== ==== ==== ========
+
+The processor time of the two runs went as follows, in minutes. The figures are the sums of the ``.seconds`` records, and those of the formal jobs are the process time that ``sby`` reports.
+
+========================================================= =========== ===========
+Part                                                      ``d9a7b88`` ``e695140``
+========================================================= =========== ===========
+Top-level runs (46)                                       58.0        63.2
+Top-level build                                           13.0        17.5
+Other test builds (33)                                    18.7        23.1
+Other test runs                                           3.2         5.2
+Mutants, 11 unmutated copies and 30 rows, builds and runs 17.1        17.3
+Formal jobs                                               6.8         8.5
+Lint, elab, coverage and the rest                         5.3         6.3
+========================================================= =========== ===========
+
+In the first run the longest runs were top-isolation-floored-streamer (496 processor seconds), the three isolation runs (331 to 349), top-fairness-3to1-floor (314) and top-partition-rewrite (249). Verilation of the top-level model took 84 of its 778 build seconds, and the C++ compiler the rest.
+
+Two further changes were measured and not taken.
+
+* Builds that name no optimization level at ``-O0`` instead of ``-O1``. Built side by side on the loaded cores, the builds of l2-slice-smoke, mshr-smoke and desc-smoke took 326, 177 and 30 processor seconds at ``-O0`` against 357, 317 and 32 at ``-O1``, but the runs became several times slower (l2-slice-compressed 251 processor seconds against 32, mshr-smoke 76 against 6, xbar-smoke 31 against 5).
+* The top-level model at ``-O2``. Each of its two clock-loop units had taken over 19 processor minutes, without finishing, when the build was stopped, against 13 minutes for the whole build at ``-O1``. Its runs would have to become about a quarter faster to pay for that, which was not measured.
+
+The second run finished 6 minutes sooner, mostly because of the load around it. Its processes had the two cores nearly to themselves (191% of one core against 153%), and every part took more processor time than in the first run except the mutants, whose builds took 866 processor seconds against 887. The two changes are small against that spread, and their saving over a whole run is not shown. The order of the second run can be read in its log: the longest runs started first, and the last to finish were unit runs of a few seconds.
+
+Both runs are well inside the 120 minutes of CI on two cores. The top-level runs and build are nearly 60% of the processor time, and neither the order of the jobs nor the compiler settings tried here cut them. Further savings would come from building one model for test-l2 and l2-slice-smoke, which verilate the same RTL with the same checkers (the build of l2-slice-smoke took 103 and 147 processor seconds), from ``ccache`` for the mutant copies, which compile the testbench of their test up to seven times, and from two cores that no other work shares.
 
 Known failures
 --------------
