@@ -82,6 +82,7 @@ Setting                     Value                             Reason
 ``CORE_UTILIZATION``        40%, 30% on the slice             Default, lower on the slice to pay for its halos (see Slice floorplan)
 ``PLACE_DENSITY``           0.60                              Platform default
 ``GPL_TIMING_DRIVEN``       1, 0 on the slice                 Timing-driven global placement, too slow on the slice (see Slice floorplan)
+``HOLD_SLACK_MARGIN``       25 (ps)                           Hold repair runs at clock tree synthesis and global routing only, and routed wires took up to 20 ps from repaired outputs
 =========================== ================================= =====================================================================
 
 The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``, ``CTC_GPL_TIMING_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
@@ -259,12 +260,14 @@ Each cell gives the failing hold endpoints, the worst hold slack and the hold bu
    ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
    Piece            RTL         Cells Cell area (um2) Macros Latency (ps) WNS WC (ps) WHS WC (ps) WNS BC (ps) WHS BC (ps) DRC Routed nets
    ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
-   ``ctc_scrubber`` ``312ddf7`` 4,146 366.5           8      164          +1759.2     +74.1       +1821.3     -10.3       0   3,821 of 3,821
+   ``ctc_scrubber`` ``a3cc89e`` 4,301 377.8           8      164          +1702.9     +74.3       +1795.8     +7.8        0   3,976 of 3,976
    ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
 
-The RTL of ``312ddf7`` is that of ``d9a7b88``. ``ctc_scrubber`` fails. After detailed routing 66 endpoints fail hold at ``BC``, by up to 10.3 ps, and every one of them is an output port driven straight from a flop through buffers (``m_l1_inv_*``, ``m_l1_sweep_*``, ``m_slice_sweep_*``, ``epoch``, ``init_done``, ``commit_hold``). The worst runs from ``m_slice_sweep_index[7]`` (clock at 80 ps) through three hold buffers and the output buffer to ``m_l1_sweep_line[7]``, which must arrive after 198 ps (latency 164 ps plus the hold time of 34 ps). Global routing had repaired these endpoints with estimated parasitics, and the flow does no hold repair after detailed routing, so the extracted wires left them short. They are the outputs that the single latency value makes pessimistic at ``BC``, where the flops that drive these outputs see the clock at about 80 ps after routing. No endpoint fails at ``WC``, and every net is routed without a violation. The earlier result of this piece (hold +61.9 ps and +16.0 ps at ``WC`` and ``BC``) was timed with minimum delays of 0 ps against the ideal clock and no longer stands.
+``ctc_scrubber`` passes. The scrubber's RTL at ``a3cc89e`` is that of ``d9a7b88``. The run repaired hold with ``HOLD_SLACK_MARGIN`` of 25 ps (see Flow settings): 99 endpoints and 394 hold buffers at clock tree synthesis, and 29 endpoints and 26 buffers after global routing. Detailed routing took 12 minutes with at most 2.7 GB resident.
 
-Detailed routing of ``ctc_scrubber`` took 69 minutes and six passes, with at most 2.6 GB resident, and the other steps about 35 minutes, on a machine at a load of 23 to 57.
+A first run with the latency model and no hold margin (``312ddf7``, the same RTL) routed every net without a violation and met setup, but 66 endpoints failed hold at ``BC`` after detailed routing, by up to 10.3 ps (+74.1 ps at ``WC``). Every one was an output port driven straight from a flop through buffers (``m_l1_inv_*``, ``m_l1_sweep_*``, ``m_slice_sweep_*``, ``epoch``, ``init_done``, ``commit_hold``). The worst ran from ``m_slice_sweep_index[7]`` (clock at 80 ps) through three hold buffers and the output buffer to ``m_l1_sweep_line[7]``, which had to arrive after 198 ps (latency 164 ps plus the hold time of 34 ps). Global routing had repaired these endpoints with estimated parasitics, and the flow does no hold repair after detailed routing, so the extracted wires left them short. They are the outputs that the single latency value makes pessimistic at ``BC``, where the flops that drive them see the clock at about 80 ps after routing. The margin makes both repairs leave room for the routed wires. Detailed routing of that run took 69 minutes and six passes on a machine at a load of 23 to 57.
+
+``ctc_desc_table``, ``ctc_meta_cache`` and ``ctc_ctrl`` were started with the latency model at ``312ddf7`` to ``04ea430`` and reached detailed routing, global routing and synthesis when those runs were stopped. They were started again with the hold margin from the RTL of ``e5c5a65``, which is that of ``d9a7b88`` for these units.
 
 Results
 -------
