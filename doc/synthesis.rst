@@ -396,6 +396,7 @@ At ``585ea84`` each request queue of the memory port keeps its head in a registe
    ================== ============================== ============== ================== ==================
    ``ctc_l1``         ``3_6_place_repair_timing``    228,754        30,167             +513
    ``ctc_l2_slice``   ``3_5_place_dp``               467,342        57,131             -813
+   ``ctc_l2_slice``   ``3_6_place_repair_timing``    488,395        60,314             -10.3
    ``ctc_xbar``       ``3_6_place_repair_timing``    240,542        31,583             +856
    ``ctc_desc_table`` ``3_6_place_repair_timing``    6,632          710                +1735
    ``ctc_ctrl``       ``3_6_place_repair_timing``    23,708         3,294              +1240
@@ -410,7 +411,16 @@ Apart from the slice, no unit has a failing setup endpoint at either step, so th
 
 The slice row is the slice with the metadata cache and the decompressor (merge commit ``56602c6``), placed with the settings of Slice floorplan. Its 367,383 cells after synthesis had +636 ps at the floorplan step. Detailed placement legalized every cell, so the floorplan fault is fixed. ``repair_timing`` then started from a worst slack of -813 ps, a total of -1,588 ns and 2,780 failing endpoints, and it was stopped after 5 minutes without a finished pass, so the figure is that of ``3_5_place_dp``. The earlier slice at ``f5005ad`` without the new units had +216 ps after ``repair_design``.
 
-The 2,000 worst endpoints of the slice form one family: input ``enable`` through three wire buffers (330 ps) to the read issue logic of ``ctc_mshr_reads`` (14 levels), then ``ctc_mshr`` (20 levels) and ``ctc_mem_port`` (8 levels), to the storage of the per-context request queues of the memory port (46 levels). The path is combinational from the port to the queue write, so it needs a register stage in the RTL, at the output of ``ctc_mshr`` toward ``ctc_mem_port`` or after ``enable``.
+The second slice row is the slice at ``d6f6ef7``, with the memory port's request stage and queue head registers but before the storage reductions of Slice size, placed with the same settings. Its 385,976 cells after synthesis had +939.4 ps. ``repair_timing`` ran to its end: it started from -253.7 ps with 167 failing endpoints and ended at -6.9 ps on its own estimate with one failing endpoint, after resizing 59 cells and removing 12 buffers. The timing report of ``make synth-place`` then gives -10.3 ps, a total of -56.0 ps and 8 failing endpoints at ``WC``, in two families of ``ctc_mshr_service``:
+
+* From ``oldest_reg`` through the install choice (the oldest slot with an install, found from ``oldest_reg``), the install port and the tag pipeline of ``ctc_l2_tag`` to the read address of a tag macro (54 levels, -10.3 ps, 77 paths).
+* From the pointer of the line slot arbiter through the line pick, the list lookup of ``ctc_mshr_targets`` and the slot allocation to the search for the oldest slot, ending at ``oldest_reg`` (46 levels, -7.9 ps).
+
+At ``689e0ac`` the oldest slot is searched among the slots that stay busy, because a newly allocated slot is always the youngest in ring order, so the second family no longer passes the line pick. ``ctc_mshr_chk`` asserts the ring order (``busy_in_ring``, ``oldest_busy``). The first family is unchanged in the RTL. The placement of the slice at that commit is reported under Slice placement at the final RTL.
+
+The run took 9 minutes for the floorplan steps, 51 minutes for global placement, 19 minutes for ``repair_design``, 21 minutes for detailed placement and 29 minutes for ``repair_timing`` and its reports, with at most 5.1 GB resident, on a machine at a load of about 30. A first attempt at detailed placement was killed when the machine ran out of memory, and the flow resumed from ``3_4_place_resized``.
+
+The 2,000 worst endpoints of the slice at ``56602c6`` formed one family: input ``enable`` through three wire buffers (330 ps) to the read issue logic of ``ctc_mshr_reads`` (14 levels), then ``ctc_mshr`` (20 levels) and ``ctc_mem_port`` (8 levels), to the storage of the per-context request queues of the memory port (46 levels). The path is combinational from the port to the queue write, so it needs a register stage in the RTL, at the output of ``ctc_mshr`` toward ``ctc_mem_port`` or after ``enable``.
 
 Slice size
 ~~~~~~~~~~
