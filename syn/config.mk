@@ -110,6 +110,10 @@ export TNS_END_PERCENT ?= 100
 
 # Hold is repaired at clock tree synthesis and after global routing only, and
 # the routed parasitics then moved registered outputs of ctc_scrubber by up to
-# 20 ps at BC, so both repairs aim at a margin above zero.
-export HOLD_SLACK_MARGIN ?= 25
+# 20 ps at BC, so both repairs aim at a margin above zero. At 25 ps the hold
+# repair of ctc_desc_table at clock tree synthesis reached the buffer limit of
+# repair_timing (RSZ-0060) on outputs that the one latency value makes
+# pessimistic at BC, so that piece aims at 10 ps.
+CTC_HOLD_MARGIN_ctc_desc_table = 10
+export HOLD_SLACK_MARGIN ?= $(or $(CTC_HOLD_MARGIN_$(CTC_TOP)),25)
 export GPL_TIMING_DRIVEN ?= $(or $(CTC_GPL_TIMING_$(CTC_TOP)),1)
