@@ -780,8 +780,8 @@ module ctc_mshr_service_chk #(
     input logic [                             2*SLOTS-1:0] present,
     input logic [                            TARGET_W-1:0] slot_head     [  2*SLOTS],
     input logic [                               SLOTS-1:0] release_slot,
-    input logic [                              SLOT_W-1:0] oldest,
-    input logic [                              SLOT_W-1:0] next
+    input logic [                              SLOT_W-1:0] oldest_slot,
+    input logic [                              SLOT_W-1:0] next_slot
 );
 
   localparam POOL = TARGETS;
@@ -911,8 +911,8 @@ module ctc_mshr_service_chk #(
   logic [SLOTS-1:0] in_ring;
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (next == oldest) in_ring[slot] = busy[oldest];
-      else in_ring[slot] = SLOT_W'(SLOT_W'(slot) - oldest) < SLOT_W'(next - oldest);
+      if (next_slot == oldest_slot) in_ring[slot] = busy[oldest_slot];
+      else in_ring[slot] = SLOT_W'(SLOT_W'(slot) - oldest_slot) < SLOT_W'(next_slot - oldest_slot);
     end
   end
 
@@ -920,7 +920,7 @@ module ctc_mshr_service_chk #(
   assert property ((busy & ~in_ring) == '0);
 
   oldest_busy :
-  assert property (busy == '0 || busy[oldest]);
+  assert property (busy == '0 || busy[oldest_slot]);
 
 endmodule
 
@@ -954,8 +954,8 @@ bind ctc_mshr_service ctc_mshr_service_chk #(
     .walk_list     (walk_list),
     .walk_node     (walk_node),
     .busy          (busy_reg),
-    .oldest        (oldest_reg),
-    .next          (next_reg),
+    .oldest_slot   (oldest_reg),
+    .next_slot     (next_reg),
     .present       (present_reg),
     .slot_head     (head_reg),
     .release_slot  (release_slot)
