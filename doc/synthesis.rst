@@ -564,42 +564,38 @@ The replay fails on any mismatch, on a missing vector file or header, on a line 
 X run
 ~~~~~
 
-The X run (``dv/netlist/netlist_x_tb.v``) reads the library's own sequential cells, whose flops start unknown, so every flop and every macro output is X at time zero. The testbench holds ``rst_n`` low for 8 clocks with every input known. From the first rising edge of reset it checks in every clock that every valid and ready output of the texture, AXI4-Lite and AXI4 ports and ``irq`` is neither X nor Z, and low while in reset, for 2,600 clocks after reset. That covers the init walk, which ends at most 2,048 clocks after reset. A quad to a disabled slot, a write of ERR_IRQ_EN and a read of STATUS are offered from the first clock after reset. The quad must return four lane errors, the write must be answered OKAY, and the read must return INIT_DONE alone, which is the done flag of the walk as software sees it.
+The X run (``dv/netlist/netlist_x_tb.v``) reads the flop model of the replay compiled with ``CTC_NETLIST_X``, whose state then has no initial value, so every flop and every macro output is X at time zero. The library's own flops would start unknown as well, but they change their outputs at the clock edge with no delay and race the macro models as described under Replay. The testbench holds ``rst_n`` low for 8 clocks with every input known. From the first rising edge of reset it checks in every clock that every valid and ready output of the texture, AXI4-Lite and AXI4 ports and ``irq`` is neither X nor Z, and low while in reset, for 2,600 clocks after reset. That covers the init walk, which ends at most 2,048 clocks after reset. A quad to a disabled slot, a write of ERR_IRQ_EN and a read of STATUS are offered from the first clock after reset. The quad must return four lane errors, the write must be answered OKAY, and the read must return INIT_DONE alone, which is the done flag of the walk as software sees it.
 
-The library's flops change their outputs at the clock edge with no delay, so in the X run a macro whose pins a flop drives directly can sample the next clock's values, as in the replay before its flop model had a delay. The X run was not repeated with a delayed flop, and which of its checks read data from a macro was not examined. The data test on the netlist starts from zero, and only the X run covers a start from unknown state. None of these targets runs in CI.
+The data test on the netlist starts from zero, and only the X run covers a start from unknown state. None of these targets runs in CI.
 
 Results
 ~~~~~~~
 
-The runs below used the RTL of commit ``d9a7b88``. The replay on the netlist used the flop model of commit ``729f461``, and the other runs the testbenches of commit ``9202331``. The RTL and the flow configuration are unchanged since ``d9a7b88``, so ``make netlist-synth`` was not rerun and the replay read the netlist of that synthesis. The machine had a load of about 30 and was shared with several synthesis and Verilator builds.
+The runs below used the RTL and testbenches of commit ``5946665``, which has the slice's storage reductions and the line slot change of ``689e0ac``. The machine had a load of about 20 and was shared with a slice placement, layout runs and a two-core CI run.
 
 .. table:: Reduced top (``NUM_L1`` = 1, ``NUM_SLICE`` = 1)
 
    ============================================= =============================================================================
    Item                                          Result
    ============================================= =============================================================================
-   Cells after synthesis (``synth_stat.txt``)    687,651, standard cells and macros together
-   ``make netlist-synth``                        31 min 59 s, 1.5 GB peak, abc mapping 14 minutes of it
-   Data test on the RTL (``netlist-rtl``)        Pass at seed 1. 2,930 clocks, 306 quads, 32 raw tile reads, one metadata read and 4 coded tile reads shorter than 8 beats, init walk of 1,025 clocks. Also passes at seeds 2 to 5
-   Replay on the RTL (``netlist-replay-rtl``)    Pass. 2,930 clocks, every output bit equal in every clock, 80 s
-   Replay on the netlist (``netlist-replay``)    Pass. 2,930 clocks, every output bit equal in every clock
-   Replay cost                                   1.5 to 3 minutes and 6.2 GB to compile, 6 min 30 s to simulate 2,930 clocks
-   ``make netlist-x``                            Pass. Every control output and done flag known from the first edge of reset to 2,600 clocks after it. First ready in clock 1,025 after reset. The STATUS read and the ERR_IRQ_EN write were answered in clock 1,027, the quad in clock 1,044
-   X run cost                                    27 min 20 s for compile and simulation of 2,608 clocks, about 25 minutes of it simulation, 6.6 GB peak in the compile
+   Cells after synthesis (``synth_stat.txt``)    640,057, standard cells and macros together
+   ``make netlist-synth``                        23 min 15 s, 1.5 GB peak
+   Data test on the RTL (``netlist-rtl``)        Pass at seed 1. 2,930 clocks
+   Replay on the netlist (``netlist-replay``)    Pass. 2,930 clocks, every output bit equal in every clock, 367 s of simulation
+   ``make netlist-x``                            Pass. Every control output and done flag known from the first edge of reset to 2,600 clocks after it. First ready in clock 1,025 after reset. The STATUS read and the ERR_IRQ_EN write were answered in clock 1,027, the quad in clock 1,044. About 1.5 minutes to compile and 4.5 minutes to simulate
    ============================================= =============================================================================
 
-The data test on the RTL at seeds 2 to 5 was run as ``build/netlist/rtl/Vdut --seed N``, and only the vectors of seed 1 were replayed.
+An earlier synthesis at ``d9a7b88``, before the storage reductions, had 687,651 cells and took 31 min 59 s. Its data test on the RTL also passed at seeds 2 to 5 (``build/netlist/rtl/Vdut --seed N``), its replay on the reduced RTL in Icarus (``netlist-replay-rtl``) matched in every clock in 80 s, and its replay compile took 1.5 to 3 minutes and 6.2 GB. Only the vectors of seed 1 were replayed on a netlist.
 
 With a flop model of no delay, the replay on the netlist differed in 16 clocks, all in ``m_tex_rsp_data`` of valid responses. Internal ports printed in the netlist and in the RTL in Icarus traced the zero data of two L1 fills back through the crossbar and the slice's fill output to ``read_data`` of the L2 data array (``ctc_l2_tag_data``), whose inputs agreed and whose output was zero in the first read of the run (clock 1,792). The macro contents showed that no write of that array had taken effect. Its banks take enable, write enable and address from flops of the same module, and at the edge the write enable already held the next clock's value when the macro model sampled it. The same netlist module, driven alone in Icarus with its inputs changed away from the clock edge, read back every bank correctly. With the delayed flop model all 16 clocks agree, those in the compressed surface included, which were not traced separately. The netlist of the reduced top returns correct texels on this test at seed 1.
 
 Not run
 -------
 
-* ``make pnr`` as a whole. With the latency model only ``ctc_scrubber`` has a routed row. ``ctc_desc_table`` had passed clock tree synthesis and global routing with hold met and was in detailed routing at the time of these figures, ``ctc_meta_cache`` had passed clock tree synthesis with hold met and was in global routing, and ``ctc_ctrl`` was in synthesis. The machine was shared with simulations and other flow runs at a load of 23 to 57 on 8 cores.
-* Every piece other than those four, for lack of time. ``ctc_l2_tag`` and ``ctc_xbar_fill`` need about 21 GB each, which is a machine of their own. The pieces of ``ctc_mshr*`` and ``ctc_mem_port`` were left until their RTL settles. The others have no clock latency yet and need ``make pnr-latency`` first.
+* ``make pnr`` as a whole. With the latency model and the hold margin, ``ctc_scrubber`` has a routed row, and ``ctc_desc_table``, ``ctc_meta_cache`` and ``ctc_ctrl`` are reported in Layout results as far as they ran.
+* Every other piece, for lack of time. ``ctc_l2_tag`` and ``ctc_xbar_fill`` need about 21 GB each, which is a machine of their own. The others have no clock latency yet and need ``make pnr-latency`` first.
 * Place and route of ``ctc_top`` and of the logic of the large units that lies in no piece (see Pieces).
-* A finished ``repair_timing`` on ``ctc_l2_slice`` (see Units). The slice failed setup by 813 ps after detailed placement at ``56602c6``.
-* ``make synth-place`` on ``ctc_l2_slice`` and ``ctc_l1`` at their current RTL. Both placements were started after their RTL changes and stopped in global placement, because synthesis took three times as long as usual on the loaded machine.
+* ``make synth-place`` on ``ctc_l1`` at its current RTL.
 * Routability-driven placement, which ``make synth-place`` turns off.
 * Any gate-level run of the full top, and the data test on the netlist of the reduced top at seeds other than 1 (see Gate-level netlist).
 * Placement of ``ctc_top``. Paths that cross a unit boundary were timed only without wire delay and reset buffering, in the synthesized top.
