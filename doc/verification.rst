@@ -334,8 +334,8 @@ Reset alone, in mid-traffic                      reset, scrub-reset             
                                                                                        the walk, and resets during a pass and a held write. Outputs quiet from the first edge, nothing answered afterwards, registers at reset values
 Access in the first clock after each reset       smoke, reset, scrub-reset             A quad held on every texture port and an AXI4-Lite write and read
                                                                                        held from reset, after every reset of reset and scrub-reset. The quads name disabled slots, because the walk clears every slot
-Synthesized netlist passes one top-level test    netlist-gate, netlist-x               The data test of the reduced top on the netlist against the model, and
-and leaves reset from X with outputs known       (outside CI)                          every control output known from reset in Icarus (Copan-TC synthesis and timing, Gate-level netlist). netlist-x passes, and netlist-gate has not yet run on the netlist
+Synthesized netlist passes one top-level test    netlist-test, netlist-x               The data test of the reduced top against the model, replayed clock by clock on
+and leaves reset from X with outputs known       (outside CI)                          its netlist in Icarus, and every control output known from reset in Icarus (Copan-TC synthesis and timing, Gate-level netlist). Both pass
 Throughput, isolation, fairness, fill cost       throughput, throughput-scrub,         The targets of the requirements, measured as under Targets
                                                  isolation (three seeds and a floored
                                                  streamer), fairness (three runs),
