@@ -224,7 +224,7 @@ Service
 
 A line is ready when both of its sectors have arrived and a list of the line is not empty, or when the whole tile has arrived without error and the line still needs its install. Lines of failed entries are ready as soon as they have targets. A registered 128-bit ready vector feeds a round-robin pick of one line per clock. The pick detaches the line's two lists (a target prepended in the same clock goes with them) and takes the line's install.
 
-Four line slots of 1,024 bits each hold the picked lines. They are taken in ring order, and a line is picked only when the next slot of the ring is free. Four slots are needed because a slot is held for about nine clocks from its pick to its last target (two clocks to the decompressor, up to three in it, and the walk), and a line must be picked every four clocks at one beat per clock. A slot requests each sector it needs once (a sector with targets, or both sectors for an install), one request per clock. ``ctc_mshr_window`` registers the request, so the line pick never reaches the storage address in the clock it is made. The clear value table is read with the request, so the entry's clear value is out when the window looks up the registered request. The window then chooses the kind (failed, raw, constant or coded) and the first beat of the sector from the entry, reads the three-beat window and the header, and hands them to ``ctc_decomp`` in the next clock. The decoded sector returns to its slot, tagged with the slot's list, at most three clocks later. The slots walk their lists one target per clock onto ``m_fill``, oldest slot first, and the oldest slot with an install keeps ``m_inst`` until the install is taken. The same decoded sectors give the install data, which is offered on ``m_inst`` once both sectors are in, so both lines of a tile are filled from one decode. A slot is freed when its lists are walked, its install is taken and its last target has left ``m_fill``. Targets that merge after the data has arrived form new lists, and the line is picked again and read again. An entry's targets are answered in any order, each exactly once, and the eight targets of one line leave on consecutive clocks while ``m_fill`` is taken.
+Four line slots of 1,024 bits each hold the picked lines. They are taken in ring order, and a line is picked only when the next slot of the ring is free. Four slots are needed because a slot is held for about nine clocks from its pick to its last target (two clocks to the decompressor, up to three in it, and the walk), and a line must be picked every four clocks at one beat per clock. A slot requests each sector it needs once (a sector with targets, or both sectors for an install), one request per clock. ``ctc_mshr_window`` registers the request, so the line pick never reaches the storage address in the clock it is made. The clear value table is read with the request, so the entry's clear value is out when the window looks up the registered request. The window then chooses the kind (failed, raw, constant or coded) and the first beat of the sector from the entry, reads the three-beat window and the header, and hands them to ``ctc_decomp`` in the next clock. The decoded sector returns to its slot, tagged with the slot's list, at most three clocks later. The slots walk their lists one target per clock onto ``m_fill``, oldest slot first, and the oldest slot with an install keeps ``m_inst`` until the install is taken. The same decoded sectors give the install data, which is offered on ``m_inst`` once both sectors are in, so both lines of a tile are filled from one decode. A slot is freed when its lists are walked, its install is taken and its last target has left ``m_fill``. The oldest slot is searched from the current oldest among the slots that stay busy, without the slot being allocated in the same clock, because an allocated slot is always the youngest in ring order. This keeps the line pick off the search (``ctc_mshr_chk.busy_in_ring``). Targets that merge after the data has arrived form new lists, and the line is picked again and read again. An entry's targets are answered in any order, each exactly once, and the eight targets of one line leave on consecutive clocks while ``m_fill`` is taken.
 
 Errors
 ------
