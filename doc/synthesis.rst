@@ -397,6 +397,7 @@ At ``585ea84`` each request queue of the memory port keeps its head in a registe
    ``ctc_l1``         ``3_6_place_repair_timing``    228,754        30,167             +513
    ``ctc_l2_slice``   ``3_5_place_dp``               467,342        57,131             -813
    ``ctc_l2_slice``   ``3_6_place_repair_timing``    488,395        60,314             -10.3
+   ``ctc_l2_slice``   ``3_6_place_repair_timing``    441,359        53,298             -10.0
    ``ctc_xbar``       ``3_6_place_repair_timing``    240,542        31,583             +856
    ``ctc_desc_table`` ``3_6_place_repair_timing``    6,632          710                +1735
    ``ctc_ctrl``       ``3_6_place_repair_timing``    23,708         3,294              +1240
@@ -416,7 +417,11 @@ The second slice row is the slice at ``d6f6ef7``, with the memory port's request
 * From ``oldest_reg`` through the install choice (the oldest slot with an install, found from ``oldest_reg``), the install port and the tag pipeline of ``ctc_l2_tag`` to the read address of a tag macro (54 levels, -10.3 ps, 77 paths).
 * From the pointer of the line slot arbiter through the line pick, the list lookup of ``ctc_mshr_targets`` and the slot allocation to the search for the oldest slot, ending at ``oldest_reg`` (46 levels, -7.9 ps).
 
-At ``689e0ac`` the oldest slot is searched among the slots that stay busy, because a newly allocated slot is always the youngest in ring order, so the second family no longer passes the line pick. ``ctc_mshr_chk`` asserts the ring order (``busy_in_ring``, ``oldest_busy``). The first family is unchanged in the RTL. The placement of the slice at that commit is reported under Slice placement at the final RTL.
+At ``689e0ac`` the oldest slot is searched among the slots that stay busy, because a newly allocated slot is always the youngest in ring order, so the second family no longer passes the line pick. ``ctc_mshr_chk`` asserts the ring order (``busy_in_ring``, ``oldest_busy``). The first family is unchanged in the RTL.
+
+The third slice row is the slice at ``689e0ac``, with the storage reductions of Slice size and the oldest-slot change, which is the slice's RTL at the end of this work. Its 340,654 cells after synthesis (at ``36e15a7``, the same RTL without the oldest-slot change) had +1003.1 ps. ``repair_timing`` ran to its end: it started from -359.9 ps with 80 failing endpoints and ended at +2.8 ps on its own estimate, after inserting 13 buffers, removing 3, resizing 16 cells and swapping the pins of 7. The timing report of ``make synth-place`` then gives -10.0 ps, a total of -22.3 ps and 3 failing endpoints at ``WC``, all in the first family above: from ``oldest_reg`` through the install choice and the install port of ``ctc_mshr_service`` and the tag pipeline to the read address of the way state macro of ``ctc_l2_tag`` (47 levels, 7 paths). The family from the line slot arbiter to ``oldest_reg`` is gone, and the next path from the arbiter ends at the read enable of the clear value table with +2.6 ps. The run took 4 minutes for the floorplan, 14 for global placement, 16 for ``repair_design``, 17 for detailed placement and 13 for ``repair_timing``, with at most 4.7 GB resident.
+
+The slice therefore misses 320 MHz by 10 ps after two placements with ``repair_timing`` run to its end. The remaining family needs the install choice of the line slots formed a clock ahead (from the next state of the slots, with the newly allocated slot, which is the youngest, taken only when no older slot has an install), so that ``m_inst`` leaves ``ctc_mshr_service`` from flops.
 
 The run took 9 minutes for the floorplan steps, 51 minutes for global placement, 19 minutes for ``repair_design``, 21 minutes for detailed placement and 29 minutes for ``repair_timing`` and its reports, with at most 5.1 GB resident, on a machine at a load of about 30. A first attempt at detailed placement was killed when the machine ran out of memory, and the flow resumed from ``3_4_place_resized``.
 
