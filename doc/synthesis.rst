@@ -267,7 +267,9 @@ Each cell gives the failing hold endpoints, the worst hold slack and the hold bu
 
 A first run with the latency model and no hold margin (``312ddf7``, the same RTL) routed every net without a violation and met setup, but 66 endpoints failed hold at ``BC`` after detailed routing, by up to 10.3 ps (+74.1 ps at ``WC``). Every one was an output port driven straight from a flop through buffers (``m_l1_inv_*``, ``m_l1_sweep_*``, ``m_slice_sweep_*``, ``epoch``, ``init_done``, ``commit_hold``). The worst ran from ``m_slice_sweep_index[7]`` (clock at 80 ps) through three hold buffers and the output buffer to ``m_l1_sweep_line[7]``, which had to arrive after 198 ps (latency 164 ps plus the hold time of 34 ps). Global routing had repaired these endpoints with estimated parasitics, and the flow does no hold repair after detailed routing, so the extracted wires left them short. They are the outputs that the single latency value makes pessimistic at ``BC``, where the flops that drive them see the clock at about 80 ps after routing. The margin makes both repairs leave room for the routed wires. Detailed routing of that run took 69 minutes and six passes on a machine at a load of 23 to 57.
 
-``ctc_desc_table``, ``ctc_meta_cache`` and ``ctc_ctrl`` were started with the latency model at ``312ddf7`` to ``04ea430`` and reached detailed routing, global routing and synthesis when those runs were stopped. They were started again with the hold margin from the RTL of ``e5c5a65``, which is that of ``d9a7b88`` for these units.
+``ctc_desc_table`` was routed at ``54a039b`` with a hold margin of 10 ps, because at 25 ps its hold repair at clock tree synthesis stopped at the buffer limit of ``repair_timing`` (RSZ-0060) after 1,376 buffers. Every one of its 8,485 nets is routed without a violation and setup is met (+1615.4 ps at ``WC``, +1754.7 ps at ``BC``), but 354 endpoints fail hold at ``BC`` by up to 30.7 ps (+71.5 ps at ``WC``). They are registered outputs (``m_refill_rsp_desc``, ``m_bcast_desc``, ``m_drd_data``), which the single latency value of 255 ps makes pessimistic at ``BC``. Hold repair inserted 1,124 buffers at clock tree synthesis. The piece has 9,286 cells (928.9 um2) after routing, and ``make pnr-report`` gives it as failing.
+
+``ctc_meta_cache`` and ``ctc_ctrl`` were started at ``e5c5a65`` (the RTL of ``d9a7b88`` for these units) with the margin of 25 ps. Hold repair met hold at clock tree synthesis (2,262 and 2,036 buffers) and after global routing (34 and 1,056 buffers), and both were in detailed routing when the work stopped, so they have no routed row. Earlier runs of the three pieces with the latency model and no margin (``312ddf7`` to ``04ea430``) were stopped in detailed routing, global routing and synthesis.
 
 Results
 -------
