@@ -257,11 +257,12 @@ Each cell gives the failing hold endpoints, the worst hold slack and the hold bu
 
 .. table:: Routed pieces (``make pnr-piece PIECE=<piece>``)
 
-   ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
-   Piece            RTL         Cells Cell area (um2) Macros Latency (ps) WNS WC (ps) WHS WC (ps) WNS BC (ps) WHS BC (ps) DRC Routed nets
-   ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
-   ``ctc_scrubber`` ``a3cc89e`` 4,301 377.8           8      164          +1702.9     +74.3       +1795.8     +7.8        0   3,976 of 3,976
-   ================ =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
+   ================== =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
+   Piece              RTL         Cells Cell area (um2) Macros Latency (ps) WNS WC (ps) WHS WC (ps) WNS BC (ps) WHS BC (ps) DRC Routed nets
+   ================== =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
+   ``ctc_scrubber``   ``a3cc89e`` 4,301 377.8           8      164          +1702.9     +74.3       +1795.8     +7.8        0   3,976 of 3,976
+   ``ctc_desc_table`` ``54a039b`` 9,286 928.9           4      255          +1615.4     +71.5       +1754.7     -30.7       0   8,485 of 8,485
+   ================== =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
 
 ``ctc_scrubber`` passes. The scrubber's RTL at ``a3cc89e`` is that of ``d9a7b88``. The run repaired hold with ``HOLD_SLACK_MARGIN`` of 25 ps (see Flow settings): 99 endpoints and 394 hold buffers at clock tree synthesis, and 29 endpoints and 26 buffers after global routing. Detailed routing took 12 minutes with at most 2.7 GB resident.
 
