@@ -64,13 +64,13 @@ make -j"$(nproc)" ci
 | `model` | Runs the Murphi protocol models (needs the Debian package `rumur`); outside CI |
 | `synth`, `synth-unit UNIT=<top>`, `synth-place UNIT=<top>` | ASAP7 synthesis, and placement for a unit, with a timing report at the slow corner through OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraints.sdc`); outside CI, results in `doc/synthesis.rst` |
 | `pnr`, `pnr-piece PIECE=<piece>`, `pnr-report` | Place and route of every layout piece to the end of routing, timed at both corners, one report row per piece; outside CI, results in `doc/synthesis.rst` |
-| `netlist-synth`, `netlist-test`, `netlist-x` | Synthesizes a reduced top (one L1, one slice), runs a data test on its netlist and on its RTL against the reference model, and runs the netlist from X in Icarus; outside CI, results in `doc/synthesis.rst` |
+| `netlist-synth`, `netlist-test`, `netlist-x` | Synthesizes a reduced top (one L1, one slice), runs a data test on its RTL against the reference model while recording every port in every clock, replays the record on the netlist in Icarus and compares every output in every clock, and runs the netlist from X in Icarus; outside CI, results in `doc/synthesis.rst` |
 
 The tools expected on the machine are Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, Verible, eqy, SymbiYosys with Bitwuzla, python3 and g++. `.ci/run` installs the Debian build packages it needs and fails when one of these tools is missing. The layout and netlist targets also need OpenROAD-flow-scripts in `FLOW_HOME` and Icarus Verilog.
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from one run of `make -j6 ci` on a clean clone of `b4f5cea`, on six cores of a machine that also ran a two-core copy of the run. Its sources differ from the committed design only in the line number of one row of the coverage exclusion table, and its coverage data was judged again with the committed table (`coverage-report`).
+Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from one run of `make -j6 ci` on a clean clone of `2687b6a`, on six cores of an 8-core machine whose other two cores ran the timed two-core `.ci/run` of the same commit, beside layout runs.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -91,15 +91,17 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Crossbar progress of a weight-1 context while other weights are rewritten | at most the bound of the weights in force (47 clocks) | 34 clocks | `top-xbar-rewrite` |
 | Longest hold of an aliasing version write under traffic on all eight ports | 10,264 clocks plus the return of its misses | 7,203 clocks (bound with miss return 11,656) | `top-wrap-traffic` |
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
-| Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,837 of 2,842, branches 1,150 of 1,155, toggle bits 73,178 of 74,421 (unit builds only), expression terms 2,915 of 2,947; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
-| Cover points | every point of the test plan hit | 41 of the test plan and 42 in all written, all hit | `coverage` |
-| SymbiYosys jobs | every job proved or bounded as stated | 9 of 9 passed, longest 1,142 s of wall clock (`ctc_l1_data`) | `formal` |
+| Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,886 of 2,891, branches 1,181 of 1,186, toggle bits 75,267 of 76,579 (unit builds only), expression terms 3,599 of 3,638; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
+| Cover points | every point of the test plan hit | 41 of the test plan and 44 in all written, all hit | `coverage` |
+| SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, longest 770 s of wall clock (`ctc_l1_data`) | `formal` |
 | Protocol models | no error | 961,128 and 589,320 states, no error, 101 s and 23 s on a loaded machine (limit 300 s each) | `model` |
-| Place and route of `ctc_scrubber` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 4,039 nets routed, 0 violations, setup +1680.9 / +1787.1 ps, hold +61.9 / +16.0 ps | `pnr-piece PIECE=ctc_scrubber` |
-| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked | `netlist-x` |
-| Data test of the reduced top against the reference model, netlist | pass | not run on the netlist, passes on the reduced RTL | `netlist-test` |
-| CI run time, `make ci` | 30 minutes on 8 cores | 45 minutes on 6 cores shared with a two-core run, 213 processor minutes | `ci` |
-| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | not finished when the work stopped (see Known issues) | `ci` |
+| Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, all passed (`d9a7b88`) | `regress` |
+| Place and route of `ctc_scrubber` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 3,976 nets routed, 0 violations, setup +1702.9 / +1795.8 ps, hold +74.3 / +7.8 ps | `pnr-piece PIECE=ctc_scrubber` |
+| Place and route of `ctc_desc_table` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 8,485 nets routed, 0 violations, setup +1615.4 / +1754.7 ps, hold +71.5 / -30.7 ps (354 endpoints fail hold at BC) | `pnr-piece PIECE=ctc_desc_table` |
+| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (`5946665`) | `netlist-x` |
+| Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (`5946665`) | `netlist-test` |
+| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 73.5 minutes on two cores of a shared 8-core machine (`e695140`, 141 processor minutes), and 79.5 minutes on `d9a7b88` | `ci` |
+| CI run time on 8 cores | 30 minutes | not timed on an idle 8-core machine; 47 minutes for `make -j6 ci` on six cores shared with a two-core run and layout runs (`2687b6a`) | `ci` |
 
 Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
 
@@ -107,7 +109,9 @@ The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the r
 
 ## Synthesis and layout
 
-The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.81 million standard cells and 516 macros, worst setup slack +730.7 ps on data paths and +351.9 ps from the unbuffered `rst_n`, with the RTL of `a193a74`. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once. A slice with the memory port's queue head registers (`585ea84`) synthesizes to 387,297 standard cells and 94 macros with a worst setup slack of +980.9 ps (`make synth-unit UNIT=ctc_l2_slice`), and the memory port's issue path has left its worst path families. After placement (`make synth-place`) `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. Details are in `doc/synthesis.rst`.
+The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.81 million standard cells and 516 macros, worst setup slack +730.7 ps on data paths and +351.9 ps from the unbuffered `rst_n`, with the RTL of `a193a74`. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once.
+
+The slice moved four tables out of flops (the fill window's header store, the target pool's recycle queue, the MSHR clear values and metadata lines) and forms its memory port's reserve parts through one multiplier. It synthesizes to 340,654 standard cells and 97 macros with a worst setup slack of +1003.1 ps at `36e15a7`, against 385,976 cells and +939.4 ps before (`make synth-unit UNIT=ctc_l2_slice`). The slice before those changes (`d6f6ef7`) was placed with `repair_timing` run to its end and misses 320 MHz by 10.3 ps on 8 endpoints (`make synth-place UNIT=ctc_l2_slice`), in two path families of the MSHR line slots. One of them was taken off the line pick in the RTL at `689e0ac`. At that commit the slice (340,649 standard cells after synthesis) misses by 10.0 ps on 3 endpoints after `repair_timing`, in the family from the oldest line slot through the install port into the tag pipeline. After placement `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. Details are in `doc/synthesis.rst`.
 
 `make pnr` lays out the block in pieces from the one flow configuration and constraint file. `ctc_desc_table`, `ctc_ctrl` and `ctc_scrubber` are under 40,000 cells and are laid out whole. The three large units are laid out as submodules, and a repeated submodule (an L1 tag bank, a crossbar port) is laid out once.
 
@@ -115,20 +119,20 @@ The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.8
 |---|---|---|
 | `ctc_l1` | `ctc_l1_tag_split`, `ctc_l1_data_fill`, `ctc_l1_miss_table`, `ctc_l1_addr_gen`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_l1_data_rob`, `ctc_l1_data_out` | The commit stage logic outside the banks and miss table, the 16 data macros with their bank selection, the unit glue |
 | `ctc_xbar` | `ctc_xbar_port`, `ctc_xbar_fill` | The 32 request queues and eight input skid stages of `ctc_xbar` itself |
-| `ctc_l2_slice` | `ctc_l2_tag`, `ctc_meta_cache`, `ctc_mem_port`, `ctc_decomp`, `ctc_mshr_targets`, `ctc_mshr_service`, `ctc_mshr_meta`, `ctc_mshr_reads`, `ctc_mshr_cam`, `ctc_mshr_quota`, `ctc_mshr_fill_store`, `ctc_mshr_retry` | The MSHR entry table and window logic, the 64 x 48 header store, the slice glue and fill output skid |
+| `ctc_l2_slice` | `ctc_l2_tag`, `ctc_meta_cache`, `ctc_mem_port`, `ctc_decomp`, `ctc_mshr_targets`, `ctc_mshr_service`, `ctc_mshr_meta`, `ctc_mshr_reads`, `ctc_mshr_cam`, `ctc_mshr_quota`, `ctc_mshr_fill_store`, `ctc_mshr_retry` | The MSHR entry table and window logic, the header store macro, the slice glue and fill output skid |
 
-Every piece is timed on its own ports with the block's port budgets, and the wires between pieces are left out.
+Every piece is timed on its own ports with the block's port budgets, against a virtual clock that carries the piece's own clock insertion delay (`make pnr-latency PIECE=<piece>`, written per piece in `syn/config.mk`), and the wires between pieces are left out. Hold is repaired with a margin of 25 ps (10 ps on `ctc_desc_table`), because the flow repairs hold only at clock tree synthesis and global routing.
 
 | Piece | Cells after routing | Nets routed | DRC | Setup WC / BC (ps) | Hold WC / BC (ps) | RTL | Make target |
 |---|---|---|---|---|---|---|---|
-| `ctc_scrubber` | 4,366 | 4,039 of 4,039 | 0 | +1680.9 / +1787.1 | +61.9 / +16.0 | `5e4ff91` | `pnr-piece PIECE=ctc_scrubber` |
-| `ctc_desc_table` | stopped at clock tree synthesis, 484 endpoints fail hold by up to 250 ps | | | | | `5e4ff91` | `pnr-piece PIECE=ctc_desc_table` |
-| `ctc_meta_cache` | stopped at clock tree synthesis, 2,534 endpoints fail hold by up to 384 ps | | | | | `5e4ff91` | `pnr-piece PIECE=ctc_meta_cache` |
-| `ctc_ctrl` | hold met after clock tree synthesis with 3,531 buffers, stopped in global routing | | | | | `5e4ff91` | `pnr-piece PIECE=ctc_ctrl` |
+| `ctc_scrubber` | 4,301 | 3,976 of 3,976 | 0 | +1702.9 / +1795.8 | +74.3 / +7.8 | `a3cc89e` | `pnr-piece PIECE=ctc_scrubber` |
+| `ctc_desc_table` | 9,286 | 8,485 of 8,485 | 0 | +1615.4 / +1754.7 | +71.5 / -30.7 (354 endpoints at BC) | `54a039b` | `pnr-piece PIECE=ctc_desc_table` |
+| `ctc_meta_cache` | in detailed routing when the work stopped; hold met after clock tree synthesis (2,262 buffers) and global routing (34) | | | | | `e5c5a65` | `pnr-piece PIECE=ctc_meta_cache` |
+| `ctc_ctrl` | in detailed routing when the work stopped; hold met after clock tree synthesis (2,036 buffers) and global routing (1,056) | | | | | `e5c5a65` | `pnr-piece PIECE=ctc_ctrl` |
 
-The other 21 pieces have not been laid out.
+The RTL of these units at every commit in the table is that of `d9a7b88`. The other 21 pieces have not been laid out with the latency model.
 
-The netlist checks ran on 2026-12-21 on a reduced top of one L1 and one slice (681,407 cells), synthesized from the RTL of `5e4ff91` by `make netlist-synth`, because a gate-level run of the 3.8 million-cell top does not fit the machine. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed. The data test of `make netlist-test` passes on the reduced RTL, and its run on the netlist has not been done, because the Verilator build of the netlist did not finish in 40 minutes.
+The netlist checks ran on 2026-12-21 on a reduced top of one L1 and one slice (640,057 cells), synthesized from the RTL of `5946665` by `make netlist-synth`, because a gate-level run of the full top does not fit the machine. `make netlist-test` passed: the data test ran on the reduced RTL against the reference model at seed 1, and its record of every port in every clock (2,930 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
 
 ## Known issues
 
@@ -136,19 +140,18 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 
 | Issue | Reason |
 |---|---|
-| Slice placement | `ctc_l2_slice` has not been placed at its current RTL, and `repair_timing` has never run to its end on the slice. Its last placement (`56602c6`, before the request stage and the queue head registers) missed 320 MHz by 813 ps on a path that those changes removed. After synthesis the slice now has +980.9 ps (`585ea84`). |
-| Full-top synthesis | `make synth` last ran at `a193a74`, before the memory port request stage and queue heads, the L1 spare pass, the shared sweep slots and the shared initialization walk cell. |
-| Input hold after clock tree synthesis | `make pnr-piece` stops at clock tree synthesis on `ctc_desc_table` and `ctc_meta_cache`. Every input has a minimum delay of 0 ps from the ideal clock edge, so an input that reaches a flop through little logic fails hold by about the insertion delay of the piece's tree, and hold repair stops at its buffer limit. The constraints do not yet model the clock latency of the neighbouring unit. |
-| Place and route not run | Of the 25 layout pieces only `ctc_scrubber` has been routed. The other pieces, placement of the full top and the routed timing of the paths between pieces have not been run. |
-| Gate-level data test | The data test has not run on the synthesized netlist (see Synthesis and layout), and neither netlist check covers the full top. |
-| Slice size | The slice holds 387,297 cells, two thirds of them in the MSHR file. `doc/synthesis.rst` lists the storage held in flops that could move behind the RAM wrappers (the fill window's header store, the recycle queue of the target pool, the metadata line and clear value tables) and the multiplier of the memory port that one shared copy could serve. None of these changes has been made. |
+| Slice placement | The slice misses 320 MHz by 10.0 ps after placement with `repair_timing` run to its end (`make synth-place UNIT=ctc_l2_slice` at `689e0ac`, 3 failing endpoints, total -22.3 ps), on the path from `oldest_reg` of the line slots through the install choice and `m_inst` into the tag pipeline's macro address (47 levels). The placement before the storage reductions (`d6f6ef7`) missed by 10.3 ps on the same family and one from the line pick, which the RTL then removed. The fix named in `doc/synthesis.rst` (the install choice formed a clock ahead) has not been made. |
+| Full-top synthesis | `make synth` last ran at `a193a74`, before the memory port request stage and queue heads, the L1 spare pass, the shared sweep slots, the shared initialization walk cell and the slice's storage reductions. |
+| Place and route not run | Of the 25 layout pieces, `ctc_scrubber` passes and `ctc_desc_table` is routed but fails hold at BC (see One clock latency for both corners). `ctc_meta_cache` and `ctc_ctrl` were in detailed routing when the work stopped, and the other 21 pieces have not been laid out with the latency model. `ctc_l2_tag` and `ctc_xbar_fill` need about 21 GB each. Placement of the full top and the routed timing of the paths between pieces have not been run. |
+| One clock latency for both corners | The neighbour's clock at a piece's ports is one latency value, the mean of the tree's sink latencies at WC and BC. The tree is about 30% faster at BC, so registered outputs are checked against a neighbour that captures late at BC and early at WC. `ctc_desc_table` routes with 0 DRC and meets setup, but 354 registered outputs fail hold at BC by up to 30.7 ps after detailed routing, with a hold margin of 10 ps (25 ps on the other pieces, which on this piece reached the buffer limit of the hold repair). The minimum port delays are fast-corner figures of the flop and are used at both corners. |
+| Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. |
 | Memory port reserve pick | The issue decision of `ctc_mem_port` starts from flops, but the pick of a floored context's reserve still runs through the debt test and the bypass arbiter in the grant clock (50 levels in a generic Yosys map). After synthesis it is not among the slice's worst families. A read that finds its context queue empty reaches AR one clock later than before the head registers. |
-| Formal proofs | The MSHR proofs run at a reduced size (8 entries, 3 contexts, and 4 entries for the release proof). The target proof (every target served exactly once) is a BMC of 11 clocks, and an induction with a copy of the target chains in the wrapper did not close. The scrubber's hold bound is a BMC of 70 clocks. The data of the decompressor, the install drop after a decode error and the properties of `ctc_mshr_meta` itself are checked in simulation only. |
+| Reserve parts after a setting write | The memory port forms its reserve parts through one multiplier, so the parts of a new `FLOOR` or `BEAT_CAP` take force 10 clocks after the write reaches the port, or 19 when a walk is running (`doc/interface.rst`). Until then the old parts stay in force, and after a lowered cap the old reserve can leave the unfloored contexts less of the new cap for those clocks. |
+| Formal proofs | The MSHR proofs run at a reduced size (8 entries, 3 contexts, and 4 entries for the release proof). The target proof (every target served exactly once) is a BMC of 11 clocks. The target pool itself (every node free, picked or in exactly one list or chain, acyclic lists, a slot freed only with its chains empty) is proved by induction, but only at 2 entries and 8 nodes; at 16 nodes it did not finish. Two attempts at an inductive form of the whole target proof did not close. The scrubber's hold bound is a BMC of 70 clocks. The data of the decompressor, the install drop after a decode error and the properties of `ctc_mshr_meta` itself are checked in simulation only. |
+| Protocol model size | The version model uses three version values, the fewest at which a held write meets an applied write with an older version still resident, so cases that need four distinct versions at once are left out (`doc/protocol_models.rst`). |
 | Retry term of the crossbar bound | `ctc_mshr_chk.retry_within_parks` checks that the retries taken in an interval are at most the stored requests at its start, the requests parked in it and 2. The bound on requests parked again (8 per allocation or limit write) that the specification states is not asserted. |
-| Seed regression | `make regress` ran at most of its seeds on the RTL of `b811f7d`, before the shared sweep slots and the shared walk cell. Six top-level tests ran at only 2 or 3 of the 20 seeds (`doc/verification.rst`). A failure of `l2-error-random` at seed 1009 on that RTL (a second read of a tile while a clean read of it under the same slot and version was in flight) passes on the current RTL and was not reduced. |
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
-| Sweep step timing | The sweep step's ready in `ctc_l2_tag` and `ctc_meta_cache` now depends on the lookups' valids, and the metadata sweep step compares the installed line's slot and version behind an install. Neither change has been synthesized. |
-| CI run time | The aim is 30 minutes on 8 cores and well inside 120 minutes on 2. No run was timed on an idle machine. On 6 cores shared with a two-core run the whole `make ci` took 45 minutes, and a two-core run of the same commit had not finished when the work stopped. The top-level runs are the long pole, about 94 processor minutes of the run's 213, so a two-core machine is not yet shown to finish inside 120 minutes. |
+| CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (73.5 minutes at `e695140`), but the top-level runs and build are nearly 60% of its processor time. The mutants run through `xargs` outside the make job server, so two cores are oversubscribed while they overlap the tests. |
 | Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
