@@ -270,7 +270,7 @@ A first run with the latency model and no hold margin (``312ddf7``, the same RTL
 
 ``ctc_desc_table`` was routed at ``54a039b`` with a hold margin of 10 ps, because at 25 ps its hold repair at clock tree synthesis stopped at the buffer limit of ``repair_timing`` (RSZ-0060) after 1,376 buffers. Every one of its 8,485 nets is routed without a violation and setup is met (+1615.4 ps at ``WC``, +1754.7 ps at ``BC``), but 354 endpoints fail hold at ``BC`` by up to 30.7 ps (+71.5 ps at ``WC``). They are registered outputs (``m_refill_rsp_desc``, ``m_bcast_desc``, ``m_drd_data``), which the single latency value of 255 ps makes pessimistic at ``BC``. Hold repair inserted 1,124 buffers at clock tree synthesis. The piece has 9,286 cells (928.9 um2) after routing, and ``make pnr-report`` gives it as failing.
 
-``ctc_meta_cache`` and ``ctc_ctrl`` were started at ``e5c5a65`` (the RTL of ``d9a7b88`` for these units) with the margin of 25 ps. Hold repair met hold at clock tree synthesis (2,262 and 2,036 buffers) and after global routing (34 and 1,056 buffers), and both were in detailed routing when the work stopped, so they have no routed row. Earlier runs of the three pieces with the latency model and no margin (``312ddf7`` to ``04ea430``) were stopped in detailed routing, global routing and synthesis.
+``ctc_meta_cache`` and ``ctc_ctrl`` were started at ``e5c5a65`` (the RTL of ``d9a7b88`` for these units) with the margin of 25 ps. Hold repair met hold at clock tree synthesis (2,262 and 2,036 buffers) and after global routing (34 and 1,056 buffers), and both were stopped in the first pass of detailed routing after 17 and 25 minutes, at 7.0 and 8.6 GB resident, to leave the machine to a timed CI run, so they have no routed row. Earlier runs of the three pieces with the latency model and no margin (``312ddf7`` to ``04ea430``) were stopped in detailed routing, global routing and synthesis.
 
 Results
 -------

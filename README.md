@@ -127,8 +127,8 @@ Every piece is timed on its own ports with the block's port budgets, against a v
 |---|---|---|---|---|---|---|---|
 | `ctc_scrubber` | 4,301 | 3,976 of 3,976 | 0 | +1702.9 / +1795.8 | +74.3 / +7.8 | `a3cc89e` | `pnr-piece PIECE=ctc_scrubber` |
 | `ctc_desc_table` | 9,286 | 8,485 of 8,485 | 0 | +1615.4 / +1754.7 | +71.5 / -30.7 (354 endpoints at BC) | `54a039b` | `pnr-piece PIECE=ctc_desc_table` |
-| `ctc_meta_cache` | in detailed routing when the work stopped; hold met after clock tree synthesis (2,262 buffers) and global routing (34) | | | | | `e5c5a65` | `pnr-piece PIECE=ctc_meta_cache` |
-| `ctc_ctrl` | in detailed routing when the work stopped; hold met after clock tree synthesis (2,036 buffers) and global routing (1,056) | | | | | `e5c5a65` | `pnr-piece PIECE=ctc_ctrl` |
+| `ctc_meta_cache` | stopped in the first pass of detailed routing; hold met after clock tree synthesis (2,262 buffers) and global routing (34) | | | | | `e5c5a65` | `pnr-piece PIECE=ctc_meta_cache` |
+| `ctc_ctrl` | stopped in the first pass of detailed routing; hold met after clock tree synthesis (2,036 buffers) and global routing (1,056) | | | | | `e5c5a65` | `pnr-piece PIECE=ctc_ctrl` |
 
 The RTL of these units at every commit in the table is that of `d9a7b88`. The other 21 pieces have not been laid out with the latency model.
 
@@ -142,7 +142,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 |---|---|
 | Slice placement | The slice misses 320 MHz by 10.0 ps after placement with `repair_timing` run to its end (`make synth-place UNIT=ctc_l2_slice` at `689e0ac`, 3 failing endpoints, total -22.3 ps), on the path from `oldest_reg` of the line slots through the install choice and `m_inst` into the tag pipeline's macro address (47 levels). The placement before the storage reductions (`d6f6ef7`) missed by 10.3 ps on the same family and one from the line pick, which the RTL then removed. The fix named in `doc/synthesis.rst` (the install choice formed a clock ahead) has not been made. |
 | Full-top synthesis | `make synth` last ran at `a193a74`, before the memory port request stage and queue heads, the L1 spare pass, the shared sweep slots, the shared initialization walk cell and the slice's storage reductions. |
-| Place and route not run | Of the 25 layout pieces, `ctc_scrubber` passes and `ctc_desc_table` is routed but fails hold at BC (see One clock latency for both corners). `ctc_meta_cache` and `ctc_ctrl` were in detailed routing when the work stopped, and the other 21 pieces have not been laid out with the latency model. `ctc_l2_tag` and `ctc_xbar_fill` need about 21 GB each. Placement of the full top and the routed timing of the paths between pieces have not been run. |
+| Place and route not run | Of the 25 layout pieces, `ctc_scrubber` passes and `ctc_desc_table` is routed but fails hold at BC (see One clock latency for both corners). `ctc_meta_cache` and `ctc_ctrl` were stopped in the first pass of detailed routing, and the other 21 pieces have not been laid out with the latency model. `ctc_l2_tag` and `ctc_xbar_fill` need about 21 GB each. Placement of the full top and the routed timing of the paths between pieces have not been run. |
 | One clock latency for both corners | The neighbour's clock at a piece's ports is one latency value, the mean of the tree's sink latencies at WC and BC. The tree is about 30% faster at BC, so registered outputs are checked against a neighbour that captures late at BC and early at WC. `ctc_desc_table` routes with 0 DRC and meets setup, but 354 registered outputs fail hold at BC by up to 30.7 ps after detailed routing, with a hold margin of 10 ps (25 ps on the other pieces, which on this piece reached the buffer limit of the hold repair). The minimum port delays are fast-corner figures of the flop and are used at both corners. |
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. |
 | Memory port reserve pick | The issue decision of `ctc_mem_port` starts from flops, but the pick of a floored context's reserve still runs through the debt test and the bypass arbiter in the grant clock (50 levels in a generic Yosys map). After synthesis it is not among the slice's worst families. A read that finds its context queue empty reaches AR one clock later than before the head registers. |
