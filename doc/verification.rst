@@ -944,7 +944,9 @@ Two further changes were measured and not taken.
 
 The second run finished 6 minutes sooner, mostly because of the load around it. Its processes had the two cores nearly to themselves (191% of one core against 153%), and every part took more processor time than in the first run except the mutants, whose builds took 866 processor seconds against 887. The two changes are small against that spread, and their saving over a whole run is not shown. The order of the second run can be read in its log: the longest runs started first, and the last to finish were unit runs of a few seconds.
 
-Both runs are well inside the 120 minutes of CI on two cores. The top-level runs and build are nearly 60% of the processor time, and neither the order of the jobs nor the compiler settings tried here cut them. Further savings would come from building one model for test-l2 and l2-slice-smoke, which verilate the same RTL with the same checkers (the build of l2-slice-smoke took 103 and 147 processor seconds), from ``ccache`` for the mutant copies, which compile the testbench of their test up to seven times, and from two cores that no other work shares.
+A third run in the same way on ``2687b6a``, which adds the slice's storage reductions and the line slot change, passed in 71.0 minutes of wall clock with 140 processor minutes (196% of one core): ``test`` 4,194 s, ``mutants`` 1,062 s, ``formal`` 542 s, ``elab`` 67 s, ``coverage`` 66 s and ``lint`` 29 s. At the same time the other six cores ran ``make -j6 ci`` of the same commit, which passed in 47 minutes, and two layout runs.
+
+The three runs are well inside the 120 minutes of CI on two cores. The top-level runs and build are nearly 60% of the processor time, and neither the order of the jobs nor the compiler settings tried here cut them. Further savings would come from building one model for test-l2 and l2-slice-smoke, which verilate the same RTL with the same checkers (the build of l2-slice-smoke took 103 and 147 processor seconds), from ``ccache`` for the mutant copies, which compile the testbench of their test up to seven times, and from two cores that no other work shares.
 
 Known failures
 --------------

@@ -100,7 +100,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Place and route of `ctc_desc_table` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 8,485 nets routed, 0 violations, setup +1615.4 / +1754.7 ps, hold +71.5 / -30.7 ps (354 endpoints fail hold at BC) | `pnr-piece PIECE=ctc_desc_table` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (`5946665`) | `netlist-x` |
 | Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (`5946665`) | `netlist-test` |
-| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 73.5 minutes on two cores of a shared 8-core machine (`e695140`, 141 processor minutes), and 79.5 minutes on `d9a7b88` | `ci` |
+| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 71.0 minutes on two cores of a shared 8-core machine (`2687b6a`, 140 processor minutes, all six targets passed); 73.5 minutes on `e695140` and 79.5 minutes on `d9a7b88` | `ci` |
 | CI run time on 8 cores | 30 minutes | not timed on an idle 8-core machine; 47 minutes for `make -j6 ci` on six cores shared with a two-core run and layout runs (`2687b6a`) | `ci` |
 
 Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
@@ -153,5 +153,5 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
-| CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (73.5 minutes at `e695140`), but the top-level runs and build are nearly 60% of its processor time. The mutants run through `xargs` outside the make job server, so two cores are oversubscribed while they overlap the tests. |
+| CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (71.0 minutes at `2687b6a`), but the top-level runs and build are nearly 60% of its processor time. The mutants run through `xargs` outside the make job server, so two cores are oversubscribed while they overlap the tests. |
 | Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
