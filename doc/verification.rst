@@ -3,6 +3,41 @@ Copan-TC verification
 
 The block is verified against the interface specification by a C++ Verilator testbench of ``ctc_top`` and by unit testbenches of the hardest units. Expected values come from a transaction-level reference model written from the specification alone, never from the design. Every test runs with the bound checkers of ``dv/checkers`` compiled in (``--assert``), from a random initial state (``+verilator+rand+reset+2`` seeded by the test seed), and with backpressure on every port it drives.
 
+Test targets
+------------
+
+``make test`` makes every target below, goes on after a failure, and then counts the targets that passed. Each leaves its log in ``build/results``. The top-level runs and the four unit testbenches are described in the sections that follow. The smoke tests of the descriptor table, the L1 units, the crossbar, the L2 tag pipeline, the MSHR file, the memory port and the decompressor are described in their unit manuals, and those of the common cells, the L2 slice, the metadata cache and the scrubber only in their sources.
+
+========================================================= ================================================================
+Target                                                    Design under test
+========================================================= ================================================================
+test-top                                                  ``ctc_top``, the 46 runs of Tests below
+model-unit                                                The reference model alone, without RTL
+test-l1                                                   ``ctc_l1``, 25 tests
+test-l2                                                   ``ctc_l2_slice``, 39 tests
+test-decomp                                               ``ctc_decomp`` and ``ctc_decomp_locate``, 7 tests
+test-scrub                                                ``ctc_scrubber`` at a small and the shipped size (``scrub-small``, ``scrub-shipped``), 7 tests each
+desc-unit, desc-unit-ctx4, desc-smoke                     ``ctc_desc_table`` and ``ctc_ctrl`` in one harness, ``desc-unit-ctx4`` at ``NUM_CTX`` = 4
+l1-tag-smoke                                              ``ctc_l1_tag``
+l1-data-smoke, l1-data-smoke-asap7                        ``ctc_l1_data``
+l1-wrapper-smoke                                          ``ctc_l1``
+xbar-smoke, xbar-smoke-one-slice                          ``ctc_xbar``, the second at ``NUM_SLICE`` = 1 and ``NUM_L1`` = 2
+l2-tag-smoke, l2-tag-smoke-asap7                          ``ctc_l2_tag``
+l2-slice-smoke, l2-slice-errors, l2-slice-compressed      ``ctc_l2_slice``, one build with three sets of cases
+mshr-smoke, mshr-smoke-asap7                              ``ctc_mshr``
+mem-port-smoke                                            ``ctc_mem_port``
+meta-cache-smoke, meta-cache-smoke-asap7                  ``ctc_meta_cache``
+decomp-smoke                                              ``ctc_decomp`` and ``ctc_decomp_locate``
+scrub-smoke                                               ``ctc_scrubber``
+common-fifo-d2, common-fifo-d5, common-fifo-d8            ``ctc_fifo`` at depths 2, 5 and 8
+common-skid                                               ``ctc_skid``
+common-rr-arb-n4, common-rr-arb-n5                        ``ctc_rr_arb`` with 4 and 5 requesters
+common-ram-sp, common-ram-sp-asap7                        ``ctc_ram_sp``
+common-ram-1r1w, common-ram-1r1w-asap7                    ``ctc_ram_1r1w``
+========================================================= ================================================================
+
+A target ending in ``-asap7`` builds its design with ``CTC_ASAP7`` defined, so the RAM wrappers instantiate the ASAP7 macro models of ``rtl/common/asap7``.
+
 Top-level testbench
 -------------------
 
@@ -55,53 +90,58 @@ A lane may return an error in place of data when a failing read of its tile, or 
 Tests
 -----
 
-``make test-top`` builds one Verilated binary and runs the tests below, each as a separate run with a fixed seed (``--test``, ``--seed``). Every run prints its seed, one result line and a final count. ``make model-unit`` runs the unit tests of the reference model, which need no RTL.
+``make test-top`` builds one Verilated binary and makes the runs below, each its own make target with a fixed test and seed (``--test``, ``--seed``). Every run prints its seed, one result line and a final count. ``make model-unit`` runs the unit tests of the reference model, which need no RTL.
 
-==================== ==== ==========================================================================
-Test                 Seed Coverage
-==================== ==== ==========================================================================
-smoke                1    A quad held on every port and an AXI4-Lite write and read held from reset, so they meet the first clock after the init walk. A dozen quads on one port after a commit.
-registers            2    Reset values of every register and counter, range rules, SLVERR on unmapped addresses with zero read data, ERR_STATUS write-one-to-clear and ``irq``, staging conflicts, a commit of the version alone, byte strobes, and 400 random accesses against the register model.
-random               11   Six surfaces with texel sizes of 1, 2, 4 and 8 bytes on all eight ports, 1,500 quads per port of bilinear footprints, scattered lanes, repeated lanes, partial and empty lane masks and disabled slots. Descriptor commits that swap a slot between two bases, and legal writes of partition mode, way masks (empty ones too), weights, quotas, floors, token buckets and BEAT_CAP, all under traffic. One surface grows to 512 by 256 texels, far beyond an L1.
-random               12   As above with surfaces of at most 176 by 104 texels.
-random               13   As seed 12, with response ready at 30%, ARREADY at 30%, a beat in only half of the clocks and AXI4-Lite responses taken at 30%.
-errors               21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where every sector at or after the failing beat must fail (checked for each tile read exactly once; a tile read again is reported and left out of that check, and none was in the runs at the 20 regression seeds). ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep.
-reset                31   Three resets in mid-traffic with reads, responses and a commit in flight, registers back at reset values afterwards, a reset inside the init walk, and accesses held into the first clock after each walk.
-versions             41   24 bumps between passes over one surface, two of every three with new contents. Commits that swap a slot between two bases while four ports issue a quad per clock. Each round sends 1,200 quads per port with up to 30 commits, and rounds are repeated, at most four, until at least 10 B responses have come and 50 quads were accepted within 4 clocks of one. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
-wrap                 42   A surface read under version 7, 255 bumps without new contents, then new contents committed as version 7 again. The write must be held (STATUS.COMMIT_HELD), answered within 10,264 clocks plus slack, and the surface must then read back new.
-upscaler             51   Three frames of the two-pass upscaler (see below) on ports 6 and 7 while ports 0 to 3 carry random traffic.
-compression          61   A compressed surface with constant, near-constant, coded, raw and boundary tiles (widths 8, 8, 8, 3 coded as 7, and 8, 8, 8, 4 raw), read twice, then new codes under a new version. Every tile read is as long as its code, or 8 beats. A constant tile is read only as the whole-tile read that follows a metadata read.
-compression-errors   62   Reserved codes 9 to 15, a width of 9 in each channel, payloads longer than their codes, then SLVERR on a metadata read, followed by a clean sweep.
-fill-cost            63   The fill-cost target (see Targets).
-random-compressed    14   Three compressed slots, every tile written by the reference encoder with constant, coded and raw tiles all present, beside three raw slots of any texel size, 1,000 quads per port. A compressed slot is swapped between two encoded copies (base and metadata base) under traffic, with the configuration writes of the random test. One compressed surface grows to 400 by 200 texels.
-random-compressed    15   As above with surfaces of at most 160 by 88 texels.
-random-compressed    16   As seed 15, with the backpressure and memory rates of random seed 13.
-upscaler-compressed  52   The upscaler run with both of its surfaces compressed (see below), beside a raw and a compressed surface of other clients.
-throughput           71   The throughput target (see Targets).
-stats                81   Statistics against counts that the testbench derives (see Targets), twice, then STATS_CTRL.
-fairness             91   The fairness target with weights 1:1 (``--weight 1``, see Quality of service).
-fairness             92   The fairness target with weights 3:1 (``--weight 3``).
-isolation            93   The isolation target, a run with the streamer and a solo run, each from reset.
-quota                94   Three contexts compete for the 64 entries of one slice with quotas of 20, 40 and 64 and a floor of 16.
-progress-xbar        95   The progress bound of the crossbar, seen at a texture port.
-progress-memory      96   The progress bound of the memory ports.
-partition-rewrite    101  Partition masks and modes rewritten under load, then survival of the compositor's lines (see Versions and partitions).
-wrap-traffic         43   One slot bumped 300 times under traffic from all eight ports, then returned to recent versions.
-version-race         44   A bump races the fill of the old version, then the old version returns.
-wrap-outstanding     45   A wrap onto a line resident in an L1 while a miss of the old era is held in memory.
-wrap-blocked-port    46   A wrap while one port takes no response for the whole pass.
-scrub-reset          47   Resets in mid-pass and during a held write, and a version write in the first clock after the walk.
-held-channel         48   Reads and queued writes on the AXI4-Lite port while a version write is held.
-scrub-rate           49   SCRUB_RATE out of range, and at 256 and 1.
-throughput-scrub     72   The throughput target with passes running at the reset rate (``--quads 98304``).
-held-isolation       125  The isolation workload of the compositor while version writes of another context are held, then alone (see Isolation).
-partition-burst      102  Partition mode changes while misses of a streamer wait for their data, then survival of the compositor's lines.
-head-of-line         121  A context blocked at one slice on a port that mixes contexts, beside a port of another context (see Blocked contexts and rewrites under load).
-stats-exact          82   Every statistics counter against exact counts, merged reads across L1s, and STALL_CYCLES at QUOTA 1.
-qos-rewrite          122  The memory port progress bound and token buckets while weights, buckets and BEAT_CAP are rewritten under saturated traffic.
-quota-rewrite        123  QUOTA lowered and raised under load at one slice.
-xbar-rewrite         124  The crossbar progress bound while the other contexts' weights are rewritten.
-==================== ==== ==========================================================================
+============================== =================== ==== ==========================================================================
+Run                            Test                Seed Coverage
+============================== =================== ==== ==========================================================================
+top-smoke                      smoke               1    A quad held on every port and an AXI4-Lite write and read held from reset, so they meet the first clock after the init walk. A dozen quads on one port after a commit.
+top-registers                  registers           2    Reset values of every register and counter, range rules, SLVERR on unmapped addresses with zero read data, ERR_STATUS write-one-to-clear and ``irq``, staging conflicts, a commit of the version alone, byte strobes, and 400 random accesses against the register model.
+top-random-11                  random              11   Six surfaces with texel sizes of 1, 2, 4 and 8 bytes on all eight ports, 1,500 quads per port of bilinear footprints, scattered lanes, repeated lanes, partial and empty lane masks and disabled slots. Descriptor commits that swap a slot between two bases, and legal writes of partition mode, way masks (empty ones too), weights, quotas, floors, token buckets and BEAT_CAP, all under traffic. One surface grows to 512 by 256 texels, far beyond an L1.
+top-random-12                  random              12   As above with surfaces of at most 176 by 104 texels.
+top-random-13                  random              13   As seed 12, with response ready at 30%, ARREADY at 30%, a beat in only half of the clocks and AXI4-Lite responses taken at 30%.
+top-errors                     errors              21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where every sector at or after the failing beat must fail (checked for each tile read exactly once; a tile read again is reported and left out of that check, and none was in the runs at the 20 regression seeds). ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep.
+top-reset                      reset               31   Three resets in mid-traffic with reads, responses and a commit in flight, registers back at reset values afterwards, a reset inside the init walk, and accesses held into the first clock after each walk.
+top-versions                   versions            41   24 bumps between passes over one surface, two of every three with new contents. Commits that swap a slot between two bases while four ports issue a quad per clock. Each round sends 1,200 quads per port with up to 30 commits, and rounds are repeated, at most four, until at least 10 B responses have come and 50 quads were accepted within 4 clocks of one. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
+top-wrap                       wrap                42   A surface read under version 7, 255 bumps without new contents, then new contents committed as version 7 again. The write must be held (STATUS.COMMIT_HELD), answered within 10,264 clocks plus slack, and the surface must then read back new.
+top-upscaler                   upscaler            51   Three frames of the two-pass upscaler (see below) on ports 6 and 7 while ports 0 to 3 carry random traffic.
+top-compression                compression         61   A compressed surface with constant, near-constant, coded, raw and boundary tiles (widths 8, 8, 8, 3 coded as 7, and 8, 8, 8, 4 raw), read twice, then new codes under a new version. Every tile read is as long as its code, or 8 beats. A constant tile is read only as the whole-tile read that follows a metadata read.
+top-compression-errors         compression-errors  62   Reserved codes 9 to 15, a width of 9 in each channel, payloads longer than their codes, then SLVERR on a metadata read, followed by a clean sweep.
+top-fill-cost                  fill-cost           63   The fill-cost target (see Targets).
+top-random-compressed-14       random-compressed   14   Three compressed slots, every tile written by the reference encoder with constant, coded and raw tiles all present, beside three raw slots of any texel size, 1,000 quads per port. A compressed slot is swapped between two encoded copies (base and metadata base) under traffic, with the configuration writes of the random test. One compressed surface grows to 400 by 200 texels.
+top-random-compressed-15       random-compressed   15   As above with surfaces of at most 160 by 88 texels.
+top-random-compressed-16       random-compressed   16   As seed 15, with the backpressure and memory rates of random seed 13.
+top-upscaler-compressed        upscaler-compressed 52   The upscaler run with both of its surfaces compressed (see below), beside a raw and a compressed surface of other clients.
+top-throughput                 throughput          71   The throughput target (see Targets).
+top-stats                      stats               81   Statistics against counts that the testbench derives (see Targets), twice, then STATS_CTRL.
+top-fairness-1to1              fairness            91   The fairness target with weights 1:1 (``--weight 1``, see Quality of service).
+top-fairness-3to1              fairness            92   The fairness target with weights 3:1 (``--weight 3``).
+top-fairness-3to1-floor        fairness            111  As seed 92, with a FLOOR of 1 for the weight-1 context (``--weight 3``).
+top-isolation                  isolation           93   The isolation target, a run with the streamer and a solo run, each from reset.
+top-isolation-2                isolation           97   As seed 93.
+top-isolation-3                isolation           98   As seed 93.
+top-isolation-floored-streamer isolation           112  As seed 93, with a FLOOR of 1 for the streamer as well.
+top-quota                      quota               94   Three contexts compete for the 64 entries of one slice with quotas of 20, 40 and 64 and a floor of 16.
+top-progress-xbar              progress-xbar       95   The progress bound of the crossbar, seen at a texture port.
+top-progress-xbar-slices       progress-xbar       113  As seed 95, with the heavy loops spread over every slice.
+top-progress-memory            progress-memory     96   The progress bound of the memory ports.
+top-partition-rewrite          partition-rewrite   101  Partition masks and modes rewritten under load, then survival of the compositor's lines (see Versions and partitions).
+top-wrap-traffic               wrap-traffic        43   One slot bumped 300 times under traffic from all eight ports, then returned to recent versions.
+top-version-race               version-race        44   A bump races the fill of the old version, then the old version returns.
+top-wrap-outstanding           wrap-outstanding    45   A wrap onto a line resident in an L1 while a miss of the old era is held in memory.
+top-wrap-blocked-port          wrap-blocked-port   46   A wrap while one port takes no response for the whole pass.
+top-scrub-reset                scrub-reset         47   Resets in mid-pass and during a held write, and a version write in the first clock after the walk.
+top-held-channel               held-channel        48   Reads and queued writes on the AXI4-Lite port while a version write is held.
+top-scrub-rate                 scrub-rate          49   SCRUB_RATE out of range, and at 256 and 1.
+top-throughput-scrub           throughput-scrub    72   The throughput target with passes running at the reset rate (``--quads 98304``).
+top-held-isolation             held-isolation      125  The isolation workload of the compositor while version writes of another context are held, then alone (see Isolation).
+top-partition-burst            partition-burst     102  Partition mode changes while misses of a streamer wait for their data, then survival of the compositor's lines.
+top-head-of-line               head-of-line        121  A context blocked at one slice on a port that mixes contexts, beside a port of another context (see Blocked contexts and rewrites under load).
+top-stats-exact                stats-exact         82   Every statistics counter against exact counts, merged reads across L1s, and STALL_CYCLES at QUOTA 1.
+top-qos-rewrite                qos-rewrite         122  The memory port progress bound and token buckets while weights, buckets and BEAT_CAP are rewritten under saturated traffic.
+top-quota-rewrite              quota-rewrite       123  QUOTA lowered and raised under load at one slice.
+top-xbar-rewrite               xbar-rewrite        124  The crossbar progress bound while the other contexts' weights are rewritten.
+============================== =================== ==== ==========================================================================
 
 The upscaler client follows the access pattern of the two-pass edge-directed interpolation in *An iterative enhanced super-resolution system with edge-dominated interpolation and adaptive enhancements* (section 3, "Two-pass edge-dominated interpolation"). The testbench generates a 24 by 16 source frame of 32-bit pixels. Pass one reads, for every diagonal target, the 2 by 2 known pixels and the eight pixels around them, with mirrored borders, as three quads. The testbench then writes the 48 by 32 intermediate surface (known pixels, diagonal pixels and zeros) into the memory image and commits a new version of its slot. Pass two reads, for every remaining target, its four direct neighbours and eight pixels at a knight's move, again as three quads. Nothing is flushed between the passes, and every sector of both passes is checked.
 
@@ -129,13 +169,13 @@ throughput-scrub    A surface of another slot is read into every L1 and bumped b
 ================== ===================== ==================================================================
 Run                Result                Figure
 ================== ===================== ==================================================================
-partition-rewrite  pass                  80 writes under load, 8 into stereo mode, no line of a working set lost in the three checks
-wrap-traffic       pass                  7 holds, longest 7,225 clocks (bound with miss return 11,626)
+partition-rewrite  pass                  80 writes under load, 9 into stereo mode, no line of a working set lost in the three checks
+wrap-traffic       pass                  7 holds, longest 7,203 clocks (bound with miss return 11,656)
 throughput-scrub   pass                  4.000 lookups per clock on every L1 with a pass completed during the trace
 every other test   pass
 ================== ===================== ==================================================================
 
-The wrap-traffic run was made on the current RTL. The other rows are from the last full run of ``make test``, made before held sweeps began to share the tag slots with lookups.
+The rows are from the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (see Run time in CI).
 
 The bound checker of ``ctc_l2_tag``, compiled into the top build, judges each install against the mask that the tag pipeline computed two clocks before its write from the ``cfg_*`` vectors it receives. The bound checker of ``ctc_ctrl`` checks that those vectors equal the register values from 6 clocks after the B response of a write to WAY_MASK or CONTROL, so together the two checkers cover the 8-clock rule of the interface specification.
 
@@ -188,26 +228,26 @@ The statistics check runs a directed mix on two contexts, plus disabled-slot qua
 
 The fill cost is measured on two slots of the same layout at port 0, with no other traffic. One slot is raw and the other compressed, and each tile of the compressed slot is written by the reference encoder (constant, near-constant, coded, raw and boundary tiles) while the raw slot holds its decoded texels at the same offset. Every read returns after exactly 200 clocks, with ARREADY and the beats always ready, and responses are always taken. A sample commits a new version of both slots, so every line and every metadata line misses, and then sends a single-lane quad to a texel of one tile position, first on the raw slot and then on the compressed slot, each after the previous one was answered. Its latency runs from acceptance to the first clock the response is valid. In half of the samples another tile of the same metadata line is read first, so the metadata is resident. The extra cost of a sample is the compressed latency minus the raw latency. The run prints the mean and maximum for resident and missing metadata and per code over 32 samples each, and fails when either maximum is above 4 clocks.
 
-The fairness and isolation targets and the progress bound are described under Quality of service.
+The fairness and isolation targets and the progress bound are described under Quality of service. The measured figures below, and every other figure of this section and of Quality of service, are from the run of ``make -j6 ci`` on ``2687b6a``, the final RTL. The two-core run of the same commit gave the same figures.
 
 =============== ==================================== ============================================= ===============================
 Target          Required                             Measured                                      Run
 =============== ==================================== ============================================= ===============================
 Throughput      3.80 lookups per clock per L1        4.00 on every L1 (65,536 quads per port)      top-throughput
-Fairness 1:1    0.5 +/- 0.025 for each context       0.4999 and 0.5001                             top-fairness-1to1
-Fairness 3:1    0.25 +/- 0.0125 and 0.75 +/- 0.0375  0.2504 and 0.7496                             top-fairness-3to1
-Fairness 3:1    the same, weight-1 context floored   0.2510 and 0.7490                             top-fairness-3to1-floor
+Fairness 1:1    0.5 +/- 0.025 for each context       0.5004 and 0.4996                             top-fairness-1to1
+Fairness 3:1    0.25 +/- 0.0125 and 0.75 +/- 0.0375  0.2515 and 0.7485                             top-fairness-3to1
+Fairness 3:1    the same, weight-1 context floored   0.2503 and 0.7497                             top-fairness-3to1-floor
 Isolation       L2 hit rate within 2 points of solo  equal to solo in every run (+0.00)            top-isolation, -2, -3
-Isolation       p99 latency within 10% of solo       +4.2%, +0.5% and +7.2% over three seeds       top-isolation, -2, -3
-Isolation       the same beside a floored streamer   +4.7%                                         top-isolation-floored-streamer
+Isolation       p99 latency within 10% of solo       +2.2%, +2.1% and +4.3% over three seeds       top-isolation, -2, -3
+Isolation       the same beside a floored streamer   +5.8%                                         top-isolation-floored-streamer
 Isolation       the same beside held version writes  -1.1% p99, +0.00 points                       top-held-isolation
 Progress, port  at most 221 beats of other reads     200 beats                                     top-progress-memory
 Progress, xbar  at most 39 clocks (slice 0)          25 clocks                                     top-progress-xbar
-Progress, xbar  at most 108 clocks (every slice)     27 clocks                                     top-progress-xbar-slices
-Fill cost       at most 4 clocks more                +3 clocks at most                             top-fill-cost
+Progress, xbar  at most 108 clocks (every slice)     31 clocks                                     top-progress-xbar-slices
+Fill cost       at most 4 clocks more                +2 clocks at most                             top-fill-cost
 =============== ==================================== ============================================= ===============================
 
-A compressed miss costs at most three clocks more than a raw miss of the same tile position, with its metadata resident or missing. The mean is below zero because a constant tile with resident metadata is answered without a memory read.
+A compressed miss costs at most two clocks more than a raw miss of the same tile position, with its metadata resident or missing. The mean is below zero because a constant tile with resident metadata is answered without a memory read.
 
 Quality of service
 ------------------
@@ -248,21 +288,23 @@ The quota test sends every lane of three contexts to tiles of slice 0, so 256 L1
 ============================ ========= ============= ===========================
 Context                      Peak      Mean          Reads in 30,000 clocks
 ============================ ========= ============= ===========================
-0, QUOTA 20, FLOOR 16        20        17.2          1,036
-1, QUOTA 40                  30        20.1          1,229
-2, QUOTA 64                  28        18.4          1,104
+0, QUOTA 20, FLOOR 16        20        17.0          1,032
+1, QUOTA 40                  28        19.8          1,218
+2, QUOTA 64                  28        18.4          1,126
 ============================ ========= ============= ===========================
 
-Context 0 holds at least 16 entries in flight for 83.3% of the window.
+Context 0 holds at least 16 entries in flight for 81.3% of the window.
 
 Progress bound
 ~~~~~~~~~~~~~~
 
-At the memory ports, context 0 with weight 1 streams misses from port 0 against contexts with weights 15, 7 and 3 on three, two and two ports. BEAT_CAP is 32, and FLOOR is 8, 24, 16 and 12 with QUOTA 16, 24, 16 and 12, so every heavier context holds more reads at each port than it may issue in one turn. The board counts the beats of other contexts' reads accepted between two consecutive reads of context 0 on the same port. The bound is the sum of ``8 * weight + 7`` over the other contexts, 221 beats. Every one of the 172 waits is 200 beats (15, 7 and 3 reads of 8 beats).
+At the memory ports, context 0 with weight 1 streams misses from port 0 against contexts with weights 15, 7 and 3 on three, two and two ports. BEAT_CAP is 32, and FLOOR is 8, 24, 16 and 12 with QUOTA 16, 24, 16 and 12, so every heavier context holds more reads at each port than it may issue in one turn. The board counts the beats of other contexts' reads accepted between two consecutive reads of context 0 on the same port. The bound is the sum of ``8 * weight + 7`` over the other contexts, 221 beats. Every one of the 130 waits is 200 beats (15, 7 and 3 reads of 8 beats).
 
-The crossbar cannot be seen at the ports, so its bound is measured through a path that adds a constant delay. Context 0 with weight 1 sends single-lane quads from port 0, which offers and takes at 100% because a held response would delay the next one. Its lanes fall on 192 tiles of slice 0 that stay in the L2 under WAY_MASK 0x00FF, so each response follows exactly one request into slice 0. Contexts with weights 15 and 7 on ports 1 to 4 and 5 to 7 sweep loops of 192 tiles each over all slices under WAY_MASK 0xFF00. Their loops stay in the L2 and are larger than an L1, so they keep every slice input busy. The wait of context 0 is the gap between the first valid clocks of two consecutive responses on port 0, and the bound is the sum of the other weights plus one, 23 clocks in which slice 0 takes a request. In plain clocks it is 39, with the sweep steps that the reset SCRUB_RATE adds to the interval. At least 20 quads of port 0 are outstanding at every response, and the test requires that context 0 made no memory read in the window. L2_HITS and L2_MISSES read at both ends of the window give the requests of every context per request of context 0. A heavy loop holds 48 tiles of each slice, so a quarter of its requests reach slice 0.
+The crossbar cannot be seen at the ports, so its bound is measured through a path that adds a constant delay. Context 0 with weight 1 sends single-lane quads from port 0, which offers and takes at 100% because a held response would delay the next one. Its lanes fall on 192 tiles of slice 0 that stay in the L2 under WAY_MASK 0x00FF, so each response follows exactly one request into slice 0. Contexts with weights 15 and 7 on ports 1 to 4 and 5 to 7 sweep loops of 192 tiles each, also of slice 0, under WAY_MASK 0xFF00. Their loops stay in the L2 and are larger than an L1, so they keep the input of slice 0 busy, and no other slice sends fills. The wait of context 0 is the gap between the first valid clocks of two consecutive responses on port 0, and the bound is the sum of the other weights plus one, 23 clocks in which slice 0 takes a request. In plain clocks it is 39, with the sweep steps that the reset SCRUB_RATE of 16 adds to the interval. At least 20 quads of port 0 are outstanding at every response, and the test requires that context 0 made no memory read in the window. L2_HITS and L2_MISSES read at both ends of the window give the requests of every context per request of context 0.
 
-In 30,000 clocks every one of the 1,199 gaps is 25 clocks, and each round carries exactly 15, 7 and 1 requests. The arbiter's shares are therefore exact, but every round takes 2 clocks more than the 23 taken clocks, either as clocks without a grant in the crossbar or as clocks in which slice 0 takes no request. The ports cannot tell these apart.
+``top-progress-xbar-slices`` spreads each heavy loop over every slice, 48 tiles in each, so a quarter of its requests reach slice 0 and fills of the other slices meet those of slice 0 at the L1s. Its bound allows three clocks of fill wait for each taken request, so it is four times the 23 taken clocks plus the sweep steps, 108 clocks.
+
+In 30,000 clocks the 1,236 gaps are 23, 24 or 25 clocks (226, 472 and 538 of them), and each round carries exactly 15, 7 and 1 requests. The arbiter's shares are therefore exact, but most rounds take 1 or 2 clocks more than the 23 taken clocks, either as clocks without a grant in the crossbar or as clocks in which slice 0 takes no request. The ports cannot tell these apart. In ``top-progress-xbar-slices`` the gaps are 24 to 31 clocks with a mean of 25.6.
 
 Blocked contexts and rewrites under load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -291,11 +333,11 @@ The latency of the working-set quads of port 0 is printed for both phases and no
 ================ ============= ==========================================================================================
 Run              Result        Figure
 ================ ============= ==========================================================================================
-head-of-line     pass          Port 1 took 2,192, 2,187 and 2,184 quads in the three phases. At QUOTA 1 context 4 made 54 reads and counted 15,401 stall clocks, and the working-set quads of port 0 waited 2,868 clocks on average against 396. With two blocked contexts, 45 of the 53 reads of context 6 overlapped a read of context 4
-stats-exact      pass          Every counter exact in both phases, every tile read once, STALL_CYCLES 5,493 within 4,025 to 5,771
+head-of-line     pass          Port 1 took 2,191, 2,187 and 2,184 quads in the three phases. At QUOTA 1 context 4 made 52 reads and counted 15,749 stall clocks, and the working-set quads of port 0 waited 2,959 clocks on average against 401. With two blocked contexts, 44 of the 56 reads of context 6 overlapped a read of context 4
+stats-exact      pass          Every counter exact in both phases, every tile read once, STALL_CYCLES 5,516 within 4,025 to 5,796
 qos-rewrite      pass          Every gap within its bound since the arbiter cuts a carried credit when a weight is lowered (see below)
 quota-rewrite    pass          After every write the entries in flight came down to the new quota, and after the raise to 64 they reached 57, the most that the floors of the seven idle contexts leave
-xbar-rewrite     pass          47 weight writes, 2,043 gaps, the longest 34 clocks against its bound of 47
+xbar-rewrite     pass          52 weight writes, 1,797 gaps, the longest 34 clocks against its bound of 47
 partition-burst  pass          No line of the working set lost after twelve mode changes over 1,792 held beats each. The control set lost lines in shared mode (128 L2 misses)
 ================ ============= ==========================================================================================
 
@@ -592,7 +634,7 @@ Measurement (``make test-l2``)      Result
 =================================== ===========================================
 All misses at memory latency 128    1.000 beat per clock
 Memory port weights 3:1             0.747 share for the heavier context
-Token bucket at 32/256              0.1274 beat per clock
+Token bucket at 32/256              0.1270 beat per clock
 Floor of 16 beside a streaming peer 42 entries for the peer, never blocked
 =================================== ===========================================
 
@@ -684,7 +726,7 @@ reset       Eight resets, every second one while an aliasing write is held (at l
 Results
 ~~~~~~~
 
-Both builds pass every test at seed 1. The figures below are from an earlier run of the same tests.
+Both builds pass every test at seed 1. The figures below are from the run of ``make -j6 ci`` on ``2687b6a``.
 
 ============= ====================================================================================
 Run           Figure
@@ -696,7 +738,7 @@ epochs        14 holds at the shipped size, worst 12,883 clocks with misses of 1
 Coverage
 --------
 
-Every test build carries Verilator's coverage counters (``--coverage-line --coverage-toggle --coverage-expr --coverage-user``), except that the top-level build has no toggle counters (see Run time in CI). Each build binds a small module (``dv/coverage``) into its top, and its final block writes the counts of that model to ``build/results/coverage`` when the test ends. A test that builds several models writes one file per model. ``make coverage`` merges the counts with ``verilator_coverage`` and reports four measures per unit (the folder under ``rtl/``) and overall, and the count of every cover property of the test plan. The reference model test (model-unit) runs no RTL and is left out.
+Every test build carries Verilator's coverage counters (``--coverage-line --coverage-toggle --coverage-expr --coverage-user``), except that the top-level build has no toggle counters (see Run time in CI). Each build binds a small module (``dv/coverage``) into its top, and its final block writes the counts of that model to ``build/results/coverage`` when the test ends. A test that builds several models writes one file per model. ``make coverage`` merges the counts with ``verilator_coverage`` and reports four measures per unit (the folder under ``rtl/``) and overall, and the count of every cover property. The reference model test (model-unit) runs no RTL and is left out.
 
 ``make test`` records a checksum of the sources it ran on (``Makefile``, ``mk``, ``rtl``, ``dv``, ``sw`` and ``scripts``). ``make coverage`` reports on the counts of that run when the checksum still holds, and otherwise runs ``make test`` first, so it also works alone from a clean tree. The mutant copies are built without counters (``CTC_COVERAGE=0``), and a test run with ``CTC_COVERAGE=0`` leaves no counts, which ``make coverage`` reports as an error.
 
@@ -801,6 +843,9 @@ ctc_desc_table_chk.texel_4_bytes         An enabled descriptor of 4-byte texels 
 ctc_desc_table_chk.texel_8_bytes         An enabled descriptor of 8-byte texels is committed
 ctc_mem_port_chk.setting_during_walk     FLOOR or BEAT_CAP changes while the parts of the beat reserve are being formed
 ctc_mem_port_chk.pick_during_walk        A reserve pick is issued under the old parts while new parts are being formed
+ctc_init_walk_chk.walk_ended             An initialization walk runs to its end
+ctc_l2_tag_chk.sweep_slot_given_up       A sweep step waits while a lookup takes the contested tag slot
+ctc_l2_sweep_chk.meta_lookup_lost        A metadata lookup loses its slot to a sweep step
 ======================================== ==================================================================
 
 The five points of ``ctc_mshr_chk`` are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
@@ -813,25 +858,25 @@ Pass rule
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` within the run of ``make -j6 ci`` on a clean clone of ``b4f5cea`` (see Run time in CI). Every test target passed, and the report was judged again with the exclusion table of the committed design, whose scrubber row had moved by one line.
+The figures below are from ``make coverage`` within the run of ``make -j6 ci`` on a clean clone of ``2687b6a``, the final RTL (see Run time in CI). Every test target passed, and the two-core run of the same commit gave the same report.
 
 ========= ============= ====== ============= ====== =============== ====== ============= ======
 Unit      Lines         %      Branches      %      Toggle bits     %      Expr. terms   %
 ========= ============= ====== ============= ====== =============== ====== ============= ======
-common    172 / 176     97.7   89 / 93       95.7   6,162 / 6,513   94.6   208 / 214     97.2
+common    172 / 176     97.7   89 / 93       95.7   6,330 / 6,680   94.8   208 / 214     97.2
 ctrl      221 / 221     100.0  116 / 116     100.0  5,556 / 5,934   93.6   190 / 193     98.4
 desc      144 / 144     100.0  54 / 54       100.0  2,104 / 2,120   99.2   159 / 159     100.0
 l1        815 / 815     100.0  268 / 268     100.0  13,231 / 13,292 99.5   613 / 619     99.0
-l2        1,301 / 1,301 100.0  528 / 528     100.0  33,326 / 33,691 98.9   1,516 / 1,533 98.9
-scrub     162 / 163     99.4   91 / 92       98.9   772 / 773       99.9   135 / 135     100.0
+l2        1,349 / 1,350 99.9   559 / 560     99.8   35,247 / 35,682 98.8   2,200 / 2,224 98.9
+scrub     163 / 163     100.0  91 / 91       100.0  772 / 773       99.9   135 / 135     100.0
 top       5 / 5         100.0  2 / 2         100.0  none                   50 / 50       100.0
 xbar      17 / 17       100.0  2 / 2         100.0  12,027 / 12,098 99.4   44 / 44       100.0
-Overall   2,837 / 2,842 99.8   1,150 / 1,155 99.6   73,178 / 74,421 98.3   2,915 / 2,947 98.9
+Overall   2,886 / 2,891 99.8   1,181 / 1,186 99.6   75,267 / 76,579 98.3   3,599 / 3,638 98.9
 ========= ============= ====== ============= ====== =============== ====== ============= ======
 
-The run with toggle counters in the top-level build as well gave the same lines, branches and expression terms, 75,505 of 76,580 toggle bits overall, and 2,085 of 2,159 (96.6%) for ``ctc_top``.
+An earlier run on ``b4f5cea`` with toggle counters in the top-level build as well gave 2,085 of 2,159 toggle bits (96.6%) for ``ctc_top``. That figure was not measured on the final RTL.
 
-Every cover point that is written was hit, 42 in all with the 41 of the test plan, from once (``file_full``, in ``mshr-smoke``) to over a million (``request_input_full``). ``build/coverage/report.txt`` lists them all.
+Every cover point that is written was hit, 44 in all, among them the 39 of the test plan (``COVER_POINTS`` in ``mk/coverage.mk``), from twice (``file_full``, in ``mshr-smoke``) to over a million (``context_blocked`` and ``request_input_full``). ``build/coverage/report.txt`` lists them all.
 
 Regression
 ----------
@@ -875,6 +920,8 @@ top-wrap-traffic                               20    20     0     0
 Every run passed, and ``dv/known_failures.txt`` holds no entry for a regression seed. A unit binary runs each of its tests once per seed, so the 1,700 unit runs are 85 tests at 20 seeds, and with the 260 top-level runs the regression made 1,960 runs.
 
 The failures of the earlier, partial regression on older RTL were fixed before this run. They were testbench faults in scrub-small-rate, scrub-shipped-rate and scrub-shipped-reset, a version write check of five clocks that the interface specification then did not allow (it now allows two to five, see Version reuse), and a shortfall of the stimulus of top-versions, which now repeats its commit race until enough quads have met a commit. A failure of l2-error-random at seed 1009 on that RTL was never reduced. Every run that failed then passes here.
+
+The RTL has changed since ``d9a7b88`` (the clear values and the metadata line table of the MSHR file in register files, the header store macro of the fill window, the reserve walk of the memory port, and the free vector and line slot search of the target pool), and ``make regress`` was not run again. The final RTL has passed only the base seeds of ``make test``.
 
 Run time in CI
 --------------
