@@ -28,7 +28,7 @@ The MSHR wrapper also sets ``TAG_STAGES`` to 1 and ``XBAR_STAGES`` to 0, which o
 Method
 ------
 
-A job in ``prove`` mode runs k-induction with a depth of 1. The assertions are evaluated in the clock they describe, so the induction step assumes every assertion in one clock and proves it in the next. The wrappers therefore state helper invariants (pipeline contents, counters against the entry state) alongside each property, and a pass proves all of them for every reachable state, without a bound. A job in ``bmc`` mode checks every trace from reset up to the stated depth and proves nothing beyond it.
+A job in ``prove`` mode runs k-induction with a depth of 1, except ``ctc_scrubber-safety``, which runs it with a depth of 3. The assertions are evaluated in the clock they describe, so the induction step assumes every assertion in one clock and proves it in the next. The wrappers therefore state helper invariants (pipeline contents, counters against the entry state) alongside each property, and a pass proves all of them for every reachable state, without a bound. A job in ``bmc`` mode checks every trace from reset up to the stated depth and proves nothing beyond it.
 
 Every wrapper holds ``rst_n`` low in the first clock and lets it fall again at any later clock. Assertions are checked from the clock after the first reset. A chosen entry, target or quad is taken from a free input in the first clock and then held.
 
@@ -42,28 +42,24 @@ The whole CI run must finish well inside 120 minutes on a 2-core machine, so the
 Results
 -------
 
-Every job passed in the runs below. The rows were measured job by job with ``make formal-<job>`` or small groups of jobs, on an 8-core machine shared with Verilator builds and other formal runs at load averages of 16 to 33, so the wall-clock seconds are several times those of an idle machine. CPU seconds are the process time that ``sby`` reports for the job and depend far less on the load. Memory is the largest resident size of one process of the job, in MB. The BMC depth is in clocks from the first reset.
+Every job passed in both runs of ``make formal`` on ``2687b6a``, which holds the final RTL and the final wrappers. The first ran within ``make -j6 ci`` on six cores of an 8-core machine that also ran a two-core CI run and layout runs, and the second within the two-core ``.ci/run`` (verification manual, Run time in CI). The first pair of figures is from the run on six cores and the second from the two-core run. CPU seconds are the process time that ``sby`` reports for the job and depend far less on the load than the wall clock. The BMC depth is in clocks from the first reset.
 
-====================== ================ ===================== ========== ======= ====== ====== ======
-Job                    Unit             Properties            Mode       Result  CPU s  Wall s MB
-====================== ================ ===================== ========== ======= ====== ====== ======
-ctc_scrubber-safety    ctc_scrubber     aliasing, residency   induction  pass    9      54     -
-ctc_l1_data            ctc_l1_data      return order          induction  pass    342    1348   99
-ctc_mshr-targets       ctc_mshr         targets served once   BMC 11     pass    154    511    419
-ctc_mshr-release       ctc_mshr         release after reads   induction  pass    8      44     114
-ctc_mshr-pool          ctc_mshr_service target pool           induction  pass    43     291    -
-ctc_scrubber-bound     ctc_scrubber     hold bound            BMC 70     pass    101    110    -
-ctc_mshr-merge         ctc_mshr         merging               induction  pass    21     118    118
-ctc_mshr-visible       ctc_mshr         entry lemmas          induction  pass    11     74     118
-ctc_l2_tag             ctc_l2_tag       tag forwarding        induction  pass    80     175    162
-ctc_mshr_quota         ctc_mshr_quota   quotas and floors     induction  pass    2      17     40
-====================== ================ ===================== ========== ======= ====== ====== ======
+====================== ================ ===================== ========== ======= ====== ====== ====== ======
+Job                    Unit             Properties            Mode       Result  CPU s  Wall s CPU s  Wall s
+====================== ================ ===================== ========== ======= ====== ====== ====== ======
+ctc_l1_data            ctc_l1_data      return order          induction  pass    295    769    246    262
+ctc_mshr-targets       ctc_mshr         targets served once   BMC 11     pass    115    294    90     91
+ctc_scrubber-bound     ctc_scrubber     hold bound            BMC 70     pass    67     184    64     64
+ctc_l2_tag             ctc_l2_tag       tag forwarding        induction  pass    33     95     29     29
+ctc_mshr-pool          ctc_mshr_service target pool           induction  pass    75     208    56     57
+ctc_mshr-merge         ctc_mshr         merging               induction  pass    13     32     13     13
+ctc_mshr-visible       ctc_mshr         entry lemmas          induction  pass    7      13     7      7
+ctc_scrubber-safety    ctc_scrubber     aliasing, residency   induction  pass    4      9      4      4
+ctc_mshr-release       ctc_mshr         release after reads   induction  pass    5      12     5      5
+ctc_mshr_quota         ctc_mshr_quota   quotas and floors     induction  pass    1      3      1      1
+====================== ================ ===================== ========== ======= ====== ====== ====== ======
 
-The other MSHR rows give the CPU seconds of a ``make -j2`` run of the five MSHR jobs on ``ctc_mshr`` before the free vector of the target pool. With the free vector, ``ctc_mshr-visible``, ``ctc_mshr-merge``, ``ctc_mshr-release`` and ``ctc_mshr-targets`` were run again at load averages of 27 to 57 and passed in 7, 110, 5 and 141 seconds of CPU time, the last after the change to ``walk_once`` described under MSHR release and targets. Their wall-clock seconds and memory are those of the run before the last change to the unit (a term removed that the condition beside it implies), whose CPU seconds were within 24 of these. The two ``ctc_scrubber`` rows are from a run of those two jobs alone after the safety job became an induction and the bound job's slice began to refuse every step once. Their memory was not recorded. The ``ctc_l1_data`` and ``ctc_l2_tag`` rows are from an earlier run of the whole target, before the sweep of ``ctc_l2_tag`` began to share the contested slots with lookups and before the common initialization walk, and these two jobs were not run again.
-
-The ``ctc_mshr-pool`` row is from a run of that job alone at a load average of about 30. An earlier run of the same problem at load averages of 35 to 57 took 164 seconds of CPU time, and ``ctc_mshr-merge`` took 110 seconds in that period, so the CPU time of a job moves several times with the load. The memory of the pool job was not recorded.
-
-The rows add up to about 770 seconds of CPU time, within the 15 minutes stated under Running in CI. They come from separate runs, so this is not the figure of one run of ``make formal``.
+The jobs took 615 and 515 seconds of CPU time in all, within the 15 minutes stated under Running in CI. Memory was not recorded in these runs. In earlier runs of the same jobs one at a time, the largest resident size of one process was 419 MB for ``ctc_mshr-targets`` and at most 162 MB for every other job that was measured. The CPU time of one job moves several times with the load of the machine: ``ctc_mshr-pool`` took 43 seconds in an earlier run alone at a load average of about 30, and 164 seconds at load averages of 35 to 57.
 
 At the shipped size the MSHR properties took 945 seconds of CPU time with release and targets bounded and without the merge and quota proofs, and the merge induction alone took 2,254 seconds. The release induction at 8 entries passed its base case, but its induction step was stopped after 345 seconds of CPU time without a result, while the same wrapper at 4 entries passes in under 10 seconds. The release job therefore runs at 4 entries and the other MSHR jobs at 8.
 
@@ -237,7 +233,7 @@ An allocation finds its list An add without a merge goes to an empty list (check
 empty                        simulation by ``alloc_lists_empty``)
 ============================ ============================================================
 
-The invariants name no size, but the induction step grows quickly with the pool. At 2 entries and 8 nodes it passed in 43 seconds of CPU time (``make formal-ctc_mshr-pool``). At 2 entries and 16 nodes it was stopped without a result after about 2 minutes of CPU time, and at 4 entries and 16 nodes after about 4 minutes, at load averages of 30 to 57. The job therefore runs at 8 nodes, below the 16 and 32 nodes of the other MSHR jobs, and the larger pools are covered only by the BMC of ``ctc_mshr-targets`` and by simulation.
+The invariants name no size, but the induction step grows quickly with the pool. At 2 entries and 8 nodes it passes in about a minute of CPU time (``make formal-ctc_mshr-pool``, see Results). At 2 entries and 16 nodes it was stopped without a result after about 2 minutes of CPU time, and at 4 entries and 16 nodes after about 4 minutes, at load averages of 30 to 57. The job therefore runs at 8 nodes, below the 16 and 32 nodes of the other MSHR jobs, and the larger pools are covered only by the BMC of ``ctc_mshr-targets`` and by simulation.
 
 Two faults were planted one at a time in a copy of ``ctc_mshr_targets.v``, each a change of one line, and the wrapper was run as a BMC of 6 clocks. With the bit of the picked node no longer cleared in ``free_next``, ``nodes_partitioned`` fails 2 clocks after reset. With the new node no longer passed to ``detach_head`` of list 0 when an add meets the detach of its list, ``members_reachable`` fails 3 clocks after reset. Neither fault was run against the induction or in simulation.
 
@@ -290,6 +286,16 @@ next_in_queue         Helper: the head register and the register behind it hold 
                       than the queue counts
 next_copy             Helper: the register behind the head holds the queue entry that follows
                       the head
+queue_bound           Helper: the queue holds at most 64 quads
+queue_room            Helper: the queue is ready for a push only while it holds fewer than 64
+                      quads
+head_in_queue         Helper: the head register holds a quad only when the queue is not empty
+slots_bound           Helper: at most two response slots are in use
+slots_flags           Helper: the valid and full flags and the write slot of the output stage
+                      agree with the number of slots in use
+watched_seen          Helper: the marked quad is answered only after it has been pushed
+watched_ahead         Helper: while the marked quad is pushed and not yet answered, the quads
+                      ahead of it are fewer than the quads in flight
 head_copy, pass_mark, Helper: the mark in the head register, the pass register, the data stage
 data_mark,            and both response slots follows the same numbering
 oldest_slot_mark,
