@@ -127,12 +127,12 @@ line-gone    The old text is not in the file, or is there more than once
 
 A time-out, a build error or a missing line is never a kill. A mutant that does not build or whose line is gone leaves the table, and a later draw adds its replacement.
 
-``make mutants`` first runs every named test unmodified, then every row whose unit is listed in ``MUTANT_UNITS``, up to ``MUTANT_JOBS`` runs at once (``nproc`` by default). Runs whose test is a top-level run start first, because a build of ``ctc_top`` with one build job takes 10 to 20 minutes on a shared machine, and ``run.sh`` alone stops a run after 900 seconds. No row names a top-level run at present. The scrubber rows M29 and M30 name ``scrub-smoke``, the scrubber's own test, which checks the sweep order and the pacing of passes and kills both rows within a minute, where ``top-wrap`` needs a build of the whole top and does not measure the pace of a pass. A unit joins ``MUTANT_UNITS`` in the change where its own tests first pass. The target prints one line per row and ``N passed, N failed``. A row passes when it is killed and its test passes unmodified, when it survived and is waived, or when it survived and the eqy job ``dv/mutants/<id>.eqy`` proves the mutated copy equal to the product (outcome ``equivalent``). Every other row fails. ``dv/mutants/waivers.tsv`` holds the waivers with their reasons, and it may hold at most two. Any other survivor must get a test that kills it or be proved equivalent with eqy or mcy.
+``make mutants`` first runs every named test unmodified, then every row whose unit is listed in ``MUTANT_UNITS``, up to ``MUTANT_JOBS`` runs at once (``nproc`` by default). Runs whose test is a top-level run start first, because a build of ``ctc_top`` with one build job takes 10 to 20 minutes on a shared machine, and ``run.sh`` alone stops a run after 900 seconds. No row names a top-level run at present. The scrubber rows M29 and M30 name ``scrub-smoke``, the scrubber's own test, which checks the sweep order and the pacing of passes and kills both rows within a minute, where ``top-wrap`` needs a build of the whole top and does not measure the pace of a pass. A unit joins ``MUTANT_UNITS`` in the change where its own tests first pass. The target prints one line per row and ``N passed, N failed``. A row passes only when its test passes unmodified, and then when it is killed, when it survived or timed out and is waived, or when it survived and the eqy job ``dv/mutants/<id>.eqy`` proves the mutated copy equal to the product (outcome ``equivalent``). Every other row fails. ``dv/mutants/waivers.tsv`` holds the waivers with their reasons, and it may hold at most two. Any other survivor must get a test that kills it or be proved equivalent with eqy or mcy.
 
 Results
 -------
 
-The last run of ``make mutants`` (all 30 rows, one job per core on an 8-core machine) printed ``mutants: 30 passed, 0 failed``. Every unmodified test passed. 27 rows were killed, M22 was proved equivalent by its eqy job, and M14 and M35 survived and are waived. One row took 16 to 354 seconds with its build.
+``make mutants`` ran within both runs of ``make ci`` on ``2687b6a``, the final RTL (verification manual, Run time in CI), and printed ``mutants: 30 passed, 0 failed`` in each, with the outcomes below. Every unmodified test passed. 27 rows were killed, M22 was proved equivalent by its eqy job, and M14 and M35 survived and are waived. One row took 16 to 340 seconds with its build in the run on six cores.
 
 ==== ========== ================ ==================== ================
 Id   Unit       Operator         Test                 Outcome
@@ -169,7 +169,7 @@ M35  l1_data    const-off-by-one l1-data-smoke        survived, waived
 M37  mshr       swap-mux         mshr-smoke           killed
 ==== ========== ================ ==================== ================
 
-In that run the lines of M01, M02, M04, M14, M15, M20, M21, M32 and M33 had moved since their draws and were followed. On the current RTL the lines of M09, M19, M26, M29, M30 and M31 have moved as well, and the text of every row is still found exactly once in its file, so every row still applies. After the MSHR file was split, its rows were run alone with ``scripts/mutants/run.sh`` against ``mshr-smoke``, which passed unmodified. M32, M33 and M37 were killed, and M36 survived and then left the table as stated above. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog. M35 sets the row of every idle data bank of the reorder queue to all ones instead of zero. A bank is enabled only by a fill write, which takes the write address, or by a read of a lane that goes, which takes that lane's row, so the default row never reaches a RAM access. No proof was run for it, and it is waived with that reason in ``dv/mutants/waivers.tsv``.
+In those runs the lines of M01, M02, M04, M09, M14, M15, M19, M20, M21, M26, M29, M30, M31, M32, M33 and M37 had moved since their draws and were followed, because the text of every row is still found exactly once in its file. After the MSHR file was split, its rows were run alone with ``scripts/mutants/run.sh`` against ``mshr-smoke``, which passed unmodified. M32, M33 and M37 were killed, and M36 survived and then left the table as stated above. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog. M35 sets the row of every idle data bank of the reorder queue to all ones instead of zero. A bank is enabled only by a fill write, which takes the write address, or by a read of a lane that goes, which takes that lane's row, so the default row never reaches a RAM access. No proof was run for it, and it is waived with that reason in ``dv/mutants/waivers.tsv``.
 
 Rows that survived an earlier run are killed by checks added to their tests:
 
