@@ -99,7 +99,7 @@ The protocol models and a review of the integrated RTL found three more cases.
      - Software rewrites a surface while a request of an older version of its slot is still outstanding, which the rule then allowed because only the current version counted. The old request reads the new contents.
      - Data corruption
      - The software rule now forbids a rewrite while any request of the slot is outstanding, under any version.
-     - ``make model`` (ctc_version, which fails under the weaker rule)
+     - ``model-ctc_version`` in ``make model`` (a copy of the model under the weaker rule fails, counterexample V4 of the protocol models)
    * - RV-1
      - A lookup of tile T accepted one clock before T's last install is issued reaches the MSHR compare after the entry has left the CAM, allocates a new entry and reads T a second time.
      - Bandwidth (data correct)
@@ -129,7 +129,7 @@ The isolation target was first met by lowering the reset ``BEAT_CAP`` to 128 bea
      - Weights 3:1 with FLOOR 1 on the weight-1 context, both saturated. Its reserve reads are not charged to its deficit, so it takes 0.284 to 0.286 of the bandwidth against a share of 0.25.
      - Fairness target missed
      - Reserve reads are charged to the deficit, which may go negative by at most the context's part of the reserve and is repaid at later visits. A read in the round takes only beats that no context holds in flight or in its unused part.
-     - ``top-fairness-3to1-floor`` (0.2510 and 0.7490), ``mem-port-smoke``
+     - ``top-fairness-3to1-floor`` (0.2503 and 0.7497), ``mem-port-smoke``
    * - QR-2
      - The cap counts each beat for the whole loop (issue register, latency, place in the burst), so 128 beats carry about 0.94 beat per clock at 400 ns, and an idle reserve leaves a quarter of the port unused.
      - Port bandwidth below the sizing
@@ -139,12 +139,12 @@ The isolation target was first met by lowering the reset ``BEAT_CAP`` to 128 bea
      - Compositor FLOOR 16 beside a streamer with FLOOR 1. The streamer's round grants fill the whole cap, the reserve is used up, and compositor reads wait up to 69 clocks.
      - Isolation target missed
      - Each floored context gets its own part of the reserve in proportion to its floor, from a constant table of reciprocals, and a reserve read must fit its own part.
-     - ``top-isolation-floored-streamer`` (p99 +4.7%), ``mem-port-smoke``
+     - ``top-isolation-floored-streamer`` (p99 +5.8%), ``mem-port-smoke``
    * - QR-4
      - The crossbar bound counted only clocks in which the slice takes requests, while installs, retries, fill waits and sweep steps (2,048 in a row while an aliasing write is held) can keep the slice from taking any.
      - Bound unstated
      - The bound is stated in clocks as W + 1 taken clocks plus the slice's refusals in tag-pipeline priority order. Retries have no bound in this form, and the specification says so.
-     - ``top-progress-xbar`` (25 clocks against 39), ``top-progress-xbar-slices`` (27 against 108), the ``progress_bound`` assertion of ``ctc_xbar_chk``
+     - ``top-progress-xbar`` (25 clocks against 39), ``top-progress-xbar-slices`` (31 against 108), the ``progress_bound`` assertion of ``ctc_xbar_chk``
    * - QR-5
      - A compressed miss whose metadata read fits the reserve but whose 8-beat tile read no longer fits waits in the round for the cap, tens of clocks more than a raw miss.
      - Fill-cost target missed under load
