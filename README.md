@@ -92,7 +92,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Longest hold of an aliasing version write under traffic on all eight ports | 10,264 clocks plus the return of its misses | 7,203 clocks (bound with miss return 11,656) | `top-wrap-traffic` |
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
 | Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,886 of 2,891, branches 1,181 of 1,186, toggle bits 75,267 of 76,579 (unit builds only), expression terms 3,599 of 3,638; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
-| Cover points | every point of the test plan hit | 41 of the test plan and 44 in all written, all hit | `coverage` |
+| Cover points | every point of the test plan hit | 39 of the test plan (`COVER_POINTS`) and 44 in all written, all hit | `coverage` |
 | SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, longest 770 s of wall clock (`ctc_l1_data`) | `formal` |
 | Protocol models | no error | 961,128 and 589,320 states, no error, 101 s and 23 s on a loaded machine (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, all passed (`d9a7b88`) | `regress` |
