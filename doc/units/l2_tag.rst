@@ -124,7 +124,7 @@ stereo      ``cfg_way_mask[a] | cfg_way_mask[b]`` when ``c`` is ``a`` or ``b``
             (``cfg_stereo_a``, ``cfg_stereo_b``), else ``cfg_way_mask[c]``
 =========== ================================================================
 
-The mask is taken from the configuration inputs in the Read stage, two clocks after the install is accepted. Lines are hit wherever they reside.
+The mask is taken from the configuration inputs in the Read stage, one clock after the install is accepted and two clocks before its write. Lines are hit wherever they reside.
 
 Sweep steps
 -----------

@@ -61,7 +61,7 @@ Progress bound
 
 Let W be the sum of the weights of the other contexts. A context whose queue head waits at a slice and is not blocked is granted after at most W grants to other contexts. Because a request costs one, no deficit is carried over a visit in the crossbar. The output register takes a grant in every clock in which it has room, so the request is presented to the slice within W + 1 clocks in which the slice takes requests (at most 106) of reaching the head of its context queue. The bound does not include the wait behind requests of other contexts in the L1's own queue for that slice.
 
-In plain clocks the bound is W + 1 plus the clocks in which the slice refuses requests. The tag pipeline issues an install first, and shares the other slots between sweep steps and lookups, a retry going before a new request. It takes a lookup only while the lookups in flight and the hit output queue leave room for another hit (6 places, of which 4 are pipeline stages). Each refusal therefore has one of four causes:
+In plain clocks the bound is W + 1 plus the clocks in which the slice refuses requests. The tag pipeline issues an install first, and shares the other slots between sweep steps and lookups, a retry going before a new request. It takes a lookup only while the lookups in flight and the hit output queue leave room for another hit (7 places, counting the lookups in the 5 stages from Read to Data). Each refusal therefore has one of four causes:
 
 * An install takes one clock per line. A slice has 64 MSHR entries, and each fill installs at most both lines of its tile, so the installs in the interval are at most 2 x (64 + the misses taken in it). Installs of 64 coded one-beat tiles take 128 clocks in a row.
 * A sweep step takes one clock. A step that takes a slot a lookup could use is followed by a lookup before the next step can take such a slot, so the steps that refuse the request are at most one more than the requests and retries taken in the interval. The scrubber offers ``SCRUB_RATE`` steps per 256 clocks, or one every clock while a write is held for aliasing, and in both cases at most every other slot that a lookup can use goes to a step.
