@@ -110,22 +110,21 @@ hold_bound             A write is held at most 10,264 clocks, not counting clock
 
 The checker counts the first clock in which a step waits for a slice and leaves out the later ones. ``ctc_l2_sweep_chk`` asserts that a slice refuses a step in at most one clock without an install, so the clocks left out are install clocks, as the interface specification allows.
 
-The top-level tests exercise the scrubber with the sweep ports of the L1s and slices connected.
+The top-level tests exercise the scrubber with the sweep ports of the L1s and slices connected. The figures are from the run of ``make -j6 ci`` on ``2687b6a``, the final RTL, in which all four targets passed (verification manual, Versions and partitions).
 
-============== ===========================================================================
-Target         Result
-============== ===========================================================================
-top-wrap       A version write that returns to the version of resident lines after 256
-               bumps at ``SCRUB_RATE`` 1 is held, ``STATUS.COMMIT_HELD`` reads 1, and the
-               write is answered 3,297 clocks after it was written. Quads then return the
-               new contents.
-top-wrap-      Seven held writes under traffic from every texture port. The longest was
-traffic        held 7,225 clocks. The test allowed it 11,626 clocks, the hold bound plus the
-               1,298 clocks its outstanding misses took to return and 64 clocks of write
-               path.
-top-throughput 4.000 lookups per clock on every L1 with the scrubber at its reset rate
-               (target 3.80)
-top-versions   Commits racing traffic, including 79 quads accepted within 4 clocks of a B
-               response, with the check of every version write
-============== ===========================================================================
-
+==================== ===========================================================================
+Target               Result
+==================== ===========================================================================
+top-wrap             A version write that returns to the version of resident lines after 256
+                     bumps at ``SCRUB_RATE`` 1 is held, ``STATUS.COMMIT_HELD`` reads 1, and the
+                     write is answered within the hold bound plus 1,024 clocks. Quads then
+                     return the new contents.
+top-wrap-traffic     Seven held writes under traffic from every texture port. The longest was
+                     held 7,203 clocks against an allowance of 11,656 clocks, which is the hold
+                     bound plus the clocks its outstanding misses took to return and 64 clocks
+                     of write path.
+top-throughput-scrub 4.000 lookups per clock on every L1 with a pass at the reset rate
+                     completed during the trace (target 3.80)
+top-versions         Commits racing traffic, repeated until at least 50 quads were accepted
+                     within 4 clocks of a B response, with the check of every version write
+==================== ===========================================================================
