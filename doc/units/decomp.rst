@@ -116,6 +116,8 @@ decode errors (width 9, payloads over code, code 12, read error)    ``m_error`` 
 reset in traffic, then a request in the first clock after it        outputs quiet in reset, request served
 =================================================================== ==============================================
 
+The figures were taken on RTL older than the release, with no commit recorded. The target passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage), whose figures were not copied here.
+
 Synthesis
 ---------
 
@@ -130,4 +132,4 @@ Worst setup slack at ``WC`` +1,831 ps
 Worst internal path         stage 2 to output register, +2,276 ps
 =========================== ==================
 
-The worst path runs from the header input to the tile controls and uses the input delay of the constraints. No placement has been run on the unit.
+These figures are from a synthesis of the unit before the release, with no commit recorded. Since the figures were added to this manual, the unit's RTL has changed only in the name of a loop index, but the flow scripts have changed, and the unit was not synthesized alone again. The worst path runs from the header input to the tile controls and uses the input delay of the constraints. The synthesis manual (Results, Units) gives the unit after placement at ``a193a74``.

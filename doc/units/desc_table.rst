@@ -117,4 +117,4 @@ reset_under_traffic         Reset in mid-traffic, readies low during the walk, a
                             reset taken in the first enabled clock, state cleared
 =========================== =============================================================================
 
-The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 20 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` pass. Disabling the refill mask, moving ``m_dwr_done`` one clock earlier, removing the staging conflict check, or loosening the floor sum rule each makes ``desc-unit`` fail.
+The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 20 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage). Disabling the refill mask, moving ``m_dwr_done`` one clock earlier, removing the staging conflict check, or loosening the floor sum rule each makes ``desc-unit`` fail.

@@ -141,6 +141,8 @@ backpressure_mix   All of the above with responses taken 60% of clocks          
 reset_in_traffic   Reset with quads and fills in flight, then fresh traffic             pass
 ================== =================================================================== ========
 
+The figures were taken on RTL older than the release, with no commit recorded. Both targets passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage), whose figures were not copied here.
+
 ``make l1-wrapper-smoke`` runs the whole ``ctc_l1`` (``l1_id`` of 3) with stand-ins for the descriptor table and the crossbar. Fills come from a memory image in random order 10 to 40 clocks after each miss request, and every response is compared with the sector that the interface specification's address formulas select.
 
 ================ =============================================================== =====================
@@ -152,3 +154,5 @@ l1_all_hit_rate  2,000 bilinear footprints in the resident region               
 l1_scrub_under\_ 1,500 quads with 70% ready while a stand-in scrubber reads one  pass, 315 invalidates,
 traffic          line per clock and invalidates every valid line it reads        506 miss requests
 ================ =============================================================== =====================
+
+These figures too were taken on RTL older than the release, with no commit recorded, and ``l1-wrapper-smoke`` passed on ``2687b6a``.

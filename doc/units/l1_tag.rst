@@ -28,7 +28,7 @@ C       ``c_*``, ``spare_*``   Four-way tag compare in each bank, with forwardin
 M       ``m_*``                Hit, victim, miss, line state and reference count update, push.
 ======= ====================== ===================================================================
 
-A quad whose lanes fall in distinct banks, or share lines, is one pass and the unit takes one quad per clock. Each extra line in one bank costs one pass. ``make l1-tag-smoke`` measures 1.000 quads per clock on warm bilinear footprints and 0.505 on quads with two lines in one bank.
+A quad whose lanes fall in distinct banks, or share lines, is one pass and the unit takes one quad per clock. Each extra line in one bank costs one pass. ``make l1-tag-smoke`` measured 1.000 quads per clock on warm bilinear footprints and 0.505 on quads with two lines in one bank, on RTL older than the release, with no commit recorded. The target passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage), whose figures were not copied here.
 
 Descriptor cache
 ----------------

@@ -146,7 +146,7 @@ none                                            0.934
 ``FLOOR`` 16 on a third context that is idle    0.691
 =============================================== ===============
 
-A part that its own context keeps full costs nothing. The part of an idle floored context is held back from the others, so 32 of the 128 beats stand unused, which is the price of the floored context's latency.
+These figures were taken with ``make mem-port-smoke`` on RTL older than the release, with no commit recorded. A part that its own context keeps full costs nothing. The part of an idle floored context is held back from the others, so 32 of the 128 beats stand unused, which is the price of the floored context's latency.
 
 Queue depth
 -----------
@@ -223,3 +223,5 @@ traffic                                         600 writes, 153 within 12 clocks
 The saturated cases use a latency of 100 to 300 clocks and a cap of 256 beats, except the floored 3:1 case, which uses the reset cap and is therefore limited by the cap. In the light-context cases the light context presents a tile read in 2% of clocks over 40,000 clocks, and the wait runs from presenting a read to its AR handshake, taken over the reads that fit in 30 beats together with the context's earlier reads still in flight or queued, two beats short of the light context's part because the port releases beats late. The 1:1 share is measured against contexts with 40 and 24 IDs, and the context with fewer IDs is not always backlogged at the port.
 
 In the settings case a context streams raw reads beside three light contexts, two of them floored at the start, for 30,000 clocks, at a latency of 100 to 300 clocks with 2% error reads. Every 20 to 120 clocks, and in a quarter of the cases within 12 clocks of the write before, ``FLOOR`` of one light context is set to 0 to 16 or ``BEAT_CAP`` to 16, 48, 64, 96 or 128, so that writes land while a walk runs. The bound checker judges the parts in force in every clock, and its cover points ``setting_during_walk`` (a setting changed while a walk runs) and ``pick_during_walk`` (a reserve pick under the old parts while a walk runs) are both reached. A read granted under a higher cap may reach AR after the cap is lowered, so the testbench judges the beats outstanding at each AR handshake against the higher cap for 4 clocks after a lowering.
+
+The figures of the smoke test were taken on RTL older than the release, with no commit recorded. The target passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage), whose figures were not copied here.

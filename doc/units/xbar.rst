@@ -111,4 +111,6 @@ weights 1 to 8 into one slice                        shares exact, weight-1 gap 
 reset in mid-traffic                                 outputs quiet, traffic resumes
 ==================================================== ====================================
 
+The figures were taken on RTL older than the release, with no commit recorded. The target passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage), whose figures were not copied here.
+
 With every L1 missing every clock to random slices, twice what the slices can take, an L1 waits on a full queue for one slice while another slice runs out of work. This costs about 6% of slice throughput and comes from the single request port of each L1.
