@@ -12,13 +12,24 @@ $(REGRESS_DIR)/known-%.txt: dv/known_failures.txt
 	@mkdir -p $(REGRESS_DIR)
 	@sed -n 's/^\([^ @]*\)@$*[[:space:]]/\1 /p' $< > $@
 
+# Every job is stopped after REGRESS_TIMEOUT seconds of wall clock, behind the cycle watchdog of
+# the testbenches, which does not see a model that stops advancing. The longest job, one seed
+# of top-partition-rewrite, took 13 minutes on a loaded machine, so the limit is three times that.
+REGRESS_TIMEOUT ?= 2400
+
 # job name, binary, arguments before the seed, arguments after it
 define regress_job
 regress-$(1): $(2) $(REGRESS_DIR)/known-$(4).txt
 	@mkdir -p $(REGRESS_DIR)
-	@rm -f $(REGRESS_DIR)/$(1).pass
-	@if $(2) $(3) --seed $(4) $(5) > $(REGRESS_DIR)/$(1).log 2>&1; then \
+	@rm -f $(REGRESS_DIR)/$(1).pass $(REGRESS_DIR)/$(1).timeout
+	@start=$$$$(date +%s); \
+	timeout --kill-after=30 $(REGRESS_TIMEOUT) $(2) $(3) --seed $(4) $(5) > $(REGRESS_DIR)/$(1).log 2>&1; \
+	status=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); echo $$$$seconds > $(REGRESS_DIR)/$(1).seconds; \
+	if [ $$$$status -eq 0 ]; then \
 	  touch $(REGRESS_DIR)/$(1).pass; echo "PASS regress-$(1)"; \
+	elif [ $$$$status -eq 124 ] || { [ $$$$status -eq 137 ] && [ $$$$seconds -ge $(REGRESS_TIMEOUT) ]; }; then \
+	  echo $$$$seconds > $(REGRESS_DIR)/$(1).timeout; \
+	  echo "TIMEOUT regress-$(1): stopped after $$$$seconds s, see $(REGRESS_DIR)/$(1).log"; exit 1; \
 	else echo "FAIL regress-$(1): see $(REGRESS_DIR)/$(1).log"; exit 1; fi
 
 .PHONY: regress-$(1)
@@ -42,20 +53,23 @@ regress:
 	@$(MAKE) --no-print-directory -k $(REGRESS_JOBS) || true
 	@$(MAKE) --no-print-directory regress-summary
 
-# The count of a run made job by job. A job without a log is reported as not run and, like an
-# unfinished one, fails the count.
+# The count of a run made job by job. A job that was stopped at REGRESS_TIMEOUT is reported as
+# timed out and a job without a log as not run, and both fail the count like an unfinished one.
+regress_unfinished := ^(unfinished|not run|timed out)
+
 regress-summary:
 	@mkdir -p $(REGRESS_DIR); cd $(REGRESS_DIR) || exit 1; status=0; \
 	for job in $(patsubst regress-%,%,$(REGRESS_JOBS)); do \
 	  seed=$${job##*-}; \
 	  if [ ! -f $$job.log ]; then echo "not run $$job"; status=1; continue; fi; \
+	  if [ -f $$job.timeout ]; then echo "timed out $$job after $$(cat $$job.timeout) s"; status=1; continue; fi; \
 	  if ! grep -Eq '^[0-9]+ passed, [0-9]+ failed$$' $$job.log; then \
 	    echo "unfinished $$job"; status=1; continue; \
 	  fi; \
 	  sed -n -E "s/^(PASS|FAIL|KNOWN FAILURE|UNEXPECTED PASS) ([^ :]+).*/\1|\2@$$seed/p" $$job.log; \
 	  [ -f $$job.pass ] || status=1; \
 	done > outcomes.txt; \
-	awk -F'|' '/^(unfinished|not run)/ { next } \
+	awk -F'|' '/$(regress_unfinished)/ { next } \
 	  { split($$2, parts, "@"); name = parts[1]; runs[name]++; \
 	    if ($$1 == "PASS") passed[name]++; \
 	    else if ($$1 == "KNOWN FAILURE") known[name]++; \
@@ -64,12 +78,13 @@ regress-summary:
 	    for (name in runs) printf "%-36s %5d %6d %5d %6d\n", name, runs[name], passed[name], known[name], failed[name] | "sort"; \
 	    close("sort"); \
 	    if (failures != "") print "failed:" failures }' outcomes.txt > summary.txt; \
-	grep -E '^(unfinished|not run)' outcomes.txt >> summary.txt; \
+	grep -E '$(regress_unfinished)' outcomes.txt >> summary.txt; \
 	cat summary.txt; \
-	tests=$$(awk -F'|' '!/^(unfinished|not run)/ { split($$2, parts, "@"); print parts[1] }' outcomes.txt | sort -u | wc -l); \
-	runs=$$(grep -Evc '^(unfinished|not run)' outcomes.txt); \
+	tests=$$(awk -F'|' '!/$(regress_unfinished)/ { split($$2, parts, "@"); print parts[1] }' outcomes.txt | sort -u | wc -l); \
+	runs=$$(grep -Evc '$(regress_unfinished)' outcomes.txt); \
+	timeouts=$$(grep -c '^timed out' outcomes.txt); \
 	missing=$$(grep -Ec '^(unfinished|not run)' outcomes.txt); \
-	echo "regress: $$runs runs of $$tests tests at $(words $(REGRESS_SEEDS)) seeds, $$missing of $(words $(REGRESS_JOBS)) jobs not run or unfinished"; \
+	echo "regress: $$runs runs of $$tests tests at $(words $(REGRESS_SEEDS)) seeds, $$timeouts of $(words $(REGRESS_JOBS)) jobs timed out, $$missing not run or unfinished"; \
 	exit $$status
 
 .PHONY: regress regress-summary
