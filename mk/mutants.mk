@@ -1,7 +1,6 @@
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_DIR := $(BUILD_DIR)/mutants
-MUTANT_JOBS ?= $(shell nproc)
 
 # a top-level build with one build job takes 10 to 20 minutes on a loaded machine
 MUTANT_TIMEOUT ?= 2700
@@ -11,15 +10,29 @@ MUTANT_UNITS ?= desc ctrl l1_tag l1_data xbar l2_tag mshr mem_port meta_cache de
 
 mutant_rows = awk -F'\t' -v units=" $(MUTANT_UNITS) " '$$1 ~ /^M[0-9]+$$/ && index(units, " " $$2 " ")' $(MUTANT_TABLE)
 
+# One job per unmodified test and per row, so that the runs take their slots from the job
+# server. Top-level runs come first, because their builds are the longest.
+MUTANT_TESTS := $(shell $(mutant_rows) | cut -f9 | sort -u)
+MUTANT_RUNS := $(shell { $(mutant_rows) | cut -f9 | sort -u | awk '{ print ($$1 ~ /^top-/) ? 0 : 1, "base-" $$1 }'; \
+  $(mutant_rows) | awk -F'\t' '{ print ($$9 ~ /^top-/) ? 0 : 1, $$1 }'; } | sort -s -n -k1,1 | cut -d' ' -f2)
+
+define mutant_run
+mutant-$(1):
+	@mkdir -p $(MUTANT_DIR)
+	@MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) scripts/mutants/run.sh $(2) >> $(MUTANT_DIR)/runs.log 2>&1
+
+.PHONY: mutant-$(1)
+endef
+
+$(foreach test,$(MUTANT_TESTS),$(eval $(call mutant_run,base-$(test),--base $(test))))
+$(foreach run,$(filter-out base-%,$(MUTANT_RUNS)),$(eval $(call mutant_run,$(run),$(run))))
+
 .PHONY: mutants
 
-# top-level runs start first, because their builds are the longest
 mutants:
 	@rm -rf $(MUTANT_DIR)
 	@mkdir -p $(MUTANT_DIR)
-	@{ $(mutant_rows) | cut -f9 | sort -u | awk '{ print ($$1 ~ /^top-/) ? 0 : 1, "--base", $$1 }'; \
-	  $(mutant_rows) | awk -F'\t' '{ print ($$9 ~ /^top-/) ? 0 : 1, $$1 }'; } | sort -s -n -k1,1 | cut -d' ' -f2- \
-	  | MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) xargs -P $(MUTANT_JOBS) -L 1 scripts/mutants/run.sh > $(MUTANT_DIR)/runs.log 2>&1 || true
+	@$(MAKE) --no-print-directory -k $(addprefix mutant-,$(MUTANT_RUNS)) || true
 	@$(mutant_rows) | awk -F'\t' \
 	  -v baseline=$(MUTANT_DIR)/baseline.tsv -v results=$(MUTANT_DIR)/results.tsv -v waivers=$(MUTANT_WAIVERS) ' \
 	  BEGIN { \

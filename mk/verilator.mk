@@ -36,6 +36,10 @@ $(VERILATED_LIB)/coverage-%/done: $(addprefix $(VERILATOR_INCLUDE)/,$(addsuffix 
 cpu_seconds = awk 'NR == 2 { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
   printf "%d\n", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }'
 
+# Under a parallel make the C++ build of a model takes its compile jobs from the job server,
+# so that make -jN never runs more than N compilers. A build of one job stays at -j1.
+verilate_jobs = $(if $(and $(filter-out 1,$(VERILATOR_BUILD_JOBS)),$(findstring --jobserver-auth,$(MAKEFLAGS))),,-j$(VERILATOR_BUILD_JOBS))
+
 # further settings for the generated makefile of every build, for example
 # VM_PARALLEL_BUILDS=0 to compile the model as one file
 VERILATOR_MAKE_FLAGS ?=
@@ -51,7 +55,7 @@ define verilate
 	{ $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilate_extra,$(1),$(2)) --Mdir $(1) --top-module $(2) \
 	    $(if $(filter-out -O%,$(5)),-CFLAGS "$(filter-out -O%,$(5))") $(3) $(abspath $(4)) && \
 	  cp $(verilated_dir)/*.o $(1)/ && \
-	  make -C $(1) -f Vdut.mk -j$(VERILATOR_BUILD_JOBS) $(call verilate_opt,$(5)) $(VERILATOR_MAKE_FLAGS); } > $(1)/verilate.log 2>&1 || { cat $(1)/verilate.log; exit 1; }; \
+	  $(MAKE) -C $(1) -f Vdut.mk $(verilate_jobs) $(call verilate_opt,$(5)) $(VERILATOR_MAKE_FLAGS); } > $(1)/verilate.log 2>&1 || { cat $(1)/verilate.log; exit 1; }; \
 	times > $(1)/build.times; \
 	echo "$$(( $$(date +%s) - start )) $$($(cpu_seconds) $(1)/build.times)" > $(1)/build.seconds
 endef
