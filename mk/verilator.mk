@@ -37,7 +37,9 @@ cpu_seconds = awk 'NR == 2 { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/
   printf "%d\n", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }'
 
 # Under a parallel make the C++ build of a model takes its compile jobs from the job server,
-# so that make -jN never runs more than N compilers. A build of one job stays at -j1.
+# so that make -jN never runs more than N compilers. A build of one job stays at -j1. The
+# recipe is not marked recursive, so that make -n does not run Verilator. GNU make 4.4 hands
+# its job server to every child, and an older make leaves such a build at one compile job.
 verilate_jobs = $(if $(and $(filter-out 1,$(VERILATOR_BUILD_JOBS)),$(findstring --jobserver-auth,$(MAKEFLAGS))),,-j$(VERILATOR_BUILD_JOBS))
 
 # further settings for the generated makefile of every build, for example
