@@ -127,12 +127,12 @@ line-gone    The old text is not in the file, or is there more than once
 
 A time-out, a build error or a missing line is never a kill. A mutant that does not build or whose line is gone leaves the table, and a later draw adds its replacement.
 
-``make mutants`` first runs every named test unmodified, then every row whose unit is listed in ``MUTANT_UNITS``, up to ``MUTANT_JOBS`` runs at once (``nproc`` by default). Runs whose test is a top-level run start first, because a build of ``ctc_top`` with one build job takes 10 to 20 minutes on a shared machine, and ``run.sh`` alone stops a run after 900 seconds. No row names a top-level run at present. The scrubber rows M29 and M30 name ``scrub-smoke``, the scrubber's own test, which checks the sweep order and the pacing of passes and kills both rows within a minute, where ``top-wrap`` needs a build of the whole top and does not measure the pace of a pass. A unit joins ``MUTANT_UNITS`` in the change where its own tests first pass. The target prints one line per row and ``N passed, N failed``. A row passes only when its test passes unmodified, and then when it is killed, when it survived or timed out and is waived, or when it survived and the eqy job ``dv/mutants/<id>.eqy`` proves the mutated copy equal to the product (outcome ``equivalent``). Every other row fails. ``dv/mutants/waivers.tsv`` holds the waivers with their reasons, and it may hold at most two. Any other survivor must get a test that kills it or be proved equivalent with eqy or mcy.
+``make mutants`` first runs every named test unmodified, then every row whose unit is listed in ``MUTANT_UNITS``. Each of these runs is a make target of its own (``mutant-base-<test>`` and ``mutant-<id>``), and ``make mutants`` makes them all with ``-k`` under the job server of the make that started it. ``make -jN mutants`` therefore runs at most N at once, and under ``make -jN ci`` the mutants share the N slots with the other targets. A copy is compiled with one job. Runs whose test is a top-level run start first, because a build of ``ctc_top`` with one build job takes 10 to 20 minutes on a shared machine, and ``run.sh`` alone stops a run after 900 seconds. A single run can be made alone (``make mutant-M01``), which appends its outcome to ``build/mutants/results.tsv``, and only ``make mutants`` prints the table. No row names a top-level run at present. The scrubber rows M29 and M30 name ``scrub-smoke``, the scrubber's own test, which checks the sweep order and the pacing of passes and kills both rows within a minute, where ``top-wrap`` needs a build of the whole top and does not measure the pace of a pass. A unit joins ``MUTANT_UNITS`` in the change where its own tests first pass. The target prints one line per row and ``N passed, N failed``. A row passes only when its test passes unmodified, and then when it is killed, when it survived or timed out and is waived, or when it survived and the eqy job ``dv/mutants/<id>.eqy`` proves the mutated copy equal to the product (outcome ``equivalent``). Every other row fails. ``dv/mutants/waivers.tsv`` holds the waivers with their reasons, and it may hold at most two. Any other survivor must get a test that kills it or be proved equivalent with eqy or mcy.
 
 Results
 -------
 
-``make mutants`` ran within both runs of ``make ci`` on ``2687b6a``, the final RTL (verification manual, Run time in CI), and printed ``mutants: 30 passed, 0 failed`` in each, with the outcomes below. Every unmodified test passed. 27 rows were killed, M22 was proved equivalent by its eqy job, and M14 and M35 survived and are waived. One row took 16 to 340 seconds with its build in the run on six cores.
+``make mutants`` ran within both runs of ``make ci`` on ``2687b6a``, the final RTL (verification manual, Run time in CI), and printed ``mutants: 30 passed, 0 failed`` in each, with the outcomes below. Every unmodified test passed. 27 rows were killed, M22 was proved equivalent by its eqy job, and M14 and M35 survived and are waived. One row took 16 to 340 seconds with its build in the run on six cores. After the runs became make targets, ``make -j2 mutants`` was run alone on the same RTL on a shared 8-core machine. It took 629 seconds of wall clock, gave the same outcomes, and never had more than two runs or more than two compile, simulation or solver processes at once in process samples taken every 2 to 3 seconds.
 
 ==== ========== ================ ==================== ================
 Id   Unit       Operator         Test                 Outcome

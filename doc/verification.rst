@@ -885,7 +885,9 @@ Regression
 
 Every run writes its log to ``build/regress``. The target then counts the result line of every test in every log and writes ``build/regress/summary.txt`` with the runs, passes, known failures and failures of each test. A log without its closing count line is reported as unfinished and fails the target.
 
-``make regress-summary`` takes the same count over the logs already in ``build/regress`` and runs nothing, so a regression made job by job (``make regress-<job>``) is counted by the same rules. A job without a log is reported as not run and fails the count, as does an unfinished one.
+Every job is stopped after ``REGRESS_TIMEOUT`` seconds of wall clock (2,400 by default, about three times the longest run), because the cycle watchdog of a testbench does not fire when the model itself stops advancing. A stopped job prints a ``TIMEOUT`` line with its seconds, is listed as timed out in the count and fails the target. A time-out is never counted as a pass.
+
+``make regress-summary`` takes the same count over the logs already in ``build/regress`` and runs nothing, so a regression made job by job (``make regress-<job>``) is counted by the same rules. A job without a log is reported as not run and fails the count, as does an unfinished or timed-out one.
 
 A failure at a regression seed is listed in ``dv/known_failures.txt`` as the test name followed by ``@`` and the seed (``scrub-small-alias@1002``). Each run reads only the entries of its own seed, with the suffix removed, so an entry never applies at the base seed or at another seed. A listed run that passes fails the target, as in ``make test``.
 
@@ -926,7 +928,7 @@ The RTL has changed since ``d9a7b88`` (the clear values and the metadata line ta
 Run time in CI
 --------------
 
-``.ci/run`` installs the build packages, checks the tools and runs ``make -j<cores> ci``. The ``ci`` target runs the six targets of the test command side by side under one job server, each into ``build/ci/<target>.log``, then prints the logs in the order of the test command with the wall-clock seconds of each target, and counts each target once. ``test`` is the first goal, because the top-level model and its runs are the longest pole. It names its runs of over a minute first, longest first (``TEST_LONG_RUNS`` in the ``Makefile``), then ``test-top`` and the unit targets, so that on two cores no long run is left alone at the end. ``coverage`` waits for ``test`` and then only merges and reports. The mutants run through ``xargs`` with one build job each, outside the job server, so with few cores the machine is oversubscribed while they overlap the tests.
+``.ci/run`` installs the build packages, checks the tools and runs ``make -j<cores> ci``. The ``ci`` target runs the six targets of the test command side by side under one job server, each into ``build/ci/<target>.log``, then prints the logs in the order of the test command with the wall-clock seconds of each target, and counts each target once. ``test`` is the first goal, because the top-level model and its runs are the longest pole. It names its runs of over a minute first, longest first (``TEST_LONG_RUNS`` in the ``Makefile``), then ``test-top`` and the unit targets, so that on two cores no long run is left alone at the end. ``coverage`` waits for ``test`` and then only merges and reports. Every mutant run is a make target (see the mutation manual), and the C++ build of a model takes its compile jobs from the job server, as the formal jobs take their solvers, so ``make -jN ci`` runs at most N jobs at once. The timed runs below were made while the mutants still ran through ``xargs`` outside the job server and a model build ran its own two compile jobs, which oversubscribed two cores while the mutants overlapped the tests. The run has not been timed since.
 
 Five changes cut the processor time of a run.
 
@@ -938,7 +940,7 @@ Five changes cut the processor time of a run.
 
 Every Verilator build leaves its wall-clock and processor seconds in ``build.seconds`` in its build directory, and every test run in ``build/results/<run>.seconds``.
 
-Verilator groups the files of a model into as many compile units as the build has jobs (``--build-jobs``, from ``VERILATOR_BUILD_JOBS``, 2 by default). The top-level model is therefore compiled as two units of clock-loop code at ``-O1`` and two units of slow code, and each clock-loop unit is the longest single job of the run. Its C++ is 95 MB without coverage counters (20 MB of it slow) and 154 MB with them (67 MB slow), so the counters add about 15% to the clock-loop code and the rest lands in the slow files.
+Verilator groups the files of a model into as many compile units as the build has jobs (``--build-jobs``, from ``VERILATOR_BUILD_JOBS``, 2 by default). The top-level model is therefore compiled as two units of clock-loop code at ``-O1`` and two units of slow code, and each clock-loop unit is the longest single job of the run. Its C++ is 95 MB without coverage counters (20 MB of it slow) and 154 MB with them (67 MB slow), so the counters add about 15% to the clock-loop code and the rest lands in the slow files. Under a parallel make these units are compiled in slots taken from the job server, and without one the build runs ``VERILATOR_BUILD_JOBS`` compiles at once.
 
 The top-level build carries line, expression and cover counters but no toggle counters. With toggle counters the top-level runs took two and a half times as long (``top-fill-cost`` 116 processor seconds against 45 without any counters), and those runs are most of the processor time of ``make test``. Toggles are therefore counted in the unit builds only, and the signals of ``ctc_top`` itself have no toggle points.
 

@@ -50,14 +50,14 @@ The test command, which CI runs through `.ci/run`, is:
 make -j"$(nproc)" ci
 ```
 
-`make ci` runs the six targets `lint`, `elab`, `test`, `mutants`, `coverage` and `formal` side by side under one job server, writes each to `build/ci/<target>.log`, prints the logs in that order with the longest builds and runs, and fails when any target fails. Each target can also be run alone.
+`make ci` runs the six targets `lint`, `elab`, `test`, `mutants`, `coverage` and `formal` side by side under one job server, from which every model compile, test run, mutant run and solver takes its slot, writes each to `build/ci/<target>.log`, prints the logs in that order with the longest builds and runs, and fails when any target fails. Each target can also be run alone.
 
 | Target | What it does |
 |---|---|
 | `lint` | Verible format check, then Verilator `-Wall` and slang `-Wextra -Werror` on the shipped build and on each common cell |
 | `elab` | Yosys reads the whole design with `read_slang` and fails on any latch, combinational loop, undriven or multiply driven net |
 | `test` | Every unit and top-level testbench, with assertions on, fixed seeds, backpressure and resets under traffic; every build carries the coverage counters |
-| `mutants` | Plants each one-line fault of `dv/mutants/mutants.tsv` in a copy of the RTL and runs the test named for it |
+| `mutants` | Plants each one-line fault of `dv/mutants/mutants.tsv` in a copy of the RTL and runs the test named for it, one make job per copy (`make -jN mutants`) |
 | `coverage` | Reports lines, branches, toggled bits and expression terms per unit against 90%, and the checkers' cover properties, from the counts of the last `make test`; when the sources changed after it, runs `make test` first (`doc/verification.rst`). `coverage-report` judges the last data again |
 | `formal` | Runs the SymbiYosys jobs of `formal/` (`doc/formal.rst`) |
 | `regress` | Runs every random unit and top-level test at 20 further fixed seeds; outside CI |
@@ -153,5 +153,5 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
-| CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (71.0 minutes at `2687b6a`), but the top-level runs and build are nearly 60% of its processor time. The mutants run through `xargs` outside the make job server, so two cores are oversubscribed while they overlap the tests. |
+| CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (71.0 minutes at `2687b6a`), but the top-level runs and build are nearly 60% of its processor time. These runs were made before the mutant runs and model compiles took their slots from the make job server, and the run has not been timed since. |
 | Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
