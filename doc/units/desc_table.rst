@@ -117,4 +117,20 @@ reset_under_traffic         Reset in mid-traffic, readies low during the walk, a
                             reset taken in the first enabled clock, state cleared
 =========================== =============================================================================
 
-The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 20 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage). Disabling the refill mask, moving ``m_dwr_done`` one clock earlier, removing the staging conflict check, or loosening the floor sum rule each makes ``desc-unit`` fail.
+The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 20 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage).
+
+Each fault below was planted alone in a copy of the RTL of ``2687b6a`` and ``make desc-unit`` was run in that copy, without coverage counters. Every one makes the test fail, and the unchanged copy passes all 20 cases.
+
+=============================== ================================================================= ==========================================
+Fault                           Edit                                                              Failing cases of ``desc-unit``
+=============================== ================================================================= ==========================================
+Refill mask disabled            ``commit_window`` tied to 0 in ``ctc_desc_table``                 9 (refill_race and random at every seed,
+                                                                                                  reset_under_traffic), old refill records
+``m_dwr_done`` one clock early  Done of a version write taken from ``write_commit_reg``           13, by ``done_after_bcast`` and
+                                                                                                  ``commit_done_with_done``
+Staging conflict check removed  ``stage_conflict`` tied to 0                                      5 (second_slot_slverr, random at every
+                                                                                                  seed), by ``stage_owner_kept``
+Floor sum rule loosened         The reserve sum may exceed 64 by one in ``ctc_ctrl_regs``         4 (register_rules, random at seeds 1, 7
+                                                                                                  and 42), by OKAY where SLVERR is due or
+                                                                                                  by ``reserve_sum_bound``
+=============================== ================================================================= ==========================================
