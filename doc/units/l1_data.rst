@@ -71,6 +71,8 @@ Response    The oldest closed slot drives ``m_tex_rsp``.
 
 An all-hit quad pushed in clock ``t`` is offered on ``m_tex_rsp`` in clock ``t + 5``, and a fill taken in clock ``t`` answers a waiting head quad in clock ``t + 6``. One quad leaves per clock when every quad needs a single pass and responses are taken.
 
+No test checks these latencies. A copy of the ``l1-data-smoke`` testbench that prints the clocks from push to response measured 5 for every one of the 4,096 quads of its all-hit case, on the RTL of ``2687b6a``. The fill latency of 6 clocks was not measured.
+
 The head copies the done and error bits of its lanes every clock, one clock behind the sector state, so the issue decision does not pass through the 512-to-1 sector multiplexers. The copy for a new head is taken from the next register in the clock before it moves up.
 
 Read passes
