@@ -363,7 +363,7 @@ With only hits, no context blocked in the slice and no retries, the bound is ``4
 Register map
 ------------
 
-All registers are 32 bits wide at word-aligned addresses, and ``addr[1:0]`` is ignored. An access to an address not listed returns SLVERR, has no effect, and sets ``ERR_STATUS.CONFIG``. Byte strobes apply to register writes as to descriptor words: a byte whose strobe is clear keeps its value, and the rules below are checked on the merged value. Reads and writes are served independently, and the order between a read and a write that are in flight at the same time is free. A configuration write takes effect in every unit at most 8 clocks after its B response.
+All registers are 32 bits wide at word-aligned addresses, and ``addr[1:0]`` is ignored. An access to an address not listed returns SLVERR, has no effect, and sets ``ERR_STATUS.CONFIG``. Byte strobes apply to register writes as to descriptor words: a byte whose strobe is clear keeps its value, and the rules below are checked on the merged value. Reads and writes are served independently, and the order between a read and a write that are in flight at the same time is free. A configuration write takes effect in every unit at most 8 clocks after its B response. The beat reserve is the exception. A ``FLOOR`` or ``BEAT_CAP`` write changes its parts, its size and the set of floored contexts 10 clocks after the B response, or up to 19 clocks after it while an earlier change is being formed (see Beat reserve).
 
 Global registers
 ~~~~~~~~~~~~~~~~
