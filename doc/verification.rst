@@ -155,7 +155,7 @@ The version tests judge every held VERSION write by its hold, measured from the 
 =================== ==============================================================================================
 Test                Stimulus and pass condition
 =================== ==============================================================================================
-partition-rewrite   The compositor (context 0, ports 0 and 1), two eye contexts (2 and 3, ports 2 and 3) and a streamer (context 1, ports 4 to 7, 1 MiB of fresh lines) run while WAY_MASK of contexts 0 to 3 and CONTROL are written 80 times, 150 to 600 clocks apart, with empty and full masks and every mode, STEREO_A and STEREO_B mostly 2 and 3. Then, partitioned with masks 0x000F, 0xFFFF, 0x0F00 and 0xF000, the streamer (now on ports 6 and 7) fills every way with 1 MiB. Three writes follow under load: the streamer's mask to 0xFFF0, then stereo mode with the pairs (1, 2) and (3, 1). From 8 clocks after each B response a new 32-tile working set of the compositor is read once, and after 1 MiB more of streaming it is read from a second L1 that never read it. That read must cause no L2 miss of context 0 (L2_MISSES). Lines read once stay as old as the streamer's under RRIP, so a streamer that can allocate in ways 0 to 3 evicts many of them. In a run with the streamer's mask left at 0xFFFF, the first stereo check lost 104 of 128 lines and the second 126, while the partitioned check lost none, so that check alone would not reveal a streamer outside its mask. Every texel is checked against the model throughout.
+partition-rewrite   The compositor (context 0, ports 0 and 1), two eye contexts (2 and 3, ports 2 and 3) and a streamer (context 1, ports 4 to 7, 1 MiB of fresh lines) run while WAY_MASK of contexts 0 to 3 and CONTROL are written 80 times, 150 to 600 clocks apart, with empty and full masks and every mode, STEREO_A and STEREO_B mostly 2 and 3. Then, partitioned with masks 0x000F, 0xFFFF, 0x0F00 and 0xF000, the streamer (now on ports 6 and 7) fills every way with 1 MiB. Three writes follow under load: the streamer's mask to 0xFFF0, then stereo mode with the pairs (1, 2) and (3, 1). From 8 clocks after each B response a new 32-tile working set of the compositor is read once, and after 1 MiB more of streaming it is read from a second L1 that never read it. That read must cause no L2 miss of context 0 (L2_MISSES). Lines read once stay as old as the streamer's under RRIP, so a streamer that can allocate in ways 0 to 3 evicts many of them. In a run of partition-rewrite with the streamer's mask left at 0xFFFF, made on RTL older than the release (before ``23e4e5f``) and not repeated since, the first stereo check lost 104 of 128 lines and the second 126, while the partitioned check lost none, so that check alone would not reveal a streamer outside its mask. Every texel is checked against the model throughout.
 wrap-traffic        At the reset rate, one slot (a 48 by 32 surface) is bumped 300 times while all eight ports read it and two other surfaces, so lines of many versions are resident in the L1s and slices. Every 40th bump follows new contents. Six returns to versions 1 to 3 back follow, each after new contents. Every hold is judged as above, and the log prints the worst.
 version-race        Line 0 of a tile is read while the memory model holds back beats 4 to 7 of the tile's read. The tile is rewritten, the next version is committed and the old version is written again, which must be held. After its B response the beats are released, and both lines are read from the L1 that held line 0 and from a fresh one. They must return the new contents, and the tile must be read again. Four tiles.
 wrap-outstanding    A surface read under version 9 into the L1 of port 0 is bumped 253 times, rewritten, and bumped twice more. A quad of another tile misses, and its read is held in memory after its first beat for longer than a whole hold. Version 9 is then written. Its B response must come after the last beat of the held read and at most 10,264 clocks plus slack after it, and port 0 must then read the new contents.
@@ -177,7 +177,7 @@ every other test   pass
 
 The rows are from the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (see Run time in CI).
 
-The bound checker of ``ctc_l2_tag``, compiled into the top build, judges each install against the mask that the tag pipeline computed two clocks before its write from the ``cfg_*`` vectors it receives. The bound checker of ``ctc_ctrl`` checks that those vectors equal the register values from 6 clocks after the B response of a write to WAY_MASK or CONTROL, so together the two checkers cover the 8-clock rule of the interface specification.
+The bound checker of ``ctc_l2_tag``, compiled into the top build, judges each install against the mask that the tag pipeline computed two clocks before its write from the ``cfg_*`` vectors it receives. The bound checker of ``ctc_ctrl`` checks that those vectors equal the register values from the seventh clock after the B handshake of a write to WAY_MASK or CONTROL, in clocks in which no other write is open. Together the two checkers cover the 8-clock rule of the interface specification for way masks and partition modes. The ``cfg_*`` vectors change in the first clock of the B response. A copy of the ``desc-unit`` testbench that compares them in every clock found this for all 1,338 changes of the vectors in its cases, on the RTL of ``2687b6a``. Of the other registers, WEIGHT, TB_RATE, TB_DEPTH and BEAT_CAP are written under load in qos-rewrite, which allows them 8 clocks (9 for BEAT_CAP), and QUOTA in quota-rewrite, which allows 8 clocks and 64 more for a read to leave the port. The beat reserve is judged by the ``walk_within_bound`` assertion of the ``ctc_mem_port`` checker (19 clocks). No test judges when a FLOOR write reaches the MSHR file or when a SCRUB_RATE write reaches the scrubber.
 
 Cover points
 ------------
@@ -341,7 +341,7 @@ xbar-rewrite     pass          52 weight writes, 1,797 gaps, the longest 34 cloc
 partition-burst  pass          No line of the working set lost after twelve mode changes over 1,792 held beats each. The control set lost lines in shared mode (128 L2 misses)
 ================ ============= ==========================================================================================
 
-Before the credit cut, qos-rewrite made 36 weight, 27 bucket and 31 BEAT_CAP writes, and one of its 466 gaps was above its bound. The weight of context 1 was written 15, 12, 7 and 1 at clocks 7,323, 8,084 and 8,668 while its TB_RATE was 17. Between the reads of context 0 at port 2 offered at clocks 8,807 and 9,146, context 1 was issued four reads (32 beats) with weight 1 in force since clock 8,676, where the bound allows it 15, so the gap came to 112 beats against 109. The token bucket bound came within 0.1 beats of zero without passing -16. The interface specification now cuts the carried credit of a context to ``8 * weight + 7`` beats of its new weight when the weight is lowered (Progress bound), and the arbiters do so (design review RR-4).
+On RTL older than ``0bb8157``, which added the credit cut, qos-rewrite made 36 weight, 27 bucket and 31 BEAT_CAP writes, and one of its 466 gaps was above its bound. The weight of context 1 was written 15, 12, 7 and 1 at clocks 7,323, 8,084 and 8,668 while its TB_RATE was 17. Between the reads of context 0 at port 2 offered at clocks 8,807 and 9,146, context 1 was issued four reads (32 beats) with weight 1 in force since clock 8,676, where the bound allows it 15, so the gap came to 112 beats against 109. The token bucket bound came within 0.1 beats of zero without passing -16. The interface specification now cuts the carried credit of a context to ``8 * weight + 7`` beats of its new weight when the weight is lowered (Progress bound), and the arbiters do so (design review RR-4).
 
 Test plan
 ---------
@@ -515,6 +515,8 @@ Running
 Results
 ~~~~~~~
 
+The figures below are from ``make test-l1`` on the sources of ``2687b6a``, built without coverage counters. The same target also passed in the run of ``make -j6 ci`` on that commit.
+
 ============================= ================ ==================================================
 Test                          Result           Figure
 ============================= ================ ==================================================
@@ -629,6 +631,8 @@ l2-comp-reset             Random traffic over two compressed slots (constant, co
 Measured results
 ~~~~~~~~~~~~~~~~
 
+The figures below are from ``make test-l2`` on the sources of ``2687b6a``, built without coverage counters, in which all 39 tests passed. The same target also passed in the run of ``make -j6 ci`` on that commit.
+
 =================================== ===========================================
 Measurement (``make test-l2``)      Result
 =================================== ===========================================
@@ -672,7 +676,7 @@ decomp-reset   Six resets of 1 to 4 clocks in mid-stream under output backpressu
 
 ``make test-decomp`` builds ``build/decomp/Vdut`` and runs every test on its fixed seed (``build/decomp/Vdut [--seed N] [test ...]``). The target fails with a message naming ``rtl/l2/ctc_decomp.v`` when the decompressor is not in the tree, because a missing design is never counted as a pass.
 
-Every test passes on the current decompressor. The latency test measures 3 clocks for every sector and takes 6,000 sectors in 6,004 clocks, and the locator agrees with the format on all 1,835,136 placements.
+Every test passed in ``make test-decomp`` on the sources of ``2687b6a``, built without coverage counters, and in the run of ``make -j6 ci`` on that commit. The latency test measured 3 clocks for every sector and took 6,000 sectors in 6,004 clocks, and the locator agreed with the format on all 1,835,136 placements.
 
 Scrubber unit testbench
 -----------------------
@@ -874,7 +878,7 @@ xbar      17 / 17       100.0  2 / 2         100.0  12,027 / 12,098 99.4   44 / 
 Overall   2,886 / 2,891 99.8   1,181 / 1,186 99.6   75,267 / 76,579 98.3   3,599 / 3,638 98.9
 ========= ============= ====== ============= ====== =============== ====== ============= ======
 
-An earlier run on ``b4f5cea`` with toggle counters in the top-level build as well gave 2,085 of 2,159 toggle bits (96.6%) for ``ctc_top``. That figure was not measured on the final RTL.
+An earlier run of ``make coverage`` on ``b4f5cea`` with toggle counters in the top-level build as well gave 2,085 of 2,159 toggle bits (96.6%) for ``ctc_top``. That figure was not measured on the final RTL.
 
 Every cover point that is written was hit, 44 in all, among them the 39 of the test plan (``COVER_POINTS`` in ``mk/coverage.mk``), from twice (``file_full``, in ``mshr-smoke``) to over a million (``context_blocked`` and ``request_input_full``). ``build/coverage/report.txt`` lists them all.
 
@@ -927,6 +931,8 @@ Run time in CI
 --------------
 
 ``.ci/run`` installs the build packages, checks the tools and runs ``make -j<cores> ci``. The ``ci`` target runs the six targets of the test command side by side under one job server, each into ``build/ci/<target>.log``, then prints the logs in the order of the test command with the wall-clock seconds of each target, and counts each target once. ``test`` is the first goal, because the top-level model and its runs are the longest pole. It names its runs of over a minute first, longest first (``TEST_LONG_RUNS`` in the ``Makefile``), then ``test-top`` and the unit targets, so that on two cores no long run is left alone at the end. ``coverage`` waits for ``test`` and then only merges and reports. The mutants run through ``xargs`` with one build job each, outside the job server, so with few cores the machine is oversubscribed while they overlap the tests.
+
+Where no commit is named, a figure of this section was measured on RTL older than the release, and its commit was not recorded.
 
 Five changes cut the processor time of a run.
 
