@@ -278,7 +278,7 @@ Run                 Result Figure
 held-isolation      pass   12 of 14 writes held for 81,733 clocks in all, median hold 7,037 clocks, longest 7,181 (bound with miss return 10,671). L2 hit rate 87.50% with the held writes and solo. p99 latency 366 clocks against 370 solo (-1.1%)
 =================== ====== =================================================================================
 
-The run was made on the current RTL, in which a held sweep step leaves every other contested tag slot to a lookup.
+``make top-held-isolation`` on the sources of ``2687b6a``, built without coverage counters, gave exactly these figures. In that RTL a held sweep step leaves every other contested tag slot to a lookup.
 
 Quotas and floors
 ~~~~~~~~~~~~~~~~~
