@@ -341,6 +341,8 @@ xbar-rewrite     pass          52 weight writes, 1,797 gaps, the longest 34 cloc
 partition-burst  pass          No line of the working set lost after twelve mode changes over 1,792 held beats each. The control set lost lines in shared mode (128 L2 misses)
 ================ ============= ==========================================================================================
 
+The quota-rewrite and partition-burst rows, and the 130 waits of progress-memory, were measured again with their own make targets on the sources of ``2687b6a``, built without coverage counters, and gave the same figures.
+
 On RTL older than ``0bb8157``, which added the credit cut, qos-rewrite made 36 weight, 27 bucket and 31 BEAT_CAP writes, and one of its 466 gaps was above its bound. The weight of context 1 was written 15, 12, 7 and 1 at clocks 7,323, 8,084 and 8,668 while its TB_RATE was 17. Between the reads of context 0 at port 2 offered at clocks 8,807 and 9,146, context 1 was issued four reads (32 beats) with weight 1 in force since clock 8,676, where the bound allows it 15, so the gap came to 112 beats against 109. The token bucket bound came within 0.1 beats of zero without passing -16. The interface specification now cuts the carried credit of a context to ``8 * weight + 7`` beats of its new weight when the weight is lowered (Progress bound), and the arbiters do so (design review RR-4).
 
 Test plan
