@@ -280,75 +280,72 @@ All figures are at ``WC`` with the constraints above.
 Full top
 ~~~~~~~~
 
-``make synth SYNTH_CORES=4`` synthesized ``ctc_top`` at full size (eight L1s, four slices) with the RTL and flow configuration of commit ``a193a74``, which contains the metadata cache, the decompressor, the scrubber and the sweep ports. The timing report ran with the later report script, which counts cells and heavy nets as described in Timing report.
+``make synth SYNTH_CORES=2`` synthesized ``ctc_top`` at full size (eight L1s, four slices) with the RTL of ``8c9d5f7``, whose ``rtl/`` is that of the release. The constraint file of that commit gave the top a clock latency of 0, which times the same as the port reference of Constraints before the clock tree is built.
 
 .. table:: ``ctc_top`` after synthesis
 
    ================================== ==========================
    Figure                             Value
    ================================== ==========================
-   Standard cells                     3,812,207
-   Cell area                          494,999 um2
-   Macros                             516
-   Macro area                         621,342 um2
-   Worst setup slack                  +351.9 ps (from ``rst_n``)
-   Worst setup slack of a data path   +730.7 ps
+   Standard cells                     3,672,394
+   Cell area                          475,880.5 um2
+   Macros                             528
+   Macro area                         624,150.9 um2
+   Worst setup slack                  +457.9 ps (from ``rst_n``)
+   Worst setup slack of a data path   +1224.2 ps
    Total negative setup slack         0 ps
    Failing setup endpoints            0
    ================================== ==========================
 
-The 705 modules that slang elaborated were merged into 72, and each was synthesized once. ``ctc_l1`` and ``ctc_l2_slice`` are flattened into ``ctc_top``, while each of their kept submodules appears once in ``synth_stat.txt``. Synthesis keeps 516 of the 520 macros of the Macros table, one fewer in each slice, which matches the unused sweep copy of the metadata cache (see Units). The earlier run at ``edab645``, before the metadata cache, the decompressor and the sweep ports, had 2,896,988 cells and 392 macros.
-
-The 2,000 worst endpoints all lie in ``ctc_mem_port`` and form the 16 families below, all from one start. That start is a duplicate that synthesis made of bit 2 of the read pointer of the context 3 request queue (``g_ctx[3].u_queue.read_ptr_reg``, instance ``_49027_``). The path runs from the pointer through the queue head, the token check of ``ctc_mem_port_bucket`` and the deficit round robin (``u_ctx_arb``, ``ctc_dwrr_arb``) in one cycle. No family crosses a unit boundary, and no net of 32 loads or more lies on any of them.
+The earlier run at ``a193a74``, before the memory port's request stage and queue heads, the L1 spare pass, the shared sweep slots and walk cell and the slice's storage reductions, had 3,812,207 cells, 516 macros and +730.7 ps, with every one of its 2,000 worst endpoints in ``ctc_mem_port``. The twelve new macros are the header store, the clear value table and the metadata line table of each slice (see Slice size). The memory port is no longer among the worst families. Its worst path inside the slices now starts at the beat cap of ``ctc_ctrl_regs`` and ends at a token level of ``ctc_mem_port_bucket`` (+1560.6 ps).
 
 .. table:: Worst path families of ``ctc_top`` after synthesis
 
    ======= ====== ====== ========= =========================================================================================================
    Slack   Levels Fanout Heavy     Path
    ======= ====== ====== ========= =========================================================================================================
-   +730.7  53     14     0         Queue read pointer to the deficit counters of ``u_ctx_arb`` (``deficit_reg``, 320 endpoints)
-   +765.7  56     11     0         Same start to the per-context beat counters (``ctx_beats_reg``, 268 endpoints)
-   +773.9  53     14     0         Same start to the token levels of ``ctc_mem_port_bucket`` (``level_reg``, 748 endpoints in two families)
-   +854.3  51     14     0         Same start to ``last_cost_reg``
-   +855.8  52     14     0         Same start to the skid stage of the AR channel (``u_ar``, 352 endpoints in two families)
-   +863.0  52     14     0         Same start to the ID records (``record_id_reg``, ``record_ctx_reg``)
-   +864.9  51     14     0         Same start to the state of the request queues (``s_ready``, ``m_valid``, ``count``, ``read_ptr_reg``)
-   +912.8  49     14     0         Same start to the round-robin pointer of ``u_ctx_arb``
-   +913.3  50     14     0         Same start to the outstanding counter (``outstanding_reg``)
+   +1224.2 24     38     379.8     ``tag_waddr`` of ``ctc_meta_cache`` to ``last_way_reg`` (and to the data macro write address, +1251.6, and the way state, +1360.5)
+   +1226.2 38     15     0         Line slot arbiter pointer of ``ctc_mshr_service`` to the slot heads (``head_reg``, 256 endpoints)
+   +1249.5 38     15     0         Same start to the slot flags (``present``, ``failed``, ``loaded``, ``busy``, ``inst``) and the slot entries and lines
+   +1256.3 39     15     0         Same start to the install state of ``ctc_mshr`` (``inst_busy_reg``, 492 endpoints, and ``inst_need_reg``, +1317.2)
+   +1333.9 35     15     0         Same start to the fill window (``b_valid_reg``) and the read enable of the clear value macro (+1347.1)
+   +1338.5 26     18     0         ``o_entry_reg`` of ``ctc_mshr_meta`` to the read enable of the metadata tag macro
    ======= ====== ====== ========= =========================================================================================================
 
-The path lies inside the memory port, after its request queues, so a register stage between ``ctc_mshr`` and ``ctc_mem_port`` (see Units) does not shorten it. With 53 levels it arrives at 2375 ps on ideal wires, and placement will add wire delay to it.
-
-The pair list was taken in a second pass over the same database with the report settings, before it became part of the report. The 100,000 worst endpoints reach down to +1789.6 ps and fall into five pairs of top-level instances. Three of them cross a unit boundary, the worst with +1526.8 ps. Paths that start and end within ``ctc_xbar``, ``ctc_desc_table``, ``ctc_ctrl`` or ``ctc_scrubber`` therefore have more than +1789 ps in the top.
+The start of the worst family drives 38 loads without a buffer, so most of its delay is heavy fanout that placement repairs (see Flow settings). After placement the slice misses 320 MHz by 10.0 ps on another family of ``ctc_mshr_service``, from ``oldest_reg`` through the install choice into the tag pipeline (see the third slice row of Units), so the order after synthesis is no guide to the order after placement.
 
 .. table:: Worst path per pair of top-level instances of ``ctc_top``
 
    ======= ========= ==================================================================================================
    Slack   Endpoints Path
    ======= ========= ==================================================================================================
-   +730.7  33,728    Within a slice, the memory port family above
-   +1437.2 54,914    Within an L1, ``ctc_l1_tag_commit`` ``m_look_set_reg`` to ``spare_quad_reg`` of ``ctc_l1_addr_gen``
-   +1526.8 46        Slice to scrubber, ``o_entry_reg`` of ``ctc_mshr_meta`` to the sweep index (``index_reg``)
-   +1601.5 10,208    ``enable_reg`` of the top to the slices, ending at the read issue heads of ``ctc_mshr_reads`` (``head_reg``)
-   +1629.7 1,104     Slice to crossbar, ``o_entry_reg`` of ``ctc_mshr_meta`` to the output skid stage of ``ctc_xbar_port``
+   +1224.2 28,020    Within a slice, the metadata cache family above
+   +1469.0 50        Slice to scrubber, ``o_entry_reg`` of ``ctc_mshr_meta`` to the sweep index (``index_reg``)
+   +1560.6 2,252     ``ctc_ctrl`` to the slices, the beat cap to the token levels of the memory port
+   +1653.4 68,747    Within an L1, ``m_look_set_reg`` of ``ctc_l1_tag_commit`` to its miss counter
+   +1823.7 928       Slice to crossbar, ``oldest_reg`` of ``ctc_mshr_service`` to the output skid stage of ``ctc_xbar_port``
+   +1861.8 3         Top to ``ctc_ctrl``, to the read data register
+   +2056.8 2         ``ctc_desc_table`` to the port ``s_axil_awready``
+   +2147.8 13        ``enable_reg`` of the top to ``s_tex_req_ready``
+   +2177.7 16,456    L1 to the response data ports
+   +2358.6 180       Slice to the AR ports
+   +2388.5 37        ``ctc_ctrl`` to ``s_axil_bvalid``
    ======= ========= ==================================================================================================
 
-Within the slices the worst families outside the memory port are the MSHR service (``oldest_reg`` to ``r_set_reg`` of ``ctc_l2_tag``, +1048.2 ps) and the metadata cache (``tag_waddr`` to ``last_way_reg``, +1210.0 ps).
-
-The report found 102 nets with 32 loads or more. ``rst_n`` leads with 791 loads. The others are bit 1 of the slice sweep index of the scrubber (259), ``enable_reg`` (108), the arbitration weights and stereo contexts of ``ctc_ctrl_regs`` (39 to 67 each), ``m_bcast_valid`` of ``ctc_desc_table`` (55), and ``tag_waddr`` of each metadata cache (37 to 40). None of them lies on the worst paths.
+The pairs are taken among the 116,688 worst endpoints, down to +2392.4 ps. The report found 117 nets with 32 loads or more. ``rst_n`` leads with 658 loads, followed by bits of the slice sweep index of the scrubber (259, 163, 99 and 67), ``enable_reg`` (84), the arbitration weights, stereo contexts and token depths of ``ctc_ctrl_regs`` (39 to 59 each), ``m_bcast_valid`` of ``ctc_desc_table`` (56), and ``tag_waddr`` of each metadata cache (39).
 
 .. table:: ``make synth`` run on ``ctc_top``
 
    =========================================== =========== ============
    Step                                        Time        Peak memory
    =========================================== =========== ============
-   Elaboration and module sharing              1 min 13 s  1.2 GB
-   Synthesis (abc 28 min of it)                43 min 3 s  1.7 GB
-   Netlist to database (``1_synth.odb``)       11 min 15 s 9.0 GB
-   Timing report                               12 min 53 s 11.3 GB
+   Elaboration and module sharing              47 s        1.3 GB
+   Synthesis                                   37 min 26 s 1.7 GB
+   Netlist to database (``1_synth.odb``)       4 min 57 s  8.7 GB
+   Timing report                               10 min 33 s 11.3 GB
    =========================================== =========== ============
 
-``link_design`` took 8 min 51 s of the database step. The peak of the timing report was sampled every 15 s. The earlier report of the top was stopped at 15 GB, with 24% fewer cells, while its Tcl loop listed the heavy nets. The machine was shared with Verilator builds and two other flow runs during this run, and its available memory never fell below 5.2 GB while the report ran.
+The peak of the timing report was sampled once, near its end. The machine was shared with three layout runs and Verilator builds during this run.
 
 Units
 ~~~~~
