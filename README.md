@@ -109,7 +109,7 @@ The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the r
 
 ## Synthesis and layout
 
-The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.81 million standard cells and 516 macros, worst setup slack +730.7 ps on data paths and +351.9 ps from the unbuffered `rst_n`, with the RTL of `a193a74`. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once.
+The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.67 million standard cells and 528 macros, worst setup slack +1224.2 ps on data paths and +457.9 ps from the unbuffered `rst_n`, with the RTL of the release (`8c9d5f7`). Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once.
 
 The slice moved four tables out of flops (the fill window's header store, the target pool's recycle queue, the MSHR clear values and metadata lines) and forms its memory port's reserve parts through one multiplier. It synthesizes to 340,654 standard cells and 97 macros with a worst setup slack of +1003.1 ps at `36e15a7`, against 385,976 cells and +939.4 ps before (`make synth-unit UNIT=ctc_l2_slice`). The slice before those changes (`d6f6ef7`) was placed with `repair_timing` run to its end and misses 320 MHz by 10.3 ps on 8 endpoints (`make synth-place UNIT=ctc_l2_slice`), in two path families of the MSHR line slots. One of them was taken off the line pick in the RTL at `689e0ac`. At that commit the slice (340,649 standard cells after synthesis) misses by 10.0 ps on 3 endpoints after `repair_timing`, in the family from the oldest line slot through the install port into the tag pipeline. After placement `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. Details are in `doc/synthesis.rst`.
 
@@ -141,7 +141,6 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Issue | Reason |
 |---|---|
 | Slice placement | The slice misses 320 MHz by 10.0 ps after placement with `repair_timing` run to its end (`make synth-place UNIT=ctc_l2_slice` at `689e0ac`, 3 failing endpoints, total -22.3 ps), on the path from `oldest_reg` of the line slots through the install choice and `m_inst` into the tag pipeline's macro address (47 levels). The placement before the storage reductions (`d6f6ef7`) missed by 10.3 ps on the same family and one from the line pick, which the RTL then removed. The fix named in `doc/synthesis.rst` (the install choice formed a clock ahead) has not been made. |
-| Full-top synthesis | `make synth` last ran at `a193a74`, before the memory port request stage and queue heads, the L1 spare pass, the shared sweep slots, the shared initialization walk cell and the slice's storage reductions. |
 | Place and route not run | Of the 25 layout pieces, `ctc_scrubber` passes and `ctc_desc_table` is routed but fails hold at BC (see One clock latency for both corners). `ctc_meta_cache` and `ctc_ctrl` were stopped in the first pass of detailed routing, and the other 21 pieces have not been laid out with the latency model. `ctc_l2_tag` and `ctc_xbar_fill` need about 21 GB each. Placement of the full top and the routed timing of the paths between pieces have not been run. |
 | One clock latency for both corners | The neighbour's clock at a piece's ports is one latency value, the mean of the tree's sink latencies at WC and BC. The tree is about 30% faster at BC, so registered outputs are checked against a neighbour that captures late at BC and early at WC. `ctc_desc_table` routes with 0 DRC and meets setup, but 354 registered outputs fail hold at BC by up to 30.7 ps after detailed routing, with a hold margin of 10 ps (25 ps on the other pieces, which on this piece reached the buffer limit of the hold repair). The minimum port delays are fast-corner figures of the flop and are used at both corners. |
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. |
