@@ -887,7 +887,7 @@ Every cover point that is written was hit, 44 in all, among them the 39 of the t
 Regression
 ----------
 
-``make regress`` repeats every test whose stimulus is drawn from its seed at 20 further seeds, 1001 to 1020, outside CI. At each seed it runs the unit binaries ``build/l1/Vdut``, ``build/l2/Vdut``, ``build/decomp/Vdut`` and both scrubber builds once, each with every test inside it, and the top-level tests random, random-compressed, upscaler, upscaler-compressed, errors, reset, versions, wrap-traffic, version-race, partition-rewrite, partition-burst, stats-exact and compression-errors once each. The top-level runs that measure a target (throughput, fill cost, fairness, isolation, quotas and progress) and the directed top-level runs are not repeated, and neither are the smoke tests, whose seeds are fixed in their sources. The target is meant to be run niced with at most three jobs (``nice make -j3 regress``). On a loaded machine and without the coverage counters, a top-level run takes from a few seconds (errors, compression-errors) to 13 minutes (partition-rewrite), the thirteen top-level runs of one seed about 15 minutes on one job, and the whole target about two and a half hours on three jobs.
+``make regress`` repeats every test whose stimulus is drawn from its seed at 20 further seeds, 1001 to 1020, outside CI. At each seed it runs the unit binaries ``build/l1/Vdut``, ``build/l2/Vdut``, ``build/decomp/Vdut`` and both scrubber builds once, each with every test inside it, and the top-level tests random, random-compressed, upscaler, upscaler-compressed, errors, reset, versions, wrap-traffic, version-race, partition-rewrite, partition-burst, stats-exact and compression-errors once each. The top-level runs that measure a target (throughput, fill cost, fairness, isolation, quotas and progress) and the directed top-level runs are not repeated, and neither are the smoke tests, whose seeds are fixed in their sources. The target is meant to be run niced with at most three jobs (``nice make -j3 regress``). Without the coverage counters, a top-level run took from 1 second (compression-errors) to 4.8 minutes (partition-rewrite) in the run of Results, and the whole target took 64 minutes on three jobs, builds included. Earlier runs on a more heavily loaded machine took up to 13 minutes for one run of partition-rewrite, and the time-out below is set from that figure.
 
 Every run writes its log to ``build/regress``. The target then counts the result line of every test in every log and writes ``build/regress/summary.txt`` with the runs, passes, known failures and failures of each test. A log without its closing count line is reported as unfinished and fails the target.
 
@@ -900,7 +900,7 @@ A failure at a regression seed is listed in ``dv/known_failures.txt`` as the tes
 Results
 ~~~~~~~
 
-The figures below were measured on commit d9a7b88 with the rules of ``make regress``, run job by job on at most three jobs (``nice -n 19 make regress-<job>``) on a shared 8-core machine and counted by ``make regress-summary``. The binaries were built from that commit without the coverage counters (``CTC_COVERAGE=0``), which change neither the design nor the testbench. Every unit job ran first at all 20 seeds, and the top-level tests then ran seed by seed. Every one of the 360 jobs ran to its closing count line, and none was left out.
+The figures below were measured on commit 2f67ab0, whose RTL and testbench are those of the release (``8c9d5f7``), by one run of ``nice -n 3 make -j3 CTC_COVERAGE=0 regress`` on a shared 8-core machine that was also running synthesis and layout. The binaries were built without the coverage counters, which change neither the design nor the testbench. The ``regress`` target of that commit had no time-out. The longest job (partition-rewrite at seed 1016) took 286 seconds, well inside the later limit of 2,400. Every one of the 360 jobs ran to its closing count line, and none was left out. The run took 64 minutes of wall clock, of which the build of the top-level model took 9 minutes, and its jobs add up to 176 minutes.
 
 ============================================== ===== ====== ===== ======
 Test                                           Runs  Passed Known Failed
@@ -927,9 +927,9 @@ top-wrap-traffic                               20    20     0     0
 
 Every run passed, and ``dv/known_failures.txt`` holds no entry for a regression seed. A unit binary runs each of its tests once per seed, so the 1,700 unit runs are 85 tests at 20 seeds, and with the 260 top-level runs the regression made 1,960 runs.
 
-The failures of the earlier, partial regression on older RTL were fixed before this run. They were testbench faults in scrub-small-rate, scrub-shipped-rate and scrub-shipped-reset, a version write check of five clocks that the interface specification then did not allow (it now allows two to five, see Version reuse), and a shortfall of the stimulus of top-versions, which now repeats its commit race until enough quads have met a commit. A failure of l2-error-random at seed 1009 on that RTL was never reduced. Every run that failed then passes here.
+The same count, 1,960 runs with every run passing, was measured earlier on ``d9a7b88``, before the slice's storage reductions (the clear values and the metadata line table of the MSHR file in register files, the header store macro of the fill window, the reserve walk of the memory port, and the free vector and line slot search of the target pool) and before the oldest line slot was moved off the line pick (``689e0ac``).
 
-The RTL has changed since ``d9a7b88`` (the clear values and the metadata line table of the MSHR file in register files, the header store macro of the fill window, the reserve walk of the memory port, and the free vector and line slot search of the target pool), and ``make regress`` was not run again. The final RTL has passed only the base seeds of ``make test``.
+The failures of an earlier, partial regression on older RTL were fixed before both runs. They were testbench faults in scrub-small-rate, scrub-shipped-rate and scrub-shipped-reset, a version write check of five clocks that the interface specification then did not allow (it now allows two to five, see Version reuse), and a shortfall of the stimulus of top-versions, which now repeats its commit race until enough quads have met a commit. A failure of l2-error-random at seed 1009 on that RTL was never reduced. Every run that failed then passes in both later runs.
 
 Run time in CI
 --------------

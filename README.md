@@ -95,7 +95,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Cover points | every point of the test plan hit | 39 of the test plan (`COVER_POINTS`) and 44 in all written, all hit | `coverage` |
 | SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, longest 770 s of wall clock (`ctc_l1_data`) | `formal` |
 | Protocol models | no error | 961,128 and 589,320 states, no error, 101 s and 23 s on a loaded machine (limit 300 s each) | `model` |
-| Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, all passed (`d9a7b88`) | `regress` |
+| Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, 1,960 passed and none failed, at the release RTL (`2f67ab0`) | `regress` |
 | Place and route of `ctc_scrubber` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 3,976 nets routed, 0 violations, setup +1702.9 / +1795.8 ps, hold +74.3 / +7.8 ps | `pnr-piece PIECE=ctc_scrubber` |
 | Place and route of `ctc_desc_table` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 8,485 nets routed, 0 violations, setup +1615.4 / +1754.7 ps, hold +71.5 / -30.7 ps (354 endpoints fail hold at BC) | `pnr-piece PIECE=ctc_desc_table` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (`5946665`) | `netlist-x` |
