@@ -436,7 +436,7 @@ The residency rule rests on ``l1_swept`` and ``l2_swept``. A walk moves ``o`` to
 Concurrent forms
 ----------------
 
-Every assertion of the wrappers has a simulation form in the bound checkers of ``dv/checkers``, checked by every Verilator test that compiles the checker, or is listed below as having none. The checkers follow every entry, target, quad and line where a wrapper follows one chosen freely, and they compare against their own copies of the arrays instead of reading the RAMs. A form marked as proposed is not yet in its checker. The checker files that hold them are edited by their units, and the text of each proposed form has been compiled into a copy of its checker and run in the unit's smoke test without a failure.
+Every assertion of the wrappers has a simulation form in the bound checkers of ``dv/checkers``, checked by every Verilator test that compiles the checker, or is listed below as having none. The checkers follow every entry, target, quad and line where a wrapper follows one chosen freely, and they compare against their own copies of the arrays instead of reading the RAMs.
 
 ================================== ================================================= =================================
 Formal assertion                   Checker assertion                                 Notes
@@ -531,18 +531,17 @@ response_in_order                  ``ctc_l1_data_chk.response_lanes``,          
                                    ``response_after_retire``
 response_pushed                    ``ctc_l1_data_chk.response_after_retire``,
                                    ``retire_in_order``
-quads_counted                      ``ctc_l1_data_chk.quads_counted``                 proposed, ``in_flight_bound`` is
-                                                                                     weaker
+quads_counted                      ``ctc_l1_data_chk.quads_counted``
 queue_bound                        ``ctc_l1_data_chk.rob_count_bound``
 queue_room                         ``ctc_l1_data_chk.no_push_when_full``
-queue_pointers                     ``ctc_l1_data_chk.queue_pointers``                proposed
-head_in_queue                      ``ctc_l1_data_chk.head_in_queue``                 proposed
+queue_pointers                     ``ctc_l1_data_chk.queue_pointers``
+head_in_queue                      ``ctc_l1_data_chk.head_in_queue``
 next_in_queue                      ``ctc_l1_data_chk.rob_copies_queued``
 next_copy                          none                                              compares a register with the
                                                                                      queue storage, which the
                                                                                      checker does not read
-slots_bound                        ``ctc_l1_data_chk.slots_bound``                   proposed
-slots_flags                        ``ctc_l1_data_chk.slots_flags``                   proposed
+slots_bound                        ``ctc_l1_data_chk.slots_bound``
+slots_flags                        ``ctc_l1_data_chk.slots_flags``
 queue_marks, head_copy, pass_mark, ``ctc_l1_data_chk.response_lanes``                each quad is followed by its
 data_mark, oldest_slot_mark,                                                         sequence number at the ports
 second_slot_mark                                                                     instead of through each register
@@ -568,7 +567,7 @@ other scrubber helpers             none                                         
 
 ``l2_in_interval`` relates the scrubber's records to the lines of every slice, which no single checker sees. Its simulation form is therefore split. The scrubber checker requires that every slice takes each sweep index of a pass once and in order before the next walk moves ``o``, and the L2 tag checker requires that a line left valid by its sweep step carries the slice's shadow version. Together they give the property for every line that was resident when its pass began.
 
-``ctc_l2_tag_chk`` was run with a planted fault (``r_forward`` tied to 0), which ``read_stage_current``, ``compare_stage_current``, ``decide_stage_current``, ``sweep_line_current`` and ``last_write_current`` report in ``make l2-tag-smoke``. ``ctc_scrubber_chk`` was run with a pass ended one step early, which ``sweep_pass_complete`` reports in ``make scrub-smoke``.
+``ctc_l2_tag_chk`` was run with a planted fault (``r_forward`` tied to 0), which ``read_stage_current``, ``compare_stage_current``, ``decide_stage_current``, ``sweep_line_current`` and ``last_write_current`` report in ``make l2-tag-smoke``. ``ctc_scrubber_chk`` was run with a pass ended one step early, which ``sweep_pass_complete`` reports in ``make scrub-smoke``. ``ctc_l1_data_chk`` was run in ``make l1-data-smoke`` with three faults planted one at a time in ``ctc_l1_data``. The full flag of the output stage set with one slot in use is reported by ``slots_flags``, a push pointer that steps by two by ``queue_pointers``, and a head register that leaves reset valid by ``head_in_queue``, ``quads_counted``, ``rob_copies_queued`` and ``rob_count_bound``.
 
 The retry term of the crossbar bound (interface specification, Progress bound) has no formal job and is checked in simulation by ``ctc_mshr_chk.retry_within_parks``. Over every interval, the retries taken on ``m_retry`` must be at most the requests in the retry stores at its start, plus the requests parked at the decision stage in it, plus the 2 that may wait in the output queue. The checker keeps one running value, the largest excess of any interval that ends in the current clock, and uses the store count at the start of each interval rather than its limit of 128. The bound on retries that are parked again (8 per allocation or limit write) is not checked.
 

@@ -115,6 +115,10 @@ push, fill, rsp valid held / stable   Valid stays high and the payload stable un
 rob_count_bound, no_push_when_full    The queue holds 0 to 64 quads and refuses a push when full
 rob_copies_queued, rob_next_moves_up  Head and next hold queued entries, and next moves into an
                                       empty head in the following clock
+queue_pointers, head_in_queue         The push pointer is the head pointer plus the count, and the
+                                      head holds a quad only while the queue is not empty
+slots_bound, slots_flags              At most two response slots are used, and the valid and full
+                                      flags and the write slot agree with that number
 no_read_under_fill                    A bank half is never read in a clock its fill is written
 line_free, line_not_pending           Reallocation rules of the tag side
 miss_id_free, fill_id_allocated       A fill answers an allocated miss ID, IDs are not reused early
@@ -123,6 +127,8 @@ retire_in_order                       Retires follow pushes in order with the sa
 retire_when_ready                     Every retired lane's sector was written before the read
 response_after_retire, response_lanes Responses follow retires, lane flags match the quad
 in_flight_bound                       At most 68 quads between push and response
+quads_counted                         Quads pushed and not answered equal those in the queue, the
+                                      read pass, the data stage and the response slots
 ===================================== ===========================================================
 
 Smoke test

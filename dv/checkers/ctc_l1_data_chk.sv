@@ -41,6 +41,17 @@ module ctc_l1_data_chk (
     input wire [          $clog2(`CTC_ROB_DEPTH):0] rob_count,
     input wire                                      rob_next_valid,
     input wire                                      rob_head_valid,
+    input wire [        $clog2(`CTC_ROB_DEPTH)-1:0] rob_push_ptr,
+    input wire [        $clog2(`CTC_ROB_DEPTH)-1:0] rob_head_ptr,
+    input wire                                      rob_pass_valid,
+    input wire                                      rob_pass_last,
+    input wire                                      out_data_valid,
+    input wire                                      out_data_last,
+    input wire [                               1:0] out_count,
+    input wire                                      out_valid,
+    input wire                                      out_full,
+    input wire                                      out_write_slot,
+    input wire                                      out_read_slot,
     input wire [               2*`CTC_L1_BANKS-1:0] read_enable,
     input wire                                      write_valid,
     input wire [`CTC_L1_LINE_IDX_W-`CTC_L1_ROW_W:0] write_ram
@@ -53,6 +64,7 @@ module ctc_l1_data_chk (
   localparam SHADOW_W = 7;
   localparam SHADOW = 1 << SHADOW_W;
   localparam IN_FLIGHT = `CTC_ROB_DEPTH + 4;
+  localparam PTR_W = $clog2(`CTC_ROB_DEPTH);
 
   default clocking @(posedge clk);
   endclocking
@@ -94,6 +106,17 @@ module ctc_l1_data_chk (
   assert property (rob_count >= {6'd0, rob_head_valid} + {6'd0, rob_next_valid});
   rob_next_moves_up :
   assert property (rob_next_valid && !rob_head_valid |=> rob_head_valid);
+  queue_pointers :
+  assert property (rob_push_ptr == rob_head_ptr + PTR_W'(rob_count));
+  head_in_queue :
+  assert property (rob_head_valid |-> rob_count != '0);
+
+  // response slots
+  slots_bound :
+  assert property (out_count <= 2'd2);
+  slots_flags :
+  assert property (out_valid == (out_count != 2'd0) && out_full == (out_count == 2'd2) &&
+                   out_write_slot == (out_read_slot ^ out_count[0]));
 
   // a fill owns its bank half
   no_read_under_fill :
@@ -128,12 +151,19 @@ module ctc_l1_data_chk (
   wire [SHADOW_W-1:0] retire_slot = retire_seq[SHADOW_W-1:0];
   wire [SHADOW_W-1:0] response_slot = response_seq[SHADOW_W-1:0];
   wire [LANES-1:0] push_ref = rob_push_lane_valid & ~rob_push_lane_error;
+  wire pass_quad = rob_pass_valid && rob_pass_last;
+  wire data_quad = out_data_valid && out_data_last;
 
   reg [LANES-1:0] retire_expect_error;
   reg [LANES-1:0] retire_line_match;
   reg [LANES-1:0] retire_ready;
   integer index;
   integer lane;
+
+  // quads between push and response
+  quads_counted :
+  assert property (push_seq - response_seq ==
+                   32'(rob_count) + 32'(pass_quad) + 32'(data_quad) + 32'(out_count));
 
   // reference counts as the tag unit keeps them
   always @(*) begin
@@ -325,6 +355,17 @@ bind ctc_l1_data ctc_l1_data_chk u_ctc_l1_data_chk (
     .rob_count           (u_rob.count_reg),
     .rob_next_valid      (u_rob.next_valid_reg),
     .rob_head_valid      (u_rob.head_valid_reg),
+    .rob_push_ptr        (u_rob.push_ptr_reg),
+    .rob_head_ptr        (u_rob.head_ptr_reg),
+    .rob_pass_valid      (u_rob.pass_valid_reg),
+    .rob_pass_last       (u_rob.pass_last_reg),
+    .out_data_valid      (u_out.data_valid_reg),
+    .out_data_last       (u_out.data_last_reg),
+    .out_count           (u_out.count_reg),
+    .out_valid           (u_out.valid_reg),
+    .out_full            (u_out.full_reg),
+    .out_write_slot      (u_out.write_slot_reg),
+    .out_read_slot       (u_out.read_slot_reg),
     .read_enable         (read_enable),
     .write_valid         (write_valid),
     .write_ram           (write_ram)
