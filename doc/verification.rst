@@ -1,7 +1,7 @@
 Copan-TC verification
 =====================
 
-The block is verified against the interface specification by a C++ Verilator testbench of ``ctc_top`` and by unit testbenches of the hardest units. Expected values come from a transaction-level reference model written from the specification alone, never from the design. Every test runs with the bound checkers of ``dv/checkers`` compiled in (``--assert``), from a random initial state (``+verilator+rand+reset+2`` seeded by the test seed), and with backpressure on every port it drives.
+The block is verified against the interface specification by a C++ Verilator testbench of ``ctc_top`` and by unit testbenches of the hardest units. Expected values come from a transaction-level reference model written from the specification alone, never from the design. Every test runs with the bound checkers of its units compiled in (``--assert``), from a random initial state (``+verilator+rand+reset+2`` seeded by the test seed), and with backpressure on every port it drives. Each build names its checker files in ``dv/checkers`` one by one, so a missing checker stops the build instead of being left out.
 
 Test targets
 ------------
@@ -643,7 +643,7 @@ Every compressed-surface test passes. In l2-comp-meta-partition the stream evict
 Decompressor unit testbench
 ---------------------------
 
-The decompressor testbench in ``dv/decomp`` drives ``ctc_decomp`` and ``ctc_decomp_locate`` side by side through a wrapper (``ctc_decomp_tb``, ``TAG_W`` of 16), with ``dv/checkers/ctc_decomp_chk.sv`` bound when it exists. It plays the MSHR file. For every sector it drives the locator with the tile's kind, sector, code and header widths, reads three beats of the tile from the beat that the locator names, and offers them with the header, the clear value and a random tag. Beats past the bytes that memory returned for the code carry random data, as the fill storage would. Expected values come from the decoder of the reference model (``dv/model/lossless.h``), and every tile is written by the reference encoder or packed with a chosen header.
+The decompressor testbench in ``dv/decomp`` drives ``ctc_decomp`` and ``ctc_decomp_locate`` side by side through a wrapper (``ctc_decomp_tb``, ``TAG_W`` of 16), with the checkers of the decompressor and the skid buffer bound. It plays the MSHR file. For every sector it drives the locator with the tile's kind, sector, code and header widths, reads three beats of the tile from the beat that the locator names, and offers them with the header, the clear value and a random tag. Beats past the bytes that memory returned for the code carry random data, as the fill storage would. Expected values come from the decoder of the reference model (``dv/model/lossless.h``), and every tile is written by the reference encoder or packed with a chosen header.
 
 The locator is also compared with a placement computed from the lossless format. For a coded tile with ``B`` residual bits per texel, the bits of sector ``s`` run from ``48 + 16*s*B`` to ``48 + 16*(s+1)*B - 1``, which gives the first and last beat. A raw sector lies in beats ``2*s`` and ``2*s + 1``. A coded tile cannot be decoded when a width exceeds 8 or its size exceeds ``32 * code``, and a raw or constant tile always can. A coded tile without residual bits has no beat of its own, so its placement is accepted when the last beat is at most two beyond the first and lies within the ``code`` beats that memory returns.
 
@@ -670,7 +670,7 @@ decomp-latency 6,000 sectors with input and output always ready
 decomp-reset   Six resets of 1 to 4 clocks in mid-stream under output backpressure, each followed by a sector offered in the first clock after reset
 ============== ================================================================================
 
-``make test-decomp`` builds ``build/decomp/Vdut`` and runs every test on its fixed seed (``build/decomp/Vdut [--seed N] [test ...]``). The target fails with a message naming ``rtl/l2/ctc_decomp.v`` when the decompressor is not in the tree, because a missing design is never counted as a pass.
+``make test-decomp`` builds ``build/decomp/Vdut`` and runs every test on its fixed seed (``build/decomp/Vdut [--seed N] [test ...]``). The sources are those of ``rtl/ctc_decomp.f``, so the build stops with an error when a listed file or a checker is missing, because a missing design is never counted as a pass.
 
 Every test passes on the current decompressor. The latency test measures 3 clocks for every sector and takes 6,000 sectors in 6,004 clocks, and the locator agrees with the format on all 1,835,136 placements.
 

@@ -25,7 +25,8 @@ TEST_TARGETS += l1-data-smoke-asap7
 
 # the whole L1 with stand-ins for the descriptor table and the crossbar
 L1_WRAPPER_SMOKE_BUILD := $(BUILD_DIR)/l1_data/wrapper_smoke
-L1_WRAPPER_CHECKERS := dv/checkers/ctc_l1_data_chk.sv $(wildcard dv/checkers/ctc_l1_tag_chk.sv)
+L1_WRAPPER_CHECKERS := dv/checkers/ctc_l1_data_chk.sv dv/checkers/ctc_l1_tag_chk.sv dv/checkers/ctc_fifo_chk.sv \
+  dv/checkers/ctc_skid_chk.sv
 L1_WRAPPER_SMOKE_DEPS := rtl/ctc_l1.f $(shell cat rtl/ctc_l1.f) rtl/include/ctc_defs.vh \
   $(L1_WRAPPER_CHECKERS) dv/l1_data_smoke/l1_smoke.cpp dv/common/harness.h
 

@@ -1,10 +1,13 @@
 TOP_BUILD := $(BUILD_DIR)/top
 KNOWN_FAILURES := dv/known_failures.txt
 
-# checkers of the units inside ctc_top and of the common cells, as they land
-TOP_CHECKER_UNITS := fifo skid rr_arb dwrr_arb desc_table ctrl scrubber l1_tag l1_data xbar \
-  l2_slice l2_tag mshr meta_cache decomp mem_port init_walk
-TOP_CHECKERS := $(wildcard $(patsubst %,dv/checkers/ctc_%_chk.sv,$(TOP_CHECKER_UNITS)))
+# checkers of the units inside ctc_top and of the common cells
+TOP_CHECKERS := dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv dv/checkers/ctc_rr_arb_chk.sv \
+  dv/checkers/ctc_dwrr_arb_chk.sv dv/checkers/ctc_init_walk_chk.sv dv/checkers/ctc_desc_table_chk.sv \
+  dv/checkers/ctc_ctrl_chk.sv dv/checkers/ctc_scrubber_chk.sv dv/checkers/ctc_l1_tag_chk.sv \
+  dv/checkers/ctc_l1_data_chk.sv dv/checkers/ctc_xbar_chk.sv dv/checkers/ctc_l2_tag_chk.sv \
+  dv/checkers/ctc_mshr_chk.sv dv/checkers/ctc_meta_cache_chk.sv dv/checkers/ctc_decomp_chk.sv \
+  dv/checkers/ctc_mem_port_chk.sv
 
 TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
   dv/model/registers.cpp dv/model/reference.cpp
