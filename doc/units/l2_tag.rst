@@ -220,7 +220,7 @@ sweep_every_other_slot              After a step took a slot from a lookup, no s
 sweep_refused_once                  A step offered is refused in at most one clock without an install
 =================================== ===================================================================
 
-The same file holds ``ctc_l2_sweep_chk``, bound into ``ctc_l2_slice``, which checks the sweep fork of the slice. A step is refused by the slice in at most one clock in which neither pipeline that still waits for it takes an install (``sweep_step_refused_once``), and after a metadata lookup has lost its slot to a step no further lookup loses one until a lookup has been taken (``meta_lookup_every_other``).
+``dv/checkers/ctc_l2_sweep_chk.sv`` holds ``ctc_l2_sweep_chk``, bound into ``ctc_l2_slice``, which checks the sweep fork of the slice. It is compiled into every build of the slice and of the top. A step is refused by the slice in at most one clock in which neither pipeline that still waits for it takes an install (``sweep_step_refused_once``), and after a metadata lookup has lost its slot to a step no further lookup loses one until a lookup has been taken (``meta_lookup_every_other``).
 
 The formal job ``ctc_l2_tag`` proves by induction that every stage, including a sweep step at Decide, sees the tags that the arrays hold once every earlier write has landed.
 
