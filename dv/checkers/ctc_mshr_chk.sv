@@ -1,17 +1,27 @@
 `include "ctc_defs.vh"
 
+// Clocks from a retry taken on m_retry to its return on s_miss when it misses, which is the
+// issue-to-output depth of the L2 tag pipeline. A testbench that models the tag pipeline with
+// another depth defines its own.
+`ifndef CTC_MSHR_RETRY_LOOP
+`define CTC_MSHR_RETRY_LOOP 4
+`endif
+
 // the checkers of the MSHR submodules live in this file too
 /* verilator lint_off DECLFILENAME */
 
 module ctc_mshr_chk #(
     parameter RETRY_DEPTH = 16,
     parameter RETRY_PTR_W = 4,
+    parameter RETRY_LOOP  = 4,
     parameter KEY_W       = `CTC_SLOT_W + `CTC_VER_W + `CTC_TILE_ADDR_W
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
     // ports
     input logic                                    enable,
+    input logic [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
+    input logic [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
     input logic                                    s_miss_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the target and key fields of the requests are read
@@ -540,6 +550,83 @@ module ctc_mshr_chk #(
   retry_within_parks :
   assert property (retry_excess <= 2);
 
+  // requests parked again
+  // A retry that misses is on s_miss RETRY_LOOP clocks after it was taken and in the decision
+  // stage two clocks later, and the tag pipeline takes one lookup per clock, so no other request
+  // can be in that slot. At most 3 retries are between the store read and the tag pipeline.
+  localparam RETRY_IN_FLIGHT = RETRY_LOOP + 4;
+  localparam EVENT_W = 8;
+
+  logic [RETRY_LOOP+1:0] retry_taken_past;
+  logic [  TARGET_W-1:0] retry_target_past[RETRY_LOOP];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_taken_past <= '0;
+    end else begin
+      retry_taken_past <= {retry_taken_past[RETRY_LOOP:0], retry_take};
+    end
+    retry_target_past[0] <= retry_target;
+    for (int k = 1; k < RETRY_LOOP; k++) begin
+      retry_target_past[k] <= retry_target_past[k-1];
+    end
+  end
+
+  wire retry_returns = retry_taken_past[RETRY_LOOP-1];
+  wire reparked = s2_park && retry_taken_past[RETRY_LOOP+1];
+
+  retry_loop_latency :
+  assert property (s_miss_valid && retry_returns |->
+                   s_miss_target == retry_target_past[RETRY_LOOP-1]);
+
+  // allocations and QUOTA or FLOOR fields changed at the slice inputs, per clock
+  logic [NUM_CTX*QW-1:0] cfg_quota_past;
+  logic [NUM_CTX*QW-1:0] cfg_floor_past;
+  logic [EVENT_W-1:0] limit_events;
+  logic [EVENT_W-1:0] park_events;
+  always_comb begin
+    limit_events = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      limit_events += EVENT_W'(field(cfg_quota, c) != field(cfg_quota_past, c));
+      limit_events += EVENT_W'(field(cfg_floor, c) != field(cfg_floor_past, c));
+    end
+    park_events = limit_events + EVENT_W'(s2_alloc);
+  end
+
+  logic [EVENT_W-1:0] park_events_past[2];
+  always_ff @(posedge clk) begin
+    cfg_quota_past <= cfg_quota;
+    cfg_floor_past <= cfg_floor;
+    if (!rst_n) begin
+      park_events_past[0] <= '0;
+      park_events_past[1] <= '0;
+    end else begin
+      park_events_past[0] <= park_events;
+      park_events_past[1] <= park_events_past[0];
+    end
+  end
+
+  // Every interval is charged RETRY_IN_FLIGHT per event from two clocks before it to its end.
+  // The worst interval ending in this clock is kept as its re-parks less those charges.
+  int repark_run;
+  int repark_open;
+  int repark_excess;
+  always_comb begin
+    repark_open = -RETRY_IN_FLIGHT * (int'(park_events_past[0]) + int'(park_events_past[1]));
+    repark_excess = (repark_run > repark_open ? repark_run : repark_open) + int'(reparked) -
+        RETRY_IN_FLIGHT * int'(park_events);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repark_run <= 0;
+    end else begin
+      repark_run <= repark_excess;
+    end
+  end
+
+  reparks_within_events :
+  assert property (repark_excess <= RETRY_IN_FLIGHT);
+
   // cover points of the test plan
   logic [ENTRIES-1:0] sibling_reads;
   always_comb begin
@@ -567,6 +654,8 @@ module ctc_mshr_chk #(
   cover property (s2_refused && s2_used < s2_quota && s2_used >= s2_reserve && floors_kept);
   sibling_in_flight :
   cover property (s2_valid && sibling_reads != '0);
+  retry_parked_again :
+  cover property (reparked);
 
   // clear table against a copy written at allocation
   // The table is read in the clock of the sector request, so a write there would give the old
@@ -615,11 +704,14 @@ endmodule
 
 bind ctc_mshr ctc_mshr_chk #(
     .RETRY_DEPTH(RETRY_DEPTH),
-    .RETRY_PTR_W(RETRY_PTR_W)
+    .RETRY_PTR_W(RETRY_PTR_W),
+    .RETRY_LOOP (`CTC_MSHR_RETRY_LOOP)
 ) u_ctc_mshr_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .enable           (enable),
+    .cfg_quota        (cfg_quota),
+    .cfg_floor        (cfg_floor),
     .s_miss_valid     (s_miss_valid),
     .s_miss_data      (s_miss_data),
     .m_fill_valid     (m_fill_valid),
