@@ -564,9 +564,11 @@ other scrubber helpers             none                                         
 
 ``ctc_l2_tag_chk`` was run with a planted fault (``r_forward`` tied to 0), which ``read_stage_current``, ``compare_stage_current``, ``decide_stage_current``, ``sweep_line_current`` and ``last_write_current`` report in ``make l2-tag-smoke``. ``ctc_scrubber_chk`` was run with a pass ended one step early, which ``sweep_pass_complete`` reports in ``make scrub-smoke``.
 
-The retry term of the crossbar bound (interface specification, Progress bound) has no formal job and is checked in simulation by ``ctc_mshr_chk.retry_within_parks``. Over every interval, the retries taken on ``m_retry`` must be at most the requests in the retry stores at its start, plus the requests parked at the decision stage in it, plus the 2 that may wait in the output queue. The checker keeps one running value, the largest excess of any interval that ends in the current clock, and uses the store count at the start of each interval rather than its limit of 128. The bound on retries that are parked again (8 per allocation or limit write) is not checked.
+The retry term of the crossbar bound (interface specification, Progress bound) has no formal job and is checked in simulation by two assertions of ``ctc_mshr_chk``. Under ``retry_within_parks``, the retries taken on ``m_retry`` in every interval must be at most the requests in the retry stores at its start, plus the requests parked at the decision stage in it, plus the 2 that may wait in the output queue. The store count at the start of each interval is used rather than its limit of 128. Under ``reparks_within_events``, the retries parked again at the decision stage in every interval must be at most 8 for each allocation and each limit write from two clocks before the interval to its end, plus 8 for the retries already on their way. Each assertion keeps one running value, the largest excess of any interval that ends in the current clock. Together they check ``R = S + M + 8 * (A + Q) + 10``.
 
-The faults below were planted one at a time in a copy of the sources, each a change of one line of the RTL, and run in ``make mshr-smoke``. Each of ``floor_reachable``, ``quota_held``, ``permission_kept``, ``entries_conserved``, ``reset_state``, ``match_complete``, ``match_sound``, ``merge_taken``, ``merge_into_key``, ``visible_by_alloc``, ``key_by_alloc``, ``installs_bounded``, ``read_open_matches``, ``fill_once``, ``retry_once``, ``add_once``, ``used_matches_entries``, ``alloc_permitted``, ``release_held``, ``reads_consistent``, ``push_idle_entry``, ``read_queue_order`` and ``retry_within_parks`` failed under at least one of them. In two rows the assertion that fails first under the fault was turned off in the copy, as the table says, so that the one behind it could be seen to fail. The metadata cache checker holds the sweep rule of the L2 tag checker for metadata lines (``ctc_meta_cache_chk.sweep_leaves_current_lines``). It leaves out a line installed under an old version in the clock before the step, unless a broadcast of its slot arrives in the install clock, because that step takes the line's own version for the shadow and the MSHR file never sends such an install. It was run the same way in ``make meta-cache-smoke``.
+A request carries no mark that tells a retry from a first lookup, so the checker tells them apart by time. A retry that misses reaches ``s_miss`` a fixed number of clocks after it is taken (4 in the slice, from issue to the miss output of the tag pipeline) and the decision stage two clocks later. The tag pipeline issues one lookup per clock, so no other request can hold that place, and ``retry_loop_latency`` checks that the request on ``s_miss`` at that time carries the retry's target. The testbench of ``mshr-smoke`` models the tag pipeline with 8 clocks and defines ``CTC_MSHR_RETRY_LOOP`` as 8. Its loop holds 12 retries instead of 8, so there the allowance per event and the start term are 12. A limit write is seen as a change of one QUOTA or FLOOR field at the slice inputs. A write of the value already in force is not counted, which makes the checked bound tighter than the stated one, because such a write changes no permission.
+
+The faults below were planted one at a time in a copy of the sources, each a change of one line of the RTL, and run in ``make mshr-smoke``. Each of ``floor_reachable``, ``quota_held``, ``permission_kept``, ``entries_conserved``, ``reset_state``, ``match_complete``, ``match_sound``, ``merge_taken``, ``merge_into_key``, ``visible_by_alloc``, ``key_by_alloc``, ``installs_bounded``, ``read_open_matches``, ``fill_once``, ``retry_once``, ``add_once``, ``used_matches_entries``, ``alloc_permitted``, ``release_held``, ``reads_consistent``, ``push_idle_entry``, ``read_queue_order``, ``retry_within_parks`` and ``reparks_within_events`` failed under at least one of them. In two rows the assertion that fails first under the fault was turned off in the copy, as the table says, so that the one behind it could be seen to fail. The metadata cache checker holds the sweep rule of the L2 tag checker for metadata lines (``ctc_meta_cache_chk.sweep_leaves_current_lines``). It leaves out a line installed under an old version in the clock before the step, unless a broadcast of its slot arrives in the install clock, because that step takes the line's own version for the shadow and the MSHR file never sends such an install. It was run the same way in ``make meta-cache-smoke``.
 
 ================= ============================================== =====================================================
 File              Change                                         Assertions that failed
@@ -598,6 +600,7 @@ ctc_mshr_reads.v  ``m_rd_id`` taken from the tail of its         ``read_queue_or
                   context's queue                                ``reads_consistent``
 ctc_mshr_retry.v  a context eligible for a retry while its       ``retry_within_parks``, ``retry_no_overflow``,
                   store is empty, with ``retry_once`` off        ``miss_id_free``, ``add_once``, ``fill_once``
+ctc_mshr_retry.v  ``eligible`` without the ``may_alloc`` term   ``reparks_within_events``
 ctc_mshr_quota.v  ``used_reg[c] < quota_reg[c]`` to ``<=`` in    ``quota_kept``, ``permission_kept``
                   ``allow_idle``
 ctc_mshr_quota.v  every permission withdrawn in the clock after  ``floor_reachable``

@@ -330,6 +330,8 @@ No allocation beyond the quota                   quota, fairness, isolation,    
 Lowest weight progresses within its bound        progress-memory, progress-xbar,       Beats of other reads between two reads of the weight-1 context at a
                                                  progress-xbar-slices, qos-rewrite,    port, and clocks between two of its responses. In qos-rewrite and
                                                  xbar-rewrite                          xbar-rewrite with weights, buckets and the cap rewritten under load
+Retry term of the crossbar bound                 every run that contains the MSHR      ``ctc_mshr_chk.retry_within_parks`` and ``reparks_within_events`` on
+                                                 file                                  every interval (formal verification manual, Concurrent forms)
 Reset alone, in mid-traffic                      reset, scrub-reset                    Three resets with reads, responses and a commit in flight, one inside
                                                                                        the walk, and resets during a pass and a held write. Outputs quiet from the first edge, nothing answered afterwards, registers at reset values
 Access in the first clock after each reset       smoke, reset, scrub-reset             A quad held on every texture port and an AXI4-Lite write and read
@@ -790,6 +792,7 @@ ctc_mshr_chk.file_full                   All 64 entries of a slice are in use wh
 ctc_xbar_chk.context_blocked             A slice blocks a context at the crossbar (quota reached or entries kept for floors)
 ctc_mshr_chk.quota_reached               A miss is refused while its context holds QUOTA entries or more
 ctc_mshr_chk.floor_reached               A miss of a context at its reserve and below its quota is refused because the free entries are kept for the floors of other contexts
+ctc_mshr_chk.retry_parked_again          A retry reaches the decision stage and is parked again
 ctc_ctrl_chk.write_waits_while_held      An AXI4-Lite write is offered while a version write is held
 ctc_ctrl_chk.read_while_held             An AXI4-Lite read is answered while a version write is held
 ctc_desc_table_chk.staging_conflict      A descriptor word is written for one slot while another slot is staged
@@ -803,7 +806,7 @@ ctc_mem_port_chk.setting_during_walk     FLOOR or BEAT_CAP changes while the par
 ctc_mem_port_chk.pick_during_walk        A reserve pick is issued under the old parts while new parts are being formed
 ======================================== ==================================================================
 
-The five points of ``ctc_mshr_chk`` are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
+The six points of ``ctc_mshr_chk`` are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
 
 Pass rule
 ~~~~~~~~~

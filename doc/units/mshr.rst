@@ -283,7 +283,7 @@ clear_read_value             The clear value at the window equals the one writte
 fill, inst and retry         Valid held and payload stable until taken
 ============================ ==============================================================
 
-The checker also holds the concurrent form of every property of the MSHR formal jobs, paired with the proof assertions in the formal verification manual (Concurrent forms), and ``retry_within_parks`` for the retry term of the crossbar bound. Its cover properties are ``sibling_in_flight``, ``error_several_targets``, ``file_full``, ``quota_reached`` and ``floor_reached``.
+The checker also holds the concurrent form of every property of the MSHR formal jobs, paired with the proof assertions in the formal verification manual (Concurrent forms), and ``retry_within_parks`` and ``reparks_within_events`` for the retry term of the crossbar bound, with ``retry_loop_latency`` for the return time of a retry that misses. Its cover properties are ``sibling_in_flight``, ``error_several_targets``, ``file_full``, ``quota_reached``, ``floor_reached`` and ``retry_parked_again``.
 
 ``ctc_mshr_meta_chk`` asserts that every waiting entry and every reading owner points at a live place, that a miss joins only a live place, that metadata installs are always taken and each answer matches an install in flight, that a waiting entry takes its code only from a place whose data has arrived, that every metadata read address carries the line written at the entry's allocation (``issue_line_value``), and that a head load never reads an entry in the clock it is written (``line_read_after_write``). ``ctc_mshr_window_chk`` asserts that the decompressor takes every sector it is offered, that no decoded sector appears without a request, and that at most six sectors are between the service and the decoded output.
 
