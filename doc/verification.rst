@@ -879,7 +879,7 @@ Overall   2,886 / 2,891 99.8   1,181 / 1,186 99.6   75,267 / 76,579 98.3   3,599
 
 An earlier run on ``b4f5cea`` with toggle counters in the top-level build as well gave 2,085 of 2,159 toggle bits (96.6%) for ``ctc_top``. That figure was not measured on the final RTL.
 
-Every cover point that is written was hit, 44 in all, among them the 39 of the test plan (``COVER_POINTS`` in ``mk/coverage.mk``), from twice (``file_full``, in ``mshr-smoke``) to over a million (``context_blocked`` and ``request_input_full``). ``build/coverage/report.txt`` lists them all.
+Every cover point then written was hit, 44 in all, among them the 39 of the test plan (``COVER_POINTS`` in ``mk/coverage.mk``), from twice (``file_full``, in ``mshr-smoke``) to over a million (``context_blocked`` and ``request_input_full``). ``build/coverage/report.txt`` lists them all. Since that run ``ctc_mshr_chk.retry_parked_again`` was added, so 45 points are written and 40 of them are in the test plan. The new point was hit 4,107 times in one run of ``make mshr-smoke``, but the count of 45 has not yet been measured by ``make coverage``.
 
 Regression
 ----------

@@ -92,7 +92,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Longest hold of an aliasing version write under traffic on all eight ports | 10,264 clocks plus the return of its misses | 7,203 clocks (bound with miss return 11,656) | `top-wrap-traffic` |
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
 | Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,886 of 2,891, branches 1,181 of 1,186, toggle bits 75,267 of 76,579 (unit builds only), expression terms 3,599 of 3,638; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
-| Cover points | every point of the test plan hit | 39 of the test plan (`COVER_POINTS`) and 44 in all written, all hit | `coverage` |
+| Cover points | every point of the test plan hit | 40 of the test plan (`COVER_POINTS`) and 45 in all written. At `2687b6a` the 39 and 44 then written were all hit. `ctc_mshr_chk.retry_parked_again`, added since, is hit in `mshr-smoke`, and the new count has not yet been measured by `make coverage` | `coverage`, `mshr-smoke` |
 | SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, longest 770 s of wall clock (`ctc_l1_data`) | `formal` |
 | Protocol models | no error | 961,128 and 589,320 states, no error, 101 s and 23 s on a loaded machine (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, all passed (`d9a7b88`) | `regress` |
@@ -149,7 +149,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Reserve parts after a setting write | The memory port forms its reserve parts through one multiplier, so the parts of a new `FLOOR` or `BEAT_CAP` take force 10 clocks after the write reaches the port, or 19 when a walk is running (`doc/interface.rst`). Until then the old parts stay in force, and after a lowered cap the old reserve can leave the unfloored contexts less of the new cap for those clocks. |
 | Formal proofs | The MSHR proofs run at a reduced size (8 entries, 3 contexts, and 4 entries for the release proof). The target proof (every target served exactly once) is a BMC of 11 clocks. The target pool itself (every node free, picked or in exactly one list or chain, acyclic lists, a slot freed only with its chains empty) is proved by induction, but only at 2 entries and 8 nodes; at 16 nodes it did not finish. Two attempts at an inductive form of the whole target proof did not close. The scrubber's hold bound is a BMC of 70 clocks. The data of the decompressor, the install drop after a decode error and the properties of `ctc_mshr_meta` itself are checked in simulation only. |
 | Protocol model size | The version model uses three version values, the fewest at which a held write meets an applied write with an older version still resident, so cases that need four distinct versions at once are left out (`doc/protocol_models.rst`). |
-| Retry term of the crossbar bound | `ctc_mshr_chk.retry_within_parks` checks that the retries taken in an interval are at most the stored requests at its start, the requests parked in it and 2. The bound on requests parked again (8 per allocation or limit write) that the specification states is not asserted. |
+| Retry term of the crossbar bound | The term is checked in simulation only and has no formal job. `ctc_mshr_chk.retry_within_parks` bounds the retries taken in an interval by the stored requests at its start, the requests parked in it and 2, and `reparks_within_events` bounds the requests parked again by 8 per allocation or limit write and 8 more. The checker tells a retry by its fixed return time through the tag pipeline and sees a limit write only as a changed QUOTA or FLOOR field (`doc/formal.rst`, Concurrent forms). |
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
