@@ -605,7 +605,7 @@ ctc_mshr_reads.v  ``m_rd_id`` taken from the tail of its         ``read_queue_or
                   context's queue                                ``reads_consistent``
 ctc_mshr_retry.v  a context eligible for a retry while its       ``retry_within_parks``, ``retry_no_overflow``,
                   store is empty, with ``retry_once`` off        ``miss_id_free``, ``add_once``, ``fill_once``
-ctc_mshr_retry.v  ``eligible`` without the ``may_alloc`` term   ``reparks_within_events``
+ctc_mshr_retry.v  ``eligible`` without the ``may_alloc`` term    ``reparks_within_events``
 ctc_mshr_quota.v  ``used_reg[c] < quota_reg[c]`` to ``<=`` in    ``quota_kept``, ``permission_kept``
                   ``allow_idle``
 ctc_mshr_quota.v  every permission withdrawn in the clock after  ``floor_reachable``
