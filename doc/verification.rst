@@ -1,7 +1,7 @@
 Copan-TC verification
 =====================
 
-The block is verified against the interface specification by a C++ Verilator testbench of ``ctc_top`` and by unit testbenches of the hardest units. Expected values come from a transaction-level reference model written from the specification alone, never from the design. Every test runs with the bound checkers of ``dv/checkers`` compiled in (``--assert``), from a random initial state (``+verilator+rand+reset+2`` seeded by the test seed), and with backpressure on every port it drives.
+The block is verified against the interface specification by a C++ Verilator testbench of ``ctc_top`` and by unit testbenches of the hardest units. Expected values come from a transaction-level reference model written from the specification alone, never from the design. Every test runs with the bound checkers of its units compiled in (``--assert``), from a random initial state (``+verilator+rand+reset+2`` seeded by the test seed), and with backpressure on every port it drives. Each build names its checker files in ``dv/checkers`` one by one, so a missing checker stops the build instead of being left out.
 
 Test targets
 ------------
@@ -374,6 +374,8 @@ No allocation beyond the quota                   quota, fairness, isolation,    
 Lowest weight progresses within its bound        progress-memory, progress-xbar,       Beats of other reads between two reads of the weight-1 context at a
                                                  progress-xbar-slices, qos-rewrite,    port, and clocks between two of its responses. In qos-rewrite and
                                                  xbar-rewrite                          xbar-rewrite with weights, buckets and the cap rewritten under load
+Retry term of the crossbar bound                 every run that contains the MSHR      ``ctc_mshr_chk.retry_within_parks`` and ``reparks_within_events`` on
+                                                 file                                  every interval (formal verification manual, Concurrent forms)
 Reset alone, in mid-traffic                      reset, scrub-reset                    Three resets with reads, responses and a commit in flight, one inside
                                                                                        the walk, and resets during a pass and a held write. Outputs quiet from the first edge, nothing answered afterwards, registers at reset values
 Access in the first clock after each reset       smoke, reset, scrub-reset             A quad held on every texture port and an AXI4-Lite write and read
@@ -649,7 +651,7 @@ Every compressed-surface test passes. In l2-comp-meta-partition the stream evict
 Decompressor unit testbench
 ---------------------------
 
-The decompressor testbench in ``dv/decomp`` drives ``ctc_decomp`` and ``ctc_decomp_locate`` side by side through a wrapper (``ctc_decomp_tb``, ``TAG_W`` of 16), with ``dv/checkers/ctc_decomp_chk.sv`` bound when it exists. It plays the MSHR file. For every sector it drives the locator with the tile's kind, sector, code and header widths, reads three beats of the tile from the beat that the locator names, and offers them with the header, the clear value and a random tag. Beats past the bytes that memory returned for the code carry random data, as the fill storage would. Expected values come from the decoder of the reference model (``dv/model/lossless.h``), and every tile is written by the reference encoder or packed with a chosen header.
+The decompressor testbench in ``dv/decomp`` drives ``ctc_decomp`` and ``ctc_decomp_locate`` side by side through a wrapper (``ctc_decomp_tb``, ``TAG_W`` of 16), with the checkers of the decompressor and the skid buffer bound. It plays the MSHR file. For every sector it drives the locator with the tile's kind, sector, code and header widths, reads three beats of the tile from the beat that the locator names, and offers them with the header, the clear value and a random tag. Beats past the bytes that memory returned for the code carry random data, as the fill storage would. Expected values come from the decoder of the reference model (``dv/model/lossless.h``), and every tile is written by the reference encoder or packed with a chosen header.
 
 The locator is also compared with a placement computed from the lossless format. For a coded tile with ``B`` residual bits per texel, the bits of sector ``s`` run from ``48 + 16*s*B`` to ``48 + 16*(s+1)*B - 1``, which gives the first and last beat. A raw sector lies in beats ``2*s`` and ``2*s + 1``. A coded tile cannot be decoded when a width exceeds 8 or its size exceeds ``32 * code``, and a raw or constant tile always can. A coded tile without residual bits has no beat of its own, so its placement is accepted when the last beat is at most two beyond the first and lies within the ``code`` beats that memory returns.
 
@@ -676,7 +678,7 @@ decomp-latency 6,000 sectors with input and output always ready
 decomp-reset   Six resets of 1 to 4 clocks in mid-stream under output backpressure, each followed by a sector offered in the first clock after reset
 ============== ================================================================================
 
-``make test-decomp`` builds ``build/decomp/Vdut`` and runs every test on its fixed seed (``build/decomp/Vdut [--seed N] [test ...]``). The target fails with a message naming ``rtl/l2/ctc_decomp.v`` when the decompressor is not in the tree, because a missing design is never counted as a pass.
+``make test-decomp`` builds ``build/decomp/Vdut`` and runs every test on its fixed seed (``build/decomp/Vdut [--seed N] [test ...]``). The sources are those of ``rtl/ctc_decomp.f``, so the build stops with an error when a listed file or a checker is missing, because a missing design is never counted as a pass.
 
 Every test passed in ``make test-decomp`` on the sources of ``2687b6a``, built without coverage counters, and in the run of ``make -j6 ci`` on that commit. The latency test measured 3 clocks for every sector and took 6,000 sectors in 6,004 clocks, and the locator agreed with the format on all 1,835,136 placements.
 
@@ -838,6 +840,7 @@ ctc_mshr_chk.file_full                   All 64 entries of a slice are in use wh
 ctc_xbar_chk.context_blocked             A slice blocks a context at the crossbar (quota reached or entries kept for floors)
 ctc_mshr_chk.quota_reached               A miss is refused while its context holds QUOTA entries or more
 ctc_mshr_chk.floor_reached               A miss of a context at its reserve and below its quota is refused because the free entries are kept for the floors of other contexts
+ctc_mshr_chk.retry_parked_again          A retry reaches the decision stage and is parked again
 ctc_ctrl_chk.write_waits_while_held      An AXI4-Lite write is offered while a version write is held
 ctc_ctrl_chk.read_while_held             An AXI4-Lite read is answered while a version write is held
 ctc_desc_table_chk.staging_conflict      A descriptor word is written for one slot while another slot is staged
@@ -854,7 +857,7 @@ ctc_l2_tag_chk.sweep_slot_given_up       A sweep step waits while a lookup takes
 ctc_l2_sweep_chk.meta_lookup_lost        A metadata lookup loses its slot to a sweep step
 ======================================== ==================================================================
 
-The five points of ``ctc_mshr_chk`` are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
+The six points of ``ctc_mshr_chk`` are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
 
 Pass rule
 ~~~~~~~~~
@@ -882,7 +885,7 @@ Overall   2,886 / 2,891 99.8   1,181 / 1,186 99.6   75,267 / 76,579 98.3   3,599
 
 An earlier run of ``make coverage`` on ``b4f5cea`` with toggle counters in the top-level build as well gave 2,085 of 2,159 toggle bits (96.6%) for ``ctc_top``. That figure was not measured on the final RTL.
 
-Every cover point that is written was hit, 44 in all, among them the 39 of the test plan (``COVER_POINTS`` in ``mk/coverage.mk``), from twice (``file_full``, in ``mshr-smoke``) to over a million (``context_blocked`` and ``request_input_full``). ``build/coverage/report.txt`` lists them all.
+Every cover point then written was hit, 44 in all, among them the 39 of the test plan (``COVER_POINTS`` in ``mk/coverage.mk``), from twice (``file_full``, in ``mshr-smoke``) to over a million (``context_blocked`` and ``request_input_full``). ``build/coverage/report.txt`` lists them all. Since that run ``ctc_mshr_chk.retry_parked_again`` was added, so 45 points are written and 40 of them are in the test plan. The new point was hit 4,107 times in one run of ``make mshr-smoke``, but the count of 45 has not yet been measured by ``make coverage``.
 
 Regression
 ----------
