@@ -46,9 +46,10 @@ synth-place:
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_PIECES ?= ctc_scrubber ctc_desc_table ctc_meta_cache ctc_ctrl \
   ctc_mshr_retry ctc_l1_tag_split ctc_mshr_quota ctc_mshr_fill_store ctc_mshr_cam \
-  ctc_l1_data_fill ctc_mshr_reads ctc_l1_miss_table ctc_l1_addr_gen ctc_l1_desc_cache \
-  ctc_l1_tag_bank ctc_xbar_port ctc_l1_data_rob ctc_mshr_service ctc_mshr_meta ctc_mem_port \
-  ctc_decomp ctc_l1_data_out ctc_mshr_targets ctc_l2_tag ctc_xbar_fill
+  ctc_l1_data_fill ctc_mshr_reads ctc_l1_miss_table ctc_l1_addr_gen ctc_l2_tag_fill_fifo \
+  ctc_l2_tag_data ctc_l1_desc_cache ctc_l1_tag_bank ctc_xbar_port ctc_l1_data_rob \
+  ctc_mshr_service ctc_xbar_fill_reduced ctc_mshr_meta ctc_mem_port ctc_decomp \
+  ctc_l1_data_out ctc_mshr_targets
 PNR_REPORT := python3 syn/pnr_report.py $(abspath $(PNR_DIR))
 
 PNR_LATENCY_DIR ?= $(BUILD_DIR)/pnr_latency
@@ -60,7 +61,7 @@ pnr_flow = $(call pnr_flow_in,$(PNR_DIR),$(1),$(2))
 check_piece = @case " $(PNR_PIECES) " in *" $(PIECE) "*) ;; \
   *) echo "PIECE must be one of: $(PNR_PIECES)"; exit 1;; esac
 
-.PHONY: pnr pnr-piece pnr-report pnr-latency
+.PHONY: pnr pnr-piece pnr-report pnr-latency synth-piece
 
 pnr:
 	$(check_flow)
@@ -101,6 +102,13 @@ pnr-piece:
 
 pnr-report:
 	$(PNR_REPORT) $(PNR_PIECES)
+
+# synthesis of one piece at its layout parameters, with the report of synth-unit
+synth-piece:
+	$(check_piece)
+	$(check_flow)
+	$(call synth_flow,$(PIECE),synth)
+	$(call synth_timing,$(PIECE),1_synth.odb,1_synth.sdc,ctc_timing_synth)
 
 # clock tree of one piece without timing repair, and the clock latency that
 # syn/config.mk takes from it

@@ -21,11 +21,27 @@ CTC_LIST_ctc_mshr_service = ctc_mshr
 CTC_LIST_ctc_mshr_meta = ctc_mshr
 CTC_LIST_ctc_xbar_port = ctc_xbar
 CTC_LIST_ctc_xbar_fill = ctc_xbar
+CTC_LIST_ctc_l2_tag_data = ctc_l2_tag
+
+# pieces under a name of their own
+# Such a piece names its module (CTC_MODULE_<piece>) and the parameters it is
+# laid out with (CTC_PARAMS_<piece>, pairs of name and value), which the flow
+# applies to the top through VERILOG_TOP_PARAMS. The fill FIFO takes the values
+# of its instance in ctc_l2_tag (521 bits is CTC_FILL_W). The fill crossbar
+# keeps its four slice inputs and two of its eight L1 outputs.
+CTC_MODULE_ctc_l2_tag_fill_fifo = ctc_fifo
+CTC_PARAMS_ctc_l2_tag_fill_fifo = WIDTH 521 DEPTH 7 COUNT_W 4
+CTC_LIST_ctc_l2_tag_fill_fifo = ctc_l2_tag
+CTC_MODULE_ctc_xbar_fill_reduced = ctc_xbar_fill
+CTC_PARAMS_ctc_xbar_fill_reduced = NUM_L1 2
+CTC_LIST_ctc_xbar_fill_reduced = ctc_xbar
+
 CTC_FILE_LIST ?= $(CTC_ROOT)/rtl/$(or $(CTC_LIST_$(CTC_TOP)),$(CTC_TOP)).f
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(CTC_TOP)
+export DESIGN_NAME = $(or $(CTC_MODULE_$(CTC_TOP)),$(CTC_TOP))
 export DESIGN_NICKNAME = $(CTC_TOP)
+export VERILOG_TOP_PARAMS ?= $(CTC_PARAMS_$(CTC_TOP))
 
 # sources
 export SYNTH_HDL_FRONTEND = slang
@@ -39,6 +55,7 @@ CTC_MACROS_ctc_l1 = fakeram7_64x256
 CTC_MACROS_ctc_l1_data = fakeram7_64x256
 CTC_MACROS_ctc_l2_slice = fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 CTC_MACROS_ctc_l2_tag = fakeram7_256x256 fakeregfile_128x64
+CTC_MACROS_ctc_l2_tag_data = fakeram7_256x256
 CTC_MACROS_ctc_mshr = fakeregfile_128x64 fakeregfile_64x64
 CTC_MACROS_ctc_mshr_retry = fakeregfile_128x64
 CTC_MACROS_ctc_mshr_fill_store = fakeregfile_128x64
