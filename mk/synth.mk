@@ -51,16 +51,13 @@ PNR_PIECES ?= ctc_scrubber ctc_desc_table ctc_meta_cache ctc_ctrl \
   ctc_decomp ctc_l1_data_out ctc_mshr_targets ctc_l2_tag ctc_xbar_fill
 PNR_REPORT := python3 syn/pnr_report.py $(abspath $(PNR_DIR))
 
-PNR_LATENCY_DIR ?= $(BUILD_DIR)/pnr_latency
-
-pnr_flow_in = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) \
-  WORK_HOME=$(abspath $(1)) CTC_TOP=$(2) NUM_CORES=$(SYNTH_CORES) $(3)
-pnr_flow = $(call pnr_flow_in,$(PNR_DIR),$(1),$(2))
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) \
+  WORK_HOME=$(abspath $(PNR_DIR)) CTC_TOP=$(1) NUM_CORES=$(SYNTH_CORES) $(2)
 
 check_piece = @case " $(PNR_PIECES) " in *" $(PIECE) "*) ;; \
   *) echo "PIECE must be one of: $(PNR_PIECES)"; exit 1;; esac
 
-.PHONY: pnr pnr-piece pnr-report pnr-latency
+.PHONY: pnr pnr-piece pnr-report
 
 pnr:
 	$(check_flow)
@@ -71,25 +68,10 @@ pnr:
 
 # stock flow to the end of routing, then timing at both corners with
 # extracted parasitics
-# The flow keeps the constraints it read at synthesis and does not see a
-# changed clock latency, so a piece whose latency differs from that of its
-# last run, or that has no record of it, is cleaned and run from synthesis.
-# A piece without a latency is refused, because a latency of 0 times its
-# ports against the ideal clock.
-pnr_latency = $(or $(shell sed -n 's/^CTC_CLOCK_LATENCY_$(1) *= *\([0-9]*\).*/\1/p' $(SYNTH_CONFIG)),0)
-pnr_latency_file = $(PNR_DIR)/logs/asap7/$(1)/base/ctc_latency.txt
-
 pnr-piece:
 	$(check_piece)
 	$(check_flow)
-	@grep -q '^CTC_CLOCK_LATENCY_$(PIECE) *= *[0-9]' $(SYNTH_CONFIG) || \
-	  { echo "$(PIECE) has no clock latency in syn/config.mk, run make pnr-latency PIECE=$(PIECE)"; exit 1; }
-	@if [ "$$(cat $(call pnr_latency_file,$(PIECE)) 2>/dev/null)" != "$(call pnr_latency,$(PIECE))" ]; then \
-	  echo "$(PIECE): clock latency $(call pnr_latency,$(PIECE)) ps is new to this work area, cleaning the piece"; \
-	  $(call pnr_flow,$(PIECE),clean_all); \
-	fi
 	@mkdir -p $(PNR_DIR)/logs/asap7/$(PIECE)/base
-	echo $(call pnr_latency,$(PIECE)) > $(call pnr_latency_file,$(PIECE))
 	rm -f $(PNR_DIR)/logs/asap7/$(PIECE)/base/ctc_timing_route.log
 	git rev-parse --short HEAD > $(PNR_DIR)/logs/asap7/$(PIECE)/base/ctc_commit.txt
 	git status --porcelain -- rtl syn >> $(PNR_DIR)/logs/asap7/$(PIECE)/base/ctc_commit.txt
@@ -101,12 +83,3 @@ pnr-piece:
 
 pnr-report:
 	$(PNR_REPORT) $(PNR_PIECES)
-
-# clock tree of one piece without timing repair, and the clock latency that
-# syn/config.mk takes from it
-pnr-latency:
-	$(check_piece)
-	$(check_flow)
-	$(call pnr_flow_in,$(PNR_LATENCY_DIR),$(PIECE),cts SKIP_CTS_REPAIR_TIMING=1)
-	$(call pnr_flow_in,$(PNR_LATENCY_DIR),$(PIECE),run RUN_SCRIPT=$(abspath syn/clock_latency.tcl) \
-	  RUN_LOG_NAME_STEM=ctc_clock_latency)

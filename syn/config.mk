@@ -62,21 +62,6 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# clock insertion delay of each layout piece (ps)
-# Each value is the clock latency that make pnr-latency prints for the piece
-# (logs/asap7/<piece>/base/ctc_clock_latency.log, read from the tree that
-# clock tree synthesis builds in step 4_1_cts). It is the mean of the
-# earliest and latest sink latency at WC and at BC, because one value has to
-# serve both corners while the tree is about 30% faster at BC. Take it again
-# when the piece's tree moves by more than 20%. Synthesis and every top
-# without a value use 0, the ideal clock.
-
-CTC_CLOCK_LATENCY_ctc_scrubber = 164
-CTC_CLOCK_LATENCY_ctc_desc_table = 255
-CTC_CLOCK_LATENCY_ctc_meta_cache = 313
-CTC_CLOCK_LATENCY_ctc_ctrl = 207
-export CTC_CLOCK_LATENCY = $(or $(CTC_CLOCK_LATENCY_$(CTC_TOP)),0)
-
 # synthesis
 # The generic abc pass is skipped so that adders keep their Kogge-Stone map
 # instead of becoming ripple chains. The adder map is left empty because it
@@ -110,10 +95,6 @@ export TNS_END_PERCENT ?= 100
 
 # Hold is repaired at clock tree synthesis and after global routing only, and
 # the routed parasitics then moved registered outputs of ctc_scrubber by up to
-# 20 ps at BC, so both repairs aim at a margin above zero. At 25 ps the hold
-# repair of ctc_desc_table at clock tree synthesis reached the buffer limit of
-# repair_timing (RSZ-0060) on outputs that the one latency value makes
-# pessimistic at BC, so that piece aims at 10 ps.
-CTC_HOLD_MARGIN_ctc_desc_table = 10
-export HOLD_SLACK_MARGIN ?= $(or $(CTC_HOLD_MARGIN_$(CTC_TOP)),25)
+# 20 ps at BC, so both repairs aim at a margin above zero.
+export HOLD_SLACK_MARGIN ?= 25
 export GPL_TIMING_DRIVEN ?= $(or $(CTC_GPL_TIMING_$(CTC_TOP)),1)

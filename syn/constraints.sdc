@@ -2,15 +2,6 @@
 set clk_period 3125
 set clk_port_name clk
 
-# clock insertion delay of the piece, 0 when no tree is known
-# The flow evaluates this file once, at synthesis, and keeps the result for
-# every later step, so a new value takes a fresh run from synthesis.
-if { [info exists ::env(CTC_CLOCK_LATENCY)] && $::env(CTC_CLOCK_LATENCY) ne "" } {
-  set clk_latency $::env(CTC_CLOCK_LATENCY)
-} else {
-  set clk_latency 0
-}
-
 # port budgets
 # Each port meets a flop of a neighbouring unit on the same clock tree. The
 # neighbour keeps 20% of the period (625 ps) for its clock-to-output or its
@@ -25,26 +16,40 @@ set io_min_output_delay -34
 
 create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 
-# The neighbour's flops hang on the same balanced tree, so they see the edge
-# at about this piece's own insertion delay. The port delays refer to a
-# virtual clock that carries that delay as source latency, which holds after
-# the real clock is propagated.
-create_clock -name clk_io -period $clk_period
-set_clock_latency -source $clk_latency [get_clocks clk_io]
-
-# Before clock tree synthesis the real clock gets the same delay as ideal
-# network latency, so port paths are timed as after the tree is built and
-# pre-tree results do not depend on the value. A propagated clock ignores it.
-set_clock_latency $clk_latency [get_clocks clk]
+# port reference
+# The neighbour's flops hang on the same balanced tree as the flops of this
+# piece and see the edge at about the same time, at every corner. The port
+# delays are therefore taken from the clock pin of a flop of the piece that
+# drives an output, and the timer follows that pin through the ideal clock
+# before the tree is built and through the built tree after it, at WC and at
+# BC alike. A fixed source latency cannot follow the tree, which is much
+# faster at BC. The flop first by name is taken, so that the choice is the
+# same in every run, and dead logic removal cannot take a flop that drives a
+# port.
+set port_flops [get_cells -quiet -filter "ref_name =~ DFF*" \
+  [sta::get_fanin -to [all_outputs] -startpoints_only -only_cells]]
+if { [llength $port_flops] == 0 } {
+  set port_flops [get_cells -quiet -filter "ref_name =~ DFF*" \
+    [sta::get_fanout -from [all_inputs -no_clocks] -endpoints_only -only_cells]]
+}
+if { [llength $port_flops] == 0 } {
+  error "no flop next to a port to take the port delays from"
+}
+set port_flop_names {}
+foreach flop $port_flops {
+  dict set port_flop_names [get_full_name $flop] $flop
+}
+set port_flop [dict get $port_flop_names [lindex [lsort [dict keys $port_flop_names]] 0]]
+set port_reference [get_pins -filter "is_clock" -of_objects $port_flop]
 
 # inputs, rst_n included
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_io -max $io_max_delay $data_inputs
-set_input_delay -clock clk_io -min $io_min_input_delay $data_inputs
+set_input_delay -clock clk -reference_pin $port_reference -max $io_max_delay $data_inputs
+set_input_delay -clock clk -reference_pin $port_reference -min $io_min_input_delay $data_inputs
 
 # outputs
-set_output_delay -clock clk_io -max $io_max_delay [all_outputs]
-set_output_delay -clock clk_io -min $io_min_output_delay [all_outputs]
+set_output_delay -clock clk -reference_pin $port_reference -max $io_max_delay [all_outputs]
+set_output_delay -clock clk -reference_pin $port_reference -min $io_min_output_delay [all_outputs]
 
 # port electrical environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -48,14 +48,6 @@ def read_router_log(path):
     return int(counts[-1])
 
 
-def read_latency(path):
-    match = re.search(r"^set_clock_latency -source (-?[0-9.]+) \[get_clocks \{clk_io\}\]$",
-                      path.read_text(), re.M)
-    if not match:
-        raise ValueError(f"{path}: no source latency of clk_io")
-    return float(match.group(1))
-
-
 def read_commit(path):
     lines = path.read_text().splitlines()
     if not lines or not re.fullmatch(r"[0-9a-f]{7,40}", lines[0]):
@@ -66,9 +58,8 @@ def read_commit(path):
 def piece_row(work, piece):
     logs = work / "logs" / "asap7" / piece / "base"
     reports = work / "reports" / "asap7" / piece / "base"
-    results = work / "results" / "asap7" / piece / "base"
     for path in (logs / "ctc_timing_route.log", logs / "5_2_route.log", reports / "5_route_drc.rpt",
-                 logs / "ctc_commit.txt", results / "5_route.sdc"):
+                 logs / "ctc_commit.txt"):
         if not path.is_file():
             raise ValueError(f"{path}: missing")
 
@@ -77,7 +68,6 @@ def piece_row(work, piece):
     if read_router_log(logs / "5_2_route.log") != drc:
         raise ValueError(f"{reports / '5_route_drc.rpt'}: count differs from the router log")
     commit = read_commit(logs / "ctc_commit.txt")
-    latency = read_latency(results / "5_route.sdc")
 
     slacks = [float(value) for corner in ("WC", "BC") for value in timing[corner]]
     routed, nets = (int(value) for value in timing["nets"])
@@ -90,7 +80,7 @@ def piece_row(work, piece):
         failures.append("unrouted nets")
     if drc:
         failures.append("DRC")
-    row = [piece, timing["cells"][0], timing["cells"][1], timing["macros"][0], f"{latency:.0f}"]
+    row = [piece, timing["cells"][0], timing["cells"][1], timing["macros"][0]]
     row += [f"{value:+.1f}" for value in slacks]
     row += [str(drc), f"{routed}/{nets}", commit, "; ".join(failures) or "pass"]
     return row, not failures
@@ -100,7 +90,7 @@ def main():
     if len(sys.argv) < 3:
         sys.exit("usage: pnr_report.py <work area> <piece>...")
     work = Path(sys.argv[1])
-    header = ["piece", "cells", "area", "macros", "latency", "WNS WC", "WHS WC", "WNS BC", "WHS BC",
+    header = ["piece", "cells", "area", "macros", "WNS WC", "WHS WC", "WNS BC", "WHS BC",
               "DRC", "routed", "commit", "result"]
     rows = [header]
     passed = True
