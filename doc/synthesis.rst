@@ -19,7 +19,6 @@ Target                             Action
 ``make pnr``                       Lays out every piece of Place and route to the end of routing and prints the table of pieces
 ``make pnr-piece PIECE=<piece>``   Lays out one piece and prints its row
 ``make pnr-report``                Prints the rows of the pieces laid out so far
-``make pnr-latency PIECE=<piece>`` Builds the clock tree of one piece without timing repair and prints its clock latency
 ================================== ====================================================================================================================================================================================
 
 ``UNIT`` is one of ``ctc_l1``, ``ctc_xbar``, ``ctc_l2_slice``, ``ctc_desc_table``, ``ctc_ctrl``, ``ctc_meta_cache``, ``ctc_decomp`` and ``ctc_scrubber``. The three synthesis targets fail when the worst setup slack at ``WC`` is negative. Their work area is ``build/synth``. The timing report is written to ``build/synth/logs/asap7/<top>/base/ctc_timing_synth.log`` (or ``ctc_timing_place.log``), and the flow's own logs and reports lie beside it.
@@ -38,15 +37,13 @@ Later steps of the flow take the same configuration directly, for example ``make
 Constraints
 -----------
 
-Every port is taken to meet a flop of a neighbouring unit. All units are clocked from one balanced tree, so that flop sees the clock edge at about the insertion delay of the piece's own tree. The port delays therefore refer to a virtual clock ``clk_io`` of the same period, whose source latency is that insertion delay (``CTC_CLOCK_LATENCY``). The maximum delays leave 20% of the period to the neighbour for its clock-to-output time or its setup time and wiring. A path from an input to a flop therefore has 2500 ps, and a combinational path from an input to an output has 1875 ps. When both sides of a unit boundary are combinational, only the top-level run checks the sum.
+Every port is taken to meet a flop of a neighbouring unit. All units are clocked from one balanced tree, so that flop sees the clock edge at about the time the flops of the piece itself see it, at every corner. The port delays therefore refer to the clock pin of one flop of the piece (``-reference_pin``), and the timer follows that pin through the ideal clock before the tree is built and through the built tree after it, at ``WC`` and at ``BC`` alike. The flop is one that drives an output, or one loaded from an input when no flop drives an output, and the first by name, so that every run of a piece takes the same one. The maximum delays leave 20% of the period to the neighbour for its clock-to-output time or its setup time and wiring. A path from an input to a flop therefore has 2500 ps, and a combinational path from an input to an output has 1875 ps. When both sides of a unit boundary are combinational, only the top-level run checks the sum.
 
 ========================== ================================================= ===================================================
 Constraint                 Value                                             Applies to
 ========================== ================================================= ===================================================
 Clock ``clk``              3125 ps period                                    Port ``clk``
-Clock ``clk_io``           3125 ps period, virtual                           Reference of every port delay
-Source latency             ``CTC_CLOCK_LATENCY``                             ``clk_io``
-Ideal network latency      ``CTC_CLOCK_LATENCY``                             ``clk``, until the clock is propagated
+Port delay reference       Clock pin of the first port flop by name          Every input and output delay
 Input delay, maximum       625 ps                                            Every input except ``clk``, ``rst_n`` included
 Input delay, minimum       46 ps                                             Every input except ``clk``, ``rst_n`` included
 Output delay, maximum      625 ps                                            Every output
@@ -57,9 +54,7 @@ Load                       4 fF                                              Eve
 
 The minimum delays model the neighbour's flop alone. Synthesis maps every flop to ``DFFHQx4_ASAP7_75t_R``. Its smallest clock-to-output time in the platform's FF sequential library (``asap7sc7p5t_SEQ_RVT_FF_nldm_220123``) is 46.2 ps, at 5 ps of clock slew and 1.44 fF, which gives the minimum input delay. Its largest hold time in the same library is 33.8 ps, which gives the minimum output delay of -34 ps. The same values apply at both corners. At ``WC`` the flop is slower, so the minimum input delay is pessimistic there (92.6 ps in the SS library), while the hold time of the SS library reaches 67.6 ps at slow data slew, so the minimum output delay can be optimistic there by up to 34 ps.
 
-``CTC_CLOCK_LATENCY`` is set in ``syn/config.mk`` for each layout piece (``CTC_CLOCK_LATENCY_<piece>``, in ps) and is 0 for every other top, including the synthesis runs. The constraint file reads it from the environment and takes 0 when it is unset. The same value is given to ``clk`` as ideal network latency, so that before clock tree synthesis a port path sees the same offset at both ends as it will after. The pre-tree timing (synthesis, placement, ``make synth-place``) is then the same as with a latency of 0, and the value can be changed without moving those results. Once the flow propagates the clock, the built tree replaces the ideal latency of ``clk``, and the source latency of ``clk_io`` stays.
-
-The value of a piece is printed by ``make pnr-latency PIECE=<piece>``. It runs the piece to clock tree synthesis without timing repair (``SKIP_CTS_REPAIR_TIMING``) in ``build/pnr_latency`` and then ``syn/clock_latency.tcl``, which reads the earliest and the latest sink latency of ``clk`` at ``WC`` and at ``BC`` with placement parasitics (``report_clock_latency``) and prints their mean. One value has to serve both corners, while the tree is about 30% faster at ``BC``, so at each corner the modelled neighbour is off by about half the corner difference. At ``WC`` the modelled edge comes early, which tightens input hold and eases output hold, and at ``BC`` it comes late, which does the reverse. The value is taken again when the tree of a piece moves by more than 20%.
+Before the tree is built every flop sees the ideal clock, so the reference adds nothing and the pre-tree timing (synthesis, placement, ``make synth-place``) is that of the plain clock. After clock tree synthesis the reference pin carries the insertion delay of the built tree at each corner, which is about 30% shorter at ``BC``. The skew between the reference flop and the other flops of the piece stays in the port paths, as it would between two neighbours on one tree. The wires between pieces are not modelled.
 
 There are no false paths, multicycle paths or other timing exceptions. No clock uncertainty is applied.
 
@@ -164,13 +159,11 @@ A piece passes only when all of these hold:
 * the worst setup slack and the worst hold slack are at least 0 ps at ``WC`` and at ``BC``, with the propagated clock,
 * no endpoint fails setup or hold.
 
-The report script fails on a missing timing log, router log, violation report, commit record or routed constraint file, on a required line missing from a log, on a routed constraint file without a source latency of ``clk_io``, on any line of the violation report that it cannot parse, and when the violation report and the last count of the router log disagree. ``make pnr`` runs every piece even after a failure, then fails if any row fails.
+The report script fails on a missing timing log, router log, violation report or commit record, on a required line missing from a log, on any line of the violation report that it cannot parse, and when the violation report and the last count of the router log disagree. ``make pnr`` runs every piece even after a failure, then fails if any row fails.
 
 The timing step is ``syn/timing.tcl`` run on ``5_route.odb``. For a routed database it loads both corners, propagates the clock, extracts the parasitics and reads them back (``ctc_route.spef``), and adds the worst setup and hold slack of each corner, the failing setup and hold endpoints and the routed net count to the report of Timing report. Its log is ``build/pnr/logs/asap7/<piece>/base/ctc_timing_route.log``. The commit of the RTL, and any uncommitted change below ``rtl`` or ``syn``, is recorded beside it in ``ctc_commit.txt``.
 
-The flow evaluates ``syn/constraints.sdc`` once, at synthesis, and every later step reads the constraints written then. ``make pnr-piece`` therefore records the clock latency of each run in ``ctc_latency.txt``, and a piece whose latency in ``syn/config.mk`` differs from the record, or that has no record, is cleaned and run again from synthesis. The latency column of the report is read back from the routed constraints (``5_route.sdc``), so it is the value that the layout was timed with.
-
-``make pnr-piece`` refuses a piece without a latency in ``syn/config.mk``, whose ports would otherwise be timed against the ideal clock. The latency of a new piece comes from ``make pnr-latency`` (see Constraints). Because the ideal latency of ``clk`` keeps the pre-tree timing independent of the value, the tree that it measures is the one that the full run builds.
+The flow evaluates ``syn/constraints.sdc`` once, at synthesis, and every later step reads the constraints written then, with the reference pin named by its instance. A change to the constraint file therefore takes a clean run of the piece (``make -f $FLOW_HOME/Makefile ... clean_all``).
 
 Pieces
 ~~~~~~
