@@ -21,11 +21,27 @@ CTC_LIST_ctc_mshr_service = ctc_mshr
 CTC_LIST_ctc_mshr_meta = ctc_mshr
 CTC_LIST_ctc_xbar_port = ctc_xbar
 CTC_LIST_ctc_xbar_fill = ctc_xbar
+CTC_LIST_ctc_l2_tag_data = ctc_l2_tag
+
+# pieces under a name of their own
+# Such a piece names its module (CTC_MODULE_<piece>) and the parameters it is
+# laid out with (CTC_PARAMS_<piece>, pairs of name and value), which the flow
+# applies to the top through VERILOG_TOP_PARAMS. The fill FIFO takes the values
+# of its instance in ctc_l2_tag (521 bits is CTC_FILL_W). The fill crossbar
+# keeps its four slice inputs and two of its eight L1 outputs.
+CTC_MODULE_ctc_l2_tag_fill_fifo = ctc_fifo
+CTC_PARAMS_ctc_l2_tag_fill_fifo = WIDTH 521 DEPTH 7 COUNT_W 4
+CTC_LIST_ctc_l2_tag_fill_fifo = ctc_l2_tag
+CTC_MODULE_ctc_xbar_fill_reduced = ctc_xbar_fill
+CTC_PARAMS_ctc_xbar_fill_reduced = NUM_L1 2
+CTC_LIST_ctc_xbar_fill_reduced = ctc_xbar
+
 CTC_FILE_LIST ?= $(CTC_ROOT)/rtl/$(or $(CTC_LIST_$(CTC_TOP)),$(CTC_TOP)).f
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(CTC_TOP)
+export DESIGN_NAME = $(or $(CTC_MODULE_$(CTC_TOP)),$(CTC_TOP))
 export DESIGN_NICKNAME = $(CTC_TOP)
+export VERILOG_TOP_PARAMS ?= $(CTC_PARAMS_$(CTC_TOP))
 
 # sources
 export SYNTH_HDL_FRONTEND = slang
@@ -39,6 +55,7 @@ CTC_MACROS_ctc_l1 = fakeram7_64x256
 CTC_MACROS_ctc_l1_data = fakeram7_64x256
 CTC_MACROS_ctc_l2_slice = fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 CTC_MACROS_ctc_l2_tag = fakeram7_256x256 fakeregfile_128x64
+CTC_MACROS_ctc_l2_tag_data = fakeram7_256x256
 CTC_MACROS_ctc_mshr = fakeregfile_128x64 fakeregfile_64x64
 CTC_MACROS_ctc_mshr_retry = fakeregfile_128x64
 CTC_MACROS_ctc_mshr_fill_store = fakeregfile_128x64
@@ -61,21 +78,6 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-# clock insertion delay of each layout piece (ps)
-# Each value is the clock latency that make pnr-latency prints for the piece
-# (logs/asap7/<piece>/base/ctc_clock_latency.log, read from the tree that
-# clock tree synthesis builds in step 4_1_cts). It is the mean of the
-# earliest and latest sink latency at WC and at BC, because one value has to
-# serve both corners while the tree is about 30% faster at BC. Take it again
-# when the piece's tree moves by more than 20%. Synthesis and every top
-# without a value use 0, the ideal clock.
-
-CTC_CLOCK_LATENCY_ctc_scrubber = 164
-CTC_CLOCK_LATENCY_ctc_desc_table = 255
-CTC_CLOCK_LATENCY_ctc_meta_cache = 313
-CTC_CLOCK_LATENCY_ctc_ctrl = 207
-export CTC_CLOCK_LATENCY = $(or $(CTC_CLOCK_LATENCY_$(CTC_TOP)),0)
 
 # synthesis
 # The generic abc pass is skipped so that adders keep their Kogge-Stone map
@@ -110,10 +112,6 @@ export TNS_END_PERCENT ?= 100
 
 # Hold is repaired at clock tree synthesis and after global routing only, and
 # the routed parasitics then moved registered outputs of ctc_scrubber by up to
-# 20 ps at BC, so both repairs aim at a margin above zero. At 25 ps the hold
-# repair of ctc_desc_table at clock tree synthesis reached the buffer limit of
-# repair_timing (RSZ-0060) on outputs that the one latency value makes
-# pessimistic at BC, so that piece aims at 10 ps.
-CTC_HOLD_MARGIN_ctc_desc_table = 10
-export HOLD_SLACK_MARGIN ?= $(or $(CTC_HOLD_MARGIN_$(CTC_TOP)),25)
+# 20 ps at BC, so both repairs aim at a margin above zero.
+export HOLD_SLACK_MARGIN ?= 25
 export GPL_TIMING_DRIVEN ?= $(or $(CTC_GPL_TIMING_$(CTC_TOP)),1)
