@@ -168,41 +168,42 @@ The flow evaluates ``syn/constraints.sdc`` once, at synthesis, and every later s
 Pieces
 ~~~~~~
 
-A unit under 40,000 cells is laid out whole. ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` are laid out as their submodules. Every piece has the constraints of Constraints on its own ports, and its parameters keep their defaults, which are the values of its instance. About 30,000 cells route in an hour and 60,000 cells take about 18 GB, so at that rate the pieces of up to 50,000 cells finish within two hours on a machine of 24 GB. ``ctc_l2_tag`` and ``ctc_xbar_fill`` have about 70,000 cells each and need about 21 GB, which is a machine of their own.
+A unit under 40,000 cells is laid out whole. ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` are laid out as their submodules. Every piece has the constraints of Constraints on its own ports, and its parameters keep their defaults, which are the values of its instance. About 30,000 cells route in an hour and 60,000 cells take about 18 GB, so at that rate the pieces of up to 50,000 cells finish within two hours on a machine of 24 GB. ``ctc_l2_tag`` and ``ctc_xbar_fill`` have about 70,000 cells each and would need about 21 GB, so each is laid out through smaller pieces. The fill FIFO of ``ctc_l2_tag`` (``ctc_l2_tag_fill_fifo``, a ``ctc_fifo`` of its width and depth) and its data array (``ctc_l2_tag_data``) are pieces of their own. The fill network is laid out with two L1 outputs in place of eight (``ctc_xbar_fill_reduced``, ``NUM_L1`` of 2), which keeps the logic of one output and the shared input side. Its synthesis gives 32,222 cells at two outputs, 38,268 at three, 45,812 at four and 72,905 at eight (``make synth-piece PIECE=ctc_xbar_fill_reduced`` with ``CTC_PARAMS_ctc_xbar_fill_reduced`` changed), so each further output adds about 6,800 cells of the same logic.
 
-The cells of the whole units are those of Units. The others come from the synthesis of ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` with this configuration at ``5e4ff91``. ``ctc_l1_miss_table`` has no count of its own, because synthesis flattened it into the commit stage.
+The cells of the whole units are those of Units. The others come from the synthesis of ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` with this configuration at ``5e4ff91``, except the fill FIFO, the data array and the reduced fill network, which come from ``make synth-piece`` at ``d3877a8``. ``ctc_l1_miss_table`` has no count of its own, because synthesis flattened it into the commit stage.
 
 .. table:: Layout pieces (cells after synthesis)
 
-   ======================= ================== ====== ====== ======================================
-   Piece                   Unit               Cells  Macros Laid out
-   ======================= ================== ====== ====== ======================================
-   ``ctc_scrubber``        ``ctc_scrubber``   1,975  8      Whole
-   ``ctc_desc_table``      ``ctc_desc_table`` 4,822  4      Whole
-   ``ctc_ctrl``            ``ctc_ctrl``       23,153 0      Whole
-   ``ctc_l1_tag_split``    ``ctc_l1``         3,504  0      Submodule
-   ``ctc_l1_data_fill``    ``ctc_l1``         7,760  0      Submodule
-   ``ctc_l1_miss_table``   ``ctc_l1``                0      Submodule
-   ``ctc_l1_addr_gen``     ``ctc_l1``         13,842 0      Submodule
-   ``ctc_l1_desc_cache``   ``ctc_l1``         23,428 0      Submodule
-   ``ctc_l1_tag_bank``     ``ctc_l1``         29,754 0      Submodule, one of four identical banks
-   ``ctc_l1_data_rob``     ``ctc_l1``         30,537 0      Submodule
-   ``ctc_l1_data_out``     ``ctc_l1``         43,245 0      Submodule
-   ``ctc_xbar_port``       ``ctc_xbar``       29,731 0      Submodule, one of four identical ports
-   ``ctc_xbar_fill``       ``ctc_xbar``       69,662 0      Submodule
-   ``ctc_mshr_retry``      ``ctc_l2_slice``   2,711  3      Submodule
-   ``ctc_mshr_quota``      ``ctc_l2_slice``   4,066  0      Submodule
-   ``ctc_mshr_fill_store`` ``ctc_l2_slice``   4,294  16     Submodule
-   ``ctc_mshr_cam``        ``ctc_l2_slice``   5,295  0      Submodule
-   ``ctc_mshr_reads``      ``ctc_l2_slice``   7,833  0      Submodule
-   ``ctc_meta_cache``      ``ctc_l2_slice``   19,959 28     Submodule
-   ``ctc_mshr_service``    ``ctc_l2_slice``   31,408 0      Submodule
-   ``ctc_mshr_meta``       ``ctc_l2_slice``   34,328 0      Submodule
-   ``ctc_mem_port``        ``ctc_l2_slice``   37,642 0      Submodule
-   ``ctc_decomp``          ``ctc_l2_slice``   43,117 0      Submodule
-   ``ctc_mshr_targets``    ``ctc_l2_slice``   49,612 0      Submodule
-   ``ctc_l2_tag``          ``ctc_l2_slice``   69,416 47     Submodule
-   ======================= ================== ====== ====== ======================================
+   ========================= ================== ====== ====== ======================================
+   Piece                     Unit               Cells  Macros Laid out
+   ========================= ================== ====== ====== ======================================
+   ``ctc_scrubber``          ``ctc_scrubber``   1,975  8      Whole
+   ``ctc_desc_table``        ``ctc_desc_table`` 4,822  4      Whole
+   ``ctc_ctrl``              ``ctc_ctrl``       23,153 0      Whole
+   ``ctc_l1_tag_split``      ``ctc_l1``         3,504  0      Submodule
+   ``ctc_l1_data_fill``      ``ctc_l1``         7,760  0      Submodule
+   ``ctc_l1_miss_table``     ``ctc_l1``                0      Submodule
+   ``ctc_l1_addr_gen``       ``ctc_l1``         13,842 0      Submodule
+   ``ctc_l1_desc_cache``     ``ctc_l1``         23,428 0      Submodule
+   ``ctc_l1_tag_bank``       ``ctc_l1``         29,754 0      Submodule, one of four identical banks
+   ``ctc_l1_data_rob``       ``ctc_l1``         30,537 0      Submodule
+   ``ctc_l1_data_out``       ``ctc_l1``         43,245 0      Submodule
+   ``ctc_xbar_port``         ``ctc_xbar``       29,731 0      Submodule, one of four identical ports
+   ``ctc_xbar_fill_reduced`` ``ctc_xbar``       32,222 0      Submodule at two of eight outputs
+   ``ctc_mshr_retry``        ``ctc_l2_slice``   2,711  3      Submodule
+   ``ctc_mshr_quota``        ``ctc_l2_slice``   4,066  0      Submodule
+   ``ctc_mshr_fill_store``   ``ctc_l2_slice``   4,294  16     Submodule
+   ``ctc_mshr_cam``          ``ctc_l2_slice``   5,295  0      Submodule
+   ``ctc_mshr_reads``        ``ctc_l2_slice``   7,833  0      Submodule
+   ``ctc_meta_cache``        ``ctc_l2_slice``   19,959 28     Submodule
+   ``ctc_mshr_service``      ``ctc_l2_slice``   31,408 0      Submodule
+   ``ctc_mshr_meta``         ``ctc_l2_slice``   34,328 0      Submodule
+   ``ctc_mem_port``          ``ctc_l2_slice``   37,642 0      Submodule
+   ``ctc_decomp``            ``ctc_l2_slice``   43,117 0      Submodule
+   ``ctc_mshr_targets``      ``ctc_l2_slice``   49,612 0      Submodule
+   ``ctc_l2_tag_fill_fifo``  ``ctc_l2_slice``   18,280 0      Submodule of ``ctc_l2_tag``
+   ``ctc_l2_tag_data``       ``ctc_l2_slice``   18,807 32     Submodule of ``ctc_l2_tag``
+   ========================= ================== ====== ====== ======================================
 
 .. table:: Logic of the large units in no piece
 
@@ -210,13 +211,15 @@ The cells of the whole units are those of Units. The others come from the synthe
    Unit             Cells   Left out of every piece
    ================ ======= ==============================================================================================================================================================================================================
    ``ctc_l1``       253,657 The logic of the commit stage outside the tag banks and the miss table (10,694 cells with the miss table), the 16 data macros of ``ctc_l1_data`` with their bank selection, and the glue of ``ctc_l1`` (1,631)
-   ``ctc_xbar``     238,681 The 32 request queues and the eight input skid stages in ``ctc_xbar`` itself (50,095)
-   ``ctc_l2_slice`` 386,402 The entry table and window logic of ``ctc_mshr`` (54,800), the header store of the fill window (16,142), and the slice glue with its fill output skid (5,779)
+   ``ctc_xbar``     238,681 The 32 request queues and the eight input skid stages in ``ctc_xbar`` itself (50,095), and six of the eight outputs of the fill network
+   ``ctc_l2_slice`` 386,402 The entry table and window logic of ``ctc_mshr`` (54,800), the header store of the fill window (16,142), the slice glue with its fill output skid (5,779), and the tag pipeline of ``ctc_l2_tag`` (32,422)
    ================ ======= ==============================================================================================================================================================================================================
 
 A piece leaves out the logic of its parent that lies in no piece, and the wires between pieces. Paths between pieces are timed only in the synthesized top (``make synth``), without wire delay.
 
-``syn/config.mk`` reads a piece without a file list of its own from the list of its parent (``CTC_LIST_<piece>``) and gives it the macros it holds (``CTC_MACROS_<piece>``).
+``syn/config.mk`` reads a piece without a file list of its own from the list of its parent (``CTC_LIST_<piece>``) and gives it the macros it holds (``CTC_MACROS_<piece>``). A piece that is a module at other parameters names its module (``CTC_MODULE_<piece>``) and its parameters (``CTC_PARAMS_<piece>``), which the flow takes as ``DESIGN_NAME`` and ``VERILOG_TOP_PARAMS``. ``make synth-piece PIECE=<piece>`` synthesizes one piece with the report of ``make synth-unit``.
+
+The tag pipeline of ``ctc_l2_tag`` itself (32,422 cells, 6,013 flops and 15 macros, the tag, way state and shadow arrays) lies in no piece, because the module has no parameter that would shrink it and it is too large for this machine whole.
 
 Layout results
 ~~~~~~~~~~~~~~
