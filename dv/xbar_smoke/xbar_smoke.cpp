@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdlib>
 #include <cstring>
 #include <map>
 #include <string>
@@ -413,8 +414,13 @@ static bool run_for(XbarBench& xbar, const Traffic& traffic, uint64_t clocks) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  uint32_t seed = 0x5eed0004u;
+  for (int i = 1; i + 1 < argc; i++) {
+    if (std::string(argv[i]) == "--seed") seed = static_cast<uint32_t>(std::strtoul(argv[i + 1], nullptr, 0));
+  }
+  std::printf("seed %u\n", seed);
   Tally tally;
-  XbarBench xbar(0x5eed0004u);
+  XbarBench xbar(seed);
   int weights[kCtx];
 
   // random traffic with backpressure and blocking
