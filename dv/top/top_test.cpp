@@ -424,8 +424,11 @@ bool test_errors(TopEnv& env, const Options&, std::string* why) {
   for (size_t c = 0; c < cases.size(); c++) {
     const Case& item = cases[c];
     uint64_t tile = raw.descriptor.base + tile_offset(raw.descriptor, item.tile_x, item.tile_y);
-    if (tile_reads[tile] != 1) {
-      std::printf("tile %s read %d times, strict error check skipped for it\n", hex(tile).c_str(), tile_reads[tile]);
+    // the four quads meet in the MSHR of one slice, so a second read means a lost merge
+    if (!expect(tile_reads[tile] == 1,
+                "tile " + hex(tile) + " read " + std::to_string(tile_reads[tile]) +
+                    " times, the misses of four L1s on one tile merge into one read",
+                why)) {
       continue;
     }
     uint32_t failing_sector = uint32_t(item.beat) / 2;
@@ -1054,6 +1057,39 @@ bool test_stats(TopEnv& env, const Options&, std::string* why) {
   return settle(env, why) && why->empty();
 }
 
+// Every test ends with its quads answered. Nothing may arrive unasked in the clocks after,
+// because a late duplicate or a stray fill would otherwise end with the simulation unseen.
+constexpr int kQuietClocks = 2000;
+
+bool check_end(TopEnv& env, std::string* why) {
+  for (int k = 0; k < kPorts; k++) {
+    const TextureClient& client = env.port[k];
+    if (!client.busy()) continue;
+    *why = "port " + std::to_string(k) + ": " + std::to_string(client.inflight.size()) +
+           " accepted quads unanswered and " + std::to_string(client.queue.size() + (client.offering ? 1 : 0)) +
+           " not accepted when the test ended";
+    return false;
+  }
+
+  // hooks of the test may hold its locals, and any read from here on fails anyway
+  env.on_answer = nullptr;
+  env.on_b = nullptr;
+  env.extra_check = nullptr;
+  env.axil_drive = nullptr;
+  env.axil_observe = nullptr;
+  for (auto& model : env.memories) {
+    model->on_issue = nullptr;
+    model->on_beat = nullptr;
+  }
+
+  uint64_t reads = 0;
+  for (auto& model : env.memories) reads -= model->reads_issued();
+  env.idle_clocks(kQuietClocks);
+  for (auto& model : env.memories) reads += model->reads_issued();
+  if (!env.ok()) return settle(env, why);
+  return expect(reads == 0, std::to_string(reads) + " memory reads issued after every quad was answered", why);
+}
+
 const std::map<std::string, TestFunction>& tests() {
   static const std::map<std::string, TestFunction> table = {
       {"smoke", test_smoke},
@@ -1144,6 +1180,7 @@ int main(int argc, char** argv) {
       passed = false;
       why = env.error;
     }
+    if (passed) passed = top::check_end(env, &why);
     std::printf("%llu clocks\n", static_cast<unsigned long long>(env.now()));
   }
   verdict.record(options.name, passed, why);
