@@ -50,7 +50,7 @@ Texture clients    Eight, one per port. Each offers queued quads at a random rat
 Upscaler client    Replays the two-pass upscaler pattern on one or two ports (see Tests).
 AXI4-Lite driver   One write and one read in flight. AW and W are offered after independent random delays of 0 to 3 clocks, and BREADY and RREADY are random. Bits that the register map ignores are written with random values.
 Memory models      Four, one per slice (``dv/model/axi_mem.h``). Each read returns after 100 to 300 clocks, reads return out of order, beats of different IDs interleave, ARREADY is random, and SLVERR or DECERR is injected by address or at a given rate. A failing beat carries random data.
-Scoreboard         One queue of accepted quads per port. Every response is matched against the oldest queued quad of its port, so a lost, duplicated or reordered response fails.
+Scoreboard         One queue of accepted quads per port. Every response is matched against the oldest queued quad of its port, so a lost, duplicated or reordered response fails. A test that passes must end with every queue empty, and then runs 2,000 idle clocks in which any response or memory read fails it.
 Watchdog           A test fails when nothing is accepted, answered or returned for 20,000 clocks while work is outstanding.
 QoS scoreboard     Follows every read on the memory ports in the quality-of-service tests (``dv/top/qos_board.h``). An ID with a read outstanding is an MSHR entry in use, and the surface that holds the address gives its context. The board counts these entries per slice and context, measures the arbitration gaps of one context and counts the beats returned to each context in a window.
 ================== ==============================================================================
@@ -100,7 +100,7 @@ top-registers                  registers           2    Reset values of every re
 top-random-11                  random              11   Six surfaces with texel sizes of 1, 2, 4 and 8 bytes on all eight ports, 1,500 quads per port of bilinear footprints, scattered lanes, repeated lanes, partial and empty lane masks and disabled slots. Descriptor commits that swap a slot between two bases, and legal writes of partition mode, way masks (empty ones too), weights, quotas, floors, token buckets and BEAT_CAP, all under traffic. One surface grows to 512 by 256 texels, far beyond an L1.
 top-random-12                  random              12   As above with surfaces of at most 176 by 104 texels.
 top-random-13                  random              13   As seed 12, with response ready at 30%, ARREADY at 30%, a beat in only half of the clocks and AXI4-Lite responses taken at 30%.
-top-errors                     errors              21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where every sector at or after the failing beat must fail (checked for each tile read exactly once; a tile read again is reported and left out of that check, and none was in the runs at the 20 regression seeds). ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep.
+top-errors                     errors              21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where each tile must be read exactly once and every sector at or after the failing beat must fail. ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep.
 top-reset                      reset               31   Three resets in mid-traffic with reads, responses and a commit in flight, registers back at reset values afterwards, a reset inside the init walk, and accesses held into the first clock after each walk.
 top-versions                   versions            41   24 bumps between passes over one surface, two of every three with new contents. Commits that swap a slot between two bases while four ports issue a quad per clock. Each round sends 1,200 quads per port with up to 30 commits, and rounds are repeated, at most four, until at least 10 B responses have come and 50 quads were accepted within 4 clocks of one. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
 top-wrap                       wrap                42   A surface read under version 7, 255 bumps without new contents, then new contents committed as version 7 again. The write must be held (STATUS.COMMIT_HELD), answered within 10,264 clocks plus slack, and the surface must then read back new.
