@@ -83,7 +83,7 @@ History        Every commit of a slot with the first clock of its B response. A 
 Codec          Encoder and decoder of the lossless format. The encoder chooses the constant code when every texel equals the clear value, raw above 224 bytes, and otherwise the smallest code that holds the payload, with each channel based at its minimum.
 ============== ===================================================================================
 
-A response is correct when its ``lane_valid`` equals the request's and one descriptor explains every valid lane. The candidate descriptors are the one current at acceptance and every later commit whose B response came no later than the response. Under a candidate, a lane must return an error when the slot is disabled, when the slot is compressed with a texel size other than 4 bytes, or when the tile's code is reserved or its payload does not fit the code. Otherwise the lane must return the sector at its address, read raw or decoded from the memory image as it stands when the response is taken. The testbench changes the memory of a surface only when no quad of its slot is outstanding, so the image cannot differ from what the design fetched.
+A response is correct when its ``lane_valid`` equals the request's and one descriptor explains every valid lane. The candidate descriptors are the one current at acceptance and every later commit whose B response came no later than the response. Under a candidate, a lane must return an error when the slot is disabled, when the slot is compressed with a texel size other than 4 bytes, or when the tile's code is reserved or its payload does not fit the code. Otherwise the lane must return the sector at its address, read raw or decoded from the memory image as it stands when the response is taken. The testbench changes the memory of a surface only when no quad of its slot is outstanding, so the image cannot differ from what the design fetched. The requirements ask for the decode under the version current at acceptance. The specification lets a quad accepted before the B response of a commit use the new descriptor, and the model follows the specification, so the tests do not tell a quad that used a commit made in flight from one that did not.
 
 A lane may return an error in place of data when a failing read of its tile, or of its metadata line, was issued before the response and either is still outstanding or finished after the last clock at which every quad had been answered. The second condition allows for an error fill that is still on its way to an L1 while a later lookup waits on the same sector. Data that differs from the expected sector is never excused.
 
@@ -364,7 +364,7 @@ Version counter wraps with old lines resident    wrap, wrap-traffic, wrap-outsta
                                                  wrap-blocked-port, scrub-reset        surface must then read new on every port
 Partition masks rewritten under load             partition-rewrite, partition-burst,   80 mask and mode writes under a streamer, survival of lines outside
                                                  random                                every other mask after three writes and after twelve mode changes over waiting misses, and the bound checkers of ``ctc_l2_tag`` and ``ctc_ctrl`` on every install
-Texel equals the decode under the version        every run                             Scoreboard, with the candidate descriptors of the reference model
+Texel equals the decode under the version        every run                             Scoreboard, with the candidate descriptors of the reference model, which also accept a commit made while the quad was in flight (looser than the requirement, see Reference model)
 current at acceptance
 Responses in request order, none lost or         every run, head-of-line               Scoreboard, drain at the end of every phase, watchdog
 duplicated

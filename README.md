@@ -17,6 +17,15 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
                               ctc_decomp <-+- fill storage <-- ctc_mem_port <--> m_axi p      p = 0..3
 ```
 
+## Release 1.0
+
+This is release 1.0 of Copan-TC: the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. The release has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
+
+- The slice misses 320 MHz by 10.0 ps after placement (`make synth-place UNIT=ctc_l2_slice`). The full top meets 320 MHz after synthesis with +1224.2 ps, without wire delay.
+- LAYOUT_SUMMARY
+- A quad accepted before the B response of a commit of its slot may return data under the new descriptor, as the plan allows, where the requirements ask for the version current at acceptance (see Known issues).
+- The gate-level checks run on a reduced top of one L1 and one slice.
+
 ## Features
 
 - Eight L1s of 32 KiB: four tag banks chosen by Morton-tiled address bits, 16 sets by 4 ways per bank, 128-byte lines of two sectors, a 16-entry descriptor cache, hit under miss with 32 outstanding sector misses, and a 64-quad reorder queue that returns quads in request order. The L1 number is a strapped input, so the eight L1s are one module.
@@ -141,8 +150,8 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Issue | Reason |
 |---|---|
 | Slice placement | The slice misses 320 MHz by 10.0 ps after placement with `repair_timing` run to its end (`make synth-place UNIT=ctc_l2_slice` at `689e0ac`, 3 failing endpoints, total -22.3 ps), on the path from `oldest_reg` of the line slots through the install choice and `m_inst` into the tag pipeline's macro address (47 levels). The placement before the storage reductions (`d6f6ef7`) missed by 10.3 ps on the same family and one from the line pick, which the RTL then removed. The fix named in `doc/synthesis.rst` (the install choice formed a clock ahead) has not been made. |
-| Place and route not run | Of the 25 layout pieces, `ctc_scrubber` passes and `ctc_desc_table` is routed but fails hold at BC (see One clock latency for both corners). `ctc_meta_cache` and `ctc_ctrl` were stopped in the first pass of detailed routing, and the other 21 pieces have not been laid out with the latency model. `ctc_l2_tag` and `ctc_xbar_fill` need about 21 GB each. Placement of the full top and the routed timing of the paths between pieces have not been run. |
-| One clock latency for both corners | The neighbour's clock at a piece's ports is one latency value, the mean of the tree's sink latencies at WC and BC. The tree is about 30% faster at BC, so registered outputs are checked against a neighbour that captures late at BC and early at WC. `ctc_desc_table` routes with 0 DRC and meets setup, but 354 registered outputs fail hold at BC by up to 30.7 ps after detailed routing, with a hold margin of 10 ps (25 ps on the other pieces, which on this piece reached the buffer limit of the hold repair). The minimum port delays are fast-corner figures of the flop and are used at both corners. |
+| Place and route | LAYOUT_ROW |
+| Port delay reference | The port delays of a piece refer to the clock pin of one of its own flops, the first by name among those next to a port. The skew between that flop and the others stays in the port paths, and the wires between pieces are left out. The minimum port delays are fast-corner figures of the flop and are used at both corners, which is optimistic for output hold at WC by up to 34 ps. Earlier layouts timed the ports against one clock latency per piece, the mean of WC and BC, and `ctc_desc_table` then failed hold at BC by 30.7 ps on 354 registered outputs. |
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. |
 | Memory port reserve pick | The issue decision of `ctc_mem_port` starts from flops, but the pick of a floored context's reserve still runs through the debt test and the bypass arbiter in the grant clock (50 levels in a generic Yosys map). After synthesis it is not among the slice's worst families. A read that finds its context queue empty reaches AR one clock later than before the head registers. |
 | Reserve parts after a setting write | The memory port forms its reserve parts through one multiplier, so the parts of a new `FLOOR` or `BEAT_CAP` take force 10 clocks after the write reaches the port, or 19 when a walk is running (`doc/interface.rst`). Until then the old parts stay in force, and after a lowered cap the old reserve can leave the unfloored contexts less of the new cap for those clocks. |
@@ -153,4 +162,8 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
 | CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (71.0 minutes at `2687b6a`), but the top-level runs and build are nearly 60% of its processor time. These runs were made before the mutant runs and model compiles took their slots from the make job server, and the run has not been timed since. |
+| Reads that race a commit | A quad accepted before the B response of a commit of its slot may use the new descriptor, or any descriptor committed before its response, as the plan allows and `doc/interface.rst` states. The requirements ask that every texel equal the decode under the version current when the request was accepted. The two differ only for a quad in flight across a commit, and the reference model accepts every descriptor in that window, so the tests do not show which one a quad used. Software that changes a surface's memory only while no request of its slot is outstanding, as `doc/interface.rst` requires, still sees old or new contents, never a mix. |
+| Tolerance of the reference model | A lane error is accepted when any failing read of its tile was issued before the response and finished after the last drain, so in the random phase of `top-errors` nearly every lane error is excused and only errors that persist into the clean sweep after the drain are caught. The top-level tests accept an 8-beat read of any tile code, so an unneeded whole read of a constant tile is caught only at the slice (`l2-comp-constant-reads`). The error bit of an invalid lane is not checked, and the specification does not define it. |
+| Fixed latencies not asserted | The L1 push at a+9, the hit response at t+5 and the lower end of the 2-to-5-clock check of a VERSION write were measured once by printing from the unit testbenches, and no test or checker holds them. The fill latency of an L1 (t+6) was not measured. |
+| Code repetition | The testbenches repeat their set-up and checking code (259 pairs of six or more alike lines in `dv/`, most within `dv/l2/slice_test.cpp` and between the L2 and decompressor tests). In `ctc_mshr_service` the term for a slot that stays busy is written twice, in the busy update and in the search for the oldest slot. |
 | Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
