@@ -22,7 +22,7 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 This is release 1.0 of Copan-TC: the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. The release has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
 
 - The slice misses 320 MHz by 10.0 ps after placement (`make synth-place UNIT=ctc_l2_slice`). The full top meets 320 MHz after synthesis with +1224.2 ps, without wire delay.
-- LAYOUT_SUMMARY
+- Of the 26 layout pieces, 6 are routed with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 20 have not been laid out. The tag pipeline of `ctc_l2_tag`, the logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
 - A quad accepted before the B response of a commit of its slot may return data under the new descriptor, as the plan allows, where the requirements ask for the version current at acceptance (see Known issues).
 - The gate-level checks run on a reduced top of one L1 and one slice.
 
@@ -122,24 +122,26 @@ The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.6
 
 The slice moved four tables out of flops (the fill window's header store, the target pool's recycle queue, the MSHR clear values and metadata lines) and forms its memory port's reserve parts through one multiplier. It synthesizes to 340,654 standard cells and 97 macros with a worst setup slack of +1003.1 ps at `36e15a7`, against 385,976 cells and +939.4 ps before (`make synth-unit UNIT=ctc_l2_slice`). The slice before those changes (`d6f6ef7`) was placed with `repair_timing` run to its end and misses 320 MHz by 10.3 ps on 8 endpoints (`make synth-place UNIT=ctc_l2_slice`), in two path families of the MSHR line slots. One of them was taken off the line pick in the RTL at `689e0ac`. At that commit the slice (340,649 standard cells after synthesis) misses by 10.0 ps on 3 endpoints after `repair_timing`, in the family from the oldest line slot through the install port into the tag pipeline. After placement `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. Details are in `doc/synthesis.rst`.
 
-`make pnr` lays out the block in pieces from the one flow configuration and constraint file. `ctc_desc_table`, `ctc_ctrl` and `ctc_scrubber` are under 40,000 cells and are laid out whole. The three large units are laid out as submodules, and a repeated submodule (an L1 tag bank, a crossbar port) is laid out once.
+`make pnr` lays out the block in 26 pieces from the one flow configuration and constraint file. `ctc_desc_table`, `ctc_ctrl` and `ctc_scrubber` are under 40,000 cells and are laid out whole. The three large units are laid out as submodules, a repeated submodule (an L1 tag bank, a crossbar port) is laid out once, and the fill network is laid out with two of its eight outputs.
 
 | Unit | Pieces | Left out |
 |---|---|---|
 | `ctc_l1` | `ctc_l1_tag_split`, `ctc_l1_data_fill`, `ctc_l1_miss_table`, `ctc_l1_addr_gen`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_l1_data_rob`, `ctc_l1_data_out` | The commit stage logic outside the banks and miss table, the 16 data macros with their bank selection, the unit glue |
-| `ctc_xbar` | `ctc_xbar_port`, `ctc_xbar_fill` | The 32 request queues and eight input skid stages of `ctc_xbar` itself |
-| `ctc_l2_slice` | `ctc_l2_tag`, `ctc_meta_cache`, `ctc_mem_port`, `ctc_decomp`, `ctc_mshr_targets`, `ctc_mshr_service`, `ctc_mshr_meta`, `ctc_mshr_reads`, `ctc_mshr_cam`, `ctc_mshr_quota`, `ctc_mshr_fill_store`, `ctc_mshr_retry` | The MSHR entry table and window logic, the header store macro, the slice glue and fill output skid |
+| `ctc_xbar` | `ctc_xbar_port`, `ctc_xbar_fill_reduced` | The 32 request queues and eight input skid stages of `ctc_xbar` itself, six of the eight outputs of the fill network |
+| `ctc_l2_slice` | `ctc_l2_tag_fill_fifo`, `ctc_l2_tag_data`, `ctc_meta_cache`, `ctc_mem_port`, `ctc_decomp`, `ctc_mshr_targets`, `ctc_mshr_service`, `ctc_mshr_meta`, `ctc_mshr_reads`, `ctc_mshr_cam`, `ctc_mshr_quota`, `ctc_mshr_fill_store`, `ctc_mshr_retry` | The tag pipeline of `ctc_l2_tag` (32,422 cells), the MSHR entry table and window logic, the header store macro, the slice glue and fill output skid |
 
-Every piece is timed on its own ports with the block's port budgets, against a virtual clock that carries the piece's own clock insertion delay (`make pnr-latency PIECE=<piece>`, written per piece in `syn/config.mk`), and the wires between pieces are left out. Hold is repaired with a margin of 25 ps (10 ps on `ctc_desc_table`), because the flow repairs hold only at clock tree synthesis and global routing.
+Every piece is timed on its own ports with the block's port budgets. The port delays refer to the clock pin of one of the piece's own flops next to a port, so they follow the built clock tree at WC and at BC, and the wires between pieces are left out. Hold is repaired with a margin of 25 ps, because the flow repairs hold only at clock tree synthesis and global routing. The table gives every piece routed at the release RTL (the commits differ from `8c9d5f7` only outside `rtl/`). Timing is in ps, area in um2.
 
-| Piece | Cells after routing | Nets routed | DRC | Setup WC / BC (ps) | Hold WC / BC (ps) | RTL | Make target |
-|---|---|---|---|---|---|---|---|
-| `ctc_scrubber` | 4,301 | 3,976 of 3,976 | 0 | +1702.9 / +1795.8 | +74.3 / +7.8 | `a3cc89e` | `pnr-piece PIECE=ctc_scrubber` |
-| `ctc_desc_table` | 9,286 | 8,485 of 8,485 | 0 | +1615.4 / +1754.7 | +71.5 / -30.7 (354 endpoints at BC) | `54a039b` | `pnr-piece PIECE=ctc_desc_table` |
-| `ctc_meta_cache` | stopped in the first pass of detailed routing; hold met after clock tree synthesis (2,262 buffers) and global routing (34) | | | | | `e5c5a65` | `pnr-piece PIECE=ctc_meta_cache` |
-| `ctc_ctrl` | stopped in the first pass of detailed routing; hold met after clock tree synthesis (2,036 buffers) and global routing (1,056) | | | | | `e5c5a65` | `pnr-piece PIECE=ctc_ctrl` |
+| Piece | Cells after routing | Cell area | Macros | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Result | Commit | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `ctc_scrubber` | 3,947 | 352.6 | 8 | 3,621 of 3,621 | 0 | +1760.1 / +1821.9 | +70.3 / +29.7 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_scrubber` |
+| `ctc_desc_table` | 7,352 | 788.8 | 4 | 6,547 of 6,547 | 0 | +1731.1 / +1821.1 | +68.0 / +25.8 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_desc_table` |
+| `ctc_l1_tag_split` | 4,367 | 484.9 | 0 | 4,441 of 4,441 | 0 | +1568.5 / +1755.0 | +76.0 / +31.1 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_l1_tag_split` |
+| `ctc_mshr_quota` | 4,058 | 472.8 | 0 | 3,859 of 3,859 | 0 | +1462.1 / +2164.6 | +60.9 / +30.5 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_mshr_quota` |
+| `ctc_l1_addr_gen` | 14,548 | 1944.3 | 0 | 13,969 of 13,969 | 0 | +1492.3 / +2056.5 | +90.4 / +25.3 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_l1_addr_gen` |
+| `ctc_l1_miss_table` | 568 | 64.5 | 0 | 482 of 482 | 0 | +2044.1 / +2294.1 | +104.4 / +54.2 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_l1_miss_table` |
 
-The RTL of these units at every commit in the table is that of `d9a7b88`. The other 21 pieces have not been laid out with the latency model.
+`ctc_meta_cache`, `ctc_ctrl`, `ctc_mshr_retry`, `ctc_mshr_fill_store`, `ctc_mshr_cam`, `ctc_l1_data_fill`, `ctc_mshr_reads`, `ctc_l2_tag_fill_fifo`, `ctc_l2_tag_data`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_mshr_service`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out`, `ctc_mshr_targets` have not been laid out: not run for lack of time on this machine.
 
 The netlist checks ran on 2026-12-21 on a reduced top of one L1 and one slice (640,057 cells), synthesized from the RTL of `5946665` by `make netlist-synth`, because a gate-level run of the full top does not fit the machine. `make netlist-test` passed: the data test ran on the reduced RTL against the reference model at seed 1, and its record of every port in every clock (2,930 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
 
@@ -150,7 +152,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Issue | Reason |
 |---|---|
 | Slice placement | The slice misses 320 MHz by 10.0 ps after placement with `repair_timing` run to its end (`make synth-place UNIT=ctc_l2_slice` at `689e0ac`, 3 failing endpoints, total -22.3 ps), on the path from `oldest_reg` of the line slots through the install choice and `m_inst` into the tag pipeline's macro address (47 levels). The placement before the storage reductions (`d6f6ef7`) missed by 10.3 ps on the same family and one from the line pick, which the RTL then removed. The fix named in `doc/synthesis.rst` (the install choice formed a clock ahead) has not been made. |
-| Place and route | LAYOUT_ROW |
+| Place and route | Of the 26 layout pieces, 6 pass (`make pnr-piece`, table in Synthesis and layout), and `ctc_meta_cache`, `ctc_ctrl`, `ctc_mshr_retry`, `ctc_mshr_fill_store`, `ctc_mshr_cam`, `ctc_l1_data_fill`, `ctc_mshr_reads`, `ctc_l2_tag_fill_fifo`, `ctc_l2_tag_data`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_mshr_service`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out`, `ctc_mshr_targets` have not been laid out, for lack of time on this machine (about 30,000 cells route in an hour, and each of the larger pieces needs 8 to 10 GB at detailed routing). `make pnr` as a whole has not been run. The tag pipeline of `ctc_l2_tag` (32,422 cells) lies in no piece, because the module has no parameter that would shrink it, and the fill network is laid out with two of its eight outputs. The parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
 | Port delay reference | The port delays of a piece refer to the clock pin of one of its own flops, the first by name among those next to a port. The skew between that flop and the others stays in the port paths, and the wires between pieces are left out. The minimum port delays are fast-corner figures of the flop and are used at both corners, which is optimistic for output hold at WC by up to 34 ps. Earlier layouts timed the ports against one clock latency per piece, the mean of WC and BC, and `ctc_desc_table` then failed hold at BC by 30.7 ps on 354 registered outputs. |
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. |
 | Memory port reserve pick | The issue decision of `ctc_mem_port` starts from flops, but the pick of a floored context's reserve still runs through the debt test and the bypass arbiter in the grant clock (50 levels in a generic Yosys map). After synthesis it is not among the slice's worst families. A read that finds its context queue empty reaches AR one clock later than before the head registers. |
