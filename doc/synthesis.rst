@@ -224,49 +224,28 @@ The tag pipeline of ``ctc_l2_tag`` itself (32,422 cells, 6,013 flops and 15 macr
 Layout results
 ~~~~~~~~~~~~~~
 
-The pieces below were run with the constraints of Constraints, at the RTL of ``d9a7b88``. The clock latency of each comes from ``make pnr-latency``.
+Every piece below was laid out with the constraints of Constraints at the release RTL. The commit of each row is that of its run, which differs from ``8c9d5f7`` only outside ``rtl/``. Each row is the one that ``make pnr-piece PIECE=<piece>`` printed, and ``make pnr-report`` prints them again from the work area.
 
-.. table:: Clock latency of the pieces (``make pnr-latency PIECE=<piece>``)
+.. table:: Routed pieces (``make pnr-piece PIECE=<piece>``, timing in ps, area in um2)
 
-   ================== ==================== ==================== ============ ============
-   Piece              Sinks at WC (ps)     Sinks at BC (ps)     Latency (ps) Sinks
-   ================== ==================== ==================== ============ ============
-   ``ctc_scrubber``   152.5 to 230.1       96.2 to 178.0        164          243 + 16
-   ``ctc_desc_table`` 251.6 to 350.4       171.4 to 247.7       255          737 + 4
-   ``ctc_meta_cache`` 294.1 to 417.4       215.9 to 323.1       313          2,730 + 56
-   ``ctc_ctrl``       225.7 to 269.9       147.3 to 184.2       207          3,391 + 0
-   ================== ==================== ==================== ============ ============
+   ===================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
+   Piece                 Cells  Area (um2) Macros WNS WC  WHS WC WNS BC  WHS BC DRC Routed nets      Commit      Result
+   ===================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
+   ``ctc_scrubber``      3,947  352.6      8      +1760.1 +70.3  +1821.9 +29.7  0   3,621 of 3,621   ``e5c70f0`` pass
+   ``ctc_desc_table``    7,352  788.8      4      +1731.1 +68.0  +1821.1 +25.8  0   6,547 of 6,547   ``e5c70f0`` pass
+   ``ctc_l1_tag_split``  4,367  484.9      0      +1568.5 +76.0  +1755.0 +31.1  0   4,441 of 4,441   ``e5c70f0`` pass
+   ``ctc_mshr_quota``    4,058  472.8      0      +1462.1 +60.9  +2164.6 +30.5  0   3,859 of 3,859   ``e5c70f0`` pass
+   ``ctc_l1_addr_gen``   14,548 1944.3     0      +1492.3 +90.4  +2056.5 +25.3  0   13,969 of 13,969 ``e5c70f0`` pass
+   ``ctc_l1_miss_table`` 568    64.5       0      +2044.1 +104.4 +2294.1 +54.2  0   482 of 482       ``6c7bec3`` pass
+   ===================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
 
-The sinks are the flops and the macro clock pins (flops + macro pins). The macro clock pins sit at the late end of the range in ``ctc_scrubber`` and ``ctc_desc_table``.
+The port reference made hold repair much lighter than the latency model did. With the same hold margin of 25 ps, at clock tree synthesis ``ctc_desc_table`` had 216 hold endpoints and took 151 buffers, where under the latency model its repair stopped at the buffer limit after 1,376, and ``ctc_scrubber`` had 32 endpoints and took 56 buffers, against 99 and 394. No routed piece fails hold at ``BC`` after detailed routing.
 
-.. table:: Hold repair with the latency model
+``ctc_mshr_cam`` has 3,639 ports and 5,295 cells. At the default utilization of 40% its die has a perimeter of 195 um, and the pin placer needs about 350 um, so the piece is laid out at a utilization of 12% (``CTC_UTILIZATION_ctc_mshr_cam``).
 
-   ================== ============================== ============================== ==================================
-   Piece              Clock tree synthesis           Global routing                 Worst endpoints before repair
-   ================== ============================== ============================== ==================================
-   ``ctc_scrubber``   76 endpoints, -34.7 ps, 207    63 endpoints, -10.5 ps, 58     Outputs ``m_l1_inv_*``, record macro address pins
-   ``ctc_desc_table`` 359 endpoints, -47.5 ps, 864   602 endpoints, -42.7 ps, 1,141 Outputs ``m_drd_data``, ``m_bcast_desc``, ``m_refill_rsp_desc``
-   ``ctc_meta_cache`` 513 endpoints, -47.4 ps, 742   not reached yet                Data pins of the shadow, data and tag macros
-   ================== ============================== ============================== ==================================
+The other pieces have not been laid out at the release RTL, for lack of time on this machine.
 
-Each cell gives the failing hold endpoints, the worst hold slack and the hold buffers inserted. Every repair shown met hold, and no endpoint failed setup. Under the earlier constraints (minimum delays of 0 ps against the ideal clock) the worst endpoints were flops loaded straight from inputs, failing by about the insertion delay, and hold repair on ``ctc_desc_table`` (-250 ps) and ``ctc_meta_cache`` (-384 ps, 4,615 buffers) stopped at the buffer limit of ``repair_timing`` (RSZ-0060). With the latency model no input-to-flop path is among the worst endpoints. On ``ctc_scrubber`` and ``ctc_desc_table`` most of the buffers go on registered outputs at ``BC``, where the tree is faster than the single latency value, so the modelled neighbour captures late (see Constraints). On ``ctc_meta_cache`` they go on macro pins, which have a hold time of 50 ps in the fakeram view. A first run of ``ctc_desc_table`` with a latency of 303 ps, taken from the sink pair of ``report_clock_skew`` at ``WC`` alone, failed at clock tree synthesis with 361 endpoints at up to -94 ps on those outputs and stopped at the buffer limit. That is why the latency is taken from both corners.
-
-.. table:: Routed pieces (``make pnr-piece PIECE=<piece>``)
-
-   ================== =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
-   Piece              RTL         Cells Cell area (um2) Macros Latency (ps) WNS WC (ps) WHS WC (ps) WNS BC (ps) WHS BC (ps) DRC Routed nets
-   ================== =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
-   ``ctc_scrubber``   ``a3cc89e`` 4,301 377.8           8      164          +1702.9     +74.3       +1795.8     +7.8        0   3,976 of 3,976
-   ``ctc_desc_table`` ``54a039b`` 9,286 928.9           4      255          +1615.4     +71.5       +1754.7     -30.7       0   8,485 of 8,485
-   ================== =========== ===== =============== ====== ============ =========== =========== =========== =========== === ==============
-
-``ctc_scrubber`` passes. The scrubber's RTL at ``a3cc89e`` is that of ``d9a7b88``. The run repaired hold with ``HOLD_SLACK_MARGIN`` of 25 ps (see Flow settings): 99 endpoints and 394 hold buffers at clock tree synthesis, and 29 endpoints and 26 buffers after global routing. Detailed routing took 12 minutes with at most 2.7 GB resident.
-
-A first run with the latency model and no hold margin (``312ddf7``, the same RTL) routed every net without a violation and met setup, but 66 endpoints failed hold at ``BC`` after detailed routing, by up to 10.3 ps (+74.1 ps at ``WC``). Every one was an output port driven straight from a flop through buffers (``m_l1_inv_*``, ``m_l1_sweep_*``, ``m_slice_sweep_*``, ``epoch``, ``init_done``, ``commit_hold``). The worst ran from ``m_slice_sweep_index[7]`` (clock at 80 ps) through three hold buffers and the output buffer to ``m_l1_sweep_line[7]``, which had to arrive after 198 ps (latency 164 ps plus the hold time of 34 ps). Global routing had repaired these endpoints with estimated parasitics, and the flow does no hold repair after detailed routing, so the extracted wires left them short. They are the outputs that the single latency value makes pessimistic at ``BC``, where the flops that drive them see the clock at about 80 ps after routing. The margin makes both repairs leave room for the routed wires. Detailed routing of that run took 69 minutes and six passes on a machine at a load of 23 to 57.
-
-``ctc_desc_table`` was routed at ``54a039b`` with a hold margin of 10 ps, because at 25 ps its hold repair at clock tree synthesis stopped at the buffer limit of ``repair_timing`` (RSZ-0060) after 1,376 buffers. Every one of its 8,485 nets is routed without a violation and setup is met (+1615.4 ps at ``WC``, +1754.7 ps at ``BC``), but 354 endpoints fail hold at ``BC`` by up to 30.7 ps (+71.5 ps at ``WC``). They are registered outputs (``m_refill_rsp_desc``, ``m_bcast_desc``, ``m_drd_data``), which the single latency value of 255 ps makes pessimistic at ``BC``. Hold repair inserted 1,124 buffers at clock tree synthesis. The piece has 9,286 cells (928.9 um2) after routing, and ``make pnr-report`` gives it as failing.
-
-``ctc_meta_cache`` and ``ctc_ctrl`` were started at ``e5c5a65`` (the RTL of ``d9a7b88`` for these units) with the margin of 25 ps. Hold repair met hold at clock tree synthesis (2,262 and 2,036 buffers) and after global routing (34 and 1,056 buffers), and both were stopped in the first pass of detailed routing after 17 and 25 minutes, at 7.0 and 8.6 GB resident, to leave the machine to a timed CI run, so they have no routed row. Earlier runs of the three pieces with the latency model and no margin (``312ddf7`` to ``04ea430``) were stopped in detailed routing, global routing and synthesis.
+Before the port reference, the port delays referred to a virtual clock whose source latency was one value per piece, the mean of the sink latencies of the piece's tree at ``WC`` and at ``BC`` (taken by a target that built the tree without repair). The tree is about 30% faster at ``BC``, so the modelled neighbour captured late at ``BC`` and early at ``WC``. With it ``ctc_scrubber`` passed with a hold slack of +7.8 ps at ``BC``, and ``ctc_desc_table`` routed with 0 DRC and met setup, but 354 registered outputs failed hold at ``BC`` by up to 30.7 ps with a hold margin of 10 ps, because at 25 ps its hold repair reached the buffer limit of ``repair_timing`` (RSZ-0060). Those runs were made at the RTL of ``d9a7b88`` for these units.
 
 Results
 -------
@@ -593,8 +572,8 @@ With a flop model of no delay, the replay on the netlist differed in 16 clocks, 
 Not run
 -------
 
-* ``make pnr`` as a whole. With the latency model and the hold margin, ``ctc_scrubber`` has a routed row, and ``ctc_desc_table``, ``ctc_meta_cache`` and ``ctc_ctrl`` are reported in Layout results as far as they ran.
-* Every other piece, for lack of time. ``ctc_l2_tag`` and ``ctc_xbar_fill`` need about 21 GB each, which is a machine of their own. The others have no clock latency yet and need ``make pnr-latency`` first.
+* ``make pnr`` as a whole. The pieces were run one by one with ``make pnr-piece``, up to six at a time.
+* The pieces that Layout results lists as not laid out.
 * Place and route of ``ctc_top`` and of the logic of the large units that lies in no piece (see Pieces).
 * ``make synth-place`` on ``ctc_l1`` at its current RTL.
 * Routability-driven placement, which ``make synth-place`` turns off.
