@@ -105,8 +105,8 @@ Each figure below was measured by the make target named beside it. The simulatio
 | SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, longest 770 s of wall clock (`ctc_l1_data`) | `formal` |
 | Protocol models | no error | 961,128 and 589,320 states, no error, 101 s and 23 s on a loaded machine (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, 1,960 passed and none failed, at the release RTL (`2f67ab0`) | `regress` |
-| Place and route of `ctc_scrubber` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 3,976 nets routed, 0 violations, setup +1702.9 / +1795.8 ps, hold +74.3 / +7.8 ps | `pnr-piece PIECE=ctc_scrubber` |
-| Place and route of `ctc_desc_table` at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all 8,485 nets routed, 0 violations, setup +1615.4 / +1754.7 ps, hold +71.5 / -30.7 ps (354 endpoints fail hold at BC) | `pnr-piece PIECE=ctc_desc_table` |
+| Full top after synthesis at 320 MHz, WC | no negative setup slack | +1224.2 ps on data paths, +457.9 ps from the unbuffered `rst_n`, no failing endpoint, 3,672,394 cells and 528 macros (`8c9d5f7`) | `synth` |
+| Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 6 of 26 pieces pass, 20 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (`5946665`) | `netlist-x` |
 | Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (`5946665`) | `netlist-test` |
 | CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 71.0 minutes on two cores of a shared 8-core machine (`2687b6a`, 140 processor minutes, all six targets passed); 73.5 minutes on `e695140` and 79.5 minutes on `d9a7b88` | `ci` |
