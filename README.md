@@ -44,12 +44,12 @@ This is release 1.0 of Copan-TC: the RTL of `rtl/` (`rtl/ctc_top.f` is the shipp
 |---|---|
 | `rtl/` | RTL by unit, `rtl/include/ctc_defs.vh`, and one `.f` file list per build (`rtl/ctc_top.f` is the shipped build) |
 | `dv/` | Bound checkers (`dv/checkers`), unit and top-level testbenches, the C++ reference model (`dv/model`), the mutation table (`dv/mutants`), known failures (`dv/known_failures.txt`) |
-| `doc/` | `interface.rst` (ports, registers, contract), `architecture.rst` with the unit manuals, `design_review.rst`, `verification.rst`, `protocol_models.rst`, `formal.rst`, `mutants.rst`, `synthesis.rst` |
+| `doc/` | `interface.rst` (ports, registers, contract), `architecture.rst` with the unit manuals of `doc/units/`, `design_review.rst`, `verification.rst`, `protocol_models.rst`, `formal.rst`, `mutants.rst`, `synthesis.rst` |
 | `sw/ctc_regs.h` | Register header |
 | `model/` | Murphi protocol models |
 | `formal/` | SymbiYosys jobs and their property wrappers |
-| `syn/` | Elaboration script, ASAP7 flow configuration, constraints, timing report script and the layout report script |
-| `scripts/mutants/` | Mutant draw and run scripts |
+| `syn/` | Elaboration script, ASAP7 flow configuration and constraints, the module sharing script, and the timing, cell count and layout report scripts |
+| `scripts/` | Mutant draw and run scripts (`scripts/mutants`) and the coverage report script (`scripts/coverage`) |
 
 ## Build and test
 
@@ -59,7 +59,7 @@ The test command, which CI runs through `.ci/run`, is:
 make -j"$(nproc)" ci
 ```
 
-`make ci` runs the six targets `lint`, `elab`, `test`, `mutants`, `coverage` and `formal` side by side under one job server, from which every model compile, test run, mutant run and solver takes its slot, writes each to `build/ci/<target>.log`, prints the logs in that order with the longest builds and runs, and fails when any target fails. Each target can also be run alone.
+`make ci` runs the six targets `lint`, `elab`, `test`, `mutants`, `coverage` and `formal` side by side under one job server, from which every model compile, test run, mutant run and solver takes its slot, writes each to `build/ci/<target>.log`, prints the logs in that order followed by the longest builds and runs, and fails when any target fails. Each target can also be run alone.
 
 | Target | What it does |
 |---|---|
