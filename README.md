@@ -102,7 +102,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
 | Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,886 of 2,891, branches 1,181 of 1,186, toggle bits 75,267 of 76,579 (unit builds only), expression terms 3,599 of 3,638; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
 | Cover points | every point of the test plan hit | 40 of the test plan (`COVER_POINTS`) and 45 in all written. At `2687b6a` the 39 and 44 then written were all hit. `ctc_mshr_chk.retry_parked_again`, added since, is hit in `mshr-smoke`, and the new count has not yet been measured by `make coverage` | `coverage`, `mshr-smoke` |
-| SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, longest 770 s of wall clock (`ctc_l1_data`) | `formal` |
+| SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, longest 769 s of wall clock (`ctc_l1_data`) | `formal` |
 | Protocol models | no error | 961,128 and 589,320 states, no error, 101 s and 23 s on a loaded machine (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, 1,960 passed and none failed, at the release RTL (`2f67ab0`) | `regress` |
 | Full top after synthesis at 320 MHz, WC | no negative setup slack | +1224.2 ps on data paths, +457.9 ps from the unbuffered `rst_n`, no failing endpoint, 3,672,394 cells and 528 macros (`8c9d5f7`) | `synth` |
