@@ -932,7 +932,7 @@ Every run passed, and ``dv/known_failures.txt`` holds no entry for a regression 
 
 The same count, 1,960 runs with every run passing, was measured earlier on ``d9a7b88``, before the slice's storage reductions (the clear values and the metadata line table of the MSHR file in register files, the header store macro of the fill window, the reserve walk of the memory port, and the free vector and line slot search of the target pool) and before the oldest line slot was moved off the line pick (``689e0ac``).
 
-The failures of an earlier, partial regression on older RTL were fixed before both runs. They were testbench faults in scrub-small-rate, scrub-shipped-rate and scrub-shipped-reset, a version write check of five clocks that the interface specification then did not allow (it now allows two to five, see Version reuse), and a shortfall of the stimulus of top-versions, which now repeats its commit race until enough quads have met a commit. A failure of l2-error-random at seed 1009 on that RTL was never reduced. Every run that failed then passes in both later runs.
+The failures of an earlier, partial regression on older RTL were fixed before both runs. They were testbench faults in scrub-small-rate, scrub-shipped-rate and scrub-shipped-reset, a version write check of five clocks that the interface specification then did not allow (it now allows two to five, see Version reuse in the interface specification), and a shortfall of the stimulus of top-versions, which now repeats its commit race until enough quads have met a commit. A failure of l2-error-random at seed 1009 on that RTL was never reduced. Every run that failed then passes in both later runs.
 
 Run time in CI
 --------------
@@ -988,7 +988,7 @@ Part                                                      ``d9a7b88`` ``e695140`
 ========================================================= =========== ===========
 Top-level runs (46)                                       58.0        63.2
 Top-level build                                           13.0        17.5
-Other test builds (33)                                    18.7        23.1
+Other test builds (33, before ``mshr-smoke-asap7``)       18.7        23.1
 Other test runs                                           3.2         5.2
 Mutants, 11 unmutated copies and 30 rows, builds and runs 17.1        17.3
 Formal jobs                                               6.8         8.5
