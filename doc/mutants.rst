@@ -47,7 +47,7 @@ decomp     ``rtl/l2/ctc_decomp*.v``                                         test
 scrubber   ``rtl/scrub/ctc_scrubber*.v``                                    top-wrap
 ========== ================================================================ ================
 
-The scrubber unit testbench (``test-scrub``) did not pass when the scrubber rows were drawn, so they name ``top-wrap``, the strongest scrubber test that passed. ``scrub-smoke`` is a directed test of ``ctc_scrubber`` alone that checks the sweep order and the pacing of passes against ``SCRUB_RATE``.
+The scrubber unit testbench (``test-scrub``) did not pass when the scrubber rows were drawn, so ``units.tsv`` names ``top-wrap``, the strongest scrubber test that passed then. The rows themselves now name ``scrub-smoke`` (see Running), a directed test of ``ctc_scrubber`` alone that checks the sweep order and the pacing of passes against ``SCRUB_RATE``.
 
 The common cells in ``rtl/common`` and the wrappers ``ctc_l1``, ``ctc_l2_slice`` and ``ctc_top`` belong to no unit.
 
