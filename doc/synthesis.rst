@@ -573,7 +573,7 @@ Not run
 -------
 
 * ``make pnr`` as a whole. The pieces were run one by one with ``make pnr-piece``, up to six at a time.
-* The pieces that Layout results lists as not laid out.
+* Every piece that is not in the table of Layout results.
 * Place and route of ``ctc_top`` and of the logic of the large units that lies in no piece (see Pieces).
 * ``make synth-place`` on ``ctc_l1`` at its current RTL.
 * Routability-driven placement, which ``make synth-place`` turns off.
