@@ -287,7 +287,7 @@ The earlier run at ``a193a74``, before the memory port's request stage and queue
    +1338.5 26     18     0         ``o_entry_reg`` of ``ctc_mshr_meta`` to the read enable of the metadata tag macro
    ======= ====== ====== ========= =========================================================================================================
 
-The start of the worst family drives 38 loads without a buffer, so most of its delay is heavy fanout that placement repairs (see Flow settings). After placement the slice misses 320 MHz by 10.0 ps on another family of ``ctc_mshr_service``, from ``oldest_reg`` through the install choice into the tag pipeline (see the third slice row of Units), so the order after synthesis is no guide to the order after placement.
+The start of the worst family drives 38 loads without a buffer, so most of its delay is heavy fanout that placement repairs (see Timing report). After placement the slice misses 320 MHz by 10.0 ps on another family of ``ctc_mshr_service``, from ``oldest_reg`` through the install choice into the tag pipeline (see the third slice row of Units), so the order after synthesis is no guide to the order after placement.
 
 .. table:: Worst path per pair of top-level instances of ``ctc_top``
 
