@@ -112,7 +112,7 @@ Top                  Macro                      Count Use
 Slice floorplan
 ---------------
 
-The slice holds 95 macros in the RTL, 32 data macros of 33.25 by 84 um and 63 register files, and synthesis keeps 94 of them. With the shared halo of 2 um the macro placer set the data macros 4 um apart. The tap cell step ends the rows 2 um short of every macro (the platform's ``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y``), so those channels had no rows at all, yet global placement and ``repair_design`` put buffers into them on the long wires between the data macros. Detailed placement then failed (DPL-0036). The slice is therefore placed with the settings below, and every other unit keeps the defaults.
+Before the storage reductions of Slice size the slice held 95 macros in the RTL, 32 data macros of 33.25 by 84 um and 63 register files, and synthesis kept 94 of them. The reductions added three register files, so 98 are now in the RTL and 97 are kept. With the shared halo of 2 um the macro placer set the data macros 4 um apart. The tap cell step ends the rows 2 um short of every macro (the platform's ``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y``), so those channels had no rows at all, yet global placement and ``repair_design`` put buffers into them on the long wires between the data macros. Detailed placement then failed (DPL-0036). The slice is therefore placed with the settings below, and every other unit keeps the defaults.
 
 ===================== ========= ========= ==========================================================================================================
 Setting               Slice     Default   Reason
