@@ -23,7 +23,7 @@ This is release 1.0 of Copan-TC: the RTL of `rtl/` (`rtl/ctc_top.f` is the shipp
 
 - The slice misses 320 MHz by 10.0 ps after placement (`make synth-place UNIT=ctc_l2_slice`). The full top meets 320 MHz after synthesis with +1224.2 ps, without wire delay.
 - Of the 26 layout pieces, 6 are routed with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 20 have not been laid out. The tag pipeline of `ctc_l2_tag`, the logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
-- A quad accepted before the B response of a commit of its slot may return data under the new descriptor, as the plan allows, where the requirements ask for the version current at acceptance (see Known issues).
+- A quad accepted before the B response of a commit of its slot may return data under the new descriptor, as the specification allows, where the requirements ask for the version current at acceptance (see Known issues).
 - The gate-level checks run on a reduced top of one L1 and one slice.
 
 ## Features
@@ -164,7 +164,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
 | CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (71.0 minutes at `2687b6a`), but the top-level runs and build are nearly 60% of its processor time. These runs were made before the mutant runs and model compiles took their slots from the make job server, and the run has not been timed since. |
-| Reads that race a commit | A quad accepted before the B response of a commit of its slot may use the new descriptor, or any descriptor committed before its response, as the plan allows and `doc/interface.rst` states. The requirements ask that every texel equal the decode under the version current when the request was accepted. The two differ only for a quad in flight across a commit, and the reference model accepts every descriptor in that window, so the tests do not show which one a quad used. Software that changes a surface's memory only while no request of its slot is outstanding, as `doc/interface.rst` requires, still sees old or new contents, never a mix. |
+| Reads that race a commit | A quad accepted before the B response of a commit of its slot may use the new descriptor, or any descriptor committed before its response, as `doc/interface.rst` allows. The requirements ask that every texel equal the decode under the version current when the request was accepted. The two differ only for a quad in flight across a commit, and the reference model accepts every descriptor in that window, so the tests do not show which one a quad used. Software that changes a surface's memory only while no request of its slot is outstanding, as `doc/interface.rst` requires, still sees old or new contents, never a mix. |
 | Tolerance of the reference model | A lane error is accepted when any failing read of its tile was issued before the response and finished after the last drain, so in the random phase of `top-errors` nearly every lane error is excused and only errors that persist into the clean sweep after the drain are caught. The top-level tests accept an 8-beat read of any tile code, so an unneeded whole read of a constant tile is caught only at the slice (`l2-comp-constant-reads`). The error bit of an invalid lane is not checked, and the specification does not define it. |
 | Fixed latencies not asserted | The L1 push at a+9, the hit response at t+5 and the lower end of the 2-to-5-clock check of a VERSION write were measured once by printing from the unit testbenches, and no test or checker holds them. The fill latency of an L1 (t+6) was not measured. |
 | Code repetition | The testbenches repeat their set-up and checking code (259 pairs of six or more alike lines in `dv/`, most within `dv/l2/slice_test.cpp` and between the L2 and decompressor tests). In `ctc_mshr_service` the term for a slot that stays busy is written twice, in the busy update and in the search for the oldest slot. |
