@@ -103,6 +103,10 @@ CTC_UTILIZATION_ctc_l2_slice = 30
 # repair_timing then fix its paths.
 CTC_GPL_TIMING_ctc_l2_slice = 0
 
+# The CAM's 3,639 ports need a die perimeter of about 350 um for the pin
+# placer, and at 40% its cells give 195 um.
+CTC_UTILIZATION_ctc_mshr_cam = 12
+
 export CORE_UTILIZATION ?= $(or $(CTC_UTILIZATION_$(CTC_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
