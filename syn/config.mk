@@ -105,7 +105,7 @@ CTC_GPL_TIMING_ctc_l2_slice = 0
 
 # The CAM's 3,639 ports need a die perimeter of about 350 um for the pin
 # placer, and at 40% its cells give 195 um.
-CTC_UTILIZATION_ctc_mshr_cam = 12
+CTC_UTILIZATION_ctc_mshr_cam = 10
 
 export CORE_UTILIZATION ?= $(or $(CTC_UTILIZATION_$(CTC_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
