@@ -241,7 +241,7 @@ Every piece below was laid out with the constraints of Constraints at the releas
 
 The port reference made hold repair much lighter than the latency model did. With the same hold margin of 25 ps, at clock tree synthesis ``ctc_desc_table`` had 216 hold endpoints and took 151 buffers, where under the latency model its repair stopped at the buffer limit after 1,376, and ``ctc_scrubber`` had 32 endpoints and took 56 buffers, against 99 and 394. No routed piece fails hold at ``BC`` after detailed routing.
 
-``ctc_mshr_cam`` has 3,639 ports and 5,295 cells. At the default utilization of 40% its die has a perimeter of 195 um, and the pin placer needs about 350 um, so the piece is laid out at a utilization of 12% (``CTC_UTILIZATION_ctc_mshr_cam``).
+``ctc_mshr_cam`` has 3,639 ports and 5,295 cells. At the default utilization of 40% its die has a perimeter of 195 um, and the pin placer needs about 350 um, so the piece is laid out at a utilization of 10% (``CTC_UTILIZATION_ctc_mshr_cam``).
 
 The other pieces have not been laid out at the release RTL, for lack of time on this machine.
 
