@@ -234,9 +234,12 @@ Every piece below was laid out with the constraints of Constraints at the releas
    ``ctc_scrubber``      3,947  352.6      8      +1760.1 +70.3  +1821.9 +29.7  0   3,621 of 3,621   ``e5c70f0`` pass
    ``ctc_desc_table``    7,352  788.8      4      +1731.1 +68.0  +1821.1 +25.8  0   6,547 of 6,547   ``e5c70f0`` pass
    ``ctc_l1_tag_split``  4,367  484.9      0      +1568.5 +76.0  +1755.0 +31.1  0   4,441 of 4,441   ``e5c70f0`` pass
-   ``ctc_mshr_quota``    4,058  472.8      0      +1462.1 +60.9  +2164.6 +30.5  0   3,859 of 3,859   ``e5c70f0`` pass
-   ``ctc_l1_addr_gen``   14,548 1944.3     0      +1492.3 +90.4  +2056.5 +25.3  0   13,969 of 13,969 ``e5c70f0`` pass
    ``ctc_l1_miss_table`` 568    64.5       0      +2044.1 +104.4 +2294.1 +54.2  0   482 of 482       ``6c7bec3`` pass
+   ``ctc_l1_addr_gen``   14,548 1944.3     0      +1492.3 +90.4  +2056.5 +25.3  0   13,969 of 13,969 ``e5c70f0`` pass
+   ``ctc_mshr_retry``    3,926  463.4      3      +1424.3 +48.5  +1990.9 +21.4  0   3,776 of 3,776   ``6c7bec3`` pass
+   ``ctc_mshr_quota``    4,058  472.8      0      +1462.1 +60.9  +2164.6 +30.5  0   3,859 of 3,859   ``e5c70f0`` pass
+   ``ctc_mshr_cam``      10,446 1145.1     0      +1904.7 +38.1  +2210.6 +24.8  0   12,685 of 12,685 ``46b263a`` pass
+   ``ctc_mshr_reads``    8,283  912.9      0      +509.3  +69.5  +1250.5 +51.7  0   7,834 of 7,834   ``6c7bec3`` pass
    ===================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
 
 The port reference made hold repair much lighter than the latency model did. With the same hold margin of 25 ps, at clock tree synthesis ``ctc_desc_table`` had 216 hold endpoints and took 151 buffers, where under the latency model its repair stopped at the buffer limit after 1,376, and ``ctc_scrubber`` had 32 endpoints and took 56 buffers, against 99 and 394. No routed piece fails hold at ``BC`` after detailed routing.
