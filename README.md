@@ -79,7 +79,7 @@ The tools expected on the machine are Verilator 5.052 with `verilator_coverage`,
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from one run of `make -j6 ci` on a clean clone of `2687b6a`, on six cores of an 8-core machine whose other two cores ran the timed two-core `.ci/run` of the same commit, beside layout runs.
+Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from the two-core `.ci/run` on a clean clone of `edcbc97`, which has the release RTL and testbenches, run with an empty HOME on two cores of an 8-core machine whose other cores ran layouts. Every simulation figure is the same as in the earlier run of `2687b6a`, whose RTL is the same.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -101,16 +101,16 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Longest hold of an aliasing version write under traffic on all eight ports | 10,264 clocks plus the return of its misses | 7,203 clocks (bound with miss return 11,656) | `top-wrap-traffic` |
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
 | Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,886 of 2,891, branches 1,181 of 1,186, toggle bits 75,267 of 76,579 (unit builds only), expression terms 3,599 of 3,638; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
-| Cover points | every point of the test plan hit | 40 of the test plan (`COVER_POINTS`) and 45 in all written. At `2687b6a` the 39 and 44 then written were all hit. `ctc_mshr_chk.retry_parked_again`, added since, is hit in `mshr-smoke`, and the new count has not yet been measured by `make coverage` | `coverage`, `mshr-smoke` |
-| SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, longest 769 s of wall clock (`ctc_l1_data`) | `formal` |
+| Cover points | every point of the test plan hit | 40 of the test plan (`COVER_POINTS`) and 45 in all written, all hit | `coverage` |
+| SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, longest 241 s of wall clock (`ctc_l1_data`) | `formal` |
 | Protocol models | no error | 961,128 and 589,320 states, no error, 101 s and 23 s on a loaded machine (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, 1,960 passed and none failed, at the release RTL (`2f67ab0`) | `regress` |
 | Full top after synthesis at 320 MHz, WC | no negative setup slack | +1224.2 ps on data paths, +457.9 ps from the unbuffered `rst_n`, no failing endpoint, 3,672,394 cells and 528 macros (`8c9d5f7`) | `synth` |
 | Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 9 of 26 pieces pass, 17 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (`5946665`) | `netlist-x` |
 | Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (`5946665`) | `netlist-test` |
-| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 71.0 minutes on two cores of a shared 8-core machine (`2687b6a`, 140 processor minutes, all six targets passed); 73.5 minutes on `e695140` and 79.5 minutes on `d9a7b88` | `ci` |
-| CI run time on 8 cores | 30 minutes | not timed on an idle 8-core machine; 47 minutes for `make -j6 ci` on six cores shared with a two-core run and layout runs (`2687b6a`) | `ci` |
+| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 67.9 minutes on two cores of a shared 8-core machine (`edcbc97`, all six targets passed, `test` 66.9 minutes, `mutants` 18.1 minutes beside it); 71.0 minutes on `2687b6a` | `ci` |
+| CI run time on 8 cores | 30 minutes | not timed on an idle 8-core machine; 47 minutes for `make -j6 ci` on six cores shared with a two-core run and layout runs (`2687b6a`, before the mutants took their slots from the job server) | `ci` |
 
 Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
 
@@ -166,7 +166,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
-| CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (71.0 minutes at `2687b6a`), but the top-level runs and build are nearly 60% of its processor time. These runs were made before the mutant runs and model compiles took their slots from the make job server, and the run has not been timed since. |
+| CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (67.9 minutes at `edcbc97`, with the mutant runs and model compiles under the make job server), but the top-level runs and build are most of its time: `make test` took 66.9 minutes of it, with the top-level build at 16 minutes and the four isolation runs at 5 to 6 minutes each. |
 | Reads that race a commit | A quad accepted before the B response of a commit of its slot may use the new descriptor, or any descriptor committed before its response, as `doc/interface.rst` allows. The requirements ask that every texel equal the decode under the version current when the request was accepted. The two differ only for a quad in flight across a commit, and the reference model accepts every descriptor in that window, so the tests do not show which one a quad used. Software that changes a surface's memory only while no request of its slot is outstanding, as `doc/interface.rst` requires, still sees old or new contents, never a mix. |
 | Tolerance of the reference model | A lane error is accepted when any failing read of its tile was issued before the response and finished after the last drain, so in the random phase of `top-errors` nearly every lane error is excused and only errors that persist into the clean sweep after the drain are caught. The top-level tests accept an 8-beat read of any tile code, so an unneeded whole read of a constant tile is caught only at the slice (`l2-comp-constant-reads`). The error bit of an invalid lane is not checked, and the specification does not define it. |
 | Fixed latencies not asserted | The L1 push at a+9, the hit response at t+5 and the lower end of the 2-to-5-clock check of a VERSION write were measured once by printing from the unit testbenches, and no test or checker holds them. The fill latency of an L1 (t+6) was not measured. |
