@@ -867,7 +867,7 @@ Pass rule
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` within the run of ``make -j6 ci`` on a clean clone of ``2687b6a``, the final RTL (see Run time in CI). Every test target passed, and the two-core run of the same commit gave the same report.
+The figures below are from ``make coverage`` within the run of ``make -j6 ci`` on a clean clone of ``2687b6a``, the final RTL (see Run time in CI). Every test target passed, and the two-core runs of the same commit and of the release (``edcbc97``) gave the same report, the latter with 45 cover points.
 
 ========= ============= ====== ============= ====== =============== ====== ============= ======
 Unit      Lines         %      Branches      %      Toggle bits     %      Expr. terms   %
@@ -1006,7 +1006,9 @@ The second run finished 6 minutes sooner, mostly because of the load around it. 
 
 A third run in the same way on ``2687b6a``, which adds the slice's storage reductions and the line slot change, passed in 71.0 minutes of wall clock with 140 processor minutes (196% of one core): ``test`` 4,194 s, ``mutants`` 1,062 s, ``formal`` 542 s, ``elab`` 67 s, ``coverage`` 66 s and ``lint`` 29 s. At the same time the other six cores ran ``make -j6 ci`` of the same commit, which passed in 47 minutes, and two layout runs.
 
-The three runs are well inside the 120 minutes of CI on two cores. The top-level runs and build are nearly 60% of the processor time, and neither the order of the jobs nor the compiler settings tried here cut them. Further savings would come from building one model for test-l2 and l2-slice-smoke, which verilate the same RTL with the same checkers (the build of l2-slice-smoke took 103 and 147 processor seconds), from ``ccache`` for the mutant copies, which compile the testbench of their test up to seven times, and from two cores that no other work shares.
+A fourth run on ``edcbc97``, the release, with the mutant runs and model compiles taking their slots from the make job server, the checker additions and the end-of-test check of the top-level tests, passed in 4,071 s (67.9 minutes) of wall clock on two cores pinned with ``taskset``, while the other cores ran layouts: ``test`` 4,011 s, ``mutants`` 1,085 s, ``formal`` 498 s, ``elab`` 69 s, ``coverage`` 58 s and ``lint`` 28 s. The top-level build took 966 s and the four isolation runs 310 to 349 s each. Every coverage figure of Coverage and every simulation figure of this manual came out the same, and all 45 cover points were hit.
+
+The four runs are well inside the 120 minutes of CI on two cores. The top-level runs and build are nearly 60% of the processor time, and neither the order of the jobs nor the compiler settings tried here cut them. Further savings would come from building one model for test-l2 and l2-slice-smoke, which verilate the same RTL with the same checkers (the build of l2-slice-smoke took 103 and 147 processor seconds), from ``ccache`` for the mutant copies, which compile the testbench of their test up to seven times, and from two cores that no other work shares.
 
 Known failures
 --------------
