@@ -228,25 +228,27 @@ Every piece below was laid out with the constraints of Constraints at the releas
 
 .. table:: Routed pieces (``make pnr-piece PIECE=<piece>``, timing in ps, area in um2)
 
-   ===================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
-   Piece                 Cells  Area (um2) Macros WNS WC  WHS WC WNS BC  WHS BC DRC Routed nets      Commit      Result
-   ===================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
-   ``ctc_scrubber``      3,947  352.6      8      +1760.1 +70.3  +1821.9 +29.7  0   3,621 of 3,621   ``e5c70f0`` pass
-   ``ctc_desc_table``    7,352  788.8      4      +1731.1 +68.0  +1821.1 +25.8  0   6,547 of 6,547   ``e5c70f0`` pass
-   ``ctc_l1_tag_split``  4,367  484.9      0      +1568.5 +76.0  +1755.0 +31.1  0   4,441 of 4,441   ``e5c70f0`` pass
-   ``ctc_l1_miss_table`` 568    64.5       0      +2044.1 +104.4 +2294.1 +54.2  0   482 of 482       ``6c7bec3`` pass
-   ``ctc_l1_addr_gen``   14,548 1944.3     0      +1492.3 +90.4  +2056.5 +25.3  0   13,969 of 13,969 ``e5c70f0`` pass
-   ``ctc_mshr_retry``    3,926  463.4      3      +1424.3 +48.5  +1990.9 +21.4  0   3,776 of 3,776   ``6c7bec3`` pass
-   ``ctc_mshr_quota``    4,058  472.8      0      +1462.1 +60.9  +2164.6 +30.5  0   3,859 of 3,859   ``e5c70f0`` pass
-   ``ctc_mshr_cam``      10,446 1145.1     0      +1904.7 +38.1  +2210.6 +24.8  0   12,685 of 12,685 ``46b263a`` pass
-   ``ctc_mshr_reads``    8,283  912.9      0      +509.3  +69.5  +1250.5 +51.7  0   7,834 of 7,834   ``6c7bec3`` pass
-   ===================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
+   ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
+   Piece                    Cells  Area (um2) Macros WNS WC  WHS WC WNS BC  WHS BC DRC Routed nets      Commit      Result
+   ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
+   ``ctc_scrubber``         3,947  352.6      8      +1760.1 +70.3  +1821.9 +29.7  0   3,621 of 3,621   ``e5c70f0`` pass
+   ``ctc_desc_table``       7,352  788.8      4      +1731.1 +68.0  +1821.1 +25.8  0   6,547 of 6,547   ``e5c70f0`` pass
+   ``ctc_l1_tag_split``     4,367  484.9      0      +1568.5 +76.0  +1755.0 +31.1  0   4,441 of 4,441   ``e5c70f0`` pass
+   ``ctc_l1_miss_table``    568    64.5       0      +2044.1 +104.4 +2294.1 +54.2  0   482 of 482       ``6c7bec3`` pass
+   ``ctc_l1_addr_gen``      14,548 1944.3     0      +1492.3 +90.4  +2056.5 +25.3  0   13,969 of 13,969 ``e5c70f0`` pass
+   ``ctc_mshr_retry``       3,926  463.4      3      +1424.3 +48.5  +1990.9 +21.4  0   3,776 of 3,776   ``6c7bec3`` pass
+   ``ctc_mshr_quota``       4,058  472.8      0      +1462.1 +60.9  +2164.6 +30.5  0   3,859 of 3,859   ``e5c70f0`` pass
+   ``ctc_mshr_fill_store``  9,052  685.9      16     +1370.5 +157.0 +2016.8 +43.9  0   9,277 of 9,277   ``f1e5e07`` pass
+   ``ctc_mshr_cam``         10,446 1145.1     0      +1904.7 +38.1  +2210.6 +24.8  0   12,685 of 12,685 ``46b263a`` pass
+   ``ctc_mshr_reads``       8,283  912.9      0      +509.3  +69.5  +1250.5 +51.7  0   7,834 of 7,834   ``6c7bec3`` pass
+   ``ctc_l2_tag_fill_fifo`` 19,683 2824.7     0      +1513.4 +83.4  +1976.9 +36.8  0   18,962 of 18,962 ``6c7bec3`` pass
+   ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
 
 The port reference made hold repair much lighter than the latency model did. With the same hold margin of 25 ps, at clock tree synthesis ``ctc_desc_table`` had 216 hold endpoints and took 151 buffers, where under the latency model its repair stopped at the buffer limit after 1,376, and ``ctc_scrubber`` had 32 endpoints and took 56 buffers, against 99 and 394. No routed piece fails hold at ``BC`` after detailed routing.
 
 ``ctc_mshr_cam`` has 3,639 ports and 5,295 cells. At the default utilization of 40% its die has a perimeter of 195 um, and the pin placer needs about 350 um, so the piece is laid out at a utilization of 10% (``CTC_UTILIZATION_ctc_mshr_cam``).
 
-The other pieces have not been laid out at the release RTL, for lack of time on this machine.
+``ctc_meta_cache``, ``ctc_l1_desc_cache``, ``ctc_l1_tag_bank``, ``ctc_l1_data_rob``, ``ctc_mshr_service``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out``, ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_ctrl`` has not been laid out, because its first detailed routing was stopped by the kernel for lack of memory at 7.6 GB in its second pass, with 6,635 violations left after the first, after clock tree synthesis and global routing had met hold without a single buffer, and a second run had not finished when these results were taken. ``ctc_l1_data_fill`` has not been laid out, because its run had not finished when these results were taken. ``ctc_l2_tag_data`` has not been laid out, because its global placement among 32 macros did not converge at 40% utilization without a halo, and a second run with the slice's halo of 10 um and 30% had not finished when these results were taken. ``ctc_xbar_port`` has not been laid out, because it was stopped at the start of detailed routing to leave memory to ``ctc_ctrl`` and resumed later, and had not finished when these results were taken.
 
 Before the port reference, the port delays referred to a virtual clock whose source latency was one value per piece, the mean of the sink latencies of the piece's tree at ``WC`` and at ``BC`` (taken by a target that built the tree without repair). The tree is about 30% faster at ``BC``, so the modelled neighbour captured late at ``BC`` and early at ``WC``. With it ``ctc_scrubber`` passed with a hold slack of +7.8 ps at ``BC``, and ``ctc_desc_table`` routed with 0 DRC and met setup, but 354 registered outputs failed hold at ``BC`` by up to 30.7 ps with a hold margin of 10 ps, because at 25 ps its hold repair reached the buffer limit of ``repair_timing`` (RSZ-0060). Those runs were made at the RTL of ``d9a7b88`` for these units.
 
