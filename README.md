@@ -22,7 +22,7 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 This is release 1.0 of Copan-TC: the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. The release has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
 
 - The slice misses 320 MHz by 10.0 ps after placement (`make synth-place UNIT=ctc_l2_slice`). The full top meets 320 MHz after synthesis with +1224.2 ps, without wire delay.
-- Of the 26 layout pieces, 11 are routed with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 15 have not been laid out. The tag pipeline of `ctc_l2_tag`, the logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
+- Of the 26 layout pieces, 12 are routed with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 14 have not been laid out. The tag pipeline of `ctc_l2_tag`, the logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
 - A quad accepted before the B response of a commit of its slot may return data under the new descriptor, as the specification allows, where the requirements ask for the version current at acceptance (see Known issues).
 - The gate-level checks run on a reduced top of one L1 and one slice.
 
@@ -106,7 +106,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Protocol models | no error | 961,128 and 589,320 states, no error, 101 s and 23 s on a loaded machine (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, 1,960 passed and none failed, at the release RTL (`2f67ab0`) | `regress` |
 | Full top after synthesis at 320 MHz, WC | no negative setup slack | +1224.2 ps on data paths, +457.9 ps from the unbuffered `rst_n`, no failing endpoint, 3,672,394 cells and 528 macros (`8c9d5f7`) | `synth` |
-| Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 11 of 26 pieces pass, 15 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
+| Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 12 of 26 pieces pass, 14 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (`5946665`) | `netlist-x` |
 | Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (`5946665`) | `netlist-test` |
 | CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 67.9 minutes on two cores of a shared 8-core machine (`edcbc97`, all six targets passed, `test` 66.9 minutes, `mutants` 18.1 minutes beside it); 71.0 minutes on `2687b6a` | `ci` |
@@ -138,6 +138,7 @@ Every piece is timed on its own ports with the block's port budgets. The port de
 | `ctc_desc_table` | 7,352 | 788.8 | 4 | 6,547 of 6,547 | 0 | +1731.1 / +1821.1 | +68.0 / +25.8 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_desc_table` |
 | `ctc_l1_tag_split` | 4,367 | 484.9 | 0 | 4,441 of 4,441 | 0 | +1568.5 / +1755.0 | +76.0 / +31.1 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_l1_tag_split` |
 | `ctc_l1_miss_table` | 568 | 64.5 | 0 | 482 of 482 | 0 | +2044.1 / +2294.1 | +104.4 / +54.2 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_l1_miss_table` |
+| `ctc_l1_data_fill` | 10,226 | 1401.9 | 0 | 10,073 of 10,073 | 0 | +1788.7 / +2160.7 | +67.5 / +24.9 | pass | `986b430` | `pnr-piece PIECE=ctc_l1_data_fill` |
 | `ctc_l1_addr_gen` | 14,548 | 1944.3 | 0 | 13,969 of 13,969 | 0 | +1492.3 / +2056.5 | +90.4 / +25.3 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_l1_addr_gen` |
 | `ctc_mshr_retry` | 3,926 | 463.4 | 3 | 3,776 of 3,776 | 0 | +1424.3 / +1990.9 | +48.5 / +21.4 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_mshr_retry` |
 | `ctc_mshr_quota` | 4,058 | 472.8 | 0 | 3,859 of 3,859 | 0 | +1462.1 / +2164.6 | +60.9 / +30.5 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_mshr_quota` |
@@ -146,7 +147,7 @@ Every piece is timed on its own ports with the block's port budgets. The port de
 | `ctc_mshr_reads` | 8,283 | 912.9 | 0 | 7,834 of 7,834 | 0 | +509.3 / +1250.5 | +69.5 / +51.7 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_mshr_reads` |
 | `ctc_l2_tag_fill_fifo` | 19,683 | 2824.7 | 0 | 18,962 of 18,962 | 0 | +1513.4 / +1976.9 | +83.4 / +36.8 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_l2_tag_fill_fifo` |
 
-`ctc_meta_cache`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_l1_data_rob`, `ctc_mshr_service`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out`, `ctc_mshr_targets` have not been laid out: not run for lack of time on this machine. `ctc_ctrl` has not been laid out: its detailed routing was stopped twice in its second pass, first by the kernel for lack of memory at 7.6 GB and then for lack of time, with 6,635 violations left after the first pass, after clock tree synthesis and global routing had met hold without a single buffer. `ctc_l1_data_fill` has not been laid out: its run had not finished when these results were taken. `ctc_l2_tag_data` has not been laid out: its global placement among 32 macros did not converge at 40% utilization without a halo, and a second run with the slice's halo of 10 um and 30% had not finished when these results were taken. `ctc_xbar_port` has not been laid out: its detailed routing was stopped twice, at its start to leave memory to `ctc_ctrl` and in its first pass for lack of time.
+`ctc_meta_cache`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_l1_data_rob`, `ctc_mshr_service`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out`, `ctc_mshr_targets` have not been laid out: not run for lack of time on this machine. `ctc_ctrl` has not been laid out: its detailed routing was stopped twice in its second pass, first by the kernel for lack of memory at 7.6 GB and then for lack of time, with 6,635 violations left after the first pass, after clock tree synthesis and global routing had met hold without a single buffer. `ctc_l2_tag_data` has not been laid out: its global placement among 32 macros did not converge at 40% utilization without a halo, and a second run with the slice's halo of 10 um and 30% met hold at clock tree synthesis with 2,471 buffers but was still in the extra iterations of global routing, which found the macro channels congested, when these results were taken. `ctc_xbar_port` has not been laid out: its detailed routing was stopped twice, at its start to leave memory to `ctc_ctrl` and in its first pass for lack of time.
 
 The netlist checks ran on 2026-12-21 on a reduced top of one L1 and one slice (640,057 cells), synthesized from the RTL of `5946665` by `make netlist-synth`, because a gate-level run of the full top does not fit the machine. `make netlist-test` passed: the data test ran on the reduced RTL against the reference model at seed 1, and its record of every port in every clock (2,930 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
 
@@ -157,7 +158,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Issue | Reason |
 |---|---|
 | Slice placement | The slice misses 320 MHz by 10.0 ps after placement with `repair_timing` run to its end (`make synth-place UNIT=ctc_l2_slice` at `689e0ac`, 3 failing endpoints, total -22.3 ps), on the path from `oldest_reg` of the line slots through the install choice and `m_inst` into the tag pipeline's macro address (47 levels). The placement before the storage reductions (`d6f6ef7`) missed by 10.3 ps on the same family and one from the line pick, which the RTL then removed. The fix named in `doc/synthesis.rst` (the install choice formed a clock ahead) has not been made. |
-| Place and route | Of the 26 layout pieces, 11 pass (`make pnr-piece`, table in Synthesis and layout), and `ctc_meta_cache`, `ctc_ctrl`, `ctc_l1_data_fill`, `ctc_l2_tag_data`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_mshr_service`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out`, `ctc_mshr_targets` have not been laid out, for lack of time on this machine (about 30,000 cells route in an hour, and each of the larger pieces needs 8 to 10 GB at detailed routing). `make pnr` as a whole has not been run. The tag pipeline of `ctc_l2_tag` (32,422 cells) lies in no piece, because the module has no parameter that would shrink it, and the fill network is laid out with two of its eight outputs. The parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
+| Place and route | Of the 26 layout pieces, 12 pass (`make pnr-piece`, table in Synthesis and layout), and `ctc_meta_cache`, `ctc_ctrl`, `ctc_l2_tag_data`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_mshr_service`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out`, `ctc_mshr_targets` have not been laid out, for lack of time on this machine (about 30,000 cells route in an hour, and each of the larger pieces needs 8 to 10 GB at detailed routing). `make pnr` as a whole has not been run. The tag pipeline of `ctc_l2_tag` (32,422 cells) lies in no piece, because the module has no parameter that would shrink it, and the fill network is laid out with two of its eight outputs. The parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
 | Port delay reference | The port delays of a piece refer to the clock pin of one of its own flops, the first by name among those next to a port. The skew between that flop and the others stays in the port paths, and the wires between pieces are left out. The minimum port delays are fast-corner figures of the flop and are used at both corners, which is optimistic for output hold at WC by up to 34 ps. Earlier layouts timed the ports against one clock latency per piece, the mean of WC and BC, and `ctc_desc_table` then failed hold at BC by 30.7 ps on 354 registered outputs. |
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. |
 | Memory port reserve pick | The issue decision of `ctc_mem_port` starts from flops, but the pick of a floored context's reserve still runs through the debt test and the bypass arbiter in the grant clock (50 levels in a generic Yosys map). After synthesis it is not among the slice's worst families. A read that finds its context queue empty reaches AR one clock later than before the head registers. |
