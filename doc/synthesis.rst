@@ -249,7 +249,7 @@ The port reference made hold repair much lighter than the latency model did. Wit
 
 ``ctc_mshr_cam`` has 3,639 ports and 5,295 cells. At the default utilization of 40% its die has a perimeter of 195 um, and the pin placer needs about 350 um, so the piece is laid out at a utilization of 10% (``CTC_UTILIZATION_ctc_mshr_cam``).
 
-``ctc_meta_cache``, ``ctc_l1_desc_cache``, ``ctc_l1_tag_bank``, ``ctc_l1_data_rob``, ``ctc_mshr_service``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out``, ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_ctrl`` has not been laid out, because its detailed routing was stopped twice in its second pass, first by the kernel for lack of memory at 7.6 GB and then for lack of time, with 6,635 violations left after the first pass, after clock tree synthesis and global routing had met hold without a single buffer. ``ctc_l2_tag_data`` has not been laid out, because its global placement among 32 macros did not converge at 40% utilization without a halo, and a second run with the slice's halo of 10 um and 30% met hold at clock tree synthesis with 2,471 buffers but was still in the extra iterations of global routing, which found the macro channels congested, when these results were taken. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time.
+``ctc_meta_cache``, ``ctc_l1_desc_cache``, ``ctc_l1_tag_bank``, ``ctc_l1_data_rob``, ``ctc_mshr_service``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out``, ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_ctrl`` has not been laid out, because its detailed routing was stopped twice in its second pass, first by the kernel for lack of memory at 7.6 GB and then for lack of time, with 6,635 violations left after the first pass, after clock tree synthesis and global routing had met hold without a single buffer. ``ctc_l2_tag_data`` has not been laid out, because its global placement among 32 macros did not converge at 40% utilization without a halo, and a second run with the slice's halo of 10 um and 30% met hold at clock tree synthesis with 2,471 buffers but was still in the extra iterations that global routing runs to remove overflow when these results were taken. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time.
 
 Before the port reference, the port delays referred to a virtual clock whose source latency was one value per piece, the mean of the sink latencies of the piece's tree at ``WC`` and at ``BC`` (taken by a target that built the tree without repair). The tree is about 30% faster at ``BC``, so the modelled neighbour captured late at ``BC`` and early at ``WC``. With it ``ctc_scrubber`` passed with a hold slack of +7.8 ps at ``BC``, and ``ctc_desc_table`` routed with 0 DRC and met setup, but 354 registered outputs failed hold at ``BC`` by up to 30.7 ps with a hold margin of 10 ps, because at 25 ps its hold repair reached the buffer limit of ``repair_timing`` (RSZ-0060). Those runs were made at the RTL of ``d9a7b88`` for these units.
 

@@ -147,7 +147,7 @@ Every piece is timed on its own ports with the block's port budgets. The port de
 | `ctc_mshr_reads` | 8,283 | 912.9 | 0 | 7,834 of 7,834 | 0 | +509.3 / +1250.5 | +69.5 / +51.7 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_mshr_reads` |
 | `ctc_l2_tag_fill_fifo` | 19,683 | 2824.7 | 0 | 18,962 of 18,962 | 0 | +1513.4 / +1976.9 | +83.4 / +36.8 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_l2_tag_fill_fifo` |
 
-`ctc_meta_cache`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_l1_data_rob`, `ctc_mshr_service`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out`, `ctc_mshr_targets` have not been laid out: not run for lack of time on this machine. `ctc_ctrl` has not been laid out: its detailed routing was stopped twice in its second pass, first by the kernel for lack of memory at 7.6 GB and then for lack of time, with 6,635 violations left after the first pass, after clock tree synthesis and global routing had met hold without a single buffer. `ctc_l2_tag_data` has not been laid out: its global placement among 32 macros did not converge at 40% utilization without a halo, and a second run with the slice's halo of 10 um and 30% met hold at clock tree synthesis with 2,471 buffers but was still in the extra iterations of global routing, which found the macro channels congested, when these results were taken. `ctc_xbar_port` has not been laid out: its detailed routing was stopped twice, at its start to leave memory to `ctc_ctrl` and in its first pass for lack of time.
+`ctc_meta_cache`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_l1_data_rob`, `ctc_mshr_service`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out`, `ctc_mshr_targets` have not been laid out: not run for lack of time on this machine. `ctc_ctrl` has not been laid out: its detailed routing was stopped twice in its second pass, first by the kernel for lack of memory at 7.6 GB and then for lack of time, with 6,635 violations left after the first pass, after clock tree synthesis and global routing had met hold without a single buffer. `ctc_l2_tag_data` has not been laid out: its global placement among 32 macros did not converge at 40% utilization without a halo, and a second run with the slice's halo of 10 um and 30% met hold at clock tree synthesis with 2,471 buffers but was still in the extra iterations that global routing runs to remove overflow when these results were taken. `ctc_xbar_port` has not been laid out: its detailed routing was stopped twice, at its start to leave memory to `ctc_ctrl` and in its first pass for lack of time.
 
 The netlist checks ran on 2026-12-21 on a reduced top of one L1 and one slice (640,057 cells), synthesized from the RTL of `5946665` by `make netlist-synth`, because a gate-level run of the full top does not fit the machine. `make netlist-test` passed: the data test ran on the reduced RTL against the reference model at seed 1, and its record of every port in every clock (2,930 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
 
