@@ -107,6 +107,12 @@ CTC_GPL_TIMING_ctc_l2_slice = 0
 # placer, and at 40% its cells give 195 um.
 CTC_UTILIZATION_ctc_mshr_cam = 10
 
+# Global placement of the L2 data array among its 32 macros at 40% and no
+# halo stopped converging (overflow rising past 0.7 after 2,000 iterations),
+# so it takes the slice's halo and utilization.
+CTC_HALO_ctc_l2_tag_data = 10 10
+CTC_UTILIZATION_ctc_l2_tag_data = 30
+
 export CORE_UTILIZATION ?= $(or $(CTC_UTILIZATION_$(CTC_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
