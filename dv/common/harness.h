@@ -4,12 +4,23 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <memory>
 #include <random>
 #include <string>
 
 #include "Vdut.h"
 #include "wide_port.h"
+
+// seed from --seed N on the command line, or the bench's own default
+inline uint32_t seed_argument(int argc, char** argv, uint32_t fallback) {
+  uint32_t seed = fallback;
+  for (int i = 1; i + 1 < argc; i++) {
+    if (std::string(argv[i]) == "--seed") seed = static_cast<uint32_t>(std::strtoul(argv[i + 1], nullptr, 0));
+  }
+  std::printf("seed %u\n", seed);
+  return seed;
+}
 
 class Bench {
  public:

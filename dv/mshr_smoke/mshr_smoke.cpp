@@ -1354,11 +1354,7 @@ class Smoke {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint32_t seed = 20261220u;
-  for (int i = 1; i + 1 < argc; i++) {
-    if (std::string(argv[i]) == "--seed") seed = static_cast<uint32_t>(std::strtoul(argv[i + 1], nullptr, 0));
-  }
-  std::printf("seed %u\n", seed);
+  uint32_t seed = seed_argument(argc, argv, 20261220u);
   Smoke smoke(seed);
   return smoke.run();
 }

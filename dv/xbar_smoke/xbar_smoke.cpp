@@ -1,5 +1,4 @@
 #include <algorithm>
-#include <cstdlib>
 #include <cstring>
 #include <map>
 #include <string>
@@ -414,11 +413,7 @@ static bool run_for(XbarBench& xbar, const Traffic& traffic, uint64_t clocks) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint32_t seed = 0x5eed0004u;
-  for (int i = 1; i + 1 < argc; i++) {
-    if (std::string(argv[i]) == "--seed") seed = static_cast<uint32_t>(std::strtoul(argv[i + 1], nullptr, 0));
-  }
-  std::printf("seed %u\n", seed);
+  uint32_t seed = seed_argument(argc, argv, 0x5eed0004u);
   Tally tally;
   XbarBench xbar(seed);
   int weights[kCtx];
