@@ -132,7 +132,7 @@ Texture requests and responses
 
 A quad names one slot and up to four lanes. Each valid lane is looked up independently, and lanes that fall in the same sector are served by one lookup. A quad with no valid lane is accepted and answered with ``lane_valid`` zero. Each texture port returns exactly one response per accepted quad, in the order the quads were accepted, with ``lane_valid`` equal to that of the request. Ordering between different ports is free.
 
-The data of a valid lane without error is the sector described above, decoded under the quad's descriptor (see Versions). The data of an invalid lane, or of a lane with ``lane_error`` set, is unspecified.
+The data of a valid lane without error is the sector described above, decoded under the quad's descriptor (see Versions). The data of an invalid lane, or of a lane with ``lane_error`` set, is unspecified. ``lane_error`` is 0 for every invalid lane.
 
 A lane completes with an error when:
 
@@ -200,16 +200,18 @@ Versions
 Ordering point
 ~~~~~~~~~~~~~~
 
-The B response of a VERSION write is the ordering point of its commit. Let ``B`` be the first clock in which that response is valid. By clock ``B`` every L1 descriptor cache and every slice holds the new descriptor.
+The B response of a VERSION write is the ordering point of its commit. Let ``B`` be the first clock in which ``s_axil_bvalid`` of that write is high, and let a quad be accepted in clock ``t`` when ``s_tex_req_valid`` and ``s_tex_req_ready`` are both high in clock ``t``. A quad accepted in clock ``t`` uses the descriptor of its slot left by the last commit whose ``B`` is at most ``t``, or the descriptor left by reset when there is none. So a quad accepted in clock ``B`` or later uses the new descriptor, and a quad accepted in clock ``B - 1`` or earlier uses the old one, however long it waits before it is looked up and however many later commits of its slot pass while it waits. There is no window in which either descriptor may be used. Each quad uses one descriptor for all its lanes, and the response data is the decode of the surface under that descriptor, with the surface memory read as stated below.
 
-Each quad uses one descriptor for all its lanes. A quad accepted at or after ``B`` uses the new descriptor or a later commit of the slot, never an older one. A quad accepted before ``B`` uses the descriptor committed at its acceptance or a later one. Precisely, the descriptor a quad uses is one that was committed (its B response given) at some clock between the quad's acceptance and its response, or the one current at acceptance. The response data is the decode of the surface under that descriptor, with the surface memory read as stated below.
+Every slice holds the new descriptor before ``B``, so a miss of a quad that uses the old descriptor reaches its slice as an outdated request (see Outdated quads). No commit waits for texture traffic: a texture port that holds ``m_tex_rsp_ready`` low, or a quad that waits for its descriptor, never delays the B response of a VERSION write.
+
+After reset every slot holds the descriptor left by the initialization walk, whose enable bit is 0, and no quad is held across the reset.
 
 Software must change the memory of a surface only while no request of the slot is outstanding under any version, and must then commit a new version before it samples the new contents. The version protocol model shows that the weaker rule, no request under the current version only, lets a request of an older version read the new contents, which no hardware can prevent. A version write whose value equals the current one still commits, but software must not use it to change base, pitch, texel size, compression, metadata base or clear value, because lines fetched under the old layout would remain valid.
 
 Outdated quads
 ~~~~~~~~~~~~~~
 
-A quad whose slot is committed after the quad has taken its descriptor and before the quad has been looked up in its L1 is outdated. An outdated quad still returns data under the descriptor it took, but it does not use or create shared state. Its lanes never hit in the L1. Its sectors are fetched into L1 lines that stay invisible to other lookups, and at the slice its requests neither hit, nor merge with other requests, nor install lines. A quad that takes a broadcast descriptor directly is not outdated by that commit.
+A quad is outdated when a commit of its slot has its ``B`` after the clock in which the quad was accepted and while the quad still waits for its lookup in the tags of its L1. Such a quad uses the old descriptor, as stated above. An outdated quad still returns data under that descriptor, but it does not use or create shared state. Its lanes never hit in the L1. Its sectors are fetched into L1 lines that stay invisible to other lookups, and at the slice its requests neither hit, nor merge with other requests, nor install lines. This holds through any number of later commits of the slot, a wrap of the version included, so an old descriptor can never meet lines of a reused version.
 
 Lines and misses
 ~~~~~~~~~~~~~~~~
