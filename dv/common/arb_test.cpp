@@ -89,8 +89,6 @@ static bool run(Bench& bench, const Scenario& scenario, std::string& error) {
 }
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
-  Tally tally;
   const Scenario scenarios[] = {
       {"sparse", 0.2, 0.0, 0.8, 0.0},
       {"dense", 0.8, 0.0, 0.5, 0.0},
@@ -99,12 +97,5 @@ int main(int argc, char** argv) {
       {"reset under traffic", 0.6, 0.5, 0.7, 0.01},
   };
 
-  uint32_t seed = 11;
-  for (const Scenario& scenario : scenarios) {
-    Bench bench(seed++);
-    std::string error;
-    bool ok = run(bench, scenario, error);
-    tally.record(scenario.name, ok, error);
-  }
-  return tally.finish();
+  return run_scenarios(argc, argv, scenarios, 11, run);
 }

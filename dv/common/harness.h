@@ -9,6 +9,7 @@
 #include <random>
 #include <string>
 
+#include "../model/results.h"
 #include "Vdut.h"
 #include "wide_port.h"
 
@@ -70,24 +71,39 @@ class Bench {
   int errors_seen_ = 0;
 };
 
-class Tally {
- public:
-  void record(const std::string& name, bool ok, const std::string& detail) {
-    if (ok) {
-      passed_++;
-      std::printf("PASS %s\n", name.c_str());
-    } else {
-      failed_++;
-      std::printf("FAIL %s: %s\n", name.c_str(), detail.c_str());
+// steps a bench for a number of clocks, and fails it past the watchdog clock
+template <typename Unit, typename... Arguments>
+bool run_clocks(Unit& unit, uint64_t clocks, uint64_t watchdog, const Arguments&... arguments) {
+  for (uint64_t clock = 0; clock < clocks; clock++) {
+    if (!unit.step(arguments...)) return false;
+    if (unit.bench().cycle() > watchdog) {
+      unit.fail("watchdog");
+      return false;
     }
   }
+  return true;
+}
 
-  int finish() const {
-    std::printf("%d passed, %d failed\n", passed_, failed_);
-    return (failed_ == 0 && passed_ > 0) ? 0 : 1;
+// pass and fail lines of the tests of one bench, with no list of known failures
+class Tally : public ctc::Verdict {
+ public:
+  // each scenario on a fresh bench, with seeds counted up from the first
+  template <typename Scenario, size_t Count, typename Run>
+  uint32_t run_each(const Scenario (&scenarios)[Count], uint32_t seed, Run run) {
+    for (const Scenario& scenario : scenarios) {
+      Bench bench(seed++);
+      std::string error;
+      bool ok = run(bench, scenario, error);
+      record(scenario.name, ok, error);
+    }
+    return seed;
   }
-
- private:
-  int passed_ = 0;
-  int failed_ = 0;
 };
+
+template <typename Scenario, size_t Count, typename Run>
+int run_scenarios(int argc, char** argv, const Scenario (&scenarios)[Count], uint32_t seed, Run run) {
+  Verilated::commandArgs(argc, argv);
+  Tally tally;
+  tally.run_each(scenarios, seed, run);
+  return tally.finish();
+}

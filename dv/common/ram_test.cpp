@@ -143,8 +143,6 @@ static bool run(Bench& bench, const Scenario& scenario, std::string& error) {
 }
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
-  Tally tally;
   const Scenario scenarios[] = {
       {"mixed", 0.7, 0.5, 0.2, 0.2},
       {"write heavy", 0.9, 0.8, 0.1, 0.3},
@@ -152,12 +150,5 @@ int main(int argc, char** argv) {
       {"idle gaps", 0.2, 0.5, 0.5, 0.5},
   };
 
-  uint32_t seed = 21;
-  for (const Scenario& scenario : scenarios) {
-    Bench bench(seed++);
-    std::string error;
-    bool ok = run(bench, scenario, error);
-    tally.record(scenario.name, ok, error);
-  }
-  return tally.finish();
+  return run_scenarios(argc, argv, scenarios, 21, run);
 }

@@ -162,15 +162,9 @@ int main(int argc, char** argv) {
       {"reset under traffic", 0.7, 0.6, 0.01, 20000},
   };
 
-  uint32_t seed = 1;
-  for (const Scenario& scenario : scenarios) {
-    Bench bench(seed++);
-    std::string error;
-    bool ok = run(bench, scenario, error);
-    tally.record(scenario.name, ok, error);
-  }
+  uint32_t seed = tally.run_each(scenarios, 1, run);
 
-  Bench bench(seed++);
+  Bench bench(seed);
   std::string error;
   bool ok = run_full_rate(bench, error);
   tally.record("full rate", ok, error);

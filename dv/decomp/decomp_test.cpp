@@ -1,6 +1,5 @@
 #include <algorithm>
 #include <array>
-#include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -10,18 +9,16 @@
 #include <vector>
 
 #include "harness.h"
+#include "locator.h"
 #include "lossless.h"
-#include "results.h"
+#include "report.h"
+#include "test_list.h"
+#include "tile_format.h"
 
 namespace {
 
+using namespace tile_format;
 using wide_port::field;
-
-// input kinds of the decompressor
-constexpr uint32_t kKindRaw = 0;
-constexpr uint32_t kKindCoded = 1;
-constexpr uint32_t kKindConstant = 2;
-constexpr uint32_t kKindFailed = 3;
 
 constexpr int kTileBytes = ctc::kTileBytes;
 constexpr int kBeatBytes = 32;
@@ -37,28 +34,6 @@ constexpr int kFailuresPrinted = 12;
 using Stream = std::array<uint8_t, kTileBytes>;
 using SectorBytes = std::array<uint8_t, kSectorBytes>;
 
-const char* kind_name(uint32_t kind) {
-  static const char* names[] = {"raw", "coded", "constant", "failed"};
-  return names[kind & 3];
-}
-
-uint32_t kind_of(uint32_t code) {
-  if (code == ctc::kCodeConstant) return kKindConstant;
-  if (code == ctc::kCodeRaw) return kKindRaw;
-  if (code < ctc::kCodeRaw) return kKindCoded;
-  return kKindFailed;
-}
-
-std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
-std::string text(const char* format, ...) {
-  char buffer[400];
-  va_list arguments;
-  va_start(arguments, format);
-  std::vsnprintf(buffer, sizeof buffer, format, arguments);
-  va_end(arguments);
-  return buffer;
-}
-
 // a tile as it sits in the fill storage: beats past the read hold whatever was there before
 struct Tile {
   uint32_t code = 0;
@@ -67,12 +42,8 @@ struct Tile {
   Stream decoded{};
   bool decodable = false;
 
-  uint64_t header() const {
-    uint64_t value = 0;
-    for (int byte = 0; byte < 6; byte++) value |= uint64_t(stream[byte]) << (8 * byte);
-    return value;
-  }
-  uint32_t widths() const { return uint32_t(header() >> 32) & 0xFFFF; }
+  uint64_t header() const { return header_of(stream.data(), stream.size()); }
+  uint32_t widths() const { return widths_of(header()); }
 };
 
 struct Job {
@@ -95,9 +66,10 @@ struct Placement {
 Placement place(uint32_t kind, uint32_t sector, uint32_t code, uint32_t widths) {
   Placement placement;
   if (kind == kKindRaw) {
+    Beats beats = raw_sector_beats(sector);
     placement.beats_known = true;
-    placement.first_beat = 2 * sector;
-    placement.last_beat = 2 * sector + 1;
+    placement.first_beat = beats.first;
+    placement.last_beat = beats.last;
     return placement;
   }
   if (kind != kKindCoded) return placement;
@@ -113,17 +85,16 @@ Placement place(uint32_t kind, uint32_t sector, uint32_t code, uint32_t widths) 
     return placement;
   }
   if (group == 0) return placement;
-  uint32_t start = ctc::kHeaderBits + 16 * sector * group;
-  uint32_t end = start + 16 * group - 1;
+  Beats beats = coded_sector_beats(sector, group);
   placement.beats_known = true;
-  placement.first_beat = start / 256;
-  placement.last_beat = end / 256;
+  placement.first_beat = beats.first;
+  placement.last_beat = beats.last;
   return placement;
 }
 
 class DecompBench {
  public:
-  DecompBench(uint32_t seed, const std::string& name) : bench(seed), name_(name) {}
+  DecompBench(uint32_t seed, const std::string& name) : bench(seed), failures_(name, kFailuresPrinted) {}
 
   Bench bench;
   double valid_rate = 1.0;
@@ -134,19 +105,9 @@ class DecompBench {
   uint32_t below(uint32_t limit) { return bench.below(limit); }
   uint32_t word() { return bench.word(); }
 
-  void fail(const std::string& message) {
-    failures_++;
-    if (first_failure_.empty()) first_failure_ = message;
-    if (failures_ <= kFailuresPrinted) {
-      std::printf("  %s: clock %llu: %s\n", name_.c_str(), static_cast<unsigned long long>(bench.cycle()),
-                  message.c_str());
-    }
-  }
-  bool ok() const { return failures_ == 0; }
-  std::string summary() const {
-    if (failures_ == 0) return "";
-    return first_failure_ + (failures_ > 1 ? " (and " + std::to_string(failures_ - 1) + " more)" : "");
-  }
+  void fail(const std::string& message) { failures_.add(bench.cycle(), message); }
+  bool ok() const { return failures_.ok(); }
+  std::string summary() const { return failures_.summary(); }
   uint64_t sectors() const { return decoded_; }
   uint64_t worst_latency() const { return worst_latency_; }
   uint64_t bubbles() const { return bubbles_; }
@@ -383,16 +344,11 @@ class DecompBench {
   // locator, driven on its own inputs
 
   Placement locate(uint32_t kind, uint32_t sector, uint32_t code, uint32_t widths) {
-    Vdut* dut = bench.dut();
-    dut->locate_kind = kind;
-    dut->locate_sector = sector;
-    dut->locate_code = code;
-    dut->locate_widths = widths;
-    bench.settle();
+    Location location = drive_locator(bench, kind, sector, code, widths);
     Placement seen;
-    seen.error = dut->locate_error;
-    seen.first_beat = dut->locate_first_beat;
-    seen.last_beat = dut->locate_last_beat;
+    seen.error = location.error;
+    seen.first_beat = location.first_beat;
+    seen.last_beat = location.last_beat;
     return seen;
   }
 
@@ -440,7 +396,7 @@ class DecompBench {
     const Tile& tile = *job.tile;
     uint32_t code = job.kind == kKindCoded ? tile.code : (job.kind == kKindRaw ? ctc::kCodeRaw : below(16));
     uint64_t header = job.kind == kKindCoded ? tile.header() : (uint64_t(word()) << 32 | word()) & 0xFFFFFFFFFFFFull;
-    uint32_t widths = uint32_t(header >> 32) & 0xFFFF;
+    uint32_t widths = widths_of(header);
     Placement seen = locate(job.kind, job.sector, code, widths);
     std::string verdict = judge_locate(job.kind, job.sector, code, widths, seen);
     if (!verdict.empty()) fail(verdict);
@@ -510,7 +466,7 @@ class DecompBench {
     }
   }
 
-  std::string name_;
+  Failures failures_;
   std::vector<std::unique_ptr<Tile>> tiles_;
   std::deque<Job> waiting_;
   std::deque<Job> in_flight_;
@@ -528,8 +484,6 @@ class DecompBench {
   uint64_t bubbles_ = 0;
   bool taken_since_reset_ = false;
   int resets_ = 0;
-  int failures_ = 0;
-  std::string first_failure_;
 };
 
 // tests
@@ -696,13 +650,7 @@ void test_reset(DecompBench& bench) {
   }
 }
 
-struct TestCase {
-  const char* name;
-  uint32_t seed;
-  void (*run)(DecompBench&);
-};
-
-const TestCase kTests[] = {
+const NamedTest<DecompBench> kTests[] = {
     {"decomp-locate", 1, test_locate},   {"decomp-codes", 2, test_codes},     {"decomp-widths", 3, test_widths},
     {"decomp-misfit", 4, test_misfit},   {"decomp-random", 5, test_random},   {"decomp-latency", 6, test_latency},
     {"decomp-reset", 7, test_reset},
@@ -711,46 +659,8 @@ const TestCase kTests[] = {
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::vector<std::string> selected;
-  std::string known;
-  long seed_override = -1;
-  for (int index = 1; index < argc; index++) {
-    std::string argument = argv[index];
-    if (argument == "--known" && index + 1 < argc) {
-      known = argv[++index];
-    } else if (argument == "--seed" && index + 1 < argc) {
-      seed_override = std::strtol(argv[++index], nullptr, 0);
-    } else if (argument.rfind("+", 0) == 0) {
-      continue;
-    } else {
-      selected.push_back(argument);
-    }
-  }
-
-  ctc::Verdict verdict;
-  if (!known.empty() && !verdict.load(known)) {
-    std::printf("cannot read %s\n", known.c_str());
-    return 1;
-  }
-  for (const auto& name : selected) {
-    bool found = false;
-    for (const auto& test : kTests) found |= name == test.name;
-    if (!found) {
-      std::printf("unknown test %s\n", name.c_str());
-      return 1;
-    }
-  }
-
-  for (const auto& test : kTests) {
-    if (!selected.empty() && std::find(selected.begin(), selected.end(), test.name) == selected.end()) continue;
-    uint32_t seed = seed_override >= 0 ? uint32_t(seed_override) : test.seed;
-    std::printf("test %s seed %u\n", test.name, seed);
-    std::fflush(stdout);
-    auto bench = std::make_unique<DecompBench>(seed, test.name);
-    test.run(*bench);
-    std::printf("  %llu clocks, %llu sectors\n", static_cast<unsigned long long>(bench->bench.cycle()),
-                static_cast<unsigned long long>(bench->sectors()));
-    verdict.record(test.name, bench->ok(), bench->summary());
-  }
-  return verdict.finish();
+  return run_test_list(argc, argv, kTests, [](const DecompBench& bench) {
+    std::printf("  %llu clocks, %llu sectors\n", static_cast<unsigned long long>(bench.bench.cycle()),
+                static_cast<unsigned long long>(bench.sectors()));
+  });
 }

@@ -5,7 +5,11 @@
 #include <vector>
 
 #include "harness.h"
+#include "locator.h"
 #include "lossless.h"
+#include "tile_format.h"
+
+using namespace tile_format;
 
 static const int kSectors = 4;
 static const int kSectorBytes = 64;
@@ -13,12 +17,6 @@ static const int kBeatBytes = 32;
 static const int kWindowBeats = 3;
 static const int kWindowBytes = kWindowBeats * kBeatBytes;
 static const int kLatency = 3;
-
-// kinds at the decompressor input
-static const int kKindRaw = 0;
-static const int kKindCoded = 1;
-static const int kKindConstant = 2;
-static const int kKindFailed = 3;
 
 struct Tile {
   std::string name;
@@ -46,19 +44,7 @@ struct Located {
   bool error = false;
 };
 
-static int kind_of(const Tile& tile) {
-  if (tile.read_error) return kKindFailed;
-  if (tile.code == ctc::kCodeConstant) return kKindConstant;
-  if (tile.code == ctc::kCodeRaw) return kKindRaw;
-  if (tile.code < ctc::kCodeRaw) return kKindCoded;
-  return kKindFailed;
-}
-
-static int width_sum(uint16_t widths) {
-  int sum = 0;
-  for (int channel = 0; channel < 4; channel++) sum += (widths >> (4 * channel)) & 15;
-  return sum;
-}
+static int kind_of(const Tile& tile) { return tile.read_error ? kKindFailed : kind_of(tile.code); }
 
 // the model's verdict on a coded tile with this header and code
 static bool model_decodes(uint8_t code, uint16_t widths) {
@@ -75,15 +61,15 @@ static bool model_decodes(uint8_t code, uint16_t widths) {
 static Located expected_location(int kind, int sector, bool decodes, uint16_t widths) {
   Located located;
   if (kind == kKindRaw) {
-    located.first_beat = 2 * sector;
-    located.last_beat = 2 * sector + 1;
+    Beats beats = raw_sector_beats(sector);
+    located.first_beat = beats.first;
+    located.last_beat = beats.last;
   } else if (kind == kKindCoded) {
     located.error = !decodes;
     if (decodes) {
-      int group = width_sum(widths);
-      located.first_beat = (48 + 16 * sector * group) / 256;
-      located.last_beat = (48 + 16 * (sector + 1) * group - 1) / 256;
-      located.last_beat = std::max(located.last_beat, located.first_beat);
+      Beats beats = coded_sector_beats(sector, width_sum(widths));
+      located.first_beat = beats.first;
+      located.last_beat = std::max(beats.last, beats.first);
     }
   }
   return located;
@@ -115,16 +101,11 @@ class DecompBench {
   }
 
   Located locate(int kind, int sector, int code, uint16_t widths) {
-    Vdut* dut = bench_.dut();
-    dut->locate_kind = kind;
-    dut->locate_sector = sector;
-    dut->locate_code = code;
-    dut->locate_widths = widths;
-    bench_.settle();
+    Location location = drive_locator(bench_, kind, sector, code, widths);
     Located located;
-    located.first_beat = dut->locate_first_beat;
-    located.last_beat = dut->locate_last_beat;
-    located.error = dut->locate_error;
+    located.first_beat = location.first_beat;
+    located.last_beat = location.last_beat;
+    located.error = location.error;
     return located;
   }
 
@@ -347,11 +328,8 @@ static std::vector<Request> sectors_of(Bench& bench, const Tile& tile) {
   uint8_t decoded[ctc::kTileBytes] = {};
   bool decodes = !tile.read_error &&
                  ctc::decode_tile(tile.code, tile.payload.data(), tile.payload.size(), tile.clear, decoded);
-  uint64_t header = 0;
-  for (int byte = 0; byte < 6 && byte < static_cast<int>(tile.payload.size()); byte++) {
-    header |= uint64_t(tile.payload[byte]) << (8 * byte);
-  }
-  uint16_t widths = static_cast<uint16_t>(header >> 32);
+  uint64_t header = header_of(tile.payload.data(), tile.payload.size());
+  uint16_t widths = static_cast<uint16_t>(widths_of(header));
   int kind = kind_of(tile);
   for (int sector = 0; sector < kSectors; sector++) {
     Request request;

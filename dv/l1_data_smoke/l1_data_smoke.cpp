@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "../common/harness.h"
+#include "../common/report.h"
 
 namespace {
 
@@ -105,8 +106,8 @@ class Smoke {
   int max_latency = 1;
   int conflict_mode = 0;
 
-  bool failed() const { return failed_; }
-  const std::string& why() const { return why_; }
+  bool failed() const { return !failures_.ok(); }
+  const std::string& why() const { return failures_.first(); }
   uint64_t responses() const { return responses_; }
   uint64_t cycle() const { return bench_.cycle(); }
 
@@ -174,10 +175,7 @@ class Smoke {
 
  private:
   bool fail(const std::string& reason) {
-    if (!failed_) {
-      failed_ = true;
-      why_ = reason + " at cycle " + std::to_string(bench_.cycle());
-    }
+    failures_.add(reason + " at cycle " + std::to_string(bench_.cycle()));
     return false;
   }
 
@@ -456,8 +454,7 @@ class Smoke {
   }
 
   Bench bench_;
-  bool failed_ = false;
-  std::string why_;
+  Failures failures_;
   uint32_t generation_[kLines] = {};
   int refs_[kLines] = {};
   bool hit_ok_[kLines] = {};

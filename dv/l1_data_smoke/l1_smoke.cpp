@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "../common/harness.h"
+#include "../common/report.h"
 
 namespace {
 
@@ -80,8 +81,8 @@ class L1Smoke {
   explicit L1Smoke(uint32_t seed) : bench_(seed) {}
 
   Vdut* dut() { return bench_.dut(); }
-  bool failed() const { return failed_; }
-  const std::string& why() const { return why_; }
+  bool failed() const { return !failures_.ok(); }
+  const std::string& why() const { return failures_.first(); }
   uint64_t cycle() const { return bench_.cycle(); }
 
   double rsp_ready_chance = 1.0;
@@ -131,10 +132,7 @@ class L1Smoke {
 
  private:
   bool fail(const std::string& reason) {
-    if (!failed_) {
-      failed_ = true;
-      why_ = reason + " at cycle " + std::to_string(bench_.cycle());
-    }
+    failures_.add(reason + " at cycle " + std::to_string(bench_.cycle()));
     return false;
   }
 
@@ -308,8 +306,7 @@ class L1Smoke {
   }
 
   Bench bench_;
-  bool failed_ = false;
-  std::string why_;
+  Failures failures_;
   std::deque<Quad> to_send_;
   std::deque<Quad> expected_;
   std::deque<std::pair<int, uint64_t>> refill_slots_;

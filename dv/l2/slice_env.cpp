@@ -47,7 +47,10 @@ SliceConfig::SliceConfig() {
 }
 
 SliceEnv::SliceEnv(uint32_t seed, const std::string& name)
-    : bench(seed), memory(image, seed * 2654435761u + 1, name), random(seed ^ 0x5bd1e995u), name_(name) {
+    : bench(seed),
+      memory(image, seed * 2654435761u + 1, name),
+      random(seed ^ 0x5bd1e995u),
+      failures_(name, kFailuresPrinted) {
   memory.config.max_beats = 8;
   memory.config.allow_id_pair = false;
   memory.config.beat_cap = config.beat_cap;
@@ -70,17 +73,7 @@ void SliceEnv::define_slot(uint32_t slot, const Descriptor& descriptor) { slots_
 
 void SliceEnv::commit(uint32_t slot, uint32_t version) { bcasts_.emplace_back(slot, version); }
 
-void SliceEnv::fail(const std::string& message) {
-  failures_++;
-  if (first_failure_.empty()) first_failure_ = message;
-  if (failures_ <= kFailuresPrinted) std::printf("  %s: clock %llu: %s\n", name_.c_str(),
-                                                 static_cast<unsigned long long>(bench.cycle()), message.c_str());
-}
-
-std::string SliceEnv::summary() const {
-  if (failures_ == 0) return "";
-  return first_failure_ + (failures_ > 1 ? " (and " + std::to_string(failures_ - 1) + " more)" : "");
-}
+void SliceEnv::fail(const std::string& message) { failures_.add(bench.cycle(), message); }
 
 std::string SliceEnv::describe(const Request& request) const {
   char text[200];
@@ -322,19 +315,19 @@ void SliceEnv::drive_request() {
   std::array<uint32_t, kReqWords> words{};
   if (presenting_) {
     const Request& request = records_[presented_].request;
-    set_field(words, kReqL1.lsb, kReqL1.width, request.l1);
-    set_field(words, kReqMissId.lsb, kReqMissId.width, uint32_t(request.miss_id));
-    set_field(words, kReqSlot.lsb, kReqSlot.width, request.slot);
-    set_field(words, kReqVersion.lsb, kReqVersion.width, request.version);
-    set_field(words, kReqCtx.lsb, kReqCtx.width, request.ctx);
-    set_field(words, kReqComp.lsb, kReqComp.width, request.comp);
-    set_field(words, kReqClear.lsb, kReqClear.width, request.clear);
-    set_field(words, kReqTile.lsb, kReqTile.width, request.tile);
-    set_field(words, kReqLine.lsb, kReqLine.width, request.line);
-    set_field(words, kReqSector.lsb, kReqSector.width, request.sector);
-    set_field(words, kReqMetaAddr.lsb, kReqMetaAddr.width, request.meta_addr);
-    set_field(words, kReqMetaNibble.lsb, kReqMetaNibble.width, request.meta_nibble);
-    set_field(words, kReqOutdated.lsb, kReqOutdated.width, request.outdated);
+    pack(words, kReqL1, request.l1);
+    pack(words, kReqMissId, uint32_t(request.miss_id));
+    pack(words, kReqSlot, request.slot);
+    pack(words, kReqVersion, request.version);
+    pack(words, kReqCtx, request.ctx);
+    pack(words, kReqComp, request.comp);
+    pack(words, kReqClear, request.clear);
+    pack(words, kReqTile, request.tile);
+    pack(words, kReqLine, request.line);
+    pack(words, kReqSector, request.sector);
+    pack(words, kReqMetaAddr, request.meta_addr);
+    pack(words, kReqMetaNibble, request.meta_nibble);
+    pack(words, kReqOutdated, request.outdated);
   }
   dut->s_req_valid = presenting_;
   for (int word = 0; word < kReqWords; word++) dut->s_req_data[word] = words[word];
@@ -371,15 +364,15 @@ void SliceEnv::step() {
     bcasts_.pop_front();
     const Descriptor& descriptor = slots_.at(slot);
     std::array<uint32_t, kDescWords> words{};
-    set_field(words, kDescEnable.lsb, kDescEnable.width, 1);
-    set_field(words, kDescBase.lsb, kDescBase.width, descriptor.base >> 12);
-    set_field(words, kDescPitch.lsb, kDescPitch.width, descriptor.pitch);
-    set_field(words, kDescTexel.lsb, kDescTexel.width, descriptor.texel);
-    set_field(words, kDescComp.lsb, kDescComp.width, descriptor.comp);
-    set_field(words, kDescMeta.lsb, kDescMeta.width, descriptor.meta_base >> 12);
-    set_field(words, kDescCtx.lsb, kDescCtx.width, descriptor.ctx);
-    set_field(words, kDescClear.lsb, kDescClear.width, descriptor.clear);
-    set_field(words, kDescVersion.lsb, kDescVersion.width, version);
+    pack(words, kDescEnable, 1);
+    pack(words, kDescBase, descriptor.base >> 12);
+    pack(words, kDescPitch, descriptor.pitch);
+    pack(words, kDescTexel, descriptor.texel);
+    pack(words, kDescComp, descriptor.comp);
+    pack(words, kDescMeta, descriptor.meta_base >> 12);
+    pack(words, kDescCtx, descriptor.ctx);
+    pack(words, kDescClear, descriptor.clear);
+    pack(words, kDescVersion, version);
     dut->bcast_valid = 1;
     dut->bcast_slot = slot;
     for (int word = 0; word < kDescWords; word++) dut->bcast_desc[word] = words[word];
@@ -513,9 +506,9 @@ void SliceEnv::step() {
 void SliceEnv::take_fill(const std::array<uint32_t, kFillWords>& words) {
   uint64_t now = bench.cycle();
   last_progress_ = now;
-  uint32_t l1 = uint32_t(field(words, kFillL1.lsb, kFillL1.width));
-  uint32_t miss_id = uint32_t(field(words, kFillMissId.lsb, kFillMissId.width));
-  bool error = field(words, kFillError.lsb, kFillError.width);
+  uint32_t l1 = uint32_t(unpack(words, kFillL1));
+  uint32_t miss_id = uint32_t(unpack(words, kFillMissId));
+  bool error = unpack(words, kFillError);
 
   auto found = pending_.find(key_of(l1, miss_id));
   if (found == pending_.end()) {

@@ -13,6 +13,8 @@
 #include "axi_mem.h"
 #include "harness.h"
 #include "mem_image.h"
+#include "packets.h"
+#include "report.h"
 #include "tile_codec.h"
 
 namespace l2 {
@@ -20,44 +22,7 @@ namespace l2 {
 using wide_port::field;
 using wide_port::set_field;
 
-struct Field {
-  int lsb;
-  int width;
-};
-
-// miss request and sector fill packets
-constexpr Field kReqL1{0, 3};
-constexpr Field kReqMissId{3, 5};
-constexpr Field kReqSlot{8, 10};
-constexpr Field kReqVersion{18, 8};
-constexpr Field kReqCtx{26, 3};
-constexpr Field kReqComp{29, 1};
-constexpr Field kReqClear{30, 32};
-constexpr Field kReqTile{62, 32};
-constexpr Field kReqLine{94, 1};
-constexpr Field kReqSector{95, 1};
-constexpr Field kReqMetaAddr{96, 40};
-constexpr Field kReqMetaNibble{136, 1};
-constexpr Field kReqOutdated{137, 1};
-constexpr int kReqWords = 5;
-
-constexpr Field kFillL1{0, 3};
-constexpr Field kFillMissId{3, 5};
-constexpr Field kFillError{8, 1};
-constexpr int kFillDataLsb = 9;
-constexpr int kFillWords = 17;
-
-// descriptor record of the commit broadcast
-constexpr Field kDescEnable{0, 1};
-constexpr Field kDescBase{1, 28};
-constexpr Field kDescPitch{29, 16};
-constexpr Field kDescTexel{45, 2};
-constexpr Field kDescComp{47, 1};
-constexpr Field kDescMeta{48, 28};
-constexpr Field kDescCtx{76, 3};
-constexpr Field kDescClear{79, 32};
-constexpr Field kDescVersion{111, 8};
-constexpr int kDescWords = 4;
+using namespace packet;
 
 constexpr int kContexts = 8;
 constexpr int kL1s = 8;
@@ -214,9 +179,9 @@ class SliceEnv {
 
   // results
   void fail(const std::string& message);
-  bool ok() const { return failures_ == 0; }
+  bool ok() const { return failures_.ok(); }
   bool stalled() const { return stalled_; }
-  std::string summary() const;
+  std::string summary() const { return failures_.summary(); }
   std::string describe(const Request& request) const;
 
  private:
@@ -236,7 +201,6 @@ class SliceEnv {
   bool error_allowed(const Record& record) const;
   int meta_code(const Request& request) const;
 
-  std::string name_;
   bool config_dirty_ = true;
   std::map<uint32_t, Descriptor> slots_;
   uint32_t versions_[1024] = {};
@@ -293,8 +257,7 @@ class SliceEnv {
 
   uint64_t last_progress_ = 0;
   bool stalled_ = false;
-  int failures_ = 0;
-  std::string first_failure_;
+  Failures failures_;
 };
 
 }  // namespace l2

@@ -1,5 +1,4 @@
 #include <algorithm>
-#include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -9,9 +8,11 @@
 #include <string>
 #include <vector>
 
-#include "results.h"
+#include "report.h"
 #include "slice_env.h"
+#include "test_list.h"
 #include "tile_codec.h"
+#include "tile_format.h"
 
 using namespace l2;
 
@@ -30,6 +31,9 @@ class Slice {
 
   SliceEnv env;
   std::set<uint32_t> used;
+
+  bool ok() const { return env.ok(); }
+  std::string summary() const { return env.summary(); }
 
   static uint64_t base(uint32_t slot) { return kSurfaceRegion + slot * kSurfaceStride; }
 
@@ -58,12 +62,24 @@ class Slice {
     return env.send(env.make_request(slot, tile, line, sector, l1));
   }
 
+  uint64_t ask_drained(uint32_t slot, uint32_t tile, uint32_t line, uint32_t sector, uint32_t l1) {
+    uint64_t serial = ask(slot, tile, line, sector, l1);
+    env.drain();
+    return serial;
+  }
+
   // one request per tile, answered before the next is sent
   void ask_each(uint32_t slot, const std::vector<uint32_t>& tiles, uint32_t sector, uint32_t l1) {
     for (auto tile : tiles) {
       ask(slot, tile, 0, sector, l1);
       env.drain();
     }
+  }
+
+  std::vector<uint32_t> fresh_tiles(uint32_t slot, int count, int set = -1) {
+    std::vector<uint32_t> tiles;
+    for (int index = 0; index < count; index++) tiles.push_back(tile(slot, set));
+    return tiles;
   }
 
   uint32_t reads_of(const std::vector<uint32_t>& tiles) const {
@@ -87,24 +103,73 @@ class Slice {
     return condition;
   }
 
-  void fixed_memory(int latency) {
-    env.memory.config.latency_min = latency;
-    env.memory.config.latency_max = latency;
+  // the message format takes the number of reads seen
+  bool expect_reads(uint32_t tile, uint32_t count, const char* format) {
+    char message[400];
+    std::snprintf(message, sizeof message, format, env.reads_of(tile));
+    return expect(env.reads_of(tile) == count, message);
+  }
+
+  // configuration and versions
+
+  void commit(uint32_t slot, uint32_t version) {
+    env.commit(slot, version);
+    env.run(4);
+  }
+
+  void first_versions(const std::vector<uint32_t>& slots) {
+    for (auto slot : slots) env.commit(slot, 1);
+    env.run(4);
+  }
+
+  bool start(const std::vector<uint32_t>& slots) {
+    if (!env.power_up()) return false;
+    first_versions(slots);
+    return true;
+  }
+
+  void partition(uint32_t ctx, uint32_t mask) {
+    env.config.part_mode = 1;
+    env.config.way_mask[ctx] = mask;
+    env.apply_config();
+  }
+
+  void memory_latency(int low, int high) {
+    env.memory.config.latency_min = low;
+    env.memory.config.latency_max = high;
+  }
+
+  void fixed_memory(int latency) { memory_latency(latency, latency); }
+
+  // fixed latency and no input backpressure, so that a request can be aimed at one clock of a fill
+  void aimed(int latency) {
+    fixed_memory(latency);
+    env.memory.config.ar_ready_rate = 1.0;
+    env.memory.config.beat_rate = 1.0;
+    env.traffic.valid_rate = 1.0;
+  }
+
+  // observations
+
+  uint64_t worst_latency(const std::vector<uint64_t>& serials) const {
+    uint64_t worst = 0;
+    for (auto serial : serials) {
+      const Record& record = env.record(serial);
+      if (record.answered != kNever) worst = std::max(worst, record.answered - record.accepted);
+    }
+    return worst;
+  }
+
+  const ReadInfo* first_read(uint32_t tile) const {
+    for (const auto& read : env.reads()) {
+      if (!read.meta && read.tile == tile) return &read;
+    }
+    return nullptr;
   }
 
  private:
   std::set<uint32_t> sets_;
 };
-
-std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
-std::string text(const char* format, ...) {
-  char buffer[400];
-  va_list arguments;
-  va_start(arguments, format);
-  std::vsnprintf(buffer, sizeof buffer, format, arguments);
-  va_end(arguments);
-  return buffer;
-}
 
 // basic service
 
@@ -129,9 +194,7 @@ void test_first_access(Slice& slice) {
 void test_misses(Slice& slice) {
   SliceEnv& env = slice.env;
   for (uint32_t slot = 1; slot <= 3; slot++) slice.surface(slot, slot - 1);
-  if (!env.power_up()) return;
-  for (uint32_t slot = 1; slot <= 3; slot++) env.commit(slot, 1);
-  env.run(4);
+  if (!slice.start({1, 2, 3})) return;
 
   std::vector<uint32_t> tiles;
   for (int index = 0; index < 240; index++) {
@@ -154,9 +217,7 @@ void test_misses(Slice& slice) {
 void test_hit_after_fill(Slice& slice) {
   SliceEnv& env = slice.env;
   slice.surface(1, 0);
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.run(4);
+  if (!slice.start({1})) return;
 
   std::vector<uint32_t> tiles;
   for (int index = 0; index < 16; index++) {
@@ -179,53 +240,40 @@ void test_hit_after_fill(Slice& slice) {
   env.check_counters();
 }
 
-void test_merge_l1s(Slice& slice) {
+// twelve tiles, each asked in one burst, must each be read once
+void merge_burst(Slice& slice, const char* stimulus, const std::function<void(int, uint32_t)>& ask_tile) {
   SliceEnv& env = slice.env;
   slice.surface(1, 0);
   env.traffic.valid_rate = 1.0;
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.run(4);
+  if (!slice.start({1})) return;
 
   std::vector<uint32_t> tiles;
   for (int index = 0; index < 12; index++) {
-    uint32_t tile = slice.tile(1);
-    tiles.push_back(tile);
-    uint32_t line = env.below(2);
-    uint32_t sector = env.below(2);
-    for (uint32_t l1 = 0; l1 < kL1s; l1++) slice.ask(1, tile, line, sector, l1);
+    tiles.push_back(slice.tile(1));
+    ask_tile(index, tiles.back());
   }
   env.drain();
   for (auto tile : tiles) {
     slice.expect(env.reads_of(tile) == 1,
-                 text("eight L1s on tile 0x%llx within the read latency: expected one read, seen %u (Where requests meet)",
+                 text("%s 0x%llx within the read latency: expected one read, seen %u (Where requests meet)", stimulus,
                       static_cast<unsigned long long>(uint64_t(tile) << 8), env.reads_of(tile)));
   }
   env.check_counters();
 }
 
-void test_merge_lines(Slice& slice) {
-  SliceEnv& env = slice.env;
-  slice.surface(1, 0);
-  env.traffic.valid_rate = 1.0;
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.run(4);
+void test_merge_l1s(Slice& slice) {
+  merge_burst(slice, "eight L1s on tile", [&](int, uint32_t tile) {
+    uint32_t line = slice.env.below(2);
+    uint32_t sector = slice.env.below(2);
+    for (uint32_t l1 = 0; l1 < kL1s; l1++) slice.ask(1, tile, line, sector, l1);
+  });
+}
 
-  std::vector<uint32_t> tiles;
-  for (int index = 0; index < 12; index++) {
-    uint32_t tile = slice.tile(1);
-    tiles.push_back(tile);
-    uint32_t l1 = env.below(kL1s);
+void test_merge_lines(Slice& slice) {
+  merge_burst(slice, "both lines of tile", [&](int index, uint32_t tile) {
+    uint32_t l1 = slice.env.below(kL1s);
     for (uint32_t part = 0; part < 4; part++) slice.ask(1, tile, part >> 1, part & 1, index % 2 ? l1 : (l1 + part) % kL1s);
-  }
-  env.drain();
-  for (auto tile : tiles) {
-    slice.expect(env.reads_of(tile) == 1,
-                 text("both lines of tile 0x%llx within the read latency: expected one read, seen %u (Where requests meet)",
-                      static_cast<unsigned long long>(uint64_t(tile) << 8), env.reads_of(tile)));
-  }
-  env.check_counters();
+  });
 }
 
 // versions
@@ -236,53 +284,38 @@ void test_sibling_version(Slice& slice) {
   if (!env.power_up()) return;
 
   // sibling resident under the older version
-  env.commit(1, 1);
-  env.run(4);
+  slice.commit(1, 1);
   uint32_t resident = slice.tile(1);
-  slice.ask(1, resident, 0, 0, 0);
-  env.drain();
+  slice.ask_drained(1, resident, 0, 0, 0);
   env.rewrite_tile(resident);
-  env.commit(1, 2);
-  env.run(4);
-  slice.ask(1, resident, 1, 0, 1);
-  env.drain();
+  slice.commit(1, 2);
+  slice.ask_drained(1, resident, 1, 0, 1);
   slice.ask(1, resident, 0, 1, 2);
   env.drain();
-  slice.expect(env.reads_of(resident) == 2,
-               text("line 0 under v1, then line 1 and line 0 under v2: expected 2 reads, seen %u (Where requests meet)",
-                    env.reads_of(resident)));
+  slice.expect_reads(resident, 2,
+                     "line 0 under v1, then line 1 and line 0 under v2: expected 2 reads, seen %u (Where requests "
+                     "meet)");
 
   // sibling in flight under the older version
-  env.commit(1, 3);
-  env.run(4);
+  slice.commit(1, 3);
   uint32_t flying = slice.tile(1);
   slice.fixed_memory(600);
   slice.ask(1, flying, 0, 0, 0);
   env.wait_until([&] { return env.reads_of(flying) == 1; }, 2000);
-  env.memory.config.latency_min = 100;
-  env.memory.config.latency_max = 300;
-  env.commit(1, 4);
-  env.run(4);
+  slice.memory_latency(100, 300);
+  slice.commit(1, 4);
   env.rewrite_tile(flying);
-  env.commit(1, 5);
-  env.run(4);
+  slice.commit(1, 5);
   uint64_t sibling = slice.ask(1, flying, 1, 1, 1);
   env.wait_until([&] { return env.answered(sibling); }, 2000);
-  const ReadInfo* first = nullptr;
-  for (const auto& read : env.reads()) {
-    if (read.tile == flying) {
-      first = &read;
-      break;
-    }
-  }
+  const ReadInfo* first = slice.first_read(flying);
   slice.expect(first && first->finished == kNever,
                "the v3 read of the tile finished before its sibling line under v5 was answered, stimulus lost its aim");
   env.drain();
-  slice.ask(1, flying, 0, 1, 2);
-  env.drain();
-  slice.expect(env.reads_of(flying) == 2,
-               text("line 0 in flight under v3, line 1 then line 0 under v5: expected 2 reads, seen %u (Where requests meet)",
-                    env.reads_of(flying)));
+  slice.ask_drained(1, flying, 0, 1, 2);
+  slice.expect_reads(flying, 2,
+                     "line 0 in flight under v3, line 1 then line 0 under v5: expected 2 reads, seen %u (Where "
+                     "requests meet)");
   env.check_counters();
 }
 
@@ -296,8 +329,7 @@ void test_version_race(Slice& slice) {
 
   uint32_t version = 1;
   for (uint32_t offset = 0; offset < 20; offset++) {
-    env.commit(1, version);
-    env.run(4);
+    slice.commit(1, version);
     uint32_t tile = slice.tile(1);
     int beats_seen = 0;
     uint64_t last_beat = kNever;
@@ -343,34 +375,29 @@ void test_version_reuse(Slice& slice) {
   env.traffic.watchdog = 12000;
   if (!env.power_up()) return;
 
-  env.commit(1, 5);
-  env.run(4);
+  slice.commit(1, 5);
   uint32_t tile = slice.tile(1);
   slice.fixed_memory(3000);
   uint64_t old_request = slice.ask(1, tile, 0, 0, 0);
   env.wait_until([&] { return env.reads_of(tile) == 1; }, 1000);
-  env.memory.config.latency_min = 100;
-  env.memory.config.latency_max = 300;
+  slice.memory_latency(100, 300);
 
-  env.commit(1, 6);
-  env.run(4);
+  slice.commit(1, 6);
   env.rewrite_tile(tile);
-  env.commit(1, 5);
-  env.run(4);
+  slice.commit(1, 5);
   uint64_t line0 = slice.ask(1, tile, 0, 0, 1);
   uint64_t line1 = slice.ask(1, tile, 1, 0, 2);
   env.wait_until([&] { return env.answered(line0) && env.answered(line1); }, 2000);
   slice.expect(!env.answered(old_request), "the first v5 request was answered before the new v5 requests, stimulus lost its aim");
-  slice.expect(env.reads_of(tile) == 2,
-               text("v5 again after a rewrite with the first v5 read outstanding: expected a second read, seen %u reads (Lines and misses)",
-                    env.reads_of(tile)));
+  slice.expect_reads(tile, 2,
+                     "v5 again after a rewrite with the first v5 read outstanding: expected a second read, seen %u "
+                     "reads (Lines and misses)");
   env.drain(10000);
 
   slice.ask(1, tile, 0, 1, 3);
   slice.ask(1, tile, 1, 1, 3);
   env.drain();
-  slice.expect(env.reads_of(tile) == 2,
-               text("v5 asked again after both reads: expected hits on the new lines, seen %u reads", env.reads_of(tile)));
+  slice.expect_reads(tile, 2, "v5 asked again after both reads: expected hits on the new lines, seen %u reads");
   env.check_counters();
 }
 
@@ -378,9 +405,7 @@ void test_outdated_request(Slice& slice) {
   SliceEnv& env = slice.env;
   slice.surface(1, 0);
   env.traffic.valid_rate = 1.0;
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.run(4);
+  if (!slice.start({1})) return;
 
   auto outdated = [&](uint32_t tile, uint32_t line, uint32_t sector, uint32_t l1) {
     Request request = env.make_request(1, tile, line, sector, l1);
@@ -389,31 +414,24 @@ void test_outdated_request(Slice& slice) {
   };
 
   uint32_t resident = slice.tile(1);
-  slice.ask(1, resident, 0, 0, 0);
-  env.drain();
+  slice.ask_drained(1, resident, 0, 0, 0);
   outdated(resident, 0, 0, 1);
   env.drain();
-  slice.expect(env.reads_of(resident) == 2,
-               text("outdated request on a resident line: expected a read, seen %u reads in all (Outdated quads)",
-                    env.reads_of(resident)));
+  slice.expect_reads(resident, 2,
+                     "outdated request on a resident line: expected a read, seen %u reads in all (Outdated quads)");
 
   uint32_t pair = slice.tile(1);
   outdated(pair, 0, 0, 0);
   outdated(pair, 0, 0, 1);
   env.drain();
-  slice.ask(1, pair, 1, 0, 2);
-  env.drain();
-  slice.expect(env.reads_of(pair) == 3,
-               text("two outdated requests, then a normal one: expected 3 reads, seen %u (Outdated quads)",
-                    env.reads_of(pair)));
+  slice.ask_drained(1, pair, 1, 0, 2);
+  slice.expect_reads(pair, 3, "two outdated requests, then a normal one: expected 3 reads, seen %u (Outdated quads)");
 
   uint32_t shared = slice.tile(1);
   slice.ask(1, shared, 0, 0, 0);
   outdated(shared, 0, 1, 1);
   env.drain();
-  slice.expect(env.reads_of(shared) == 2,
-               text("normal and outdated request on one tile: expected 2 reads, seen %u (Outdated quads)",
-                    env.reads_of(shared)));
+  slice.expect_reads(shared, 2, "normal and outdated request on one tile: expected 2 reads, seen %u (Outdated quads)");
   env.check_counters();
 }
 
@@ -428,21 +446,17 @@ void test_partition_mask(Slice& slice) {
   env.config.way_mask[4] = 0x0000;
   env.apply_config();
   for (uint32_t slot = 2; slot <= 4; slot++) slice.surface(slot, slot);
-  if (!env.power_up()) return;
-  for (uint32_t slot = 2; slot <= 4; slot++) env.commit(slot, 1);
-  env.run(4);
+  if (!slice.start({2, 3, 4})) return;
 
   uint32_t set = slice.fresh_set();
-  std::vector<uint32_t> owner;
-  for (int index = 0; index < 8; index++) owner.push_back(slice.tile(3, int(set)));
+  std::vector<uint32_t> owner = slice.fresh_tiles(3, 8, int(set));
   slice.ask_each(3, owner, 0, 0);
   slice.ask_each(3, owner, 1, 1);
   slice.expect(slice.reads_of(owner) == 8,
                text("context 3 put 8 lines of one set in its 8 ways: expected all to stay, seen %u reads for 8 tiles",
                     slice.reads_of(owner)));
 
-  std::vector<uint32_t> intruder;
-  for (int index = 0; index < 12; index++) intruder.push_back(slice.tile(2, int(set)));
+  std::vector<uint32_t> intruder = slice.fresh_tiles(2, 12, int(set));
   slice.ask_each(2, intruder, 0, 2);
   uint32_t before = slice.reads_of(intruder);
   slice.ask_each(2, intruder, 1, 3);
@@ -451,13 +465,11 @@ void test_partition_mask(Slice& slice) {
                                "(Partitioning)", hits));
 
   uint32_t empty = slice.tile(4, int(set));
-  slice.ask(4, empty, 0, 0, 4);
-  env.drain();
+  slice.ask_drained(4, empty, 0, 0, 4);
   slice.ask(4, empty, 0, 1, 5);
   env.drain();
-  slice.expect(env.reads_of(empty) == 2,
-               text("context 4 with an empty mask asked one line twice: expected 2 reads, seen %u (Partitioning)",
-                    env.reads_of(empty)));
+  slice.expect_reads(empty, 2,
+                     "context 4 with an empty mask asked one line twice: expected 2 reads, seen %u (Partitioning)");
 
   uint32_t reads = slice.reads_of(owner);
   slice.ask_each(3, owner, 0, 6);
@@ -478,17 +490,12 @@ void test_stereo_union(Slice& slice) {
   env.config.way_mask[7] = 0xFF00;
   env.apply_config();
   for (uint32_t slot = 5; slot <= 7; slot++) slice.surface(slot, slot);
-  if (!env.power_up()) return;
-  for (uint32_t slot = 5; slot <= 7; slot++) env.commit(slot, 1);
-  env.run(4);
+  if (!slice.start({5, 6, 7})) return;
 
   uint32_t set = slice.fresh_set();
-  std::vector<uint32_t> other;
-  std::vector<uint32_t> left;
-  std::vector<uint32_t> right;
-  for (int index = 0; index < 8; index++) other.push_back(slice.tile(7, int(set)));
-  for (int index = 0; index < 8; index++) left.push_back(slice.tile(5, int(set)));
-  for (int index = 0; index < 4; index++) right.push_back(slice.tile(6, int(set)));
+  std::vector<uint32_t> other = slice.fresh_tiles(7, 8, int(set));
+  std::vector<uint32_t> left = slice.fresh_tiles(5, 8, int(set));
+  std::vector<uint32_t> right = slice.fresh_tiles(6, 4, int(set));
 
   slice.ask_each(7, other, 0, 0);
   slice.ask_each(5, left, 0, 1);
@@ -509,22 +516,16 @@ void test_stereo_union(Slice& slice) {
 
 void test_victim_order(Slice& slice) {
   SliceEnv& env = slice.env;
-  env.config.part_mode = 1;
-  env.config.way_mask[1] = 0x0F00;
-  env.apply_config();
+  slice.partition(1, 0x0F00);
   slice.surface(1, 1);
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.run(4);
+  if (!slice.start({1})) return;
 
   uint32_t set = slice.fresh_set();
-  std::vector<uint32_t> first;
-  for (int index = 0; index < 4; index++) first.push_back(slice.tile(1, int(set)));
+  std::vector<uint32_t> first = slice.fresh_tiles(1, 4, int(set));
   slice.ask_each(1, first, 0, 0);
   for (int again = 0; again < 3; again++) slice.ask_each(1, {first[0]}, 1, 1);
 
-  std::vector<uint32_t> stream;
-  for (int index = 0; index < 3; index++) stream.push_back(slice.tile(1, int(set)));
+  std::vector<uint32_t> stream = slice.fresh_tiles(1, 3, int(set));
   slice.ask_each(1, stream, 0, 2);
   slice.ask_each(1, {first[0]}, 0, 3);
   slice.expect(env.reads_of(first[0]) == 1,
@@ -534,19 +535,13 @@ void test_victim_order(Slice& slice) {
 
 void test_victim_stale_first(Slice& slice) {
   SliceEnv& env = slice.env;
-  env.config.part_mode = 1;
-  env.config.way_mask[1] = 0x00F0;
-  env.apply_config();
+  slice.partition(1, 0x00F0);
   slice.surface(5, 1);
   slice.surface(6, 1);
-  if (!env.power_up()) return;
-  env.commit(5, 1);
-  env.commit(6, 1);
-  env.run(4);
+  if (!slice.start({5, 6})) return;
 
   uint32_t set = slice.fresh_set();
-  std::vector<uint32_t> kept;
-  for (int index = 0; index < 3; index++) kept.push_back(slice.tile(6, int(set)));
+  std::vector<uint32_t> kept = slice.fresh_tiles(6, 3, int(set));
   uint32_t bumped = slice.tile(5, int(set));
   slice.ask_each(6, kept, 0, 0);
   slice.ask_each(5, {bumped}, 0, 0);
@@ -554,8 +549,7 @@ void test_victim_stale_first(Slice& slice) {
   for (int again = 0; again < 3; again++) slice.ask_each(5, {bumped}, 1, 1);
 
   env.rewrite_tile(bumped);
-  env.commit(5, 2);
-  env.run(4);
+  slice.commit(5, 2);
   slice.ask_each(5, {bumped}, 0, 2);
   uint32_t reads = slice.reads_of(kept);
   slice.ask_each(6, kept, 0, 3);
@@ -573,10 +567,7 @@ void test_retry_store(Slice& slice) {
   slice.surface(2, 2);
   slice.surface(3, 3);
   env.traffic.valid_rate = 0.9;
-  if (!env.power_up()) return;
-  env.commit(2, 1);
-  env.commit(3, 1);
-  env.run(4);
+  if (!slice.start({2, 3})) return;
 
   std::vector<uint64_t> others;
   for (int index = 0; index < 48; index++) {
@@ -585,11 +576,7 @@ void test_retry_store(Slice& slice) {
   }
   env.drain();
 
-  uint64_t worst = 0;
-  for (auto serial : others) {
-    const Record& record = env.record(serial);
-    if (record.answered != kNever) worst = std::max(worst, record.answered - record.accepted);
-  }
+  uint64_t worst = slice.worst_latency(others);
   std::printf("  context 2 blocked for %llu clocks, context 3 worst latency %llu clocks\n",
               static_cast<unsigned long long>(env.blocked_clocks(2)), static_cast<unsigned long long>(worst));
   slice.expect(env.blocked_clocks(2) > 0, "context 2 with quota 1 was never blocked, stimulus lost its aim");
@@ -607,14 +594,10 @@ void test_floor_reserve(Slice& slice) {
   env.config.floor[1] = 16;
   env.config.beat_cap = 512;
   env.apply_config();
-  env.memory.config.latency_min = 250;
-  env.memory.config.latency_max = 300;
+  slice.memory_latency(250, 300);
   slice.surface(0, 0);
   slice.surface(1, 1);
-  if (!env.power_up()) return;
-  env.commit(0, 1);
-  env.commit(1, 1);
-  env.run(4);
+  if (!slice.start({0, 1})) return;
 
   for (int index = 0; index < 200; index++) slice.ask(0, slice.tile(0), env.below(2), env.below(2), index % kL1s);
   env.wait_until([&] { return env.blocked(0); }, 2000);
@@ -636,13 +619,10 @@ void test_error_mid_burst(Slice& slice) {
   SliceEnv& env = slice.env;
   slice.surface(1, 0);
   env.memory.config.beat_rate = 0.25;
-  env.memory.config.latency_min = 120;
-  env.memory.config.latency_max = 160;
+  slice.memory_latency(120, 160);
   env.traffic.valid_rate = 1.0;
   env.traffic.fill_ready_rate = 1.0;
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.run(4);
+  if (!slice.start({1})) return;
 
   const int error_beats[] = {0, 2, 3, 4, 6, 7};
   int served = 0;
@@ -714,11 +694,9 @@ void random_traffic(Slice& slice, int count, double error_rate, int resets, doub
   for (uint32_t slot = 0; slot < slots; slot++) {
     for (int index = 0; index < 400; index++) tiles[slot].push_back(slice.tile(slot));
   }
-  auto start = [&] {
-    for (uint32_t slot = 0; slot < slots; slot++) env.commit(slot, 1);
-    env.run(4);
-  };
-  start();
+  std::vector<uint32_t> all_slots;
+  for (uint32_t slot = 0; slot < slots; slot++) all_slots.push_back(slot);
+  slice.first_versions(all_slots);
 
   int next_reset = resets ? count / (resets + 1) : count + 1;
   int bump_slot = -1;
@@ -731,7 +709,7 @@ void random_traffic(Slice& slice, int count, double error_rate, int resets, doub
       for (uint32_t l1 = 0; l1 < 2; l1++) {
         env.send(env.make_request(l1, tiles[l1][env.below(64)], env.below(2), env.below(2), l1));
       }
-      start();
+      slice.first_versions(all_slots);
       next_reset += count / (resets + 1);
       bump_slot = -1;
     }
@@ -780,9 +758,7 @@ void test_beat_cap(Slice& slice) {
   SliceEnv& env = slice.env;
   for (uint32_t slot = 0; slot < 4; slot++) slice.surface(slot, slot);
   env.traffic.valid_rate = 1.0;
-  if (!env.power_up()) return;
-  for (uint32_t slot = 0; slot < 4; slot++) env.commit(slot, 1);
-  env.run(4);
+  if (!slice.start({0, 1, 2, 3})) return;
 
   uint32_t peak = 0;
   env.on_read = [&](const ReadInfo&) { peak = std::max(peak, env.memory.outstanding_beats()); };
@@ -828,10 +804,7 @@ void test_token_bucket(Slice& slice) {
   slice.surface(1, 1);
   slice.surface(2, 2);
   env.traffic.watchdog = 2000;
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.commit(2, 1);
-  env.run(4);
+  if (!slice.start({1, 2})) return;
 
   uint64_t origin = env.bench.cycle();
   uint64_t issued = 0;
@@ -859,11 +832,7 @@ void test_token_bucket(Slice& slice) {
   env.drain();
 
   double achieved = last > first ? double(issued - 8) / double(last - first) : 0.0;
-  uint64_t worst = 0;
-  for (auto serial : others) {
-    const Record& record = env.record(serial);
-    if (record.answered != kNever) worst = std::max(worst, record.answered - record.accepted);
-  }
+  uint64_t worst = slice.worst_latency(others);
   std::printf("  context 1 drew %.4f beats per clock against %.4f, context 2 worst latency %llu\n", achieved,
               rate / 256.0, static_cast<unsigned long long>(worst));
   slice.expect(achieved >= 0.8 * rate / 256.0,
@@ -886,10 +855,7 @@ void test_port_weights(Slice& slice) {
   slice.surface(2, 2);
   env.traffic.valid_rate = 1.0;
   env.traffic.fill_ready_rate = 1.0;
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.commit(2, 1);
-  env.run(4);
+  if (!slice.start({1, 2})) return;
 
   uint64_t counted[kContexts] = {};
   uint64_t since_low = 0;
@@ -928,14 +894,9 @@ void test_port_weights(Slice& slice) {
 void test_bandwidth(Slice& slice) {
   SliceEnv& env = slice.env;
   slice.surface(1, 0);
-  slice.fixed_memory(128);
-  env.memory.config.ar_ready_rate = 1.0;
-  env.memory.config.beat_rate = 1.0;
-  env.traffic.valid_rate = 1.0;
+  slice.aimed(128);
   env.traffic.fill_ready_rate = 1.0;
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.run(4);
+  if (!slice.start({1})) return;
 
   uint64_t first_beat = kNever;
   uint64_t window_start = 0;
@@ -965,23 +926,15 @@ void test_bandwidth(Slice& slice) {
 
 void test_install_race(Slice& slice) {
   SliceEnv& env = slice.env;
-  env.config.part_mode = 1;
-  env.config.way_mask[1] = 0x000F;
-  env.apply_config();
+  slice.partition(1, 0x000F);
   slice.surface(1, 1);
-  slice.fixed_memory(120);
-  env.memory.config.ar_ready_rate = 1.0;
-  env.memory.config.beat_rate = 1.0;
-  env.traffic.valid_rate = 1.0;
+  slice.aimed(120);
   env.traffic.fill_ready_rate = 1.0;
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.run(4);
+  if (!slice.start({1})) return;
 
   for (uint32_t delay = 0; delay < 20; delay++) {
     uint32_t set = slice.fresh_set();
-    std::vector<uint32_t> resident;
-    for (int index = 0; index < 4; index++) resident.push_back(slice.tile(1, int(set)));
+    std::vector<uint32_t> resident = slice.fresh_tiles(1, 4, int(set));
     uint32_t incoming = slice.tile(1, int(set));
     for (uint32_t index = 0; index < 4; index++) slice.ask(1, resident[index], 0, 0, index);
     env.drain();
@@ -1014,9 +967,7 @@ void test_merge_back_to_back(Slice& slice) {
   SliceEnv& env = slice.env;
   slice.surface(1, 0);
   env.traffic.valid_rate = 1.0;
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.run(4);
+  if (!slice.start({1})) return;
 
   struct Shape {
     const char* name;
@@ -1067,14 +1018,10 @@ void test_merge_back_to_back(Slice& slice) {
 void test_merge_late(Slice& slice) {
   SliceEnv& env = slice.env;
   slice.surface(1, 0);
-  slice.fixed_memory(150);
-  env.memory.config.ar_ready_rate = 1.0;
-  env.memory.config.beat_rate = 1.0;
-  env.traffic.valid_rate = 1.0;
+  slice.aimed(150);
   if (!env.power_up()) return;
   uint32_t version = 1;
-  env.commit(1, version);
-  env.run(4);
+  slice.commit(1, version);
 
   uint32_t tile = 0;
   uint64_t last_beat = kNever;
@@ -1085,8 +1032,7 @@ void test_merge_late(Slice& slice) {
   // clocks from sending a lone miss to the last beat of its read
   tile = slice.tile(1);
   uint64_t sent = env.bench.cycle();
-  slice.ask(1, tile, 0, 0, 0);
-  env.drain();
+  slice.ask_drained(1, tile, 0, 0, 0);
   uint64_t to_last = last_beat - sent;
 
   // a second L1 on the same tile around the end of the fill
@@ -1170,17 +1116,10 @@ void test_merge_late(Slice& slice) {
 // that each install evicts a line, and RRIP may then pick the other new line.
 void test_sweep_distance(Slice& slice) {
   SliceEnv& env = slice.env;
-  env.config.part_mode = 1;
-  env.config.way_mask[1] = 0x000F;
-  env.apply_config();
+  slice.partition(1, 0x000F);
   slice.surface(1, 1);
-  slice.fixed_memory(120);
-  env.memory.config.ar_ready_rate = 1.0;
-  env.memory.config.beat_rate = 1.0;
-  env.traffic.valid_rate = 1.0;
-  if (!env.power_up()) return;
-  env.commit(1, 1);
-  env.run(4);
+  slice.aimed(120);
+  if (!slice.start({1})) return;
 
   uint32_t gaps[4] = {};
   for (int round = 0; round < 56; round++) {
@@ -1242,15 +1181,7 @@ TileBytes texels_for_width(SliceEnv& env, uint32_t total) {
   uint32_t widths[4] = {};
   for (uint32_t bit = 0; bit < total; bit++) widths[bit % 4]++;
   TileBytes raw;
-  for (int lane = 0; lane < 4; lane++) {
-    uint32_t base = env.below(256 - (1u << widths[lane]) + 1);
-    for (int texel = 0; texel < kTileTexels; texel++) {
-      uint32_t residual = widths[lane] ? env.below(1u << widths[lane]) : 0;
-      if (texel == 0) residual = 0;
-      if (texel == 1 && widths[lane]) residual = (1u << widths[lane]) - 1;
-      raw[4 * texel + lane] = uint8_t(base + residual);
-    }
-  }
+  tile_format::texels_with_widths(widths, [&env](uint32_t limit) { return env.below(limit); }, raw.data());
   return raw;
 }
 
@@ -1276,12 +1207,32 @@ class CompressedSurface {
     slice_.env.image.write(uint64_t(tile(index)) << 8, coded.payload.size(), coded.payload.data());
   }
 
+  // texels of the given residual bits in all, coded by the testbench encoder
+  void place_coded(uint32_t index, uint32_t total) { place(index, encode_tile(texels_for_width(slice_.env, total))); }
+
+  void fail_meta_reads(uint32_t index, int count) {
+    ctc::AxiErrorRule rule;
+    rule.first = meta_line(index);
+    rule.last = rule.first + 31;
+    rule.resp = ctc::kRespSlvErr;
+    rule.count = count;
+    slice_.env.memory.add_error(rule);
+  }
+
   void ask_all(uint32_t index, uint32_t l1) {
     for (uint32_t part = 0; part < 4; part++) slice_.ask(slot_, tile(index), part >> 1, part & 1, l1);
   }
 
   uint64_t ask(uint32_t index, uint32_t part, uint32_t l1) {
     return slice_.ask(slot_, tile(index), part >> 1, part & 1, l1);
+  }
+
+  // tile 0 makes the metadata line resident before the others are asked together
+  void ask_behind_first(uint32_t first, uint32_t last) {
+    ask_all(0, 0);
+    slice_.env.drain();
+    for (uint32_t index = first; index <= last; index++) ask_all(index, index);
+    slice_.env.drain();
   }
 
   uint32_t slot() const { return slot_; }
@@ -1294,16 +1245,13 @@ class CompressedSurface {
 
 bool compressed_setup(Slice& slice) {
   slice.env.memory.config.allow_id_pair = true;
-  if (!slice.env.power_up()) return false;
-  slice.env.commit(9, 1);
-  slice.env.run(4);
-  return true;
+  return slice.start({9});
 }
 
 void test_comp_raw(Slice& slice) {
   CompressedSurface surface(slice, 9);
   SliceEnv& env = slice.env;
-  for (uint32_t index = 0; index < 4; index++) surface.place(index, encode_tile(texels_for_width(env, 32)));
+  for (uint32_t index = 0; index < 4; index++) surface.place_coded(index, 32);
   if (!compressed_setup(slice)) return;
   for (uint32_t index = 0; index < 4; index++) {
     surface.ask_all(index, index);
@@ -1325,7 +1273,7 @@ void test_comp_coded(Slice& slice) {
   SliceEnv& env = slice.env;
   if (!compressed_setup(slice)) return;
 
-  surface.place(0, encode_tile(texels_for_width(env, 32)));
+  surface.place_coded(0, 32);
   std::vector<uint32_t> codes;
   for (uint32_t code = 1; code <= 7; code++) {
     uint32_t total = code == 1 ? 3 : 4 * code - 1;
@@ -1340,10 +1288,7 @@ void test_comp_coded(Slice& slice) {
   }
 
   // cold metadata line, then one tile per code with the line resident
-  surface.ask_all(0, 0);
-  env.drain();
-  for (uint32_t code = 1; code <= 7; code++) surface.ask_all(code, code);
-  env.drain();
+  surface.ask_behind_first(1, 7);
   for (uint32_t code = 1; code <= 7; code++) {
     uint32_t tile = surface.tile(code);
     bool sized = false;
@@ -1359,12 +1304,9 @@ void test_comp_constant(Slice& slice) {
   CompressedSurface surface(slice, 9);
   SliceEnv& env = slice.env;
   if (!compressed_setup(slice)) return;
-  surface.place(0, encode_tile(texels_for_width(env, 32)));
+  surface.place_coded(0, 32);
   for (uint32_t index = 1; index < 6; index++) surface.set_code(index, kCodeConstant);
-  surface.ask_all(0, 0);
-  env.drain();
-  for (uint32_t index = 1; index < 6; index++) surface.ask_all(index, index);
-  env.drain();
+  surface.ask_behind_first(1, 5);
   for (uint32_t index = 1; index < 6; index++) {
     slice.expect(env.reads_of(surface.tile(index)) == 0,
                  text("constant tile %u with resident metadata: expected no read, seen %u (Memory reads)", index,
@@ -1377,21 +1319,17 @@ void test_comp_decode_error(Slice& slice) {
   CompressedSurface surface(slice, 9);
   SliceEnv& env = slice.env;
   if (!compressed_setup(slice)) return;
-  surface.place(0, encode_tile(texels_for_width(env, 32)));
+  surface.place_coded(0, 32);
   surface.set_code(1, 9);
   surface.set_code(2, 15);
   const uint32_t wide[4] = {2, 2, 2, 2};
   surface.place(3, encode_with_widths(texels_for_width(env, 8), wide, 2));
   const uint32_t bad[4] = {9, 0, 0, 0};
   surface.place(4, encode_with_widths(texels_for_width(env, 0), bad, 1));
-  surface.ask_all(0, 0);
-  env.drain();
-  for (uint32_t index = 1; index <= 4; index++) surface.ask_all(index, index);
-  env.drain();
+  surface.ask_behind_first(1, 4);
   for (uint32_t index = 1; index <= 2; index++) {
-    slice.expect(env.reads_of(surface.tile(index)) == 0,
-                 text("reserved code with resident metadata: expected no tile read, seen %u (Lossless format)",
-                      env.reads_of(surface.tile(index))));
+    slice.expect_reads(surface.tile(index), 0,
+                       "reserved code with resident metadata: expected no tile read, seen %u (Lossless format)");
   }
   env.check_counters();
 }
@@ -1400,12 +1338,8 @@ void test_comp_meta_error(Slice& slice) {
   CompressedSurface surface(slice, 9);
   SliceEnv& env = slice.env;
   if (!compressed_setup(slice)) return;
-  for (uint32_t index = 0; index < 3; index++) surface.place(index, encode_tile(texels_for_width(env, 12)));
-  ctc::AxiErrorRule rule;
-  rule.first = surface.meta_line(0);
-  rule.last = rule.first + 31;
-  rule.resp = ctc::kRespSlvErr;
-  env.memory.add_error(rule);
+  for (uint32_t index = 0; index < 3; index++) surface.place_coded(index, 12);
+  surface.fail_meta_reads(0, 1);
   for (uint32_t index = 0; index < 3; index++) surface.ask_all(index, index);
   env.drain();
   uint32_t errors = 0;
@@ -1456,25 +1390,22 @@ void test_comp_constant_reads(Slice& slice) {
 void test_comp_sibling(Slice& slice) {
   CompressedSurface surface(slice, 9);
   SliceEnv& env = slice.env;
-  surface.place(0, encode_tile(texels_for_width(env, 12)));
-  surface.place(2, encode_tile(texels_for_width(env, 16)));
-  surface.place(4, encode_tile(texels_for_width(env, 8)));
+  surface.place_coded(0, 12);
+  surface.place_coded(2, 16);
+  surface.place_coded(4, 8);
   if (!compressed_setup(slice)) return;
 
   // sibling resident under the older version, the tile recoded in between
   surface.ask(0, 0, 0);
   env.drain();
-  surface.place(0, encode_tile(texels_for_width(env, 24)));
-  env.commit(9, 2);
-  env.run(4);
+  surface.place_coded(0, 24);
+  slice.commit(9, 2);
   surface.ask(0, 2, 1);
   env.drain();
   surface.ask(0, 1, 2);
   env.drain();
-  slice.expect(env.reads_of(surface.tile(0)) == 2,
-               text("line 0 under v1, recoded, then line 1 and line 0 under v2: expected 2 tile reads, seen %u "
-                    "(Where requests meet)",
-                    env.reads_of(surface.tile(0))));
+  slice.expect_reads(surface.tile(0), 2, "line 0 under v1, recoded, then line 1 and line 0 under v2: expected 2 tile reads, seen %u "
+                    "(Where requests meet)");
   slice.expect(env.reads_of_meta(surface.meta_line(0)) == 2,
                text("metadata line read under v1, then asked under v2: expected 2 metadata reads, seen %u "
                     "(Versions)",
@@ -1484,28 +1415,19 @@ void test_comp_sibling(Slice& slice) {
   for (uint32_t round = 0; round < 2; round++) {
     uint32_t index = round == 0 ? 2 : 4;
     uint32_t version = 3 + 2 * round;
-    env.commit(9, version);
-    env.run(4);
+    slice.commit(9, version);
     slice.fixed_memory(1500);
     surface.ask(index, 0, 0);
     env.wait_until([&] { return env.reads_of(surface.tile(index)) == 1; }, 2000);
-    env.memory.config.latency_min = 100;
-    env.memory.config.latency_max = 300;
-    env.commit(9, version + 1);
-    env.run(4);
+    slice.memory_latency(100, 300);
+    slice.commit(9, version + 1);
     if (round == 1) {
       uint64_t warm = surface.ask(0, 0, 3);
       env.wait_until([&] { return env.answered(warm); }, 3000);
     }
     uint64_t sibling = surface.ask(index, 3, 1);
     env.wait_until([&] { return env.answered(sibling); }, 3000);
-    const ReadInfo* first = nullptr;
-    for (const auto& read : env.reads()) {
-      if (!read.meta && read.tile == surface.tile(index)) {
-        first = &read;
-        break;
-      }
-    }
+    const ReadInfo* first = slice.first_read(surface.tile(index));
     slice.expect(first && first->finished == kNever,
                  "the older version's read finished before its sibling line was answered, stimulus lost its aim");
     env.drain();
@@ -1525,7 +1447,7 @@ void test_comp_version_race(Slice& slice) {
   constexpr uint32_t kRounds = 16;
   constexpr int kLatency = 200;
   for (uint32_t round = 0; round < kRounds; round++) {
-    for (uint32_t tile = 0; tile < 3; tile++) surface.place(64 * round + 2 * tile, encode_tile(texels_for_width(env, 10)));
+    for (uint32_t tile = 0; tile < 3; tile++) surface.place_coded(64 * round + 2 * tile, 10);
   }
   slice.fixed_memory(kLatency);
   env.memory.config.beat_rate = 1.0;
@@ -1564,13 +1486,12 @@ void test_comp_meta_partition(Slice& slice) {
   constexpr uint32_t kKept = 4;
   constexpr uint32_t kStream = 500;
   for (uint32_t line = 0; line < 2 * kKept; line++) {
-    for (uint32_t tile = 0; tile < 4; tile++) compositor.place(64 * line + tile, encode_tile(texels_for_width(env, 6)));
+    for (uint32_t tile = 0; tile < 4; tile++) compositor.place_coded(64 * line + tile, 6);
   }
   for (uint32_t line = 0; line < 2 * kStream; line++) streamer.set_code(64 * line, kCodeConstant);
   env.traffic.valid_rate = 1.0;
   if (!compressed_setup(slice)) return;
-  env.commit(10, 1);
-  env.run(4);
+  slice.commit(10, 1);
 
   // few requests at a time, so every metadata line read has a place in flight and is installed
   auto stream = [&](uint32_t first) {
@@ -1623,15 +1544,13 @@ void test_comp_meta_error_shared(Slice& slice) {
   slice.surface(1, 1);
   constexpr uint32_t kTiles = 6;
   for (uint32_t index = 0; index < kTiles; index++) {
-    surface.place(2 * index, encode_tile(texels_for_width(env, 4 + 5 * index)));
+    surface.place_coded(2 * index, 4 + 5 * index);
   }
-  env.memory.config.latency_min = 150;
-  env.memory.config.latency_max = 200;
+  slice.memory_latency(150, 200);
   env.memory.config.beat_rate = 0.4;
   env.traffic.valid_rate = 1.0;
   if (!compressed_setup(slice)) return;
-  env.commit(1, 1);
-  env.run(4);
+  slice.commit(1, 1);
 
   // a read under an ID with reads outstanding is allowed only behind a single metadata beat
   uint32_t reused = 0;
@@ -1642,12 +1561,7 @@ void test_comp_meta_error_shared(Slice& slice) {
     }
   };
 
-  ctc::AxiErrorRule rule;
-  rule.first = surface.meta_line(0);
-  rule.last = rule.first + 31;
-  rule.resp = ctc::kRespSlvErr;
-  rule.count = -1;
-  env.memory.add_error(rule);
+  surface.fail_meta_reads(0, -1);
 
   std::vector<uint64_t> waiting;
   for (uint32_t index = 0; index < kTiles; index++) {
@@ -1699,7 +1613,7 @@ void test_comp_reset(Slice& slice) {
       if (pick == 0) {
         surface->set_code(index, kCodeConstant);
       } else {
-        surface->place(index, encode_tile(texels_for_width(env, pick == 1 ? 32 : env.below(28))));
+        surface->place_coded(index, pick == 1 ? 32 : env.below(28));
       }
     }
   }
@@ -1709,11 +1623,7 @@ void test_comp_reset(Slice& slice) {
   env.traffic.valid_rate = 1.0;
   env.traffic.fill_ready_rate = 0.7;
   if (!env.power_up()) return;
-  auto start = [&] {
-    for (uint32_t slot : {1u, 9u, 10u}) env.commit(slot, 1);
-    env.run(4);
-  };
-  start();
+  slice.first_versions({1, 9, 10});
 
   auto compressed_in_flight = [&] {
     for (const auto& read : env.reads()) {
@@ -1745,7 +1655,7 @@ void test_comp_reset(Slice& slice) {
 
     // offered in the first clock after the walk, under the version the reset left
     early.push_back(first.ask(env.below(kTiles), env.below(4), 0));
-    start();
+    slice.first_versions({1, 9, 10});
   }
   env.drain();
   for (auto serial : early) {
@@ -1759,13 +1669,7 @@ void test_comp_reset(Slice& slice) {
   env.check_counters();
 }
 
-struct TestCase {
-  const char* name;
-  uint32_t seed;
-  void (*run)(Slice&);
-};
-
-const TestCase kTests[] = {
+const NamedTest<Slice> kTests[] = {
     {"l2-first-access", 11, test_first_access},
     {"l2-misses", 12, test_misses},
     {"l2-hit-after-fill", 13, test_hit_after_fill},
@@ -1810,49 +1714,8 @@ const TestCase kTests[] = {
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::vector<std::string> selected;
-  std::string known;
-  long seed_override = -1;
-  for (int index = 1; index < argc; index++) {
-    std::string argument = argv[index];
-    if (argument == "--known" && index + 1 < argc) {
-      known = argv[++index];
-    } else if (argument == "--seed" && index + 1 < argc) {
-      seed_override = std::strtol(argv[++index], nullptr, 0);
-    } else if (argument == "--list") {
-      for (const auto& test : kTests) std::printf("%s\n", test.name);
-      return 0;
-    } else if (argument.rfind("+", 0) == 0) {
-      continue;
-    } else {
-      selected.push_back(argument);
-    }
-  }
-
-  ctc::Verdict verdict;
-  if (!known.empty() && !verdict.load(known)) {
-    std::printf("cannot read %s\n", known.c_str());
-    return 1;
-  }
-  for (const auto& name : selected) {
-    bool found = false;
-    for (const auto& test : kTests) found |= name == test.name;
-    if (!found) {
-      std::printf("unknown test %s\n", name.c_str());
-      return 1;
-    }
-  }
-
-  for (const auto& test : kTests) {
-    if (!selected.empty() && std::find(selected.begin(), selected.end(), test.name) == selected.end()) continue;
-    uint32_t seed = seed_override >= 0 ? uint32_t(seed_override) : test.seed;
-    std::printf("test %s seed %u\n", test.name, seed);
-    std::fflush(stdout);
-    auto slice = std::make_unique<Slice>(seed, test.name);
-    test.run(*slice);
-    std::printf("  %llu clocks, %zu requests, %zu reads\n", static_cast<unsigned long long>(slice->env.bench.cycle()),
-                slice->env.requests(), slice->env.reads().size());
-    verdict.record(test.name, slice->env.ok(), slice->env.summary());
-  }
-  return verdict.finish();
+  return run_test_list(argc, argv, kTests, [](const Slice& slice) {
+    std::printf("  %llu clocks, %zu requests, %zu reads\n", static_cast<unsigned long long>(slice.env.bench.cycle()),
+                slice.env.requests(), slice.env.reads().size());
+  });
 }

@@ -9,41 +9,20 @@
 #include <vector>
 
 #include "../common/harness.h"
+#include "../common/packets.h"
 #include "../model/lossless.h"
 #include "../model/results.h"
 
 namespace {
 
 constexpr uint64_t kWatchdog = 400000;
-constexpr int kReqTile = 62, kReqLine = 94, kReqSector = 95;
-constexpr int kReqComp = 29, kReqMetaAddr = 96, kReqMetaNibble = 136, kReqClear = 30;
 constexpr int kRespSlvErr = 2;
 constexpr uint64_t kCompBase = 0x6000000ull;
 constexpr uint32_t kClear = 0x5a3c1e0fu;
-constexpr int kDescVersion = 111;
 
-template <typename W>
-void put_bits(W& words, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) {
-      words[bit / 32] |= mask;
-    } else {
-      words[bit / 32] &= ~mask;
-    }
-  }
-}
-
-template <typename W>
-uint64_t get_bits(const W& words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return value;
-}
+using wide_port::field;
+using wide_port::set_field;
+using namespace packet;
 
 uint8_t memory_byte(uint64_t addr) {
   uint64_t x = addr * 0x9e3779b97f4a7c15ull;
@@ -308,9 +287,9 @@ class SliceSmoke {
     for (int c = 0; c < 8; ++c) {
       weights |= 1u << (4 * c);
       quotas |= uint64_t(64) << (7 * c);
-      put_bits(dut->cfg_way_mask, c * 16, 16, 0xffff);
-      put_bits(dut->cfg_tb_rate, c * 9, 9, 256);
-      put_bits(dut->cfg_tb_depth, c * 16, 16, 1024);
+      set_field(dut->cfg_way_mask, c * 16, 16, 0xffff);
+      set_field(dut->cfg_tb_rate, c * 9, 9, 256);
+      set_field(dut->cfg_tb_depth, c * 16, 16, 1024);
     }
     dut->cfg_weight = weights;
     dut->cfg_quota = quotas;
@@ -333,8 +312,8 @@ class SliceSmoke {
     dut->bcast_valid = 1;
     dut->bcast_slot = slot;
     for (int i = 0; i < 4; ++i) dut->bcast_desc[i] = 0;
-    put_bits(dut->bcast_desc, 0, 1, 1);
-    put_bits(dut->bcast_desc, kDescVersion, 8, version);
+    pack(dut->bcast_desc, kDescEnable, 1);
+    pack(dut->bcast_desc, kDescVersion, version);
     step();
     dut->bcast_valid = 0;
     for (int i = 0; i < 4; ++i) step();
@@ -360,18 +339,18 @@ class SliceSmoke {
     if (offer) {
       const Pending& p = issue_.front();
       for (int i = 0; i < 5; ++i) dut->s_req_data[i] = 0;
-      put_bits(dut->s_req_data, 0, 3, miss_id >> 5);
-      put_bits(dut->s_req_data, 3, 5, miss_id & 31);
-      put_bits(dut->s_req_data, 26, 3, offer_ctx);
-      put_bits(dut->s_req_data, 8, 10, p.slot);
-      put_bits(dut->s_req_data, 18, 8, p.version);
-      put_bits(dut->s_req_data, kReqTile, 32, p.tile >> 8);
-      put_bits(dut->s_req_data, kReqLine, 1, p.line);
-      put_bits(dut->s_req_data, kReqSector, 1, p.sector);
-      put_bits(dut->s_req_data, kReqComp, 1, p.comp);
-      put_bits(dut->s_req_data, kReqMetaAddr, 40, p.meta_addr);
-      put_bits(dut->s_req_data, kReqMetaNibble, 1, p.nibble);
-      put_bits(dut->s_req_data, kReqClear, 32, p.clear);
+      pack(dut->s_req_data, kReqL1, miss_id >> 5);
+      pack(dut->s_req_data, kReqMissId, miss_id & 31);
+      pack(dut->s_req_data, kReqCtx, offer_ctx);
+      pack(dut->s_req_data, kReqSlot, p.slot);
+      pack(dut->s_req_data, kReqVersion, p.version);
+      pack(dut->s_req_data, kReqTile, p.tile >> 8);
+      pack(dut->s_req_data, kReqLine, p.line);
+      pack(dut->s_req_data, kReqSector, p.sector);
+      pack(dut->s_req_data, kReqComp, p.comp);
+      pack(dut->s_req_data, kReqMetaAddr, p.meta_addr);
+      pack(dut->s_req_data, kReqMetaNibble, p.nibble);
+      pack(dut->s_req_data, kReqClear, p.clear);
     }
     dut->m_fill_ready = bench_.chance(0.7);
     if (sweeping_) {
@@ -403,7 +382,7 @@ class SliceSmoke {
       dut->m_axi_rid = r.id;
       dut->m_axi_rresp = failing(r.addr) ? kRespSlvErr : 0;
       dut->m_axi_rlast = r.beats == 1;
-      for (int b = 0; b < 32; ++b) put_bits(dut->m_axi_rdata, 8 * b, 8, read_byte(r.addr + b));
+      for (int b = 0; b < 32; ++b) set_field(dut->m_axi_rdata, 8 * b, 8, read_byte(r.addr + b));
     }
     bench_.settle();
 
@@ -424,7 +403,7 @@ class SliceSmoke {
       if (--r.beats == 0) reads_open_.erase(reads_open_.begin() + chosen);
     }
     if (running && dut->m_fill_valid && dut->m_fill_ready) {
-      int id = int(get_bits(dut->m_fill_data, 3, 5) | get_bits(dut->m_fill_data, 0, 3) << 5);
+      int id = int(unpack(dut->m_fill_data, kFillMissId) | unpack(dut->m_fill_data, kFillL1) << 5);
       auto it = waiting_.find(id);
       if (it == waiting_.end()) {
         check(false, "fill without a request");
@@ -433,19 +412,19 @@ class SliceSmoke {
         uint64_t base = p.tile + p.line * 128 + p.sector * 64;
         if (p.tile_index >= 0) {
           const CompTile& tile = tiles_[p.tile_index];
-          bool failed = get_bits(dut->m_fill_data, 8, 1);
+          bool failed = unpack(dut->m_fill_data, kFillError);
           bool ok = failed ? tile.error || tile.may_fail : !tile.error;
           int offset = p.line * 128 + p.sector * 64;
           for (int b = 0; b < 64 && ok && !failed; ++b) {
-            ok = get_bits(dut->m_fill_data, 9 + 8 * b, 8) == tile.decoded[offset + b];
+            ok = field(dut->m_fill_data, kFillDataLsb + 8 * b, 8) == tile.decoded[offset + b];
           }
           if (!ok) ++comp_wrong_;
           ++comp_answered_;
         } else if (p.expect_error) {
-          check(get_bits(dut->m_fill_data, 8, 1) == 1, "fill of a failed tile carries an error");
+          check(unpack(dut->m_fill_data, kFillError) == 1, "fill of a failed tile carries an error");
         } else {
-          bool ok = get_bits(dut->m_fill_data, 8, 1) == 0;
-          for (int b = 0; b < 64 && ok; ++b) ok = get_bits(dut->m_fill_data, 9 + 8 * b, 8) == memory_byte(base + b);
+          bool ok = unpack(dut->m_fill_data, kFillError) == 0;
+          for (int b = 0; b < 64 && ok; ++b) ok = field(dut->m_fill_data, kFillDataLsb + 8 * b, 8) == memory_byte(base + b);
           check(ok, "fill data equals memory");
         }
         waiting_.erase(it);

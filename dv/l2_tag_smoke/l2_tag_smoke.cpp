@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "../common/harness.h"
+#include "../common/packets.h"
 
 namespace {
 
@@ -17,34 +18,9 @@ constexpr uint64_t kWatchdog = 2000000;
 
 enum PartMode { kShared = 0, kPartitioned = 1, kStereo = 2 };
 
-// packet fields from the shared definitions
-constexpr int kReqL1 = 0, kReqMissId = 3, kReqSlot = 8, kReqVersion = 18, kReqCtx = 26;
-constexpr int kReqTile = 62, kReqLine = 94, kReqSector = 95, kReqOutdated = 137;
-constexpr int kFillL1 = 0, kFillMissId = 3, kFillError = 8, kFillData = 9;
-constexpr int kDescVersion = 111;
-
-template <typename W>
-void put_bits(W& words, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) {
-      words[bit / 32] |= mask;
-    } else {
-      words[bit / 32] &= ~mask;
-    }
-  }
-}
-
-template <typename W>
-uint64_t get_bits(const W& words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return value;
-}
+using wide_port::field;
+using wide_port::set_field;
+using namespace packet;
 
 uint64_t mix(uint64_t x) {
   x += 0x9e3779b97f4a7c15ull;
@@ -267,21 +243,21 @@ struct Smoke {
     top->cfg_part_mode = model.part_mode;
     top->cfg_stereo_a = model.stereo_a;
     top->cfg_stereo_b = model.stereo_b;
-    for (int c = 0; c < kCtx; ++c) put_bits(top->cfg_way_mask, c * 16, 16, model.way_mask[c]);
+    for (int c = 0; c < kCtx; ++c) set_field(top->cfg_way_mask, c * 16, 16, model.way_mask[c]);
   }
 
   void drive_req(VlWide<5>& data, const Req& r) {
     for (int i = 0; i < 5; ++i) data[i] = 0;
-    put_bits(data, kReqL1, 3, r.l1);
-    put_bits(data, kReqMissId, 5, r.miss_id);
-    put_bits(data, kReqSlot, 10, r.slot);
-    put_bits(data, kReqVersion, 8, r.version);
-    put_bits(data, kReqCtx, 3, r.ctx);
-    put_bits(data, 30, 32, 0x5a5a5a5a);
-    put_bits(data, kReqTile, 32, r.line_addr >> 1);
-    put_bits(data, kReqLine, 1, r.line_addr & 1);
-    put_bits(data, kReqSector, 1, r.sector);
-    put_bits(data, kReqOutdated, 1, r.outdated);
+    pack(data, kReqL1, r.l1);
+    pack(data, kReqMissId, r.miss_id);
+    pack(data, kReqSlot, r.slot);
+    pack(data, kReqVersion, r.version);
+    pack(data, kReqCtx, r.ctx);
+    pack(data, kReqClear, 0x5a5a5a5a);
+    pack(data, kReqTile, r.line_addr >> 1);
+    pack(data, kReqLine, r.line_addr & 1);
+    pack(data, kReqSector, r.sector);
+    pack(data, kReqOutdated, r.outdated);
   }
 
   void on_lookup(const Req& r, bool first) {
@@ -334,7 +310,7 @@ struct Smoke {
       top->bcast_valid = 1;
       top->bcast_slot = bcast_at_slot;
       for (int i = 0; i < 4; ++i) top->bcast_desc[i] = 0;
-      put_bits(top->bcast_desc, kDescVersion, 8, bcast_at_version);
+      pack(top->bcast_desc, kDescVersion, bcast_at_version);
     }
     apply_cfg();
     bench.settle();
@@ -365,14 +341,14 @@ struct Smoke {
     if (top->m_miss_valid) {
       observed.push_back('M');
       Req got;
-      got.l1 = int(get_bits(top->m_miss_data, kReqL1, 3));
-      got.miss_id = int(get_bits(top->m_miss_data, kReqMissId, 5));
-      got.slot = int(get_bits(top->m_miss_data, kReqSlot, 10));
-      got.version = int(get_bits(top->m_miss_data, kReqVersion, 8));
-      got.ctx = int(get_bits(top->m_miss_data, kReqCtx, 3));
-      got.line_addr = (get_bits(top->m_miss_data, kReqTile, 32) << 1) | get_bits(top->m_miss_data, kReqLine, 1);
-      got.sector = int(get_bits(top->m_miss_data, kReqSector, 1));
-      got.outdated = get_bits(top->m_miss_data, kReqOutdated, 1);
+      got.l1 = int(unpack(top->m_miss_data, kReqL1));
+      got.miss_id = int(unpack(top->m_miss_data, kReqMissId));
+      got.slot = int(unpack(top->m_miss_data, kReqSlot));
+      got.version = int(unpack(top->m_miss_data, kReqVersion));
+      got.ctx = int(unpack(top->m_miss_data, kReqCtx));
+      got.line_addr = (unpack(top->m_miss_data, kReqTile) << 1) | unpack(top->m_miss_data, kReqLine);
+      got.sector = int(unpack(top->m_miss_data, kReqSector));
+      got.outdated = unpack(top->m_miss_data, kReqOutdated);
       if (exp_miss.empty()) {
         check(false, "unexpected miss");
       } else {
@@ -407,12 +383,12 @@ struct Smoke {
       } else {
         ExpFill e = exp_fill.front();
         exp_fill.pop_front();
-        bool ok = int(get_bits(top->m_fill_data, kFillL1, 3)) == e.l1 &&
-                  int(get_bits(top->m_fill_data, kFillMissId, 5)) == e.miss_id &&
-                  get_bits(top->m_fill_data, kFillError, 1) == 0;
+        bool ok = int(unpack(top->m_fill_data, kFillL1)) == e.l1 &&
+                  int(unpack(top->m_fill_data, kFillMissId)) == e.miss_id &&
+                  unpack(top->m_fill_data, kFillError) == 0;
         for (int i = 0; i < 16 && ok; ++i) {
           uint32_t want = line_word(e.line_addr, e.slot, e.version, e.sector * 16 + i);
-          ok = uint32_t(get_bits(top->m_fill_data, kFillData + 32 * i, 32)) == want;
+          ok = uint32_t(field(top->m_fill_data, kFillDataLsb + 32 * i, 32)) == want;
         }
         check(ok, "hit fill packet and sector data");
       }

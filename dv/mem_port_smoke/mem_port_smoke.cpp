@@ -1,10 +1,12 @@
 #include <algorithm>
 #include <cmath>
 #include <deque>
+#include <initializer_list>
 #include <string>
 #include <vector>
 
 #include "harness.h"
+#include "report.h"
 
 static const int kCtx = 8;
 static const int kIds = 64;
@@ -57,6 +59,16 @@ struct Setup {
   bool raw_only = false;
   bool single_beat = false;
   int watch_beats = 0;
+
+  void only(std::initializer_list<int> busy) {
+    for (int c = 0; c < kCtx; c++) ctx_rate[c] = 0.0;
+    for (int c : busy) ctx_rate[c] = 1.0;
+  }
+
+  void ids(int ctx, int first, int last) {
+    id_first[ctx] = first;
+    id_last[ctx] = last;
+  }
 };
 
 static uint32_t beat_word(const Read& read, int beat, int word) {
@@ -220,14 +232,8 @@ class PortBench {
     return expected_.empty();
   }
 
-  void fail(const std::string& text) {
-    if (error_.empty()) error_ = text;
-  }
-  std::string take_error() {
-    std::string text = error_;
-    error_.clear();
-    return text;
-  }
+  void fail(const std::string& text) { failures_.add(text); }
+  std::string take_error() { return failures_.take(); }
 
   uint64_t ctx_beats(int c) const { return ctx_beats_[c]; }
   uint64_t window() const { return bench_.cycle() - window_start_; }
@@ -390,7 +396,7 @@ class PortBench {
 
   Bench bench_;
   Setup setup_;
-  std::string error_;
+  Failures failures_;
   bool id_busy_[kIds] = {};
   int id_reads_[kIds] = {};
   int id_ctx_[kIds] = {};
@@ -423,17 +429,6 @@ class PortBench {
   uint64_t beats_seen_ = 0;
 };
 
-static bool run_for(PortBench& port, uint64_t clocks, bool generate) {
-  for (uint64_t i = 0; i < clocks; i++) {
-    if (!port.step(generate)) return false;
-    if (port.bench().cycle() > kWatchdog) {
-      port.fail("watchdog");
-      return false;
-    }
-  }
-  return true;
-}
-
 static bool drain(PortBench& port, uint64_t limit) {
   for (uint64_t i = 0; i < limit; i++) {
     if (!port.step(false)) return false;
@@ -443,6 +438,15 @@ static bool drain(PortBench& port, uint64_t limit) {
   return false;
 }
 
+// a warm-up, then a window of clocks counted from zero
+static bool measure(PortBench& port, const Setup& setup, int disabled_clocks, uint64_t warm_up, uint64_t window) {
+  port.configure(setup);
+  bool ok = port.reset(3, disabled_clocks);
+  ok = ok && run_clocks(port, warm_up, kWatchdog, true);
+  port.clear_counts();
+  return ok && run_clocks(port, window, kWatchdog, true);
+}
+
 // share of beats between two saturated contexts
 static void fairness(PortBench& port, Tally& tally, int weight0, int weight1, int floor1 = 0, int beat_cap = 256) {
   Setup setup;
@@ -450,18 +454,10 @@ static void fairness(PortBench& port, Tally& tally, int weight0, int weight1, in
   setup.weight[1] = weight1;
   setup.floor[1] = floor1;
   setup.beat_cap = beat_cap;
-  for (int c = 0; c < kCtx; c++) setup.ctx_rate[c] = 0.0;
-  setup.ctx_rate[0] = 1.0;
-  setup.ctx_rate[1] = 1.0;
-  setup.id_first[0] = 0;
-  setup.id_last[0] = 39;
-  setup.id_first[1] = 40;
-  setup.id_last[1] = 63;
-  port.configure(setup);
-  bool ok = port.reset(3, 4);
-  ok = ok && run_for(port, 10000, true);
-  port.clear_counts();
-  ok = ok && run_for(port, 40000, true);
+  setup.only({0, 1});
+  setup.ids(0, 0, 39);
+  setup.ids(1, 40, 63);
+  bool ok = measure(port, setup, 4, 10000, 40000);
   double beats0 = static_cast<double>(port.ctx_beats(0));
   double beats1 = static_cast<double>(port.ctx_beats(1));
   double share0 = beats0 / (beats0 + beats1);
@@ -480,24 +476,16 @@ static void fairness(PortBench& port, Tally& tally, int weight0, int weight1, in
 // port bandwidth at the reset cap and a fixed latency, with and without floors
 static void bandwidth(PortBench& port, Tally& tally, int busy_floor, int idle_floor) {
   Setup setup;
-  for (int c = 0; c < kCtx; c++) setup.ctx_rate[c] = 0.0;
-  setup.ctx_rate[0] = 1.0;
-  setup.ctx_rate[1] = 1.0;
+  setup.only({0, 1});
   setup.floor[1] = busy_floor;
   setup.floor[2] = idle_floor;
   setup.beat_cap = 128;
   setup.latency_low = 128;
   setup.latency_high = 128;
   setup.raw_only = true;
-  setup.id_first[0] = 0;
-  setup.id_last[0] = 31;
-  setup.id_first[1] = 32;
-  setup.id_last[1] = 63;
-  port.configure(setup);
-  bool ok = port.reset(3, 0);
-  ok = ok && run_for(port, 5000, true);
-  port.clear_counts();
-  ok = ok && run_for(port, 20000, true);
+  setup.ids(0, 0, 31);
+  setup.ids(1, 32, 63);
+  bool ok = measure(port, setup, 0, 5000, 20000);
   double rate = static_cast<double>(port.ctx_beats(0) + port.ctx_beats(1)) / static_cast<double>(port.window());
   std::string name = "cap 128, latency 128, floors: busy context " + std::to_string(busy_floor) + ", idle context " +
                      std::to_string(idle_floor);
@@ -523,7 +511,7 @@ int main(int argc, char** argv) {
     port.configure(setup);
     bool quiet = port.reset(4, 20);
     tally.record("quiet in reset and while disabled", quiet, "a valid or ready output was high");
-    bool ok = run_for(port, 30000, true) && drain(port, 10000);
+    bool ok = run_clocks(port, 30000, kWatchdog, true) && drain(port, 10000);
     tally.record("random reads delivered in order with errors", ok, port.take_error());
     tally.record("cap of 64 beats reached, never passed", port.max_bus_beats() <= 64 && port.max_bus_beats() >= 56,
                  "peak " + std::to_string(port.max_bus_beats()));
@@ -541,7 +529,7 @@ int main(int argc, char** argv) {
     for (int c = 0; c < kCtx; c++) setup.ctx_rate[c] = 0.2;
     port.configure(setup);
     bool ok = port.reset(2, 0);
-    ok = ok && run_for(port, 5000, true) && drain(port, 5000);
+    ok = ok && run_clocks(port, 5000, kWatchdog, true) && drain(port, 5000);
     tally.record("cap of 8 beats", ok && port.max_bus_beats() <= 8, port.take_error());
   }
 
@@ -563,13 +551,11 @@ int main(int argc, char** argv) {
       setup.beat_cap = 128;
       setup.raw_only = true;
       setup.watch_beats = floored == 2 ? 30 : 32;
-      setup.id_first[0] = 0;
-      setup.id_last[0] = 15;
-      setup.id_first[1] = 16;
-      setup.id_last[1] = 63;
+      setup.ids(0, 0, 15);
+      setup.ids(1, 16, 63);
       port.configure(setup);
       bool ok = port.reset(3, 0);
-      ok = ok && run_for(port, 40000, true) && drain(port, 5000);
+      ok = ok && run_clocks(port, 40000, kWatchdog, true) && drain(port, 5000);
       const std::vector<uint64_t>& waits = port.issue_waits(0);
       for (uint64_t wait : waits) longest[floored] = std::max(longest[floored], wait);
       peaks[floored] = port.ctx_bus_peak(1);
@@ -601,16 +587,11 @@ int main(int argc, char** argv) {
   // one context presenting one-beat reads every clock has one issued every clock
   {
     Setup setup;
-    for (int c = 0; c < kCtx; c++) setup.ctx_rate[c] = 0.0;
-    setup.ctx_rate[4] = 1.0;
+    setup.only({4});
     setup.single_beat = true;
     setup.latency_low = 10;
     setup.latency_high = 20;
-    port.configure(setup);
-    bool ok = port.reset(3, 0);
-    ok = ok && run_for(port, 1000, true);
-    port.clear_counts();
-    ok = ok && run_for(port, 10000, true);
+    bool ok = measure(port, setup, 0, 1000, 10000);
     double rate = static_cast<double>(port.ctx_beats(4)) / static_cast<double>(port.window());
     tally.record("one-beat reads of one context back to back", ok && rate >= 0.99,
                  "reads per clock " + std::to_string(rate) + " " + port.take_error());
@@ -620,15 +601,10 @@ int main(int argc, char** argv) {
   // token bucket at a quarter beat per clock, reset arriving in mid-traffic
   {
     Setup setup;
-    for (int c = 0; c < kCtx; c++) setup.ctx_rate[c] = 0.0;
-    setup.ctx_rate[2] = 1.0;
+    setup.only({2});
     setup.tb_rate[2] = 64;
     setup.tb_depth[2] = 16;
-    port.configure(setup);
-    bool ok = port.reset(3, 0);
-    ok = ok && run_for(port, 5000, true);
-    port.clear_counts();
-    ok = ok && run_for(port, 20000, true);
+    bool ok = measure(port, setup, 0, 5000, 20000);
     double rate = static_cast<double>(port.ctx_beats(2)) / static_cast<double>(port.window());
     tally.record("token bucket rate 64/256 within 5%", ok && std::fabs(rate - 0.25) <= 0.0125,
                  "rate " + std::to_string(rate) + " " + port.take_error());
@@ -645,7 +621,7 @@ int main(int argc, char** argv) {
     setup.error_rate = 0.02;
     port.configure(setup);
     bool ok = port.reset(3, 0);
-    ok = ok && run_for(port, 8000, true) && drain(port, 5000);
+    ok = ok && run_clocks(port, 8000, kWatchdog, true) && drain(port, 5000);
     tally.record("traffic after a mid-traffic reset", ok, port.take_error());
   }
 
@@ -663,14 +639,10 @@ int main(int argc, char** argv) {
     setup.beat_cap = 128;
     setup.raw_only = true;
     setup.error_rate = 0.02;
-    setup.id_first[0] = 0;
-    setup.id_last[0] = 15;
-    setup.id_first[1] = 16;
-    setup.id_last[1] = 47;
-    setup.id_first[2] = 48;
-    setup.id_last[2] = 55;
-    setup.id_first[3] = 56;
-    setup.id_last[3] = 63;
+    setup.ids(0, 0, 15);
+    setup.ids(1, 16, 47);
+    setup.ids(2, 48, 55);
+    setup.ids(3, 56, 63);
     port.configure(setup);
     bool ok = port.reset(3, 0);
     const int caps[] = {16, 48, 64, 96, 128, 128};
@@ -693,7 +665,7 @@ int main(int argc, char** argv) {
         if (close) close_writes++;
         next_write = clock + (close ? 1 + port.bench().below(12) : 20 + port.bench().below(100));
       }
-      ok = run_for(port, 1, true);
+      ok = run_clocks(port, 1, kWatchdog, true);
     }
     ok = ok && drain(port, 10000);
     tally.record("FLOOR and BEAT_CAP written under traffic", ok && writes >= 100, port.take_error());

@@ -8,6 +8,8 @@
 #include <vector>
 
 #include "../common/harness.h"
+#include "../common/packets.h"
+#include "../common/report.h"
 #include "../model/results.h"
 
 namespace {
@@ -16,7 +18,6 @@ constexpr int kWays = 16;
 constexpr int kSets = 16;
 constexpr int kContexts = 8;
 constexpr int kResultDelay = 3;
-constexpr int kVersionLsb = 111;
 
 // a metadata line is named by its 35-bit line address, slot and version
 struct Key {
@@ -72,15 +73,11 @@ class Smoke {
   int misses_ = 0;
   int wrong_ = 0;
   int dropped_ = 0;
-  int failures_ = 0;
-  std::string first_failure_;
+  Failures failures_;
   bool assertions_clean_ = true;
   std::map<Key, bool> last_answer_;
 
-  void fail(const std::string& message) {
-    if (failures_ == 0) first_failure_ = message;
-    failures_++;
-  }
+  void fail(const std::string& message) { failures_.add(message); }
 
   static uint32_t set_of(const Key& key) { return (key.line ^ key.slot) & (kSets - 1); }
 
@@ -207,9 +204,8 @@ class Smoke {
     shadow_[slot] = version;
     dut->bcast_valid = 1;
     dut->bcast_slot = slot;
-    uint32_t value = version;
-    for (int w = 0; w < 4; w++) dut->bcast_desc[w] = 0;
-    put_bits(dut->bcast_desc, kVersionLsb, 8, &value);
+    for (int w = 0; w < packet::kDescWords; w++) dut->bcast_desc[w] = 0;
+    packet::pack(dut->bcast_desc, packet::kDescVersion, version);
   }
 
   void run(int clocks) {
@@ -223,12 +219,11 @@ class Smoke {
   }
 
   void finish_case(const std::string& name, bool ok, const std::string& detail) {
-    bool clean = failures_ == 0 && assertions_clean_;
-    std::string message = failures_ ? first_failure_ + "; " + detail : detail;
+    bool clean = failures_.ok() && assertions_clean_;
+    std::string message = failures_.ok() ? detail : failures_.first() + "; " + detail;
     if (!assertions_clean_) message += "; assertion failed";
     tally_.record(name, ok && clean, message);
-    failures_ = 0;
-    first_failure_.clear();
+    failures_.clear();
     assertions_clean_ = true;
   }
 

@@ -10,6 +10,9 @@
 #include <vector>
 
 #include "../common/harness.h"
+#include "../common/report.h"
+#include "../common/packets.h"
+#include "../common/tile_format.h"
 #include "../model/lossless.h"
 
 namespace {
@@ -22,28 +25,12 @@ constexpr int kTagDelay = 8;
 constexpr int kSlots = 1024;
 constexpr uint64_t kWatchdog = 2000000;
 
-// request fields, as in the shared definitions
-constexpr int kReqL1 = 0;
-constexpr int kReqMissId = 3;
-constexpr int kReqSlot = 8;
-constexpr int kReqVersion = 18;
-constexpr int kReqCtx = 26;
-constexpr int kReqComp = 29;
-constexpr int kReqClear = 30;
-constexpr int kReqTile = 62;
-constexpr int kReqLine = 94;
-constexpr int kReqSector = 95;
-constexpr int kReqMetaAddr = 96;
-constexpr int kReqMetaNibble = 136;
-constexpr int kReqOutdated = 137;
-constexpr int kReqWords = 5;
+using namespace packet;
 
-constexpr int kFillError = 8;
 constexpr uint32_t kClear = 0x5a5a5a5au;
 constexpr uint64_t kMetaBase = 0x2000000000ull;
 constexpr int kLookDelay = 3;
 constexpr int kMetaDoneDelay = 3;
-constexpr int kFillData = 9;
 
 uint8_t memory_byte(uint64_t address) {
   uint32_t value = static_cast<uint32_t>(address) * 0x9e3779b1u;
@@ -197,8 +184,7 @@ class Smoke {
   double beat_chance_ = 0.85;
   bool beats_in_order_ = false;
   std::map<uint32_t, std::vector<uint8_t>> payloads_;
-  int failures_ = 0;
-  std::string first_failure_;
+  Failures failures_;
   bool assertions_clean_ = true;
 
   static int key_of(int l1, int miss) { return l1 * kMissIds + miss; }
@@ -247,10 +233,7 @@ class Smoke {
     return error_tiles_.count(request.tile) || error_required(request);
   }
 
-  void fail(const std::string& message) {
-    if (failures_ == 0) first_failure_ = message;
-    failures_++;
-  }
+  void fail(const std::string& message) { failures_.add(message); }
 
   void apply_config() {
     uint64_t quota = 0;
@@ -293,45 +276,34 @@ class Smoke {
 
   static void pack(const Request& request, uint32_t* words) {
     for (int w = 0; w < kReqWords; w++) words[w] = 0;
-    auto put = [&](int lsb, int width, uint64_t value) {
-      for (int bit = 0; bit < width; bit++) {
-        if ((value >> bit) & 1) words[(lsb + bit) / 32] |= 1u << ((lsb + bit) % 32);
-      }
-    };
-    put(kReqL1, 3, request.l1);
-    put(kReqMissId, 5, request.miss);
-    put(kReqSlot, 10, request.slot);
-    put(kReqVersion, 8, request.version);
-    put(kReqCtx, 3, request.ctx);
-    put(kReqComp, 1, request.comp);
-    put(kReqClear, 32, clear_of(request.tile));
-    put(kReqTile, 32, request.tile);
-    put(kReqLine, 1, request.line);
-    put(kReqSector, 1, request.half);
-    put(kReqMetaAddr, 40, meta_addr_of(request.tile));
-    put(kReqMetaNibble, 1, request.tile & 1);
-    put(kReqOutdated, 1, request.outdated);
+    packet::pack(words, kReqL1, request.l1);
+    packet::pack(words, kReqMissId, request.miss);
+    packet::pack(words, kReqSlot, request.slot);
+    packet::pack(words, kReqVersion, request.version);
+    packet::pack(words, kReqCtx, request.ctx);
+    packet::pack(words, kReqComp, request.comp);
+    packet::pack(words, kReqClear, clear_of(request.tile));
+    packet::pack(words, kReqTile, request.tile);
+    packet::pack(words, kReqLine, request.line);
+    packet::pack(words, kReqSector, request.half);
+    packet::pack(words, kReqMetaAddr, meta_addr_of(request.tile));
+    packet::pack(words, kReqMetaNibble, request.tile & 1);
+    packet::pack(words, kReqOutdated, request.outdated);
   }
 
   static Request unpack(const uint32_t* words) {
-    auto get = [&](int lsb, int width) {
-      uint64_t value = 0;
-      for (int bit = 0; bit < width; bit++) {
-        if ((words[(lsb + bit) / 32] >> ((lsb + bit) % 32)) & 1) value |= uint64_t(1) << bit;
-      }
-      return value;
-    };
+    auto get = [&](Field field) { return packet::unpack(words, field); };
     Request request;
-    request.l1 = static_cast<int>(get(kReqL1, 3));
-    request.miss = static_cast<int>(get(kReqMissId, 5));
-    request.slot = static_cast<int>(get(kReqSlot, 10));
-    request.version = static_cast<int>(get(kReqVersion, 8));
-    request.ctx = static_cast<int>(get(kReqCtx, 3));
-    request.comp = get(kReqComp, 1);
-    request.tile = static_cast<uint32_t>(get(kReqTile, 32));
-    request.line = static_cast<int>(get(kReqLine, 1));
-    request.half = static_cast<int>(get(kReqSector, 1));
-    request.outdated = get(kReqOutdated, 1);
+    request.l1 = static_cast<int>(get(kReqL1));
+    request.miss = static_cast<int>(get(kReqMissId));
+    request.slot = static_cast<int>(get(kReqSlot));
+    request.version = static_cast<int>(get(kReqVersion));
+    request.ctx = static_cast<int>(get(kReqCtx));
+    request.comp = get(kReqComp);
+    request.tile = static_cast<uint32_t>(get(kReqTile));
+    request.line = static_cast<int>(get(kReqLine));
+    request.half = static_cast<int>(get(kReqSector));
+    request.outdated = get(kReqOutdated);
     return request;
   }
 
@@ -607,9 +579,9 @@ class Smoke {
     }
 
     if (fill_take) {
-      int l1 = fill_words[0] & 7;
-      int miss = (fill_words[0] >> 3) & 31;
-      bool error = (fill_words[0] >> kFillError) & 1;
+      int l1 = static_cast<int>(packet::unpack(fill_words, kFillL1));
+      int miss = static_cast<int>(packet::unpack(fill_words, kFillMissId));
+      bool error = packet::unpack(fill_words, kFillError);
       auto found = outstanding_.find(key_of(l1, miss));
       if (found == outstanding_.end()) {
         fail("fill for a miss that is not outstanding");
@@ -617,10 +589,7 @@ class Smoke {
         const Request& request = found->second;
         std::vector<uint8_t> data(64);
         for (int b = 0; b < 64; b++) {
-          int bit = kFillData + 8 * b;
-          uint32_t value = 0;
-          for (int k = 0; k < 8; k++) value |= ((fill_words[(bit + k) / 32] >> ((bit + k) % 32)) & 1) << k;
-          data[b] = static_cast<uint8_t>(value);
+          data[b] = static_cast<uint8_t>(wide_port::field(fill_words, kFillDataLsb + 8 * b, 8));
         }
         if (error) {
           if (!error_expected(request)) fail("error fill without a failed read or a bad code");
@@ -664,14 +633,13 @@ class Smoke {
     if (err_decode_pulses_ > comp_issued_)
       fail("err_decode pulsed " + std::to_string(err_decode_pulses_) + " times for " +
            std::to_string(comp_issued_) + " compressed misses");
-    bool clean = failures_ == 0 && assertions_clean_;
+    bool clean = failures_.ok() && assertions_clean_;
     std::string message = detail;
-    if (failures_) message = first_failure_ + (detail.empty() ? "" : "; " + detail);
+    if (!failures_.ok()) message = failures_.first() + (detail.empty() ? "" : "; " + detail);
     if (!assertions_clean_) message += "; assertion failed";
     if (!detail.empty()) std::printf("%s: %s\n", name.c_str(), detail.c_str());
     tally_.record(name, ok && clean, message);
-    failures_ = 0;
-    first_failure_.clear();
+    failures_.clear();
     assertions_clean_ = true;
   }
 
@@ -894,19 +862,10 @@ class Smoke {
 
   // a coded tile of the given code, with channel widths chosen so the encoder picks that code
   void place_coded(uint32_t tile, int code) {
-    static const int kWidths[8][4] = {{0, 0, 0, 0}, {1, 1, 1, 0}, {2, 2, 2, 1}, {3, 3, 3, 2},
+    static const uint32_t kWidths[8][4] = {{0, 0, 0, 0}, {1, 1, 1, 0}, {2, 2, 2, 1}, {3, 3, 3, 2},
                                       {4, 4, 4, 3}, {5, 5, 5, 4}, {6, 6, 6, 5}, {7, 7, 7, 6}};
     uint8_t raw[ctc::kTileBytes];
-    for (int channel = 0; channel < 4; channel++) {
-      int width = kWidths[code][channel];
-      uint32_t base = bench_.below(256 - (1u << width) + 1);
-      for (int texel = 0; texel < ctc::kTileTexels; texel++) {
-        uint32_t residual = width ? bench_.below(1u << width) : 0;
-        if (texel == 0) residual = 0;
-        if (texel == 1) residual = (1u << width) - 1;
-        raw[4 * texel + channel] = static_cast<uint8_t>(base + residual);
-      }
-    }
+    tile_format::texels_with_widths(kWidths[code], [this](uint32_t limit) { return bench_.below(limit); }, raw);
     ctc::EncodedTile encoded = ctc::encode_tile(raw, clear_of(tile));
     if (encoded.code != code) fail("testbench encoder chose code " + std::to_string(encoded.code));
     codes_[tile] = encoded.code;
@@ -1110,12 +1069,7 @@ class Smoke {
   // misses, read errors, backpressure and commits
   void random_compressed_test() {
     clear_counts();
-    fill_ready_chance_ = 0.7;
-    inst_ready_chance_ = 0.8;
-    retry_ready_chance_ = 0.8;
-    error_chance_ = 0.02;
-    latency_min_ = 10;
-    latency_span_ = 120;
+    random_rates(0.02);
     for (int c = 0; c < kContexts; c++) {
       quota_[c] = 16;
       floor_[c] = 0;
@@ -1150,20 +1104,11 @@ class Smoke {
           compressed += comp;
         }
       }
-      if (bench_.chance(0.002)) {
-        int slot = 70 + static_cast<int>(bench_.below(4));
-        pending_bcast_slot_ = slot;
-        if (bench_.chance(0.5)) shadow_[slot] = (shadow_[slot] + 1) & 0xff;
-      }
+      random_bump(70);
       step();
     }
     bool idle_ok = run_until_idle(100000);
-    fill_ready_chance_ = 1.0;
-    inst_ready_chance_ = 1.0;
-    retry_ready_chance_ = 1.0;
-    error_chance_ = 0.0;
-    latency_min_ = 4;
-    latency_span_ = 20;
+    default_rates();
     for (int c = 0; c < kContexts; c++) quota_[c] = 64;
     apply_config();
     char detail[200];
@@ -1172,14 +1117,37 @@ class Smoke {
     finish_case("random_compressed_traffic", idle_ok && answer_count_ == issued, detail);
   }
 
-  void random_test() {
-    clear_counts();
+  // ready rates, memory errors and latency of the random tests, and their defaults
+  void random_rates(double error_chance) {
     fill_ready_chance_ = 0.7;
     inst_ready_chance_ = 0.8;
     retry_ready_chance_ = 0.8;
-    error_chance_ = 0.03;
+    error_chance_ = error_chance;
     latency_min_ = 10;
     latency_span_ = 120;
+  }
+
+  void default_rates() {
+    fill_ready_chance_ = 1.0;
+    inst_ready_chance_ = 1.0;
+    retry_ready_chance_ = 1.0;
+    error_chance_ = 0.0;
+    latency_min_ = 4;
+    latency_span_ = 20;
+  }
+
+  // now and then a commit of one of four slots, half of them with a new version
+  void random_bump(int first_slot) {
+    if (bench_.chance(0.002)) {
+      int slot = first_slot + static_cast<int>(bench_.below(4));
+      pending_bcast_slot_ = slot;
+      if (bench_.chance(0.5)) shadow_[slot] = (shadow_[slot] + 1) & 0xff;
+    }
+  }
+
+  void random_test() {
+    clear_counts();
+    random_rates(0.03);
     quota_[0] = 12;
     quota_[1] = 20;
     quota_[2] = 6;
@@ -1203,20 +1171,11 @@ class Smoke {
           issued++;
         }
       }
-      if (bench_.chance(0.002)) {
-        int slot = 40 + static_cast<int>(bench_.below(4));
-        pending_bcast_slot_ = slot;
-        if (bench_.chance(0.5)) shadow_[slot] = (shadow_[slot] + 1) & 0xff;
-      }
+      random_bump(40);
       step();
     }
     bool idle_ok = run_until_idle(100000);
-    fill_ready_chance_ = 1.0;
-    inst_ready_chance_ = 1.0;
-    retry_ready_chance_ = 1.0;
-    error_chance_ = 0.0;
-    latency_min_ = 4;
-    latency_span_ = 20;
+    default_rates();
     char detail[200];
     std::snprintf(detail, sizeof(detail), "%d misses, %d answers, %d errors, blocked mask 0x%x", issued,
                   answer_count_, error_count_, blocked_seen_);

@@ -5,6 +5,8 @@
 #include <vector>
 
 #include "harness.h"
+#include "packets.h"
+#include "report.h"
 
 // reduced builds pass their sizes, the defaults are the shipped ones
 #ifndef XBAR_NUM_L1
@@ -17,24 +19,20 @@
 static const int kL1 = XBAR_NUM_L1;
 static const int kSlice = XBAR_NUM_SLICE;
 static const int kCtx = 8;
-static const int kReqW = 138;
-static const int kFillW = 521;
-static const int kWords = (kFillW + 31) / 32;
+static const int kReqW = packet::kReqBits;
+static const int kFillW = packet::kFillBits;
+static const int kWords = packet::kFillWords;
 static const uint64_t kWatchdog = 400000;
 
-// packet fields of the interface specification
-static const int kReqL1 = 0;
-static const int kReqMissId = 3;
-static const int kReqSlot = 8;
-static const int kReqVersion = 18;
-static const int kReqCtx = 26;
-static const int kReqClear = 30;
-static const int kReqTile = 62;
-static const int kReqMeta = 96;
-static const int kFillL1 = 0;
-static const int kFillMissId = 3;
-static const int kFillError = 8;
-static const int kFillData = 9;
+using packet::Field;
+using packet::kFillL1;
+using packet::kReqClear;
+using packet::kReqCtx;
+using packet::kReqL1;
+using packet::kReqTile;
+
+// the fill payload carries a 32-bit tag in its first data bits
+static const Field kFillTag{packet::kFillDataLsb, 32};
 
 // the crossbar may still deliver this many requests of a context after its block rises
 static const int kBlockLag = 2;
@@ -42,26 +40,8 @@ static const int kBlockLag = 2;
 struct Packet {
   uint32_t word[kWords] = {};
 
-  void set(int lsb, int width, uint64_t value) {
-    for (int bit = 0; bit < width; bit++) {
-      int target = lsb + bit;
-      uint32_t mask = 1u << (target % 32);
-      if ((value >> bit) & 1u) {
-        word[target / 32] |= mask;
-      } else {
-        word[target / 32] &= ~mask;
-      }
-    }
-  }
-
-  uint64_t get(int lsb, int width) const {
-    uint64_t value = 0;
-    for (int bit = 0; bit < width; bit++) {
-      int source = lsb + bit;
-      if ((word[source / 32] >> (source % 32)) & 1u) value |= uint64_t(1) << bit;
-    }
-    return value;
-  }
+  void set(Field field, uint64_t value) { packet::pack(word, field, value); }
+  uint64_t get(Field field) const { return packet::unpack(word, field); }
 
   bool same(const Packet& other, int width) const {
     for (int bit = 0; bit < width; bit++) {
@@ -231,25 +211,29 @@ class XbarBench {
     return false;
   }
 
-  void fail(const std::string& text) {
-    if (error_.empty()) error_ = text;
-  }
-  std::string take_error() {
-    std::string text = error_;
-    error_.clear();
-    return text;
-  }
+  void fail(const std::string& text) { failures_.add(text); }
+  std::string take_error() { return failures_.take(); }
 
   bool reset_outputs_quiet() const { return reset_outputs_quiet_; }
   uint64_t req_delivered(int p) const { return req_delivered_[p]; }
   uint64_t ctx_delivered(int c) const { return ctx_delivered_[c]; }
   uint64_t fill_delivered(int p) const { return fill_delivered_[p]; }
+
+  // the least busy slice over a window, in transfers per clock
+  double worst_slice_requests(uint64_t window) const { return worst_slice(req_delivered_, window); }
+  double worst_slice_fills(uint64_t window) const { return worst_slice(fill_delivered_, window); }
   uint64_t l1_filled(int k) const { return l1_filled_[k]; }
   uint64_t max_ctx_gap() const { return max_ctx_gap_; }
   uint64_t requests_seen() const { return request_count_; }
   uint64_t fills_seen() const { return fill_count_; }
 
  private:
+  static double worst_slice(const uint64_t (&delivered)[kSlice], uint64_t window) {
+    double worst = 1.0;
+    for (int p = 0; p < kSlice; p++) worst = std::min(worst, delivered[p] / double(window));
+    return worst;
+  }
+
   void new_request(int k, const Traffic& traffic) {
     Packet& packet = req_packet_[k];
     for (int w = 0; w < kWords; w++) packet.word[w] = bench_.word();
@@ -263,10 +247,10 @@ class XbarBench {
       int rest = slice_of_tile(tile & ~3u);
       tile = (tile & ~3u) | static_cast<uint32_t>(rest ^ wanted);
     }
-    packet.set(kReqL1, 3, static_cast<uint64_t>(k));
-    packet.set(kReqCtx, 3, static_cast<uint64_t>(ctx));
-    packet.set(kReqClear, 32, tag);
-    packet.set(kReqTile, 32, tile);
+    packet.set(kReqL1, static_cast<uint64_t>(k));
+    packet.set(kReqCtx, static_cast<uint64_t>(ctx));
+    packet.set(kReqClear, tag);
+    packet.set(kReqTile, tile);
     Expected expected;
     expected.packet = packet;
     expected.source = k;
@@ -291,8 +275,8 @@ class XbarBench {
     } else {
       target = static_cast<int>(bench_.below(kL1));
     }
-    packet.set(kFillL1, 3, static_cast<uint64_t>(target));
-    packet.set(kFillData, 32, tag);
+    packet.set(kFillL1, static_cast<uint64_t>(target));
+    packet.set(kFillTag, tag);
     Expected expected;
     expected.packet = packet;
     expected.source = p;
@@ -307,7 +291,7 @@ class XbarBench {
   bool deliver_request(int p) {
     Packet seen;
     get_bits(bench_.dut()->m_req_data, p * kReqW, kReqW, seen.word);
-    uint32_t tag = static_cast<uint32_t>(seen.get(kReqClear, 32));
+    uint32_t tag = static_cast<uint32_t>(seen.get(kReqClear));
     auto found = requests_.find(tag);
     if (found == requests_.end()) {
       fail("slice " + std::to_string(p) + " got an unknown or repeated request, tag " + std::to_string(tag));
@@ -348,7 +332,7 @@ class XbarBench {
   bool deliver_fill(int k) {
     Packet seen;
     get_bits(bench_.dut()->m_fill_data, k * kFillW, kFillW, seen.word);
-    uint32_t tag = static_cast<uint32_t>(seen.get(kFillData, 32));
+    uint32_t tag = static_cast<uint32_t>(seen.get(kFillTag));
     auto found = fills_.find(tag);
     if (found == fills_.end()) {
       fail("l1 " + std::to_string(k) + " got an unknown or repeated fill, tag " + std::to_string(tag));
@@ -376,7 +360,7 @@ class XbarBench {
   }
 
   Bench bench_;
-  std::string error_;
+  Failures failures_;
   bool reset_outputs_quiet_ = true;
   bool req_pending_[kL1] = {};
   bool fill_pending_[kSlice] = {};
@@ -400,15 +384,11 @@ class XbarBench {
   uint64_t fill_count_ = 0;
 };
 
-static bool run_for(XbarBench& xbar, const Traffic& traffic, uint64_t clocks) {
-  for (uint64_t i = 0; i < clocks; i++) {
-    if (!xbar.step(traffic)) return false;
-    if (xbar.bench().cycle() > kWatchdog) {
-      xbar.fail("watchdog");
-      return false;
-    }
-  }
-  return true;
+// a warm-up, then a window of clocks counted from zero
+static bool measure(XbarBench& xbar, const Traffic& traffic, uint64_t warm_up, uint64_t window) {
+  bool ok = run_clocks(xbar, warm_up, kWatchdog, traffic);
+  xbar.clear_counts();
+  return ok && run_clocks(xbar, window, kWatchdog, traffic);
 }
 
 int main(int argc, char** argv) {
@@ -430,7 +410,7 @@ int main(int argc, char** argv) {
     traffic.req_ready_rate = 0.8;
     traffic.fill_ready_rate = 0.7;
     traffic.block_toggle_rate = 0.01;
-    bool ok = run_for(xbar, traffic, 30000) && xbar.drain(traffic, 5000);
+    bool ok = run_clocks(xbar, 30000, kWatchdog, traffic) && xbar.drain(traffic, 5000);
     uint64_t delivered = 0;
     for (int p = 0; p < kSlice; p++) delivered += xbar.req_delivered(p);
     if (ok && delivered != xbar.requests_seen()) {
@@ -449,11 +429,8 @@ int main(int argc, char** argv) {
     traffic.request_rate = 1.0;
     traffic.fill_rate = 0.0;
     traffic.slice_by_l1 = true;
-    bool ok = run_for(xbar, traffic, 500);
-    xbar.clear_counts();
-    ok = ok && run_for(xbar, traffic, 4000);
-    double worst = 1.0;
-    for (int p = 0; p < kSlice; p++) worst = std::min(worst, xbar.req_delivered(p) / 4000.0);
+    bool ok = measure(xbar, traffic, 500, 4000);
+    double worst = xbar.worst_slice_requests(4000);
     ok = ok && xbar.drain(traffic, 2000);
     tally.record("request throughput per slice >= 0.99", ok && worst >= 0.99,
                  "worst slice " + std::to_string(worst) + " " + xbar.take_error());
@@ -466,9 +443,7 @@ int main(int argc, char** argv) {
     Traffic traffic;
     traffic.request_rate = 0.45;
     traffic.fill_rate = 0.0;
-    bool ok = run_for(xbar, traffic, 500);
-    xbar.clear_counts();
-    ok = ok && run_for(xbar, traffic, 8000);
+    bool ok = measure(xbar, traffic, 500, 8000);
     uint64_t total = 0;
     for (int p = 0; p < kSlice; p++) total += xbar.req_delivered(p);
     double rate = total / 8000.0 / kL1;
@@ -484,11 +459,8 @@ int main(int argc, char** argv) {
     Traffic traffic;
     traffic.request_rate = 1.0;
     traffic.fill_rate = 0.0;
-    bool ok = run_for(xbar, traffic, 500);
-    xbar.clear_counts();
-    ok = ok && run_for(xbar, traffic, 8000);
-    double worst = 1.0;
-    for (int p = 0; p < kSlice; p++) worst = std::min(worst, xbar.req_delivered(p) / 8000.0);
+    bool ok = measure(xbar, traffic, 500, 8000);
+    double worst = xbar.worst_slice_requests(8000);
     ok = ok && xbar.drain(traffic, 2000);
     tally.record("saturated random requests keep slices >= 0.9 busy", ok && worst >= 0.9,
                  "worst slice " + std::to_string(worst) + " " + xbar.take_error());
@@ -502,11 +474,8 @@ int main(int argc, char** argv) {
     traffic.request_rate = 0.0;
     traffic.fill_rate = 1.0;
     traffic.fill_pattern = 1;
-    bool ok = run_for(xbar, traffic, 500);
-    xbar.clear_counts();
-    ok = ok && run_for(xbar, traffic, 4000);
-    double worst = 1.0;
-    for (int p = 0; p < kSlice; p++) worst = std::min(worst, xbar.fill_delivered(p) / 4000.0);
+    bool ok = measure(xbar, traffic, 500, 4000);
+    double worst = xbar.worst_slice_fills(4000);
     ok = ok && xbar.drain(traffic, 2000);
     tally.record("fill throughput per slice >= 0.95", ok && worst >= 0.95,
                  "worst slice " + std::to_string(worst) + " " + xbar.take_error());
@@ -520,9 +489,7 @@ int main(int argc, char** argv) {
     traffic.request_rate = 0.0;
     traffic.fill_rate = 1.0;
     traffic.fill_pattern = 2;
-    bool ok = run_for(xbar, traffic, 500);
-    xbar.clear_counts();
-    ok = ok && run_for(xbar, traffic, 4000);
+    bool ok = measure(xbar, traffic, 500, 4000);
     double rate = xbar.l1_filled(3) / 4000.0;
     uint64_t low = xbar.fill_delivered(0);
     uint64_t high = xbar.fill_delivered(0);
@@ -547,10 +514,8 @@ int main(int argc, char** argv) {
     traffic.fill_rate = 0.0;
     traffic.fixed_slice = 0;
     traffic.l1_owns_ctx = true;
-    bool ok = run_for(xbar, traffic, 400);
-    xbar.clear_counts();
     const uint64_t window = 7200;
-    ok = ok && run_for(xbar, traffic, window);
+    bool ok = measure(xbar, traffic, 400, window);
     uint64_t total = 0;
     for (int c = 0; c < kCtx; c++) total += xbar.ctx_delivered(c);
     double worst_error = 0.0;
@@ -580,9 +545,9 @@ int main(int argc, char** argv) {
     traffic.req_ready_rate = 0.5;
     traffic.fill_ready_rate = 0.5;
     traffic.block_toggle_rate = 0.02;
-    bool ok = run_for(xbar, traffic, 3000);
+    bool ok = run_clocks(xbar, 3000, kWatchdog, traffic);
     xbar.reset(3);
-    ok = ok && run_for(xbar, traffic, 5000) && xbar.drain(traffic, 5000);
+    ok = ok && run_clocks(xbar, 5000, kWatchdog, traffic) && xbar.drain(traffic, 5000);
     tally.record("traffic after a mid-traffic reset", ok && xbar.reset_outputs_quiet(), xbar.take_error());
   }
 
