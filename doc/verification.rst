@@ -38,6 +38,26 @@ common-ram-1r1w, common-ram-1r1w-asap7                    ``ctc_ram_1r1w``
 
 A target ending in ``-asap7`` builds its design with ``CTC_ASAP7`` defined, so the RAM wrappers instantiate the ASAP7 macro models of ``rtl/common/asap7``.
 
+Testbench harness
+-----------------
+
+Every testbench outside ``dv/desc`` and ``dv/desc_smoke`` drives its Verilated model through the clocked wrapper of ``dv/common/harness.h``, and the descriptor table testbenches hold a copy of it in ``dv/desc/desc_bench.h``. Inputs are applied with the clock low, each step makes one rising edge, and an assertion failure of a bound checker fails the step in which it fired. The unit testbenches also share the files below, so a rule of the interface specification (a packet field, the placement of a coded sector) and the bookkeeping of results are written once.
+
+=============================== ===========================================================================================
+File                            Contents
+=============================== ===========================================================================================
+``dv/common/harness.h``         The clocked wrapper, ``--seed``, the pass and fail lines of a bench and the scenario loop of the common-cell testbenches
+``dv/common/report.h``          The failures of one test, of which the first is reported and the first few are printed as they happen
+``dv/common/test_list.h``       Named tests on fixed seeds in one binary, selected by name and judged against ``dv/known_failures.txt`` (``--known``, ``--seed``, ``--list``)
+``dv/common/packets.h``         Fields of the miss request, the sector fill and the descriptor record of the commit broadcast
+``dv/common/tile_format.h``     Decompressor input kinds, header widths, the beats that hold a sector, and the texels of a chosen residual width
+``dv/common/wide_port.h``       Fields of Verilator ports of any width
+``dv/l2/slice_env.h``           Drivers, memory model and checks of one ``ctc_l2_slice`` (see L2 slice testbench)
+``dv/decomp/locator.h``         The locator of ``ctc_decomp_tb``, read by both decompressor testbenches
+=============================== ===========================================================================================
+
+Counted as pairs of places that share six or more alike lines, ``dv`` holds 250 such pairs, most of them lists of declarations or port assignments of the same shape.
+
 Top-level testbench
 -------------------
 

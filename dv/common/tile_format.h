@@ -5,9 +5,14 @@
 
 namespace tile_format {
 
+constexpr int kTileBytes = 256;
 constexpr int kTileTexels = 64;
 constexpr int kHeaderBits = 48;
 constexpr int kBeatBits = 256;
+
+// metadata codes, with 1 to 7 the coded lengths in 32-byte beats and 9 to 15 reserved
+constexpr uint32_t kCodeConstant = 0;
+constexpr uint32_t kCodeRaw = 8;
 
 // input kinds of the decompressor
 constexpr uint32_t kKindRaw = 0;
@@ -16,9 +21,9 @@ constexpr uint32_t kKindConstant = 2;
 constexpr uint32_t kKindFailed = 3;
 
 inline uint32_t kind_of(uint32_t code) {
-  if (code == 0) return kKindConstant;
-  if (code == 8) return kKindRaw;
-  if (code < 8) return kKindCoded;
+  if (code == kCodeConstant) return kKindConstant;
+  if (code == kCodeRaw) return kKindRaw;
+  if (code < kCodeRaw) return kKindCoded;
   return kKindFailed;
 }
 

@@ -20,7 +20,6 @@ namespace {
 using namespace tile_format;
 using wide_port::field;
 
-constexpr int kTileBytes = ctc::kTileBytes;
 constexpr int kBeatBytes = 32;
 constexpr int kTileBeats = 8;
 constexpr int kWindowBeats = 3;

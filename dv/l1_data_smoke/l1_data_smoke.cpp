@@ -104,6 +104,11 @@ class Smoke {
   double reuse_chance = 1.0;
   int min_latency = 1;
   int max_latency = 1;
+
+  void fill_latency(int low, int high) {
+    min_latency = low;
+    max_latency = high;
+  }
   int conflict_mode = 0;
 
   bool failed() const { return !failures_.ok(); }
@@ -515,8 +520,7 @@ int main(int argc, char** argv) {
     Smoke smoke(13);
     smoke.reset();
     smoke.reuse_chance = 0.3;
-    smoke.min_latency = 5;
-    smoke.max_latency = 120;
+    smoke.fill_latency(5, 120);
     smoke.fill_chance = 0.7;
     bool ok = smoke.run(2000, kWatchdog) && smoke.drain(kWatchdog);
     tally.record("out_of_order_fills", ok, smoke.why());
@@ -527,8 +531,7 @@ int main(int argc, char** argv) {
     Smoke smoke(14);
     smoke.reset();
     smoke.reuse_chance = 0.5;
-    smoke.min_latency = 2;
-    smoke.max_latency = 40;
+    smoke.fill_latency(2, 40);
     smoke.fill_error_chance = 0.15;
     smoke.desc_error_chance = 0.1;
     smoke.empty_quad_chance = 0.05;
@@ -542,8 +545,7 @@ int main(int argc, char** argv) {
     smoke.reset();
     smoke.rsp_ready_chance = 0.6;
     smoke.reuse_chance = 0.7;
-    smoke.min_latency = 1;
-    smoke.max_latency = 60;
+    smoke.fill_latency(1, 60);
     smoke.fill_chance = 0.8;
     smoke.fill_error_chance = 0.05;
     smoke.desc_error_chance = 0.03;
@@ -559,8 +561,7 @@ int main(int argc, char** argv) {
     Smoke smoke(16);
     smoke.reset();
     smoke.reuse_chance = 0.5;
-    smoke.min_latency = 10;
-    smoke.max_latency = 80;
+    smoke.fill_latency(10, 80);
     smoke.rsp_ready_chance = 0.5;
     bool ok = smoke.reset_in_traffic(400);
     ok = ok && smoke.run(500, kWatchdog) && smoke.drain(kWatchdog);

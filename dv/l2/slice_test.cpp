@@ -3,9 +3,11 @@
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <initializer_list>
 #include <memory>
 #include <set>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "report.h"
@@ -126,6 +128,14 @@ class Slice {
     if (!env.power_up()) return false;
     first_versions(slots);
     return true;
+  }
+
+  // every context on the common mask but the listed ones
+  void way_masks(uint32_t mode, uint32_t common, std::initializer_list<std::pair<int, uint32_t>> masks) {
+    env.config.part_mode = mode;
+    for (int ctx = 0; ctx < kContexts; ctx++) env.config.way_mask[ctx] = common;
+    for (const auto& mask : masks) env.config.way_mask[mask.first] = mask.second;
+    env.apply_config();
   }
 
   void partition(uint32_t ctx, uint32_t mask) {
@@ -439,12 +449,7 @@ void test_outdated_request(Slice& slice) {
 
 void test_partition_mask(Slice& slice) {
   SliceEnv& env = slice.env;
-  env.config.part_mode = 1;
-  for (int ctx = 0; ctx < kContexts; ctx++) env.config.way_mask[ctx] = 0x000F;
-  env.config.way_mask[2] = 0x00F0;
-  env.config.way_mask[3] = 0xFF00;
-  env.config.way_mask[4] = 0x0000;
-  env.apply_config();
+  slice.way_masks(1, 0x000F, {{2, 0x00F0}, {3, 0xFF00}, {4, 0x0000}});
   for (uint32_t slot = 2; slot <= 4; slot++) slice.surface(slot, slot);
   if (!slice.start({2, 3, 4})) return;
 
@@ -481,14 +486,9 @@ void test_partition_mask(Slice& slice) {
 
 void test_stereo_union(Slice& slice) {
   SliceEnv& env = slice.env;
-  env.config.part_mode = 2;
   env.config.stereo_a = 5;
   env.config.stereo_b = 6;
-  for (int ctx = 0; ctx < kContexts; ctx++) env.config.way_mask[ctx] = 0x0000;
-  env.config.way_mask[5] = 0x000F;
-  env.config.way_mask[6] = 0x00F0;
-  env.config.way_mask[7] = 0xFF00;
-  env.apply_config();
+  slice.way_masks(2, 0x0000, {{5, 0x000F}, {6, 0x00F0}, {7, 0xFF00}});
   for (uint32_t slot = 5; slot <= 7; slot++) slice.surface(slot, slot);
   if (!slice.start({5, 6, 7})) return;
 

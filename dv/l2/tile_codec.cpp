@@ -6,7 +6,7 @@ namespace l2 {
 
 namespace {
 
-constexpr int kHeaderBits = 48;
+using tile_format::kHeaderBits;
 constexpr uint32_t kLargestCoded = 224;
 
 class BitWriter {

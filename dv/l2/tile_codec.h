@@ -4,12 +4,14 @@
 #include <cstdint>
 #include <vector>
 
+#include "tile_format.h"
+
 namespace l2 {
 
-constexpr int kTileBytes = 256;
-constexpr int kTileTexels = 64;
-constexpr uint32_t kCodeConstant = 0;
-constexpr uint32_t kCodeRaw = 8;
+using tile_format::kCodeConstant;
+using tile_format::kCodeRaw;
+using tile_format::kTileBytes;
+using tile_format::kTileTexels;
 
 using TileBytes = std::array<uint8_t, kTileBytes>;
 

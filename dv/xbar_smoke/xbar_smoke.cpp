@@ -391,6 +391,17 @@ static bool measure(XbarBench& xbar, const Traffic& traffic, uint64_t warm_up, u
   return ok && run_clocks(xbar, window, kWatchdog, traffic);
 }
 
+// the least busy slice of a window, taking requests or, when fills are offered, fills
+static void slice_throughput(XbarBench& xbar, Tally& tally, const Traffic& traffic, uint64_t window, double floor,
+                             const std::string& name, const char* label) {
+  xbar.reset(2);
+  bool ok = measure(xbar, traffic, 500, window);
+  double worst = traffic.fill_rate > 0.0 ? xbar.worst_slice_fills(window) : xbar.worst_slice_requests(window);
+  ok = ok && xbar.drain(traffic, 2000);
+  tally.record(name, ok && worst >= floor, "worst slice " + std::to_string(worst) + " " + xbar.take_error());
+  std::printf("%s, worst slice %.3f per clock\n", label, worst);
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = seed_argument(argc, argv, 0x5eed0004u);
@@ -424,17 +435,12 @@ int main(int argc, char** argv) {
   {
     for (int c = 0; c < kCtx; c++) weights[c] = 1;
     xbar.set_weights(weights);
-    xbar.reset(2);
     Traffic traffic;
     traffic.request_rate = 1.0;
     traffic.fill_rate = 0.0;
     traffic.slice_by_l1 = true;
-    bool ok = measure(xbar, traffic, 500, 4000);
-    double worst = xbar.worst_slice_requests(4000);
-    ok = ok && xbar.drain(traffic, 2000);
-    tally.record("request throughput per slice >= 0.99", ok && worst >= 0.99,
-                 "worst slice " + std::to_string(worst) + " " + xbar.take_error());
-    std::printf("request throughput, two l1s per slice, worst slice %.3f per clock\n", worst);
+    slice_throughput(xbar, tally, traffic, 4000, 0.99, "request throughput per slice >= 0.99",
+                     "request throughput, two l1s per slice");
   }
 
   // random slices below saturation are carried at the offered rate
@@ -455,31 +461,20 @@ int main(int argc, char** argv) {
 
   // random slices, every l1 missing every clock
   {
-    xbar.reset(2);
     Traffic traffic;
     traffic.request_rate = 1.0;
     traffic.fill_rate = 0.0;
-    bool ok = measure(xbar, traffic, 500, 8000);
-    double worst = xbar.worst_slice_requests(8000);
-    ok = ok && xbar.drain(traffic, 2000);
-    tally.record("saturated random requests keep slices >= 0.9 busy", ok && worst >= 0.9,
-                 "worst slice " + std::to_string(worst) + " " + xbar.take_error());
-    std::printf("request throughput, random saturated, worst slice %.3f per clock\n", worst);
+    slice_throughput(xbar, tally, traffic, 8000, 0.9, "saturated random requests keep slices >= 0.9 busy",
+                     "request throughput, random saturated");
   }
 
   // every slice offers one fill per clock to disjoint l1s
   {
-    xbar.reset(2);
     Traffic traffic;
     traffic.request_rate = 0.0;
     traffic.fill_rate = 1.0;
     traffic.fill_pattern = 1;
-    bool ok = measure(xbar, traffic, 500, 4000);
-    double worst = xbar.worst_slice_fills(4000);
-    ok = ok && xbar.drain(traffic, 2000);
-    tally.record("fill throughput per slice >= 0.95", ok && worst >= 0.95,
-                 "worst slice " + std::to_string(worst) + " " + xbar.take_error());
-    std::printf("fill throughput, worst slice %.3f per clock\n", worst);
+    slice_throughput(xbar, tally, traffic, 4000, 0.95, "fill throughput per slice >= 0.95", "fill throughput");
   }
 
   // one l1 takes a fill every clock from four slices
