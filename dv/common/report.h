@@ -20,17 +20,16 @@ class Failures {
  public:
   explicit Failures(const std::string& name = "", int printed = 0) : name_(name), printed_(printed) {}
 
-  void add(uint64_t clock, const std::string& message) {
-    count_++;
-    if (first_.empty()) first_ = message;
-    if (count_ <= printed_) {
-      std::printf("  %s: clock %llu: %s\n", name_.c_str(), static_cast<unsigned long long>(clock), message.c_str());
-    }
-  }
-
   void add(const std::string& message) {
     if (count_ == 0) first_ = message;
     count_++;
+  }
+
+  void add(uint64_t clock, const std::string& message) {
+    add(message);
+    if (count_ <= printed_) {
+      std::printf("  %s: clock %llu: %s\n", name_.c_str(), static_cast<unsigned long long>(clock), message.c_str());
+    }
   }
 
   void clear() {
@@ -45,7 +44,6 @@ class Failures {
   }
 
   bool ok() const { return count_ == 0; }
-  int count() const { return count_; }
   const std::string& first() const { return first_; }
 
   std::string summary() const {

@@ -8,7 +8,7 @@
 #include <string>
 #include <vector>
 
-#include "results.h"
+#include "../model/results.h"
 
 template <typename Fixture>
 struct NamedTest {

@@ -1404,8 +1404,9 @@ void test_comp_sibling(Slice& slice) {
   env.drain();
   surface.ask(0, 1, 2);
   env.drain();
-  slice.expect_reads(surface.tile(0), 2, "line 0 under v1, recoded, then line 1 and line 0 under v2: expected 2 tile reads, seen %u "
-                    "(Where requests meet)");
+  slice.expect_reads(surface.tile(0), 2,
+                     "line 0 under v1, recoded, then line 1 and line 0 under v2: expected 2 tile reads, seen %u "
+                     "(Where requests meet)");
   slice.expect(env.reads_of_meta(surface.meta_line(0)) == 2,
                text("metadata line read under v1, then asked under v2: expected 2 metadata reads, seen %u "
                     "(Versions)",
