@@ -468,10 +468,15 @@ struct Smoke {
     check(!ready_early, "ready low during the init walk");
   }
 
-  void bcast(int slot, int version) {
-    bcast_at = cycle;
+  // a commit broadcast planned for a later clock
+  void bcast_later(uint64_t at, int slot, int version) {
+    bcast_at = at;
     bcast_at_slot = slot;
     bcast_at_version = version;
+  }
+
+  void bcast(int slot, int version) {
+    bcast_later(cycle, slot, version);
     tick();
     model.shadow[slot] = version;
     for (int i = 0; i < 4; ++i) tick();
@@ -632,9 +637,7 @@ void commit_race(Smoke& b) {
     uint64_t commit = b.cycle + 4;
     in.at = commit + k;
     b.inst_q.push_back(in);
-    b.bcast_at = commit;
-    b.bcast_at_slot = slot;
-    b.bcast_at_version = 2;
+    b.bcast_later(commit, slot, 2);
     // the reference applies the commit before the install, as the unit must
     b.model.shadow[slot] = 2;
     b.drain();
@@ -650,9 +653,7 @@ void commit_race(Smoke& b) {
     uint64_t commit = b.cycle + 5;
     r.at = commit + k;
     b.req_q.push_back(r);
-    b.bcast_at = commit;
-    b.bcast_at_slot = slot;
-    b.bcast_at_version = 2;
+    b.bcast_later(commit, slot, 2);
     b.model.shadow[slot] = 2;
     b.drain();
   }
@@ -781,9 +782,7 @@ void sweep_commit_race(Smoke& b) {
       int committed = back ? 1 : 2;
       uint64_t commit = b.cycle + 6;
       uint64_t step = commit + uint64_t(offset + 5) - 5;
-      b.bcast_at = commit;
-      b.bcast_at_slot = slot;
-      b.bcast_at_version = committed;
+      b.bcast_later(commit, slot, committed);
       bool in_force = commit <= step + 2;
       b.shadow_plan.push_back({in_force ? step : step + 1, slot, committed});
       b.sweep_q.push_back({set, way, step});
@@ -809,9 +808,7 @@ void sweep_commit_race(Smoke& b) {
   in.at = start;
   b.inst_q.push_back(in);
   b.sweep_q.push_back({set, 8, start + 1});
-  b.bcast_at = start + 3;
-  b.bcast_at_slot = slot;
-  b.bcast_at_version = 2;
+  b.bcast_later(start + 3, slot, 2);
   b.shadow_plan.push_back({start + 1, slot, 2});
   b.drain();
   b.shadow_plan.clear();
