@@ -1,7 +1,7 @@
 COMMON_BUILD := $(BUILD_DIR)/common
 COMMON_RTL := $(shell cat rtl/ctc_common.f) $(wildcard rtl/common/asap7/*.v)
 COMMON_CHECKERS := dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv dv/checkers/ctc_rr_arb_chk.sv
-COMMON_DEPS := rtl/ctc_common.f $(COMMON_RTL) $(COMMON_CHECKERS) $(wildcard dv/common/*.h)
+COMMON_DEPS := rtl/ctc_common.f $(COMMON_RTL) $(COMMON_CHECKERS) $(wildcard dv/common/*.h) dv/model/results.h
 
 # name, top, sources and options, C++ source, C++ defines
 define common_test

@@ -1,7 +1,7 @@
 L2_TAG_SMOKE_BUILD := $(BUILD_DIR)/l2_tag/smoke
 L2_TAG_SMOKE_DEPS := rtl/ctc_l2_tag.f $(shell cat rtl/ctc_l2_tag.f) rtl/include/ctc_defs.vh \
   dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_init_walk_chk.sv dv/l2_tag_smoke/l2_tag_smoke.cpp dv/common/harness.h \
-  dv/common/packets.h
+  dv/common/packets.h dv/model/results.h
 
 $(L2_TAG_SMOKE_BUILD)/Vdut: $(L2_TAG_SMOKE_DEPS)
 	$(call verilate,$(L2_TAG_SMOKE_BUILD),ctc_l2_tag,-f rtl/ctc_l2_tag.f dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_init_walk_chk.sv,dv/l2_tag_smoke/l2_tag_smoke.cpp,)

@@ -1,6 +1,6 @@
 META_CACHE_SMOKE_BUILD := $(BUILD_DIR)/meta_cache/smoke
 META_CACHE_SMOKE_DEPS := rtl/ctc_meta_cache.f $(shell cat rtl/ctc_meta_cache.f) rtl/include/ctc_defs.vh \
-  dv/checkers/ctc_meta_cache_chk.sv dv/checkers/ctc_init_walk_chk.sv dv/meta_cache_smoke/meta_cache_smoke.cpp dv/common/harness.h \
+  dv/checkers/ctc_meta_cache_chk.sv dv/checkers/ctc_init_walk_chk.sv dv/meta_cache_smoke/meta_cache_smoke.cpp dv/common/harness.h dv/model/results.h \
   dv/common/packets.h dv/common/report.h
 
 $(META_CACHE_SMOKE_BUILD)/Vdut: $(META_CACHE_SMOKE_DEPS)

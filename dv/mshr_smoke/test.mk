@@ -5,7 +5,7 @@ MSHR_SMOKE_DEFINES := +define+CTC_MSHR_RETRY_LOOP=8
 MSHR_SMOKE_CHECKERS := dv/checkers/ctc_mshr_chk.sv dv/checkers/ctc_decomp_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_rr_arb_chk.sv
 MSHR_SMOKE_DEPS := rtl/ctc_mshr.f $(shell cat rtl/ctc_mshr.f) rtl/include/ctc_defs.vh \
   $(MSHR_SMOKE_CHECKERS) \
-  dv/mshr_smoke/mshr_smoke.cpp dv/model/lossless.cpp dv/model/lossless.h dv/common/harness.h dv/common/packets.h dv/common/report.h \
+  dv/mshr_smoke/mshr_smoke.cpp dv/model/lossless.cpp dv/model/lossless.h dv/common/harness.h dv/model/results.h dv/common/packets.h dv/common/report.h \
   dv/common/tile_format.h
 
 $(MSHR_SMOKE_BUILD)/Vdut: $(MSHR_SMOKE_DEPS)

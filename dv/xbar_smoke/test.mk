@@ -1,7 +1,7 @@
 XBAR_SMOKE_BUILD := $(BUILD_DIR)/xbar/xbar_smoke
 XBAR_SMOKE_CHECKERS := dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv dv/checkers/ctc_rr_arb_chk.sv \
   dv/checkers/ctc_dwrr_arb_chk.sv dv/checkers/ctc_xbar_chk.sv
-XBAR_SMOKE_DEPS := rtl/ctc_xbar.f $(shell cat rtl/ctc_xbar.f) $(XBAR_SMOKE_CHECKERS) dv/common/harness.h \
+XBAR_SMOKE_DEPS := rtl/ctc_xbar.f $(shell cat rtl/ctc_xbar.f) $(XBAR_SMOKE_CHECKERS) dv/common/harness.h dv/model/results.h \
   dv/common/packets.h dv/common/report.h dv/xbar_smoke/xbar_smoke.cpp
 
 $(XBAR_SMOKE_BUILD)/Vdut: $(XBAR_SMOKE_DEPS)
