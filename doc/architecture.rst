@@ -71,9 +71,13 @@ m_drd_done          out 1          Read finished, one clock pulse
 m_drd_data          out 32         With ``m_drd_done``: committed word
 commit_hold         in  1          A version commit must wait while high (scrubber)
 commit_held         out 1          A version write is waiting on ``commit_hold``
-m_bcast_valid       out 1          Commit broadcast, one clock pulse
+m_bcast_valid       out 1          Commit broadcast to the slices, one clock pulse
 m_bcast_slot        out 10         Committed slot
 m_bcast_desc        out 128        New descriptor (``CTC_DESC_*``)
+m_l1_bcast_valid    out 1          Commit broadcast to the L1s, with ``m_dwr_done``
+m_l1_bcast_slot     out 10         Committed slot
+m_l1_bcast_desc     out 128        New descriptor
+m_l1_bcast_old_desc out 128        Descriptor of the slot before the commit
 s_refill_valid      in  8          Descriptor refill request from L1 k
 s_refill_ready      out 8          Refill request taken
 s_refill_slot       in  8 x 10     Requested slot
@@ -83,7 +87,7 @@ m_refill_rsp_desc   out 128        Answered descriptor (shared by all L1s)
 init_done           out 1          Slot clearing walk finished
 =================== === ========== ===========================================================
 
-Every receiver registers the broadcast and applies it one clock later, so lookups starting two clocks after ``m_bcast_valid`` see the new descriptor. ``m_dwr_done`` of a version write comes at least two clocks after ``m_bcast_valid``. Refill answers and broadcasts leave the table in commit order: no refill answer carrying a descriptor older than a broadcast is sent after that broadcast, so an L1 can install whatever it receives in arrival order.
+Every receiver registers its broadcast and applies it one clock later. The slices take ``m_bcast_*`` two clocks before ``m_dwr_done``, so their shadows hold the new version before the B response. The L1s take ``m_l1_bcast_*`` with ``m_dwr_done`` and apply it in the first clock of the B response, so a quad accepted in that clock or later sees the new descriptor and an earlier one the old. The table sends refill answers and L1 broadcasts in the order of its RAM accesses and never both in one clock, so an L1 installs whatever it receives in arrival order.
 
 ``ctc_ctrl`` owns the registers, the statistics counters and ``irq``. Its statistics inputs are event vectors from the units:
 
@@ -119,6 +123,7 @@ m_tex_rsp_*         out            One texture response port
 bcast_valid         in  1          Commit broadcast (registered inside)
 bcast_slot          in  10
 bcast_desc          in  128
+bcast_old_desc      in  128        Descriptor of the slot before the commit
 m_refill_valid      out 1          Descriptor refill request
 m_refill_ready      in  1
 m_refill_slot       out 10

@@ -230,10 +230,10 @@ Every VERSION write with ``wstrb[0]`` set is checked against ``o`` and ``c`` bef
 Protocol rules
 ~~~~~~~~~~~~~~
 
-The protocol models (``make model``) check the version protocol and the slice tag pipeline against these rules, which the implementation keeps:
+The implementation keeps these rules, and the protocol models (``make model``) check the version protocol and the slice tag pipeline against the ones they model:
 
-* The scrubber takes a committed version only once every L1 descriptor cache and every slice shadow holds it, that is at the B response.
-* A descriptor refill answer is never older than a broadcast of its slot that reached the L1 before it.
+* Every slice shadow holds a committed version before its B response, and the L1 descriptor caches apply it in the first clock of B. The scrubber takes the version at B or later, never before the L1 descriptor caches.
+* Broadcasts and descriptor refill answers reach each L1 in one stream, in the order in which the descriptor table accessed its record. A refill answer read before a commit's write is applied before that commit's broadcast, and one that carries the new descriptor is applied after it.
 * While no version write of a slot is in progress, every resident L1 and L2 line of the slot carries a version in the circular interval from ``o`` to ``c``.
 * A tag or way-state write of a set is visible to every later operation on that set over the whole distance from tag read to write, by forwarding or a stall.
 * An MSHR allocation is visible to the CAM search of the next miss, and an entry stays visible until its installs are visible to every later lookup and every miss that matched it has merged.

@@ -445,14 +445,14 @@ The L1 testbench in ``dv/l1`` drives one ``ctc_l1`` (``L1_ID`` of 6) from C++ un
 Environment
 ~~~~~~~~~~~
 
-The client offers quads from a queue and holds each one until it is accepted. The descriptor side takes refill requests and answers each after a random delay with the descriptor that is current when the answer leaves. Commits are sent as one-clock broadcasts, ahead of any refill answer of the same clock, so answers and broadcasts always leave in commit order. The crossbar side takes miss requests and answers each with a fill after a random latency, one fill per clock, chosen at random among the fills that are due. A fill may carry the error bit, and an errored fill carries inverted data so that a lane which ignores the error also fails on its data. Every ready input and the fill valid are driven at random rates set per test, and each test starts from random initial state.
+The client offers quads from a queue and holds each one until it is accepted. The descriptor side takes refill requests and answers each after a random delay with the descriptor that is current when the answer leaves. Commits are sent as one-clock broadcasts that carry the old descriptor beside the new one. A refill answer never leaves in the clock of a broadcast, as from the descriptor table, so answers and broadcasts leave in commit order. The crossbar side takes miss requests and answers each with a fill after a random latency, one fill per clock, chosen at random among the fills that are due. A fill may carry the error bit, and an errored fill carries inverted data so that a lane which ignores the error also fails on its data. Every ready input and the fill valid are driven at random rates set per test, and each test starts from random initial state.
 
 The memory image gives every sector its own contents for each slot and version, as if software rewrote a surface before each version bump. A hit on a line of another slot or of an older version therefore returns data that the reference rejects.
 
 Reference and checks
 ~~~~~~~~~~~~~~~~~~~~
 
-The B response of a commit comes no earlier than three clocks after its broadcast. A quad may therefore use the descriptor whose broadcast came at least three clocks before its acceptance, or any later descriptor of its slot broadcast up to its response. All lanes of a response must match one of these descriptors.
+The L1 applies a broadcast in the clock after it arrives, which the descriptor table makes the first clock of the commit's B response. A quad accepted in that clock or later must use the new descriptor, and a quad accepted earlier the one before it. Every lane of a response, and every miss request, must match that one descriptor.
 
 ==================== ==================================================================================
 Check                Rule

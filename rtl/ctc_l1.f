@@ -1,6 +1,7 @@
 rtl/common/ctc_fifo.v
 rtl/common/ctc_skid.v
 rtl/common/ctc_ram_sp.v
+rtl/l1/ctc_l1_accept.v
 rtl/l1/ctc_l1_desc_cache.v
 rtl/l1/ctc_l1_addr_gen.v
 rtl/l1/ctc_l1_tag_split.v

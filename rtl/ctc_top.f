@@ -16,6 +16,7 @@ rtl/l1/ctc_l1_data.v
 rtl/l1/ctc_l1_data_fill.v
 rtl/l1/ctc_l1_data_out.v
 rtl/l1/ctc_l1_data_rob.v
+rtl/l1/ctc_l1_accept.v
 rtl/l1/ctc_l1_desc_cache.v
 rtl/l1/ctc_l1_miss_table.v
 rtl/l1/ctc_l1_tag.v

@@ -18,6 +18,7 @@ Pending version     1 + 10 + 8 + 1      Valid, slot, value, ``wstrb[0]``, shown 
 Pending read        1 + 10 + 3          Valid, slot, word
 Refill queues       8 x 2 x 10          One ``ctc_fifo`` per L1, registered ready
 Pipeline            3 stages            Client of each RAM access, slot, record
+Old record          128                 Record of the committing slot before the commit
 =================== =================== =====================================================
 
 RAM port schedule
@@ -32,7 +33,7 @@ Priority Client              Access Condition
 2        Commit write back   Write  Third clock after the commit read
 3        Commit read         Read   A version write is pending and not held
 4        Descriptor read     Read   A read is pending
-5        Refill read         Read   Round robin over the L1 queue heads that are not masked
+5        Refill read         Read   Round robin over the L1 queue heads
 ======== =================== ====== ===============================================================
 
 Only a version write reads or writes the RAM. A staged write updates the staging buffer in the clock it is taken and gives ``m_dwr_done`` (with ``m_dwr_error`` on a conflict) in the next clock.
@@ -50,19 +51,23 @@ Data        t + 2   A refill answer is driven from the data registers on ``m_ref
                     ``m_drd_done`` at t + 3. A commit merges the staged bytes of its slot and
                     the new version into the committed record and empties the buffer.
 Write back  t + 3   The merged record is written to the RAM and driven on ``m_bcast_*`` with
-                    ``m_bcast_valid`` in the same clock.
-Done        t + 5   ``m_dwr_done`` and ``commit_done`` of the version write, two clocks after
-                    the broadcast.
+                    ``m_bcast_valid`` in the same clock, for the slice shadows. The record
+                    read at t is kept as the old record.
+Done        t + 5   ``m_dwr_done``, ``commit_done`` and ``m_l1_bcast_valid`` of the version
+                    write. ``m_l1_bcast_desc`` carries the merged record and
+                    ``m_l1_bcast_old_desc`` the old record.
 =========== ======= ==========================================================================
 
-A refill request taken in clock ``t`` is answered at ``t + 3`` at the earliest. With no commit and no descriptor read in flight the port answers one refill per clock, and because each L1 queue holds two requests behind a registered ready, a single L1 also gets one answer per clock. A version write taken at clock ``x`` with ``commit_hold`` low is broadcast at ``x + 4`` and done at ``x + 6``.
+A refill request taken in clock ``t`` is answered at ``t + 3`` at the earliest. With no commit and no descriptor read in flight the port answers one refill per clock, and because each L1 queue holds two requests behind a registered ready, a single L1 also gets one answer per clock. A version write taken at clock ``x`` with ``commit_hold`` low is broadcast to the slices at ``x + 4``, and broadcast to the L1s and done at ``x + 6``. ``ctc_ctrl`` registers the done, so ``s_axil_bvalid`` of the write rises at ``x + 7``, and that is the clock in which every L1 writes the broadcast into its descriptor cache.
 
 Commit ordering
 ---------------
 
-The commit is a read-modify-write, and a refill read of the committing slot issued between the commit read and its write back would fetch the old record and deliver it in or after the clock of the broadcast. To avoid this, while the commit is in its read and data stages every L1 queue head whose slot equals the committing slot is masked from the refill arbiter. Heads for other slots go ahead in those two clocks. In the write back clock the port is busy, and a refill read issued later sees the new record. Consequently no refill answer carries a record older than a broadcast of its slot made in an earlier clock or in the same clock, and an L1 can install answers and broadcasts in arrival order.
+The commit point is the first clock of the B response, which is the clock after ``m_dwr_done``. The slices need the new version earlier, so that a miss of a quad accepted before B reaches its slice as an outdated request, and they take ``m_bcast_*`` at the write back. The L1s must not see the new descriptor before B, and they take ``m_l1_bcast_*`` with the done pulse and write it one clock later. The L1 broadcast carries the old record beside the new one, because a quad that is waiting for its descriptor in an L1 when the broadcast is written takes the old one from it.
 
-Descriptor reads are not masked. A read of a slot while a commit of that slot is in flight returns the old or the new word, as the interface specification allows.
+Refill answers leave the table two clocks after their RAM read, and the L1 broadcast leaves two clocks after the write back. The port serves one client per clock, so an L1 receives answers and broadcasts in the order of the RAM accesses, and never both in one clock. A refill read of the committing slot issued before the write back, even between the commit read and the write back, returns the old record and reaches the L1 before the broadcast. One issued after the write back returns the new record and reaches the L1 after it. No refill has to wait for a commit.
+
+Descriptor reads are not held back either. A read of a slot while a commit of that slot is in flight returns the old or the new word, as the interface specification allows.
 
 Staging
 -------
@@ -88,7 +93,7 @@ Reset clears the control state. RAM contents are not reset. From the first clock
 Verification
 ------------
 
-The table and ``ctc_ctrl`` are tested together through the wrapper ``dv/desc/ctc_desc_harness.v``, which registers the table's ``init_done`` into ``enable`` as the top does. The C++ testbench in ``dv/desc`` keeps a reference model of the register file, the staging buffer and the committed descriptors written from the interface specification. It drives AW and W on independent random delays, so either may come first, applies random backpressure on B and R, drives eight refill requesters, and checks every response, every broadcast record and every refill answer against the model. A broadcast must belong to the oldest unanswered write, which must be a VERSION write of that slot, and its B must come at least three clocks later. A refill answer must equal the model's committed record of its slot at the clock of the answer, with broadcasts applied first, or the record of a commit of that slot already in flight. The bound checkers are compiled in with ``--assert``. The table's checker also requires that ``pending_valid`` shows the waiting version write with a stable slot and version while it is held, that no commit read is issued while ``commit_held`` is high, and that ``commit_done`` comes with ``m_dwr_done`` of every version write and carries the slot and version of its broadcast. ``make desc-unit`` and ``make desc-smoke`` run the tests. The smoke test checks a few of the same cases with literal values.
+The table and ``ctc_ctrl`` are tested together through the wrapper ``dv/desc/ctc_desc_harness.v``, which registers the table's ``init_done`` into ``enable`` as the top does. The C++ testbench in ``dv/desc`` keeps a reference model of the register file, the staging buffer and the committed descriptors written from the interface specification. It drives AW and W on independent random delays, so either may come first, applies random backpressure on B and R, drives eight refill requesters, and checks every response, every broadcast record and every refill answer against the model. A broadcast must belong to the oldest unanswered write, which must be a VERSION write of that slot, and its B must come at least three clocks later. The L1 broadcast must follow it with the same slot and record and the model's record from before the commit, and ``s_axil_bvalid`` of the write must rise exactly one clock after the L1 broadcast. A refill answer must equal the record that the L1s hold at the clock of the answer, which is the old record from the slice broadcast of a commit of its slot until that commit's L1 broadcast, and must not come in the clock of an L1 broadcast. The bound checkers are compiled in with ``--assert``. The table's checker also requires that ``pending_valid`` shows the waiting version write with a stable slot and version while it is held, that no commit read is issued while ``commit_held`` is high, that ``commit_done`` comes with ``m_dwr_done`` of every version write and carries the slot and version of its broadcast, and that the L1 broadcast comes with that done pulse and no refill answer. A refill answer of the committing slot between the two broadcasts must carry the old record, and any other refill answer of the slot of the last L1 broadcast must carry its record. ``make desc-unit`` and ``make desc-smoke`` run the tests. The smoke test checks a few of the same cases with literal values.
 
 =========================== =============================================================================
 Test                        Checks
@@ -124,8 +129,6 @@ Each fault below was planted alone in a copy of the RTL of ``2687b6a`` and ``mak
 =============================== ================================================================= ==========================================
 Fault                           Edit                                                              Failing cases of ``desc-unit``
 =============================== ================================================================= ==========================================
-Refill mask disabled            ``commit_window`` tied to 0 in ``ctc_desc_table``                 9 (refill_race and random at every seed,
-                                                                                                  reset_under_traffic), old refill records
 ``m_dwr_done`` one clock early  Done of a version write taken from ``write_commit_reg``           13, by ``done_after_bcast`` and
                                                                                                   ``commit_done_with_done``
 Staging conflict check removed  ``stage_conflict`` tied to 0                                      5 (second_slot_slverr, random at every

@@ -3,7 +3,7 @@ L1 tag and miss unit
 
 ``ctc_l1_tag`` accepts the quads of one texture port, attaches the descriptor of the quad's slot, computes the sector address of every lane, looks the lines up in four tag banks and sends one miss request per missing sector. Every quad then enters the reorder queue of ``ctc_l1_data`` with the line and sector half of each lane. The unit holds the tags, the sector state and a reference count of every line, the 16-entry descriptor cache and the 32-entry miss table. Its ports are those of the architecture manual's L1 section and its sweep ports, with the L1 number strapped on ``l1_id``.
 
-The unit is split into ``ctc_l1_desc_cache`` (descriptor cache and refill), ``ctc_l1_addr_gen`` (multiply, base add, set hash and lane comparison), ``ctc_l1_tag_split`` (division of a quad into bank passes), ``ctc_l1_tag_commit`` (compare and commit stages, request queue, push buffer, statistics), four ``ctc_l1_tag_bank`` instances (tag and line state of one bank) and ``ctc_l1_miss_table``.
+The unit is split into ``ctc_l1_accept`` (input stage with the descriptors held for waiting quads), ``ctc_l1_desc_cache`` (descriptor cache and refill), ``ctc_l1_addr_gen`` (multiply, base add, set hash and lane comparison), ``ctc_l1_tag_split`` (division of a quad into bank passes), ``ctc_l1_tag_commit`` (compare and commit stages, request queue, push buffer, statistics), four ``ctc_l1_tag_bank`` instances (tag and line state of one bank) and ``ctc_l1_miss_table``.
 
 Pipeline
 --------
@@ -15,8 +15,8 @@ The split stage R sees a registered ready as well. A pass that R hands over whil
 ======= ====================== ===================================================================
 Stage   Register               Work
 ======= ====================== ===================================================================
-A       ``u_accept``           Two-entry skid buffer. ``s_tex_req_ready`` is its registered ready
-                               ANDed with ``enable``.
+A       ``u_accept``           Two-entry input stage, each entry with a held descriptor.
+                               ``s_tex_req_ready`` is its registered ready ANDed with ``enable``.
 D       ``d_*``                Descriptor cache compare on the slot, descriptor captured.
 P       ``p_*``                Per lane ``ty * pitch`` (13 x 16 bits), tile column, line, sector
                                half, descriptor error check.
@@ -33,7 +33,16 @@ A quad whose lanes fall in distinct banks, or share lines, is one pass and the u
 Descriptor cache
 ----------------
 
-The cache holds 16 entries of slot and descriptor in flops. The quad in A compares its slot with every entry. On a miss the quad waits in A and one refill request is sent on ``m_refill``. Only one refill is outstanding. Broadcasts and refill answers are registered on arrival and written one clock later, and in that clock they are also forwarded to the compare, so the quad in A reads the newest descriptor. When a broadcast and a refill answer of one slot are written in the same clock, the broadcast content is installed. A broadcast changes only an entry that holds its slot. A refill answer takes the entry of its slot if present, else the lowest empty entry, else the entry under a rotating pointer.
+The cache holds 16 entries of slot and descriptor in flops. The quad at the head of A compares its slot with every entry. On a miss the quad waits in A and one refill request is sent on ``m_refill``. Only one refill is outstanding. Broadcasts and refill answers are registered on arrival and written one clock later. The descriptor table sends them in the order of its RAM accesses and never both in one clock, so they are written in arrival order. A refill answer is also forwarded to the compare in the clock it is written. A broadcast is not, because it is written in the first clock of the commit's B response, and a quad that reads the cache in that clock was accepted before B. A broadcast changes only an entry that holds its slot. A refill answer takes the entry of its slot if present, else the lowest empty entry, else the entry under a rotating pointer.
+
+Held descriptors
+----------------
+
+Each of the two entries of A has a held flag and a held descriptor. In the clock a broadcast is written, every entry of A that holds a quad of the broadcast slot and has no held descriptor takes the old descriptor carried by the broadcast and sets its flag. A quad that enters A in that clock takes nothing, because it was accepted at or after B. A held descriptor moves with its quad from the second entry to the head and is not replaced by later broadcasts of the slot.
+
+A head quad with a held descriptor, or one whose slot is broadcast in the current clock, leaves A with that old descriptor. It needs neither the cache nor a refill, and it is marked outdated. A refill answer that arrives for its slot afterwards is still installed in the cache but is not used by the quad. Every other quad leaves A with the descriptor the cache returns, so a quad always uses the descriptor that was current in the clock it was accepted.
+
+Reset clears both held flags and both held descriptors together with the cache valid bits and the refill state.
 
 A descriptor with ``enable`` clear gives every valid lane ``rob_push_lane_error`` and raises ``err_slot_disabled`` for one clock. A compressed descriptor whose texel size is not 4 bytes does the same with ``err_bad_format``. Such quads make no lookup and no request.
 
@@ -107,7 +116,7 @@ Push            ``m + 1`` or later ``rob_push_valid`` of the quad's last pass
 Outdated quads
 --------------
 
-The descriptor cache reports each broadcast in the clock it is written. Every quad in D to M whose slot matches is then marked outdated, including a pass in the spare entry and a pass stalled in M. The quad reading the cache in that clock takes the new descriptor and is not marked. An outdated pass never hits. Each of its lookups allocates a line with its valid bit clear, which no other lookup can find, and its requests carry ``CTC_REQ_OUTDATED``. Lanes of one outdated quad that share a line share that private line. Passes of a quad that completed before the broadcast keep their lines.
+The descriptor cache reports each broadcast in the clock it is written. Every quad in D to M whose slot matches is then marked outdated, including a pass in the spare entry and a pass stalled in M. A quad that leaves A in that clock or later with an old descriptor is marked as it enters D. An outdated pass never hits. Each of its lookups allocates a line with its valid bit clear, which no other lookup can find, and its requests carry ``CTC_REQ_OUTDATED``. Lanes of one outdated quad that share a line share that private line. Passes of a quad that completed before the broadcast keep their lines.
 
 Sweep reads and invalidates
 ---------------------------
@@ -147,8 +156,12 @@ Reference count increment                Applied one clock after completion. The
                                          not eligible as a victim in that clock.
 Fill or retire in the same clock as a    Fills touch only pending halves and allocation needs
 commit on the same line                  none, so writes of one line never collide. Counts add up.
-Broadcast and refill of one slot         The broadcast content is installed.
-Broadcast while a quad reads the cache   The quad takes the broadcast descriptor.
+Broadcast and refill answer              Never in one clock. Written in arrival order.
+Broadcast while a quad waits in A        The quad takes the old descriptor from the broadcast
+                                         and is outdated. A quad entering A in that clock is
+                                         not affected.
+Refill answer for a quad that holds a    Installed in the cache, not used by the quad.
+descriptor
 Fill error on a line a pass has found    A pass that sent no miss on it looks up again and
                                          allocates; one that did keeps it and takes the error.
 Commit just after a fill error           A pass that commits in the clock of ``fill_done_error``
@@ -172,7 +185,7 @@ Each pushed quad gives one report: ``stat_hits`` counts the distinct needed halv
 Checker
 -------
 
-``dv/checkers/ctc_l1_tag_chk.sv`` binds one checker to ``ctc_l1_tag`` and one each to ``ctc_l1_tag_commit``, ``ctc_l1_tag_bank`` and ``ctc_l1_miss_table``.
+``dv/checkers/ctc_l1_tag_chk.sv`` binds one checker to ``ctc_l1_tag`` and one each to ``ctc_l1_accept``, ``ctc_l1_desc_cache``, ``ctc_l1_tag_commit``, ``ctc_l1_tag_bank`` and ``ctc_l1_miss_table``.
 
 ============================================ =================================================
 Assertion                                    Rule
@@ -202,6 +215,13 @@ invalidate_clears                            A matching invalidate clears the li
 invalidated_line_not_hit                     No lookup hits a cleared line until it is
                                              allocated again
 invalidated_line_stays_invalid               Nothing but an allocation sets a cleared line valid
+head_takes_old, spare_takes_old,             A quad waiting in A when a broadcast of its slot is
+spare_takes_old_moving                       written takes the broadcast's old descriptor
+head_keeps_desc, spare_keeps_desc,           A held descriptor is kept until its quad leaves A,
+spare_desc_moves, held_desc_used             moves with it and is the one the quad uses
+stream_one_per_clock                         No broadcast and refill answer written in one clock
+answer_matches_last_bcast                    A refill answer equals the last broadcast of its
+                                             slot, so none is older or newer
 ============================================ =================================================
 
 Smoke test

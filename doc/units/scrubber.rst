@@ -74,7 +74,7 @@ A version write with ``wstrb[0]`` clear keeps the committed version. The descrip
 Commits
 -------
 
-``commit_done`` is a one-clock pulse with ``m_dwr_done`` of a version write, that is one clock before its B response, when every L1 descriptor cache and every slice shadow holds the new descriptor. The slot and version are registered and written into the record through the port as described above. Taking the new ``c`` any earlier would let an L1 that has not seen the broadcast allocate a line of the old version after a walk had already moved past it (counterexample V2 of the protocol models).
+``commit_done`` is a one-clock pulse with ``m_dwr_done`` of a version write, one clock before its B response. Every slice shadow holds the new descriptor by then, and the L1 descriptor caches write it in the first clock of B, so L1 lookups see it from the clock after B. The scrubber registers the slot and version, so the commit waits for the record port from B on. Its record is read in B at the earliest and written in the next clock, and a read in that clock is forwarded the new record, so the scrubber uses the new ``c`` from the same clock as the L1 lookups, or later while sweep answers hold the port. Taking the new ``c`` any earlier would let an L1 that has not applied the broadcast allocate a line of the old version after a walk had already moved past it (counterexample V2 of the protocol models).
 
 Verification
 ------------
@@ -98,6 +98,8 @@ release_when_closed    A held write is released only when its copy of ``o`` equa
 held_only_aliasing     A write is held only when it aliases
 epoch_flips_on_hold    ``epoch`` changes only when a write is held
 commit_single          A commit is never reported while the previous one waits for the port
+commit_not_before_l1   No commit record is written in the clock of ``commit_done`` or in the
+                       next one, the clock in which the L1s apply the broadcast
 resident_in_interval   Every valid L1 line that a sweep finds, of a slot with no version write in
                        progress, belongs to a used slot and carries a version between ``o`` and
                        ``c``

@@ -133,6 +133,8 @@ module ctc_ctrl_chk #(
   assert property (m_dwr_valid |-> !dwr_open_reg);
   dwr_done_owned :
   assert property (s_dwr_done |-> dwr_open_reg);
+  b_after_done :
+  assert property (s_dwr_done |-> !s_axil_bvalid ##1 s_axil_bvalid);
   drd_valid_held :
   assert property (m_drd_valid && !m_drd_ready |=> m_drd_valid);
   drd_payload_stable :

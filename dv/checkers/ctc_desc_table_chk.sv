@@ -30,6 +30,10 @@ module ctc_desc_table_chk #(
     input                          m_bcast_valid,
     input [       `CTC_SLOT_W-1:0] m_bcast_slot,
     input [       `CTC_DESC_W-1:0] m_bcast_desc,
+    input                          m_l1_bcast_valid,
+    input [       `CTC_SLOT_W-1:0] m_l1_bcast_slot,
+    input [       `CTC_DESC_W-1:0] m_l1_bcast_desc,
+    input [       `CTC_DESC_W-1:0] m_l1_bcast_old_desc,
     input [            NUM_L1-1:0] s_refill_valid,
     input [            NUM_L1-1:0] s_refill_ready,
     input [NUM_L1*`CTC_SLOT_W-1:0] s_refill_slot,
@@ -65,15 +69,19 @@ module ctc_desc_table_chk #(
   reg last_valid_reg;
   reg [SLOT_W-1:0] last_slot_reg;
   reg [DESC_W-1:0] last_desc_reg;
+  reg l1_last_valid_reg;
+  reg [SLOT_W-1:0] l1_last_slot_reg;
+  reg [DESC_W-1:0] l1_last_desc_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dwr_open_reg     <= 1'b0;
-      drd_open_reg     <= 1'b0;
-      version_open_reg <= 1'b0;
-      bcast_seen_reg   <= 1'b0;
-      bcast_age_reg    <= 2'd0;
-      last_valid_reg   <= 1'b0;
+      dwr_open_reg      <= 1'b0;
+      drd_open_reg      <= 1'b0;
+      version_open_reg  <= 1'b0;
+      bcast_seen_reg    <= 1'b0;
+      bcast_age_reg     <= 2'd0;
+      last_valid_reg    <= 1'b0;
+      l1_last_valid_reg <= 1'b0;
     end else begin
       if (dwr_fire) begin
         dwr_open_reg <= 1'b1;
@@ -100,6 +108,11 @@ module ctc_desc_table_chk #(
         last_desc_reg  <= m_bcast_desc;
       end else if (bcast_seen_reg && (bcast_age_reg != 2'd3)) begin
         bcast_age_reg <= bcast_age_reg + 2'd1;
+      end
+      if (m_l1_bcast_valid) begin
+        l1_last_valid_reg <= 1'b1;
+        l1_last_slot_reg  <= m_l1_bcast_slot;
+        l1_last_desc_reg  <= m_l1_bcast_desc;
       end
     end
   end
@@ -150,15 +163,31 @@ module ctc_desc_table_chk #(
   version_no_error :
   assert property (m_dwr_done && version_open_reg |-> !m_dwr_error);
 
-  // refill answers never older than a broadcast
+  // l1 broadcast with the done pulse, so the l1s apply it in the first clock of B
+  l1_bcast_with_done :
+  assert property (m_l1_bcast_valid |-> m_dwr_done && version_open_reg);
+  version_done_l1_bcast :
+  assert property (m_dwr_done && version_open_reg |-> m_l1_bcast_valid);
+  l1_bcast_matches_bcast :
+  assert property (m_l1_bcast_valid |-> last_valid_reg && (m_l1_bcast_slot == last_slot_reg) &&
+                   (m_l1_bcast_desc == last_desc_reg));
+  l1_bcast_old_desc :
+  assert property (m_l1_bcast_valid && l1_last_valid_reg && (m_l1_bcast_slot == l1_last_slot_reg)
+                   |-> m_l1_bcast_old_desc == l1_last_desc_reg);
+
+  // refill answers and l1 broadcasts in one order
   refill_rsp_single :
   assert property ($onehot0(m_refill_rsp_valid));
-  refill_rsp_same_clock :
-  assert property ((|m_refill_rsp_valid) && m_bcast_valid && (m_refill_rsp_slot == m_bcast_slot)
-                   |-> m_refill_rsp_desc == m_bcast_desc);
-  refill_rsp_after_bcast :
-  assert property ((|m_refill_rsp_valid) && !m_bcast_valid && last_valid_reg &&
-                   (m_refill_rsp_slot == last_slot_reg) |-> m_refill_rsp_desc == last_desc_reg);
+  refill_rsp_apart_from_l1_bcast :
+  assert property (m_l1_bcast_valid |-> m_refill_rsp_valid == '0);
+  refill_rsp_before_l1_bcast :
+  assert property ((|m_refill_rsp_valid) && version_open_reg && (m_bcast_valid || bcast_seen_reg) &&
+                   (m_refill_rsp_slot == version_slot_reg) |-> m_refill_rsp_desc == m_l1_bcast_old_desc);
+  refill_rsp_after_l1_bcast :
+  assert property ((|m_refill_rsp_valid) && l1_last_valid_reg &&
+                   (m_refill_rsp_slot == l1_last_slot_reg) && !(version_open_reg &&
+                   (m_bcast_valid || bcast_seen_reg) && (m_refill_rsp_slot == version_slot_reg))
+                   |-> m_refill_rsp_desc == l1_last_desc_reg);
 
   // staging invariants
   genvar w;
@@ -204,7 +233,7 @@ module ctc_desc_table_chk #(
   // nothing accepted during the init walk
   init_quiet :
   assert property (!init_done |-> !s_dwr_ready && !s_drd_ready && (s_refill_ready == '0) &&
-                   !m_bcast_valid && (m_refill_rsp_valid == '0));
+                   !m_bcast_valid && !m_l1_bcast_valid && (m_refill_rsp_valid == '0));
   init_stays_done :
   assert property (init_done |=> init_done);
 
@@ -235,42 +264,46 @@ endmodule
 bind ctc_desc_table ctc_desc_table_chk #(
     .NUM_L1(NUM_L1)
 ) u_ctc_desc_table_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .init_done         (init_done),
-    .s_dwr_valid       (s_dwr_valid),
-    .s_dwr_ready       (s_dwr_ready),
-    .s_dwr_slot        (s_dwr_slot),
-    .s_dwr_word        (s_dwr_word),
-    .s_dwr_data        (s_dwr_data),
-    .s_dwr_strb        (s_dwr_strb),
-    .m_dwr_done        (m_dwr_done),
-    .m_dwr_error       (m_dwr_error),
-    .s_drd_valid       (s_drd_valid),
-    .s_drd_ready       (s_drd_ready),
-    .s_drd_slot        (s_drd_slot),
-    .s_drd_word        (s_drd_word),
-    .m_drd_done        (m_drd_done),
-    .pending_valid     (pending_valid),
-    .pending_slot      (pending_slot),
-    .pending_version   (pending_version),
-    .commit_hold       (commit_hold),
-    .commit_held       (commit_held),
-    .commit_done       (commit_done),
-    .commit_slot       (commit_slot),
-    .commit_version    (commit_version),
-    .m_bcast_valid     (m_bcast_valid),
-    .m_bcast_slot      (m_bcast_slot),
-    .m_bcast_desc      (m_bcast_desc),
-    .s_refill_valid    (s_refill_valid),
-    .s_refill_ready    (s_refill_ready),
-    .s_refill_slot     (s_refill_slot),
-    .m_refill_rsp_valid(m_refill_rsp_valid),
-    .m_refill_rsp_slot (m_refill_rsp_slot),
-    .m_refill_rsp_desc (m_refill_rsp_desc),
-    .version_pending   (version_pending_reg),
-    .read_commit       (read_commit_reg),
-    .stage_owner       (stage_owner_reg),
-    .stage_words       (stage_words_reg),
-    .stage_strb        (stage_strb_reg)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done          (init_done),
+    .s_dwr_valid        (s_dwr_valid),
+    .s_dwr_ready        (s_dwr_ready),
+    .s_dwr_slot         (s_dwr_slot),
+    .s_dwr_word         (s_dwr_word),
+    .s_dwr_data         (s_dwr_data),
+    .s_dwr_strb         (s_dwr_strb),
+    .m_dwr_done         (m_dwr_done),
+    .m_dwr_error        (m_dwr_error),
+    .s_drd_valid        (s_drd_valid),
+    .s_drd_ready        (s_drd_ready),
+    .s_drd_slot         (s_drd_slot),
+    .s_drd_word         (s_drd_word),
+    .m_drd_done         (m_drd_done),
+    .pending_valid      (pending_valid),
+    .pending_slot       (pending_slot),
+    .pending_version    (pending_version),
+    .commit_hold        (commit_hold),
+    .commit_held        (commit_held),
+    .commit_done        (commit_done),
+    .commit_slot        (commit_slot),
+    .commit_version     (commit_version),
+    .m_bcast_valid      (m_bcast_valid),
+    .m_bcast_slot       (m_bcast_slot),
+    .m_bcast_desc       (m_bcast_desc),
+    .m_l1_bcast_valid   (m_l1_bcast_valid),
+    .m_l1_bcast_slot    (m_l1_bcast_slot),
+    .m_l1_bcast_desc    (m_l1_bcast_desc),
+    .m_l1_bcast_old_desc(m_l1_bcast_old_desc),
+    .s_refill_valid     (s_refill_valid),
+    .s_refill_ready     (s_refill_ready),
+    .s_refill_slot      (s_refill_slot),
+    .m_refill_rsp_valid (m_refill_rsp_valid),
+    .m_refill_rsp_slot  (m_refill_rsp_slot),
+    .m_refill_rsp_desc  (m_refill_rsp_desc),
+    .version_pending    (version_pending_reg),
+    .read_commit        (read_commit_reg),
+    .stage_owner        (stage_owner_reg),
+    .stage_words        (stage_words_reg),
+    .stage_strb         (stage_strb_reg)
 );

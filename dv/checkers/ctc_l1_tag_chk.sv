@@ -294,6 +294,117 @@ module ctc_l1_miss_table_chk (
 
 endmodule
 
+module ctc_l1_accept_chk (
+    input clk,
+    input rst_n,
+
+    input                   update_valid,
+    input [`CTC_SLOT_W-1:0] update_slot,
+    input [`CTC_DESC_W-1:0] update_old_desc,
+
+    input                   m_valid,
+    input                   m_ready,
+    input [`CTC_SLOT_W-1:0] m_slot,
+    input                   m_desc_valid,
+    input [`CTC_DESC_W-1:0] m_desc,
+
+    input                   head_held_reg,
+    input [`CTC_DESC_W-1:0] head_desc_reg,
+    input                   spare_valid_reg,
+    input [`CTC_SLOT_W-1:0] spare_slot_reg,
+    input                   spare_held_reg,
+    input [`CTC_DESC_W-1:0] spare_desc_reg
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire head_update = update_valid && m_valid && (m_slot == update_slot);
+  wire spare_update = update_valid && spare_valid_reg && (spare_slot_reg == update_slot);
+
+  // quad handshake
+  head_held_until_taken :
+  assert property (m_valid && !m_ready |=> m_valid && $stable(m_slot));
+  held_flags_need_quads :
+  assert property ((m_valid || !head_held_reg) && (spare_valid_reg || !spare_held_reg));
+
+  // a waiting quad takes the old descriptor of a commit of its slot
+  head_takes_old :
+  assert property (head_update && !head_held_reg |-> m_desc_valid && (m_desc == update_old_desc));
+  spare_takes_old :
+  assert property (spare_update && !spare_held_reg && !m_ready |=> spare_held_reg &&
+                   (spare_desc_reg == $past(
+      update_old_desc
+  )));
+  spare_takes_old_moving :
+  assert property (spare_update && !spare_held_reg && m_ready |=> head_held_reg &&
+                   (head_desc_reg == $past(
+      update_old_desc
+  )));
+
+  // and keeps it through later commits
+  head_keeps_desc :
+  assert property (head_held_reg && !m_ready |=> head_held_reg && $stable(head_desc_reg));
+  spare_keeps_desc :
+  assert property (spare_held_reg && !m_ready |=> spare_held_reg && $stable(spare_desc_reg));
+  spare_desc_moves :
+  assert property (spare_held_reg && m_ready |=> head_held_reg && (head_desc_reg == $past(
+      spare_desc_reg
+  )));
+  held_desc_used :
+  assert property (head_held_reg |-> m_desc_valid && (m_desc == head_desc_reg));
+
+  held_quad_taken :
+  cover property (head_held_reg && m_ready);
+  spare_held_quad :
+  cover property (spare_held_reg);
+
+endmodule
+
+module ctc_l1_desc_cache_chk (
+    input clk,
+    input rst_n,
+
+    input                   bcast_valid_reg,
+    input [`CTC_SLOT_W-1:0] bcast_slot_reg,
+    input [`CTC_DESC_W-1:0] bcast_desc_reg,
+    input                   answer_valid_reg,
+    input [`CTC_SLOT_W-1:0] answer_slot_reg,
+    input [`CTC_DESC_W-1:0] answer_desc_reg
+);
+
+  localparam SLOTS = `CTC_NUM_SLOT;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // last applied broadcast of every slot
+  reg [SLOTS-1:0] seen_reg;
+  reg [`CTC_DESC_W-1:0] last_desc_reg[0:SLOTS-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_reg <= '0;
+    end else if (bcast_valid_reg) begin
+      seen_reg[bcast_slot_reg] <= 1'b1;
+    end
+    if (bcast_valid_reg) begin
+      last_desc_reg[bcast_slot_reg] <= bcast_desc_reg;
+    end
+  end
+
+  stream_one_per_clock :
+  assert property (!(bcast_valid_reg && answer_valid_reg));
+  answer_matches_last_bcast :
+  assert property (answer_valid_reg && seen_reg[answer_slot_reg] |->
+                   answer_desc_reg == last_desc_reg[answer_slot_reg]);
+
+endmodule
+
 bind ctc_l1_tag ctc_l1_tag_chk u_ctc_l1_tag_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -389,4 +500,34 @@ bind ctc_l1_miss_table ctc_l1_miss_table_chk u_ctc_l1_miss_table_chk (
     .free_id      (free_id),
     .release_valid(release_valid),
     .release_id   (release_id)
+);
+
+bind ctc_l1_accept ctc_l1_accept_chk u_ctc_l1_accept_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .update_valid   (update_valid),
+    .update_slot    (update_slot),
+    .update_old_desc(update_old_desc),
+    .m_valid        (m_valid),
+    .m_ready        (m_ready),
+    .m_slot         (m_slot),
+    .m_desc_valid   (m_desc_valid),
+    .m_desc         (m_desc),
+    .head_held_reg  (head_held_reg),
+    .head_desc_reg  (head_desc_reg),
+    .spare_valid_reg(spare_valid_reg),
+    .spare_slot_reg (spare_slot_reg),
+    .spare_held_reg (spare_held_reg),
+    .spare_desc_reg (spare_desc_reg)
+);
+
+bind ctc_l1_desc_cache ctc_l1_desc_cache_chk u_ctc_l1_desc_cache_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .bcast_valid_reg (bcast_valid_reg),
+    .bcast_slot_reg  (bcast_slot_reg),
+    .bcast_desc_reg  (bcast_desc_reg),
+    .answer_valid_reg(answer_valid_reg),
+    .answer_slot_reg (answer_slot_reg),
+    .answer_desc_reg (answer_desc_reg)
 );

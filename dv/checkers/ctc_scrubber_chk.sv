@@ -245,6 +245,13 @@ module ctc_scrubber_chk #(
   commit_single :
   assert property (commit_done |-> !commit_wait);
 
+  // The l1s apply a commit in the clock after done and look it up from the clock after that.
+  // The commit record is written no earlier, and a read in its write clock is forwarded.
+  commit_not_before_l1 :
+  assert property (commit_done |-> !op_commit);
+  commit_not_before_l1_lookup :
+  assert property (commit_done |=> !op_commit);
+
   // resident l1 versions lie between the oldest and the current version
   resident_in_interval :
   assert property (op_sweep && op_tag_valid &&

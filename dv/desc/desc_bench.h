@@ -454,6 +454,8 @@ struct WriteTxn {
   uint8_t strb = 0xF;
   bool committed = false;
   uint64_t bcast_cycle = 0;
+  bool l1_committed = false;
+  uint64_t l1_bcast_cycle = 0;
 };
 
 struct ReadTxn {

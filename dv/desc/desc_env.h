@@ -53,6 +53,7 @@ class Env {
   uint64_t bcasts = 0;
   uint64_t refill_answers = 0;
   uint64_t last_bcast_cycle = 0;
+  uint64_t l1_bcasts = 0;
   uint64_t init_cycles = 0;
 
   Vdut* dut() { return bench.dut(); }
@@ -72,6 +73,8 @@ class Env {
     }
     model.reset();
     stats.reset();
+    l1_pending_ = false;
+    b_open_ = false;
     for (int i = 0; i < reset_cycles; i++) step();
     in_reset_ = false;
     uint64_t released = bench.cycle();
@@ -109,10 +112,12 @@ class Env {
     // the reset is synchronous, so outputs are defined from the first edge in reset
     if ((in_reset_ && reset_edges_ > 0) || (!in_reset_ && !d->enable)) check_quiet();
     if (!in_reset_) {
+      check_b_rise();
       Response b, r;
       axil.sample(bench, b, r);
       check_bcast();
       check_refills();
+      check_l1_bcast();
       if (b.valid) check_b(b);
       if (r.valid) check_r(r);
       count_stats(events);
@@ -175,7 +180,13 @@ class Env {
     return Result{};
   }
 
-  void assert_reset(bool on) { in_reset_ = on; }
+  void assert_reset(bool on) {
+    in_reset_ = on;
+    if (on) {
+      l1_pending_ = false;
+      b_open_ = false;
+    }
+  }
 
   // reads whose value depends on timing are left to the test
   static bool timing_dependent(uint16_t addr) {
@@ -185,6 +196,11 @@ class Env {
 
  private:
   bool in_reset_ = true;
+  bool l1_pending_ = false;
+  bool b_open_ = false;
+  int l1_slot_ = 0;
+  Record l1_old_;
+  Record l1_new_;
   int reset_edges_ = 0;
 
   void check_quiet() {
@@ -193,7 +209,8 @@ class Env {
     // the table opens its refill port when its own walk ends, a clock before enable
     if (in_reset_ && d->refill_ready) fail("refill ready during reset");
     if (d->s_axil_bvalid || d->s_axil_rvalid) fail("response during init");
-    if (d->bcast_valid || d->refill_rsp_valid) fail("broadcast or refill answer during init");
+    if (d->bcast_valid || d->l1_bcast_valid || d->refill_rsp_valid)
+      fail("broadcast or refill answer during init");
     if (in_reset_ && d->irq) fail("irq during reset");
   }
 
@@ -271,14 +288,56 @@ class Env {
       fail("broadcast of slot " + std::to_string(slot) + " not owned by the oldest write");
       return;
     }
+    l1_old_ = model.desc.record(slot);
     Words w = model.desc.commit(slot, t.data, t.strb);
     Record expected = pack(w);
+    l1_pending_ = true;
+    l1_slot_ = slot;
+    l1_new_ = expected;
     Record seen = record_of(d->bcast_desc);
     if (seen != expected)
       fail("broadcast slot " + std::to_string(slot) + " desc " + seen.text() + " expected " +
            expected.text());
     t.committed = true;
     t.bcast_cycle = bench.cycle();
+  }
+
+  // The first clock of the B response of a version write is the clock after its l1 broadcast,
+  // in which the l1s apply it.
+  void check_b_rise() {
+    Vdut* d = dut();
+    if (d->s_axil_bvalid && !b_open_ && !axil.writes.empty()) {
+      const WriteTxn& t = axil.writes.front();
+      if (version_word(t.addr) && (!t.l1_committed || bench.cycle() != t.l1_bcast_cycle + 1))
+        fail("B of slot " + std::to_string((t.addr >> 5) & 0x3FF) + " rose " +
+             (t.l1_committed ? std::to_string(bench.cycle() - t.l1_bcast_cycle) + " clocks after"
+                             : std::string("before")) +
+             " the l1 broadcast, expected 1 clock after");
+    }
+    b_open_ = d->s_axil_bvalid && !d->s_axil_bready;
+  }
+
+  // the l1 broadcast follows the broadcast of the oldest write, with its old descriptor
+  void check_l1_bcast() {
+    Vdut* d = dut();
+    if (!d->l1_bcast_valid) return;
+    l1_bcasts++;
+    int slot = d->l1_bcast_slot;
+    if (!l1_pending_ || axil.writes.empty() || !axil.writes.front().committed ||
+        axil.writes.front().l1_committed) {
+      fail("l1 broadcast of slot " + std::to_string(slot) + " without a broadcast before it");
+      return;
+    }
+    WriteTxn& t = axil.writes.front();
+    Record seen = record_of(d->l1_bcast_desc);
+    Record seen_old = record_of(d->l1_bcast_old_desc);
+    if (slot != l1_slot_ || seen != l1_new_ || seen_old != l1_old_)
+      fail("l1 broadcast slot " + std::to_string(slot) + " desc " + seen.text() + " old " +
+           seen_old.text() + " expected slot " + std::to_string(l1_slot_) + " desc " +
+           l1_new_.text() + " old " + l1_old_.text());
+    l1_pending_ = false;
+    t.l1_committed = true;
+    t.l1_bcast_cycle = bench.cycle();
   }
 
   void check_refills() {
@@ -302,18 +361,14 @@ class Env {
              std::to_string(expected_slot));
         continue;
       }
+      // the l1s keep the old descriptor until the l1 broadcast of a commit
       Record seen = record_of(d->refill_rsp_desc);
-      Record current = model.desc.record(slot);
+      bool before_l1 = l1_pending_ && l1_slot_ == slot;
+      Record current = before_l1 ? l1_old_ : model.desc.record(slot);
+      if (d->l1_bcast_valid) fail("refill answer in the clock of an l1 broadcast");
       if (seen == current) continue;
-      // a commit of this slot in flight may already be visible
-      if (!axil.writes.empty()) {
-        const WriteTxn& t = axil.writes.front();
-        if (version_word(t.addr) && ((t.addr >> 5) & 0x3FF) == slot && !t.committed &&
-            pack(model.desc.preview(slot, t.data, t.strb)) == seen)
-          continue;
-      }
       fail("refill answer slot " + std::to_string(slot) + " desc " + seen.text() +
-           " expected " + current.text());
+           " expected " + current.text() + (before_l1 ? " (before the l1 broadcast)" : ""));
     }
 
     // requests taken this clock
@@ -339,8 +394,8 @@ class Env {
       int word = (t.addr >> 2) & 7;
       if (word == 7) {
         expected = kOkay;
-        if (!t.committed) fail("B of the version write of slot " + std::to_string(slot) +
-                               " before its broadcast");
+        if (!t.committed || !t.l1_committed)
+          fail("B of the version write of slot " + std::to_string(slot) + " before its broadcasts");
         else if (bench.cycle() < t.bcast_cycle + 3)
           fail("B of slot " + std::to_string(slot) + " only " +
                std::to_string(bench.cycle() - t.bcast_cycle) + " clocks after the broadcast");

@@ -157,6 +157,7 @@ void Env::drive_idle_inputs() {
   d->bcast_valid = 0;
   d->bcast_slot = 0;
   for (int word = 0; word < 4; word++) d->bcast_desc[word] = 0;
+  for (int word = 0; word < 4; word++) d->bcast_old_desc[word] = 0;
   d->m_refill_ready = 0;
   d->s_refill_rsp_valid = 0;
   d->s_refill_rsp_slot = 0;
@@ -476,34 +477,27 @@ bool Env::check_response(uint64_t now) {
                        quad.lane_valid, lane_valid));
   }
 
-  // allowed descriptors, newest first
-  const std::vector<Commit>& commits = history_.at(quad.slot);
-  size_t last = last_broadcast(quad.slot, head.first_descriptor, now);
+  // the one descriptor current at acceptance
+  size_t index = head.first_descriptor;
+  const Descriptor& desc = history_.at(quad.slot)[index].desc;
   std::string problem;
-  for (size_t index = last + 1; index-- > head.first_descriptor;) {
-    std::string mismatch;
-    if (lanes_match(head, commits[index].desc, lane_error, now, &mismatch)) {
-      if (trace) {
-        std::printf("%" PRIu64 ": response #%" PRIu64 " version %d\n", now, quad.id,
-                    commits[index].desc.version);
-      }
-      Completed done;
-      done.quad = quad;
-      done.descriptor = index;
-      done.faulty = commits[index].desc.faulty();
-      done.lane_error = lane_error;
-      done.accept_edge = head.accept_edge;
-      done.response_edge = now;
-      completed_.push_back(done);
-      accepted_.pop_front();
-      responses_++;
-      return true;
-    }
-    problem += (problem.empty() ? "" : "; under an older descriptor, ") + mismatch;
+  if (!lanes_match(head, desc, lane_error, now, &problem)) {
+    return fail(format("response to %s accepted at clock %" PRIu64 ": ", describe(quad).c_str(),
+                       head.accept_edge) +
+                problem);
   }
-  return fail(format("response to %s accepted at clock %" PRIu64 ": ", describe(quad).c_str(),
-                     head.accept_edge) +
-              problem);
+  if (trace) std::printf("%" PRIu64 ": response #%" PRIu64 " version %d\n", now, quad.id, desc.version);
+  Completed done;
+  done.quad = quad;
+  done.descriptor = index;
+  done.faulty = desc.faulty();
+  done.lane_error = lane_error;
+  done.accept_edge = head.accept_edge;
+  done.response_edge = now;
+  completed_.push_back(done);
+  accepted_.pop_front();
+  responses_++;
+  return true;
 }
 
 bool Env::check_miss(uint64_t now) {
@@ -542,35 +536,32 @@ bool Env::check_miss(uint64_t now) {
   for (const Accepted& entry : accepted_) {
     if (found) break;
     if (entry.quad.slot != miss.slot) continue;
-    const std::vector<Commit>& commits = history_.at(miss.slot);
-    size_t last = last_broadcast(miss.slot, entry.first_descriptor, now);
-    for (size_t index = entry.first_descriptor; index <= last && !found; index++) {
-      const Descriptor& desc = commits[index].desc;
-      if (desc.faulty() || desc.version != miss.version) continue;
-      for (int lane = 0; lane < kLanes && !found; lane++) {
-        if (!((entry.quad.lane_valid >> lane) & 1)) continue;
-        Sector sector = locate(desc, entry.quad.x[lane], entry.quad.y[lane]);
-        if (sector.address != miss.address) continue;
-        std::string wrong;
-        if (miss.ctx != desc.ctx) wrong += format(" context %d/%d", desc.ctx, miss.ctx);
-        if (comp != desc.compressed) wrong += format(" compression %d/%d", desc.compressed, comp);
-        if (clear != desc.clear) wrong += format(" clear %08x/%08x", desc.clear, clear);
-        if (meta_address != sector.meta_address) {
-          wrong += format(" metadata address 0x%010" PRIx64 "/0x%010" PRIx64, sector.meta_address,
-                          meta_address);
-        }
-        if (meta_nibble != sector.meta_nibble) {
-          wrong += format(" nibble %d/%d", sector.meta_nibble, meta_nibble);
-        }
-        if (wrong.empty()) {
-          found = true;
-          matched = index;
-          matched_accept = entry.accept_edge;
-        } else if (problem.empty()) {
-          problem = format("%s for %s lane %d: expected/seen", stimulus.c_str(),
-                           describe(entry.quad).c_str(), lane) +
-                    wrong;
-        }
+    size_t index = entry.first_descriptor;
+    const Descriptor& desc = history_.at(miss.slot)[index].desc;
+    if (desc.faulty() || desc.version != miss.version) continue;
+    for (int lane = 0; lane < kLanes && !found; lane++) {
+      if (!((entry.quad.lane_valid >> lane) & 1)) continue;
+      Sector sector = locate(desc, entry.quad.x[lane], entry.quad.y[lane]);
+      if (sector.address != miss.address) continue;
+      std::string wrong;
+      if (miss.ctx != desc.ctx) wrong += format(" context %d/%d", desc.ctx, miss.ctx);
+      if (comp != desc.compressed) wrong += format(" compression %d/%d", desc.compressed, comp);
+      if (clear != desc.clear) wrong += format(" clear %08x/%08x", desc.clear, clear);
+      if (meta_address != sector.meta_address) {
+        wrong += format(" metadata address 0x%010" PRIx64 "/0x%010" PRIx64, sector.meta_address,
+                        meta_address);
+      }
+      if (meta_nibble != sector.meta_nibble) {
+        wrong += format(" nibble %d/%d", sector.meta_nibble, meta_nibble);
+      }
+      if (wrong.empty()) {
+        found = true;
+        matched = index;
+        matched_accept = entry.accept_edge;
+      } else if (problem.empty()) {
+        problem = format("%s for %s lane %d: expected/seen", stimulus.c_str(),
+                         describe(entry.quad).c_str(), lane) +
+                  wrong;
       }
     }
   }
@@ -690,24 +681,27 @@ void Env::drive() {
   Vdut* d = dut();
   uint64_t next = edge();
 
-  // broadcast before refill answers
+  // broadcast with the old descriptor beside the new one
   d->bcast_valid = 0;
   if (!pending_commits_.empty()) {
     int slot = pending_commits_.front().first;
     Descriptor desc = pending_commits_.front().second;
     pending_commits_.pop_front();
+    uint32_t record[4];
+    encode_descriptor(history_.count(slot) ? current(slot) : Descriptor{}, record);
+    for (int word = 0; word < 4; word++) d->bcast_old_desc[word] = record[word];
     history_[slot].push_back({desc, next, next + kCommitDelay});
     if (trace) std::printf("%" PRIu64 ": broadcast slot %d version %d\n", next, slot, desc.version);
-    uint32_t record[4];
     encode_descriptor(desc, record);
     d->bcast_slot = slot;
     for (int word = 0; word < 4; word++) d->bcast_desc[word] = record[word];
     d->bcast_valid = 1;
   }
 
-  // an answer carries the descriptor current when it leaves, which keeps commit order
+  // As from the table, an answer carries the descriptor current when it leaves and never
+  // leaves in the clock of a broadcast.
   d->s_refill_rsp_valid = 0;
-  if (!hold_refills && !refills_.empty() && refills_.front().due <= next) {
+  if (!d->bcast_valid && !hold_refills && !refills_.empty() && refills_.front().due <= next) {
     int slot = refills_.front().slot;
     refills_.pop_front();
     uint32_t record[4];

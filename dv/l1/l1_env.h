@@ -21,9 +21,10 @@ constexpr uint64_t kAddressMask = (1ull << 40) - 1;
 constexpr uint64_t kInitLimit = 2048;
 constexpr uint64_t kWatchdog = 20000;
 
-// a commit's B response comes at least three clocks after its broadcast, so a quad accepted
-// that late must use the new descriptor, and an earlier one may use either
-constexpr uint64_t kCommitDelay = 3;
+// The L1 applies a broadcast in the clock after it arrives, which the table makes the first
+// clock of the commit's B response. A quad accepted in that clock or later uses the new
+// descriptor and an earlier one the old.
+constexpr uint64_t kCommitDelay = 1;
 
 // descriptor record
 constexpr int kDescEnable = 0;

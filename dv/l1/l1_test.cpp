@@ -780,6 +780,88 @@ Outcome test_refill_race(uint32_t seed) {
   return verdict(env, true);
 }
 
+// Two quads of an uncached slot wait in the input stage for a refill while the slot is committed
+// three times, and a commit of a cached slot is placed from three clocks before to three clocks
+// after the acceptance of a quad. The environment checks the one descriptor of every quad.
+Outcome test_commit_point(uint32_t seed) {
+  Env env(seed);
+  Surfaces surfaces(seed);
+  const int cold = 40;
+  const int warm = 41;
+  env.preload(cold, surfaces.make(2));
+  env.preload(warm, surfaces.make(2));
+  if (!env.start()) return verdict(env, false);
+
+  // waiting quads keep the descriptor of their acceptance
+  env.hold_refills = true;
+  uint64_t first = env.queue(bilinear(cold, 3, 3));
+  uint64_t second = env.queue(bilinear(cold, 40, 12));
+  if (!env.run_until([&] { return env.was_accepted(second); }, 400, "the waiting quads")) {
+    return verdict(env, false);
+  }
+  if (!env.run(20)) return verdict(env, false);
+  for (int round = 0; round < 3; round++) {
+    env.commit(cold, surfaces.bump(env.current(cold), true));
+    if (!env.run(3 + round)) return verdict(env, false);
+  }
+  env.hold_refills = false;
+  uint64_t later = env.queue(bilinear(cold, 3, 3));
+  if (!env.run_until_idle()) return verdict(env, false);
+  for (uint64_t id : {first, second}) {
+    if (env.find_completed(id)->descriptor != 0) {
+      return failure(format("quad #%" PRIu64 " waited for a refill through three commits and used "
+                            "descriptor %zu, expected 0",
+                            id, env.find_completed(id)->descriptor));
+    }
+  }
+  if (env.find_completed(later)->descriptor != 3) {
+    return failure(format("quad after three commits used descriptor %zu, expected 3",
+                          env.find_completed(later)->descriptor));
+  }
+  const Descriptor& kept = env.history(cold)[0].desc;
+  size_t waiting_misses = 0;
+  for (const Miss& miss : env.misses()) {
+    if (miss.slot != cold || miss.version != kept.version) continue;
+    waiting_misses++;
+    if (!miss.outdated) {
+      return failure(format("miss of sector 0x%010" PRIx64 " for a quad that kept the old descriptor "
+                            "is not outdated",
+                            miss.address));
+    }
+  }
+  if (waiting_misses == 0) return failure("the waiting quads sent no miss under the old descriptor");
+
+  // a commit around the acceptance of a quad of a cached slot
+  for (const Quad& quad : region_sweep(warm, 2)) env.queue(quad);
+  if (!env.run_until_idle()) return verdict(env, false);
+  int took_old = 0;
+  int took_new = 0;
+  for (int offset = -3; offset <= 3; offset++) {
+    size_t before = env.history(warm).size() - 1;
+    Descriptor next = surfaces.bump(env.current(warm), false);
+    uint64_t id = 0;
+    if (offset < 0) {
+      env.commit(warm, next);
+      if (!env.run(static_cast<uint64_t>(-offset))) return verdict(env, false);
+      id = env.queue(bilinear(warm, 5, 5));
+    } else {
+      id = env.queue(bilinear(warm, 5, 5));
+      if (!env.run(static_cast<uint64_t>(offset))) return verdict(env, false);
+      env.commit(warm, next);
+    }
+    if (!env.run_until_idle()) return verdict(env, false);
+    if (env.find_completed(id)->descriptor == before) {
+      took_old++;
+    } else {
+      took_new++;
+    }
+  }
+  std::string note = format("commit around acceptance: %d quads took the old descriptor, %d the new",
+                            took_old, took_new);
+  if (took_old == 0 || took_new == 0) return failure(note + ", expected both");
+  return verdict(env, true, note);
+}
+
 Outcome test_descriptor_errors(uint32_t seed) {
   Env env(seed);
   Surfaces surfaces(seed);
@@ -1119,6 +1201,7 @@ const Test kTests[] = {
     {"l1-error-sibling-next-clock", test_error_sibling_next_clock},
     {"l1-outdated", test_outdated},
     {"l1-refill-race", test_refill_race},
+    {"l1-commit-point", test_commit_point},
     {"l1-descriptor-errors", test_descriptor_errors},
     {"l1-backpressure", test_backpressure},
     {"l1-reset", test_reset},

@@ -185,10 +185,10 @@ class Env {
   }
 
   void broadcast(int slot, const Desc& desc) {
-    table[slot] = desc;
     versions_[slot].insert(desc.version);
     bcast_pending_ = true;
     bcast_slot_ = slot;
+    bcast_desc_ = desc;
   }
 
   void reset(int cycles) {
@@ -240,10 +240,12 @@ class Env {
     return to_send.empty() && expected_.empty() && fills_.empty() && rob_.empty() && invalidates.empty();
   }
 
+  // a quad accepted in the clock of a broadcast still takes the old descriptor
   void step() {
     drive();
     bench_.settle();
     observe();
+    if (dut_->bcast_valid) table[bcast_slot_] = bcast_desc_;
     if (!bench_.tick()) fault("assertion failed");
     enable_ = dut_->init_done;
   }
@@ -291,10 +293,23 @@ class Env {
       dut_->s_tex_req_valid = 0;
     }
 
-    // descriptor table
+    // descriptor table, an answer never leaves in the clock of a broadcast
     dut_->m_refill_ready = 1;
+    dut_->bcast_valid = 0;
+    if (bcast_pending_) {
+      uint32_t words[4];
+      table[bcast_slot_].pack(words);
+      for (int i = 0; i < 4; i++) dut_->bcast_old_desc[i] = words[i];
+      bcast_desc_.pack(words);
+      dut_->bcast_valid = 1;
+      dut_->bcast_slot = bcast_slot_;
+      bcast_cycle = bench_.cycle();
+      for (int i = 0; i < 4; i++) dut_->bcast_desc[i] = words[i];
+      bcast_pending_ = false;
+    }
     dut_->s_refill_rsp_valid = 0;
-    if (!refill_answers_.empty() && refill_answers_.front().first <= bench_.cycle()) {
+    if (!dut_->bcast_valid && !refill_answers_.empty() &&
+        refill_answers_.front().first <= bench_.cycle()) {
       int slot = refill_answers_.front().second;
       refill_answers_.pop_front();
       uint32_t words[4];
@@ -302,16 +317,6 @@ class Env {
       dut_->s_refill_rsp_valid = 1;
       dut_->s_refill_rsp_slot = slot;
       for (int i = 0; i < 4; i++) dut_->s_refill_rsp_desc[i] = words[i];
-    }
-    dut_->bcast_valid = 0;
-    if (bcast_pending_) {
-      uint32_t words[4];
-      table[bcast_slot_].pack(words);
-      dut_->bcast_valid = 1;
-      dut_->bcast_slot = bcast_slot_;
-      bcast_cycle = bench_.cycle();
-      for (int i = 0; i < 4; i++) dut_->bcast_desc[i] = words[i];
-      bcast_pending_ = false;
     }
 
     // crossbar
@@ -557,6 +562,7 @@ class Env {
   bool enable_ = false;
   bool bcast_pending_ = false;
   int bcast_slot_ = 0;
+  Desc bcast_desc_;
   std::deque<std::pair<uint64_t, int>> refill_answers_;
   std::map<int, std::set<int>> versions_;
   std::deque<Expect> expected_;
@@ -818,8 +824,8 @@ int main(int argc, char** argv) {
   }
 
   // A version commit swept over the pipeline. A quad that took the old descriptor and was not
-  // outdated must have been looked up before the earliest B response, three clocks after the
-  // broadcast, and its request leaves two clocks after the lookup.
+  // outdated must have been looked up before the clock in which the broadcast is applied, and
+  // its request leaves two clocks after the lookup.
   {
     int old_outdated = 0;
     int old_shared = 0;
@@ -831,8 +837,12 @@ int main(int argc, char** argv) {
       int old_version = d.version;
       size_t logged = env.request_log.size();
       d.version = (old_version + 1) & 0xFF;
+      // a quad offered from the clock after the broadcast is accepted no earlier than the apply
+      if (delay < 0) {
+        env.broadcast(1, d);
+        env.run(1);
+      }
       env.to_send.push_back(footprint(1, 640 + 40 * delay, 600));
-      if (delay < 0) env.broadcast(1, d);
       env.wait_accepted(2000);
       env.run(std::max(delay, 0));
       if (delay >= 0) env.broadcast(1, d);

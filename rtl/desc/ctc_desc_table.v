@@ -31,10 +31,15 @@ module ctc_desc_table #(
     output wire                          commit_done,
     output wire [       `CTC_SLOT_W-1:0] commit_slot,
     output wire [        `CTC_VER_W-1:0] commit_version,
-    // commit broadcast
+    // commit broadcast to the slice shadows
     output wire                          m_bcast_valid,
     output wire [       `CTC_SLOT_W-1:0] m_bcast_slot,
     output wire [       `CTC_DESC_W-1:0] m_bcast_desc,
+    // commit broadcast to the l1 descriptor caches
+    output wire                          m_l1_bcast_valid,
+    output wire [       `CTC_SLOT_W-1:0] m_l1_bcast_slot,
+    output wire [       `CTC_DESC_W-1:0] m_l1_bcast_desc,
+    output wire [       `CTC_DESC_W-1:0] m_l1_bcast_old_desc,
     // l1 refills
     input  wire [            NUM_L1-1:0] s_refill_valid,
     output wire [            NUM_L1-1:0] s_refill_ready,
@@ -159,6 +164,7 @@ module ctc_desc_table #(
   reg [DESC_W-1:0] data_desc_reg;
   reg write_commit_reg;
   reg [DESC_W-1:0] write_desc_reg;
+  reg [DESC_W-1:0] write_old_desc_reg;
   reg done_wait_reg;
   reg commit_done_reg;
 
@@ -173,14 +179,10 @@ module ctc_desc_table #(
   wire [NUM_L1-1:0] refill_head_valid;
   wire [NUM_L1*SLOT_W-1:0] refill_head_slot;
   wire [NUM_L1-1:0] refill_pop;
-  wire [NUM_L1-1:0] refill_blocked;
   wire [NUM_L1-1:0] refill_grant;
   wire [L1_IDX_W-1:0] refill_grant_idx;
   wire refill_grant_valid;
   wire refill_go;
-
-  // a refill of the committing slot read between the commit read and its write back would carry the old record past the broadcast, so it waits
-  wire commit_window = read_commit_reg || data_commit_reg;
 
   genvar k;
   generate
@@ -202,8 +204,6 @@ module ctc_desc_table #(
       );
 
       assign s_refill_ready[k] = refill_queue_ready[k] && init_done;
-      assign refill_blocked[k] = commit_window &&
-          (refill_head_slot[k*SLOT_W+:SLOT_W] == version_slot_reg);
     end
   endgenerate
 
@@ -213,12 +213,16 @@ module ctc_desc_table #(
   ) u_refill_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (refill_head_valid & ~refill_blocked),
+      .req        (refill_head_valid),
       .advance    (refill_go),
       .grant      (refill_grant),
       .grant_idx  (refill_grant_idx),
       .grant_valid(refill_grant_valid)
   );
+
+  // Refill answers leave two clocks after their RAM read and the l1 broadcast two clocks after
+  // its write back, so every l1 receives both in RAM port order and a refill never waits for a
+  // commit. The l1s apply the broadcast in the clock after done, the first clock of B.
 
   // port schedule: init walk, write back, commit read, descriptor read, refill
   wire port_init = init_busy;
@@ -285,7 +289,7 @@ module ctc_desc_table #(
         version_pending_reg <= 1'b0;
       end
 
-      // version done two clocks after the broadcast
+      // version done two clocks after the write back
       done_wait_reg   <= write_commit_reg;
       commit_done_reg <= done_wait_reg;
       dwr_done_reg    <= stage_accept || done_wait_reg;
@@ -423,28 +427,33 @@ module ctc_desc_table #(
       drd_data_reg <= committed_words[drd_word_reg*32+:32];
     end
     if (data_commit_reg) begin
-      write_desc_reg <= words_desc(merged_words);
+      write_desc_reg     <= words_desc(merged_words);
+      write_old_desc_reg <= data_desc_reg;
     end
   end
 
-  assign s_dwr_ready        = init_done && !dwr_busy_reg;
-  assign m_dwr_done         = dwr_done_reg;
-  assign m_dwr_error        = dwr_error_reg;
-  assign s_drd_ready        = init_done && !drd_busy_reg;
-  assign m_drd_done         = drd_done_reg;
-  assign m_drd_data         = drd_data_reg;
-  assign pending_valid      = version_pending_reg && version_strb_reg;
-  assign pending_slot       = version_slot_reg;
-  assign pending_version    = version_data_reg;
-  assign commit_held        = pending_valid && commit_hold;
-  assign commit_done        = commit_done_reg;
-  assign commit_slot        = version_slot_reg;
-  assign commit_version     = write_desc_reg[`CTC_DESC_VERSION];
-  assign m_bcast_valid      = write_commit_reg;
-  assign m_bcast_slot       = version_slot_reg;
-  assign m_bcast_desc       = write_desc_reg;
-  assign m_refill_rsp_valid = data_refill_reg;
-  assign m_refill_rsp_slot  = data_slot_reg;
-  assign m_refill_rsp_desc  = data_desc_reg;
+  assign s_dwr_ready         = init_done && !dwr_busy_reg;
+  assign m_dwr_done          = dwr_done_reg;
+  assign m_dwr_error         = dwr_error_reg;
+  assign s_drd_ready         = init_done && !drd_busy_reg;
+  assign m_drd_done          = drd_done_reg;
+  assign m_drd_data          = drd_data_reg;
+  assign pending_valid       = version_pending_reg && version_strb_reg;
+  assign pending_slot        = version_slot_reg;
+  assign pending_version     = version_data_reg;
+  assign commit_held         = pending_valid && commit_hold;
+  assign commit_done         = commit_done_reg;
+  assign commit_slot         = version_slot_reg;
+  assign commit_version      = write_desc_reg[`CTC_DESC_VERSION];
+  assign m_bcast_valid       = write_commit_reg;
+  assign m_bcast_slot        = version_slot_reg;
+  assign m_bcast_desc        = write_desc_reg;
+  assign m_l1_bcast_valid    = commit_done_reg;
+  assign m_l1_bcast_slot     = version_slot_reg;
+  assign m_l1_bcast_desc     = write_desc_reg;
+  assign m_l1_bcast_old_desc = write_old_desc_reg;
+  assign m_refill_rsp_valid  = data_refill_reg;
+  assign m_refill_rsp_slot   = data_slot_reg;
+  assign m_refill_rsp_desc   = data_desc_reg;
 
 endmodule

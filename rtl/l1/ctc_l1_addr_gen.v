@@ -17,6 +17,7 @@ module ctc_l1_addr_gen #(
     // descriptor bits above the version field are reserved
     input  [            `CTC_DESC_W-1:0] s_desc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input                                s_outdated,
 
     // commit applied this clock
     input                   update_valid,
@@ -91,7 +92,7 @@ module ctc_l1_addr_gen #(
       d_outdated_reg <= 1'b0;
     end else if (go) begin
       d_valid_reg    <= s_valid;
-      d_outdated_reg <= 1'b0;
+      d_outdated_reg <= s_valid && s_outdated;
     end else begin
       d_outdated_reg <= d_outdated_reg || d_update_hit;
     end

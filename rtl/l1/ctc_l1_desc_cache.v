@@ -8,6 +8,7 @@ module ctc_l1_desc_cache (
     input                   bcast_valid,
     input [`CTC_SLOT_W-1:0] bcast_slot,
     input [`CTC_DESC_W-1:0] bcast_desc,
+    input [`CTC_DESC_W-1:0] bcast_old_desc,
 
     // refill request and answer
     output                   m_refill_valid,
@@ -23,9 +24,10 @@ module ctc_l1_desc_cache (
     output                   lookup_hit,
     output [`CTC_DESC_W-1:0] lookup_desc,
 
-    // commit applied this clock, for marking quads outdated
+    // commit applied this clock
     output                   update_valid,
-    output [`CTC_SLOT_W-1:0] update_slot
+    output [`CTC_SLOT_W-1:0] update_slot,
+    output [`CTC_DESC_W-1:0] update_old_desc
 );
 
   localparam ENTRIES = `CTC_DESC_CACHE_ENTRIES;
@@ -34,13 +36,14 @@ module ctc_l1_desc_cache (
   localparam DESC_W = `CTC_DESC_W;
 
   reg     [ENTRIES-1:0] entry_valid_reg;
-  reg     [ SLOT_W-1:0] entry_slot_reg   [0:ENTRIES-1];
-  reg     [ DESC_W-1:0] entry_desc_reg   [0:ENTRIES-1];
+  reg     [ SLOT_W-1:0] entry_slot_reg     [0:ENTRIES-1];
+  reg     [ DESC_W-1:0] entry_desc_reg     [0:ENTRIES-1];
   reg     [ENTRY_W-1:0] replace_ptr_reg;
 
   reg                   bcast_valid_reg;
   reg     [ SLOT_W-1:0] bcast_slot_reg;
   reg     [ DESC_W-1:0] bcast_desc_reg;
+  reg     [ DESC_W-1:0] bcast_old_desc_reg;
   reg                   answer_valid_reg;
   reg     [ SLOT_W-1:0] answer_slot_reg;
   reg     [ DESC_W-1:0] answer_desc_reg;
@@ -70,8 +73,9 @@ module ctc_l1_desc_cache (
 
   always @(posedge clk) begin
     if (bcast_valid) begin
-      bcast_slot_reg <= bcast_slot;
-      bcast_desc_reg <= bcast_desc;
+      bcast_slot_reg     <= bcast_slot;
+      bcast_desc_reg     <= bcast_desc;
+      bcast_old_desc_reg <= bcast_old_desc;
     end
     if (s_refill_rsp_valid) begin
       answer_slot_reg <= s_refill_rsp_slot;
@@ -92,15 +96,12 @@ module ctc_l1_desc_cache (
     end
   end
 
-  // The lookup takes a descriptor that is being written this clock directly, so the quad reading
-  // it is not outdated by that commit.
-  wire bcast_forward = bcast_valid_reg && (bcast_slot_reg == lookup_slot);
+  // A refill answer is forwarded to the compare in the clock it is written. A broadcast is not,
+  // because a quad looked up in that clock was accepted before the commit took effect.
   wire answer_forward = answer_valid_reg && (answer_slot_reg == lookup_slot);
-  wire answer_newer = bcast_valid_reg && (bcast_slot_reg == answer_slot_reg);
-  wire [DESC_W-1:0] answer_desc = answer_newer ? bcast_desc_reg : answer_desc_reg;
 
-  assign lookup_hit  = bcast_forward || answer_forward || (|lookup_match);
-  assign lookup_desc = bcast_forward ? bcast_desc_reg : answer_forward ? answer_desc : array_desc;
+  assign lookup_hit  = answer_forward || (|lookup_match);
+  assign lookup_desc = answer_forward ? answer_desc_reg : array_desc;
 
   // install target of a refill answer
   always @(*) begin
@@ -137,13 +138,12 @@ module ctc_l1_desc_cache (
     end
   end
 
-  // A refill install replaces a broadcast update that targets the same entry, because that
-  // entry then holds another slot.
+  // entry writes, the table never sends an answer and a broadcast in one clock
   always @(posedge clk) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       if (answer_valid_reg && install_select[entry]) begin
         entry_slot_reg[entry] <= answer_slot_reg;
-        entry_desc_reg[entry] <= answer_desc;
+        entry_desc_reg[entry] <= answer_desc_reg;
       end else if (bcast_valid_reg && bcast_match[entry]) begin
         entry_desc_reg[entry] <= bcast_desc_reg;
       end
@@ -177,5 +177,6 @@ module ctc_l1_desc_cache (
   assign m_refill_slot  = refill_slot_reg;
   assign update_valid   = bcast_valid_reg;
   assign update_slot    = bcast_slot_reg;
+  assign update_old_desc = bcast_old_desc_reg;
 
 endmodule

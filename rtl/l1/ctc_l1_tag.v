@@ -19,6 +19,7 @@ module ctc_l1_tag (
     input                    bcast_valid,
     input  [`CTC_SLOT_W-1:0] bcast_slot,
     input  [`CTC_DESC_W-1:0] bcast_desc,
+    input  [`CTC_DESC_W-1:0] bcast_old_desc,
     output                   m_refill_valid,
     input                    m_refill_ready,
     output [`CTC_SLOT_W-1:0] m_refill_slot,
@@ -92,7 +93,7 @@ module ctc_l1_tag (
   localparam SET_W = 4;
   localparam WAY_W = 2;
   localparam REF_W = 9;
-  localparam ACCEPT_W = SLOT_W + LANES + 2 * LANES * COORD_W;
+  localparam ACCEPT_W = LANES + 2 * LANES * COORD_W;
 
   // Tag valid bits, sector states and reference counts are flops cleared by reset, so no walk
   // is needed and the unit reports itself initialized one clock after reset.
@@ -112,33 +113,43 @@ module ctc_l1_tag (
   wire accept_ready;
   wire a_valid;
   wire a_ready;
-  wire [ACCEPT_W-1:0] a_data;
   wire [SLOT_W-1:0] a_slot;
+  wire [ACCEPT_W-1:0] a_data;
   wire [LANES-1:0] a_lane_valid;
   wire [LANES*COORD_W-1:0] a_x;
   wire [LANES*COORD_W-1:0] a_y;
+  wire a_held;
+  wire [DESC_W-1:0] a_held_desc;
+  wire update_valid;
+  wire [SLOT_W-1:0] update_slot;
+  wire [DESC_W-1:0] update_old_desc;
 
-  ctc_skid #(
+  ctc_l1_accept #(
       .WIDTH(ACCEPT_W)
   ) u_accept (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_tex_req_valid && enable),
-      .s_ready(accept_ready),
-      .s_data ({s_tex_req_y, s_tex_req_x, s_tex_req_lane_valid, s_tex_req_slot}),
-      .m_valid(a_valid),
-      .m_ready(a_ready),
-      .m_data (a_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_valid        (s_tex_req_valid && enable),
+      .s_ready        (accept_ready),
+      .s_slot         (s_tex_req_slot),
+      .s_data         ({s_tex_req_y, s_tex_req_x, s_tex_req_lane_valid}),
+      .update_valid   (update_valid),
+      .update_slot    (update_slot),
+      .update_old_desc(update_old_desc),
+      .m_valid        (a_valid),
+      .m_ready        (a_ready),
+      .m_slot         (a_slot),
+      .m_data         (a_data),
+      .m_desc_valid   (a_held),
+      .m_desc         (a_held_desc)
   );
 
   assign s_tex_req_ready = accept_ready && enable;
-  assign {a_y, a_x, a_lane_valid, a_slot} = a_data;
+  assign {a_y, a_x, a_lane_valid} = a_data;
 
   // descriptor cache
-  wire desc_hit;
-  wire [DESC_W-1:0] desc;
-  wire update_valid;
-  wire [SLOT_W-1:0] update_slot;
+  wire cache_hit;
+  wire [DESC_W-1:0] cache_desc;
 
   ctc_l1_desc_cache u_desc_cache (
       .clk               (clk),
@@ -146,19 +157,25 @@ module ctc_l1_tag (
       .bcast_valid       (bcast_valid),
       .bcast_slot        (bcast_slot),
       .bcast_desc        (bcast_desc),
+      .bcast_old_desc    (bcast_old_desc),
       .m_refill_valid    (m_refill_valid),
       .m_refill_ready    (m_refill_ready),
       .m_refill_slot     (m_refill_slot),
       .s_refill_rsp_valid(s_refill_rsp_valid),
       .s_refill_rsp_slot (s_refill_rsp_slot),
       .s_refill_rsp_desc (s_refill_rsp_desc),
-      .lookup_valid      (a_valid),
+      .lookup_valid      (a_valid && !a_held),
       .lookup_slot       (a_slot),
-      .lookup_hit        (desc_hit),
-      .lookup_desc       (desc),
+      .lookup_hit        (cache_hit),
+      .lookup_desc       (cache_desc),
       .update_valid      (update_valid),
-      .update_slot       (update_slot)
+      .update_slot       (update_slot),
+      .update_old_desc   (update_old_desc)
   );
+
+  // a quad holding the old descriptor of a commit is outdated and needs no refill
+  wire desc_hit = a_held || cache_hit;
+  wire [DESC_W-1:0] desc = a_held ? a_held_desc : cache_desc;
 
   // address generation
   wire front_ready;
@@ -195,6 +212,7 @@ module ctc_l1_tag (
       .s_x           (a_x),
       .s_y           (a_y),
       .s_desc        (desc),
+      .s_outdated    (a_held),
       .update_valid  (update_valid),
       .update_slot   (update_slot),
       .m_valid       (g_valid),
