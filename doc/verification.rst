@@ -13,7 +13,7 @@ Target                                                    Design under test
 ========================================================= ================================================================
 test-top                                                  ``ctc_top``, the 46 runs of Tests below
 model-unit                                                The reference model alone, without RTL
-test-l1                                                   ``ctc_l1``, 25 tests
+test-l1                                                   ``ctc_l1``, 26 tests
 test-l2                                                   ``ctc_l2_slice``, 39 tests
 test-decomp                                               ``ctc_decomp`` and ``ctc_decomp_locate``, 7 tests
 test-scrub                                                ``ctc_scrubber`` at a small and the shipped size (``scrub-small``, ``scrub-shipped``), 7 tests each
@@ -493,6 +493,7 @@ l1-error-sibling             Errored fill of one sector while the other sector o
 l1-error-sibling-next-clock  As l1-error-sibling, with the quad on the pending sector accepted one to four clocks after the errored fill
 l1-outdated                  Commit while quads wait before lookup, and a commit racing a refill
 l1-refill-race               Refill answer with the old descriptor 0 to 4 clocks before a commit: later quads use the new one
+l1-commit-point              Two quads wait for a refill through three commits and keep the first descriptor with outdated misses, then a commit 3 clocks before to 3 clocks after an acceptance
 l1-descriptor-errors         Disabled and badly formatted slots mixed with good ones, with error pulse counts
 l1-backpressure              Low ready rates on every port and 1,500-clock stalls of one port at a time
 l1-reset                     Five resets in mid-traffic, one during the init walk, quads offered in the first clock after
@@ -520,6 +521,8 @@ Results
 ~~~~~~~
 
 The figures below are from ``make test-l1`` on the sources of ``2687b6a``, built without coverage counters. The same target also passed in the run of ``make -j6 ci`` on that commit.
+
+On the sources of ``fdcb49e`` with the response error check added to ``ctc_l1_data_chk``, ``make test-l1`` passed all 26 tests with l1-throughput at 1.0000 quads per clock. In l1-commit-point 4 of the quads placed around a commit took the old descriptor and 3 the new. The table below was not rerun.
 
 ============================= ================ ==================================================
 Test                          Result           Figure

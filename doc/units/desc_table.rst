@@ -67,6 +67,20 @@ The commit point is the first clock of the B response, which is the clock after 
 
 Refill answers leave the table two clocks after their RAM read, and the L1 broadcast leaves two clocks after the write back. The port serves one client per clock, so an L1 receives answers and broadcasts in the order of the RAM accesses, and never both in one clock. A refill read of the committing slot issued before the write back, even between the commit read and the write back, returns the old record and reaches the L1 before the broadcast. One issued after the write back returns the new record and reaches the L1 after it. No refill has to wait for a commit.
 
+A copy of the top-level testbench with a monitor bound to ``ctc_top`` recorded the clocks of each commit relative to the write back ``W``. All 51 commits it saw in ``top-versions`` (seed 41), on the RTL of ``fdcb49e``, had the same timing.
+
+================================================ =======
+Event                                            Clock
+================================================ =======
+Write back and ``m_bcast_valid``                 W
+Version shadow RAM write in slice 0              W + 2
+``m_l1_bcast_valid``, ``m_dwr_done``             W + 2
+L1 0 writes the broadcast into its cache         W + 3
+``s_axil_bvalid`` rises (B)                      W + 3
+Scrubber commit waits for its record port        W + 3
+Scrubber record written                          W + 4
+================================================ =======
+
 Descriptor reads are not held back either. A read of a slot while a commit of that slot is in flight returns the old or the new word, as the interface specification allows.
 
 Staging
@@ -123,6 +137,8 @@ reset_under_traffic         Reset in mid-traffic, readies low during the walk, a
 =========================== =============================================================================
 
 The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 20 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage).
+
+An L1 broadcast one clock early (``m_l1_bcast_valid`` driven from ``done_wait_reg``), planted in a copy of the RTL of ``fdcb49e``, made 13 of the 20 cases of ``make desc-unit`` fail, by ``version_done_l1_bcast`` or by a refill answer in the clock of the L1 broadcast.
 
 Each fault below was planted alone in a copy of the RTL of ``2687b6a`` and ``make desc-unit`` was run in that copy, without coverage counters. Every one makes the test fail, and the unchanged copy passes all 20 cases.
 

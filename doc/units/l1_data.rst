@@ -114,6 +114,7 @@ Checker
 Assertion                             Rule
 ===================================== ===========================================================
 push, fill, rsp valid held / stable   Valid stays high and the payload stable until taken
+rsp_error_lanes_valid                 ``m_tex_rsp_lane_error`` is 0 for every invalid lane
 rob_count_bound, no_push_when_full    The queue holds 0 to 64 quads and refuses a push when full
 rob_copies_queued, rob_next_moves_up  Head and next hold queued entries, and next moves into an
                                       empty head in the following clock

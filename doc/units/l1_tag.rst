@@ -35,16 +35,18 @@ Descriptor cache
 
 The cache holds 16 entries of slot and descriptor in flops. The quad at the head of A compares its slot with every entry. On a miss the quad waits in A and one refill request is sent on ``m_refill``. Only one refill is outstanding. Broadcasts and refill answers are registered on arrival and written one clock later. The descriptor table sends them in the order of its RAM accesses and never both in one clock, so they are written in arrival order. A refill answer is also forwarded to the compare in the clock it is written. A broadcast is not, because it is written in the first clock of the commit's B response, and a quad that reads the cache in that clock was accepted before B. A broadcast changes only an entry that holds its slot. A refill answer takes the entry of its slot if present, else the lowest empty entry, else the entry under a rotating pointer.
 
+A descriptor with ``enable`` clear gives every valid lane ``rob_push_lane_error`` and raises ``err_slot_disabled`` for one clock. A compressed descriptor whose texel size is not 4 bytes does the same with ``err_bad_format``. Such quads make no lookup and no request.
+
 Held descriptors
 ----------------
 
-Each of the two entries of A has a held flag and a held descriptor. In the clock a broadcast is written, every entry of A that holds a quad of the broadcast slot and has no held descriptor takes the old descriptor carried by the broadcast and sets its flag. A quad that enters A in that clock takes nothing, because it was accepted at or after B. A held descriptor moves with its quad from the second entry to the head and is not replaced by later broadcasts of the slot.
+Each of the two entries of A has a held flag and a held descriptor. In the clock a broadcast is written, every entry of A that holds a quad of the broadcast slot and has no held descriptor takes the old descriptor carried by the broadcast and sets its flag. A quad accepted in that clock enters A at its end and takes nothing, because it was accepted in B. A held descriptor moves with its quad from the second entry to the head and is not replaced by later broadcasts of the slot.
 
 A head quad with a held descriptor, or one whose slot is broadcast in the current clock, leaves A with that old descriptor. It needs neither the cache nor a refill, and it is marked outdated. A refill answer that arrives for its slot afterwards is still installed in the cache but is not used by the quad. Every other quad leaves A with the descriptor the cache returns, so a quad always uses the descriptor that was current in the clock it was accepted.
 
 Reset clears both held flags and both held descriptors together with the cache valid bits and the refill state.
 
-A descriptor with ``enable`` clear gives every valid lane ``rob_push_lane_error`` and raises ``err_slot_disabled`` for one clock. A compressed descriptor whose texel size is not 4 bytes does the same with ``err_bad_format``. Such quads make no lookup and no request.
+With ``head_take`` and ``spare_take`` tied to 0 in a copy of the RTL of ``fdcb49e``, so that waiting quads took the new descriptor from the cache, ``build/l1/Vdut --seed 1`` failed l1-commit-point, l1-outdated and l1-refill-race, each by ``head_takes_old``.
 
 Addresses
 ---------

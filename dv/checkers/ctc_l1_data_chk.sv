@@ -92,6 +92,8 @@ module ctc_l1_data_chk (
   assert property (m_tex_rsp_valid && !m_tex_rsp_ready |=> $stable(
       {m_tex_rsp_lane_valid, m_tex_rsp_lane_error, m_tex_rsp_data}
   ));
+  rsp_error_lanes_valid :
+  assert property (m_tex_rsp_valid |-> (m_tex_rsp_lane_error & ~m_tex_rsp_lane_valid) == '0);
 
   // occupancy
   rob_count_bound :
