@@ -67,7 +67,9 @@ The commit point is the first clock of the B response, which is the clock after 
 
 Refill answers leave the table two clocks after their RAM read, and the L1 broadcast leaves two clocks after the write back. The port serves one client per clock, so an L1 receives answers and broadcasts in the order of the RAM accesses, and never both in one clock. A refill read of the committing slot issued before the write back, even between the commit read and the write back, returns the old record and reaches the L1 before the broadcast. One issued after the write back returns the new record and reaches the L1 after it. No refill has to wait for a commit.
 
-A copy of the top-level testbench with a monitor bound to ``ctc_top`` recorded the clocks of each commit relative to the write back ``W``. All 51 commits it saw in ``top-versions`` (seed 41), on the RTL of ``fdcb49e``, had the same timing.
+Descriptor reads are not held back either. A read of a slot while a commit of that slot is in flight returns the old or the new word, as the interface specification allows.
+
+A copy of the top-level testbench with a monitor bound to ``ctc_top`` printed the clock of each event of a commit. Relative to the write back ``W`` they were as below for each of the first 51 commits of ``top-versions`` (seed 41), on the RTL of ``fdcb49e``. Later commits were not printed.
 
 ================================================ =======
 Event                                            Clock
@@ -80,8 +82,6 @@ L1 0 writes the broadcast into its cache         W + 3
 Scrubber commit waits for its record port        W + 3
 Scrubber record written                          W + 4
 ================================================ =======
-
-Descriptor reads are not held back either. A read of a slot while a commit of that slot is in flight returns the old or the new word, as the interface specification allows.
 
 Staging
 -------
