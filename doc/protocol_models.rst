@@ -168,7 +168,7 @@ The copy lets a refill that a broadcast overtook fill the descriptor cache. It b
 3. The refill arrives and installs version 0.
 4. A quad accepted after the acknowledge takes version 0 and allocates a shared line of version 0 that lies outside the scrubber's interval.
 
-Test. No top-level test runs this sequence. ``l1-refill-race`` holds the refill answer of a slot's descriptor and places the broadcast of a new descriptor from one clock before the answer leaves to four clocks after it, and requires a quad accepted after the commit to use the new descriptor. ``desc-unit`` (its four ``refill_race_seed<N>`` cases) streams refills of one slot from every L1 while that slot is committed 60 times and checks that no refill answer is older than a broadcast sent before it.
+Test. No top-level test runs this sequence. ``l1-refill-race`` holds the refill answer of a slot's descriptor and places the broadcast of a new descriptor from one clock before the answer leaves to four clocks after it, and requires a quad accepted after the commit to use the new descriptor. ``desc-unit`` (its four ``refill_race_seed<N>`` cases) streams refills of one slot from every L1 while that slot is committed 60 times and checks that every refill answer carries the record of the last L1 broadcast of its slot sent before it.
 
 V4. Software rule limited to the current version
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
