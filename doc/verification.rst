@@ -13,7 +13,7 @@ Target                                                    Design under test
 ========================================================= ================================================================
 test-top                                                  ``ctc_top``, the 46 runs of Tests below
 model-unit                                                The reference model alone, without RTL
-test-l1                                                   ``ctc_l1``, 25 tests
+test-l1                                                   ``ctc_l1``, 26 tests
 test-l2                                                   ``ctc_l2_slice``, 39 tests
 test-decomp                                               ``ctc_decomp`` and ``ctc_decomp_locate``, 7 tests
 test-scrub                                                ``ctc_scrubber`` at a small and the shipped size (``scrub-small``, ``scrub-shipped``), 7 tests each
@@ -465,14 +465,14 @@ The L1 testbench in ``dv/l1`` drives one ``ctc_l1`` (``L1_ID`` of 6) from C++ un
 Environment
 ~~~~~~~~~~~
 
-The client offers quads from a queue and holds each one until it is accepted. The descriptor side takes refill requests and answers each after a random delay with the descriptor that is current when the answer leaves. Commits are sent as one-clock broadcasts, ahead of any refill answer of the same clock, so answers and broadcasts always leave in commit order. The crossbar side takes miss requests and answers each with a fill after a random latency, one fill per clock, chosen at random among the fills that are due. A fill may carry the error bit, and an errored fill carries inverted data so that a lane which ignores the error also fails on its data. Every ready input and the fill valid are driven at random rates set per test, and each test starts from random initial state.
+The client offers quads from a queue and holds each one until it is accepted. The descriptor side takes refill requests and answers each after a random delay with the descriptor that is current when the answer leaves. Commits are sent as one-clock broadcasts that carry the old descriptor beside the new one. A refill answer never leaves in the clock of a broadcast, as from the descriptor table, so answers and broadcasts leave in commit order. The crossbar side takes miss requests and answers each with a fill after a random latency, one fill per clock, chosen at random among the fills that are due. A fill may carry the error bit, and an errored fill carries inverted data so that a lane which ignores the error also fails on its data. Every ready input and the fill valid are driven at random rates set per test, and each test starts from random initial state.
 
 The memory image gives every sector its own contents for each slot and version, as if software rewrote a surface before each version bump. A hit on a line of another slot or of an older version therefore returns data that the reference rejects.
 
 Reference and checks
 ~~~~~~~~~~~~~~~~~~~~
 
-The B response of a commit comes no earlier than three clocks after its broadcast. A quad may therefore use the descriptor whose broadcast came at least three clocks before its acceptance, or any later descriptor of its slot broadcast up to its response. All lanes of a response must match one of these descriptors.
+The L1 applies a broadcast in the clock after it arrives, which the descriptor table makes the first clock of the commit's B response. A quad accepted in that clock or later must use the new descriptor, and a quad accepted earlier the one before it. Every lane of a response, and every miss request, must match that one descriptor.
 
 ==================== ==================================================================================
 Check                Rule
@@ -513,6 +513,7 @@ l1-error-sibling             Errored fill of one sector while the other sector o
 l1-error-sibling-next-clock  As l1-error-sibling, with the quad on the pending sector accepted one to four clocks after the errored fill
 l1-outdated                  Commit while quads wait before lookup, and a commit racing a refill
 l1-refill-race               Refill answer with the old descriptor 0 to 4 clocks before a commit: later quads use the new one
+l1-commit-point              Two quads wait for a refill through three commits and keep the first descriptor with outdated misses, then a commit 3 clocks before to 3 clocks after an acceptance
 l1-descriptor-errors         Disabled and badly formatted slots mixed with good ones, with error pulse counts
 l1-backpressure              Low ready rates on every port and 1,500-clock stalls of one port at a time
 l1-reset                     Five resets in mid-traffic, one during the init walk, quads offered in the first clock after
@@ -540,6 +541,8 @@ Results
 ~~~~~~~
 
 The figures below are from ``make test-l1`` on the sources of ``2687b6a``, built without coverage counters. The same target also passed in the run of ``make -j6 ci`` on that commit.
+
+On the sources of ``fdcb49e`` with the response error check added to ``ctc_l1_data_chk``, ``make test-l1`` passed all 26 tests with l1-throughput at 1.0000 quads per clock. In l1-commit-point 4 of the quads placed around a commit took the old descriptor and 3 the new. The table below was not rerun.
 
 ============================= ================ ==================================================
 Test                          Result           Figure
