@@ -7,9 +7,13 @@ const
   L2_WAYS: 2;
   ENTRIES: 2;
   SWEEP_STEPS: 2;
+  -- a descriptor is named by the number of commits applied in the table since
+  -- it was current there, and every count from OLDER on is one value
+  OLDER: 2;
 
 type
   Version: 0..VERSIONS-1;
+  Age: 0..OLDER;
   QuadIndex: 0..QUADS-1;
   L1Way: scalarset(L1_WAYS);
   L2Way: scalarset(L2_WAYS);
@@ -17,10 +21,13 @@ type
   SweepStep: 0..SWEEP_STEPS-1;
   References: 0..QUADS;
 
+  -- expected is a ghost, the descriptor current at acceptance
   Quad: record
     valid: boolean;
+    taken: boolean;
     tagged: boolean;
     outdated: boolean;
+    expected: Age;
     version: Version;
     way: L1Way;
   end;
@@ -36,6 +43,7 @@ type
 
   MissMessage: record
     valid: boolean;
+    outdated: boolean;
     version: Version;
   end;
 
@@ -62,20 +70,18 @@ var
   commitActive: boolean;
   commitApplied: boolean;
   commitVersion: Version;
+  previousVersion: Version;
   heldMiss: array [L1Way] of boolean;
-  deliverL1: boolean;
   deliverSlice: boolean;
-  -- the slot is disabled until its first commit after reset
-  slotEnabled: boolean;
+
+  -- l1 descriptor cache and the stream from the table
+  cacheValid: boolean;
+  cacheAge: Age;
+  refillActive: boolean;
+  refillBehind: boolean;
+  refillAge: Age;
 
   -- l1
-  descriptorValid: boolean;
-  descriptorEnabled: boolean;
-  descriptorVersion: Version;
-  refillActive: boolean;
-  refillDrop: boolean;
-  refillEnabled: boolean;
-  refillVersion: Version;
   rob: array [QuadIndex] of Quad;
   l1: array [L1Way] of L1Line;
   miss: array [L1Way] of MissMessage;
@@ -104,6 +110,12 @@ begin
   return scrubUsed & n != scrubCurrent & inInterval(n, scrubOldest, scrubCurrent);
 end;
 
+function older(a: Age): Age;
+begin
+  if a = OLDER then return OLDER; end;
+  return a + 1;
+end;
+
 function quadCount(): References;
 var n: References;
 begin
@@ -114,9 +126,18 @@ begin
   return n;
 end;
 
+function nextToTake(q: QuadIndex): boolean;
+begin
+  if !rob[q].valid | rob[q].taken then return false; end;
+  for p: QuadIndex do
+    if p < q & rob[p].valid & !rob[p].taken then return false; end;
+  end;
+  return true;
+end;
+
 function nextToTag(q: QuadIndex): boolean;
 begin
-  if !rob[q].valid | rob[q].tagged then return false; end;
+  if !rob[q].valid | !rob[q].taken | rob[q].tagged then return false; end;
   for p: QuadIndex do
     if p < q & !rob[p].tagged then return false; end;
   end;
@@ -176,20 +197,16 @@ begin
   scrubCurrent := shifted(scrubCurrent, d);
   scrubOldest := shifted(scrubOldest, d);
   scrubSnapshot := shifted(scrubSnapshot, d);
-  if descriptorValid & descriptorEnabled then
-    descriptorVersion := shifted(descriptorVersion, d);
-  end;
-  if refillActive & !refillDrop & refillEnabled then
-    refillVersion := shifted(refillVersion, d);
-  end;
   for q: QuadIndex do
-    if rob[q].valid & !rob[q].tagged then
+    if rob[q].valid & rob[q].taken & !rob[q].tagged then
       rob[q].version := shifted(rob[q].version, d);
     end;
   end;
   for w: L1Way do
     if l1[w].tagValid then l1[w].version := shifted(l1[w].version, d); end;
-    if miss[w].valid then miss[w].version := shifted(miss[w].version, d); end;
+    if miss[w].valid & !miss[w].outdated then
+      miss[w].version := shifted(miss[w].version, d);
+    end;
   end;
   for v: L2Way do
     if l2[v].valid then l2[v].version := shifted(l2[v].version, d); end;
@@ -201,10 +218,32 @@ begin
   end;
 end;
 
+-- every descriptor held outside the table is one commit older
+procedure ageDescriptors();
+begin
+  if cacheValid then cacheAge := older(cacheAge); end;
+  if refillActive then refillAge := older(refillAge); end;
+  for q: QuadIndex do
+    if rob[q].valid & !rob[q].taken then rob[q].expected := older(rob[q].expected); end;
+  end;
+end;
+
 procedure clearQuad(q: QuadIndex);
 begin
   undefine rob[q];
   rob[q].valid := false;
+end;
+
+-- a quad that has its descriptor needs no ghost
+procedure takeDescriptor(q: QuadIndex; a: Age);
+begin
+  if a != rob[q].expected | a = OLDER then
+    error "quad took a descriptor other than the one current at its acceptance";
+  end;
+  rob[q].taken := true;
+  rob[q].outdated := false;
+  if a = 0 then rob[q].version := 0; else rob[q].version := previousVersion; end;
+  undefine rob[q].expected;
 end;
 
 procedure tidyL1(w: L1Way);
@@ -271,18 +310,16 @@ begin
   commitActive := false;
   commitApplied := false;
   undefine commitVersion;
+  undefine previousVersion;
   for w: L1Way do heldMiss[w] := false; end;
-  deliverL1 := false;
   deliverSlice := false;
-  slotEnabled := false;
 
-  descriptorValid := false;
-  undefine descriptorEnabled;
-  undefine descriptorVersion;
-  refillActive := true;
-  refillDrop := false;
-  refillEnabled := false;
-  undefine refillVersion;
+  cacheValid := false;
+  undefine cacheAge;
+  refillActive := false;
+  undefine refillBehind;
+  undefine refillAge;
+
   for q: QuadIndex do clearQuad(q); end;
   for w: L1Way do
     undefine l1[w];
@@ -357,38 +394,20 @@ ruleset n: Version; rewrite: boolean do
   end;
 end;
 
--- descriptor table and scrubber hold
+-- descriptor table
 
+-- the broadcast enters the stream to the l1 here, behind any refill answer
+-- already in it, and the l1 applies it only at b
 rule "apply version write"
   commitActive & !commitApplied
   & !aliasing(commitVersion) & forall w: L1Way do !heldMiss[w] end
 ==>
 begin
+  previousVersion := shifted(0, commitVersion);
   rebase(commitVersion);
-  slotEnabled := true;
+  ageDescriptors();
   commitApplied := true;
-  deliverL1 := true;
   deliverSlice := true;
-end;
-
-rule "broadcast to l1"
-  commitApplied & deliverL1
-==>
-begin
-  if descriptorValid then
-    descriptorVersion := commitVersion;
-    descriptorEnabled := true;
-  end;
-  -- the answer of a dropped refill is read again when it is reissued
-  if refillActive then
-    refillDrop := true;
-    undefine refillEnabled;
-    undefine refillVersion;
-  end;
-  for q: QuadIndex do
-    if rob[q].valid & !rob[q].tagged then rob[q].outdated := true; end;
-  end;
-  deliverL1 := false;
 end;
 
 rule "broadcast to slice"
@@ -404,13 +423,24 @@ begin
   deliverSlice := false;
 end;
 
--- the scrubber takes the version last, after every l1 and slice. before the
--- first commit no line of the slot can be resident, so the interval starts at
--- the committed version
-rule "acknowledge version write"
-  commitApplied & !deliverL1 & !deliverSlice
+-- b: the l1 applies the broadcast and the scrubber takes the version in the
+-- same clock. a quad accepted before b that has no descriptor yet takes the
+-- old one from the broadcast, and every quad not yet tagged is outdated. before
+-- the first commit no line of the slot can be resident, so the interval starts
+-- at the committed version
+rule "commit at b"
+  commitApplied & !deliverSlice & !(refillActive & !refillBehind)
 ==>
 begin
+  if cacheValid then cacheAge := 0; end;
+  for q: QuadIndex do
+    if rob[q].valid & !rob[q].tagged then
+      if !rob[q].taken then takeDescriptor(q, 1); end;
+      rob[q].outdated := true;
+    end;
+  end;
+  if refillActive then refillBehind := false; end;
+
   if !scrubUsed then
     scrubOldest := commitVersion;
     scrubSnapshot := commitVersion;
@@ -420,82 +450,80 @@ begin
   commitActive := false;
   commitApplied := false;
   undefine commitVersion;
+  undefine previousVersion;
   rewritten := false;
 end;
 
 -- l1 descriptor cache
 
--- the version of a disabled descriptor is never used
-procedure readTable();
-begin
-  refillEnabled := slotEnabled;
-  if slotEnabled then refillVersion := 0; else undefine refillVersion; end;
-end;
-
--- only a refill that a broadcast can overtake matters, so the descriptor is
--- evicted and refetched only while a version write waits
-rule "evict and refetch descriptor"
-  !draining & descriptorValid & commitActive & !commitApplied
+-- only a refill that a commit can overtake matters, so the descriptor is
+-- evicted only while a version write is in progress
+rule "evict descriptor"
+  !draining & cacheValid & commitActive
 ==>
 begin
-  descriptorValid := false;
-  undefine descriptorEnabled;
-  undefine descriptorVersion;
-  refillActive := true;
-  refillDrop := false;
-  readTable();
+  cacheValid := false;
+  undefine cacheAge;
 end;
 
--- a refill overtaken by a broadcast is dropped and reissued
-rule "descriptor refill arrives"
-  refillActive
+rule "refill answer arrives"
+  refillActive & !refillBehind
 ==>
 begin
-  if refillDrop then
-    readTable();
-  else
-    if descriptorValid then error "refill for a cached descriptor"; end;
-    descriptorValid := true;
-    descriptorEnabled := refillEnabled;
-    if refillEnabled then
-      descriptorVersion := refillVersion;
-    else
-      undefine descriptorVersion;
-    end;
-    refillActive := false;
-    undefine refillEnabled;
-    undefine refillVersion;
-  end;
-  refillDrop := false;
+  if cacheValid then error "refill answer for a cached descriptor"; end;
+  cacheValid := true;
+  cacheAge := refillAge;
+  refillActive := false;
+  undefine refillBehind;
+  undefine refillAge;
 end;
 
 -- l1 front end, tag stage and reorder queue
 
--- a disabled slot answers with an error before any lookup, which is left out
+-- software samples the slot only once its first commit has been answered, and
+-- a disabled slot is left out
 rule "accept quad"
-  !draining & descriptorValid & descriptorEnabled & !rewritten & quadCount() < QUADS
+  !draining & scrubUsed & !rewritten & quadCount() < QUADS
 ==>
 var q: QuadIndex;
 begin
   q := quadCount();
   rob[q].valid := true;
+  rob[q].taken := false;
   rob[q].tagged := false;
-  rob[q].outdated := false;
-  rob[q].version := descriptorVersion;
+  if commitApplied then rob[q].expected := 1; else rob[q].expected := 0; end;
+end;
+
+-- the quad waits in the input stage while its refill is in flight. the table
+-- is read when the request is sent
+ruleset q: QuadIndex do
+  rule "descriptor lookup"
+    nextToTake(q) & (cacheValid | !refillActive)
+  ==>
+  begin
+    if cacheValid then
+      takeDescriptor(q, cacheAge);
+    else
+      refillActive := true;
+      refillBehind := commitApplied;
+      refillAge := 0;
+    end;
+  end;
 end;
 
 ruleset q: QuadIndex; w: L1Way do
   rule "l1 hit"
-    nextToTag(q) & l1[w].tagValid & l1[w].version = rob[q].version
+    nextToTag(q) & !rob[q].outdated & l1[w].tagValid & l1[w].version = rob[q].version
   ==>
   begin
     l1[w].references := l1[w].references + 1;
     tagQuad(q, w);
   end;
 
-  -- an outdated quad allocates a private line with its tag invalid
+  -- an outdated quad never hits and allocates a private line with its tag
+  -- invalid
   rule "l1 miss"
-    nextToTag(q) & !l1Hit(q) & l1[w].references = 0 & !l1[w].pending
+    nextToTag(q) & (rob[q].outdated | !l1Hit(q)) & l1[w].references = 0 & !l1[w].pending
   ==>
   begin
     if miss[w].valid then error "miss id still in use"; end;
@@ -506,7 +534,12 @@ ruleset q: QuadIndex; w: L1Way do
     l1[w].references := 1;
     tidyL1(w);
     miss[w].valid := true;
-    miss[w].version := rob[q].version;
+    miss[w].outdated := rob[q].outdated;
+    if rob[q].outdated then
+      undefine miss[w].version;
+    else
+      miss[w].version := rob[q].version;
+    end;
     tagQuad(q, w);
   end;
 end;
@@ -528,13 +561,15 @@ end;
 
 -- slice
 
+-- an outdated request neither hits nor merges, and its entry installs nothing
 ruleset m: L1Way do
   rule "slice lookup"
-    miss[m].valid & (l2Hit(m) | camMatch(m) | freeEntry())
+    miss[m].valid
+    & (freeEntry() | (!miss[m].outdated & (l2Hit(m) | camMatch(m))))
   ==>
   var done: boolean;
   begin
-    done := false;
+    done := miss[m].outdated;
     for v: L2Way do
       if !done & l2[v].valid & l2[v].version = miss[m].version then
         done := true;
@@ -547,16 +582,21 @@ ruleset m: L1Way do
         mshr[e].target[m] := true;
       end;
     end;
+    if miss[m].outdated then done := false; end;
     for e: EntryIndex do
       if !done & !mshr[e].valid then
         done := true;
         mshr[e].valid := true;
-        mshr[e].version := miss[m].version;
         mshr[e].outdated := false;
         mshr[e].arrived := false;
         mshr[e].installed := false;
         for t: L1Way do mshr[e].target[t] := (t = m); end;
-        if miss[m].version != shadow then markOutdated(e); end;
+        if miss[m].outdated then
+          markOutdated(e);
+        else
+          mshr[e].version := miss[m].version;
+          if miss[m].version != shadow then markOutdated(e); end;
+        end;
       end;
     end;
     clearMiss(m);
@@ -647,4 +687,3 @@ invariant "resident versions lie between oldest and current"
        l1[w].tagValid -> scrubUsed & inInterval(l1[w].version, scrubOldest, scrubCurrent) end
      & forall v: L2Way do
        l2[v].valid -> scrubUsed & inInterval(l2[v].version, scrubOldest, scrubCurrent) end);
-
