@@ -132,43 +132,56 @@ The plan left the following points open. Each was settled as stated, and the mod
 Counterexamples
 ---------------
 
-Each counterexample was produced by a copy of a model with one mechanism removed or changed, as described in its section. The copies are made in the build folder only. Every copy was run against the models as they now stand, with a verifier of one thread (rumur ``--threads 1``) so that the count of states before the error is repeatable, and every one failed as stated. Each case names the tests that cover it, and says where no test at the top level exists. Expected values come from the reference model, which follows decision 1.
+Each counterexample was produced by a copy of a model with one mechanism removed or changed, as described in its section. The copies are made in the build folder or in ``/tmp`` only. Copies V1, V2, V3 and V5 and the version model's deadlock copy were run against the version model with the commit at B, and V4 against the version model before that change, in which the L1 applied a broadcast when it arrived. The pipeline copies were run against the pipeline model as it now stands. Every copy ran with a verifier of one thread (rumur ``--threads 1``) so that the count of states before the error is repeatable, and every one failed as stated. Each case names the tests that cover it, and says where no test at the top level exists. Expected values come from the reference model, which follows decision 1.
 
 V1. Outdated mark removed
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The copy no longer marks entries outdated on a broadcast or at allocation, so only the shadow check guards installs. It fails with data of an earlier generation after 274,012 states.
+The copy no longer marks entries outdated on a broadcast or at allocation, so only the shadow check guards installs. It fails with data of an earlier generation after 237,050 states.
 
-1. Slot 9 is at version 5. A quad misses in the L1 and the slice, and entry E is allocated. E's data arrives and the quad is answered, but E still lives because its install has not gone through.
-2. Software rewrites the surface and writes version 6, which is acknowledged.
-3. Software writes version 5. The write aliases and is held while the scrubber walks, sweeps the L1 line of version 5 and walks again. It is then applied.
+1. Slot 9 is at version 5. Software writes version 6, which is applied in the table and the slice. A quad accepted before B takes version 5 and misses in the L1 before B, so it is not outdated.
+2. After B its request reaches the slice, where the shadow already holds 6, and allocates entry E. E's data arrives and the quad is answered, but E still lives because its install has not gone through.
+3. Software rewrites the surface and writes version 5. The write aliases and is held while the scrubber walks, sweeps the L1 line of version 5 and walks again. It is then applied.
 4. A new quad at version 5 misses in the L1, matches E in the slice and is served E's data, which was read before the rewrite.
 
 Test (``top-version-race``). A slot holds a raw 32-bit surface at version 5, and the scrubber runs at a slow rate. For each of four tiles, a quad reads line 0 of tile T while the memory model holds beats 4 to 7 of T's read, so E outlives the quad. After the response the testbench rewrites T in memory, writes version 6, then writes version 5, which must be held, and waits for its B response. It then releases the held beats and reads line 0 of T from the same L1 and lines 0 and 1 of T from another L1. Expected: every response equals the decode of the rewritten tile, and a new read of T is issued after the second version write.
 
-V2. Scrubber updated with the table
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+V2. Scrubber takes the version before B
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The copy gives the scrubber the new version when the write is applied, before the L1 has taken it. It breaks the resident-version invariant after 6,436 states.
+The copy gives the scrubber the new version when the write is applied, before the L1 takes it at B. It breaks the resident-version invariant after 11,286 states.
 
-1. Slot S is at version 0. A write of version 1 is applied, and the scrubber and the slice take version 1 while the L1 descriptor still holds version 0.
-2. A quad of S is accepted with version 0, and the scrubber walks (``s`` becomes 1) and sweeps.
-3. The quad misses and allocates a shared L1 line tagged version 0. It is not outdated, because the broadcast has not reached the L1.
-4. The broadcast arrives, the write is acknowledged, and the next walk sets ``o`` to 1 while the line of version 0 is still resident. A write of version 0 would no longer be held.
+1. Slot S is at version 5. A quad of S is accepted, misses in the descriptor cache, and its refill reads version 5.
+2. A write of version 6 is applied. The scrubber and the slice take version 6, and the refill answer reaches the L1 ahead of the broadcast. The quad takes version 5, which is correct because it was accepted before B.
+3. The scrubber walks S (``s`` becomes 6) and sweeps, and only then the quad misses and allocates a shared L1 line of version 5. It is not outdated, because B has not come.
+4. B comes, and the next walk sets ``o`` to 6 while the line of version 5 is still resident. A write of version 5 would no longer be held.
 
-Test. No top-level test places quads around the version write in this way. The two halves of the case are covered apart. ``l1-tag-smoke`` (commit_sweep) places a version commit from 1 clock before to 11 clocks after the acceptance of a quad that misses, and requires a quad that took the old descriptor and is not outdated to send its miss request no later than 5 clocks after the broadcast, ahead of the earliest B response. ``desc-unit`` requires the B response of a version write to come at least three clocks after its broadcast, and the descriptor table checker requires ``commit_done`` to come with ``m_dwr_done`` of that write.
+Test (``top-commit-walk``). This is the review finding on the scrubber's take (DR-14 of the design review) at the top level, described there.
 
-V3. Refill not dropped
-~~~~~~~~~~~~~~~~~~~~~~
+V3. Refill answer passed by B
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The copy lets a refill that a broadcast overtook fill the descriptor cache. It breaks the resident-version invariant after 12,371 states.
+The copy lets B come while a refill answer read before the write was applied is still in the stream. It fails with a quad that takes a descriptor other than the one current at its acceptance after 1,290 states.
 
-1. Slot S is at version 0, its L1 descriptor has been evicted, and a refill reads version 0.
-2. A write of version 1 is applied, broadcast and acknowledged.
-3. The refill arrives and installs version 0.
-4. A quad accepted after the acknowledge takes version 0 and allocates a shared line of version 0 that lies outside the scrubber's interval.
+1. Slot S is at version 5. A quad is accepted, misses in the descriptor cache, and its refill reads version 5.
+2. A write of version 6 is applied, the slice takes it, and B comes before the answer has reached the L1. The waiting quad takes version 5 from the broadcast, which is correct.
+3. The answer arrives and installs version 5 in the cache over the broadcast.
+4. A quad accepted after B takes version 5.
 
-Test. No top-level test runs this sequence. ``l1-refill-race`` holds the refill answer of a slot's descriptor and places the broadcast of a new descriptor from one clock before the answer leaves to four clocks after it, and requires a quad accepted after the commit to use the new descriptor. ``desc-unit`` (its four ``refill_race_seed<N>`` cases) streams refills of one slot from every L1 while that slot is committed 60 times and checks that no refill answer is older than a broadcast sent before it.
+Test (``top-commit-refill``, described under V5). It covers the order of answers and broadcasts only as far as a refill racing a commit reaches the top-level ports.
+
+V5. Release rule
+~~~~~~~~~~~~~~~~
+
+The copy keeps the rule of release 1.0. The L1 applies a broadcast when the table applies the write, before B. A refill answer in the stream at that moment is dropped and read again, and a quad that has no descriptor yet takes whatever the cache holds when it is looked up. It fails with a quad that takes a descriptor other than the one current at its acceptance after 227 states.
+
+1. Slot S is at version 5. A write of version 6 is applied, and the L1 applies the broadcast.
+2. A quad of S is accepted before B. It misses in the descriptor cache, and its refill reads version 6.
+3. The answer arrives and the quad takes version 6, although version 5 is current at its acceptance.
+
+A second copy, which also accepts quads only while no version write is in progress, fails after 242 states with the case of the architecture plan's section Commit point. The quad is accepted before the write arrives, the write is applied and broadcast before the quad is looked up, and its refill reads version 6.
+
+Test (``top-commit-refill``). For each lead from 8 clocks before to 16 clocks after the VERSION write is queued, a quad is offered to a fresh slot whose new descriptor has a different base and different memory contents. In one series the slot has never been sampled on the quad's port, so its descriptor misses in the cache, and in the other the descriptor is cached by an earlier quad. The AXI4-Lite and texture handshakes have no random delays, so each lead gives one acceptance clock. Expected: every response equals the decode under the descriptor current at the quad's acceptance clock, that is the one left by the last commit whose B came at or before it, and no other. At least four quads of each series must be accepted before B and four after it.
 
 V4. Software rule limited to the current version
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -219,4 +232,4 @@ Test (``l2-merge-late``). A second request for the tile of a lone miss, on the s
 Deadlock checks
 ~~~~~~~~~~~~~~~
 
-Two further copies confirm that the deadlock check bites. A version model whose scrubber does not run for a held write while draining reports a deadlock after 2,301 states, and a pipeline model that never releases a blocked context reports one after 44,087 states.
+Two further copies confirm that the deadlock check bites. A version model whose scrubber does not run for a held write while draining reports a deadlock after 325 states, and a pipeline model that never releases a blocked context reports one after 44,087 states.

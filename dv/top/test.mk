@@ -12,7 +12,8 @@ TOP_CHECKERS := dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv dv/check
 TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
   dv/model/registers.cpp dv/model/reference.cpp
 TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/top_test.cpp \
-  dv/top/comp_tests.cpp dv/top/version_tests.cpp dv/top/contention_tests.cpp dv/top/hold_tests.cpp
+  dv/top/comp_tests.cpp dv/top/version_tests.cpp dv/top/contention_tests.cpp dv/top/hold_tests.cpp \
+  dv/top/model_case_tests.cpp
 TOP_HEADERS := $(wildcard dv/model/*.h dv/top/*.h dv/common/*.h)
 TOP_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(TOP_CHECKERS) \
   $(TOP_MODEL) $(TOP_HARNESS) $(TOP_HEADERS)
@@ -81,6 +82,10 @@ $(eval $(call top_run,held-channel,held-channel,48))
 $(eval $(call top_run,scrub-rate,scrub-rate,49))
 $(eval $(call top_run,throughput-scrub,throughput-scrub,72,--quads 98304))
 $(eval $(call top_run,held-isolation,held-isolation,125))
+
+# cases found by the version protocol model and the review of the commit point
+$(eval $(call top_run,commit-refill,commit-refill,131))
+$(eval $(call top_run,commit-walk,commit-walk,132))
 
 # blocked contexts, exact statistics and settings rewritten under load
 $(eval $(call top_run,head-of-line,head-of-line,121))

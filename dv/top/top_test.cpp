@@ -1119,6 +1119,8 @@ const std::map<std::string, TestFunction>& tests() {
       {"scrub-rate", test_scrub_rate},
       {"throughput-scrub", test_throughput_scrub},
       {"held-isolation", test_held_isolation},
+      {"commit-refill", test_commit_refill},
+      {"commit-walk", test_commit_walk},
       {"random-compressed", test_random_compressed},
       {"upscaler-compressed", test_upscaler_compressed},
       {"fill-cost", test_fill_cost},

@@ -75,6 +75,10 @@ bool test_scrub_rate(TopEnv& env, const Options& options, std::string* why);
 bool test_throughput_scrub(TopEnv& env, const Options& options, std::string* why);
 bool test_held_isolation(TopEnv& env, const Options& options, std::string* why);
 
+// cases of the version protocol model and the commit point review
+bool test_commit_refill(TopEnv& env, const Options& options, std::string* why);
+bool test_commit_walk(TopEnv& env, const Options& options, std::string* why);
+
 // compression
 bool test_random_compressed(TopEnv& env, const Options& options, std::string* why);
 bool test_upscaler_compressed(TopEnv& env, const Options& options, std::string* why);
