@@ -201,6 +201,33 @@ The metadata cache, the compressed path of the MSHR file, the decompressor, the 
      - The step compares the installed line's own slot and version, and a broadcast of that slot landing at Write replaces the version, as in the L2 tag pipeline. The checker skips a line installed under an old version only when no broadcast of its slot arrives in the install clock.
      - ``meta-cache-smoke`` (``sweep_bump_beats_install``, ``model_lookups``), ``sweep_leaves_current_lines`` in ``ctc_meta_cache_chk``
 
+Review of the commit point
+--------------------------
+
+The exact commit point (architecture plan, section Commit point) changed the plan after release 1.0. It was reviewed the same way by a reviewer with no part in it, who read only the requirements and the changed plan. The findings on the commit point follow, and both were fixed in the plan before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-11
+     - Quad Q of slot S takes version 5 (base A, raw) and is held before the tag stage by texture backpressure. Software commits S 256 times and ends at a new version 5 (base A, compressed). Because the plan then let an outdated quad hit, Q hits or merges with lines of the new version 5, or installs its raw bytes as the current version 5 line.
+     - Data corruption
+     - An outdated quad never hits. Its lines stay private, and its requests carry the outdated mark to the slice, where they neither hit, merge, mark lines stale nor install. A quad that takes the old descriptor from a broadcast is outdated too.
+     - ``top-commit-wrap-held``
+   * - DR-14
+     - The scrubber takes version 6 of slot 1023 at clock u and the L1s at B = u + 4. The walk passes the slot at u + 1, the sweep reads an invalid L1 way at u + 2, and at u + 3 the L1 allocates that way for a quad accepted before B, under version 5. After commits of versions 7 to 4 the next walk sets ``o`` to 6, a write of version 5 is not held, and quads of the new version 5 hit the old line.
+     - Data corruption
+     - The scrubber takes the new version at B, together with the L1s and never before them.
+     - ``top-commit-walk`` (RESULT_WALK), ``model-ctc_version`` in ``make model`` (a copy whose scrubber takes the version when the table applies the write fails, counterexample V2 of the protocol models)
+
+The reviewer also worked these cases through the changed plan and found it sound: a descriptor-cache miss with a commit of its slot before the refill answer, two commits of one slot back to back while a quad waits, a quad accepted exactly at B with a descriptor miss, and quads accepted before B that miss in the L2 after the shadow update.
+
 Cases that held
 ---------------
 

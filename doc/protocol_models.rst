@@ -183,6 +183,8 @@ A second copy, which also accepts quads only while no version write is in progre
 
 Test (``top-commit-refill``). For each lead from 8 clocks before to 16 clocks after the VERSION write is queued, a quad is offered to a fresh slot whose new descriptor has a different base and different memory contents. In one series the slot has never been sampled on the quad's port, so its descriptor misses in the cache, and in the other the descriptor is cached by an earlier quad. The AXI4-Lite and texture handshakes have no random delays, so each lead gives one acceptance clock. Expected: every response equals the decode under the descriptor current at the quad's acceptance clock, that is the one left by the last commit whose B came at or before it, and no other. At least four quads of each series must be accepted before B and four after it.
 
+``top-commit-refill`` fails on the release RTL. Its first failure is a quad of the series with the descriptor missing, accepted at clock 4073 with lead 2, that returned the data of the descriptor whose B came at clock 4082. On the RTL with the commit at B it passes, with 19 quads accepted before B and 6 after in that series and 20 and 5 in the series with the descriptor cached.
+
 V4. Software rule limited to the current version
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

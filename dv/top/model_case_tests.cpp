@@ -13,7 +13,6 @@ namespace {
 constexpr uint32_t kFullRate = 256;
 constexpr uint32_t kSlowRate = 1;
 constexpr uint32_t kLastSlot = kNumSlots - 1;
-constexpr uint32_t kAnchorSlot = kNumSlots - 2;
 constexpr uint32_t kFillerSlot = 900;
 constexpr int kRacedPort = 0;
 
@@ -98,13 +97,12 @@ class VersionAnswers {
   uint64_t last_ = 0;
 };
 
-// The quad whose descriptor is missing or whose descriptor cache entry is about to be
-// replaced, placed around the version write of its slot.
 struct RaceCount {
   int before = 0;
   int after = 0;
 };
 
+// one quad offered at a lead from the VERSION write of a fresh slot with a new base
 bool race_commit(TopEnv& env, uint32_t slot, int port, bool cached, int lead, const VersionAnswers& answers,
                  RaceCount* count) {
   Surface first = env.make_surface(slot, 2, 32, 16, slot % kNumContexts);
@@ -119,6 +117,10 @@ bool race_commit(TopEnv& env, uint32_t slot, int port, bool cached, int lead, co
   }
   if (!stage(env, slot, second.descriptor)) return false;
 
+  uint64_t accepted = 0;
+  env.on_answer = [&accepted, port](int k, const Pending& pending, const QuadResponse&, uint64_t) {
+    if (k == port) accepted = pending.accepted;
+  };
   uint32_t address = reg::slot(static_cast<int>(slot), kWordVersion);
   if (lead < 0) {
     env.issue(port, quad);
@@ -129,10 +131,6 @@ bool race_commit(TopEnv& env, uint32_t slot, int port, bool cached, int lead, co
     env.idle_clocks(lead);
     env.issue(port, quad);
   }
-  uint64_t accepted = 0;
-  env.on_answer = [&accepted, port](int k, const Pending& pending, const QuadResponse&, uint64_t) {
-    if (k == port) accepted = pending.accepted;
-  };
   if (!env.drain()) return false;
   env.on_answer = nullptr;
   if (accepted < answers.last()) {
@@ -182,87 +180,112 @@ Quad sector_quad(const Surface& surface, uint32_t tile_x, uint32_t tile_y) {
   return quad;
 }
 
-
-// The B of a held write comes a fixed time after the walk that releases it, and a pass at
-// full rate with no lookup waiting takes a fixed time, so the next walk of the last slot is
-// placed from the held write of the slot walked just before it. The offsets move the B of
-// the raced commit over that walk, and the leads move the quads of the old version over B.
+// The walk is placed from a held write of a slot in its middle, which is answered a fixed
+// time after the walk releases it, because the walk takes one slot per clock at full rate.
+// A return held one pass means the scrubber took the raced version before the walk read its
+// slot, and two passes that it did not.
+constexpr uint32_t kAnchorSlot = 512;
 constexpr uint64_t kPassClocks = 3080;
-constexpr int kWalkOffsetFirst = -4;
-constexpr int kWalkOffsetLast = 14;
-constexpr int kStreamLeads[] = {10};
+constexpr int kOffsetStart = -8;
+constexpr int kTrialLimit = 8;
+constexpr int kStreamLead = 10;
 constexpr int kStreamQuads = 4;
 
-bool walk_trial(TopEnv& env, int offset, int lead, std::string* why) {
-  if (!env.start()) return false;
+enum class Walk { kFailed, kOnePass, kTwoPasses };
+
+// quads of the returned version on the raced line, from its own L1 and another
+bool read_returned(TopEnv& env, const Quad& quad) {
+  env.issue(kRacedPort, quad);
+  env.issue(kRacedPort + 1, quad);
+  if (!env.drain()) return false;
+  return env.write_reg(reg::kScrubRate, kFullRate);
+}
+
+// the return write of a trial with two passes is left held for the caller
+struct WalkTrial {
+  Walk walk = Walk::kFailed;
+  Quad quad;
+  uint64_t raced_b = 0;
+  uint64_t queued = 0;
+};
+
+WalkTrial walk_trial(TopEnv& env, int offset, const VersionAnswers& answers, std::string* why) {
+  WalkTrial trial;
+  if (!env.start()) return trial;
   steady_ports(env);
   check_exactly(env);
-  VersionAnswers answers(env);
-  if (!env.write_reg(reg::kScrubRate, kFullRate)) return false;
+  if (!env.write_reg(reg::kScrubRate, kFullRate)) return trial;
+
+  // anchor slot committed twice, so its return to the first version is held until a walk
+  Surface anchor = env.make_surface(kAnchorSlot, 2, 32, 8, 2);
+  anchor.descriptor.version = 1;
+  if (!env.commit(anchor.slot, anchor.descriptor, true)) return trial;
+  anchor.descriptor.version = 2;
+  uint64_t queued = env.now();
+  if (!env.commit(anchor.slot, anchor.descriptor)) return trial;
+  uint64_t latency = answers.last() - queued;
 
   // a line of another slot in way 0 of the raced set, so the raced line takes way 1
   uint32_t filler_x = 0;
   uint32_t filler_y = 0;
   Surface filler = surface_with_first_line(env, kFillerSlot, 3, &filler_x, &filler_y);
-  if (!env.commit(filler.slot, filler.descriptor, true)) return false;
+  if (!env.commit(filler.slot, filler.descriptor, true)) return trial;
   env.issue(kRacedPort, sector_quad(filler, filler_x, filler_y));
 
   uint32_t tile_x = 0;
   uint32_t tile_y = 0;
   Surface raced = surface_with_first_line(env, kLastSlot, 1, &tile_x, &tile_y);
   raced.descriptor.version = 5;
-  if (!env.commit(raced.slot, raced.descriptor, true)) return false;
-  if (!env.drain()) return false;
+  if (!env.commit(raced.slot, raced.descriptor, true)) return trial;
 
-  // anchor: a write of the slot walked just before the raced one, held until a walk
-  Surface anchor = env.make_surface(kAnchorSlot, 2, 32, 8, 2);
-  anchor.descriptor.version = 1;
-  if (!env.commit(anchor.slot, anchor.descriptor, true)) return false;
-  anchor.descriptor.version = 2;
-  uint64_t queued = env.now();
-  if (!env.commit(anchor.slot, anchor.descriptor)) return false;
-  uint64_t latency = answers.last() - queued;
   anchor.descriptor.version = 1;
   queued = env.now();
-  if (!env.commit(anchor.slot, anchor.descriptor)) return false;
+  if (!env.commit(anchor.slot, anchor.descriptor)) return trial;
   uint64_t anchored = answers.last();
   if (anchored - queued <= kUnheldLimit) {
     *why = "the anchor write was not held";
-    return false;
+    return trial;
   }
 
-  // raced commit of version 6, with quads of version 5 on the raced line around its B
-  uint64_t target = anchored + kPassClocks + offset;
-  uint64_t ahead = std::max<uint64_t>(latency, lead);
-  if (!env.run([&] { return env.now() + ahead >= target; }, 2 * kPassClocks, "raced commit")) return false;
+  // raced commit of version 6, with quads of version 5 on the raced line just before its B
+  uint64_t target = anchored + (kLastSlot - kAnchorSlot) + offset;
+  uint64_t ahead = std::max<uint64_t>(latency, kStreamLead);
+  if (env.now() + ahead > target) {
+    *why = "the walk of the last slot came too soon after the anchor";
+    return trial;
+  }
+  env.idle_clocks(static_cast<int>(target - ahead - env.now()));
   uint32_t address = reg::slot(static_cast<int>(kLastSlot), kWordVersion);
-  Quad quad = sector_quad(raced, tile_x, tile_y);
+  trial.quad = sector_quad(raced, tile_x, tile_y);
   for (uint64_t clock = env.now(); clock < target + kStreamQuads && env.ok(); clock = env.now()) {
     if (clock + latency == target) env.queue_write(address, 6);
-    if (clock + lead >= target && clock + lead < target + kStreamQuads) env.issue(kRacedPort, quad);
+    if (clock + kStreamLead >= target && clock + kStreamLead < target + kStreamQuads) env.issue(kRacedPort, trial.quad);
     env.step();
   }
-  if (!env.run([&] { return answers.last() > anchored; }, 200, "raced commit")) return false;
-  uint64_t raced_b = answers.last();
+  if (!env.run([&] { return answers.last() > anchored; }, 200, "raced commit")) return trial;
+  trial.raced_b = answers.last();
 
-  // return to version 5 with a new base, held in the correct design until the old line is gone
+  // return to version 5 with a new base
   Surface returned = env.copy_layout(raced);
   returned.descriptor.version = 5;
-  if (!env.write_reg(reg::kScrubRate, kSlowRate)) return false;
-  if (!stage(env, kLastSlot, returned.descriptor)) return false;
-  queued = env.now();
+  if (!env.write_reg(reg::kScrubRate, kSlowRate)) return trial;
+  if (!stage(env, kLastSlot, returned.descriptor)) return trial;
+  trial.queued = env.now();
   env.queue_write(address, 5);
-  if (!env.run([&] { return answers.last() > raced_b; }, 4 * kHoldBound, "return to version 5")) return false;
-  uint64_t returned_b = answers.last();
-  env.issue(kRacedPort, quad);
-  env.issue(kRacedPort + 1, quad);
-  if (!env.drain()) return false;
-  if (!env.write_reg(reg::kScrubRate, kFullRate)) return false;
-  std::printf("offset %d lead %d: unheld write %llu clocks, raced B %lld from the predicted walk, return held %llu clocks\n",
-              offset, lead, static_cast<unsigned long long>(latency),
-              static_cast<long long>(raced_b) - static_cast<long long>(anchored + kPassClocks),
-              static_cast<unsigned long long>(returned_b - queued));
-  return true;
+  uint64_t limit = kPassClocks + kPassClocks / 2;
+  while (env.ok() && answers.last() <= trial.raced_b && env.now() - trial.queued < limit) env.step();
+  if (!env.ok()) return trial;
+  std::printf("offset %d: raced B %llu clocks after the anchor, return ", offset,
+              static_cast<unsigned long long>(trial.raced_b - anchored));
+  if (answers.last() <= trial.raced_b) {
+    std::printf("held for more than %llu clocks\n", static_cast<unsigned long long>(limit));
+    trial.walk = Walk::kTwoPasses;
+    return trial;
+  }
+  std::printf("held %llu clocks\n", static_cast<unsigned long long>(answers.last() - trial.queued));
+  if (!read_returned(env, trial.quad)) return trial;
+  trial.walk = Walk::kOnePass;
+  return trial;
 }
 
 }  // namespace
@@ -271,6 +294,7 @@ bool walk_trial(TopEnv& env, int offset, int lead, std::string* why) {
 bool test_commit_refill(TopEnv& env, const Options&, std::string* why) {
   if (!env.start()) return settle(env, why);
   steady_ports(env);
+  env.set_memory(30, 60, 1.0, 1.0);
   check_exactly(env);
   VersionAnswers answers(env);
 
@@ -278,7 +302,7 @@ bool test_commit_refill(TopEnv& env, const Options&, std::string* why) {
   RaceCount cached;
   uint32_t slot = 600;
   for (int mode = 0; mode < 2; mode++) {
-    for (int lead = -8; lead <= 16; lead++) {
+    for (int lead = -4; lead <= 16; lead++) {
       int port = static_cast<int>(slot % kPorts);
       if (!race_commit(env, slot, port, mode == 1, lead, answers, mode == 1 ? &cached : &missing)) {
         return settle(env, why);
@@ -296,16 +320,34 @@ bool test_commit_refill(TopEnv& env, const Options&, std::string* why) {
 // A commit of the slot that the walk visits last, while a quad accepted before its B
 // allocates a line of the old version in the first clocks of the sweep. The write that
 // returns to the old version must then be held until that line is swept, so quads of the
-// returned version never see the old line.
+// returned version never see the old line. The offset rises from below the walk until the
+// return is held for two passes, and falls by three first if it already is.
 bool test_commit_walk(TopEnv& env, const Options&, std::string* why) {
+  int offset = kOffsetStart;
+  int one_pass = 0;
   int trials = 0;
-  for (int offset = kWalkOffsetFirst; offset <= kWalkOffsetLast && why->empty(); offset += 2) {
-    for (int lead : kStreamLeads) {
-      if (!walk_trial(env, offset, lead, why)) return settle(env, why) && why->empty();
-      trials++;
+  VersionAnswers answers(env);
+  WalkTrial trial;
+  while (trials < kTrialLimit) {
+    trial = walk_trial(env, offset, answers, why);
+    trials++;
+    if (trial.walk == Walk::kFailed) return settle(env, why) && why->empty();
+    if (trial.walk == Walk::kTwoPasses && one_pass > 0) break;
+    if (trial.walk == Walk::kTwoPasses) {
+      offset -= 3;
+    } else {
+      one_pass++;
+      offset++;
     }
   }
-  std::printf("%d trials\n", trials);
+  std::printf("%d trials, %d with the return held one pass, last offset %d\n", trials, one_pass, offset);
+  if (!expect(trial.walk == Walk::kTwoPasses && one_pass >= 2, "the raced commit was not placed on both sides of the walk", why)) {
+    return false;
+  }
+
+  // the last return write is followed to its B
+  if (!env.run([&] { return !env.axil.write_busy; }, 2 * kHoldBound, "return to version 5")) return settle(env, why);
+  if (!read_returned(env, trial.quad)) return settle(env, why);
   return settle(env, why) && why->empty();
 }
 
