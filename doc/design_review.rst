@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and who read only the requirements and the plan. They worked concrete cases through the plan and reported only faults they could show with a failing case. A second review of the plan followed with three further cases. Every finding of the first table was fixed in the plan before the affected unit was written. In every table the last column names the make target, test case or assertion that covers the finding, or says that none does. A measured figure in that column is the one recorded by the named target in the verification manual or the unit manual, and the figures were not run again for this table.
+The architecture plan was reviewed before design work by reviewers who had no part in it and who read only the requirements and the plan. They worked concrete cases through the plan and reported only faults they could show with a failing case. A second review of the plan followed with three further cases, and the exact commit point was reviewed after release 1.0. Every finding of the first table was fixed in the plan before the affected unit was written. In every table the last column names the make target, test case or assertion that covers the finding, or says that none does. A measured figure in that column is the one recorded by the named target in the verification manual or the unit manual, and the figures were not run again for this table.
 
 Findings
 --------
@@ -224,7 +224,7 @@ The exact commit point (architecture plan, section Commit point) changed the pla
      - The scrubber takes version 6 of slot 1023 at clock u and the L1s at B = u + 4. The walk passes the slot at u + 1, the sweep reads an invalid L1 way at u + 2, and at u + 3 the L1 allocates that way for a quad accepted before B, under version 5. After commits of versions 7 to 4 the next walk sets ``o`` to 6, a write of version 5 is not held, and quads of the new version 5 hit the old line.
      - Data corruption
      - The scrubber takes the new version at B, together with the L1s and never before them.
-     - ``top-commit-walk`` (RESULT_WALK), ``model-ctc_version`` in ``make model`` (a copy whose scrubber takes the version when the table applies the write fails, counterexample V2 of the protocol models)
+     - ``top-commit-walk`` (fails through the scrubber checker on a copy whose scrubber takes the version about five clocks before B), ``model-ctc_version`` in ``make model`` (a copy whose scrubber takes the version when the table applies the write fails, counterexample V2 of the protocol models)
 
 The reviewer also worked these cases through the changed plan and found it sound: a descriptor-cache miss with a commit of its slot before the refill answer, two commits of one slot back to back while a quad waits, a quad accepted exactly at B with a descriptor miss, and quads accepted before B that miss in the L2 after the shadow update.
 

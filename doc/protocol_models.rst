@@ -1,7 +1,7 @@
 Copan-TC protocol models
 ========================
 
-Two Murphi models check the protocols that decide data correctness in the L2 slice, at the smallest sizes at which requests collide. ``model/ctc_version.m`` covers the version protocol from the descriptor commit to the scrubber, with every unit reduced to atomic steps. ``model/ctc_l2_pipe.m`` covers one set of the slice tag pipeline clock by clock, with its forwarding and its MSHR table. ``make model`` generates each verifier with rumur, compiles it with ``cc -O2 -mcx16`` and runs it. The target is not part of CI.
+Two Murphi models check the protocols that decide data correctness, at the smallest sizes at which requests collide. ``model/ctc_version.m`` covers the version protocol from the descriptor commit to the scrubber, with every unit reduced to atomic steps. ``model/ctc_l2_pipe.m`` covers one set of the slice tag pipeline clock by clock, with its forwarding and its MSHR table. ``make model`` generates each verifier with rumur, compiles it with ``cc -O2 -mcx16`` and runs it. The target is not part of CI.
 
 Version protocol model
 ----------------------
@@ -11,19 +11,24 @@ The model holds one slot, one tile of one single-sector line, one L1 and one sli
 ================= ===================================================================================================
 Part              Contents
 ================= ===================================================================================================
-Software          Writes a version other than the current one. The slot starts disabled, as after reset, and quads are issued only once the L1 holds an enabled descriptor. A write may follow a rewrite of the surface, which is allowed only while no request of the slot is outstanding. No quad is issued between a rewrite and the acknowledge of the version write that follows it.
-Descriptor table  Applies a write once the scrubber releases it, broadcasts it to the L1 and to the slice in either order, and then acknowledges it.
-L1                Descriptor cache with a refill that a broadcast can overtake, a reorder queue of 2 quads, 2 ways with reference counts and pending sectors, outdated quads and private lines. The miss ID of a line is its way.
-Crossbar          One miss message per miss ID, delivered in any order. Fills go straight into the L1 line.
+Software          Writes a version other than the current one. The slot starts disabled, as after reset, and quads are issued only once the B response of its first commit has been seen. A write may follow a rewrite of the surface, which is allowed only while no request of the slot is outstanding. No quad is issued between a rewrite and the B response of the version write that follows it.
+Descriptor table  Applies a write once the scrubber releases it. The broadcast then enters the stream to the L1, and the slice shadow is updated. B follows once the slice holds the new version and no refill answer is ahead of the broadcast in the stream.
+Stream            One ordered stream from the table to the L1 that carries refill answers and the broadcast. The table reads a refill answer when the request is sent, so an answer read after the write was applied is behind the broadcast.
+L1                Descriptor cache of the slot with one refill in flight, a reorder queue of 2 quads that take their descriptors in order, 2 ways with reference counts and pending sectors, outdated quads and private lines. The miss ID of a line is its way.
+Crossbar          One miss message per miss ID, delivered in any order, carrying the outdated mark. Fills go straight into the L1 line.
 Slice             Version shadow, 2 lines, 2 MSHR entries with merging and the outdated mark, one memory read per entry, target service, and an install with the shadow check and the present check.
 Scrubber          Current version ``c``, oldest version ``o``, snapshot ``s`` and a flag that the slot has been committed. A pass is a walk followed by a sweep of every L1 and L2 line. A write that aliases is held until the interval ``o`` to ``c`` has shrunk to ``c`` and every L1 miss that was outstanding when the write was held has returned. The first commit sets ``o``, ``s`` and ``c`` to the committed version.
 ================= ===================================================================================================
 
-Versions are stored relative to the table's current version, which is always 0 in the model, and every stored version is rotated when a write is applied. Traces therefore show the current version as 0 and the previous one as 2. The counterexamples below are given in absolute versions.
+B is one step of the model. In it the L1 applies the broadcast to its descriptor cache and the scrubber takes the new version. A quad that was accepted before B and has not yet taken a descriptor takes the old one from the broadcast, and every quad of the slot that has not reached the tags becomes outdated. An outdated quad never hits in the L1, and its request neither hits nor merges in the slice.
+
+Each descriptor is named by its age, the number of commits applied in the table since it was current there, with every age from 2 on as one value. The cache entry and a refill answer carry an age, and a broadcast carries the old descriptor (age 1) and the new one (age 0). Every quad keeps as a ghost the age of the descriptor that is current at its acceptance under the rule of the interface specification, which is 1 while a write has been applied but not answered and 0 otherwise. Ages grow by one when a write is applied. When a quad takes its descriptor the two ages must be equal and below 2. Because an age counts commits and not version values, a descriptor of an earlier commit that has the same version as the current one is still told apart.
+
+Versions are stored relative to the table's current version, which is always 0 in the model, and every stored version is rotated when a write is applied. Traces therefore show the current version as 0. The counterexamples below are given in absolute versions.
 
 The data generation is kept as one bit per datum. Because no request is outstanding across a rewrite, every request expects the current generation, so a line, an entry or a fill only needs to say whether its data is current or older. A rewrite marks every stored datum as older.
 
-A field that no rule reads in the present state is undefined, so states that differ only in that field are stored once. This applies to the version and the outdated mark of a quad once it is tagged, the version of an outdated entry, the answer of a dropped refill and the version of a disabled descriptor. The verifier reports a read of an undefined field as an error, so this changes no behaviour.
+A field that no rule reads in the present state is undefined, so states that differ only in that field are stored once. This applies to the ghost age of a quad once it has its descriptor, the version and the outdated mark of a quad once it is tagged, the version of an outdated entry or request, the age of an evicted descriptor and the version of the previous descriptor outside a commit. The verifier reports a read of an undefined field as an error, so this changes no behaviour.
 
 A lookup in either cache, an install and a sweep step of one line are atomic here. Their timing inside the slice is the subject of the pipeline model.
 
@@ -54,6 +59,9 @@ Checks
    * - Property
      - Model
      - Form
+   * - Descriptor current at acceptance
+     - version
+     - Error when a quad takes a descriptor whose age differs from its ghost, or one of age 2 or more
    * - Data of the request's own generation
      - version
      - Error when a quad retires with older data
@@ -91,7 +99,15 @@ Both models leave out errors (SLVERR, DECERR, decode errors), compression and th
 
 The version model has three version values where the RTL has 256. Cases that need four distinct versions at once are left out, for example a write of a version outside an interval ``o`` to ``c`` that already spans three values. With three values such an interval spans every value, so every write is held.
 
-The version model also leaves out the second line of a tile and the second sector of a line, so sibling-line cases are covered only by the pipeline model. The L1 descriptor is evicted only while a version write waits, which is the only time its refill can race a broadcast. A version write of the current value is not issued. Stale marking is left out of this model.
+The version model also leaves out the second line of a tile and the second sector of a line, so sibling-line cases are covered only by the pipeline model. A version write of the current value is not issued. Stale marking is left out of this model.
+
+In the descriptor path the version model leaves out the following:
+
+* The clock. A quad is accepted before or after the step B, so acceptance in the clock of B stands for acceptance after it, and the fixed delays of the broadcast and of the refill port are not modelled.
+* The travel of a refill request. The table is read when the request is sent, which covers a read on either side of the commit but not the order in which the table's RAM port serves refill reads and commits.
+* Other slots in the descriptor cache. The entry of the slot is evicted only while a version write is in progress, which is the only time its refill can race a broadcast, and a refill answer finds the entry empty.
+* Disabled slots. Quads are issued only after the B response of the first commit, so a quad never takes the disabled descriptor left by reset.
+* The descriptor fields other than the version. They are represented by the age, and lines do not carry the age of the descriptor they were fetched under. A quad that keeps an old descriptor until its version value returns (the case of the review finding on version reuse) is therefore covered by the outdated rule in the model, not by its data check, because the data check sees only the generation of the surface memory.
 
 The pipeline model uses 1-bit versions (current and other), lets any request carry either, and does not check data, only tags, keys and targets.
 
@@ -100,16 +116,16 @@ Running
 
 ``make model`` runs each verifier under a limit of ``MODEL_TIMEOUT`` seconds (default 300, the five minutes allowed for a model) and fails when rumur is missing, when a verifier reports an error, when the limit is reached, or when it does not finish with ``No error found``. The log and the first error trace go to ``build/model``. The verifier uses every hardware thread of the machine it was generated on.
 
-The figures below were measured by ``make model``, run on cores 2 to 7 of an 8-core machine shared with other jobs (load average 30 to 35).
+The figures below were measured by ``make model`` on an 8-core machine shared with other jobs (load average 14 to 20).
 
 ============= ========== ============ ======
 Model         States     Rules fired  Time
 ============= ========== ============ ======
-ctc_l2_pipe   961,128    5,702,229    101 s
-ctc_version   589,320    2,592,387    23 s
+ctc_l2_pipe   961,128    5,702,229    58 s
+ctc_version   487,044    2,008,490    9 s
 ============= ========== ============ ======
 
-The time of a run depends mostly on the load of the machine. A run of ``make model`` on the final models, on cores 2 to 7 at a load average of 10 to 27, explored the same states and fired the same rules in 59 s and 17 s.
+The time of a run depends mostly on the load of the machine.
 
 Decisions
 ---------
@@ -117,9 +133,9 @@ Decisions
 The plan left the following points open. Each was settled as stated, and the models hold only with these settlements where a counterexample is named.
 
 1. Software changes the memory of a surface only while no request of the slot is outstanding under any version, and commits a new version before the surface is read again (counterexample V4).
-2. The scrubber takes a committed version only after every L1 descriptor cache and every slice shadow holds it, at the write acknowledge (V2).
-3. A descriptor refill that a broadcast overtakes is dropped and reissued, as the plan states (V3).
-4. The hold for L1 misses outstanding when an aliasing write is held is kept in the model. With decision 1 and the outdated mark, the model also passes without it (487,847 states), so it is a second guard and not needed for any check above.
+2. The scrubber takes a committed version at B, together with the L1s and never before them, and every slice shadow holds it before B (V2).
+3. Refill answers and broadcasts reach an L1 in one ordered stream, and B comes only after every answer that was read before the write was applied has reached the L1 (V3).
+4. The hold for L1 misses outstanding when an aliasing write is held is kept in the model. With decision 1 and the outdated mark, the model also passes without it (609,627 states), so it is a second guard and not needed for any check above.
 5. A version write without a rewrite may come at any time, which is what creates outdated quads and old-version entries in flight.
 6. The slice tag pipeline is read, compare and write, one clock each, and every write rewrites the whole row of its set.
 7. The row written in the write stage is forwarded to both younger operations on the set, over the full read-to-write distance (P1).
@@ -128,6 +144,8 @@ The plan left the following points open. Each was settled as stated, and the mod
 10. The install check and the sweep compare use the shadow in force in the write stage.
 11. A lookup whose matched entry is marked outdated between its compare and write stages still merges into it. Both carry the same version, and an outdated entry serves its own targets with the data it fetched.
 12. The first commit of a slot after reset sets ``o``, ``s`` and ``c`` to the committed version. Until then the slot is disabled, so no line of it can be resident, and a wrap of the version counter soon after the first commit is held only when it reaches the first committed version again.
+13. The L1 applies a broadcast to its descriptor cache at B and no earlier. A quad accepted before B that has no descriptor yet, whether it waits for a refill or has not been looked up, takes the old descriptor from the broadcast, is outdated, and ignores the refill answer that follows (V5).
+14. A quad that has taken the old descriptor keeps it through later commits of its slot. It is outdated, so it never hits, and its requests neither hit nor merge in the slice.
 
 Counterexamples
 ---------------
@@ -156,7 +174,9 @@ The copy gives the scrubber the new version when the write is applied, before th
 3. The scrubber walks S (``s`` becomes 6) and sweeps, and only then the quad misses and allocates a shared L1 line of version 5. It is not outdated, because B has not come.
 4. B comes, and the next walk sets ``o`` to 6 while the line of version 5 is still resident. A write of version 5 would no longer be held.
 
-Test (``top-commit-walk``). This is the review finding on the scrubber's take (DR-14 of the design review) at the top level, described there.
+Test (``top-commit-walk``), the review finding DR-14 at the top level. The raced slot is 1023, the last slot of the walk, and the raced lines are line 0 of four tiles whose line falls in bank 0 and set 0, the first four lines of L1 0 that the sweep reads. Each trial starts from reset with ``SCRUB_RATE`` at 256. Slot 512 is committed at versions 1 and 2 and then written back to version 1, which is held until a walk of slot 512 releases it. The B of that write places the walk of slot 1023 in the same pass, because the walk takes one slot per clock. The commit of version 6 to slot 1023 is placed with its B at an offset from that walk, and quads of version 5 on the four raced lines are accepted on port 0 in the four clocks from 8 clocks before that B. One pass and 400 clocks after the B, when the next walk and the sweep of L1 0 are over, version 5 is written back with a new base. That write is answered at once if the scrubber took version 6 before the walk read slot 1023, and held otherwise. The offset starts at -8 and rises by one until a return is held, or falls by three first if the first return is held. A held return is abandoned by the reset of the next trial, except the last, which is followed to its B. Expected: every response equals the decode under the descriptor current at acceptance, the scrubber checker's ``resident_in_interval`` assertion holds at every sweep step, and at least two trials found version 6 taken before the walk.
+
+On the RTL with the commit at B the test passes in 31,487 clocks. The returns were answered at once at offsets -8 and -7 and held at -6. It was also run on a copy of that RTL in the build folder whose scrubber takes the committed version from the descriptor table's commit read, about five clocks before B, instead of from its done pulse. There the returns were answered at once from -8 to -5, and at offset -4 the scrubber checker's ``resident_in_interval`` assertion failed at clock 44,042, when the sweep after the next walk found a raced line of version 5 outside the interval. The failure is seen by the checker and not in the data, because the write back to version 5 comes after that sweep has removed the line. An earlier form of the test, which wrote version 5 back at once and judged only the data, passed on the same copy. Its return was held until the next walk, and the sweep steps taken at full rate before the release removed the raced lines.
 
 V3. Refill answer passed by B
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -181,9 +201,9 @@ The copy keeps the rule of release 1.0. The L1 applies a broadcast when the tabl
 
 A second copy, which also accepts quads only while no version write is in progress, fails after 242 states with the case of the architecture plan's section Commit point. The quad is accepted before the write arrives, the write is applied and broadcast before the quad is looked up, and its refill reads version 6.
 
-Test (``top-commit-refill``). For each lead from 8 clocks before to 16 clocks after the VERSION write is queued, a quad is offered to a fresh slot whose new descriptor has a different base and different memory contents. In one series the slot has never been sampled on the quad's port, so its descriptor misses in the cache, and in the other the descriptor is cached by an earlier quad. The AXI4-Lite and texture handshakes have no random delays, so each lead gives one acceptance clock. Expected: every response equals the decode under the descriptor current at the quad's acceptance clock, that is the one left by the last commit whose B came at or before it, and no other. At least four quads of each series must be accepted before B and four after it.
+Test (``top-commit-refill``). For each lead from 4 clocks before to 16 clocks after the VERSION write is queued, a quad is offered to a fresh slot whose new descriptor has a different base and different memory contents. In one series the slot has never been sampled on the quad's port, so its descriptor misses in the cache, and in the other the descriptor is cached by an earlier quad. The AXI4-Lite and texture handshakes have no random delays, so each lead gives one acceptance clock, and memory answers in 30 to 60 clocks. Expected: every response equals the decode under the descriptor current at the quad's acceptance clock, that is the one left by the last commit whose B came at or before it, and no other. At least four quads of each series must be accepted before B and four after it.
 
-``top-commit-refill`` fails on the release RTL. Its first failure is a quad of the series with the descriptor missing, accepted at clock 4073 with lead 2, that returned the data of the descriptor whose B came at clock 4082. On the RTL with the commit at B it passes, with 19 quads accepted before B and 6 after in that series and 20 and 5 in the series with the descriptor cached.
+``top-commit-refill`` fails on the release RTL. Its first failure is a quad of the series with the descriptor missing, accepted at clock 1998 with lead 2, that returned the data of the descriptor whose B came at clock 2007. On the RTL with the commit at B it passes, with 15 quads accepted before B and 6 after in each series.
 
 V4. Software rule limited to the current version
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -11,9 +11,7 @@ namespace top {
 namespace {
 
 constexpr uint32_t kFullRate = 256;
-constexpr uint32_t kSlowRate = 1;
 constexpr uint32_t kLastSlot = kNumSlots - 1;
-constexpr uint32_t kFillerSlot = 900;
 constexpr int kRacedPort = 0;
 
 uint32_t next_version(uint32_t version) { return (version + 1) & 0xFF; }
@@ -83,7 +81,7 @@ bool stage(TopEnv& env, uint32_t slot, const Descriptor& descriptor) {
   return true;
 }
 
-// first clock of the B response of every VERSION write
+// first clock of the B response of the last VERSION write
 class VersionAnswers {
  public:
   explicit VersionAnswers(TopEnv& env) {
@@ -147,24 +145,30 @@ uint32_t l1_set(uint64_t tile) {
   return static_cast<uint32_t>(((tile >> 1) ^ (tile >> 5) ^ (tile >> 9) ^ (tile >> 13)) & 0xF);
 }
 
-// a tile of the surface whose line 0 falls in bank 0 and set 0
-bool first_line_tile(const Surface& surface, uint32_t* tile_x, uint32_t* tile_y) {
+// Line 0 of each of these tiles falls in bank 0 and set 0, the first four lines of an L1
+// that the sweep reads. A surface is moved until it has enough of them.
+struct Tile {
+  uint32_t x = 0;
+  uint32_t y = 0;
+};
+
+std::vector<Tile> first_set_tiles(const Surface& surface) {
+  std::vector<Tile> tiles;
   for (uint32_t y = 0; y < surface.height / 8; y++) {
     for (uint32_t x = 0; x < surface.width / 8; x++) {
       uint64_t tile = (surface.descriptor.base + tile_offset(surface.descriptor, x, y)) >> 8;
-      if (l1_bank(tile) == 0 && l1_set(tile) == 0) {
-        *tile_x = x;
-        *tile_y = y;
-        return true;
-      }
+      if (l1_bank(tile) == 0 && l1_set(tile) == 0) tiles.push_back({x, y});
     }
   }
-  return false;
+  return tiles;
 }
 
-Surface surface_with_first_line(TopEnv& env, uint32_t slot, uint32_t context, uint32_t* tile_x, uint32_t* tile_y) {
-  Surface surface = env.make_surface(slot, 2, 64, 64, context);
-  while (!first_line_tile(surface, tile_x, tile_y)) surface = env.copy_layout(surface);
+Surface surface_with_first_set(TopEnv& env, uint32_t slot, size_t count, std::vector<Tile>* tiles) {
+  Surface surface = env.make_surface(slot, 2, 128, 128, 1);
+  for (*tiles = first_set_tiles(surface); tiles->size() < count; *tiles = first_set_tiles(surface)) {
+    surface = env.copy_layout(surface);
+  }
+  tiles->resize(count);
   return surface;
 }
 
@@ -182,29 +186,31 @@ Quad sector_quad(const Surface& surface, uint32_t tile_x, uint32_t tile_y) {
 
 // The walk is placed from a held write of a slot in its middle, which is answered a fixed
 // time after the walk releases it, because the walk takes one slot per clock at full rate.
-// A return held one pass means the scrubber took the raced version before the walk read its
-// slot, and two passes that it did not.
+// The return to the old version comes after the next walk and the sweep of the first L1. It
+// is held only if the walk read the raced slot before the scrubber took the raced version.
 constexpr uint32_t kAnchorSlot = 512;
 constexpr uint64_t kPassClocks = 3080;
 constexpr int kOffsetStart = -8;
 constexpr int kTrialLimit = 8;
-constexpr int kStreamLead = 10;
-constexpr int kStreamQuads = 4;
+constexpr uint64_t kSweptL1 = 400;
+constexpr int kStreamLead = 8;
+constexpr size_t kRacedLines = 4;
 
-enum class Walk { kFailed, kOnePass, kTwoPasses };
+enum class Walk { kFailed, kTakenBefore, kTakenAfter };
 
-// quads of the returned version on the raced line, from its own L1 and another
-bool read_returned(TopEnv& env, const Quad& quad) {
-  env.issue(kRacedPort, quad);
-  env.issue(kRacedPort + 1, quad);
-  if (!env.drain()) return false;
-  return env.write_reg(reg::kScrubRate, kFullRate);
+// quads of the returned version on the raced lines, from their own L1 and another
+bool read_returned(TopEnv& env, const std::vector<Quad>& quads) {
+  for (const Quad& quad : quads) {
+    env.issue(kRacedPort, quad);
+    env.issue(kRacedPort + 1, quad);
+  }
+  return env.drain();
 }
 
-// the return write of a trial with two passes is left held for the caller
+// the return write of a trial that finds it held is left for the caller
 struct WalkTrial {
   Walk walk = Walk::kFailed;
-  Quad quad;
+  std::vector<Quad> quads;
   uint64_t raced_b = 0;
   uint64_t queued = 0;
 };
@@ -225,18 +231,15 @@ WalkTrial walk_trial(TopEnv& env, int offset, const VersionAnswers& answers, std
   if (!env.commit(anchor.slot, anchor.descriptor)) return trial;
   uint64_t latency = answers.last() - queued;
 
-  // a line of another slot in way 0 of the raced set, so the raced line takes way 1
-  uint32_t filler_x = 0;
-  uint32_t filler_y = 0;
-  Surface filler = surface_with_first_line(env, kFillerSlot, 3, &filler_x, &filler_y);
-  if (!env.commit(filler.slot, filler.descriptor, true)) return trial;
-  env.issue(kRacedPort, sector_quad(filler, filler_x, filler_y));
-
-  uint32_t tile_x = 0;
-  uint32_t tile_y = 0;
-  Surface raced = surface_with_first_line(env, kLastSlot, 1, &tile_x, &tile_y);
+  // raced slot, its descriptor cached on the raced port by a quad outside the first set
+  std::vector<Tile> tiles;
+  Surface raced = surface_with_first_set(env, kLastSlot, kRacedLines, &tiles);
   raced.descriptor.version = 5;
   if (!env.commit(raced.slot, raced.descriptor, true)) return trial;
+  Tile warm = {tiles[0].x ^ 1, tiles[0].y};
+  env.issue(kRacedPort, sector_quad(raced, warm.x, warm.y));
+  if (!env.drain()) return trial;
+  for (const Tile& tile : tiles) trial.quads.push_back(sector_quad(raced, tile.x, tile.y));
 
   anchor.descriptor.version = 1;
   queued = env.now();
@@ -247,7 +250,7 @@ WalkTrial walk_trial(TopEnv& env, int offset, const VersionAnswers& answers, std
     return trial;
   }
 
-  // raced commit of version 6, with quads of version 5 on the raced line just before its B
+  // raced commit of version 6, with quads of version 5 on the first set just before its B
   uint64_t target = anchored + (kLastSlot - kAnchorSlot) + offset;
   uint64_t ahead = std::max<uint64_t>(latency, kStreamLead);
   if (env.now() + ahead > target) {
@@ -256,35 +259,33 @@ WalkTrial walk_trial(TopEnv& env, int offset, const VersionAnswers& answers, std
   }
   env.idle_clocks(static_cast<int>(target - ahead - env.now()));
   uint32_t address = reg::slot(static_cast<int>(kLastSlot), kWordVersion);
-  trial.quad = sector_quad(raced, tile_x, tile_y);
-  for (uint64_t clock = env.now(); clock < target + kStreamQuads && env.ok(); clock = env.now()) {
+  for (uint64_t clock = env.now(); clock < target && env.ok(); clock = env.now()) {
     if (clock + latency == target) env.queue_write(address, 6);
-    if (clock + kStreamLead >= target && clock + kStreamLead < target + kStreamQuads) env.issue(kRacedPort, trial.quad);
+    uint64_t line = clock + kStreamLead - target;
+    if (clock + kStreamLead >= target && line < trial.quads.size()) env.issue(kRacedPort, trial.quads[line]);
     env.step();
   }
   if (!env.run([&] { return answers.last() > anchored; }, 200, "raced commit")) return trial;
   trial.raced_b = answers.last();
 
-  // return to version 5 with a new base
+  // return to version 5 with a new base, after the next walk and the sweep of the first L1
   Surface returned = env.copy_layout(raced);
   returned.descriptor.version = 5;
-  if (!env.write_reg(reg::kScrubRate, kSlowRate)) return trial;
   if (!stage(env, kLastSlot, returned.descriptor)) return trial;
+  env.idle_clocks(static_cast<int>(trial.raced_b + kPassClocks + kSweptL1 - env.now()));
   trial.queued = env.now();
   env.queue_write(address, 5);
-  uint64_t limit = kPassClocks + kPassClocks / 2;
-  while (env.ok() && answers.last() <= trial.raced_b && env.now() - trial.queued < limit) env.step();
+  while (env.ok() && answers.last() <= trial.raced_b && env.now() - trial.queued <= kUnheldLimit) env.step();
   if (!env.ok()) return trial;
-  std::printf("offset %d: raced B %llu clocks after the anchor, return ", offset,
-              static_cast<unsigned long long>(trial.raced_b - anchored));
+  std::printf("offset %d: raced B %llu clocks after the anchor, return %s\n", offset,
+              static_cast<unsigned long long>(trial.raced_b - anchored),
+              answers.last() > trial.raced_b ? "not held" : "held");
   if (answers.last() <= trial.raced_b) {
-    std::printf("held for more than %llu clocks\n", static_cast<unsigned long long>(limit));
-    trial.walk = Walk::kTwoPasses;
+    trial.walk = Walk::kTakenAfter;
     return trial;
   }
-  std::printf("held %llu clocks\n", static_cast<unsigned long long>(answers.last() - trial.queued));
-  if (!read_returned(env, trial.quad)) return trial;
-  trial.walk = Walk::kOnePass;
+  if (!read_returned(env, trial.quads)) return trial;
+  trial.walk = Walk::kTakenBefore;
   return trial;
 }
 
@@ -317,14 +318,15 @@ bool test_commit_refill(TopEnv& env, const Options&, std::string* why) {
   return settle(env, why) && why->empty();
 }
 
-// A commit of the slot that the walk visits last, while a quad accepted before its B
-// allocates a line of the old version in the first clocks of the sweep. The write that
-// returns to the old version must then be held until that line is swept, so quads of the
-// returned version never see the old line. The offset rises from below the walk until the
-// return is held for two passes, and falls by three first if it already is.
+// A commit of the slot that the walk visits last, while quads accepted before its B
+// allocate lines of the old version in the first clocks of the sweep. Every resident line
+// must stay inside the scrubber's interval, which its checker asserts at every sweep, and the
+// return to the old version must never meet those lines. The offset rises from below the
+// walk until the scrubber takes the raced version after the walk, and falls by three first
+// if it already does.
 bool test_commit_walk(TopEnv& env, const Options&, std::string* why) {
   int offset = kOffsetStart;
-  int one_pass = 0;
+  int before = 0;
   int trials = 0;
   VersionAnswers answers(env);
   WalkTrial trial;
@@ -332,22 +334,22 @@ bool test_commit_walk(TopEnv& env, const Options&, std::string* why) {
     trial = walk_trial(env, offset, answers, why);
     trials++;
     if (trial.walk == Walk::kFailed) return settle(env, why) && why->empty();
-    if (trial.walk == Walk::kTwoPasses && one_pass > 0) break;
-    if (trial.walk == Walk::kTwoPasses) {
+    if (trial.walk == Walk::kTakenAfter && before > 0) break;
+    if (trial.walk == Walk::kTakenAfter) {
       offset -= 3;
     } else {
-      one_pass++;
+      before++;
       offset++;
     }
   }
-  std::printf("%d trials, %d with the return held one pass, last offset %d\n", trials, one_pass, offset);
-  if (!expect(trial.walk == Walk::kTwoPasses && one_pass >= 2, "the raced commit was not placed on both sides of the walk", why)) {
+  std::printf("%d trials, %d with the raced version taken before the walk, last offset %d\n", trials, before, offset);
+  if (!expect(trial.walk == Walk::kTakenAfter && before >= 2, "the raced commit was not placed on both sides of the walk", why)) {
     return false;
   }
 
   // the last return write is followed to its B
   if (!env.run([&] { return !env.axil.write_busy; }, 2 * kHoldBound, "return to version 5")) return settle(env, why);
-  if (!read_returned(env, trial.quad)) return settle(env, why);
+  if (!read_returned(env, trial.quads)) return settle(env, why);
   return settle(env, why) && why->empty();
 }
 
