@@ -212,7 +212,6 @@ struct WalkTrial {
   Walk walk = Walk::kFailed;
   std::vector<Quad> quads;
   uint64_t raced_b = 0;
-  uint64_t queued = 0;
 };
 
 WalkTrial walk_trial(TopEnv& env, int offset, const VersionAnswers& answers, std::string* why) {
@@ -273,9 +272,9 @@ WalkTrial walk_trial(TopEnv& env, int offset, const VersionAnswers& answers, std
   returned.descriptor.version = 5;
   if (!stage(env, kLastSlot, returned.descriptor)) return trial;
   env.idle_clocks(static_cast<int>(trial.raced_b + kPassClocks + kSweptL1 - env.now()));
-  trial.queued = env.now();
+  queued = env.now();
   env.queue_write(address, 5);
-  while (env.ok() && answers.last() <= trial.raced_b && env.now() - trial.queued <= kUnheldLimit) env.step();
+  while (env.ok() && answers.last() <= trial.raced_b && env.now() - queued <= kUnheldLimit) env.step();
   if (!env.ok()) return trial;
   std::printf("offset %d: raced B %llu clocks after the anchor, return %s\n", offset,
               static_cast<unsigned long long>(trial.raced_b - anchored),
