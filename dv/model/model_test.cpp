@@ -306,18 +306,15 @@ bool history() {
   reference.commit(7, first, 50);
   reference.commit(7, second, 150);
 
-  auto versions = [&](uint64_t accepted, uint64_t answered) {
-    std::vector<uint32_t> result;
-    for (const Commit* commit : reference.candidates(7, accepted, answered)) result.push_back(commit->descriptor.version);
-    return result;
-  };
-  check(versions(100, 140) == std::vector<uint32_t>{1}, "quad between commits");
-  check(versions(100, 150) == std::vector<uint32_t>{1, 2}, "quad answered at B");
-  check(versions(149, 400) == std::vector<uint32_t>{1, 2}, "quad accepted the clock before B");
-  check(versions(150, 400) == std::vector<uint32_t>{2}, "quad accepted at B");
-  check(versions(20, 60) == std::vector<uint32_t>{0, 1}, "quad from before the first commit");
+  auto version = [&](uint64_t accepted) { return reference.in_force(7, accepted).descriptor.version; };
+  check(version(20) == 0 && !reference.in_force(7, 20).descriptor.enable, "quad before the first commit");
+  check(version(49) == 0 && version(50) == 1, "quads the clock before B and at B");
+  check(version(149) == 1 && version(150) == 2 && version(400) == 2, "second commit");
+  check(reference.in_force(7, 5).reset, "quad older than the reset record");
+  check(!reference.commit(7, first, 149), "commit recorded before the last one");
+  check(reference.history(7).size() == 3, "refused commit kept in the history");
 
-  // a quad is matched against memory under a candidate
+  // a quad is matched against memory under one descriptor
   Descriptor raw;
   raw.enable = true;
   raw.base = 0x100000;
@@ -332,10 +329,13 @@ bool history() {
   quad.y[0] = 2;
   quad.x[2] = 9;
   quad.y[2] = 7;
+  auto fill = [&](const Descriptor& descriptor, int lane, QuadResponse* response) {
+    memory.read(locate(descriptor, quad.x[lane], quad.y[lane]).sector, 64, response->data[lane]);
+  };
   QuadResponse response;
   response.lane_valid = 0x5;
-  memory.read(locate(raw, 3, 2).sector, 64, response.data[0]);
-  memory.read(locate(raw, 9, 7).sector, 64, response.data[2]);
+  fill(raw, 0, &response);
+  fill(raw, 2, &response);
   std::string why;
   check(reference.check(quad, 210, 300, response, &why), "matching response refused: " + why);
   response.data[2][17] ^= 1;
@@ -348,6 +348,50 @@ bool history() {
   disabled.slot = 9;
   response.lane_error = 0x5;
   check(reference.check(disabled, 210, 300, response, &why), "disabled slot error refused: " + why);
+  response.lane_error = 0;
+
+  // a later commit moves the slot to another base, and then to a third one
+  Descriptor moved = raw;
+  moved.base = 0x200000;
+  moved.version = 4;
+  Descriptor third = raw;
+  third.base = 0x300000;
+  third.version = 5;
+  reference.commit(8, moved, 260);
+  reference.commit(8, third, 261);
+  QuadResponse old_data = response;
+  QuadResponse new_data;
+  new_data.lane_valid = 0x5;
+  fill(moved, 0, &new_data);
+  fill(moved, 2, &new_data);
+  check(reference.check(quad, 259, 400, old_data, &why), "quad accepted the clock before B refused the old base: " + why);
+  check(!reference.check(quad, 259, 400, new_data, &why), "quad accepted the clock before B took the new base");
+  check(why.find("B at clock 260") != std::string::npos, "mismatch does not name the descriptor seen: " + why);
+  check(reference.check(quad, 260, 261, new_data, &why), "quad accepted at B refused the new base: " + why);
+  check(!reference.check(quad, 260, 400, old_data, &why), "quad accepted at B took the old base");
+  check(!reference.check(quad, 210, 262, new_data, &why), "quad answered after B took a descriptor committed after it");
+
+  // lanes under two descriptors
+  QuadResponse mixed = old_data;
+  std::memcpy(mixed.data[2], new_data.data[2], 64);
+  check(!reference.check(quad, 259, 400, mixed, &why) && !reference.check(quad, 260, 400, mixed, &why),
+        "lanes under two descriptors accepted");
+
+  // an old descriptor held across a wrap of the version
+  Descriptor wrapped = raw;
+  for (int step = 1; step <= 256; step++) {
+    wrapped.version = (third.version + step) & 0xFF;
+    wrapped.base = step == 256 ? 0x400000 : 0x300000;
+    reference.commit(8, wrapped, 300 + step);
+  }
+  QuadResponse under_third;
+  under_third.lane_valid = 0x5;
+  fill(third, 0, &under_third);
+  fill(third, 2, &under_third);
+  check(reference.in_force(8, 299).descriptor.version == reference.in_force(8, 556).descriptor.version,
+        "the wrap does not end at the version taken");
+  check(reference.check(quad, 299, 900, under_third, &why), "quad held across the wrap refused its own base: " + why);
+  check(!reference.check(quad, 556, 900, under_third, &why), "quad after the wrap took the base of the old version");
   return failure.empty();
 }
 

@@ -1,5 +1,6 @@
 #include "reference.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -10,30 +11,26 @@ void Reference::reset(uint64_t clock) {
   for (auto& slot : history_) {
     Commit cleared;
     cleared.clock = clock;
+    cleared.reset = true;
     slot.push_back(cleared);
   }
 }
 
-void Reference::commit(uint32_t slot, const Descriptor& descriptor, uint64_t clock) {
+bool Reference::commit(uint32_t slot, const Descriptor& descriptor, uint64_t clock) {
+  auto& commits = history_[slot];
+  if (clock < commits.back().clock) return false;
   Commit entry;
   entry.descriptor = descriptor;
   entry.clock = clock;
-  history_[slot].push_back(entry);
+  commits.push_back(entry);
+  return true;
 }
 
-std::vector<const Commit*> Reference::candidates(uint32_t slot, uint64_t accepted,
-                                                 uint64_t answered) const {
-  std::vector<const Commit*> result;
+const Commit& Reference::in_force(uint32_t slot, uint64_t accepted) const {
   const auto& commits = history_[slot];
-  size_t current = 0;
-  for (size_t i = 0; i < commits.size(); i++) {
-    if (commits[i].clock <= accepted) current = i;
-  }
-  result.push_back(&commits[current]);
-  for (size_t i = current + 1; i < commits.size(); i++) {
-    if (commits[i].clock <= answered) result.push_back(&commits[i]);
-  }
-  return result;
+  auto later = std::upper_bound(commits.begin(), commits.end(), accepted,
+                                [](uint64_t clock, const Commit& commit) { return clock < commit.clock; });
+  return later == commits.begin() ? commits.front() : *(later - 1);
 }
 
 bool Reference::read_error_in_window(uint64_t first, uint64_t length, uint64_t /*accepted*/,
@@ -120,8 +117,18 @@ bool Reference::matches(const Quad& quad, const Descriptor& descriptor, uint64_t
   return true;
 }
 
+std::string Reference::describe(const Commit& commit) const {
+  const Descriptor& descriptor = commit.descriptor;
+  char text[160];
+  std::snprintf(text, sizeof text, "%s at clock %llu (version %u, base 0x%010llx%s%s)",
+                commit.reset ? "reset" : "B", static_cast<unsigned long long>(commit.clock), descriptor.version,
+                static_cast<unsigned long long>(descriptor.base), descriptor.compressed ? ", compressed" : "",
+                descriptor.enable ? "" : ", disabled");
+  return text;
+}
+
 bool Reference::check(const Quad& quad, uint64_t accepted, uint64_t answered,
-                      const QuadResponse& response, std::string* why, const Commit** used) const {
+                      const QuadResponse& response, std::string* why) const {
   if (response.lane_valid != quad.lane_valid) {
     if (why) {
       *why = "lane_valid " + std::to_string(response.lane_valid) + ", request had " +
@@ -130,23 +137,22 @@ bool Reference::check(const Quad& quad, uint64_t accepted, uint64_t answered,
     return false;
   }
 
-  auto options = candidates(quad.slot, accepted, answered);
-  std::string first_reason;
-  for (size_t i = 0; i < options.size(); i++) {
-    std::string reason;
-    if (matches(quad, options[i]->descriptor, accepted, answered, response, &reason)) {
-      if (used) *used = options[i];
-      return true;
+  const Commit& expected = in_force(quad.slot, accepted);
+  std::string reason;
+  if (matches(quad, expected.descriptor, accepted, answered, response, &reason)) return true;
+  if (!why) return false;
+
+  // name the descriptor the design seems to have used, for the report only
+  std::string seen = "no descriptor of the slot's history matches";
+  for (const Commit& other : history_[quad.slot]) {
+    if (&other == &expected) continue;
+    if (matches(quad, other.descriptor, accepted, answered, response, nullptr)) {
+      seen = "the response matches the descriptor of " + describe(other);
+      break;
     }
-    if (i == 0) first_reason = reason;
   }
-  if (why) {
-    const Descriptor& current = options.front()->descriptor;
-    char text[160];
-    std::snprintf(text, sizeof text, "slot %u version %u (%zu candidate descriptors), ", quad.slot,
-                  current.version, options.size());
-    *why = text + first_reason;
-  }
+  *why = "slot " + std::to_string(quad.slot) + " expected the descriptor of " + describe(expected) + ", " + reason +
+         "; " + seen;
   return false;
 }
 

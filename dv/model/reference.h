@@ -38,6 +38,7 @@ struct LaneExpectation {
 struct Commit {
   Descriptor descriptor;
   uint64_t clock = 0;
+  bool reset = false;
 };
 
 // Transaction-level model of the texture path: the descriptor history of every slot and
@@ -47,7 +48,8 @@ class Reference {
   explicit Reference(const MemoryImage& memory) : memory_(memory) { reset(0); }
 
   void reset(uint64_t clock);
-  void commit(uint32_t slot, const Descriptor& descriptor, uint64_t clock);
+  // false when the clock precedes the slot's last recorded commit
+  bool commit(uint32_t slot, const Descriptor& descriptor, uint64_t clock);
   const Descriptor& current(uint32_t slot) const { return history_[slot].back().descriptor; }
   const std::vector<Commit>& history(uint32_t slot) const { return history_[slot]; }
 
@@ -60,24 +62,25 @@ class Reference {
   // excuse nothing more.
   void settle_errors(uint64_t clock) { error_horizon_ = clock; }
 
-  // Descriptors a quad may use: the one current at acceptance and every later commit whose
-  // B response came no later than the quad's response.
-  std::vector<const Commit*> candidates(uint32_t slot, uint64_t accepted, uint64_t answered) const;
+  // The descriptor a quad accepted in a given clock uses: the one left by the last commit
+  // whose B response came in that clock or earlier.
+  const Commit& in_force(uint32_t slot, uint64_t accepted) const;
 
   LaneExpectation expect(const Descriptor& descriptor, uint32_t x, uint32_t y, uint64_t accepted,
                          uint64_t answered) const;
 
-  // True when the response matches the quad under one candidate descriptor. On a mismatch
-  // why names the lane, the address and the first differing byte under the descriptor
-  // current at acceptance.
+  // True when every valid lane matches the quad under the descriptor in force at acceptance.
+  // On a mismatch why names that descriptor, the lane and the first differing byte, and any
+  // other descriptor of the slot's history that the response matches.
   bool check(const Quad& quad, uint64_t accepted, uint64_t answered, const QuadResponse& response,
-             std::string* why, const Commit** used = nullptr) const;
+             std::string* why) const;
 
   bool read_error_in_window(uint64_t first, uint64_t length, uint64_t accepted, uint64_t answered) const;
 
  private:
   bool matches(const Quad& quad, const Descriptor& descriptor, uint64_t accepted, uint64_t answered,
                const QuadResponse& response, std::string* why) const;
+  std::string describe(const Commit& commit) const;
 
   const MemoryImage& memory_;
   std::vector<std::vector<Commit>> history_;

@@ -12,7 +12,8 @@ TOP_CHECKERS := dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv dv/check
 TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
   dv/model/registers.cpp dv/model/reference.cpp
 TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/top_test.cpp \
-  dv/top/comp_tests.cpp dv/top/version_tests.cpp dv/top/contention_tests.cpp dv/top/hold_tests.cpp
+  dv/top/comp_tests.cpp dv/top/version_tests.cpp dv/top/contention_tests.cpp dv/top/hold_tests.cpp \
+  dv/top/commit_tests.cpp
 TOP_HEADERS := $(wildcard dv/model/*.h dv/top/*.h dv/common/*.h)
 TOP_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(TOP_CHECKERS) \
   $(TOP_MODEL) $(TOP_HARNESS) $(TOP_HEADERS)
@@ -89,6 +90,14 @@ $(eval $(call top_run,qos-rewrite,qos-rewrite,122))
 $(eval $(call top_run,quota-rewrite,quota-rewrite,123))
 $(eval $(call top_run,partition-burst,partition-burst,102))
 $(eval $(call top_run,xbar-rewrite,xbar-rewrite,124))
+
+# quads that meet a commit of their slot
+$(eval $(call top_run,commit-desc-miss,commit-desc-miss,131))
+$(eval $(call top_run,commit-back-to-back,commit-back-to-back,132))
+$(eval $(call top_run,commit-every-base,commit-every-base,133))
+$(eval $(call top_run,commit-held-input,commit-held-input,134))
+$(eval $(call top_run,commit-at-b,commit-at-b,135))
+$(eval $(call top_run,commit-wrap-held,commit-wrap-held,136))
 
 test-top: $(TOP_RUNS)
 	@mkdir -p $(RESULTS_DIR)

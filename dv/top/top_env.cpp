@@ -409,7 +409,9 @@ void TopEnv::observe_axil(uint64_t clock) {
         axil.b_first = clock;
         axil.write_expect = registers.write(axil.write_op.addr, axil.write_op.data, axil.write_op.strb);
         const RegisterAccess& access = axil.write_expect;
-        if (access.commit) reference.commit(access.slot, access.descriptor, clock);
+        if (access.commit && !reference.commit(access.slot, access.descriptor, clock)) {
+          fail("commit of slot " + std::to_string(access.slot) + " recorded out of clock order");
+        }
         if ((axil.write_op.addr & 0xFFFC) == reg::kBeatCap && !access.config_error) {
           note_cap(registers.beat_cap(), clock);
         }

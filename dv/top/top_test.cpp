@@ -1128,6 +1128,12 @@ const std::map<std::string, TestFunction>& tests() {
       {"quota-rewrite", test_quota_rewrite},
       {"partition-burst", test_partition_burst},
       {"xbar-rewrite", test_xbar_rewrite},
+      {"commit-desc-miss", test_commit_desc_miss},
+      {"commit-back-to-back", test_commit_back_to_back},
+      {"commit-every-base", test_commit_every_base},
+      {"commit-held-input", test_commit_held_input},
+      {"commit-at-b", test_commit_at_b},
+      {"commit-wrap-held", test_commit_wrap_held},
   };
   return table;
 }

@@ -88,4 +88,12 @@ bool test_quota_rewrite(TopEnv& env, const Options& options, std::string* why);
 bool test_partition_burst(TopEnv& env, const Options& options, std::string* why);
 bool test_xbar_rewrite(TopEnv& env, const Options& options, std::string* why);
 
+// the exact commit point
+bool test_commit_desc_miss(TopEnv& env, const Options& options, std::string* why);
+bool test_commit_back_to_back(TopEnv& env, const Options& options, std::string* why);
+bool test_commit_every_base(TopEnv& env, const Options& options, std::string* why);
+bool test_commit_held_input(TopEnv& env, const Options& options, std::string* why);
+bool test_commit_at_b(TopEnv& env, const Options& options, std::string* why);
+bool test_commit_wrap_held(TopEnv& env, const Options& options, std::string* why);
+
 }  // namespace top
