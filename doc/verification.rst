@@ -11,7 +11,7 @@ Test targets
 ========================================================= ================================================================
 Target                                                    Design under test
 ========================================================= ================================================================
-test-top                                                  ``ctc_top``, the 46 runs of Tests below
+test-top                                                  ``ctc_top``, the 52 runs of Tests below
 model-unit                                                The reference model alone, without RTL
 test-l1                                                   ``ctc_l1``, 25 tests
 test-l2                                                   ``ctc_l2_slice``, 39 tests
@@ -79,11 +79,13 @@ Part           Contents
 ============== ===================================================================================
 Memory image   Sparse 40-bit byte image. Bytes never written read as a hash of their address. The testbench writes surfaces, metadata and the upscaler's intermediate surface into it, and the memory models read it when a read address is accepted.
 Registers      Every register of the map with its reset value, range rules, staging buffer and commit. It predicts BRESP, RRESP and read data, and the descriptor that each VERSION write commits. A read that overlaps a write may return the value from before or after that write.
-History        Every commit of a slot with the first clock of its B response. A reset records a cleared descriptor for every slot.
+History        Every commit of a slot with the first clock of its B response, in the order of those clocks. A reset records a cleared descriptor for every slot.
 Codec          Encoder and decoder of the lossless format. The encoder chooses the constant code when every texel equals the clear value, raw above 224 bytes, and otherwise the smallest code that holds the payload, with each channel based at its minimum.
 ============== ===================================================================================
 
-A response is correct when its ``lane_valid`` equals the request's and one descriptor explains every valid lane. The candidate descriptors are the one current at acceptance and every later commit whose B response came no later than the response. Under a candidate, a lane must return an error when the slot is disabled, when the slot is compressed with a texel size other than 4 bytes, or when the tile's code is reserved or its payload does not fit the code. Otherwise the lane must return the sector at its address, read raw or decoded from the memory image as it stands when the response is taken. The testbench changes the memory of a surface only when no quad of its slot is outstanding, so the image cannot differ from what the design fetched. The requirements ask for the decode under the version current at acceptance. The specification lets a quad accepted before the B response of a commit use the new descriptor, and the model follows the specification, so the tests do not tell a quad that used a commit made in flight from one that did not.
+A response is correct when its ``lane_valid`` equals the request's and every valid lane matches the descriptor in force when the quad was accepted. That is the descriptor left by the last commit of the slot whose B response began in the clock of the texture handshake or earlier. The testbench records the clock of every texture handshake and the first clock of the B response of every VERSION write, and a commit recorded out of clock order fails the run. No other descriptor is accepted, however many commits of the slot come before the response. Under that descriptor, a lane must return an error when the slot is disabled, when the slot is compressed with a texel size other than 4 bytes, or when the tile's code is reserved or its payload does not fit the code. Otherwise the lane must return the sector at its address, read raw or decoded from the memory image as it stands when the response is taken. The testbench changes the memory of a surface only when no quad of its slot is outstanding, so the image cannot differ from what the design fetched.
+
+A failure names the expected descriptor (the clock of its B response, its version and base) and the first lane and byte that differ. The model then tries every other descriptor in the slot's history and names the first one that the response matches, so a quad that used a newer or older commit is reported with the descriptor it used.
 
 A lane may return an error in place of data when a failing read of its tile, or of its metadata line, was issued before the response and either is still outstanding or finished after the last clock at which every quad had been answered. The second condition allows for an error fill that is still on its way to an L1 while a later lookup waits on the same sector. Data that differs from the expected sector is never excused.
 
@@ -141,6 +143,12 @@ top-stats-exact                stats-exact         82   Every statistics counter
 top-qos-rewrite                qos-rewrite         122  The memory port progress bound and token buckets while weights, buckets and BEAT_CAP are rewritten under saturated traffic.
 top-quota-rewrite              quota-rewrite       123  QUOTA lowered and raised under load at one slice.
 top-xbar-rewrite               xbar-rewrite        124  The crossbar progress bound while the other contexts' weights are rewritten.
+top-commit-desc-miss           commit-desc-miss    131  24 slots in turn on every port, more than a descriptor cache holds, while the slots are committed one after another (see Commit point).
+top-commit-back-to-back        commit-back-to-back 132  Bursts of four commits of one slot, cached on four ports and pushed out of the descriptor cache on four.
+top-commit-every-base          commit-every-base   133  Random traffic on six slots whose base moves with every commit, one of them between a raw and two compressed surfaces.
+top-commit-held-input          commit-held-input   134  Quads of a slot held behind a full reorder queue while the slot is committed twice.
+top-commit-at-b                commit-at-b         135  Quads accepted in the clock before B and in the clock of B, with the slot cached and not cached.
+top-commit-wrap-held           commit-wrap-held    136  A quad held before its tag stage while its slot goes through a whole version wrap to a compressed layout (design review DR-11).
 ============================== =================== ==== ==========================================================================
 
 The upscaler client follows the access pattern of the two-pass edge-directed interpolation in *An iterative enhanced super-resolution system with edge-dominated interpolation and adaptive enhancements* (section 3, "Two-pass edge-dominated interpolation"). The testbench generates a 24 by 16 source frame of 32-bit pixels. Pass one reads, for every diagonal target, the 2 by 2 known pixels and the eight pixels around them, with mirrored borders, as three quads. The testbench then writes the 48 by 32 intermediate surface (known pixels, diagonal pixels and zeros) into the memory image and commits a new version of its slot. Pass two reads, for every remaining target, its four direct neighbours and eight pixels at a knight's move, again as three quads. Nothing is flushed between the passes, and every sector of both passes is checked.
@@ -179,6 +187,22 @@ The rows are from the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (see 
 
 The bound checker of ``ctc_l2_tag``, compiled into the top build, judges each install against the mask that the tag pipeline computed two clocks before its write from the ``cfg_*`` vectors it receives. The bound checker of ``ctc_ctrl`` checks that those vectors equal the register values from the seventh clock after the B handshake of a write to WAY_MASK or CONTROL, in clocks in which no other write is open. Together the two checkers cover the 8-clock rule of the interface specification for way masks and partition modes. The ``cfg_*`` vectors change in the first clock of the B response. A copy of the ``desc-unit`` testbench that compares them in every clock found this for all 1,338 changes of the vectors in its cases, on the RTL of ``2687b6a``. Of the other registers, WEIGHT, TB_RATE, TB_DEPTH and BEAT_CAP are written under load in qos-rewrite, which allows them 8 clocks (9 for BEAT_CAP), and QUOTA in quota-rewrite, which allows 8 clocks and 64 more for a read to leave the port. The beat reserve is judged by the ``walk_within_bound`` assertion of the ``ctc_mem_port`` checker (19 clocks). No test judges when a FLOOR write reaches the MSHR file or when a SCRUB_RATE write reaches the scrubber.
 
+Commit point
+~~~~~~~~~~~~
+
+These runs check the ordering point of a commit (interface specification, Versions) where it is hardest to keep. Every commit in them points the slot at other contents, a copy of the same layout at another base or another layout, so the data of every lane shows which descriptor its quad used, and the reference model accepts only the one in force at acceptance. Versions only increase, so no write aliases except the last one of commit-wrap-held. Each run counts the quads of its slots that were answered after one or more later commits of their slot, and those accepted in the clock before the first clock of a B response or in that clock, and fails when the stimulus falls short of the counts below.
+
+=================== ==============================================================================================
+Test                Stimulus and pass condition
+=================== ==============================================================================================
+commit-desc-miss    Each of 24 slots holds a 32 by 8 surface and alternates between two copies. Every port sends 600 bilinear quads that visit the slots in turn, so the slot of nearly every quad is missing from the port's 16-entry descriptor cache. A commit of a random slot is queued whenever the AXI4-Lite port is idle. At least 200 quads must be answered after a later commit of their slot.
+commit-back-to-back A 32 by 16 surface in four copies. Ports 0 to 3 stream it and keep it cached, and ports 4 to 7 send one quad of it for every two quads of 24 one-tile filler slots. Twelve times, after 300 clocks of traffic, three commits that move the base and one that changes only the version are queued back to back, with no AXI4-Lite delay and B always ready. All 48 B responses must come, and at least 50 quads must be answered after two later commits.
+commit-every-base   Five raw slots of texel sizes 1 to 8 bytes with three or four copies each, and one slot that turns between a raw surface and two compressed surfaces whose tiles are all coded or constant. 700 random quads per port with valid at 90% and response ready at 60%, and in one of ten idle clocks of the AXI4-Lite port a commit of a random slot to its next surface. At least 100 quads must be answered after a later commit.
+commit-held-input   Eight rounds, one per port. The port takes no response and receives 64 quads of a filler slot, which fill its reorder queue, then 12 quads of a 32 by 16 surface in four copies. In odd rounds 24 filler slots go first, so the slot is also missing from the descriptor cache. Once the port has taken no quad for 300 clocks, at least one quad of the slot must sit behind the 64 fillers with no response taken, so it has not reached the tag stage. The slot is then committed twice while the other ports read it, and the port is released 50 clocks after the second B response.
+commit-at-b         40 commits of a 32 by 16 surface in four copies, with valid and ready always high. Ports 0 to 3 stream the slot from their descriptor caches. Before each commit ports 4 to 7 read 24 filler slots, which push the slot out of their descriptor caches. Ports 4 and 5 then offer a quad of the slot in every clock from the clock the driver takes the VERSION write until B. Ports 6 and 7 offer one quad each in the clock in which ``s_axil_bvalid`` is first high, seen before the edge. At least 40 quads must be accepted in the clock before B and 40 at B, of which at least 20 before B on ports 4 and 5 and at least 40 at B on ports 6 and 7.
+commit-wrap-held    Slot 700 holds a raw 32 by 16 surface under version 5, and its base also holds a compressed encoding whose tiles are all coded or constant, so the raw and decoded views differ. Ports 0 to 3 read it under version 5. Port 7 then takes no response and receives 64 filler quads and a read of the whole surface, and at least one quad of the slot must wait behind the fillers. The slot is bumped 255 times and committed as version 5 again with the compressed layout at the same base, a write that the scrubber holds. Ports 0 to 3 read the new layout, ports 4 to 6 read it again while port 7 is released, and then every port reads it. The held quads must return the raw data of their version 5 after all 256 commits, and every later quad the decoded data.
+=================== ==============================================================================================
+
 Cover points
 ------------
 
@@ -196,6 +220,10 @@ Lanes sharing a sector, empty and partial lane masks   random
 A quad whose lanes need four banks                     throughput, random
 Beats of different IDs interleaved, reads reordered    every test with misses
 Commit within 4 clocks of a quad's acceptance          versions (printed)
+Quad accepted the clock before B and at B              commit-at-b (printed)
+Commit of a slot missing from a descriptor cache       commit-desc-miss, commit-at-b
+Quad held before the tag stage through commits         commit-held-input, commit-wrap-held (printed)
+Commit that changes compression under traffic          commit-every-base, commit-wrap-held
 Bump with new contents while old lines are resident    versions
 Old fill still returning when its slot is committed    versions
 Sibling line resident or in flight under another       versions
@@ -364,8 +392,8 @@ Version counter wraps with old lines resident    wrap, wrap-traffic, wrap-outsta
                                                  wrap-blocked-port, scrub-reset        surface must then read new on every port
 Partition masks rewritten under load             partition-rewrite, partition-burst,   80 mask and mode writes under a streamer, survival of lines outside
                                                  random                                every other mask after three writes and after twelve mode changes over waiting misses, and the bound checkers of ``ctc_l2_tag`` and ``ctc_ctrl`` on every install
-Texel equals the decode under the version        every run                             Scoreboard, with the candidate descriptors of the reference model, which also accept a commit made while the quad was in flight (looser than the requirement, see Reference model)
-current at acceptance
+Texel equals the decode under the version        every run, commit-desc-miss,          Scoreboard, with the one descriptor in force at acceptance (see
+current at acceptance                            commit-every-base, commit-held-input  Reference model), on slots whose data changes with every commit
 Responses in request order, none lost or         every run, head-of-line               Scoreboard, drain at the end of every phase, watchdog
 duplicated
 No allocation outside the way mask               partition-rewrite, isolation          Survival of the compositor's lines, and the mask check of the ``ctc_l2_tag`` checker
@@ -400,8 +428,10 @@ Two lanes of one quad in one sector              random                         
 Two quads or two ports on one sector             stats-exact, errors                   Exactly one read per tile for misses of two L1s on both lines. The errors run prints the reads of its merged tiles
 Same tile and slot under two versions            versions, version-race                Scoreboard, and a second read of the tile in version-race
 Commit against a fill for the old version        version-race                          As above
-Ordering point of a commit                       versions                              Commits while four ports issue a quad per clock, at least 50 quads accepted within 4 clocks of a B response
-Outdated quads never hit, merge or install       every run with commits                 Data only at the top. The misses are counted by ``l1-outdated`` and the merges by ``l2-merge-late``
+Ordering point of a commit                       versions, commit-at-b,                Quads accepted in the clock before B and at B, cached and not
+                                                 commit-back-to-back                   cached, and quads that meet several commits in a row
+Outdated quads never hit, merge or install       commit-wrap-held, every run with      A quad held through a whole wrap must not meet lines of the reused
+                                                 commits                               version. Data only at the top. The misses are counted by ``l1-outdated`` and the merges by ``l2-merge-late``
 Staged write to a second slot                    registers                             SLVERR and no effect, against the register model
 Descriptor read against a commit (order free)    registers, held-channel               The register model accepts the value from before or after the write
 Mask or mode write against allocation            partition-rewrite, partition-burst    As above
