@@ -16,6 +16,8 @@ constexpr int kFillerSlots = 24;
 constexpr int kQueueDepth = 4;
 // more quads than the reorder queue holds, so the ones behind them wait before the tag stage
 constexpr int kReorderFill = 64;
+// quads of the slot behind them, enough to stall the port
+constexpr int kHeldQuads = 48;
 // a port counts as stalled when it has taken no quad for this long
 constexpr uint64_t kStallClocks = 300;
 
@@ -167,7 +169,9 @@ bool wait_stalled(TopEnv& env, int port, const std::function<void()>& each_clock
     }
     if (env.now() - since >= kStallClocks && env.port[port].offering) return true;
     if (env.now() - begin > 20000) {
-      env.fail("port " + std::to_string(port) + " did not stall with its responses held");
+      env.fail("port " + std::to_string(port) + " did not stall with its responses held, " +
+               std::to_string(env.port[port].inflight.size()) + " quads accepted and " +
+               std::to_string(env.port[port].queue.size()) + " queued");
       return false;
     }
     if (each_clock) each_clock();
@@ -380,7 +384,7 @@ bool test_commit_held_input(TopEnv& env, const Options&, std::string* why) {
     uint64_t answered = env.port[held_port].answered;
     if (round % 2) evict(env, fillers, {held_port});
     for (int i = 0; i < kReorderFill; i++) env.issue(held_port, env.bilinear(filler, env.below(16), env.below(8)));
-    for (int i = 0; i < 12; i++) env.issue(held_port, lane_quad(env, rotation.surface()));
+    for (int i = 0; i < kHeldQuads; i++) env.issue(held_port, lane_quad(env, rotation.surface()));
     if (!wait_stalled(env, held_port, traffic)) break;
     int held = held_before_tags(env, held_port, rotation.slot(), answered);
     held_total += held;
@@ -510,7 +514,7 @@ bool test_commit_wrap_held(TopEnv& env, const Options&, std::string* why) {
 
   env.port[held_port].ready_rate = 0.0;
   for (int i = 0; i < kReorderFill; i++) env.issue(held_port, env.bilinear(filler, env.below(16), env.below(8)));
-  read_all(env, raw, held_port);
+  for (int i = 0; i < kHeldQuads / 8; i++) read_all(env, raw, held_port);
   if (!wait_stalled(env, held_port, nullptr)) return settle(env, why);
   int held = held_before_tags(env, held_port, raw.slot, 0);
   std::printf("%d quads of slot %u under version %u wait behind a full reorder queue\n", held, raw.slot, version);
