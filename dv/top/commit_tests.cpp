@@ -379,11 +379,15 @@ bool test_commit_held_input(TopEnv& env, const Options&, std::string* why) {
     }
     auto traffic = [&] { keep_queued(env, others, [&] { return lane_quad(env, rotation.surface()); }, 2); };
 
-    // odd rounds also push the slot out of the held port's descriptor cache
+    // in odd rounds the first of the quads ahead also push the slot out of the descriptor cache
     env.port[held_port].ready_rate = 0.0;
     uint64_t answered = env.port[held_port].answered;
-    if (round % 2) evict(env, fillers, {held_port});
-    for (int i = 0; i < kReorderFill; i++) env.issue(held_port, env.bilinear(filler, env.below(16), env.below(8)));
+    int ahead = 0;
+    if (round % 2) {
+      evict(env, fillers, {held_port});
+      ahead = kFillerSlots;
+    }
+    for (; ahead < kReorderFill; ahead++) env.issue(held_port, env.bilinear(filler, env.below(16), env.below(8)));
     for (int i = 0; i < kHeldQuads; i++) env.issue(held_port, lane_quad(env, rotation.surface()));
     if (!wait_stalled(env, held_port, traffic)) break;
     int held = held_before_tags(env, held_port, rotation.slot(), answered);
