@@ -364,7 +364,8 @@ bool history() {
   new_data.lane_valid = 0x5;
   fill(moved, 0, &new_data);
   fill(moved, 2, &new_data);
-  check(reference.check(quad, 259, 400, old_data, &why), "quad accepted the clock before B refused the old base: " + why);
+  check(reference.check(quad, 259, 400, old_data, &why),
+        "quad accepted the clock before B refused the old base: " + why);
   check(!reference.check(quad, 259, 400, new_data, &why), "quad accepted the clock before B took the new base");
   check(why.find("B at clock 260") != std::string::npos, "mismatch does not name the descriptor seen: " + why);
   check(reference.check(quad, 260, 261, new_data, &why), "quad accepted at B refused the new base: " + why);

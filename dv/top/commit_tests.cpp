@@ -198,6 +198,26 @@ bool settled_drain(TopEnv& env, std::string* why) {
   return true;
 }
 
+// every sector of a band of rows of a surface of 32-bit texels, four lanes per quad
+void read_rows(TopEnv& env, const Surface& surface, int port, uint32_t first_row, uint32_t end_row) {
+  Quad quad;
+  quad.slot = surface.slot;
+  for (uint32_t y = first_row; y < end_row; y += 4) {
+    for (uint32_t x = 0; x < surface.width; x += 4) {
+      int lane = 0;
+      while ((quad.lane_valid >> lane) & 1) lane++;
+      quad.lane_valid |= 1 << lane;
+      quad.x[lane] = static_cast<uint16_t>(x + env.below(4));
+      quad.y[lane] = static_cast<uint16_t>(y + env.below(4));
+      if (quad.lane_valid == 0xF) {
+        env.issue(port, quad);
+        quad.lane_valid = 0;
+      }
+    }
+  }
+  if (quad.lane_valid) env.issue(port, quad);
+}
+
 // a surface whose tiles are all coded or constant, so its raw and decoded views differ
 void encode_coded(TopEnv& env, const Surface& surface) {
   static const int kinds[] = {0, 1, 2, 4};
@@ -540,12 +560,14 @@ bool test_commit_wrap_held(TopEnv& env, const Options&, std::string* why) {
   std::printf("return to version %u with the compressed layout answered %llu clocks after the bumps\n", version,
               static_cast<unsigned long long>(env.now() - written));
 
-  // new lines of the reused version in the L2, then more in flight as the held quads go
-  for (int k : readers) read_all(env, packed, k);
+  // New lines of the reused version in the L2 for the upper tile row only. The lower row is
+  // read by other ports as the held quads go, so their misses could merge with those reads or
+  // install raw bytes as lines of the reused version.
+  for (int k : readers) read_rows(env, packed, k, 0, 8);
   if (!env.run([&] { return !ports_busy(env, readers) && memories_idle(env); }, 100000, "reads of the new layout")) {
     return settle(env, why);
   }
-  for (int k : {4, 5, 6}) read_all(env, packed, k);
+  for (int k : {4, 5, 6}) read_rows(env, packed, k, 8, packed.height);
   env.port[held_port].ready_rate = 1.0;
   if (!settled_drain(env, why)) return false;
 
