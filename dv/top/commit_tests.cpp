@@ -391,6 +391,7 @@ bool test_commit_held_input(TopEnv& env, const Options&, std::string* why) {
   watch(env, &crossings, {rotation.slot()});
 
   int held_total = 0;
+  uint64_t slowest = 0;
   for (int round = 0; round < 8 && env.ok(); round++) {
     int held_port = round;
     std::vector<int> others;
@@ -415,12 +416,21 @@ bool test_commit_held_input(TopEnv& env, const Options&, std::string* why) {
     expect(held > 0, "round " + std::to_string(round) + ": no quad of the slot waits behind the full reorder queue",
            why);
 
-    // two commits while the quads wait, then the port lets go
+    // two commits while the quads wait, neither held by the stalled port, then the port lets go
     for (int i = 0; i < 2; i++) rotation.advance(env);
+    uint64_t w_clock = 0;
+    env.on_b = [&](const AxilOp& op, uint64_t clock) {
+      if (op.addr != rotation.version_address()) return;
+      slowest = std::max(slowest, w_clock ? clock - w_clock : UINT64_MAX);
+      w_clock = 0;
+    };
     while (env.ok() && !env.axil.idle()) {
       traffic();
       env.step();
+      bool version_write = env.axil.write_busy && env.axil.write_op.addr == rotation.version_address();
+      if (version_write && env.axil.w_done && !env.axil.b_seen && !w_clock) w_clock = env.now() - 1;
     }
+    env.on_b = nullptr;
     for (int i = 0; i < 50 && env.ok(); i++) {
       traffic();
       env.step();
@@ -430,8 +440,11 @@ bool test_commit_held_input(TopEnv& env, const Options&, std::string* why) {
     if (!settled_drain(env, why)) return false;
   }
 
-  std::printf("%d quads of slot %u held behind full reorder queues through two commits\n", held_total,
-              rotation.slot());
+  std::printf("%d quads of slot %u held behind full reorder queues through two commits, B at most %llu clocks "
+              "after W\n",
+              held_total, rotation.slot(), static_cast<unsigned long long>(slowest));
+  expect(slowest > 0 && slowest <= kUnheldLimit,
+         "a VERSION write waited " + std::to_string(slowest) + " clocks for a port that takes no response", why);
   crossings.print("slot " + std::to_string(rotation.slot()));
   return settle(env, why) && why->empty();
 }
