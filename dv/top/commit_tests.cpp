@@ -12,7 +12,8 @@ namespace top {
 namespace {
 
 constexpr int kCopies = 4;
-constexpr int kFillerSlots = 24;
+// more slots than a 16-entry descriptor cache holds
+constexpr int kManySlots = 24;
 constexpr int kQueueDepth = 4;
 // more quads than the reorder queue holds, so the ones behind them wait before the tag stage
 constexpr int kReorderFill = 64;
@@ -25,7 +26,6 @@ constexpr uint64_t kStallClocks = 300;
 // under the next version, so a quad's data tells which descriptor it used.
 class Rotation {
  public:
-  Rotation() = default;
   Rotation(TopEnv& env, uint32_t slot, uint32_t texel, uint32_t width, uint32_t height, uint32_t context,
            int copies) {
     surfaces_.push_back(env.make_surface(slot, texel, width, height, context));
@@ -38,7 +38,6 @@ class Rotation {
   const Surface& surface() const { return surfaces_[0]; }
   uint32_t slot() const { return surfaces_[0].slot; }
   uint32_t commits() const { return commits_; }
-  const Descriptor& current() const { return current_; }
   uint32_t version_address() const { return reg::slot(static_cast<int>(slot()), kWordVersion); }
 
   bool start(TopEnv& env) { return env.commit(slot(), current_, true); }
@@ -144,7 +143,7 @@ Quad lane_quad(TopEnv& env, const Surface& surface) {
 // one-tile surfaces that push a slot out of a port's 16-entry descriptor cache
 std::vector<Surface> filler_surfaces(TopEnv& env, uint32_t first_slot, uint32_t context) {
   std::vector<Surface> fillers;
-  for (int i = 0; i < kFillerSlots; i++) {
+  for (int i = 0; i < kManySlots; i++) {
     fillers.push_back(env.make_surface(first_slot + i, 2, 8, 8, context));
     if (!env.commit(fillers.back().slot, fillers.back().descriptor, true)) break;
   }
@@ -238,7 +237,7 @@ bool test_commit_desc_miss(TopEnv& env, const Options&, std::string* why) {
 
   std::vector<Rotation> slots;
   std::set<uint32_t> watched;
-  for (int i = 0; i < kFillerSlots; i++) {
+  for (int i = 0; i < kManySlots; i++) {
     slots.emplace_back(env, 400 + 7 * i, 2, 32, 8, i % kNumContexts, 2);
     if (!slots.back().start(env)) return settle(env, why);
     watched.insert(slots.back().slot());
@@ -406,7 +405,7 @@ bool test_commit_held_input(TopEnv& env, const Options&, std::string* why) {
     int ahead = 0;
     if (round % 2) {
       evict(env, fillers, {held_port});
-      ahead = kFillerSlots;
+      ahead = kManySlots;
     }
     for (; ahead < kReorderFill; ahead++) env.issue(held_port, env.bilinear(filler, env.below(16), env.below(8)));
     for (int i = 0; i < kHeldQuads; i++) env.issue(held_port, lane_quad(env, rotation.surface()));
