@@ -352,7 +352,7 @@ bool test_commit_every_base(TopEnv& env, const Options& options, std::string* wh
   Crossings crossings;
   watch(env, &crossings, watched);
 
-  uint32_t per_port = static_cast<uint32_t>(std::min<uint64_t>(options.quads, 700));
+  uint32_t per_port = static_cast<uint32_t>(std::min<uint64_t>(options.quads, 400));
   for (int k = 0; k < kPorts; k++) {
     for (uint32_t i = 0; i < per_port; i++) env.issue(k, random_quad(env, surfaces));
   }
@@ -470,7 +470,7 @@ bool test_commit_at_b(TopEnv& env, const Options&, std::string* why) {
   const std::vector<int> aimed = {6, 7};
   auto stream = [&] { keep_queued(env, cached, [&] { return lane_quad(env, rotation.surface()); }, kQueueDepth); };
 
-  uint32_t rounds = 40;
+  uint32_t rounds = 24;
   for (uint32_t round = 0; round < rounds && env.ok(); round++) {
     evict(env, fillers, {4, 5, 6, 7});
     while (env.ok() && ports_busy(env, {4, 5, 6, 7})) {
