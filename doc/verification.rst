@@ -229,7 +229,7 @@ commit-at-b         pass   7       120 quads accepted the clock before B and 169
 commit-wrap-held    pass   4       17 quads held through all 256 commits, the last write held 3,521 clocks by the scrubber
 =================== ====== ======= ==============================================================================
 
-Each run also passed at seeds 2, 3 and 4, run from the same binary outside make. The other runs of test-top that commit under traffic (smoke, errors, versions, version-race, wrap, wrap-traffic, wrap-outstanding, wrap-blocked-port, scrub-reset, held-channel, registers, reset, upscaler, upscaler-compressed, compression, random-11 to 13 and random-compressed-14 to 16) pass on that RTL with this model. On the release RTL top-versions and top-random-11 fail with the same kind of case (random-11: port 3, slot 988, accepted at 1520, returned the commit whose B came at 1581), and the others of that list that were run there (smoke, errors, version-race, wrap, wrap-traffic, upscaler) pass. The remaining runs of test-top, coverage and the regression were not run with this model.
+Each run also passed at seeds 2, 3 and 4, run from the same binary outside make. The other runs of test-top that commit under traffic (smoke, errors, versions, version-race, wrap, wrap-traffic, wrap-outstanding, wrap-blocked-port, scrub-reset, held-channel, registers, reset, upscaler, upscaler-compressed, compression, fill-cost, random-11 to 13 and random-compressed-14 to 16) pass on that RTL with this model. On the release RTL top-versions and top-random-11 fail with the same kind of case (random-11: port 3, slot 988, accepted at 1520, returned the commit whose B came at 1581), and the others of that list that were run there (smoke, errors, version-race, wrap, wrap-traffic, upscaler) pass. The remaining runs of test-top, coverage and the regression were not run with this model.
 
 Cover points
 ------------
