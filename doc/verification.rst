@@ -216,7 +216,7 @@ commit-at-b         Port 0, slot 560, accepted at 3199, returned version 7 (B at
 commit-wrap-held    Port 7, slot 700, a quad held from clock 1853 under the raw version 5, returned the compressed version 5 committed at the end of the wrap (B at 9370)
 =================== ================================================================================================
 
-On the RTL of the exact commit point every run passes. The counts are those the runs print, and the seconds are the wall clock of each run on the shared machine. A build with coverage counters, as in CI, passes the same runs and takes 14 to 91 seconds for each (commit-every-base the longest) on the same machine under a load of about 20.
+On the RTL of the exact commit point every run passes, also with the lane error assertion of ``ctc_l1_data_chk`` added in ``1355ced``. The counts are those the runs print, and the seconds are the wall clock of each run on the shared machine. A build with coverage counters, as in CI, passes the same runs and takes 14 to 91 seconds for each (commit-every-base the longest) on the same machine under a load of about 20.
 
 =================== ====== ======= ==============================================================================
 Run                 Result Seconds Figure
