@@ -200,7 +200,7 @@ commit-back-to-back A 32 by 16 surface in four copies. Ports 0 to 3 stream it an
 commit-every-base   Five raw slots of texel sizes 1 to 8 bytes with three or four copies each, and one slot that turns between a raw surface and two compressed surfaces whose tiles are all coded or constant. 400 random quads per port with valid at 90% and response ready at 60%, and in one of ten idle clocks of the AXI4-Lite port a commit of a random slot to its next surface. At least 100 quads must be answered after a later commit.
 commit-held-input   Eight rounds, one per port. The port takes no response and receives 64 quads of a filler slot, which fill its reorder queue, then 12 quads of a 32 by 16 surface in four copies. In odd rounds 24 filler slots go first, so the slot is also missing from the descriptor cache. Once the port has taken no quad for 300 clocks, at least one quad of the slot must sit behind the 64 fillers with no response taken, so it has not reached the tag stage. The slot is then committed twice while the other ports read it, and the port is released 50 clocks after the second B response. Each VERSION write must be answered within 32 clocks of its W transfer, because no commit waits for a port that takes no response.
 commit-at-b         24 commits of a 32 by 16 surface in four copies, with valid and ready always high. Ports 0 to 3 stream the slot from their descriptor caches. Before each commit ports 4 to 7 read 24 filler slots, which push the slot out of their descriptor caches. Ports 4 and 5 then offer a quad of the slot in every clock from the clock the driver takes the VERSION write until B. Ports 6 and 7 offer one quad each in the clock in which ``s_axil_bvalid`` is first high, seen before the edge. At least 24 quads must be accepted in the clock before B and 24 at B, of which at least 12 before B on ports 4 and 5 and at least 24 at B on ports 6 and 7.
-commit-wrap-held    Slot 700 holds a raw 32 by 16 surface under version 5, and its base also holds a compressed encoding whose tiles are all coded or constant, so the raw and decoded views differ. Ports 0 to 3 read it under version 5. Port 7 then takes no response and receives 64 filler quads and six reads of the whole surface, and at least one quad of the slot must wait behind the fillers. The slot is bumped 255 times and committed as version 5 again with the compressed layout at the same base, a write that the scrubber holds. Ports 0 to 3 read the upper tile row of the new layout, so its lines of version 5 are resident in the L2, and ports 4 to 6 read the lower row while port 7 is released, so the held quads' misses meet new lines and new misses. Every port then reads the whole surface. The held quads must return the raw data of their version 5 after all 256 commits, and every later quad the decoded data.
+commit-wrap-held    Slot 700 holds a compressed 32 by 16 surface under version 5, most of whose tiles are constant. Ports 0 to 3 read it. Port 7 then takes no response and receives 64 filler quads and six reads of the whole surface, and at least one quad of the slot must wait behind the fillers. The slot is bumped 255 times and committed as version 5 again with the same base and metadata base and the inverted clear value, a write that the scrubber holds, so the constant tiles decode differently under the two descriptors of version 5. Ports 0 to 3 read the upper tile row under the new descriptor, so its lines of version 5 are resident in the L2, and ports 4 to 6 read the lower row while port 7 is released, so the held quads' misses meet new lines and new misses. Every port then reads the whole surface. The held quads must return the old clear value after all 256 commits, and every later quad the new one.
 =================== ==============================================================================================
 
 The six runs were made with their make targets on the release RTL (``753b8f3``) with this reference model, and on the RTL of the exact commit point (``fdcb49e``). Both builds were made without coverage counters (``CTC_COVERAGE=0``). On the release RTL every run fails at its first wrong response, and the model names the descriptor that the quad used. Each case below is a quad that took a descriptor committed after its acceptance.
@@ -213,7 +213,7 @@ commit-back-to-back Port 5, slot 500, accepted at 2519, returned version 1 (B at
 commit-every-base   Port 3, slot 633, accepted at 1451, returned version 2 (B at 1465) instead of version 1
 commit-held-input   Port 6, slot 530, accepted at 3270, returned version 5 (B at 3275) instead of version 4
 commit-at-b         Port 0, slot 560, accepted at 3199, returned version 7 (B at 3202) instead of version 6
-commit-wrap-held    Port 7, slot 700, a quad held from clock 1853 under the raw version 5, returned the compressed version 5 committed at the end of the wrap (B at 9370)
+commit-wrap-held    Port 7, slot 700, a quad held from clock 1727 under version 5 with clear value 0x5724e5b5, returned the new clear value 0xa8db1a4a of the version 5 committed at the end of the wrap (B at 9261)
 =================== ================================================================================================
 
 On the RTL of the exact commit point every run passes, also with the lane error assertion of ``ctc_l1_data_chk`` added in ``1355ced``. The counts are those the runs print, and the seconds are the wall clock of each run on the shared machine. A build with coverage counters, as in CI, passes the same runs and takes 14 to 91 seconds for each (commit-every-base the longest) on the same machine under a load of about 20.
@@ -226,7 +226,7 @@ commit-back-to-back pass   4       48 commits, closest B responses 12 clocks apa
 commit-every-base   pass   8       598 commits, 3,114 of 3,200 quads answered after a later commit, up to 31 later commits
 commit-held-input   pass   7       132 quads held behind full reorder queues through two commits, every B at most 14 clocks after its W transfer
 commit-at-b         pass   7       120 quads accepted the clock before B and 169 at B, of which 48 and 93 on the ports without the slot cached, 48 of them aimed at B
-commit-wrap-held    pass   4       17 quads held through all 256 commits, the last write held 3,521 clocks by the scrubber
+commit-wrap-held    pass   4       17 quads held through all 256 commits, the last write held 3,512 clocks by the scrubber
 =================== ====== ======= ==============================================================================
 
 Each run also passed at seeds 2, 3 and 4, run from the same binary outside make. The other runs of test-top that commit under traffic (smoke, errors, versions, version-race, wrap, wrap-traffic, wrap-outstanding, wrap-blocked-port, scrub-reset, held-channel, registers, reset, upscaler, upscaler-compressed, compression, fill-cost, random-11 to 13 and random-compressed-14 to 16) pass on that RTL with this model. On the release RTL top-versions and top-random-11 fail with the same kind of case (random-11: port 3, slot 988, accepted at 1520, returned the commit whose B came at 1581), and the others of that list that were run there (smoke, errors, version-race, wrap, wrap-traffic, upscaler) pass. The remaining runs of test-top, coverage and the regression were not run with this model.

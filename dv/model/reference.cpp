@@ -119,11 +119,12 @@ bool Reference::matches(const Quad& quad, const Descriptor& descriptor, uint64_t
 
 std::string Reference::describe(const Commit& commit) const {
   const Descriptor& descriptor = commit.descriptor;
+  char clear[32] = "";
+  if (descriptor.compressed) std::snprintf(clear, sizeof clear, ", compressed, clear 0x%08x", descriptor.clear);
   char text[160];
   std::snprintf(text, sizeof text, "%s at clock %llu (version %u, base 0x%010llx%s%s)",
                 commit.reset ? "reset" : "B", static_cast<unsigned long long>(commit.clock), descriptor.version,
-                static_cast<unsigned long long>(descriptor.base), descriptor.compressed ? ", compressed" : "",
-                descriptor.enable ? "" : ", disabled");
+                static_cast<unsigned long long>(descriptor.base), clear, descriptor.enable ? "" : ", disabled");
   return text;
 }
 

@@ -217,13 +217,14 @@ void read_rows(TopEnv& env, const Surface& surface, int port, uint32_t first_row
   if (quad.lane_valid) env.issue(port, quad);
 }
 
-// a surface whose tiles are all coded or constant, so its raw and decoded views differ
-void encode_coded(TopEnv& env, const Surface& surface) {
-  static const int kinds[] = {0, 1, 2, 4};
+// tiles of the kinds of write_tile, picked in turn with some jitter
+void encode_tiles(TopEnv& env, const Surface& surface, const std::vector<int>& kinds) {
   uint32_t tiles_x = (surface.width * 4 + 31) / 32;
   uint32_t tiles_y = (surface.height + 7) / 8;
   for (uint32_t ty = 0; ty < tiles_y; ty++) {
-    for (uint32_t tx = 0; tx < tiles_x; tx++) write_tile(env, surface, tx, ty, kinds[(tx + ty + env.below(2)) % 4]);
+    for (uint32_t tx = 0; tx < tiles_x; tx++) {
+      write_tile(env, surface, tx, ty, kinds[(tx + ty + env.below(2)) % kinds.size()]);
+    }
   }
 }
 
@@ -335,11 +336,11 @@ bool test_commit_every_base(TopEnv& env, const Options& options, std::string* wh
     slots.emplace_back(env, 600 + 11 * i, texel, 24 + env.below(72), 8 + env.below(40), i, 3 + i % 2);
   }
   Surface packed = compressed_surface(env, 660, 32, 24, 5);
-  encode_coded(env, packed);
+  encode_tiles(env, packed, {0, 1, 2, 4});
   Rotation layouts(env, 660, 2, 32, 24, 5, 1);
   layouts.add(packed);
   Surface second = compressed_surface(env, 660, 32, 24, 5);
-  encode_coded(env, second);
+  encode_tiles(env, second, {0, 1, 2, 4});
   layouts.add(second);
   slots.push_back(layouts);
 
@@ -528,66 +529,64 @@ bool test_commit_wrap_held(TopEnv& env, const Options&, std::string* why) {
   const int held_port = 7;
   const std::vector<int> readers = {0, 1, 2, 3};
 
-  Surface raw = env.make_surface(700, 2, 32, 16, 3);
-  Surface packed = raw;
-  packed.descriptor.compressed = true;
-  packed.descriptor.meta = env.allocate(4096);
-  env.add_region(raw.descriptor.base, raw.data_bytes(), 3, TopEnv::kCodedData);
-  env.add_region(packed.descriptor.meta, 4096, 3, TopEnv::kMetadata);
-  encode_coded(env, packed);
+  // Both version 5 descriptors share base and metadata and differ in the clear value, so the
+  // constant tiles, most of the surface, decode differently under each.
   const uint32_t version = 5;
-  raw.descriptor.version = version;
-  packed.descriptor.version = version;
+  Surface first = compressed_surface(env, 700, 32, 16, 3);
+  encode_tiles(env, first, {0, 0, 0, 2});
+  first.descriptor.version = version;
+  Surface reused = first;
+  reused.descriptor.clear = ~first.descriptor.clear;
   Surface filler = env.make_surface(701, 2, 16, 8, 4);
   if (!env.commit(filler.slot, filler.descriptor, true)) return settle(env, why);
-  if (!env.commit(raw.slot, raw.descriptor, true)) return settle(env, why);
+  if (!env.commit(first.slot, first.descriptor, true)) return settle(env, why);
   Crossings crossings;
-  watch(env, &crossings, {raw.slot});
+  watch(env, &crossings, {first.slot});
 
-  // raw lines of the first version resident in the L2
-  for (int k : readers) read_all(env, raw, k);
+  // lines of the first version 5 resident in the L2
+  for (int k : readers) read_all(env, first, k);
   if (!settled_drain(env, why)) return false;
 
   env.port[held_port].ready_rate = 0.0;
   for (int i = 0; i < kReorderFill; i++) env.issue(held_port, env.bilinear(filler, env.below(16), env.below(8)));
-  for (int i = 0; i < kHeldQuads / 8; i++) read_all(env, raw, held_port);
+  for (int i = 0; i < kHeldQuads / 8; i++) read_all(env, first, held_port);
   if (!wait_stalled(env, held_port, nullptr)) return settle(env, why);
-  int held = held_before_tags(env, held_port, raw.slot, 0);
-  std::printf("%d quads of slot %u under version %u wait behind a full reorder queue\n", held, raw.slot, version);
+  int held = held_before_tags(env, held_port, first.slot, 0);
+  std::printf("%d quads of slot %u under version %u wait behind a full reorder queue\n", held, first.slot, version);
   if (!expect(held > 0, "no quad of the slot waits behind the full reorder queue", why)) {
     env.port[held_port].ready_rate = 1.0;
     env.drain();
     return false;
   }
 
-  // 255 bumps, then the first version again with the compressed layout
-  Descriptor bumped = raw.descriptor;
+  // 255 bumps, then version 5 again with the new clear value
+  Descriptor bumped = first.descriptor;
   for (int i = 1; i < 256; i++) {
     bumped.version = (version + i) & 0xFF;
-    env.queue_commit(raw.slot, bumped);
+    env.queue_commit(first.slot, bumped);
   }
   if (!env.run([&env] { return env.axil.idle(); }, 100000, "version bumps")) return settle(env, why);
   uint64_t written = env.now();
-  if (!env.commit(packed.slot, packed.descriptor)) return settle(env, why);
-  std::printf("return to version %u with the compressed layout answered %llu clocks after the bumps\n", version,
+  if (!env.commit(reused.slot, reused.descriptor)) return settle(env, why);
+  std::printf("return to version %u with the new clear value answered %llu clocks after the bumps\n", version,
               static_cast<unsigned long long>(env.now() - written));
 
   // New lines of the reused version in the L2 for the upper tile row only. The lower row is
   // read by other ports as the held quads go, so their misses could merge with those reads or
-  // install raw bytes as lines of the reused version.
-  for (int k : readers) read_rows(env, packed, k, 0, 8);
+  // install their own data as lines of the reused version.
+  for (int k : readers) read_rows(env, reused, k, 0, 8);
   if (!env.run([&] { return !ports_busy(env, readers) && memories_idle(env); }, 100000, "reads of the new layout")) {
     return settle(env, why);
   }
-  for (int k : {4, 5, 6}) read_rows(env, packed, k, 8, packed.height);
+  for (int k : {4, 5, 6}) read_rows(env, reused, k, 8, reused.height);
   env.port[held_port].ready_rate = 1.0;
   if (!settled_drain(env, why)) return false;
 
   // no line of the held quads was left behind as a line of the reused version
-  for (int k = 0; k < kPorts; k++) read_all(env, packed, k);
+  for (int k = 0; k < kPorts; k++) read_all(env, reused, k);
   if (!settled_drain(env, why)) return false;
 
-  crossings.print("slot " + std::to_string(raw.slot));
+  crossings.print("slot " + std::to_string(first.slot));
   expect(crossings.deepest >= 256, "no held quad was answered after the whole wrap", why);
   return settle(env, why) && why->empty();
 }
