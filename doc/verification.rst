@@ -226,7 +226,7 @@ commit-back-to-back pass   4       48 commits, closest B responses 12 clocks apa
 commit-every-base   pass   8       598 commits, 3,114 of 3,200 quads answered after a later commit, up to 31 later commits
 commit-held-input   pass   7       132 quads held behind full reorder queues through two commits, every B at most 14 clocks after its W transfer
 commit-at-b         pass   7       120 quads accepted the clock before B and 169 at B, of which 48 and 93 on the ports without the slot cached, 48 of them aimed at B
-commit-wrap-held    pass   4       17 quads held through all 256 commits, the last write held 3,512 clocks by the scrubber
+commit-wrap-held    pass   4       17 quads held through all 256 commits, the last write answered 3,512 clocks after the bumps because the scrubber held it
 =================== ====== ======= ==============================================================================
 
 Each run also passed at seeds 2, 3 and 4, run from the same binary outside make. The other runs of test-top that commit under traffic (smoke, errors, versions, version-race, wrap, wrap-traffic, wrap-outstanding, wrap-blocked-port, scrub-reset, held-channel, registers, reset, upscaler, upscaler-compressed, compression, fill-cost, random-11 to 13 and random-compressed-14 to 16) pass on that RTL with this model. On the release RTL top-versions and top-random-11 fail with the same kind of case (random-11: port 3, slot 988, accepted at 1520, returned the commit whose B came at 1581), and the others of that list that were run there (smoke, errors, version-race, wrap, wrap-traffic, upscaler) pass. The remaining runs of test-top, coverage and the regression were not run with this model.
