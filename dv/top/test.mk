@@ -13,7 +13,7 @@ TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp d
   dv/model/registers.cpp dv/model/reference.cpp
 TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/top_test.cpp \
   dv/top/comp_tests.cpp dv/top/version_tests.cpp dv/top/contention_tests.cpp dv/top/hold_tests.cpp \
-  dv/top/model_case_tests.cpp
+  dv/top/model_case_tests.cpp dv/top/commit_tests.cpp
 TOP_HEADERS := $(wildcard dv/model/*.h dv/top/*.h dv/common/*.h)
 TOP_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(TOP_CHECKERS) \
   $(TOP_MODEL) $(TOP_HARNESS) $(TOP_HEADERS)
@@ -84,8 +84,8 @@ $(eval $(call top_run,throughput-scrub,throughput-scrub,72,--quads 98304))
 $(eval $(call top_run,held-isolation,held-isolation,125))
 
 # cases found by the version protocol model and the review of the commit point
-$(eval $(call top_run,commit-refill,commit-refill,131))
-$(eval $(call top_run,commit-walk,commit-walk,132))
+$(eval $(call top_run,commit-refill,commit-refill,137))
+$(eval $(call top_run,commit-walk,commit-walk,138))
 
 # blocked contexts, exact statistics and settings rewritten under load
 $(eval $(call top_run,head-of-line,head-of-line,121))
@@ -94,6 +94,14 @@ $(eval $(call top_run,qos-rewrite,qos-rewrite,122))
 $(eval $(call top_run,quota-rewrite,quota-rewrite,123))
 $(eval $(call top_run,partition-burst,partition-burst,102))
 $(eval $(call top_run,xbar-rewrite,xbar-rewrite,124))
+
+# quads that meet a commit of their slot
+$(eval $(call top_run,commit-desc-miss,commit-desc-miss,131))
+$(eval $(call top_run,commit-back-to-back,commit-back-to-back,132))
+$(eval $(call top_run,commit-every-base,commit-every-base,133))
+$(eval $(call top_run,commit-held-input,commit-held-input,134))
+$(eval $(call top_run,commit-at-b,commit-at-b,135))
+$(eval $(call top_run,commit-wrap-held,commit-wrap-held,136))
 
 test-top: $(TOP_RUNS)
 	@mkdir -p $(RESULTS_DIR)
