@@ -267,6 +267,54 @@ module ctc_mshr_service_props #(
     end
   end
 
+  // ring order of the slots and the install choice that a search of them would make
+  wire [SLOTS-1:0] busy = u_service.busy_reg;
+  wire [SLOTS-1:0] inst = u_service.inst_reg;
+  wire [SLOT_W-1:0] oldest_slot = u_service.oldest_reg;
+  wire [SLOT_W-1:0] next_slot = u_service.next_reg;
+  wire [SLOT_W-1:0] inst_slot = u_service.inst_slot_reg;
+  wire [2*SLOTS-1:0] loaded = u_service.loaded_reg;
+  wire [2*SLOTS-1:0] bad = u_service.bad_reg;
+  logic [SLOTS-1:0] in_ring;
+  logic inst_any;
+  logic [SLOT_W-1:0] inst_oldest;
+
+  always_comb begin
+    inst_any = 1'b0;
+    inst_oldest = oldest_slot;
+    for (int k = SLOTS - 1; k >= 0; k--) begin
+      logic [SLOT_W-1:0] age;
+      age = oldest_slot + SLOT_W'(k);
+      if (busy[age] && inst[age]) begin
+        inst_any = 1'b1;
+        inst_oldest = age;
+      end
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (next_slot == oldest_slot) in_ring[slot] = busy[oldest_slot];
+      else in_ring[slot] = SLOT_W'(SLOT_W'(slot) - oldest_slot) < SLOT_W'(next_slot - oldest_slot);
+    end
+  end
+
+  wire inst_loaded = loaded[{inst_slot, 1'b0}] && loaded[{inst_slot, 1'b1}];
+  wire inst_bad = bad[{inst_slot, 1'b0}] || bad[{inst_slot, 1'b1}];
+
+  always_comb begin
+    if (reset_seen) begin
+      busy_in_ring : assert ((busy & ~in_ring) == '0);
+      oldest_busy : assert (busy == '0 || busy[oldest_slot]);
+      inst_in_busy : assert ((inst & ~busy) == '0);
+      if (inst_any) begin
+        inst_choice_oldest : assert (inst_slot == inst_oldest);
+        inst_choice_entry :
+        assert (u_service.inst_entry_reg == u_service.entry_reg[inst_slot] &&
+                u_service.inst_line_reg == u_service.line_reg[inst_slot]);
+      end
+      inst_choice_valid : assert (u_service.inst_valid_reg == (inst_any && inst_loaded && !inst_bad));
+      inst_choice_drop : assert (u_service.inst_drop_reg == (inst_any && inst_loaded && inst_bad));
+    end
+  end
+
   always_comb begin
     if (reset_seen) begin
       // every node is free, held for the next add, or in exactly one list or chain

@@ -873,7 +873,17 @@ module ctc_mshr_service_chk #(
     input logic [                            TARGET_W-1:0] slot_head     [  2*SLOTS],
     input logic [                               SLOTS-1:0] release_slot,
     input logic [                              SLOT_W-1:0] oldest_slot,
-    input logic [                              SLOT_W-1:0] next_slot
+    input logic [                              SLOT_W-1:0] next_slot,
+    input logic [                               SLOTS-1:0] inst,
+    input logic [                             2*SLOTS-1:0] loaded,
+    input logic [                             2*SLOTS-1:0] bad,
+    input logic [                             ENTRY_W-1:0] slot_entry    [    SLOTS],
+    input logic [                               SLOTS-1:0] slot_line,
+    input logic [                              SLOT_W-1:0] inst_slot,
+    input logic                                            inst_valid,
+    input logic                                            inst_drop,
+    input logic [                             ENTRY_W-1:0] inst_entry,
+    input logic                                            inst_line
 );
 
   localparam POOL = TARGETS;
@@ -1014,6 +1024,40 @@ module ctc_mshr_service_chk #(
   oldest_busy :
   assert property (busy == '0 || busy[oldest_slot]);
 
+  // The registered install choice must name the slot that a search of the current slot
+  // state would find, the oldest busy slot with an install.
+  logic inst_any;
+  logic [SLOT_W-1:0] inst_oldest;
+  always_comb begin
+    inst_any = 1'b0;
+    inst_oldest = oldest_slot;
+    for (int k = SLOTS - 1; k >= 0; k--) begin
+      logic [SLOT_W-1:0] age;
+      age = oldest_slot + SLOT_W'(k);
+      if (busy[age] && inst[age]) begin
+        inst_any = 1'b1;
+        inst_oldest = age;
+      end
+    end
+  end
+
+  wire inst_loaded = loaded[{inst_slot, 1'b0}] && loaded[{inst_slot, 1'b1}];
+  wire inst_bad = bad[{inst_slot, 1'b0}] || bad[{inst_slot, 1'b1}];
+
+  inst_in_busy :
+  assert property ((inst & ~busy) == '0);
+  inst_choice_oldest :
+  assert property (inst_any |-> inst_slot == inst_oldest);
+  inst_choice_live :
+  assert property (inst_valid || inst_drop |-> busy[inst_slot] && inst[inst_slot]);
+  inst_choice_valid :
+  assert property (inst_valid == (inst_any && inst_loaded && !inst_bad));
+  inst_choice_drop :
+  assert property (inst_drop == (inst_any && inst_loaded && inst_bad));
+  inst_choice_entry :
+  assert property (inst_any |-> inst_entry == slot_entry[inst_slot] &&
+                   inst_line == slot_line[inst_slot]);
+
 endmodule
 
 bind ctc_mshr_service ctc_mshr_service_chk #(
@@ -1050,7 +1094,17 @@ bind ctc_mshr_service ctc_mshr_service_chk #(
     .next_slot     (next_reg),
     .present       (present_reg),
     .slot_head     (head_reg),
-    .release_slot  (release_slot)
+    .release_slot  (release_slot),
+    .inst          (inst_reg),
+    .loaded        (loaded_reg),
+    .bad           (bad_reg),
+    .slot_entry    (entry_reg),
+    .slot_line     (line_reg),
+    .inst_slot     (inst_slot_reg),
+    .inst_valid    (inst_valid_reg),
+    .inst_drop     (inst_drop_reg),
+    .inst_entry    (inst_entry_reg),
+    .inst_line     (inst_line_reg)
 );
 
 module ctc_mshr_meta_chk #(

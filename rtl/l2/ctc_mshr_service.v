@@ -71,6 +71,13 @@ module ctc_mshr_service #(
   reg [SLOT_W-1:0] oldest_reg;
   reg [SLOT_W-1:0] next_reg;
 
+  // install choice
+  reg [SLOT_W-1:0] inst_slot_reg;
+  reg inst_valid_reg;
+  reg inst_drop_reg;
+  reg [IW-1:0] inst_entry_reg;
+  reg inst_line_reg;
+
   // sector reads
   reg second_valid_reg;
   reg [SLOT_W-1:0] second_slot_reg;
@@ -189,29 +196,9 @@ module ctc_mshr_service #(
 
   assign walk_node = head_reg[walk_list];
 
-  // install choice: the oldest slot with an install keeps the port until it is taken
-  reg [SLOT_W-1:0] inst_slot;
-  reg inst_any;
-  reg [SLOT_W-1:0] inst_age;
-  always @(*) begin
-    inst_any  = 1'b0;
-    inst_slot = oldest_reg;
-    for (k = SLOTS - 1; k >= 0; k = k - 1) begin
-      inst_age = oldest_reg + k[SLOT_W-1:0];
-      if (busy_reg[inst_age] && inst_reg[inst_age]) begin
-        inst_any  = 1'b1;
-        inst_slot = inst_age;
-      end
-    end
-  end
-
-  wire inst_show = inst_any && loaded_reg[{inst_slot, 1'b0}] && loaded_reg[{inst_slot, 1'b1}];
-  wire inst_bad = bad_reg[{inst_slot, 1'b0}] || bad_reg[{inst_slot, 1'b1}];
-  wire inst_drop = inst_show && inst_bad;
-  wire inst_take = (inst_show && !inst_bad && m_inst_ready) || inst_drop;
-
   // slot release
   reg [SLOTS-1:0] release_slot;
+  reg [SLOTS-1:0] busy_kept;
   reg [SLOTS-1:0] busy_next;
   reg [SLOT_W-1:0] oldest_next;
   reg oldest_found;
@@ -221,21 +208,88 @@ module ctc_mshr_service #(
       release_slot[s] = busy_reg[s] && (present_reg[2*s+:2] == 2'b00) && !inst_reg[s] &&
           (loaded_reg[2*s+:2] == 2'b11) &&
           !(fill_valid_reg && (fill_list_reg[LIST_W-1:1] == s[SLOT_W-1:0]));
-      busy_next[s] = (busy_reg[s] && !release_slot[s]) ||
-          (slot_alloc && (free_slot == s[SLOT_W-1:0]));
     end
+    busy_kept = busy_reg & ~release_slot;
+    busy_next = busy_kept | ({{(SLOTS - 1) {1'b0}}, slot_alloc} << free_slot);
 
     // A slot is allocated at next_reg, behind every busy slot in ring order, so the oldest
     // slot is searched among the slots that stay busy and the line pick is kept off this path.
-    oldest_next  = next_reg;
+    oldest_next = next_reg;
     oldest_found = 1'b0;
     for (k = 0; k < SLOTS; k = k + 1) begin
       release_age = oldest_reg + k[SLOT_W-1:0];
-      if (busy_reg[release_age] && !release_slot[release_age] && !oldest_found) begin
+      if (busy_kept[release_age] && !oldest_found) begin
         oldest_found = 1'b1;
         oldest_next  = release_age;
       end
     end
+  end
+
+  // install port
+  wire inst_take = (inst_valid_reg && m_inst_ready) || inst_drop_reg;
+
+  assign m_inst_valid = inst_valid_reg;
+  assign m_inst_entry = inst_entry_reg;
+  assign m_inst_line = inst_line_reg;
+  assign m_inst_data = {buffer_reg[{inst_slot_reg, 1'b1}], buffer_reg[{inst_slot_reg, 1'b0}]};
+  assign inst_drop_valid = inst_drop_reg;
+  assign inst_drop_entry = inst_entry_reg;
+
+  // sectors decoded this clock
+  reg [LISTS-1:0] decoded_hit;
+  reg [LISTS-1:0] loaded_kept;
+  reg [LISTS-1:0] bad_kept;
+  always @(*) begin
+    decoded_hit = {{(LISTS - 1) {1'b0}}, decoded_valid} << decoded_list;
+    loaded_kept = loaded_reg | decoded_hit;
+    bad_kept = (bad_reg & ~decoded_hit) | (decoded_hit & {LISTS{decoded_error}});
+  end
+
+  // The install choice is made a clock ahead from the next slot state, so m_inst leaves
+  // from flops. A slot allocated now is the youngest, so it is chosen only when no slot
+  // that stays busy keeps an install.
+  reg [SLOTS-1:0] inst_kept;
+  reg inst_older;
+  reg [SLOT_W-1:0] inst_older_slot;
+  reg [SLOT_W-1:0] inst_age;
+  always @(*) begin
+    inst_kept = busy_kept & inst_reg & ~({{(SLOTS - 1) {1'b0}}, inst_take} << inst_slot_reg);
+    inst_older = 1'b0;
+    inst_older_slot = oldest_reg;
+    for (k = SLOTS - 1; k >= 0; k = k - 1) begin
+      inst_age = oldest_reg + k[SLOT_W-1:0];
+      if (inst_kept[inst_age]) begin
+        inst_older = 1'b1;
+        inst_older_slot = inst_age;
+      end
+    end
+  end
+
+  wire older_show = loaded_kept[{inst_older_slot, 1'b0}] && loaded_kept[{inst_older_slot, 1'b1}];
+  wire older_bad = bad_kept[{inst_older_slot, 1'b0}] || bad_kept[{inst_older_slot, 1'b1}];
+  wire [1:0] new_hit = {decoded_hit[{free_slot, 1'b1}], decoded_hit[{free_slot, 1'b0}]};
+  wire new_show = pick_inst_taken && ((~need_read | new_hit) == 2'b11);
+  wire new_bad = decoded_error && (new_hit != 2'b00);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inst_slot_reg  <= {SLOT_W{1'b0}};
+      inst_valid_reg <= 1'b0;
+      inst_drop_reg  <= 1'b0;
+    end else if (inst_older) begin
+      inst_slot_reg  <= inst_older_slot;
+      inst_valid_reg <= older_show && !older_bad;
+      inst_drop_reg  <= older_show && older_bad;
+    end else begin
+      inst_slot_reg  <= free_slot;
+      inst_valid_reg <= new_show && !new_bad;
+      inst_drop_reg  <= new_show && new_bad;
+    end
+  end
+
+  always @(posedge clk) begin
+    inst_entry_reg <= inst_older ? entry_reg[inst_older_slot] : grant_idx[LINE_IDX_W-1:1];
+    inst_line_reg  <= inst_older ? line_reg[inst_older_slot] : grant_idx[0];
   end
 
   // slot state
@@ -266,7 +320,7 @@ module ctc_mshr_service #(
       end
 
       if (inst_take) begin
-        inst_reg[inst_slot] <= 1'b0;
+        inst_reg[inst_slot_reg] <= 1'b0;
       end
 
       if (decoded_valid) begin
@@ -325,12 +379,5 @@ module ctc_mshr_service #(
   assign m_fill_data = {buffer_reg[fill_list_reg], fill_error_reg, fill_miss_reg, fill_l1_reg};
   assign fill_done_valid = fill_valid_reg && m_fill_ready;
   assign fill_done_entry = fill_entry_reg;
-
-  assign m_inst_valid = inst_show && !inst_bad;
-  assign m_inst_entry = entry_reg[inst_slot];
-  assign m_inst_line = line_reg[inst_slot];
-  assign m_inst_data = {buffer_reg[{inst_slot, 1'b1}], buffer_reg[{inst_slot, 1'b0}]};
-  assign inst_drop_valid = inst_drop;
-  assign inst_drop_entry = entry_reg[inst_slot];
 
 endmodule
