@@ -224,7 +224,7 @@ Service
 
 A line is ready when both of its sectors have arrived and a list of the line is not empty, or when the whole tile has arrived without error and the line still needs its install. Lines of failed entries are ready as soon as they have targets. A registered 128-bit ready vector feeds a round-robin pick of one line per clock. The pick detaches the line's two lists (a target prepended in the same clock goes with them) and takes the line's install.
 
-Four line slots of 1,024 bits each hold the picked lines. They are taken in ring order, and a line is picked only when the next slot of the ring is free. Four slots are needed because a slot is held for about nine clocks from its pick to its last target (two clocks to the decompressor, up to three in it, and the walk), and a line must be picked every four clocks at one beat per clock. A slot requests each sector it needs once (a sector with targets, or both sectors for an install), one request per clock. ``ctc_mshr_window`` registers the request, so the line pick never reaches the storage address in the clock it is made. The clear value table is read with the request, so the entry's clear value is out when the window looks up the registered request. The window then chooses the kind (failed, raw, constant or coded) and the first beat of the sector from the entry, reads the three-beat window and the header, and hands them to ``ctc_decomp`` in the next clock. The decoded sector returns to its slot, tagged with the slot's list, at most three clocks later. The slots walk their lists one target per clock onto ``m_fill``, oldest slot first, and the oldest slot with an install keeps ``m_inst`` until the install is taken. The same decoded sectors give the install data, which is offered on ``m_inst`` once both sectors are in, so both lines of a tile are filled from one decode. A slot is freed when its lists are walked, its install is taken and its last target has left ``m_fill``. The oldest slot is searched from the current oldest among the slots that stay busy, without the slot being allocated in the same clock, because an allocated slot is always the youngest in ring order. This keeps the line pick off the search (``ctc_mshr_chk.busy_in_ring``). Targets that merge after the data has arrived form new lists, and the line is picked again and read again. An entry's targets are answered in any order, each exactly once, and the eight targets of one line leave on consecutive clocks while ``m_fill`` is taken.
+Four line slots of 1,024 bits each hold the picked lines. They are taken in ring order, and a line is picked only when the next slot of the ring is free. Four slots are needed because a slot is held for about nine clocks from its pick to its last target (two clocks to the decompressor, up to three in it, and the walk), and a line must be picked every four clocks at one beat per clock. A slot requests each sector it needs once (a sector with targets, or both sectors for an install), one request per clock. ``ctc_mshr_window`` registers the request, so the line pick never reaches the storage address in the clock it is made. The clear value table is read with the request, so the entry's clear value is out when the window looks up the registered request. The window then chooses the kind (failed, raw, constant or coded) and the first beat of the sector from the entry, reads the three-beat window and the header, and hands them to ``ctc_decomp`` in the next clock. The decoded sector returns to its slot, tagged with the slot's list, at most three clocks later. The slots walk their lists one target per clock onto ``m_fill``, oldest slot first, and the oldest slot with an install keeps ``m_inst`` until the install is taken. The same decoded sectors give the install data, which is offered on ``m_inst`` once both sectors are in, so both lines of a tile are filled from one decode. A slot is freed when its lists are walked, its install is taken and its last target has left ``m_fill``. The oldest slot is searched from the current oldest among the slots that stay busy, without the slot being allocated in the same clock, because an allocated slot is always the youngest in ring order. This keeps the line pick off the search (``ctc_mshr_chk.busy_in_ring``). The install choice is registered. It is formed a clock ahead from the next state of the slots, searched from the current oldest slot among the slots that stay busy and keep their install, and the slot allocated in that clock is taken only when none of them has an install, because it is the youngest. The register holds the slot, its entry and line, and the valid and drop flags, so ``m_inst`` leaves the unit from flops and the tag pipeline's read address does not pass through the search. The registered choice always equals a search of the current slot state, so the install order and the clock in which an install is offered are the same as with a choice formed in the clock of use. Targets that merge after the data has arrived form new lists, and the line is picked again and read again. An entry's targets are answered in any order, each exactly once, and the eight targets of one line leave on consecutive clocks while ``m_fill`` is taken.
 
 Errors
 ------
@@ -282,10 +282,15 @@ read_after_enable            A read is presented only when ``enable`` was high i
 retry_no_overflow            A park never finds its context's store full
 clear_read_live              A sector request names a valid entry that is not being allocated
 clear_read_value             The clear value at the window equals the one written at allocation
+inst_in_busy                 Only a busy line slot holds an install
+inst_choice_oldest           The registered install choice names the oldest busy slot with an install
+inst_choice_live             An install offered or dropped names a busy slot that still holds it
+inst_choice_valid            ``m_inst_valid`` and the drop equal the sector state of the chosen slot
+inst_choice_entry            The registered entry and line are those of the chosen slot
 fill, inst and retry         Valid held and payload stable until taken
 ============================ ==============================================================
 
-The checker also holds the concurrent form of every property of the MSHR formal jobs, paired with the proof assertions in the formal verification manual (Concurrent forms), and ``retry_within_parks`` and ``reparks_within_events`` for the retry term of the crossbar bound, with ``retry_loop_latency`` for the return time of a retry that misses. Its cover properties are ``sibling_in_flight``, ``error_several_targets``, ``file_full``, ``quota_reached``, ``floor_reached`` and ``retry_parked_again``.
+The ring order (``busy_in_ring``, ``oldest_busy``) and the five install properties above are also proved by induction in the ``ctc_mshr-pool`` job, together with the target pool. The checker also holds the concurrent form of every property of the MSHR formal jobs, paired with the proof assertions in the formal verification manual (Concurrent forms), and ``retry_within_parks`` and ``reparks_within_events`` for the retry term of the crossbar bound, with ``retry_loop_latency`` for the return time of a retry that misses. Its cover properties are ``sibling_in_flight``, ``error_several_targets``, ``file_full``, ``quota_reached``, ``floor_reached`` and ``retry_parked_again``.
 
 ``ctc_mshr_meta_chk`` asserts that every waiting entry and every reading owner points at a live place, that a miss joins only a live place, that metadata installs are always taken and each answer matches an install in flight, that a waiting entry takes its code only from a place whose data has arrived, that every metadata read address carries the line written at the entry's allocation (``issue_line_value``), and that a head load never reads an entry in the clock it is written (``line_read_after_write``). ``ctc_mshr_window_chk`` asserts that the decompressor takes every sector it is offered, that no decoded sector appears without a request, and that at most six sectors are between the service and the decoded output.
 
