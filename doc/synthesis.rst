@@ -293,7 +293,7 @@ The earlier run at ``a193a74``, before the memory port's request stage and queue
    +1338.5 26     18     0         ``o_entry_reg`` of ``ctc_mshr_meta`` to the read enable of the metadata tag macro
    ======= ====== ====== ========= =========================================================================================================
 
-The start of the worst family drives 38 loads without a buffer, so most of its delay is heavy fanout that placement repairs (see Timing report). After placement the slice misses 320 MHz by 10.0 ps on another family of ``ctc_mshr_service``, from ``oldest_reg`` through the install choice into the tag pipeline (see the third slice row of Units), so the order after synthesis is no guide to the order after placement.
+The start of the worst family drives 38 loads without a buffer, so most of its delay is heavy fanout that placement repairs (see Timing report). After placement the slice at ``689e0ac`` missed 320 MHz by 10.0 ps on another family of ``ctc_mshr_service``, from ``oldest_reg`` through the install choice into the tag pipeline (see the third slice row of Units), so the order after synthesis is no guide to the order after placement. With the install choice registered (``51d060c``) the slice meets 320 MHz after placement with +7.5 ps.
 
 .. table:: Worst path per pair of top-level instances of ``ctc_top``
 
@@ -379,6 +379,7 @@ At ``585ea84`` each request queue of the memory port keeps its head in a registe
    ``ctc_l2_slice``   ``3_5_place_dp``               467,342        57,131             -813
    ``ctc_l2_slice``   ``3_6_place_repair_timing``    488,395        60,314             -10.3
    ``ctc_l2_slice``   ``3_6_place_repair_timing``    441,359        53,298             -10.0
+   ``ctc_l2_slice``   ``3_6_place_repair_timing``    447,944        54,461             +7.5
    ``ctc_xbar``       ``3_6_place_repair_timing``    240,542        31,583             +856
    ``ctc_desc_table`` ``3_6_place_repair_timing``    6,632          710                +1735
    ``ctc_ctrl``       ``3_6_place_repair_timing``    23,708         3,294              +1240
@@ -387,7 +388,7 @@ At ``585ea84`` each request queue of the memory port keeps its head in a registe
    ``ctc_scrubber``   ``3_6_place_repair_timing``    3,804          334                +1753
    ================== ============================== ============== ================== ==================
 
-Apart from the slice, no unit has a failing setup endpoint at either step, so their total negative slack is 0.
+Apart from the first three slice rows, no unit has a failing setup endpoint at either step, so their total negative slack is 0.
 
 ``ctc_meta_cache`` instantiates 29 macros and keeps 28. Its sweep port of the version shadow is tied off, because the sweep reads the shadow through the lookup port, so synthesis removes the sweep copy (one ``fakeregfile_128x64``).
 
@@ -400,9 +401,23 @@ The second slice row is the slice at ``d6f6ef7``, with the memory port's request
 
 At ``689e0ac`` the oldest slot is searched among the slots that stay busy, because a newly allocated slot is always the youngest in ring order, so the second family no longer passes the line pick. ``ctc_mshr_chk`` asserts the ring order (``busy_in_ring``, ``oldest_busy``). The first family is unchanged in the RTL.
 
-The third slice row is the slice at ``689e0ac``, with the storage reductions of Slice size and the oldest-slot change, which is the slice's RTL at the end of this work. Its 340,654 cells after synthesis (at ``36e15a7``, the same RTL without the oldest-slot change) had +1003.1 ps. ``repair_timing`` ran to its end: it started from -359.9 ps with 80 failing endpoints and ended at +2.8 ps on its own estimate, after inserting 13 buffers, removing 3, resizing 16 cells and swapping the pins of 7. The timing report of ``make synth-place`` then gives -10.0 ps, a total of -22.3 ps and 3 failing endpoints at ``WC``, all in the first family above: from ``oldest_reg`` through the install choice and the install port of ``ctc_mshr_service`` and the tag pipeline to the read address of the way state macro of ``ctc_l2_tag`` (47 levels, 7 paths). The family from the line slot arbiter to ``oldest_reg`` is gone, and the next path from the arbiter ends at the read enable of the clear value table with +2.6 ps. The run took 4 minutes for the floorplan, 14 for global placement, 16 for ``repair_design``, 17 for detailed placement and 13 for ``repair_timing``, with at most 4.7 GB resident.
+The third slice row is the slice at ``689e0ac``, with the storage reductions of Slice size and the oldest-slot change, Its 340,654 cells after synthesis (at ``36e15a7``, the same RTL without the oldest-slot change) had +1003.1 ps. ``repair_timing`` ran to its end: it started from -359.9 ps with 80 failing endpoints and ended at +2.8 ps on its own estimate, after inserting 13 buffers, removing 3, resizing 16 cells and swapping the pins of 7. The timing report of ``make synth-place`` then gives -10.0 ps, a total of -22.3 ps and 3 failing endpoints at ``WC``, all in the first family above: from ``oldest_reg`` through the install choice and the install port of ``ctc_mshr_service`` and the tag pipeline to the read address of the way state macro of ``ctc_l2_tag`` (47 levels, 7 paths). The family from the line slot arbiter to ``oldest_reg`` is gone, and the next path from the arbiter ends at the read enable of the clear value table with +2.6 ps. The run took 4 minutes for the floorplan, 14 for global placement, 16 for ``repair_design``, 17 for detailed placement and 13 for ``repair_timing``, with at most 4.7 GB resident.
 
-The slice therefore misses 320 MHz by 10 ps after two placements with ``repair_timing`` run to its end. The remaining family needs the install choice of the line slots formed a clock ahead (from the next state of the slots, with the newly allocated slot, which is the youngest, taken only when no older slot has an install), so that ``m_inst`` leaves ``ctc_mshr_service`` from flops.
+The slice therefore missed 320 MHz by 10 ps after two placements with ``repair_timing`` run to its end, and the remaining family needed the install choice of the line slots formed a clock ahead.
+
+The fourth slice row is the slice at ``51d060c``, which registers that choice (MSHR unit manual, Service). The choice is formed from the next state of the slots, and the newly allocated slot, which is the youngest, is taken only when no slot that stays busy has an install, so ``m_inst`` leaves ``ctc_mshr_service`` from flops. The install order and its clocks are unchanged. Synthesis gives 341,375 standard cells and 43,972 flops, 721 cells and 11 flops more than ``36e15a7``, all of them in ``ctc_mshr_service``. ``repair_timing`` ran to its end: it started from -219.2 ps with 286 failing endpoints and ended at +18.6 ps on its own estimate, after removing 5 buffers and resizing 7 cells. The timing report of ``make synth-place UNIT=ctc_l2_slice`` then gives +7.5 ps, a total negative slack of 0 and no failing endpoint at ``WC``, so the slice meets 320 MHz after placement. The install family is gone, and the worst path from ``ctc_mshr`` into ``ctc_l2_tag`` now starts at the registered install entry and ends at the read address of a tag macro with +860.2 ps. The worst families that remain are these:
+
+=========== ====== ================================================================================================================
+Slack (ps)  Levels Path
+=========== ====== ================================================================================================================
++7.5        41     ``o_entry_reg`` of ``ctc_mshr_meta`` through the metadata lookup of ``ctc_meta_cache`` to the read address of a metadata tag macro (72 paths)
++20.9       40     ``ready_reg`` of a context queue of ``ctc_mem_port`` to ``head_line_reg`` of ``ctc_mshr_meta`` (280 paths)
++85.9       39     The same start to ``stage_entry_reg`` of ``ctc_mem_port``
++93.2       42     The line slot arbiter pointer of ``ctc_mshr_service`` through the line pick to the read enable of the clear value table
++139.6      41     The same start to the slot heads (``head_reg``) of ``ctc_mshr_service``
+=========== ====== ================================================================================================================
+
+The arbiter paths into the new install registers have +257.2 ps (``m_inst_valid``) and +257.6 ps (``inst_drop_valid``). No net has 32 loads or more after placement. The run took 25 minutes for synthesis, 6 minutes for the floorplan steps, 20 minutes for global placement, 11 minutes for ``repair_design``, 10 minutes for detailed placement and 7 minutes for ``repair_timing``, with at most 4.7 GB resident, on a machine at a load of about 14.
 
 The run took 9 minutes for the floorplan steps, 51 minutes for global placement, 19 minutes for ``repair_design``, 21 minutes for detailed placement and 29 minutes for ``repair_timing`` and its reports, with at most 5.1 GB resident, on a machine at a load of about 30. A first attempt at detailed placement was killed when the machine ran out of memory, and the flow resumed from ``3_4_place_resized``.
 
