@@ -254,7 +254,7 @@ With the metadata missing, the tile read leaves one clock behind the metadata re
 
 The same test (case ``mixed_stream_keeps_up``) streams 256 tiles of raw, coded and constant kinds through the unit, one sector asked per tile, with reads returned oldest first. It moves 1,440 beats in 1,465 clocks after the first latency, 0.983 beats per clock, so the decompressor path does not hold back the fill storage.
 
-The figures of this section were taken on RTL older than the release, with no commit recorded. ``mshr-smoke`` passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage), whose figures were not copied here. The fill cost target itself is measured at the top level by ``top-fill-cost`` (verification manual, Targets).
+The figures of this section were taken on RTL older than the release, with no commit recorded. ``mshr-smoke`` at ``51d060c``, with the registered install choice, gives the same table, the same raw miss times and the same 1,440 beats in 1,465 clocks. ``mshr-smoke`` passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage), whose figures were not copied here. The fill cost target itself is measured at the top level by ``top-fill-cost`` (verification manual, Targets).
 
 Bound checker
 -------------
