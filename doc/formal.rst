@@ -212,6 +212,17 @@ add_takes_free        An add takes the pick register, which holds a node in no l
 walk_own_chain        A walk gives back a node of a chain held by the walking slot
 detach_to_slot        Detaching a line with a non-empty list always opens a line slot
 slot_kept             A slot is released only when none of its chains holds a node
+busy_in_ring          Every busy line slot lies in the ring from the oldest slot to the next
+                      free one
+oldest_busy           The oldest slot is busy whenever any slot is
+inst_in_busy          A slot with an install to make is busy
+inst_choice_oldest    The registered install choice names the oldest busy slot with an
+                      install
+inst_choice_entry     The entry and line at the install port are those of the chosen slot
+inst_choice_valid     The install port is valid exactly when the chosen slot has both
+                      sectors loaded and neither failed
+inst_choice_drop      The install is dropped exactly when the chosen slot has both sectors
+                      loaded and one failed
 lists_linked          Helper: the successor of a node in use is in the same list at the next
                       lower place, and a node that points to itself has place 0
 places_distinct       Helper: no two nodes of one list share a place, and every place is below
