@@ -212,8 +212,8 @@ add_takes_free        An add takes the pick register, which holds a node in no l
 walk_own_chain        A walk gives back a node of a chain held by the walking slot
 detach_to_slot        Detaching a line with a non-empty list always opens a line slot
 slot_kept             A slot is released only when none of its chains holds a node
-busy_in_ring          Every busy line slot lies in the ring from the oldest slot to the next
-                      free one
+busy_in_ring          Every busy line slot lies in ring order from the oldest slot up to the
+                      slot of the next allocation
 oldest_busy           The oldest slot is busy whenever any slot is
 inst_in_busy          A slot with an install to make is busy
 inst_choice_oldest    The registered install choice names the oldest busy slot with an
