@@ -475,6 +475,9 @@ bool Env::check_response(uint64_t now) {
     return fail(format("response to %s: expected lane_valid 0x%x, seen 0x%x", describe(quad).c_str(),
                        quad.lane_valid, lane_valid));
   }
+  if (lane_error & ~lane_valid) {
+    return fail(format("response to %s: lane_error 0x%x set on an invalid lane", describe(quad).c_str(), lane_error));
+  }
 
   // allowed descriptors, newest first
   const std::vector<Commit>& commits = history_.at(quad.slot);
@@ -626,6 +629,7 @@ bool Env::check_miss(uint64_t now) {
 }
 
 void Env::take_fill(uint64_t now) {
+  misses_[fill_index_].fill_edge = now;
   const Miss& miss = misses_[fill_index_];
   if (trace) std::printf("%" PRIu64 ": fill id %d%s\n", now, miss.id, miss.error ? " error" : "");
   SectorKey key{miss.slot, miss.version, miss.address};

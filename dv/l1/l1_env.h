@@ -150,6 +150,7 @@ struct Miss {
   bool error = false;
   uint64_t sent_edge = 0;
   uint64_t due_edge = 0;
+  uint64_t fill_edge = 0;
   int epoch = -1;
 };
 

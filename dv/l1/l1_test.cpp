@@ -1001,6 +1001,69 @@ Outcome test_throughput_two_slots(uint32_t seed) {
   return verdict(env, true, note);
 }
 
+// a hit is pushed at a + 9 and answered 5 clocks later, and a fill taken at t answers the
+// quad waiting on it at t + 6
+constexpr uint64_t kHitLatency = 14;
+constexpr uint64_t kFillLatency = 6;
+
+Outcome test_latency(uint32_t seed) {
+  Env env(seed);
+  Surfaces surfaces(seed);
+  const int slot = 520;
+  env.preload(slot, surfaces.make(2));
+  env.fill_latency_min = 30;
+  env.fill_latency_max = 60;
+  if (!env.start()) return verdict(env, false);
+
+  for (const Quad& quad : region_sweep(slot, 2)) env.queue(quad);
+  if (!env.run_until_idle() || !env.run(20)) return verdict(env, false);
+
+  // hits one at a time, then back to back
+  size_t first = env.completed().size();
+  size_t misses = env.misses().size();
+  for (int index = 0; index < 64; index++) {
+    env.queue(bilinear(slot, surfaces.below(31), surfaces.below(15)));
+    if (!env.run_until_idle()) return verdict(env, false);
+  }
+  for (int index = 0; index < 2000; index++) env.queue(bilinear(slot, surfaces.below(31), surfaces.below(15)));
+  if (!env.run_until_idle()) return verdict(env, false);
+  if (count_misses(env, misses) != 0) return failure("the warm region sent misses");
+  size_t hits = env.completed().size() - first;
+  for (size_t index = first; index < env.completed().size(); index++) {
+    const Completed& done = env.completed()[index];
+    uint64_t latency = done.response_edge - done.accept_edge;
+    if (latency != kHitLatency) {
+      return failure(format("hit %zu of %zu answered %" PRIu64 " clocks after acceptance, expected %" PRIu64,
+                            index - first, hits, latency, kHitLatency));
+    }
+  }
+
+  // single-lane misses one at a time, each on a sector not yet fetched
+  for (uint32_t index = 0; index < 32; index++) {
+    Quad quad;
+    quad.slot = slot;
+    quad.lane_valid = 1;
+    quad.x[0] = 32 + 4 * index;
+    quad.y[0] = surfaces.below(16);
+    misses = env.misses().size();
+    env.queue(quad);
+    if (!env.run_until_idle()) return verdict(env, false);
+    if (count_misses(env, misses) != 1) return failure(format("miss %u sent %zu requests", index, count_misses(env, misses)));
+    const Miss& miss = env.misses().back();
+    const Completed& done = env.completed().back();
+    uint64_t latency = done.response_edge - miss.fill_edge;
+    if (miss.fill_edge <= done.accept_edge + kHitLatency || latency != kFillLatency) {
+      return failure(format("miss %u: accepted %" PRIu64 ", fill taken %" PRIu64 ", answered %" PRIu64
+                            ", expected the answer %" PRIu64 " clocks after the fill",
+                            index, done.accept_edge, miss.fill_edge, done.response_edge, kFillLatency));
+    }
+  }
+  return verdict(env, true,
+                 format("%zu hits answered %" PRIu64 " clocks after acceptance, 32 misses %" PRIu64
+                        " clocks after their fill",
+                        hits, kHitLatency, kFillLatency));
+}
+
 Outcome test_statistics(uint32_t seed) {
   Env env(seed);
   Surfaces surfaces(seed);
@@ -1126,6 +1189,7 @@ const Test kTests[] = {
     {"l1-texel-sizes", test_texel_sizes},
     {"l1-throughput", test_throughput},
     {"l1-throughput-two-slots", test_throughput_two_slots},
+    {"l1-latency", test_latency},
     {"l1-statistics", test_statistics},
     {"l1-epochs", test_epochs},
     {"l1-random-a", test_random_a},

@@ -37,6 +37,7 @@ struct Quad {
   int line[kLanes] = {0, 0, 0, 0};
   uint32_t generation[kLanes] = {0, 0, 0, 0};
   uint8_t expect_error = 0;
+  uint64_t push_cycle = 0;
 };
 
 struct Miss {
@@ -104,6 +105,10 @@ class Smoke {
   int min_latency = 1;
   int max_latency = 1;
   int conflict_mode = 0;
+  // when nonzero, every response must come this many clocks after its push, or after the
+  // last fill taken while it waited
+  uint64_t hit_latency = 0;
+  uint64_t fill_latency = 0;
 
   bool failed() const { return failed_; }
   const std::string& why() const { return why_; }
@@ -327,6 +332,17 @@ class Smoke {
     uint8_t lane_valid = d->m_tex_rsp_lane_valid;
     uint8_t lane_error = d->m_tex_rsp_lane_error & lane_valid;
     if (lane_valid != quad.lane_valid) return fail("lane_valid out of order");
+    if (d->m_tex_rsp_lane_error & ~lane_valid) return fail("lane_error set on an invalid lane");
+    uint64_t now = bench_.cycle();
+    if (hit_latency && now - quad.push_cycle != hit_latency) {
+      return fail("hit answered " + std::to_string(now - quad.push_cycle) + " clocks after its push, expected " +
+                  std::to_string(hit_latency));
+    }
+    if (fill_latency && (last_fill_cycle_ <= quad.push_cycle || now - last_fill_cycle_ != fill_latency)) {
+      return fail("quad pushed at " + std::to_string(quad.push_cycle) + " answered at " + std::to_string(now) +
+                  ", last fill at " + std::to_string(last_fill_cycle_) + ", expected the answer " +
+                  std::to_string(fill_latency) + " clocks after a fill taken while it waited");
+    }
     if (lane_error != quad.expect_error) return fail("lane_error differs from the fills");
     for (int lane = 0; lane < kLanes; lane++) {
       if (!((lane_valid >> lane) & 1) || ((lane_error >> lane) & 1)) continue;
@@ -378,11 +394,15 @@ class Smoke {
     bool pop = d->m_tex_rsp_valid && d->m_tex_rsp_ready;
     if (pop && !check_response()) return false;
     if (push) {
+      next_quad_.push_cycle = bench_.cycle();
       expected_.push_back(next_quad_);
       retire_expected_.push_back(next_quad_);
       push_pending_ = false;
     }
-    if (fill) fill_pending_ = false;
+    if (fill) {
+      fill_pending_ = false;
+      last_fill_cycle_ = bench_.cycle();
+    }
     if (!step()) return false;
 
     // inputs for the next clock
@@ -474,6 +494,7 @@ class Smoke {
   int to_plan_ = 0;
   bool push_pending_ = false;
   bool fill_pending_ = false;
+  uint64_t last_fill_cycle_ = 0;
   uint64_t responses_ = 0;
 };
 
@@ -488,6 +509,7 @@ int main(int argc, char** argv) {
     Smoke smoke(11);
     smoke.reset();
     bool ok = smoke.warm(16);
+    smoke.hit_latency = 5;
     uint64_t start = smoke.cycle();
     uint64_t first = smoke.responses();
     const int quads = 4096;
@@ -499,6 +521,19 @@ int main(int argc, char** argv) {
                   static_cast<unsigned long long>(cycles));
     std::printf("all-hit rate: %s\n", detail);
     tally.record("all_hit_rate", ok && rate >= 0.95, ok ? detail : smoke.why());
+  }
+
+  // one quad at a time on fresh lines, answered a fixed time after its last fill
+  {
+    Smoke smoke(17);
+    smoke.reset();
+    smoke.reuse_chance = 0.0;
+    smoke.min_latency = 20;
+    smoke.max_latency = 40;
+    smoke.fill_latency = 6;
+    bool ok = true;
+    for (int quad = 0; quad < 64 && ok; quad++) ok = smoke.run(1, kWatchdog) && smoke.drain(kWatchdog);
+    tally.record("fill_latency", ok, ok ? "64 quads answered 6 clocks after their last fill" : smoke.why());
   }
 
   // lanes on one bank half, shared sectors and rows

@@ -705,12 +705,21 @@ int main(int argc, char** argv) {
     uint64_t start = bench.cycle();
     env.run_until_idle(20000);
     double rate = double(env.accepted - accepted) / double(env.last_accept_cycle - start + 1);
-    std::printf("all-hit rate %.4f quads per clock over %d quads, push %" PRIu64
-                " clocks after acceptance\n",
-                rate, count, env.push_cycles[accepted] - env.accept_cycles[accepted]);
-    bool ok = env.requests == before && rate >= 0.95;
+    // every hit is pushed exactly 9 clocks after acceptance
+    uint64_t late = 0;
+    uint64_t other_delay = 9;
+    for (uint64_t quad = accepted; quad < env.accepted; quad++) {
+      uint64_t delay = env.push_cycles[quad] - env.accept_cycles[quad];
+      if (delay == 9) continue;
+      late++;
+      other_delay = delay;
+    }
+    std::printf("all-hit rate %.4f quads per clock over %d quads, %" PRIu64 " pushed other than 9 clocks after acceptance\n",
+                rate, count, late);
+    bool ok = env.requests == before && rate >= 0.95 && late == 0;
     record_faults(tally, "all_hit_throughput", env, ok,
-                  "rate " + std::to_string(rate) + " quads per clock");
+                  "rate " + std::to_string(rate) + " quads per clock, " + std::to_string(late) +
+                      " pushes not at acceptance plus 9, the last of them after " + std::to_string(other_delay));
   }
 
   // two lines of one bank take two clocks

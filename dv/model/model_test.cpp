@@ -351,6 +351,73 @@ bool history() {
   return failure.empty();
 }
 
+// lane errors from failing reads
+
+bool read_errors() {
+  MemoryImage image;
+  AxiMemory memory(image, 4, "memory");
+  memory.config.ar_ready_rate = 1.0;
+  memory.config.beat_rate = 1.0;
+  memory.config.latency_min = 100;
+  memory.config.latency_max = 100;
+  Reference reference(image);
+  reference.watch(&memory);
+
+  Descriptor raw;
+  raw.enable = true;
+  raw.base = 0x200000;
+  raw.pitch = 1;
+  raw.texel = 2;
+  reference.commit(8, raw, 5);
+  AxiErrorRule rule;
+  rule.first = raw.base + 3 * kBeatBytes;
+  rule.last = rule.first + kBeatBytes - 1;
+  memory.add_error(rule);
+
+  // one failing tile read issued in clock 1
+  AxiAr ar;
+  ar.valid = true;
+  ar.addr = raw.base;
+  ar.len = 7;
+  memory.clock(0, ar, true);
+  memory.clock(1, ar, true);
+  ar.valid = false;
+  for (uint64_t clock = 2; clock < 400 && !memory.idle(); clock++) memory.clock(clock, ar, true);
+  if (!check(memory.error_reads().size() == 1, "the error rule did not fire")) return false;
+  uint64_t finished = memory.error_reads()[0].finished;
+  check(finished > 100 && finished < 400, "failing read finish clock " + std::to_string(finished));
+
+  Quad quad;
+  quad.slot = 8;
+  quad.lane_valid = 0x1;
+  quad.x[0] = 2;
+  quad.y[0] = 1;
+  QuadResponse failed;
+  failed.lane_valid = 0x1;
+  failed.lane_error = 0x1;
+  std::string why;
+  check(reference.check(quad, 50, 60, failed, &why, nullptr, 0), "error while the read was in flight refused: " + why);
+  check(reference.check(quad, 20, finished + 40, failed, &why, nullptr, 0),
+        "error of a quad accepted before the read ended refused: " + why);
+  check(reference.check(quad, finished + 5, finished + 50, failed, &why, nullptr, 1),
+        "first error of a port after the read refused: " + why);
+  check(!reference.check(quad, finished + 51, finished + 80, failed, &why, nullptr, 1),
+        "error accepted after an earlier error answer of the same port and line");
+  check(reference.check(quad, finished + 51, finished + 80, failed, &why, nullptr, 2),
+        "first error of another port refused: " + why);
+  check(!reference.check(quad, 0, 0, failed, &why, nullptr, 3), "error answered before the read was issued accepted");
+
+  // the error bit of an invalid lane
+  QuadResponse good;
+  good.lane_valid = 0x1;
+  image.read(locate(raw, 2, 1).sector, kSectorBytes, good.data[0]);
+  check(reference.check(quad, finished + 100, finished + 150, good, &why, nullptr, 0), "clean read refused: " + why);
+  good.lane_error = 0x4;
+  check(!reference.check(quad, finished + 100, finished + 150, good, &why, nullptr, 0),
+        "lane_error of an invalid lane accepted");
+  return failure.empty();
+}
+
 // memory model
 
 bool axi_memory() {
@@ -481,7 +548,8 @@ int main(int argc, char** argv) {
       {"model-codec-round-trip", codec_round_trip}, {"model-codec-boundaries", codec_boundaries},
       {"model-codec-hand-vectors", codec_hand_vectors}, {"model-codec-errors", codec_errors},
       {"model-layout", layout}, {"model-registers", register_model},
-      {"model-history", history}, {"model-axi-memory", axi_memory},
+      {"model-history", history}, {"model-read-errors", read_errors},
+      {"model-axi-memory", axi_memory},
   };
   for (auto& test : tests) {
     failure.clear();

@@ -1,5 +1,6 @@
 #include "reference.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -12,6 +13,16 @@ void Reference::reset(uint64_t clock) {
     cleared.clock = clock;
     slot.push_back(cleared);
   }
+  failed_reads_.clear();
+  indexed_.assign(memories_.size(), 0);
+  error_answers_.clear();
+  errors_in_flight_ = 0;
+  errors_before_fill_ = 0;
+}
+
+void Reference::watch(const AxiMemory* memory) {
+  memories_.push_back(memory);
+  indexed_.push_back(0);
 }
 
 void Reference::commit(uint32_t slot, const Descriptor& descriptor, uint64_t clock) {
@@ -36,19 +47,59 @@ std::vector<const Commit*> Reference::candidates(uint32_t slot, uint64_t accepte
   return result;
 }
 
-bool Reference::read_error_in_window(uint64_t first, uint64_t length, uint64_t /*accepted*/,
-                                     uint64_t answered) const {
-  for (const AxiMemory* memory : memories_) {
-    for (const auto& record : memory->error_reads()) {
-      bool settled = record.finished != UINT64_MAX && record.finished < error_horizon_;
-      if (!settled && record.issued <= answered && record.overlaps(first, length)) return true;
+void Reference::index_failed_reads() const {
+  for (size_t m = 0; m < memories_.size(); m++) {
+    const auto& reads = memories_[m]->error_reads();
+
+    // a memory reset drops its records
+    if (reads.size() < indexed_[m]) {
+      for (auto& entry : failed_reads_) {
+        auto& list = entry.second;
+        list.erase(std::remove_if(list.begin(), list.end(),
+                                  [&](const FailedRead& read) { return read.memory == memories_[m]; }),
+                   list.end());
+      }
+      indexed_[m] = 0;
+    }
+
+    for (size_t k = indexed_[m]; k < reads.size(); k++) {
+      uint64_t last = reads[k].addr + uint64_t(reads[k].beats) * kBeatBytes - 1;
+      for (uint64_t block = reads[k].addr >> 8; block <= last >> 8; block++) {
+        failed_reads_[block].push_back({memories_[m], k});
+      }
+    }
+    indexed_[m] = reads.size();
+  }
+}
+
+ReadExcuse Reference::read_error_excuse(uint64_t first, uint64_t length, uint64_t line_address, int port,
+                                        uint64_t accepted, uint64_t answered) const {
+  index_failed_reads();
+  ReadExcuse excuse = ReadExcuse::kNone;
+  for (uint64_t block = first >> 8; block <= (first + length - 1) >> 8; block++) {
+    auto found = failed_reads_.find(block);
+    if (found == failed_reads_.end()) continue;
+    for (const FailedRead& failed : found->second) {
+      const AxiReadRecord& read = failed.memory->error_reads()[failed.index];
+      if (!read.overlaps(first, length) || read.issued > answered) continue;
+      if (read.finished == UINT64_MAX || read.finished >= accepted) return ReadExcuse::kInFlight;
+
+      // The L1 learns of the error only when it takes the error fill, which is not visible
+      // here but comes before the first response of the port that carries it.
+      uint64_t fill_bound = answered;
+      auto answers = error_answers_.find({port, line_address});
+      if (answers != error_answers_.end()) {
+        auto later = std::upper_bound(answers->second.begin(), answers->second.end(), read.finished);
+        if (later != answers->second.end()) fill_bound = std::min(fill_bound, *later);
+      }
+      if (accepted <= fill_bound) excuse = ReadExcuse::kBeforeFill;
     }
   }
-  return false;
+  return excuse;
 }
 
 LaneExpectation Reference::expect(const Descriptor& descriptor, uint32_t x, uint32_t y,
-                                  uint64_t accepted, uint64_t answered) const {
+                                  uint64_t accepted, uint64_t answered, int port) const {
   LaneExpectation lane;
   lane.location = locate(descriptor, x, y);
   if (!descriptor.enable) {
@@ -61,7 +112,8 @@ LaneExpectation Reference::expect(const Descriptor& descriptor, uint32_t x, uint
   }
 
   const Location& where = lane.location;
-  lane.read_error_possible = read_error_in_window(where.tile, kTileBytes, accepted, answered);
+  uint64_t line_address = where.tile + where.line * 128;
+  lane.read_error = read_error_excuse(where.tile, kTileBytes, line_address, port, accepted, answered);
 
   if (!descriptor.compressed) {
     memory_.read(where.sector, kSectorBytes, lane.data);
@@ -69,7 +121,10 @@ LaneExpectation Reference::expect(const Descriptor& descriptor, uint32_t x, uint
   }
 
   uint64_t meta_line = where.meta_byte & ~uint64_t(kBeatBytes - 1);
-  if (read_error_in_window(meta_line, kBeatBytes, accepted, answered)) lane.read_error_possible = true;
+  if (lane.read_error != ReadExcuse::kInFlight) {
+    ReadExcuse meta = read_error_excuse(meta_line, kBeatBytes, line_address, port, accepted, answered);
+    if (meta != ReadExcuse::kNone) lane.read_error = meta;
+  }
   lane.code = read_meta_code(memory_, descriptor, where.offset);
   uint8_t payload[kTileBytes];
   size_t length = code_read_bytes(lane.code);
@@ -84,10 +139,13 @@ LaneExpectation Reference::expect(const Descriptor& descriptor, uint32_t x, uint
 }
 
 bool Reference::matches(const Quad& quad, const Descriptor& descriptor, uint64_t accepted,
-                        uint64_t answered, const QuadResponse& response, std::string* why) const {
+                        uint64_t answered, const QuadResponse& response, int port,
+                        std::vector<LaneExpectation>* lanes, std::string* why) const {
+  lanes->assign(kLanes, LaneExpectation());
   for (int lane = 0; lane < kLanes; lane++) {
     if (!((quad.lane_valid >> lane) & 1)) continue;
-    LaneExpectation expected = expect(descriptor, quad.x[lane], quad.y[lane], accepted, answered);
+    LaneExpectation& expected = (*lanes)[lane];
+    expected = expect(descriptor, quad.x[lane], quad.y[lane], accepted, answered, port);
     bool error = (response.lane_error >> lane) & 1;
     char text[320];
     const char* kind = expected.error == LaneError::kSlotDisabled ? "slot disabled"
@@ -95,7 +153,7 @@ bool Reference::matches(const Quad& quad, const Descriptor& descriptor, uint64_t
                                                                   : "decode error";
 
     if (error) {
-      if (expected.error != LaneError::kNone || expected.read_error_possible) continue;
+      if (expected.error != LaneError::kNone || expected.read_error != ReadExcuse::kNone) continue;
       std::snprintf(text, sizeof text, "lane %d (%u,%u) sector 0x%010llx: error without cause", lane,
                     quad.x[lane], quad.y[lane], static_cast<unsigned long long>(expected.location.sector));
       if (why) *why = text;
@@ -120,8 +178,8 @@ bool Reference::matches(const Quad& quad, const Descriptor& descriptor, uint64_t
   return true;
 }
 
-bool Reference::check(const Quad& quad, uint64_t accepted, uint64_t answered,
-                      const QuadResponse& response, std::string* why, const Commit** used) const {
+bool Reference::check(const Quad& quad, uint64_t accepted, uint64_t answered, const QuadResponse& response,
+                      std::string* why, const Commit** used, int port) {
   if (response.lane_valid != quad.lane_valid) {
     if (why) {
       *why = "lane_valid " + std::to_string(response.lane_valid) + ", request had " +
@@ -129,16 +187,32 @@ bool Reference::check(const Quad& quad, uint64_t accepted, uint64_t answered,
     }
     return false;
   }
+  uint8_t invalid_errors = response.lane_error & ~quad.lane_valid & ((1u << kLanes) - 1);
+  if (invalid_errors) {
+    if (why) *why = "lane_error " + std::to_string(response.lane_error) + " set on an invalid lane";
+    return false;
+  }
 
   auto options = candidates(quad.slot, accepted, answered);
   std::string first_reason;
   for (size_t i = 0; i < options.size(); i++) {
     std::string reason;
-    if (matches(quad, options[i]->descriptor, accepted, answered, response, &reason)) {
-      if (used) *used = options[i];
-      return true;
+    std::vector<LaneExpectation> lanes;
+    if (!matches(quad, options[i]->descriptor, accepted, answered, response, port, &lanes, &reason)) {
+      if (i == 0) first_reason = reason;
+      continue;
     }
-    if (i == 0) first_reason = reason;
+    if (used) *used = options[i];
+
+    // lanes failed by a read bound later errors of their port and line
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!((response.lane_error >> lane) & 1) || lanes[lane].error != LaneError::kNone) continue;
+      const Location& where = lanes[lane].location;
+      error_answers_[{port, where.tile + where.line * 128}].push_back(answered);
+      if (lanes[lane].read_error == ReadExcuse::kInFlight) errors_in_flight_++;
+      if (lanes[lane].read_error == ReadExcuse::kBeforeFill) errors_before_fill_++;
+    }
+    return true;
   }
   if (why) {
     const Descriptor& current = options.front()->descriptor;

@@ -1,6 +1,8 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
+#include <utility>
 #include <string>
 #include <vector>
 
@@ -27,9 +29,12 @@ struct QuadResponse {
 
 enum class LaneError { kNone, kSlotDisabled, kBadFormat, kDecode };
 
+// Why a lane error that no descriptor or decode error explains may still be accepted.
+enum class ReadExcuse { kNone, kInFlight, kBeforeFill };
+
 struct LaneExpectation {
   LaneError error = LaneError::kNone;
-  bool read_error_possible = false;
+  ReadExcuse read_error = ReadExcuse::kNone;
   Location location;
   uint8_t code = kCodeRaw;
   uint8_t data[kSectorBytes] = {};
@@ -51,38 +56,52 @@ class Reference {
   const Descriptor& current(uint32_t slot) const { return history_[slot].back().descriptor; }
   const std::vector<Commit>& history(uint32_t slot) const { return history_[slot]; }
 
-  // Memory models whose erroring reads excuse lane errors.
-  void watch(const AxiMemory* memory) { memories_.push_back(memory); }
-
-  // An erroring read excuses errors of lanes answered after its issue, and of lanes accepted
-  // after its last beat while its error fill may still be on the way to an L1. Once every
-  // quad has been answered no such fill is left, so reads finished before that clock
-  // excuse nothing more.
-  void settle_errors(uint64_t clock) { error_horizon_ = clock; }
+  // Memory models whose failing reads excuse lane errors.
+  void watch(const AxiMemory* memory);
 
   // Descriptors a quad may use: the one current at acceptance and every later commit whose
   // B response came no later than the quad's response.
   std::vector<const Commit*> candidates(uint32_t slot, uint64_t accepted, uint64_t answered) const;
 
   LaneExpectation expect(const Descriptor& descriptor, uint32_t x, uint32_t y, uint64_t accepted,
-                         uint64_t answered) const;
+                         uint64_t answered, int port = 0) const;
 
   // True when the response matches the quad under one candidate descriptor. On a mismatch
   // why names the lane, the address and the first differing byte under the descriptor
-  // current at acceptance.
+  // current at acceptance. Responses must be checked in the order they are taken.
   bool check(const Quad& quad, uint64_t accepted, uint64_t answered, const QuadResponse& response,
-             std::string* why, const Commit** used = nullptr) const;
+             std::string* why, const Commit** used = nullptr, int port = 0);
 
-  bool read_error_in_window(uint64_t first, uint64_t length, uint64_t accepted, uint64_t answered) const;
+  // A failing read of [first, first + length) that excuses an error of a lane on the L1 line
+  // at line_address of the port, for a quad accepted and answered in the given clocks.
+  ReadExcuse read_error_excuse(uint64_t first, uint64_t length, uint64_t line_address, int port,
+                               uint64_t accepted, uint64_t answered) const;
+
+  uint64_t errors_in_flight() const { return errors_in_flight_; }
+  uint64_t errors_before_fill() const { return errors_before_fill_; }
 
  private:
+  struct FailedRead {
+    const AxiMemory* memory = nullptr;
+    size_t index = 0;
+  };
+
   bool matches(const Quad& quad, const Descriptor& descriptor, uint64_t accepted, uint64_t answered,
-               const QuadResponse& response, std::string* why) const;
+               const QuadResponse& response, int port, std::vector<LaneExpectation>* lanes,
+               std::string* why) const;
+  void index_failed_reads() const;
 
   const MemoryImage& memory_;
   std::vector<std::vector<Commit>> history_;
   std::vector<const AxiMemory*> memories_;
-  uint64_t error_horizon_ = 0;
+
+  // failing reads by 256-byte block, kept up to date from the memory models
+  mutable std::map<uint64_t, std::vector<FailedRead>> failed_reads_;
+  mutable std::vector<size_t> indexed_;
+  // clocks of the responses of each port that carried a read error on an L1 line
+  std::map<std::pair<int, uint64_t>, std::vector<uint64_t>> error_answers_;
+  uint64_t errors_in_flight_ = 0;
+  uint64_t errors_before_fill_ = 0;
 };
 
 }  // namespace ctc

@@ -212,7 +212,6 @@ class Env {
       if (now() - begin > kDrainLimit) fail("not idle within " + std::to_string(kDrainLimit) + " clocks");
       step();
     }
-    reference.settle_errors(now());
     return ok();
   }
 

@@ -1,7 +1,7 @@
 SCRUB_BUILD := $(BUILD_DIR)/scrub
 SCRUB_RTL := rtl/scrub/ctc_scrubber.v
 SCRUB_CHECKERS := dv/checkers/ctc_scrubber_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv \
-  dv/checkers/ctc_init_walk_chk.sv
+  dv/checkers/ctc_init_walk_chk.sv dv/checkers/ctc_latency_chk.sv
 SCRUB_SOURCES := dv/scrub/scrub_env.cpp dv/scrub/scrub_test.cpp
 SCRUB_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(SCRUB_CHECKERS) \
   $(SCRUB_SOURCES) dv/scrub/scrub_env.h dv/common/harness.h dv/model/results.h

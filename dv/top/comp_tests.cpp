@@ -32,8 +32,7 @@ void encode_surface(TopEnv& env, const Surface& surface) {
 Surface compressed_twin(TopEnv& env, const Surface& surface) {
   Surface twin = env.copy_layout(surface);
   twin.descriptor.meta = env.allocate(4096);
-  env.add_region(twin.descriptor.base, twin.data_bytes(), int(twin.descriptor.context), TopEnv::kCodedData);
-  env.add_region(twin.descriptor.meta, 4096, int(twin.descriptor.context), TopEnv::kMetadata);
+  env.add_coded_surface(twin);
   encode_surface(env, twin);
   return twin;
 }

@@ -47,6 +47,7 @@ void TopEnv::begin_reset() {
   for (auto& client : port) client.clear();
   axil.clear();
   for (auto& model : memories) model->reset();
+  for (auto& reads : port_reads_) reads = PortReads();
   registers.reset();
   cap_now_ = cap_next_ = registers.beat_cap();
   cap_switch_ = 0;
@@ -130,9 +131,7 @@ bool TopEnv::idle() const {
 
 bool TopEnv::drain(uint64_t limit) {
   progress_clock_ = now();
-  bool done = run([this] { return idle(); }, limit, "drain");
-  reference.settle_errors(now());
-  return done;
+  return run([this] { return idle(); }, limit, "drain");
 }
 
 void TopEnv::idle_clocks(int clocks) {
@@ -388,7 +387,7 @@ void TopEnv::observe_texture(uint64_t clock) {
     client.inflight.pop_front();
     client.answered++;
     std::string why;
-    if (!reference.check(pending.quad, pending.accepted, clock, response, &why)) {
+    if (!reference.check(pending.quad, pending.accepted, clock, response, &why, nullptr, k)) {
       fail("port " + std::to_string(k) + " quad accepted at " + std::to_string(pending.accepted) + ": " + why);
     } else if (extra_check && !extra_check(k, pending, response, &why)) {
       fail("port " + std::to_string(k) + " quad accepted at " + std::to_string(pending.accepted) + ": " + why);
@@ -498,6 +497,7 @@ void TopEnv::check_read(int slice, const AxiReadRecord& read) {
   const Region* region = region_of(read.addr);
   std::string what = "memory port " + std::to_string(slice) + " read " + hex(read.addr) + " of " +
                      std::to_string(read.beats) + " beats";
+  PortReads& reads = port_reads_[slice];
   if (!region) {
     fail(what + " outside every surface and metadata area");
     return;
@@ -508,12 +508,49 @@ void TopEnv::check_read(int slice, const AxiReadRecord& read) {
   }
   if (region->kind == kMetadata) {
     if (read.beats != 1) fail(what + ": a metadata read is one beat");
+    reads.metadata_issued[read.addr] = read.issued;
+    reads.last_by_id[read.id] = read;
     return;
   }
   if (read.addr & 0xFF) fail(what + ": a tile read starts at the tile address");
   if (region->kind == kRawData && read.beats != 8) fail(what + ": a raw tile is read as 8 beats");
   if (slice_of(read.addr) != uint32_t(slice)) {
     fail(what + ": the tile belongs to slice " + std::to_string(slice_of(read.addr)));
+  }
+  if (region->kind == kCodedData) check_coded_read(slice, read, *region, what);
+  reads.last_by_id[read.id] = read;
+}
+
+void TopEnv::check_coded_read(int slice, const AxiReadRecord& read, const Region& region, const std::string& what) {
+  PortReads& reads = port_reads_[slice];
+  uint64_t offset = (read.addr - region.layout.base) & ~uint64_t(0xFF);
+  uint8_t code = read_meta_code(memory, region.layout, offset);
+  uint64_t meta_line = (region.layout.meta + (offset >> 9)) & ~uint64_t(kBeatBytes - 1);
+  std::string tile = what + ", a tile of code " + std::to_string(code);
+
+  if (code >= 1 && code < kCodeRaw && read.beats == code) {
+    reads.code_length_issued[meta_line] = read.issued;
+    return;
+  }
+  if (read.beats != 8) {
+    fail(tile + ": expected as many beats as its code, or 8 behind a metadata miss");
+    return;
+  }
+  if (code == kCodeRaw) return;
+
+  // Only a metadata miss reads a tile whole without its code. Either the entry read the line
+  // itself under the same ID, or it waited on a line read in flight by another entry. The
+  // reads of one context leave in allocation order, so a read at the length of a known code
+  // of the same line shows that the line was resident before the whole read was queued.
+  auto last = reads.last_by_id.find(read.id);
+  bool own_line = last != reads.last_by_id.end() && last->second.beats == 1 && last->second.addr == meta_line;
+  auto line_read = reads.metadata_issued.find(meta_line);
+  auto known = reads.code_length_issued.find(meta_line);
+  bool line_in_flight = line_read != reads.metadata_issued.end() &&
+                        (known == reads.code_length_issued.end() || known->second < line_read->second);
+  if (!own_line && !line_in_flight) {
+    fail(tile + ": read whole although no metadata read of line " + hex(meta_line) +
+         " came before it under its ID or was in flight without a read of a known code after it");
   }
 }
 
@@ -596,6 +633,14 @@ void TopEnv::add_region(uint64_t first, uint64_t bytes, int context, RegionKind 
   region.context = context;
   region.kind = kind;
   regions_[first] = region;
+}
+
+void TopEnv::add_coded_surface(const Surface& surface) {
+  const Descriptor& layout = surface.descriptor;
+  int context = static_cast<int>(layout.context);
+  add_region(layout.base, surface.data_bytes(), context, kCodedData);
+  regions_[layout.base].layout = layout;
+  add_region(layout.meta, 4096, context, kMetadata);
 }
 
 void TopEnv::retire_regions() {

@@ -186,6 +186,8 @@ class TopEnv {
   uint64_t allocate(uint64_t bytes);
   enum RegionKind { kRawData, kCodedData, kMetadata };
   void add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind);
+  // the data and metadata areas of a compressed surface, whose reads are judged by tile code
+  void add_coded_surface(const Surface& surface);
   // reads of surfaces made before this call fail, for work abandoned by a reset
   void retire_regions();
   // context of the surface or metadata area holding an address, -1 outside every one
@@ -215,9 +217,17 @@ class TopEnv {
     int context = 0;
     RegionKind kind = kRawData;
     bool retired = false;
+    Descriptor layout;
+  };
+  // reads of one memory port that decide whether a tile read could be made without its code
+  struct PortReads {
+    std::map<uint32_t, AxiReadRecord> last_by_id;
+    std::map<uint64_t, uint64_t> metadata_issued;
+    std::map<uint64_t, uint64_t> code_length_issued;
   };
   const Region* region_of(uint64_t address) const;
   void check_read(int slice, const AxiReadRecord& read);
+  void check_coded_read(int slice, const AxiReadRecord& read, const Region& region, const std::string& what);
 
   bool in_reset_ = true;
   int reset_edges_ = 0;
@@ -230,6 +240,7 @@ class TopEnv {
   uint32_t cap_next_ = 256;
   uint64_t cap_switch_ = 0;
   std::map<uint64_t, Region> regions_;
+  PortReads port_reads_[kSlices];
 };
 
 std::string hex(uint64_t value);

@@ -471,6 +471,9 @@ bool test_errors(TopEnv& env, const Options&, std::string* why) {
     for (int i = 0; i < 250; i++) env.issue(k, random_quad(env, surfaces));
   }
   if (!env.drain()) return settle(env, why);
+  std::printf("random phase: %llu lane errors while their failing read was in flight, %llu after it and before a later error of the port and line\n",
+              static_cast<unsigned long long>(env.reference.errors_in_flight()),
+              static_cast<unsigned long long>(env.reference.errors_before_fill()));
   for (auto& model : env.memories) model->config.error_rate = 0;
   for (const auto& surface : surfaces) sweep(env, surface, {0, 1, 2, 3, 4, 5, 6, 7});
   if (!env.drain()) return settle(env, why);
@@ -751,8 +754,7 @@ Surface compressed_surface(TopEnv& env, uint32_t slot, uint32_t width, uint32_t 
   Surface surface = env.make_surface(slot, 2, width, height, context);
   surface.descriptor.compressed = true;
   surface.descriptor.meta = env.allocate(4096);
-  env.add_region(surface.descriptor.base, surface.data_bytes(), int(context), TopEnv::kCodedData);
-  env.add_region(surface.descriptor.meta, 4096, int(context), TopEnv::kMetadata);
+  env.add_coded_surface(surface);
   return surface;
 }
 
@@ -813,21 +815,6 @@ bool test_compression(TopEnv& env, const Options&, std::string* why) {
     for (uint32_t tx = 0; tx < tiles_x; tx++) write_tile(env, surface, tx, ty, int((tx + 3 * ty) % 6));
   }
 
-  // a tile is read as its code says, or whole behind a metadata read, constant tiles included
-  for (auto& model : env.memories) {
-    auto previous = model->on_issue;
-    model->on_issue = [previous, &env, &surface](const AxiReadRecord& read) {
-      previous(read);
-      uint64_t offset = read.addr - surface.descriptor.base;
-      if (read.addr < surface.descriptor.base || offset >= surface.data_bytes()) return;
-      uint8_t code = read_meta_code(env.memory, surface.descriptor, offset & ~uint64_t(0xFF));
-      bool fits = (code >= 1 && code <= 7 && read.beats == code) || read.beats == 8;
-      if (!fits) {
-        env.fail("read of " + std::to_string(read.beats) + " beats at " + hex(read.addr) + ", a tile of code " +
-                 std::to_string(code));
-      }
-    };
-  }
   env.commit(400, surface.descriptor, true);
   sweep(env, surface, all);
   if (!env.drain()) return settle(env, why);
@@ -848,7 +835,6 @@ bool test_compression(TopEnv& env, const Options&, std::string* why) {
 
   uint32_t errors = read_errors(env);
   expect(errors == 0, "ERR_STATUS " + hex(errors) + " after valid compressed tiles", why);
-  for (auto& model : env.memories) model->on_issue = nullptr;
   return settle(env, why) && why->empty();
 }
 
