@@ -13,7 +13,7 @@ Target                                                    Design under test
 ========================================================= ================================================================
 test-top                                                  ``ctc_top``, the 46 runs of Tests below
 model-unit                                                The reference model alone, without RTL
-test-l1                                                   ``ctc_l1``, 25 tests
+test-l1                                                   ``ctc_l1``, 26 tests
 test-l2                                                   ``ctc_l2_slice``, 39 tests
 test-decomp                                               ``ctc_decomp`` and ``ctc_decomp_locate``, 7 tests
 test-scrub                                                ``ctc_scrubber`` at a small and the shipped size (``scrub-small``, ``scrub-shipped``), 7 tests each
@@ -64,6 +64,7 @@ The testbench also checks the port rules that the scoreboard does not see:
 * a B or R response never arrives without a complete write or read,
 * every memory read is a 32-byte INCR burst of 1 to 8 beats with ARCACHE 4'b0011 and ARPROT 0 that does not cross 4 KiB,
 * a tile read starts at a tile address and is issued by the slice that the address hash selects, and a raw tile is read as 8 beats,
+* a tile of a compressed surface is read as a burst of its code's length or as 8 beats, and as 8 beats for a code other than 8 only behind a metadata miss. Either the last earlier read under the same ID was the tile's metadata line, or a read of that line came earlier on the same port and no read at the length of a known code of the same line came between them. A constant or reserved tile is never read otherwise. The reads of one context leave the memory port in the order their entries were allocated, so a read at the length of a known code shows that the line was resident before the whole read was queued,
 * no read names a surface that was made before the last reset,
 * an ID is reused while a read under it is outstanding only when that read is a single metadata beat,
 * the beats outstanding on a port never exceed BEAT_CAP. A read is judged against the cap in force when it was first offered, because its address cannot be withdrawn, and a new cap is trusted 9 clocks after its B response,
@@ -85,7 +86,7 @@ Codec          Encoder and decoder of the lossless format. The encoder chooses t
 
 A response is correct when its ``lane_valid`` equals the request's and one descriptor explains every valid lane. The candidate descriptors are the one current at acceptance and every later commit whose B response came no later than the response. Under a candidate, a lane must return an error when the slot is disabled, when the slot is compressed with a texel size other than 4 bytes, or when the tile's code is reserved or its payload does not fit the code. Otherwise the lane must return the sector at its address, read raw or decoded from the memory image as it stands when the response is taken. The testbench changes the memory of a surface only when no quad of its slot is outstanding, so the image cannot differ from what the design fetched. The requirements ask for the decode under the version current at acceptance. The specification lets a quad accepted before the B response of a commit use the new descriptor, and the model follows the specification, so the tests do not tell a quad that used a commit made in flight from one that did not.
 
-A lane may return an error in place of data when a failing read of its tile, or of its metadata line, was issued before the response and either is still outstanding or finished after the last clock at which every quad had been answered. The second condition allows for an error fill that is still on its way to an L1 while a later lookup waits on the same sector. Data that differs from the expected sector is never excused.
+A lane may return an error in place of data only because of a failing read of its tile, or of its tile's metadata line, injected by a memory model. The model keeps every failing read by the 256-byte blocks it covers, with the clock in which its address was accepted and the clock of its last beat. The error is accepted when such a read was in flight, from its address to its last beat, in some clock from the quad's acceptance to its response. A quad accepted after the last beat can still find its L1 line waiting on the failed fill, because the L1 learns of the error only when it takes that fill from the crossbar (Where requests meet in the interface specification). The fill is not visible at the ports, but it comes before the first response of the port that carries the error. Such a quad is therefore accepted only up to the first response of its port that carried a read error on the same L1 line after the read's last beat. Every lane error of every run is judged by these rules, and data that differs from the expected sector is never excused. ``lane_error`` must be 0 for every invalid lane.
 
 Tests
 -----
@@ -100,12 +101,12 @@ top-registers                  registers           2    Reset values of every re
 top-random-11                  random              11   Six surfaces with texel sizes of 1, 2, 4 and 8 bytes on all eight ports, 1,500 quads per port of bilinear footprints, scattered lanes, repeated lanes, partial and empty lane masks and disabled slots. Descriptor commits that swap a slot between two bases, and legal writes of partition mode, way masks (empty ones too), weights, quotas, floors, token buckets and BEAT_CAP, all under traffic. One surface grows to 512 by 256 texels, far beyond an L1.
 top-random-12                  random              12   As above with surfaces of at most 176 by 104 texels.
 top-random-13                  random              13   As seed 12, with response ready at 30%, ARREADY at 30%, a beat in only half of the clocks and AXI4-Lite responses taken at 30%.
-top-errors                     errors              21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where each tile must be read exactly once and every sector at or after the failing beat must fail. ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep.
+top-errors                     errors              21   Disabled slots and compressed slots with 1-, 2- and 8-byte texels, answered with errors and without memory reads. SLVERR and DECERR on beats 0, 3, 6 and 7 of a tile read merged from four ports, where each tile must be read exactly once and every sector at or after the failing beat must fail. ERR_STATUS.READ and ``irq``. The failed tiles read again cleanly. Random traffic with 5% of reads failing, then a clean sweep. Every lane error is judged by the rules of Reference model, and the run prints how many were accepted while their read was in flight and how many after it.
 top-reset                      reset               31   Three resets in mid-traffic with reads, responses and a commit in flight, registers back at reset values afterwards, a reset inside the init walk, and accesses held into the first clock after each walk.
 top-versions                   versions            41   24 bumps between passes over one surface, two of every three with new contents. Commits that swap a slot between two bases while four ports issue a quad per clock. Each round sends 1,200 quads per port with up to 30 commits, and rounds are repeated, at most four, until at least 10 B responses have come and 50 quads were accepted within 4 clocks of one. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
 top-wrap                       wrap                42   A surface read under version 7, 255 bumps without new contents, then new contents committed as version 7 again. The write must be held (STATUS.COMMIT_HELD), answered within 10,264 clocks plus slack, and the surface must then read back new.
 top-upscaler                   upscaler            51   Three frames of the two-pass upscaler (see below) on ports 6 and 7 while ports 0 to 3 carry random traffic.
-top-compression                compression         61   A compressed surface with constant, near-constant, coded, raw and boundary tiles (widths 8, 8, 8, 3 coded as 7, and 8, 8, 8, 4 raw), read twice, then new codes under a new version. Every tile read is as long as its code, or 8 beats. A constant tile is read only as the whole-tile read that follows a metadata read.
+top-compression                compression         61   A compressed surface with constant, near-constant, coded, raw and boundary tiles (widths 8, 8, 8, 3 coded as 7, and 8, 8, 8, 4 raw), read twice, then new codes under a new version.
 top-compression-errors         compression-errors  62   Reserved codes 9 to 15, a width of 9 in each channel, payloads longer than their codes, then SLVERR on a metadata read, followed by a clean sweep.
 top-fill-cost                  fill-cost           63   The fill-cost target (see Targets).
 top-random-compressed-14       random-compressed   14   Three compressed slots, every tile written by the reference encoder with constant, coded and raw tiles all present, beside three raw slots of any texel size, 1,000 quads per port. A compressed slot is swapped between two encoded copies (base and metadata base) under traffic, with the configuration writes of the random test. One compressed surface grows to 400 by 200 texels.
@@ -359,7 +360,7 @@ Requirement or rule                              Test                           
 Version bump races a fill for the old version    version-race, versions                Beats of the old fill are held past the commit and the old version is written again. Both lines must read the new contents and the tile must be read again
 Sibling line resident or in flight under         versions                              Line 0 resident or in flight under one version while line 1 is read
 another version                                                                        under the next, data judged by the scoreboard
-Constant tile, no data fetched                   compression, fill-cost                Every tile read is as long as its code or the whole tile behind a metadata read. That a resident code causes no read is checked only by ``l2-comp-constant-reads``
+Constant tile, no data fetched                   every run with a compressed surface   A constant tile is read only as the 8-beat read behind a metadata miss (see Top-level testbench), and ``l2-comp-constant-reads`` checks at the slice that a resident code causes no read
 Version counter wraps with old lines resident    wrap, wrap-traffic, wrap-outstanding, The aliasing write must be held, answered within its bound, and the
                                                  wrap-blocked-port, scrub-reset        surface must then read new on every port
 Partition masks rewritten under load             partition-rewrite, partition-burst,   80 mask and mode writes under a streamer, survival of lines outside
@@ -407,7 +408,7 @@ Descriptor read against a commit (order free)    registers, held-channel        
 Mask or mode write against allocation            partition-rewrite, partition-burst    As above
 Quota or floor write against allocation          random, quota-rewrite                 Data under random writes. In quota-rewrite the entries in use are kept and new ones obey the new quota from 72 clocks after the B response
 Error on a read against merged targets           errors                                Every sector at or after the failing beat fails, the others may keep data
-Fill error against a later lookup                errors                                The failed tiles are read again cleanly. ``l1-error-sibling`` covers note (1)
+Fill error against a later lookup                errors, every run with read errors    The failed tiles are read again cleanly, and a lane error after the port has already answered a read error on that line fails (see Reference model). ``l1-error-sibling`` covers note (1)
 Blocked context, requests of other ports         head-of-line                          A port of another context keeps at least 90% of its rate while a context is blocked at one slice
 Head-of-line blocking within one port            head-of-line                          Allowed. Latency printed, every response in order and none lost
 Two contexts blocked at one slice                head-of-line, quota                   Two contexts at QUOTA 1 at one slice overlap their reads and both count stall clocks. In quota three contexts compete for one slice
@@ -432,7 +433,8 @@ The audit found these gaps. The first seven are closed by the runs named, and so
 
 These remain open:
 
-* A constant tile whose code is resident is not checked for the absence of a read at the top, because a lookup that meets a metadata install or sweep step may read the line again. ``l2-comp-constant-reads`` checks it at the slice.
+* A whole read of a constant tile whose code is already resident is missed at the top when it follows a read of its metadata line on the same port before any read at the length of a known code of that line. ``l2-comp-constant-reads`` checks the resident case at the slice.
+* The first lane error of a port on an L1 line after the failing read has ended is always accepted, because the clock in which the L1 took the error fill is not visible at the ports.
 * Outdated quads are judged for data only at the top.
 * The capture register of the statistics counters and their saturation need more than 2\ :sup:`32` events and are not reached.
 * An error in the clock of a write-one-to-clear of ERR_STATUS, and the one-clock delay of ``irq``, are not checked.
@@ -457,7 +459,7 @@ The B response of a commit comes no earlier than three clocks after its broadcas
 ==================== ==================================================================================
 Check                Rule
 ==================== ==================================================================================
-Order                One response per accepted quad, in acceptance order, with the request's ``lane_valid``
+Order                One response per accepted quad, in acceptance order, with the request's ``lane_valid`` and ``lane_error`` 0 for every invalid lane
 Lane data            The 64-byte sector of the lane under the quad's descriptor (Surface layout)
 Descriptor errors    Every valid lane errors when the slot is disabled or compressed with a texel size other than 4 bytes, and no miss is sent for it
 Fill errors          A lane may error only if an errored fill of its sector was taken in or after the clock in which the quad was accepted
@@ -500,6 +502,7 @@ l1-first-request             A quad offered in the first enabled clock after eac
 l1-texel-sizes               Texel sizes of 1, 2, 4 and 8 bytes, a resident region twice and the far coordinate range
 l1-throughput                65,536 all-hit bilinear quads with the response always ready: 0.95 quads per clock or more
 l1-throughput-two-slots      16,384 all-hit quads alternating between two slots: 0.95 quads per clock or more
+l1-latency                   64 all-hit quads one at a time and 2,000 back to back, each answered exactly 14 clocks after acceptance, then 32 single-lane misses one at a time, each answered exactly 6 clocks after its fill was taken
 l1-statistics                Random traffic with fill errors over eight slots, statistics compared per context
 l1-epochs                    Random traffic with the miss epoch toggled every 200 to 600 clocks
 l1-random-a, -b, -c          12,000 quads over 6, 12 and 40 slots with commits, fill errors and backpressure

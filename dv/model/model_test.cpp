@@ -368,7 +368,7 @@ bool read_errors() {
   raw.base = 0x200000;
   raw.pitch = 1;
   raw.texel = 2;
-  reference.commit(8, raw, 5);
+  reference.commit(8, raw, 0);
   AxiErrorRule rule;
   rule.first = raw.base + 3 * kBeatBytes;
   rule.last = rule.first + kBeatBytes - 1;

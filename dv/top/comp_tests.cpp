@@ -85,6 +85,7 @@ bool test_random_compressed(TopEnv& env, const Options& options, std::string* wh
   }
 
   if (!swap_under_traffic(env, surfaces[0], twin)) return settle(env, why);
+  print_coded_reads(env);
 
   // the quads held through the init walk name a slot not yet enabled
   uint32_t errors = read_errors(env);
@@ -121,6 +122,7 @@ bool test_upscaler_compressed(TopEnv& env, const Options&, std::string* why) {
               static_cast<unsigned long long>(upscaler.quads), static_cast<unsigned long long>(constant),
               static_cast<unsigned long long>(coded), static_cast<unsigned long long>(raw),
               static_cast<unsigned long long>(upscaler.checksum));
+  print_coded_reads(env);
   expect(constant > 0 && coded > 0 && raw > 0, "the upscaler surfaces lack a constant, coded or raw tile", why);
   uint32_t errors = read_errors(env);
   expect(errors == 0, "ERR_STATUS " + hex(errors) + " after valid compressed tiles", why);

@@ -48,6 +48,7 @@ void TopEnv::begin_reset() {
   axil.clear();
   for (auto& model : memories) model->reset();
   for (auto& reads : port_reads_) reads = PortReads();
+  coded_reads = CodedReads();
   registers.reset();
   cap_now_ = cap_next_ = registers.beat_cap();
   cap_switch_ = 0;
@@ -530,13 +531,17 @@ void TopEnv::check_coded_read(int slice, const AxiReadRecord& read, const Region
 
   if (code >= 1 && code < kCodeRaw && read.beats == code) {
     reads.code_length_issued[meta_line] = read.issued;
+    coded_reads.code_length++;
     return;
   }
   if (read.beats != 8) {
     fail(tile + ": expected as many beats as its code, or 8 behind a metadata miss");
     return;
   }
-  if (code == kCodeRaw) return;
+  if (code == kCodeRaw) {
+    coded_reads.raw++;
+    return;
+  }
 
   // Only a metadata miss reads a tile whole without its code. Either the entry read the line
   // itself under the same ID, or it waited on a line read in flight by another entry. The
@@ -548,6 +553,8 @@ void TopEnv::check_coded_read(int slice, const AxiReadRecord& read, const Region
   auto known = reads.code_length_issued.find(meta_line);
   bool line_in_flight = line_read != reads.metadata_issued.end() &&
                         (known == reads.code_length_issued.end() || known->second < line_read->second);
+  if (own_line) coded_reads.own_line++;
+  if (!own_line && line_in_flight) coded_reads.line_in_flight++;
   if (!own_line && !line_in_flight) {
     fail(tile + ": read whole although no metadata read of line " + hex(meta_line) +
          " came before it under its ID or was in flight without a read of a known code after it");

@@ -123,6 +123,14 @@ struct Counts {
   uint64_t fill_beats[kNumContexts] = {};
 };
 
+// tile reads of compressed surfaces by the rule that allowed them
+struct CodedReads {
+  uint64_t code_length = 0;
+  uint64_t raw = 0;
+  uint64_t own_line = 0;
+  uint64_t line_in_flight = 0;
+};
+
 class TopEnv {
  public:
   explicit TopEnv(uint32_t seed);
@@ -135,6 +143,7 @@ class TopEnv {
   TextureClient port[kPorts];
   AxilDriver axil;
   Counts counts;
+  CodedReads coded_reads;
   std::string error;
   uint64_t watchdog_limit = 20000;
   uint64_t init_clock = 0;

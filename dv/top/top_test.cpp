@@ -758,6 +758,14 @@ Surface compressed_surface(TopEnv& env, uint32_t slot, uint32_t width, uint32_t 
   return surface;
 }
 
+void print_coded_reads(const TopEnv& env) {
+  const CodedReads& reads = env.coded_reads;
+  std::printf("compressed tile reads: %llu at the code length, %llu raw, %llu whole behind a metadata read under "
+              "the same ID, %llu whole behind a metadata line in flight\n",
+              static_cast<unsigned long long>(reads.code_length), static_cast<unsigned long long>(reads.raw),
+              static_cast<unsigned long long>(reads.own_line), static_cast<unsigned long long>(reads.line_in_flight));
+}
+
 // one tile of a chosen kind: 0 constant, 1 near-constant, 2 coded with random widths,
 // 3 raw, 4 coded at the 224-byte boundary, 5 one width past it
 void write_tile(TopEnv& env, const Surface& surface, uint32_t tile_x, uint32_t tile_y, int kind) {
@@ -833,6 +841,57 @@ bool test_compression(TopEnv& env, const Options&, std::string* why) {
   }
   if (!env.drain()) return settle(env, why);
 
+  // Under a third version the left half is read first, so the codes of the right half are
+  // resident when its tiles miss. A constant tile of the right half may then be read only if
+  // its metadata line was read again, which a lookup that meets an install or sweep step does.
+  for (uint32_t ty = 0; ty < tiles_y; ty++) {
+    for (uint32_t tx = 0; tx < tiles_x; tx++) write_tile(env, surface, tx, ty, int((tx + ty) % 6));
+  }
+  surface.descriptor.version++;
+  env.commit(400, surface.descriptor);
+  auto read_tiles = [&](uint32_t first_x) {
+    int next = 0;
+    for (uint32_t ty = 0; ty < tiles_y; ty++) {
+      for (uint32_t tx = first_x; tx < first_x + tiles_x / 2; tx++) {
+        Quad quad;
+        quad.slot = surface.slot;
+        quad.lane_valid = 0xF;
+        for (int lane = 0; lane < kLanes; lane++) {
+          quad.x[lane] = static_cast<uint16_t>(tx * 8 + (lane & 1) * 4 + env.below(4));
+          quad.y[lane] = static_cast<uint16_t>(ty * 8 + (lane >> 1) * 4 + env.below(4));
+        }
+        env.issue(next++ % kPorts, quad);
+      }
+    }
+  };
+  read_tiles(0);
+  if (!env.drain()) return settle(env, why);
+  uint64_t metadata_reads = 0;
+  uint64_t constant_reads = 0;
+  std::vector<std::function<void(const AxiReadRecord&)>> saved;
+  for (auto& model : env.memories) {
+    auto previous = model->on_issue;
+    saved.push_back(previous);
+    model->on_issue = [previous, &env, &surface, &metadata_reads, &constant_reads](const AxiReadRecord& read) {
+      previous(read);
+      const Descriptor& layout = surface.descriptor;
+      if (read.addr >= layout.meta && read.addr < layout.meta + 4096) metadata_reads++;
+      if (read.addr < layout.base || read.addr >= layout.base + surface.data_bytes()) return;
+      if (read_meta_code(env.memory, layout, read.addr - layout.base) == kCodeConstant) constant_reads++;
+    };
+  }
+  uint64_t code_length = env.coded_reads.code_length;
+  read_tiles(tiles_x / 2);
+  if (!env.drain()) return settle(env, why);
+  for (size_t p = 0; p < env.memories.size(); p++) env.memories[p]->on_issue = saved[p];
+  std::printf("resident codes: %llu reads at the code length, %llu constant tile reads, %llu metadata reads\n",
+              static_cast<unsigned long long>(env.coded_reads.code_length - code_length),
+              static_cast<unsigned long long>(constant_reads), static_cast<unsigned long long>(metadata_reads));
+  expect(constant_reads == 0 || metadata_reads > 0,
+         std::to_string(constant_reads) + " reads of constant tiles whose codes were resident", why);
+  expect(env.coded_reads.code_length > code_length, "no coded tile was read at its code length", why);
+
+  print_coded_reads(env);
   uint32_t errors = read_errors(env);
   expect(errors == 0, "ERR_STATUS " + hex(errors) + " after valid compressed tiles", why);
   return settle(env, why) && why->empty();
@@ -894,6 +953,7 @@ bool test_compression_errors(TopEnv& env, const Options&, std::string* why) {
   expect(errors == (1u << kErrMetaRead), "ERR_STATUS " + hex(errors) + " after a metadata read error, expected META_READ", why);
   sweep(env, other, all);
   if (!env.drain()) return settle(env, why);
+  print_coded_reads(env);
   return settle(env, why) && why->empty();
 }
 

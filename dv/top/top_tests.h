@@ -33,6 +33,7 @@ bool configure(TopEnv& env, const std::vector<std::pair<uint32_t, uint32_t>>& wr
 Surface compressed_surface(TopEnv& env, uint32_t slot, uint32_t width, uint32_t height, uint32_t context);
 void write_tile(TopEnv& env, const Surface& surface, uint32_t tile_x, uint32_t tile_y, int kind);
 void read_all(TopEnv& env, const Surface& surface, int port);
+void print_coded_reads(const TopEnv& env);
 
 // A VERSION write is answered 9 clocks after its W transfer unless it is held. The scrubber
 // may look up its records first, so a write answered within this many clocks counts as not held.
