@@ -13,7 +13,7 @@ Target                                                    Design under test
 ========================================================= ================================================================
 test-top                                                  ``ctc_top``, the 46 runs of Tests below
 model-unit                                                The reference model alone, without RTL
-test-l1                                                   ``ctc_l1``, 26 tests
+test-l1                                                   ``ctc_l1``, 27 tests
 test-l2                                                   ``ctc_l2_slice``, 39 tests
 test-decomp                                               ``ctc_decomp`` and ``ctc_decomp_locate``, 7 tests
 test-scrub                                                ``ctc_scrubber`` at a small and the shipped size (``scrub-small``, ``scrub-shipped``), 7 tests each
@@ -86,7 +86,7 @@ Codec          Encoder and decoder of the lossless format. The encoder chooses t
 
 A response is correct when its ``lane_valid`` equals the request's and one descriptor explains every valid lane. The candidate descriptors are the one current at acceptance and every later commit whose B response came no later than the response. Under a candidate, a lane must return an error when the slot is disabled, when the slot is compressed with a texel size other than 4 bytes, or when the tile's code is reserved or its payload does not fit the code. Otherwise the lane must return the sector at its address, read raw or decoded from the memory image as it stands when the response is taken. The testbench changes the memory of a surface only when no quad of its slot is outstanding, so the image cannot differ from what the design fetched. The requirements ask for the decode under the version current at acceptance. The specification lets a quad accepted before the B response of a commit use the new descriptor, and the model follows the specification, so the tests do not tell a quad that used a commit made in flight from one that did not.
 
-A lane may return an error in place of data only because of a failing read of its tile, or of its tile's metadata line, injected by a memory model. The model keeps every failing read by the 256-byte blocks it covers, with the clock in which its address was accepted and the clock of its last beat. The error is accepted when such a read was in flight, from its address to its last beat, in some clock from the quad's acceptance to its response. A quad accepted after the last beat can still find its L1 line waiting on the failed fill, because the L1 learns of the error only when it takes that fill from the crossbar (Where requests meet in the interface specification). The fill is not visible at the ports, but it comes before the first response of the port that carries the error. Such a quad is therefore accepted only up to the first response of its port that carried a read error on the same L1 line after the read's last beat. Every lane error of every run is judged by these rules, and data that differs from the expected sector is never excused. ``lane_error`` must be 0 for every invalid lane.
+A lane may return an error in place of data only because of a failing read of its tile, or of its tile's metadata line, injected by a memory model. The model keeps every failing read by the 256-byte blocks it covers, with the clock in which its address was accepted and the clock of its last beat. The error is accepted when such a read was in flight, from its address to its last beat, in some clock from the quad's acceptance to its response. A quad accepted after the last beat can still find its L1 line waiting on the failed fill, because the L1 learns of the error only when it takes that fill from the crossbar (Where requests meet in the interface specification). The fill is not visible at the ports, but it comes before the first response of the port that carries the error. Such a quad is therefore accepted only up to the first response of its port that carried a read error on the same L1 line after the read's last beat. Every lane error of every run is judged by these rules, and data that differs from the expected sector is never excused. ``lane_error`` must be 0 for every invalid lane. In ``make top-errors`` on the RTL of ``fdcb49e`` every one of the 115 lane errors caused by a read came while its read was in flight, so the allowance after the last beat was not used.
 
 Tests
 -----
@@ -106,7 +106,7 @@ top-reset                      reset               31   Three resets in mid-traf
 top-versions                   versions            41   24 bumps between passes over one surface, two of every three with new contents. Commits that swap a slot between two bases while four ports issue a quad per clock. Each round sends 1,200 quads per port with up to 30 commits, and rounds are repeated, at most four, until at least 10 B responses have come and 50 quads were accepted within 4 clocks of one. A tile rewritten and bumped right after its first quad is answered, while the rest of the old fill is still returning. A sibling line resident, or in flight, under another version.
 top-wrap                       wrap                42   A surface read under version 7, 255 bumps without new contents, then new contents committed as version 7 again. The write must be held (STATUS.COMMIT_HELD), answered within 10,264 clocks plus slack, and the surface must then read back new.
 top-upscaler                   upscaler            51   Three frames of the two-pass upscaler (see below) on ports 6 and 7 while ports 0 to 3 carry random traffic.
-top-compression                compression         61   A compressed surface with constant, near-constant, coded, raw and boundary tiles (widths 8, 8, 8, 3 coded as 7, and 8, 8, 8, 4 raw), read twice, then new codes under a new version.
+top-compression                compression         61   A compressed surface with constant, near-constant, coded, raw and boundary tiles (widths 8, 8, 8, 3 coded as 7, and 8, 8, 8, 4 raw), read twice, then new codes under a new version. Under a third version the left half of the surface is read first, so that the codes of the right half are resident when its tiles miss. No constant tile of the right half may then be read unless its metadata line was read again, and some coded tile must be read at its code length.
 top-compression-errors         compression-errors  62   Reserved codes 9 to 15, a width of 9 in each channel, payloads longer than their codes, then SLVERR on a metadata read, followed by a clean sweep.
 top-fill-cost                  fill-cost           63   The fill-cost target (see Targets).
 top-random-compressed-14       random-compressed   14   Three compressed slots, every tile written by the reference encoder with constant, coded and raw tiles all present, beside three raw slots of any texel size, 1,000 quads per port. A compressed slot is swapped between two encoded copies (base and metadata base) under traffic, with the configuration writes of the random test. One compressed surface grows to 400 by 200 texels.
@@ -534,6 +534,8 @@ l1-error-sibling              pass             the pending sector is requested a
 l1-error-sibling-next-clock   pass             the same with the quad accepted 1 to 4 clocks after the errored fill
 Every other test              pass
 ============================= ================ ==================================================
+
+``l1-latency`` was added later. On the RTL of ``fdcb49e`` it passed with 2,064 hits answered 14 clocks after acceptance and 32 misses answered 6 clocks after their fill.
 
 L2 slice testbench
 ------------------

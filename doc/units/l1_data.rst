@@ -71,7 +71,7 @@ Response    The oldest closed slot drives ``m_tex_rsp``.
 
 An all-hit quad pushed in clock ``t`` is offered on ``m_tex_rsp`` in clock ``t + 5``, and a fill taken in clock ``t`` answers a waiting head quad in clock ``t + 6``. One quad leaves per clock when every quad needs a single pass and responses are taken.
 
-``make l1-data-smoke`` holds both latencies. Its case ``all_hit_rate`` fails when any of its 4,096 all-hit quads is answered in another clock than 5 after its push, and its case ``fill_latency`` sends 64 quads one at a time to fresh lines and fails when a response does not come 6 clocks after the last fill taken while its quad waited. At the ports of ``ctc_l1``, ``make test-l1`` (test ``l1-latency``) requires 14 clocks from acceptance to response for every hit, which is the push at ``a + 9`` and these 5 clocks, and 6 clocks from the fill to the response of a single-lane miss.
+``make l1-data-smoke`` holds both latencies. Its case ``all_hit_rate`` fails when any of its 4,096 all-hit quads is answered in another clock than 5 after its push, and its case ``fill_latency`` sends 64 quads one at a time to fresh lines and fails when a response does not come 6 clocks after the last fill taken while its quad waited. At the ports of ``ctc_l1``, ``make test-l1`` (test ``l1-latency``) requires 14 clocks from acceptance to response for every hit, which is the push at ``a + 9`` and these 5 clocks, and 6 clocks from the fill to the response of a single-lane miss. All three checks passed on the RTL of ``fdcb49e``.
 
 The head copies the done and error bits of its lanes every clock, one clock behind the sector state, so the issue decision does not pass through the 512-to-1 sector multiplexers. The copy for a new head is taken from the next register in the clock before it moves up.
 

@@ -8,7 +8,7 @@ The unit is split into ``ctc_l1_accept`` (input stage with the descriptors held 
 Pipeline
 --------
 
-An all-hit quad accepted in clock ``a`` is pushed into the reorder queue in clock ``a + 9``. ``make l1-tag-smoke`` holds this delay: its case ``all_hit_throughput`` fails when any of its 2,000 all-hit quads is pushed in another clock. The front stages (D, P, B) move together and stop only when the buffer E is full. E has a registered room flag, so no stall travels from the tag stage to the port in one clock.
+An all-hit quad accepted in clock ``a`` is pushed into the reorder queue in clock ``a + 9``. ``make l1-tag-smoke`` holds this delay: its case ``all_hit_throughput`` fails when any of its 2,000 all-hit quads is pushed in another clock. It passed on the RTL of ``fdcb49e``. The front stages (D, P, B) move together and stop only when the buffer E is full. E has a registered room flag, so no stall travels from the tag stage to the port in one clock.
 
 The split stage R sees a registered ready as well. A pass that R hands over while C is held goes into a one-entry spare in front of C, and R stops from the next clock until the spare has moved into C. C takes the spare before any new pass, so passes keep their order and a held M costs no clock once it moves again. The completion of M therefore reaches only the load enables of C and of the spare.
 

@@ -112,7 +112,7 @@ hold_bound             A write is held at most 10,264 clocks, not counting clock
 
 The checker counts the first clock in which a step waits for a slice and leaves out the later ones. ``ctc_l2_sweep_chk`` asserts that a slice refuses a step in at most one clock without an install, so the clocks left out are install clocks, as the interface specification allows.
 
-Both ends of the check window are asserted by ``ctc_latency_chk``, which is bound to ``ctc_scrubber`` in the top-level, ``scrub-small``, ``scrub-shipped`` and ``scrub-smoke`` builds. ``check_not_before_two`` requires ``commit_hold`` high in the first two clocks of a version write on ``pending_valid``, and ``check_within_five`` requires it low from the fifth clock after ``pending_valid`` rose unless the write is held. The clocks are counted only while ``init_done`` and ``enable`` are high. ``check_waits_three`` bounds the wait for the record port, and the unit testbench also fails a write that cannot alias when ``commit_hold`` is still high 5 clocks after ``pending_valid`` rose. A copy of the ``scrub-small`` testbench that counted these clocks for every such write found 2 clocks for 353 writes, 3 for 14, 4 for 99 and 5 for one, on the RTL of ``2687b6a``.
+Both ends of the check window are asserted by ``ctc_latency_chk``, which is bound to ``ctc_scrubber`` in the top-level, ``scrub-small``, ``scrub-shipped`` and ``scrub-smoke`` builds. ``check_not_before_two`` requires ``commit_hold`` high in the first two clocks of a version write on ``pending_valid``, and ``check_within_five`` requires it low from the fifth clock after ``pending_valid`` rose unless the write is held. The clocks are counted only while ``init_done`` and ``enable`` are high. On the RTL of ``fdcb49e`` no assertion failed in those four targets, ``top-versions`` or ``top-scrub-reset``, and ``scrub-small`` reaches both ends: with either bound moved one clock inward the checker fails in that target. ``check_waits_three`` bounds the wait for the record port, and the unit testbench also fails a write that cannot alias when ``commit_hold`` is still high 5 clocks after ``pending_valid`` rose. A copy of the ``scrub-small`` testbench that counted these clocks for every such write found 2 clocks for 353 writes, 3 for 14, 4 for 99 and 5 for one, on the RTL of ``2687b6a``.
 
 The top-level tests exercise the scrubber with the sweep ports of the L1s and slices connected. The figures are from the run of ``make -j6 ci`` on ``2687b6a``, the final RTL, in which all four targets passed (verification manual, Versions and partitions).
 

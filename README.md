@@ -171,7 +171,6 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
 | CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (67.9 minutes at `edcbc97`, with the mutant runs and model compiles under the make job server), but the top-level runs and build are most of its time: `make test` took 66.9 minutes of it, with the top-level build at 16 minutes and the four isolation runs at 5 to 6 minutes each. |
 | Reads that race a commit | A quad accepted before the B response of a commit of its slot may use the new descriptor, or any descriptor committed before its response, as `doc/interface.rst` allows. The requirements ask that every texel equal the decode under the version current when the request was accepted. The two differ only for a quad in flight across a commit, and the reference model accepts every descriptor in that window, so the tests do not show which one a quad used. Software that changes a surface's memory only while no request of its slot is outstanding, as `doc/interface.rst` requires, still sees old or new contents, never a mix. |
-| Tolerance of the reference model | A lane error is accepted when any failing read of its tile was issued before the response and finished after the last drain, so in the random phase of `top-errors` nearly every lane error is excused and only errors that persist into the clean sweep after the drain are caught. The top-level tests accept an 8-beat read of any tile code, so an unneeded whole read of a constant tile is caught only at the slice (`l2-comp-constant-reads`). The error bit of an invalid lane is not checked, and the specification does not define it. |
-| Fixed latencies not asserted | The L1 push at a+9, the hit response at t+5 and the lower end of the 2-to-5-clock check of a VERSION write were measured once by printing from the unit testbenches, and no test or checker holds them. The fill latency of an L1 (t+6) was not measured. |
+| Tolerance of the reference model | A lane error of a quad accepted after its failing read has ended is accepted up to the first later read error of its port on the same L1 line, because the clock in which the L1 takes the error fill is not visible at the ports. The first such error of a port and line is therefore always accepted. A whole read of a constant tile whose code is resident is missed at the top when it follows a read of its metadata line on the same port before any read at the length of a known code of that line (`doc/verification.rst`, Gaps). |
 | Code repetition | The testbenches repeat their set-up and checking code (259 pairs of six or more alike lines in `dv/`, most within `dv/l2/slice_test.cpp` and between the L2 and decompressor tests). In `ctc_mshr_service` the term for a slot that stays busy is written twice, in the busy update and in the search for the oldest slot. |
 | Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
