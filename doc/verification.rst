@@ -360,7 +360,8 @@ Requirement or rule                              Test                           
 Version bump races a fill for the old version    version-race, versions                Beats of the old fill are held past the commit and the old version is written again. Both lines must read the new contents and the tile must be read again
 Sibling line resident or in flight under         versions                              Line 0 resident or in flight under one version while line 1 is read
 another version                                                                        under the next, data judged by the scoreboard
-Constant tile, no data fetched                   every run with a compressed surface   A constant tile is read only as the 8-beat read behind a metadata miss (see Top-level testbench), and ``l2-comp-constant-reads`` checks at the slice that a resident code causes no read
+Constant tile, no data fetched                   every run with a compressed surface,  A constant tile is read only as the 8-beat read behind a metadata miss (see Top-level testbench). In compression no constant tile with a resident code is read, and ``l2-comp-constant-reads`` checks the same at the slice
+                                                 compression
 Version counter wraps with old lines resident    wrap, wrap-traffic, wrap-outstanding, The aliasing write must be held, answered within its bound, and the
                                                  wrap-blocked-port, scrub-reset        surface must then read new on every port
 Partition masks rewritten under load             partition-rewrite, partition-burst,   80 mask and mode writes under a streamer, survival of lines outside
