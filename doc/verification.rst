@@ -86,7 +86,7 @@ Codec          Encoder and decoder of the lossless format. The encoder chooses t
 
 A response is correct when its ``lane_valid`` equals the request's and one descriptor explains every valid lane. The candidate descriptors are the one current at acceptance and every later commit whose B response came no later than the response. Under a candidate, a lane must return an error when the slot is disabled, when the slot is compressed with a texel size other than 4 bytes, or when the tile's code is reserved or its payload does not fit the code. Otherwise the lane must return the sector at its address, read raw or decoded from the memory image as it stands when the response is taken. The testbench changes the memory of a surface only when no quad of its slot is outstanding, so the image cannot differ from what the design fetched. The requirements ask for the decode under the version current at acceptance. The specification lets a quad accepted before the B response of a commit use the new descriptor, and the model follows the specification, so the tests do not tell a quad that used a commit made in flight from one that did not.
 
-A lane may return an error in place of data only because of a failing read of its tile, or of its tile's metadata line, injected by a memory model. The model keeps every failing read by the 256-byte blocks it covers, with the clock in which its address was accepted and the clock of its last beat. The error is accepted when such a read was in flight, from its address to its last beat, in some clock from the quad's acceptance to its response. A quad accepted after the last beat can still find its L1 line waiting on the failed fill, because the L1 learns of the error only when it takes that fill from the crossbar (Where requests meet in the interface specification). The fill is not visible at the ports, but it comes before the first response of the port that carries the error. Such a quad is therefore accepted only up to the first response of its port that carried a read error on the same L1 line after the read's last beat. Every lane error of every run is judged by these rules, and data that differs from the expected sector is never excused. ``lane_error`` must be 0 for every invalid lane. In ``make top-errors`` on the RTL of ``fdcb49e`` every one of the 115 lane errors caused by a read came while its read was in flight, so the allowance after the last beat was not used.
+A lane may return an error in place of data only because of a failing read of its tile, or of its tile's metadata line, injected by a memory model. The model keeps every failing read by the 256-byte blocks it covers, with the clock in which its address was accepted and the clock of its last beat. The error is accepted when such a read was in flight, from its address to its last beat, in some clock from the quad's acceptance to its response. A quad accepted after the last beat can still find its L1 line waiting on the failed fill, because the L1 learns of the error only when it takes that fill from the crossbar (Where requests meet in the interface specification). The fill is not visible at the ports, but it comes before the first response of the port that carries the error. Such a quad is therefore accepted only up to the first response of its port that carried a read error on the same L1 line after the read's last beat. Every lane error of every run is judged by these rules, and data that differs from the expected sector is never excused. ``lane_error`` must be 0 for every invalid lane. In ``make top-errors`` on the RTL of ``fdcb49e`` every one of the 115 lane errors caused by a read came while its read was in flight, so the allowance after the last beat was not used. The same binary run with ``--test errors`` at seeds 22 to 29 used it once, at seed 26, for a quad of port 7 accepted 16 clocks after the last beat of its failing read.
 
 Tests
 -----
