@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "../common/harness.h"
+#include "../common/report.h"
 
 namespace {
 
@@ -104,14 +105,19 @@ class Smoke {
   double reuse_chance = 1.0;
   int min_latency = 1;
   int max_latency = 1;
+
+  void fill_latency(int low, int high) {
+    min_latency = low;
+    max_latency = high;
+  }
   int conflict_mode = 0;
   // when nonzero, every response must come this many clocks after its push, or after the
   // last fill taken while it waited
   uint64_t hit_latency = 0;
   uint64_t fill_latency = 0;
 
-  bool failed() const { return failed_; }
-  const std::string& why() const { return why_; }
+  bool failed() const { return !failures_.ok(); }
+  const std::string& why() const { return failures_.first(); }
   uint64_t responses() const { return responses_; }
   uint64_t cycle() const { return bench_.cycle(); }
 
@@ -179,10 +185,7 @@ class Smoke {
 
  private:
   bool fail(const std::string& reason) {
-    if (!failed_) {
-      failed_ = true;
-      why_ = reason + " at cycle " + std::to_string(bench_.cycle());
-    }
+    failures_.add(reason + " at cycle " + std::to_string(bench_.cycle()));
     return false;
   }
 
@@ -476,8 +479,7 @@ class Smoke {
   }
 
   Bench bench_;
-  bool failed_ = false;
-  std::string why_;
+  Failures failures_;
   uint32_t generation_[kLines] = {};
   int refs_[kLines] = {};
   bool hit_ok_[kLines] = {};
@@ -553,8 +555,7 @@ int main(int argc, char** argv) {
     Smoke smoke(13);
     smoke.reset();
     smoke.reuse_chance = 0.3;
-    smoke.min_latency = 5;
-    smoke.max_latency = 120;
+    smoke.fill_latency(5, 120);
     smoke.fill_chance = 0.7;
     bool ok = smoke.run(2000, kWatchdog) && smoke.drain(kWatchdog);
     tally.record("out_of_order_fills", ok, smoke.why());
@@ -565,8 +566,7 @@ int main(int argc, char** argv) {
     Smoke smoke(14);
     smoke.reset();
     smoke.reuse_chance = 0.5;
-    smoke.min_latency = 2;
-    smoke.max_latency = 40;
+    smoke.fill_latency(2, 40);
     smoke.fill_error_chance = 0.15;
     smoke.desc_error_chance = 0.1;
     smoke.empty_quad_chance = 0.05;
@@ -580,8 +580,7 @@ int main(int argc, char** argv) {
     smoke.reset();
     smoke.rsp_ready_chance = 0.6;
     smoke.reuse_chance = 0.7;
-    smoke.min_latency = 1;
-    smoke.max_latency = 60;
+    smoke.fill_latency(1, 60);
     smoke.fill_chance = 0.8;
     smoke.fill_error_chance = 0.05;
     smoke.desc_error_chance = 0.03;
@@ -597,8 +596,7 @@ int main(int argc, char** argv) {
     Smoke smoke(16);
     smoke.reset();
     smoke.reuse_chance = 0.5;
-    smoke.min_latency = 10;
-    smoke.max_latency = 80;
+    smoke.fill_latency(10, 80);
     smoke.rsp_ready_chance = 0.5;
     bool ok = smoke.reset_in_traffic(400);
     ok = ok && smoke.run(500, kWatchdog) && smoke.drain(kWatchdog);

@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "../common/harness.h"
+#include "../common/packets.h"
 
 namespace {
 
@@ -17,34 +18,9 @@ constexpr uint64_t kWatchdog = 2000000;
 
 enum PartMode { kShared = 0, kPartitioned = 1, kStereo = 2 };
 
-// packet fields from the shared definitions
-constexpr int kReqL1 = 0, kReqMissId = 3, kReqSlot = 8, kReqVersion = 18, kReqCtx = 26;
-constexpr int kReqTile = 62, kReqLine = 94, kReqSector = 95, kReqOutdated = 137;
-constexpr int kFillL1 = 0, kFillMissId = 3, kFillError = 8, kFillData = 9;
-constexpr int kDescVersion = 111;
-
-template <typename W>
-void put_bits(W& words, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) {
-      words[bit / 32] |= mask;
-    } else {
-      words[bit / 32] &= ~mask;
-    }
-  }
-}
-
-template <typename W>
-uint64_t get_bits(const W& words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return value;
-}
+using wide_port::field;
+using wide_port::set_field;
+using namespace packet;
 
 uint64_t mix(uint64_t x) {
   x += 0x9e3779b97f4a7c15ull;
@@ -267,21 +243,21 @@ struct Smoke {
     top->cfg_part_mode = model.part_mode;
     top->cfg_stereo_a = model.stereo_a;
     top->cfg_stereo_b = model.stereo_b;
-    for (int c = 0; c < kCtx; ++c) put_bits(top->cfg_way_mask, c * 16, 16, model.way_mask[c]);
+    for (int c = 0; c < kCtx; ++c) set_field(top->cfg_way_mask, c * 16, 16, model.way_mask[c]);
   }
 
   void drive_req(VlWide<5>& data, const Req& r) {
     for (int i = 0; i < 5; ++i) data[i] = 0;
-    put_bits(data, kReqL1, 3, r.l1);
-    put_bits(data, kReqMissId, 5, r.miss_id);
-    put_bits(data, kReqSlot, 10, r.slot);
-    put_bits(data, kReqVersion, 8, r.version);
-    put_bits(data, kReqCtx, 3, r.ctx);
-    put_bits(data, 30, 32, 0x5a5a5a5a);
-    put_bits(data, kReqTile, 32, r.line_addr >> 1);
-    put_bits(data, kReqLine, 1, r.line_addr & 1);
-    put_bits(data, kReqSector, 1, r.sector);
-    put_bits(data, kReqOutdated, 1, r.outdated);
+    pack(data, kReqL1, r.l1);
+    pack(data, kReqMissId, r.miss_id);
+    pack(data, kReqSlot, r.slot);
+    pack(data, kReqVersion, r.version);
+    pack(data, kReqCtx, r.ctx);
+    pack(data, kReqClear, 0x5a5a5a5a);
+    pack(data, kReqTile, r.line_addr >> 1);
+    pack(data, kReqLine, r.line_addr & 1);
+    pack(data, kReqSector, r.sector);
+    pack(data, kReqOutdated, r.outdated);
   }
 
   void on_lookup(const Req& r, bool first) {
@@ -334,7 +310,7 @@ struct Smoke {
       top->bcast_valid = 1;
       top->bcast_slot = bcast_at_slot;
       for (int i = 0; i < 4; ++i) top->bcast_desc[i] = 0;
-      put_bits(top->bcast_desc, kDescVersion, 8, bcast_at_version);
+      pack(top->bcast_desc, kDescVersion, bcast_at_version);
     }
     apply_cfg();
     bench.settle();
@@ -365,14 +341,14 @@ struct Smoke {
     if (top->m_miss_valid) {
       observed.push_back('M');
       Req got;
-      got.l1 = int(get_bits(top->m_miss_data, kReqL1, 3));
-      got.miss_id = int(get_bits(top->m_miss_data, kReqMissId, 5));
-      got.slot = int(get_bits(top->m_miss_data, kReqSlot, 10));
-      got.version = int(get_bits(top->m_miss_data, kReqVersion, 8));
-      got.ctx = int(get_bits(top->m_miss_data, kReqCtx, 3));
-      got.line_addr = (get_bits(top->m_miss_data, kReqTile, 32) << 1) | get_bits(top->m_miss_data, kReqLine, 1);
-      got.sector = int(get_bits(top->m_miss_data, kReqSector, 1));
-      got.outdated = get_bits(top->m_miss_data, kReqOutdated, 1);
+      got.l1 = int(unpack(top->m_miss_data, kReqL1));
+      got.miss_id = int(unpack(top->m_miss_data, kReqMissId));
+      got.slot = int(unpack(top->m_miss_data, kReqSlot));
+      got.version = int(unpack(top->m_miss_data, kReqVersion));
+      got.ctx = int(unpack(top->m_miss_data, kReqCtx));
+      got.line_addr = (unpack(top->m_miss_data, kReqTile) << 1) | unpack(top->m_miss_data, kReqLine);
+      got.sector = int(unpack(top->m_miss_data, kReqSector));
+      got.outdated = unpack(top->m_miss_data, kReqOutdated);
       if (exp_miss.empty()) {
         check(false, "unexpected miss");
       } else {
@@ -407,12 +383,12 @@ struct Smoke {
       } else {
         ExpFill e = exp_fill.front();
         exp_fill.pop_front();
-        bool ok = int(get_bits(top->m_fill_data, kFillL1, 3)) == e.l1 &&
-                  int(get_bits(top->m_fill_data, kFillMissId, 5)) == e.miss_id &&
-                  get_bits(top->m_fill_data, kFillError, 1) == 0;
+        bool ok = int(unpack(top->m_fill_data, kFillL1)) == e.l1 &&
+                  int(unpack(top->m_fill_data, kFillMissId)) == e.miss_id &&
+                  unpack(top->m_fill_data, kFillError) == 0;
         for (int i = 0; i < 16 && ok; ++i) {
           uint32_t want = line_word(e.line_addr, e.slot, e.version, e.sector * 16 + i);
-          ok = uint32_t(get_bits(top->m_fill_data, kFillData + 32 * i, 32)) == want;
+          ok = uint32_t(field(top->m_fill_data, kFillDataLsb + 32 * i, 32)) == want;
         }
         check(ok, "hit fill packet and sector data");
       }
@@ -492,10 +468,15 @@ struct Smoke {
     check(!ready_early, "ready low during the init walk");
   }
 
-  void bcast(int slot, int version) {
-    bcast_at = cycle;
+  // a commit broadcast planned for a later clock
+  void bcast_later(uint64_t at, int slot, int version) {
+    bcast_at = at;
     bcast_at_slot = slot;
     bcast_at_version = version;
+  }
+
+  void bcast(int slot, int version) {
+    bcast_later(cycle, slot, version);
     tick();
     model.shadow[slot] = version;
     for (int i = 0; i < 4; ++i) tick();
@@ -656,9 +637,7 @@ void commit_race(Smoke& b) {
     uint64_t commit = b.cycle + 4;
     in.at = commit + k;
     b.inst_q.push_back(in);
-    b.bcast_at = commit;
-    b.bcast_at_slot = slot;
-    b.bcast_at_version = 2;
+    b.bcast_later(commit, slot, 2);
     // the reference applies the commit before the install, as the unit must
     b.model.shadow[slot] = 2;
     b.drain();
@@ -674,9 +653,7 @@ void commit_race(Smoke& b) {
     uint64_t commit = b.cycle + 5;
     r.at = commit + k;
     b.req_q.push_back(r);
-    b.bcast_at = commit;
-    b.bcast_at_slot = slot;
-    b.bcast_at_version = 2;
+    b.bcast_later(commit, slot, 2);
     b.model.shadow[slot] = 2;
     b.drain();
   }
@@ -805,9 +782,7 @@ void sweep_commit_race(Smoke& b) {
       int committed = back ? 1 : 2;
       uint64_t commit = b.cycle + 6;
       uint64_t step = commit + uint64_t(offset + 5) - 5;
-      b.bcast_at = commit;
-      b.bcast_at_slot = slot;
-      b.bcast_at_version = committed;
+      b.bcast_later(commit, slot, committed);
       bool in_force = commit <= step + 2;
       b.shadow_plan.push_back({in_force ? step : step + 1, slot, committed});
       b.sweep_q.push_back({set, way, step});
@@ -833,9 +808,7 @@ void sweep_commit_race(Smoke& b) {
   in.at = start;
   b.inst_q.push_back(in);
   b.sweep_q.push_back({set, 8, start + 1});
-  b.bcast_at = start + 3;
-  b.bcast_at_slot = slot;
-  b.bcast_at_version = 2;
+  b.bcast_later(start + 3, slot, 2);
   b.shadow_plan.push_back({start + 1, slot, 2});
   b.drain();
   b.shadow_plan.clear();
