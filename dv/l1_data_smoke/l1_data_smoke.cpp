@@ -113,8 +113,8 @@ class Smoke {
   int conflict_mode = 0;
   // when nonzero, every response must come this many clocks after its push, or after the
   // last fill taken while it waited
-  uint64_t hit_latency = 0;
-  uint64_t fill_latency = 0;
+  uint64_t hit_response_clocks = 0;
+  uint64_t fill_response_clocks = 0;
 
   bool failed() const { return !failures_.ok(); }
   const std::string& why() const { return failures_.first(); }
@@ -337,14 +337,15 @@ class Smoke {
     if (lane_valid != quad.lane_valid) return fail("lane_valid out of order");
     if (d->m_tex_rsp_lane_error & ~lane_valid) return fail("lane_error set on an invalid lane");
     uint64_t now = bench_.cycle();
-    if (hit_latency && now - quad.push_cycle != hit_latency) {
+    if (hit_response_clocks && now - quad.push_cycle != hit_response_clocks) {
       return fail("hit answered " + std::to_string(now - quad.push_cycle) + " clocks after its push, expected " +
-                  std::to_string(hit_latency));
+                  std::to_string(hit_response_clocks));
     }
-    if (fill_latency && (last_fill_cycle_ <= quad.push_cycle || now - last_fill_cycle_ != fill_latency)) {
+    if (fill_response_clocks &&
+        (last_fill_cycle_ <= quad.push_cycle || now - last_fill_cycle_ != fill_response_clocks)) {
       return fail("quad pushed at " + std::to_string(quad.push_cycle) + " answered at " + std::to_string(now) +
                   ", last fill at " + std::to_string(last_fill_cycle_) + ", expected the answer " +
-                  std::to_string(fill_latency) + " clocks after a fill taken while it waited");
+                  std::to_string(fill_response_clocks) + " clocks after a fill taken while it waited");
     }
     if (lane_error != quad.expect_error) return fail("lane_error differs from the fills");
     for (int lane = 0; lane < kLanes; lane++) {
@@ -511,7 +512,7 @@ int main(int argc, char** argv) {
     Smoke smoke(11);
     smoke.reset();
     bool ok = smoke.warm(16);
-    smoke.hit_latency = 5;
+    smoke.hit_response_clocks = 5;
     uint64_t start = smoke.cycle();
     uint64_t first = smoke.responses();
     const int quads = 4096;
@@ -530,9 +531,8 @@ int main(int argc, char** argv) {
     Smoke smoke(17);
     smoke.reset();
     smoke.reuse_chance = 0.0;
-    smoke.min_latency = 20;
-    smoke.max_latency = 40;
-    smoke.fill_latency = 6;
+    smoke.fill_latency(20, 40);
+    smoke.fill_response_clocks = 6;
     bool ok = true;
     for (int quad = 0; quad < 64 && ok; quad++) ok = smoke.run(1, kWatchdog) && smoke.drain(kWatchdog);
     tally.record("fill_latency", ok, ok ? "64 quads answered 6 clocks after their last fill" : smoke.why());
