@@ -38,6 +38,7 @@ struct Quad {
   int line[kLanes] = {0, 0, 0, 0};
   uint32_t generation[kLanes] = {0, 0, 0, 0};
   uint8_t expect_error = 0;
+  uint64_t push_cycle = 0;
 };
 
 struct Miss {
@@ -110,6 +111,10 @@ class Smoke {
     max_latency = high;
   }
   int conflict_mode = 0;
+  // when nonzero, every response must come this many clocks after its push, or after the
+  // last fill taken while it waited
+  uint64_t hit_response_clocks = 0;
+  uint64_t fill_response_clocks = 0;
 
   bool failed() const { return !failures_.ok(); }
   const std::string& why() const { return failures_.first(); }
@@ -330,6 +335,18 @@ class Smoke {
     uint8_t lane_valid = d->m_tex_rsp_lane_valid;
     uint8_t lane_error = d->m_tex_rsp_lane_error & lane_valid;
     if (lane_valid != quad.lane_valid) return fail("lane_valid out of order");
+    if (d->m_tex_rsp_lane_error & ~lane_valid) return fail("lane_error set on an invalid lane");
+    uint64_t now = bench_.cycle();
+    if (hit_response_clocks && now - quad.push_cycle != hit_response_clocks) {
+      return fail("hit answered " + std::to_string(now - quad.push_cycle) + " clocks after its push, expected " +
+                  std::to_string(hit_response_clocks));
+    }
+    if (fill_response_clocks &&
+        (last_fill_cycle_ <= quad.push_cycle || now - last_fill_cycle_ != fill_response_clocks)) {
+      return fail("quad pushed at " + std::to_string(quad.push_cycle) + " answered at " + std::to_string(now) +
+                  ", last fill at " + std::to_string(last_fill_cycle_) + ", expected the answer " +
+                  std::to_string(fill_response_clocks) + " clocks after a fill taken while it waited");
+    }
     if (lane_error != quad.expect_error) return fail("lane_error differs from the fills");
     for (int lane = 0; lane < kLanes; lane++) {
       if (!((lane_valid >> lane) & 1) || ((lane_error >> lane) & 1)) continue;
@@ -381,11 +398,15 @@ class Smoke {
     bool pop = d->m_tex_rsp_valid && d->m_tex_rsp_ready;
     if (pop && !check_response()) return false;
     if (push) {
+      next_quad_.push_cycle = bench_.cycle();
       expected_.push_back(next_quad_);
       retire_expected_.push_back(next_quad_);
       push_pending_ = false;
     }
-    if (fill) fill_pending_ = false;
+    if (fill) {
+      fill_pending_ = false;
+      last_fill_cycle_ = bench_.cycle();
+    }
     if (!step()) return false;
 
     // inputs for the next clock
@@ -476,6 +497,7 @@ class Smoke {
   int to_plan_ = 0;
   bool push_pending_ = false;
   bool fill_pending_ = false;
+  uint64_t last_fill_cycle_ = 0;
   uint64_t responses_ = 0;
 };
 
@@ -490,6 +512,7 @@ int main(int argc, char** argv) {
     Smoke smoke(11);
     smoke.reset();
     bool ok = smoke.warm(16);
+    smoke.hit_response_clocks = 5;
     uint64_t start = smoke.cycle();
     uint64_t first = smoke.responses();
     const int quads = 4096;
@@ -501,6 +524,18 @@ int main(int argc, char** argv) {
                   static_cast<unsigned long long>(cycles));
     std::printf("all-hit rate: %s\n", detail);
     tally.record("all_hit_rate", ok && rate >= 0.95, ok ? detail : smoke.why());
+  }
+
+  // one quad at a time on fresh lines, answered a fixed time after its last fill
+  {
+    Smoke smoke(17);
+    smoke.reset();
+    smoke.reuse_chance = 0.0;
+    smoke.fill_latency(20, 40);
+    smoke.fill_response_clocks = 6;
+    bool ok = true;
+    for (int quad = 0; quad < 64 && ok; quad++) ok = smoke.run(1, kWatchdog) && smoke.drain(kWatchdog);
+    tally.record("fill_latency", ok, ok ? "64 quads answered 6 clocks after their last fill" : smoke.why());
   }
 
   // lanes on one bank half, shared sectors and rows

@@ -32,8 +32,7 @@ void encode_surface(TopEnv& env, const Surface& surface) {
 Surface compressed_twin(TopEnv& env, const Surface& surface) {
   Surface twin = env.copy_layout(surface);
   twin.descriptor.meta = env.allocate(4096);
-  env.add_region(twin.descriptor.base, twin.data_bytes(), int(twin.descriptor.context), TopEnv::kCodedData);
-  env.add_region(twin.descriptor.meta, 4096, int(twin.descriptor.context), TopEnv::kMetadata);
+  env.add_coded_surface(twin);
   encode_surface(env, twin);
   return twin;
 }
@@ -86,6 +85,7 @@ bool test_random_compressed(TopEnv& env, const Options& options, std::string* wh
   }
 
   if (!swap_under_traffic(env, surfaces[0], twin)) return settle(env, why);
+  print_coded_reads(env);
 
   // the quads held through the init walk name a slot not yet enabled
   uint32_t errors = read_errors(env);
@@ -122,6 +122,7 @@ bool test_upscaler_compressed(TopEnv& env, const Options&, std::string* why) {
               static_cast<unsigned long long>(upscaler.quads), static_cast<unsigned long long>(constant),
               static_cast<unsigned long long>(coded), static_cast<unsigned long long>(raw),
               static_cast<unsigned long long>(upscaler.checksum));
+  print_coded_reads(env);
   expect(constant > 0 && coded > 0 && raw > 0, "the upscaler surfaces lack a constant, coded or raw tile", why);
   uint32_t errors = read_errors(env);
   expect(errors == 0, "ERR_STATUS " + hex(errors) + " after valid compressed tiles", why);

@@ -123,6 +123,14 @@ struct Counts {
   uint64_t fill_beats[kNumContexts] = {};
 };
 
+// tile reads of compressed surfaces by the rule that allowed them
+struct CodedReads {
+  uint64_t code_length = 0;
+  uint64_t raw = 0;
+  uint64_t own_line = 0;
+  uint64_t line_in_flight = 0;
+};
+
 class TopEnv {
  public:
   explicit TopEnv(uint32_t seed);
@@ -135,6 +143,7 @@ class TopEnv {
   TextureClient port[kPorts];
   AxilDriver axil;
   Counts counts;
+  CodedReads coded_reads;
   std::string error;
   uint64_t watchdog_limit = 20000;
   uint64_t init_clock = 0;
@@ -186,6 +195,8 @@ class TopEnv {
   uint64_t allocate(uint64_t bytes);
   enum RegionKind { kRawData, kCodedData, kMetadata };
   void add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind);
+  // the data and metadata areas of a compressed surface, whose reads are judged by tile code
+  void add_coded_surface(const Surface& surface);
   // reads of surfaces made before this call fail, for work abandoned by a reset
   void retire_regions();
   // context of the surface or metadata area holding an address, -1 outside every one
@@ -215,9 +226,17 @@ class TopEnv {
     int context = 0;
     RegionKind kind = kRawData;
     bool retired = false;
+    Descriptor layout;
+  };
+  // reads of one memory port that decide whether a tile read could be made without its code
+  struct PortReads {
+    std::map<uint32_t, AxiReadRecord> last_by_id;
+    std::map<uint64_t, uint64_t> metadata_issued;
+    std::map<uint64_t, uint64_t> code_length_issued;
   };
   const Region* region_of(uint64_t address) const;
   void check_read(int slice, const AxiReadRecord& read);
+  void check_coded_read(int slice, const AxiReadRecord& read, const Region& region, const std::string& what);
 
   bool in_reset_ = true;
   int reset_edges_ = 0;
@@ -230,6 +249,7 @@ class TopEnv {
   uint32_t cap_next_ = 256;
   uint64_t cap_switch_ = 0;
   std::map<uint64_t, Region> regions_;
+  PortReads port_reads_[kSlices];
 };
 
 std::string hex(uint64_t value);
