@@ -36,6 +36,13 @@ CTC_MODULE_ctc_xbar_fill_reduced = ctc_xbar_fill
 CTC_PARAMS_ctc_xbar_fill_reduced = NUM_L1 2
 CTC_LIST_ctc_xbar_fill_reduced = ctc_xbar
 
+# The tag pipeline takes ctc_l2_tag with PIPELINE_ONLY set, which leaves out
+# the data array and all but two entries of the fill FIFO, both pieces of
+# their own.
+CTC_MODULE_ctc_l2_tag_pipeline = ctc_l2_tag
+CTC_PARAMS_ctc_l2_tag_pipeline = PIPELINE_ONLY 1
+CTC_LIST_ctc_l2_tag_pipeline = ctc_l2_tag
+
 CTC_FILE_LIST ?= $(CTC_ROOT)/rtl/$(or $(CTC_LIST_$(CTC_TOP)),$(CTC_TOP)).f
 
 export PLATFORM = asap7
@@ -56,6 +63,7 @@ CTC_MACROS_ctc_l1_data = fakeram7_64x256
 CTC_MACROS_ctc_l2_slice = fakeram7_256x256 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 CTC_MACROS_ctc_l2_tag = fakeram7_256x256 fakeregfile_128x64
 CTC_MACROS_ctc_l2_tag_data = fakeram7_256x256
+CTC_MACROS_ctc_l2_tag_pipeline = fakeregfile_128x64
 CTC_MACROS_ctc_mshr = fakeregfile_128x64 fakeregfile_64x64
 CTC_MACROS_ctc_mshr_retry = fakeregfile_128x64
 CTC_MACROS_ctc_mshr_fill_store = fakeregfile_128x64

@@ -1,6 +1,8 @@
 `include "ctc_defs.vh"
 
-module ctc_l2_tag (
+module ctc_l2_tag #(
+    parameter PIPELINE_ONLY = 0
+) (
     input                                     clk,
     input                                     rst_n,
     input                                     enable,
@@ -56,7 +58,7 @@ module ctc_l2_tag (
   localparam STATE_W = 4;
   localparam STATES_W = WAYS * STATE_W;
   localparam STATE_VALID = 3;
-  localparam FIFO_DEPTH = 7;
+  localparam FIFO_DEPTH = PIPELINE_ONLY ? 2 : 7;
   localparam FIFO_COUNT_W = 4;
   localparam [SET_W-1:0] LAST_SET = 7'd127;
   localparam [3:0] FIFO_SLOTS = FIFO_DEPTH;
@@ -525,19 +527,36 @@ module ctc_l2_tag (
   );
 
   // data array
+  // PIPELINE_ONLY is set only by the layout piece of the tag pipeline. It folds every input of
+  // the data array into one register in place of the 32 banks and shortens the fill FIFO to
+  // two entries, because both are laid out as pieces of their own.
   wire [`CTC_SECTOR_W-1:0] sector_data;
+  wire [3:0] data_way = d_fill ? d_victim : d_hit_way;
 
-  ctc_l2_tag_data u_data (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .read_valid (d_hit),
-      .write_valid(d_fill),
-      .way        (d_fill ? d_victim : d_hit_way),
-      .sector     (d_sector_reg),
-      .set        (d_set_reg),
-      .write_data (d_payload_reg),
-      .read_data  (sector_data)
-  );
+  generate
+    if (PIPELINE_ONLY) begin : g_data_stand_in
+      reg [`CTC_SECTOR_W-1:0] fold_reg;
+
+      always @(posedge clk) begin
+        fold_reg <= d_payload_reg[0+:`CTC_SECTOR_W] ^ d_payload_reg[`CTC_SECTOR_W+:`CTC_SECTOR_W]
+            ^ {{(`CTC_SECTOR_W - 14) {1'b0}}, d_hit, d_fill, data_way, d_sector_reg, d_set_reg};
+      end
+
+      assign sector_data = fold_reg;
+    end else begin : g_data
+      ctc_l2_tag_data u_data (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .read_valid (d_hit),
+          .write_valid(d_fill),
+          .way        (data_way),
+          .sector     (d_sector_reg),
+          .set        (d_set_reg),
+          .write_data (d_payload_reg),
+          .read_data  (sector_data)
+      );
+    end
+  endgenerate
 
   // last write
   always @(posedge clk) begin
