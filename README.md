@@ -17,13 +17,12 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
                               ctc_decomp <-+- fill storage <-- ctc_mem_port <--> m_axi p      p = 0..3
 ```
 
-## Release 1.0
+## Status
 
-This is release 1.0 of Copan-TC: the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. The release has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
+Main holds release 1.0 of Copan-TC with two changes to its RTL: a commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance, and the MSHR install choice is registered, so that the slice meets 320 MHz after placement. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
 
-- The slice misses 320 MHz by 10.0 ps after placement (`make synth-place UNIT=ctc_l2_slice`). The full top meets 320 MHz after synthesis with +1224.2 ps, without wire delay.
+- The slice meets 320 MHz after placement by +7.5 ps (`make synth-place UNIT=ctc_l2_slice`), before clock tree synthesis and routing.
 - Of the 26 layout pieces, 12 are routed with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 14 have not been laid out. The tag pipeline of `ctc_l2_tag`, the logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
-- A quad accepted before the B response of a commit of its slot may return data under the new descriptor, as the specification allows, where the requirements ask for the version current at acceptance (see Known issues).
 - The gate-level checks run on a reduced top of one L1 and one slice.
 
 ## Features
@@ -34,7 +33,7 @@ This is release 1.0 of Copan-TC: the RTL of `rtl/` (`rtl/ctc_top.f` is the shipp
 - 64 MSHR entries per slice with merging across L1s and across the two lines of a tile, per-context quotas and reserved floors, per-context retry stores, and fill storage addressed by read ID so that interleaved AXI4 returns are accepted.
 - Compression on fill: an 8 KiB metadata cache per slice (16 sets by 16 ways, allocated under the way masks and partition mode), metadata and tile reads under one ID on a metadata miss, and a decompressor that expands one 64-byte sector per clock in three clocks for constant, coded and raw tiles.
 - An AXI4 read master per slice with 64 IDs, an outstanding-beat cap with a part reserved for contexts that have an MSHR floor, per-context DWRR charged in beats and token buckets. SLVERR and DECERR answer every waiting request with an error and install nothing.
-- Descriptors staged and committed atomically by the version write, whose acknowledge is the ordering point. Outdated requests never hit, merge or install.
+- Descriptors staged and committed atomically by the version write. A commit takes effect for quads in exactly the first clock of its B response: a quad accepted before it uses the old descriptor however long it waits and however many later commits pass, and a quad accepted in it or later uses the new one. Outdated requests never hit, merge or install.
 - A version scrubber that tracks the oldest resident version of every slot, sweeps every L1, L2 and metadata tag in the background, and holds a version write that would alias a resident line until the sweep has passed.
 - Run-time partitioning (shared, way-partitioned, stereo), weights, quotas, floors and token buckets, per-context statistics and an error interrupt.
 
@@ -120,7 +119,7 @@ The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the r
 
 The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.67 million standard cells and 528 macros, worst setup slack +1224.2 ps on data paths and +457.9 ps from the unbuffered `rst_n`, with the RTL of the release (`8c9d5f7`). Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once.
 
-The slice moved four tables out of flops (the fill window's header store, the target pool's recycle queue, the MSHR clear values and metadata lines) and forms its memory port's reserve parts through one multiplier. It synthesizes to 340,654 standard cells and 97 macros with a worst setup slack of +1003.1 ps at `36e15a7`, against 385,976 cells and +939.4 ps before (`make synth-unit UNIT=ctc_l2_slice`). The slice before those changes (`d6f6ef7`) was placed with `repair_timing` run to its end and misses 320 MHz by 10.3 ps on 8 endpoints (`make synth-place UNIT=ctc_l2_slice`), in two path families of the MSHR line slots. One of them was taken off the line pick in the RTL at `689e0ac`. At that commit the slice (340,649 standard cells after synthesis) misses by 10.0 ps on 3 endpoints after `repair_timing`, in the family from the oldest line slot through the install port into the tag pipeline. After placement `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. Details are in `doc/synthesis.rst`.
+The slice moved four tables out of flops (the fill window's header store, the target pool's recycle queue, the MSHR clear values and metadata lines) and forms its memory port's reserve parts through one multiplier. It synthesizes to 340,654 standard cells and 97 macros with a worst setup slack of +1003.1 ps at `36e15a7`, against 385,976 cells and +939.4 ps before (`make synth-unit UNIT=ctc_l2_slice`). The slice before those changes (`d6f6ef7`) was placed with `repair_timing` run to its end and misses 320 MHz by 10.3 ps on 8 endpoints (`make synth-place UNIT=ctc_l2_slice`), in two path families of the MSHR line slots. One of them was taken off the line pick in the RTL at `689e0ac`. At that commit the slice (340,649 standard cells after synthesis) missed by 10.0 ps on 3 endpoints after `repair_timing`, in the family from the oldest line slot through the install port into the tag pipeline. With the install choice formed a clock ahead from the next state of the line slots (`51d060c`, 341,375 standard cells after synthesis) the slice meets 320 MHz after placement with `repair_timing`: worst setup slack +7.5 ps and no failing endpoint at WC (`make synth-place UNIT=ctc_l2_slice`). After placement `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. Details are in `doc/synthesis.rst`.
 
 `make pnr` lays out the block in 26 pieces from the one flow configuration and constraint file. `ctc_desc_table`, `ctc_ctrl` and `ctc_scrubber` are under 40,000 cells and are laid out whole. The three large units are laid out as submodules, a repeated submodule (an L1 tag bank, a crossbar port) is laid out once, and the fill network is laid out with two of its eight outputs.
 
@@ -157,7 +156,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 
 | Issue | Reason |
 |---|---|
-| Slice placement | The slice misses 320 MHz by 10.0 ps after placement with `repair_timing` run to its end (`make synth-place UNIT=ctc_l2_slice` at `689e0ac`, 3 failing endpoints, total -22.3 ps), on the path from `oldest_reg` of the line slots through the install choice and `m_inst` into the tag pipeline's macro address (47 levels). The placement before the storage reductions (`d6f6ef7`) missed by 10.3 ps on the same family and one from the line pick, which the RTL then removed. The fix named in `doc/synthesis.rst` (the install choice formed a clock ahead) has not been made. |
+| Slice placement margin | The slice meets 320 MHz after placement by +7.5 ps (`make synth-place UNIT=ctc_l2_slice` at `51d060c`, no failing endpoint at WC), before clock tree synthesis and routing, with placement that is not timing-driven. Its worst path runs from `o_entry_reg` of `ctc_mshr_meta` to the read address of a metadata tag macro in `ctc_meta_cache` (41 levels), and the next from a context queue's `ready_reg` in `ctc_mem_port` to `head_line_reg` of `ctc_mshr_meta` (+20.9 ps). Clock skew and routed wires may take this margin away. |
 | Place and route | Of the 26 layout pieces, 12 pass (`make pnr-piece`, table in Synthesis and layout), and `ctc_meta_cache`, `ctc_ctrl`, `ctc_l2_tag_data`, `ctc_l1_desc_cache`, `ctc_l1_tag_bank`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_mshr_service`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out`, `ctc_mshr_targets` have not been laid out, for lack of time on this machine (about 30,000 cells route in an hour, and each of the larger pieces needs 8 to 10 GB at detailed routing). `make pnr` as a whole has not been run. The tag pipeline of `ctc_l2_tag` (32,422 cells) lies in no piece, because the module has no parameter that would shrink it, and the fill network is laid out with two of its eight outputs. The parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
 | Port delay reference | The port delays of a piece refer to the clock pin of one of its own flops, the first by name among those next to a port. The skew between that flop and the others stays in the port paths, and the wires between pieces are left out. The minimum port delays are fast-corner figures of the flop and are used at both corners, which is optimistic for output hold at WC by up to 34 ps. Earlier layouts timed the ports against one clock latency per piece, the mean of WC and BC, and `ctc_desc_table` then failed hold at BC by 30.7 ps on 354 registered outputs. |
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. |
@@ -170,7 +169,6 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
 | CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (67.9 minutes at `edcbc97`, with the mutant runs and model compiles under the make job server), but the top-level runs and build are most of its time: `make test` took 66.9 minutes of it, with the top-level build at 16 minutes and the four isolation runs at 5 to 6 minutes each. |
-| Reads that race a commit | A quad accepted before the B response of a commit of its slot may use the new descriptor, or any descriptor committed before its response, as `doc/interface.rst` allows. The requirements ask that every texel equal the decode under the version current when the request was accepted. The two differ only for a quad in flight across a commit, and the reference model accepts every descriptor in that window, so the tests do not show which one a quad used. Software that changes a surface's memory only while no request of its slot is outstanding, as `doc/interface.rst` requires, still sees old or new contents, never a mix. |
 | Tolerance of the reference model | A lane error of a quad accepted after its failing read has ended is accepted up to the first later read error of its port on the same L1 line, because the clock in which the L1 takes the error fill is not visible at the ports. The first such error of a port and line is therefore always accepted. A whole read of a constant tile whose code is resident is missed at the top when it follows a read of its metadata line on the same port before any read at the length of a known code of that line (`doc/verification.rst`, Gaps). |
-| Code repetition | The testbenches repeat their set-up and checking code (259 pairs of six or more alike lines in `dv/`, most within `dv/l2/slice_test.cpp` and between the L2 and decompressor tests). In `ctc_mshr_service` the term for a slot that stays busy is written twice, in the busy update and in the search for the oldest slot. |
+| Code repetition | The testbenches share their harness, test list, failure record, packet layout and tile format (`dv/common`), but 250 pairs of six or more alike lines remain in `dv/`, most of them declaration lists and port assignments of the same shape. The two RAM testbench wrappers still share about 40 lines, `l2_slice_smoke` keeps its own slice driver, and the end of the clock step is repeated in the two L1 data smoke benches. |
 | Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
