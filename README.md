@@ -104,12 +104,14 @@ Each figure below was measured by the make target named beside it. The simulatio
 | SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, longest 241 s of wall clock (`ctc_l1_data`) | `formal` |
 | Protocol models | no error | 961,128 and 589,320 states, no error, 101 s and 23 s on a loaded machine (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, 1,960 passed and none failed, at the release RTL (`2f67ab0`) | `regress` |
+| Quads that meet a commit of their slot, each checked against the descriptor in force at its acceptance | every quad uses the descriptor of the last commit whose B came no later than its acceptance | pass; on the release 1.0 RTL the six `top-commit-*` runs of `dv/top/commit_tests.cpp` and `top-commit-refill` fail with a quad that used the next commit's descriptor | `top-commit-desc-miss`, `-back-to-back`, `-every-base`, `-held-input`, `-at-b`, `-wrap-held`, `top-commit-refill`, `top-commit-walk` |
+| Slice after placement at 320 MHz, WC | no negative setup slack | +7.5 ps, no failing endpoint, 447,944 standard cells after placement (`51d060c`) | `synth-place UNIT=ctc_l2_slice` |
 | Full top after synthesis at 320 MHz, WC | no negative setup slack | +1224.2 ps on data paths, +457.9 ps from the unbuffered `rst_n`, no failing endpoint, 3,672,394 cells and 528 macros (`8c9d5f7`) | `synth` |
 | Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 12 of 26 pieces pass, 14 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (`5946665`) | `netlist-x` |
 | Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (`5946665`) | `netlist-test` |
 | CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 67.9 minutes on two cores of a shared 8-core machine (`edcbc97`, all six targets passed, `test` 66.9 minutes, `mutants` 18.1 minutes beside it); 71.0 minutes on `2687b6a` | `ci` |
-| CI run time on 8 cores | 30 minutes | not timed on an idle 8-core machine; 47 minutes for `make -j6 ci` on six cores shared with a two-core run and layout runs (`2687b6a`, before the mutants took their slots from the job server) | `ci` |
+| CI run time on 8 cores | 30 minutes | 15.7 minutes (944 s), `.ci/run` on a clean clone of `51909e4` (the release RTL and testbenches) with an empty HOME on the idle 8-core machine, all six targets passed | `ci` |
 
 Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
 
