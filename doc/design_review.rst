@@ -219,7 +219,7 @@ The exact commit point (architecture plan, section Commit point) changed the pla
      - Quad Q of slot S takes version 5 (base A, raw) and is held before the tag stage by texture backpressure. Software commits S 256 times and ends at a new version 5 (base A, compressed). Because the plan then let an outdated quad hit, Q hits or merges with lines of the new version 5, or installs its raw bytes as the current version 5 line.
      - Data corruption
      - An outdated quad never hits. Its lines stay private, and its requests carry the outdated mark to the slice, where they neither hit, merge, mark lines stale nor install. A quad that takes the old descriptor from a broadcast is outdated too.
-     - ``top-commit-wrap-held``
+     - ``top-commit-wrap-held`` (fails on a copy whose L1 drops the outdated mark at the tag banks and in its miss requests: a quad accepted after the wrap's B returns the clear value of the old version 5, from a line that the held quad created)
    * - DR-14
      - The scrubber takes version 6 of slot 1023 at clock u and the L1s at B = u + 4. The walk passes the slot at u + 1, the sweep reads an invalid L1 way at u + 2, and at u + 3 the L1 allocates that way for a quad accepted before B, under version 5. After commits of versions 7 to 4 the next walk sets ``o`` to 6, a write of version 5 is not held, and quads of the new version 5 hit the old line.
      - Data corruption
