@@ -261,22 +261,26 @@ All figures are at ``WC`` with the constraints above.
 Full top
 ~~~~~~~~
 
-``make synth SYNTH_CORES=2`` synthesized ``ctc_top`` at full size (eight L1s, four slices) with the RTL of ``8c9d5f7``, whose ``rtl/`` is that of the release. The constraint file of that commit gave the top a clock latency of 0, which times the same as the port reference of Constraints before the clock tree is built.
+``make synth SYNTH_CORES=2`` synthesized ``ctc_top`` at full size (eight L1s, four slices) with the RTL of the exact commit point and the registered install choice. The run was made on a merge of those changes (its ``rtl/`` equal to that of ``bc14fc4``). Elaboration and synthesis took 17.5 minutes at most 1.7 GB. The step from netlist to database was stopped twice by the kernel for lack of memory while layouts ran beside it, at 12.3 and 12.6 GB, and it passed on the third start, which with the timing report took 7.2 minutes at most 12.8 GB resident.
 
 .. table:: ``ctc_top`` after synthesis
 
-   ================================== ==========================
-   Figure                             Value
-   ================================== ==========================
-   Standard cells                     3,672,394
-   Cell area                          475,880.5 um2
-   Macros                             528
-   Macro area                         624,150.9 um2
-   Worst setup slack                  +457.9 ps (from ``rst_n``)
-   Worst setup slack of a data path   +1224.2 ps
-   Total negative setup slack         0 ps
-   Failing setup endpoints            0
-   ================================== ==========================
+   ================================== ========================== ==========================
+   Figure                             Current RTL                Release RTL (``8c9d5f7``)
+   ================================== ========================== ==========================
+   Standard cells                     3,702,685                  3,672,394
+   Cell area                          476,309.2 um2              475,880.5 um2
+   Macros                             528                        528
+   Macro area                         624,150.9 um2              624,150.9 um2
+   Worst setup slack                  +466.5 ps (from ``rst_n``) +457.9 ps (from ``rst_n``)
+   Worst setup slack of a data path   +1202.1 ps                 +1224.2 ps
+   Total negative setup slack         0 ps                       0 ps
+   Failing setup endpoints            0                          0
+   ================================== ========================== ==========================
+
+The 30,291 added cells come with the held descriptors of the L1 accept stages and the old descriptor of the L1 broadcast (384 flops in each L1) and with the registered install choice of each slice (721 cells in the slice's own synthesis, see Units). The share of each was not counted. The worst data path now starts at the pointer of the line slot arbiter of ``ctc_mshr_service`` and ends at the slot heads (``head_reg``, 39 levels, +1202.1 ps), the family that was second at the release RTL. The metadata cache family is next (+1265.5 ps to ``last_way_reg``). The worst path from the L1s to anywhere is within an L1 (+1722.2 ps), so the accept stage adds no path near the limit.
+
+The figures below are those of the release RTL.
 
 The earlier run at ``a193a74``, before the memory port's request stage and queue heads, the L1 spare pass, the shared sweep slots and walk cell and the slice's storage reductions, had 3,812,207 cells, 516 macros and +730.7 ps, with every one of its 2,000 worst endpoints in ``ctc_mem_port``. The twelve new macros are the header store, the clear value table and the metadata line table of each slice (see Slice size). The memory port is no longer among the worst families. Its worst path inside the slices now starts at the beat cap of ``ctc_ctrl_regs`` and ends at a token level of ``ctc_mem_port_bucket`` (+1560.6 ps).
 

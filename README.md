@@ -106,7 +106,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, 1,960 passed and none failed, at the release RTL (`2f67ab0`) | `regress` |
 | Quads that meet a commit of their slot, each checked against the descriptor in force at its acceptance | every quad uses the descriptor of the last commit whose B came no later than its acceptance | pass; on the release 1.0 RTL the six `top-commit-*` runs of `dv/top/commit_tests.cpp` and `top-commit-refill` fail with a quad that used the next commit's descriptor | `top-commit-desc-miss`, `-back-to-back`, `-every-base`, `-held-input`, `-at-b`, `-wrap-held`, `top-commit-refill`, `top-commit-walk` |
 | Slice after placement at 320 MHz, WC | no negative setup slack | +7.5 ps, no failing endpoint, 447,944 standard cells after placement (`51d060c`) | `synth-place UNIT=ctc_l2_slice` |
-| Full top after synthesis at 320 MHz, WC | no negative setup slack | +1224.2 ps on data paths, +457.9 ps from the unbuffered `rst_n`, no failing endpoint, 3,672,394 cells and 528 macros (`8c9d5f7`) | `synth` |
+| Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`) | `synth` |
 | Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 12 of 26 pieces pass, 14 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (`5946665`) | `netlist-x` |
 | Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (`5946665`) | `netlist-test` |
@@ -119,7 +119,7 @@ The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the r
 
 ## Synthesis and layout
 
-The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.67 million standard cells and 528 macros, worst setup slack +1224.2 ps on data paths and +457.9 ps from the unbuffered `rst_n`, with the RTL of the release (`8c9d5f7`). Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once.
+The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.70 million standard cells and 528 macros, worst setup slack +1202.1 ps on data paths and +466.5 ps from the unbuffered `rst_n`, with the current RTL (that of `bc14fc4`). Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once.
 
 The slice moved four tables out of flops (the fill window's header store, the target pool's recycle queue, the MSHR clear values and metadata lines) and forms its memory port's reserve parts through one multiplier. It synthesizes to 340,654 standard cells and 97 macros with a worst setup slack of +1003.1 ps at `36e15a7`, against 385,976 cells and +939.4 ps before (`make synth-unit UNIT=ctc_l2_slice`). The slice before those changes (`d6f6ef7`) was placed with `repair_timing` run to its end and misses 320 MHz by 10.3 ps on 8 endpoints (`make synth-place UNIT=ctc_l2_slice`), in two path families of the MSHR line slots. One of them was taken off the line pick in the RTL at `689e0ac`. At that commit the slice (340,649 standard cells after synthesis) missed by 10.0 ps on 3 endpoints after `repair_timing`, in the family from the oldest line slot through the install port into the tag pipeline. With the install choice formed a clock ahead from the next state of the line slots (`51d060c`, 341,375 standard cells after synthesis) the slice meets 320 MHz after placement with `repair_timing`: worst setup slack +7.5 ps and no failing endpoint at WC (`make synth-place UNIT=ctc_l2_slice`). After placement `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. Details are in `doc/synthesis.rst`.
 
