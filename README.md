@@ -78,13 +78,13 @@ The tools expected on the machine are Verilator 5.052 with `verilator_coverage`,
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from the two-core `.ci/run` on a clean clone of `edcbc97`, which has the release RTL and testbenches, run with an empty HOME on two cores of an 8-core machine whose other cores ran layouts. Every simulation figure is the same as in the earlier run of `2687b6a`, whose RTL is the same.
+Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `bc14fc4`, which has the current RTL and testbenches, run with an empty HOME on four cores of the 8-core machine (`taskset -c 0-3`, so `make -j4 ci`) while layouts ran on the other cores. It passed all six targets in 31.5 minutes. The seed regression and the netlist checks ran at the release RTL and predate the current RTL, as their rows say.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 lookups per clock, all-hit bilinear trace of 64K quads, all eight L1s | 3.80 (95% of 4) | 4.00 on every L1 | `top-throughput` |
 | The same with scrubber passes running at the reset SCRUB_RATE | 3.80 | 4.00 on every L1 | `top-throughput-scrub` |
-| Fill bandwidth share, weights 1:1 | 0.5 within 5% | 0.5004 | `top-fairness-1to1` |
+| Fill bandwidth share, weights 1:1 | 0.5 within 5% | 0.4996 | `top-fairness-1to1` |
 | Fill bandwidth share, weights 3:1 | 0.25 within 5% | 0.2515 | `top-fairness-3to1` |
 | Fill bandwidth share, weights 3:1, weight-1 context with a floor | 0.25 within 5% | 0.2503 | `top-fairness-3to1-floor` |
 | Compositor L2 hit rate beside an 8 MiB stream, three seeds | within 2 points of solo | equal to solo in every run | `top-isolation`, `-2`, `-3` |
@@ -97,12 +97,12 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Crossbar progress of a weight-1 context, heavy traffic in slice 0 | at most 39 clocks | 25 clocks | `top-progress-xbar` |
 | Crossbar progress of a weight-1 context, heavy traffic in every slice | at most 108 clocks | 31 clocks | `top-progress-xbar-slices` |
 | Crossbar progress of a weight-1 context while other weights are rewritten | at most the bound of the weights in force (47 clocks) | 34 clocks | `top-xbar-rewrite` |
-| Longest hold of an aliasing version write under traffic on all eight ports | 10,264 clocks plus the return of its misses | 7,203 clocks (bound with miss return 11,656) | `top-wrap-traffic` |
+| Longest hold of an aliasing version write under traffic on all eight ports | 10,264 clocks plus the return of its misses | 7,206 clocks (bound with miss return 11,641) | `top-wrap-traffic` |
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
-| Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,886 of 2,891, branches 1,181 of 1,186, toggle bits 75,267 of 76,579 (unit builds only), expression terms 3,599 of 3,638; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
-| Cover points | every point of the test plan hit | 40 of the test plan (`COVER_POINTS`) and 45 in all written, all hit | `coverage` |
-| SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, longest 241 s of wall clock (`ctc_l1_data`) | `formal` |
-| Protocol models | no error | 961,128 and 589,320 states, no error, 101 s and 23 s on a loaded machine (limit 300 s each) | `model` |
+| Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,954 of 2,959, branches 1,213 of 1,218, toggle bits 77,699 of 79,001 (unit builds only), expression terms 3,636 of 3,679; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
+| Cover points | every point of the test plan hit | 40 of the test plan (`COVER_POINTS`) and 47 in all written, all hit | `coverage` |
+| SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, 387 s of wall clock for the target on four cores | `formal` |
+| Protocol models | no error | 487,044 states (version protocol with the commit point) and 961,128 states (slice tag pipeline), no error, 9 s and 58 s (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, 1,960 passed and none failed, at the release RTL (`2f67ab0`) | `regress` |
 | Quads that meet a commit of their slot, each checked against the descriptor in force at its acceptance | every quad uses the descriptor of the last commit whose B came no later than its acceptance | pass; on the release 1.0 RTL the six `top-commit-*` runs of `dv/top/commit_tests.cpp` and `top-commit-refill` fail with a quad that used the next commit's descriptor | `top-commit-desc-miss`, `-back-to-back`, `-every-base`, `-held-input`, `-at-b`, `-wrap-held`, `top-commit-refill`, `top-commit-walk` |
 | Slice after placement at 320 MHz, WC | no negative setup slack | +7.5 ps, no failing endpoint, 447,944 standard cells after placement (`51d060c`) | `synth-place UNIT=ctc_l2_slice` |
@@ -110,7 +110,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 12 of 26 pieces pass, 14 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (`5946665`) | `netlist-x` |
 | Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (`5946665`) | `netlist-test` |
-| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 67.9 minutes on two cores of a shared 8-core machine (`edcbc97`, all six targets passed, `test` 66.9 minutes, `mutants` 18.1 minutes beside it); 71.0 minutes on `2687b6a` | `ci` |
+| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | not timed at the current tests; 67.9 minutes on two cores of a shared 8-core machine at the release tests (`edcbc97`). On four cores beside layout runs the current `.ci/run` took 31.5 minutes (`bc14fc4`) | `ci` |
 | CI run time on 8 cores | 30 minutes | 15.7 minutes (944 s), `.ci/run` on a clean clone of `51909e4` (the release RTL and testbenches) with an empty HOME on the idle 8-core machine, all six targets passed | `ci` |
 
 Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
@@ -170,7 +170,8 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
-| CI run time | The aim of 30 minutes on 8 cores was not timed on an idle machine; `make -j6 ci` took 47 minutes on six cores shared with a two-core run and layout runs (`2687b6a`). On two cores `.ci/run` stays inside the 120 minutes (67.9 minutes at `edcbc97`, with the mutant runs and model compiles under the make job server), but the top-level runs and build are most of its time: `make test` took 66.9 minutes of it, with the top-level build at 16 minutes and the four isolation runs at 5 to 6 minutes each. |
+| CI run time | `.ci/run` took 15.7 minutes on the idle 8-core machine at the release tests (`51909e4`), inside the aim of 30 minutes. The current tests add eight top-level runs of 10 to 90 seconds each and took 31.5 minutes on four cores beside layout runs (`bc14fc4`). The two-core time was last measured at the release tests (67.9 minutes at `edcbc97`) and has not been measured at the current tests. |
 | Tolerance of the reference model | A lane error of a quad accepted after its failing read has ended is accepted up to the first later read error of its port on the same L1 line, because the clock in which the L1 takes the error fill is not visible at the ports. The first such error of a port and line is therefore always accepted. A whole read of a constant tile whose code is resident is missed at the top when it follows a read of its metadata line on the same port before any read at the length of a known code of that line (`doc/verification.rst`, Gaps). |
 | Code repetition | The testbenches share their harness, test list, failure record, packet layout and tile format (`dv/common`), but 250 pairs of six or more alike lines remain in `dv/`, most of them declaration lists and port assignments of the same shape. The two RAM testbench wrappers still share about 40 lines, `l2_slice_smoke` keeps its own slice driver, and the end of the clock step is repeated in the two L1 data smoke benches. |
+| Checks at the release RTL | The seed regression (`make regress`, 1,960 runs, all passed at `2f67ab0`) and the netlist checks (`make netlist-test` and `make netlist-x` at `5946665`) have not been run at the current RTL, which changes the descriptor table, the L1 front end and the MSHR install choice. |
 | Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
