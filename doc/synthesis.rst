@@ -77,10 +77,10 @@ Setting                     Value                             Reason
 ``CORE_UTILIZATION``        40%, 30% on the slice             Default, lower on the slice to pay for its halos (see Slice floorplan)
 ``PLACE_DENSITY``           0.60                              Platform default
 ``GPL_TIMING_DRIVEN``       1, 0 on the slice                 Timing-driven global placement, too slow on the slice (see Slice floorplan)
-``HOLD_SLACK_MARGIN``       25 (ps)                           Hold repair runs at clock tree synthesis and global routing only, and routed wires took up to 20 ps from repaired outputs
+``HOLD_SLACK_MARGIN``       25 (ps), 60 on ``ctc_meta_cache`` Hold repair runs at clock tree synthesis and global routing only, and routed wires took up to 20 ps from repaired outputs (36 ps on ``ctc_meta_cache``, see Layout results)
 =========================== ================================= =====================================================================
 
-The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``, ``CTC_GPL_TIMING_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
+The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``, ``CTC_GPL_TIMING_<top>``, ``CTC_HOLD_MARGIN_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
 
 The fakeram Liberty views have a single typical corner (0.7 V, 25 C). The same view is used at both corners, so a macro has a clock-to-output time of 218 ps and a setup and hold time of 50 ps at ``WC`` and at ``BC`` alike.
 
@@ -168,9 +168,9 @@ The flow evaluates ``syn/constraints.sdc`` once, at synthesis, and every later s
 Pieces
 ~~~~~~
 
-A unit under 40,000 cells is laid out whole. ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` are laid out as their submodules. Every piece has the constraints of Constraints on its own ports, and its parameters keep their defaults, which are the values of its instance. About 30,000 cells route in an hour and 60,000 cells take about 18 GB, so at that rate the pieces of up to 50,000 cells finish within two hours on a machine of 24 GB. ``ctc_l2_tag`` and ``ctc_xbar_fill`` have about 70,000 cells each and would need about 21 GB, so each is laid out through smaller pieces. The fill FIFO of ``ctc_l2_tag`` (``ctc_l2_tag_fill_fifo``, a ``ctc_fifo`` of its width and depth) and its data array (``ctc_l2_tag_data``) are pieces of their own. The fill network is laid out with two L1 outputs in place of eight (``ctc_xbar_fill_reduced``, ``NUM_L1`` of 2), which keeps the logic of one output and the shared input side. Its synthesis gives 32,222 cells at two outputs, 38,268 at three, 45,812 at four and 72,905 at eight (``make synth-piece PIECE=ctc_xbar_fill_reduced`` with ``CTC_PARAMS_ctc_xbar_fill_reduced`` changed), so each further output adds about 6,800 cells of the same logic.
+A unit under 40,000 cells is laid out whole. ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` are laid out as their submodules. Every piece has the constraints of Constraints on its own ports, and its parameters keep their defaults, which are the values of its instance. About 30,000 cells route in an hour and 60,000 cells take about 18 GB, so at that rate the pieces of up to 50,000 cells finish within two hours on a machine of 24 GB. ``ctc_l2_tag`` and ``ctc_xbar_fill`` have about 70,000 cells each and would need about 21 GB, so each is laid out through smaller pieces. The fill FIFO of ``ctc_l2_tag`` (``ctc_l2_tag_fill_fifo``, a ``ctc_fifo`` of its width and depth), its data array (``ctc_l2_tag_data``) and its tag pipeline (``ctc_l2_tag_pipeline``) are pieces of their own. The fill network is laid out with two L1 outputs in place of eight (``ctc_xbar_fill_reduced``, ``NUM_L1`` of 2), which keeps the logic of one output and the shared input side. Its synthesis gives 32,222 cells at two outputs, 38,268 at three, 45,812 at four and 72,905 at eight (``make synth-piece PIECE=ctc_xbar_fill_reduced`` with ``CTC_PARAMS_ctc_xbar_fill_reduced`` changed), so each further output adds about 6,800 cells of the same logic.
 
-The cells of the whole units are those of Units. The others come from the synthesis of ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` with this configuration at ``5e4ff91``, except the fill FIFO, the data array and the reduced fill network, which come from ``make synth-piece`` at ``d3877a8``. ``ctc_l1_miss_table`` has no count of its own, because synthesis flattened it into the commit stage.
+The cells of the whole units are those of Units. The others come from the synthesis of ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` with this configuration at ``5e4ff91``, except the fill FIFO, the data array and the reduced fill network, which come from ``make synth-piece`` at ``d3877a8``, and the tag pipeline, which comes from the synthesis step of its layout run at ``57eaaf7``. ``ctc_l1_miss_table`` has no count of its own, because synthesis flattened it into the commit stage.
 
 .. table:: Layout pieces (cells after synthesis)
 
@@ -203,6 +203,7 @@ The cells of the whole units are those of Units. The others come from the synthe
    ``ctc_mshr_targets``      ``ctc_l2_slice``   49,612 0      Submodule
    ``ctc_l2_tag_fill_fifo``  ``ctc_l2_slice``   18,280 0      Submodule of ``ctc_l2_tag``
    ``ctc_l2_tag_data``       ``ctc_l2_slice``   18,807 32     Submodule of ``ctc_l2_tag``
+   ``ctc_l2_tag_pipeline``   ``ctc_l2_slice``   38,003 15     ``ctc_l2_tag`` with ``PIPELINE_ONLY``
    ========================= ================== ====== ====== ======================================
 
 .. table:: Logic of the large units in no piece
@@ -212,19 +213,19 @@ The cells of the whole units are those of Units. The others come from the synthe
    ================ ======= ==============================================================================================================================================================================================================
    ``ctc_l1``       253,657 The logic of the commit stage outside the tag banks and the miss table (10,694 cells with the miss table), the 16 data macros of ``ctc_l1_data`` with their bank selection, and the glue of ``ctc_l1`` (1,631)
    ``ctc_xbar``     238,681 The 32 request queues and the eight input skid stages in ``ctc_xbar`` itself (50,095), and six of the eight outputs of the fill network
-   ``ctc_l2_slice`` 386,402 The entry table and window logic of ``ctc_mshr`` (54,800), the header store of the fill window (16,142), the slice glue with its fill output skid (5,779), and the tag pipeline of ``ctc_l2_tag`` (32,422)
+   ``ctc_l2_slice`` 386,402 The entry table and window logic of ``ctc_mshr`` (54,800), the header store of the fill window (16,142), and the slice glue with its fill output skid (5,779)
    ================ ======= ==============================================================================================================================================================================================================
 
 A piece leaves out the logic of its parent that lies in no piece, and the wires between pieces. Paths between pieces are timed only in the synthesized top (``make synth``), without wire delay.
 
 ``syn/config.mk`` reads a piece without a file list of its own from the list of its parent (``CTC_LIST_<piece>``) and gives it the macros it holds (``CTC_MACROS_<piece>``). A piece that is a module at other parameters names its module (``CTC_MODULE_<piece>``) and its parameters (``CTC_PARAMS_<piece>``), which the flow takes as ``DESIGN_NAME`` and ``VERILOG_TOP_PARAMS``. ``make synth-piece PIECE=<piece>`` synthesizes one piece with the report of ``make synth-unit``.
 
-The tag pipeline of ``ctc_l2_tag`` itself (32,422 cells, 6,013 flops and 15 macros, the tag, way state and shadow arrays) lies in no piece, because the module has no parameter that would shrink it and it is too large for this machine whole.
+The tag pipeline of ``ctc_l2_tag`` (32,422 cells, 6,013 flops and 15 macros in the slice, the tag, way state and shadow arrays) is laid out as ``ctc_l2_tag_pipeline``, which is ``ctc_l2_tag`` with the parameter ``PIPELINE_ONLY`` set to 1. The parameter is 0 in the block and is set only by ``CTC_PARAMS_ctc_l2_tag_pipeline``. With it set, the 32 banks of ``ctc_l2_tag_data`` are replaced by one 512-bit register that takes the XOR of the two sectors of the install data and the access fields, so every input of the data array still ends on a flop, and the fill FIFO has two entries in place of seven, with the hit credit sized to match. Every pipeline stage and the 15 macros are kept. The piece synthesizes to 38,003 cells, 5,581 more than the pipeline in the slice, and the difference includes the register and the two FIFO entries.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-Every piece below was laid out with the constraints of Constraints at the release RTL. The commit of each row is that of its run, which differs from ``8c9d5f7`` only outside ``rtl/``. Each row is the one that ``make pnr-piece PIECE=<piece>`` printed, and ``make pnr-report`` prints them again from the work area.
+Every piece below was laid out with the constraints of Constraints at the release RTL. The commit of each row is that of its run, which differs from ``8c9d5f7`` only outside ``rtl/`` and, from ``57eaaf7`` on, in the parameter ``PIPELINE_ONLY`` of ``ctc_l2_tag``, which is 0 in the block. Each row is the one that ``make pnr-piece PIECE=<piece>`` printed, and ``make pnr-report`` prints them again from the work area.
 
 .. table:: Routed pieces (``make pnr-piece PIECE=<piece>``, timing in ps, area in um2)
 
@@ -243,11 +244,14 @@ Every piece below was laid out with the constraints of Constraints at the releas
    ``ctc_mshr_cam``         10,446 1145.1     0      +1904.7 +38.1  +2210.6 +24.8  0   12,685 of 12,685 ``46b263a`` pass
    ``ctc_mshr_reads``       8,283  912.9      0      +509.3  +69.5  +1250.5 +51.7  0   7,834 of 7,834   ``6c7bec3`` pass
    ``ctc_l2_tag_fill_fifo`` 19,683 2824.7     0      +1513.4 +83.4  +1976.9 +36.8  0   18,962 of 18,962 ``6c7bec3`` pass
+   ``ctc_ctrl``             23,980 3405.8     0      +1395.6 +40.5  +1783.0 +29.6  0   22,893 of 22,893 ``57eaaf7`` pass
    ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
 
 The port reference made hold repair much lighter than the latency model did. With the same hold margin of 25 ps, at clock tree synthesis ``ctc_desc_table`` had 216 hold endpoints and took 151 buffers, where under the latency model its repair stopped at the buffer limit after 1,376, and ``ctc_scrubber`` had 32 endpoints and took 56 buffers, against 99 and 394. No routed piece fails hold at ``BC`` after detailed routing.
 
 ``ctc_mshr_cam`` has 3,639 ports and 5,295 cells. At the default utilization of 40% its die has a perimeter of 195 um, and the pin placer needs about 350 um, so the piece is laid out at a utilization of 10% (``CTC_UTILIZATION_ctc_mshr_cam``).
+
+``ctc_ctrl`` is laid out with the default floorplan (40%, a die of 94.9 um square). Its steps up to global routing were run through the flow's own ``grt`` target and the rest by ``make pnr-piece PIECE=ctc_ctrl SYNTH_CORES=3``, from the same configuration. Global routing found no overflow on any layer and used 14.0% of the routing resources (32.3% on M2, 27.3% on M3). The first pass of the detailed router left 6,635 violations, the same count as the earlier runs. Nearly all of them lie on M2 and M3 between standard cell pins (on M2, 2,832 end-of-line keep-out, 1,252 to recheck, 516 end-of-line and 447 shorts), and only 133 lie on M4 and 28 on M5, the layers of the ports. The port placer puts 467 ports along 60 um of the bottom edge and 311 along the left edge, most of them at its minimum pitch of two tracks, but those pins did not cause the violations. The later passes left 810, 501, 12 and 0. The first pass of ``ctc_meta_cache`` left 7,318 violations of the same kinds, so the count of ``ctc_ctrl`` is ordinary for these pieces. The router needed 36 minutes and a peak of 8.3 GB with three threads, so the earlier runs were stopped by memory and time and not by the floorplan, and no setting was changed. A piece of this size should be routed with at least 9 GB free.
 
 ``ctc_meta_cache``, ``ctc_l1_desc_cache``, ``ctc_l1_tag_bank``, ``ctc_l1_data_rob``, ``ctc_mshr_service``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out``, ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_ctrl`` has not been laid out, because its detailed routing was stopped twice in its second pass, first by the kernel for lack of memory at 7.6 GB and then for lack of time, with 6,635 violations left after the first pass, after clock tree synthesis and global routing had met hold without a single buffer. ``ctc_l2_tag_data`` has not been laid out, because its global placement among 32 macros did not converge at 40% utilization without a halo, and a second run with the slice's halo of 10 um and 30% met hold at clock tree synthesis with 2,471 buffers but was still in the extra iterations that global routing runs to remove overflow when these results were taken. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time.
 
