@@ -131,11 +131,5 @@ export TNS_END_PERCENT ?= 100
 # Hold is repaired at clock tree synthesis and after global routing only, and
 # the routed parasitics then moved registered outputs of ctc_scrubber by up to
 # 20 ps at BC, so both repairs aim at a margin above zero.
-export HOLD_SLACK_MARGIN ?= $(or $(CTC_HOLD_MARGIN_$(CTC_TOP)),25)
-
-# The clock of the metadata data macros arrives over long leaf wires, which
-# detailed routing slowed by about 36 ps at BC after global routing had
-# repaired the macro write data to +19.7 ps, so four wdata_in pins failed hold
-# by up to 16.6 ps. The piece repairs hold with a larger margin.
-CTC_HOLD_MARGIN_ctc_meta_cache = 60
+export HOLD_SLACK_MARGIN ?= 25
 export GPL_TIMING_DRIVEN ?= $(or $(CTC_GPL_TIMING_$(CTC_TOP)),1)
