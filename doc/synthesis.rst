@@ -77,10 +77,10 @@ Setting                     Value                             Reason
 ``CORE_UTILIZATION``        40%, 30% on the slice             Default, lower on the slice to pay for its halos (see Slice floorplan)
 ``PLACE_DENSITY``           0.60                              Platform default
 ``GPL_TIMING_DRIVEN``       1, 0 on the slice                 Timing-driven global placement, too slow on the slice (see Slice floorplan)
-``HOLD_SLACK_MARGIN``       25 (ps), 60 on ``ctc_meta_cache`` Hold repair runs at clock tree synthesis and global routing only, and routed wires took up to 20 ps from repaired outputs (36 ps on ``ctc_meta_cache``, see Layout results)
+``HOLD_SLACK_MARGIN``       25 (ps)                           Hold repair runs at clock tree synthesis and global routing only, and routed wires took up to 20 ps from repaired outputs
 =========================== ================================= =====================================================================
 
-The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``, ``CTC_GPL_TIMING_<top>``, ``CTC_HOLD_MARGIN_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
+The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``, ``CTC_GPL_TIMING_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
 
 The fakeram Liberty views have a single typical corner (0.7 V, 25 C). The same view is used at both corners, so a macro has a clock-to-output time of 218 ps and a setup and hold time of 50 ps at ``WC`` and at ``BC`` alike.
 
@@ -245,11 +245,14 @@ Every piece below was laid out with the constraints of Constraints at the releas
    ``ctc_mshr_reads``       8,283  912.9      0      +509.3  +69.5  +1250.5 +51.7  0   7,834 of 7,834   ``6c7bec3`` pass
    ``ctc_l2_tag_fill_fifo`` 19,683 2824.7     0      +1513.4 +83.4  +1976.9 +36.8  0   18,962 of 18,962 ``6c7bec3`` pass
    ``ctc_ctrl``             23,980 3405.8     0      +1395.6 +40.5  +1783.0 +29.6  0   22,893 of 22,893 ``57eaaf7`` pass
+   ``ctc_meta_cache``       25,967 3022.4     28     +683.2  +33.5  +1592.3 -16.6  0   25,995 of 25,995 ``753b8f3`` fail
    ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
 
 The port reference made hold repair much lighter than the latency model did. With the same hold margin of 25 ps, at clock tree synthesis ``ctc_desc_table`` had 216 hold endpoints and took 151 buffers, where under the latency model its repair stopped at the buffer limit after 1,376, and ``ctc_scrubber`` had 32 endpoints and took 56 buffers, against 99 and 394. No routed piece fails hold at ``BC`` after detailed routing.
 
 ``ctc_mshr_cam`` has 3,639 ports and 5,295 cells. At the default utilization of 40% its die has a perimeter of 195 um, and the pin placer needs about 350 um, so the piece is laid out at a utilization of 10% (``CTC_UTILIZATION_ctc_mshr_cam``).
+
+``ctc_meta_cache`` fails hold at ``BC`` by 16.6 ps on four write data pins (``wdata_in``) of one metadata data macro. Its tree reaches the ``wclk`` pin of that macro through a leaf buffer that drives 115 fF over long wires, with a slew of 349 ps at the pin, so the macro sees the edge at 247 ps and the launching flop (``w_data_reg``) at 158 ps. Global routing had repaired those paths to +19.7 ps, short of the margin of 25 ps (RSZ-0064), and the routed wires took another 36 ps. A second run with a hold margin of 60 ps for the piece found 2,374 hold endpoints at clock tree synthesis and stopped at the buffer limit after 4,690 buffers (RSZ-0060), so the setting was taken back. The next attempt needs either a margin of about 40 ps or a tree that buffers the clock wires of the data macros. The row is that of the first run, whose commit record also lists uncommitted changes to ``ctc_l2_tag`` and to the tag pipeline lines of ``syn/config.mk``, none of which this piece uses.
 
 ``ctc_ctrl`` is laid out with the default floorplan (40%, a die of 94.9 um square). Its steps up to global routing were run through the flow's own ``grt`` target and the rest by ``make pnr-piece PIECE=ctc_ctrl SYNTH_CORES=3``, from the same configuration. Global routing found no overflow on any layer and used 14.0% of the routing resources (32.3% on M2, 27.3% on M3). The first pass of the detailed router left 6,635 violations, the same count as the earlier runs. Nearly all of them lie on M2 and M3 between standard cell pins (on M2, 2,832 end-of-line keep-out, 1,252 to recheck, 516 end-of-line and 447 shorts), and only 133 lie on M4 and 28 on M5, the layers of the ports. The port placer puts 467 ports along 60 um of the bottom edge and 311 along the left edge, most of them at its minimum pitch of two tracks, but those pins did not cause the violations. The later passes left 810, 501, 12 and 0. The first pass of ``ctc_meta_cache`` left 7,318 violations of the same kinds, so the count of ``ctc_ctrl`` is ordinary for these pieces. The router needed 36 minutes and a peak of 8.3 GB with three threads, so the earlier runs were stopped by memory and time and not by the floorplan, and no setting was changed. A piece of this size should be routed with at least 9 GB free.
 
