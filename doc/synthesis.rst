@@ -220,7 +220,7 @@ A piece leaves out the logic of its parent that lies in no piece, and the wires 
 
 ``syn/config.mk`` reads a piece without a file list of its own from the list of its parent (``CTC_LIST_<piece>``) and gives it the macros it holds (``CTC_MACROS_<piece>``). A piece that is a module at other parameters names its module (``CTC_MODULE_<piece>``) and its parameters (``CTC_PARAMS_<piece>``), which the flow takes as ``DESIGN_NAME`` and ``VERILOG_TOP_PARAMS``. ``make synth-piece PIECE=<piece>`` synthesizes one piece with the report of ``make synth-unit``.
 
-The tag pipeline of ``ctc_l2_tag`` (32,422 cells, 6,013 flops and 15 macros in the slice, the tag, way state and shadow arrays) is laid out as ``ctc_l2_tag_pipeline``, which is ``ctc_l2_tag`` with the parameter ``PIPELINE_ONLY`` set to 1. The parameter is 0 in the block and is set only by ``CTC_PARAMS_ctc_l2_tag_pipeline``. With it set, the 32 banks of ``ctc_l2_tag_data`` are replaced by one 512-bit register that takes the XOR of the two sectors of the install data and the access fields, so every input of the data array still ends on a flop, and the fill FIFO has two entries in place of seven, with the hit credit sized to match. Every pipeline stage and the 15 macros are kept. The piece synthesizes to 38,003 cells, 5,581 more than the pipeline in the slice, and the difference includes the register and the two FIFO entries.
+The tag pipeline of ``ctc_l2_tag`` (32,422 cells, 6,013 flops and 15 macros in the slice, the tag, way state and shadow arrays) is laid out as ``ctc_l2_tag_pipeline``, which is ``ctc_l2_tag`` with the parameter ``PIPELINE_ONLY`` set to 1. The parameter is 0 in the block and is set only by ``CTC_PARAMS_ctc_l2_tag_pipeline``. With it set, the 32 banks of ``ctc_l2_tag_data`` are replaced by one 512-bit register that takes the XOR of the two sectors of the install data and the access fields, so every input of the data array still ends on a flop, and the fill FIFO has two entries in place of seven, with the hit credit sized to match. Every pipeline stage and the 15 macros are kept. The piece synthesizes to 38,003 cells, 5,581 more than the pipeline in the slice, and the difference includes the register and the two FIFO entries. At ``57eaaf7`` the block with the parameter at 0 passed ``make lint``, ``make elab``, ``make l2-tag-smoke`` and ``make test-l2``, and Verilator ``-Wall`` and slang ``-Wextra -Werror`` found nothing in ``ctc_l2_tag`` with the parameter at 1. The piece at 1 has not been simulated.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -256,7 +256,9 @@ The port reference made hold repair much lighter than the latency model did. Wit
 
 ``ctc_ctrl`` is laid out with the default floorplan (40%, a die of 94.9 um square). Its steps up to global routing were run through the flow's own ``grt`` target and the rest by ``make pnr-piece PIECE=ctc_ctrl SYNTH_CORES=3``, from the same configuration. Global routing found no overflow on any layer and used 14.0% of the routing resources (32.3% on M2, 27.3% on M3). The first pass of the detailed router left 6,635 violations, the same count as the earlier runs. Nearly all of them lie on M2 and M3 between standard cell pins (on M2, 2,832 end-of-line keep-out, 1,252 to recheck, 516 end-of-line and 447 shorts), and only 133 lie on M4 and 28 on M5, the layers of the ports. The port placer puts 467 ports along 60 um of the bottom edge and 311 along the left edge, most of them at its minimum pitch of two tracks, but those pins did not cause the violations. The later passes left 810, 501, 12 and 0. The first pass of ``ctc_meta_cache`` left 7,318 violations of the same kinds, so the count of ``ctc_ctrl`` is ordinary for these pieces. The router needed 36 minutes and a peak of 8.3 GB with three threads, so the earlier runs were stopped by memory and time and not by the floorplan, and no setting was changed. A piece of this size should be routed with at least 9 GB free.
 
-``ctc_meta_cache``, ``ctc_l1_desc_cache``, ``ctc_l1_tag_bank``, ``ctc_l1_data_rob``, ``ctc_mshr_service``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out``, ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_ctrl`` has not been laid out, because its detailed routing was stopped twice in its second pass, first by the kernel for lack of memory at 7.6 GB and then for lack of time, with 6,635 violations left after the first pass, after clock tree synthesis and global routing had met hold without a single buffer. ``ctc_l2_tag_data`` has not been laid out, because its global placement among 32 macros did not converge at 40% utilization without a halo, and a second run with the slice's halo of 10 um and 30% met hold at clock tree synthesis with 2,471 buffers but was still in the extra iterations that global routing runs to remove overflow when these results were taken. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time.
+``ctc_l1_desc_cache`` and ``ctc_mshr_service`` are left for a run at their next RTL. ``ctc_l1_tag_bank``, ``ctc_l1_data_rob``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out`` and ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time. ``ctc_l2_tag_data`` has not been laid out. Its global placement among 32 macros did not converge at 40% utilization without a halo. With the slice's halo of 10 um and 30% (a die of 555.7 um square) it was placed, met hold at clock tree synthesis with 2,471 buffers on 659 endpoints, and was then stopped twice in the extra iterations that global routing runs to remove overflow, the second time at iteration 4 of 30 to leave memory to the detailed routing of ``ctc_l2_tag_pipeline`` (run at ``41da7e5``).
+
+``ctc_l2_tag_pipeline`` was still in detailed routing when these results were taken (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=3`` at ``57eaaf7``, work area ``build/pnr``). It was placed at 40% on a die of 160.4 um square with its 15 macros, took 1,135 hold buffers on 391 endpoints at clock tree synthesis, and left global routing with no overflow (15.5% of the resources used), no hold violation and a worst setup slack of +1223.8 ps at ``WC`` on global routing parasitics. The first pass of the detailed router took 19 minutes and left 9,265 violations of the same kinds as ``ctc_ctrl`` (3,777 end-of-line keep-out on M2), and in its second pass the router held 15.5 GB with three threads. A piece of this size therefore needs about 16 GB free for its detailed routing.
 
 Before the port reference, the port delays referred to a virtual clock whose source latency was one value per piece, the mean of the sink latencies of the piece's tree at ``WC`` and at ``BC`` (taken by a target that built the tree without repair). The tree is about 30% faster at ``BC``, so the modelled neighbour captured late at ``BC`` and early at ``WC``. With it ``ctc_scrubber`` passed with a hold slack of +7.8 ps at ``BC``, and ``ctc_desc_table`` routed with 0 DRC and met setup, but 354 registered outputs failed hold at ``BC`` by up to 30.7 ps with a hold margin of 10 ps, because at 25 ps its hold repair reached the buffer limit of ``repair_timing`` (RSZ-0060). Those runs were made at the RTL of ``d9a7b88`` for these units.
 
