@@ -254,7 +254,7 @@ The port reference made hold repair much lighter than the latency model did. Wit
 
 ``ctc_meta_cache`` fails hold at ``BC`` by 16.6 ps on four write data pins (``wdata_in``) of one metadata data macro. Its tree reaches the ``wclk`` pin of that macro through a leaf buffer that drives 115 fF over long wires, with a slew of 349 ps at the pin, so the macro sees the edge at 247 ps and the launching flop (``w_data_reg``) at 158 ps. Global routing had repaired those paths to +19.7 ps, short of the margin of 25 ps (RSZ-0064), and the routed wires took another 36 ps. A second run with a hold margin of 60 ps for the piece found 2,374 hold endpoints at clock tree synthesis and stopped at the buffer limit after 4,690 buffers (RSZ-0060), so the setting was taken back. The next attempt needs either a margin of about 40 ps or a tree that buffers the clock wires of the data macros. The row is that of the first run, whose commit record also lists uncommitted changes to ``ctc_l2_tag`` and to the tag pipeline lines of ``syn/config.mk``, none of which this piece uses.
 
-``ctc_ctrl`` is laid out with the default floorplan (40%, a die of 94.9 um square). Its steps up to global routing were run through the flow's own ``grt`` target and the rest by ``make pnr-piece PIECE=ctc_ctrl SYNTH_CORES=3``, from the same configuration. Global routing found no overflow on any layer and used 14.0% of the routing resources (32.3% on M2, 27.3% on M3). The first pass of the detailed router left 6,635 violations, the same count as the earlier runs. Nearly all of them lie on M2 and M3 between standard cell pins (on M2, 2,832 end-of-line keep-out, 1,252 to recheck, 516 end-of-line and 447 shorts), and only 133 lie on M4 and 28 on M5, the layers of the ports. The port placer puts 467 ports along 60 um of the bottom edge and 311 along the left edge, most of them at its minimum pitch of two tracks, but those pins did not cause the violations. The later passes left 810, 501, 12 and 0. The first pass of ``ctc_meta_cache`` left 7,318 violations of the same kinds, so the count of ``ctc_ctrl`` is ordinary for these pieces. The router needed 36 minutes and a peak of 8.3 GB with three threads, so the earlier runs were stopped by memory and time and not by the floorplan, and no setting was changed. A piece of this size should be routed with at least 9 GB free.
+``ctc_ctrl`` is laid out with the default floorplan (40%, a die of 94.9 um square). Its steps up to global routing were run through the flow's own ``grt`` target at ``753b8f3``, beside uncommitted changes to ``ctc_l2_tag`` and ``syn/config.mk`` that it does not use, and the rest by ``make pnr-piece PIECE=ctc_ctrl SYNTH_CORES=3`` at ``57eaaf7``. Global routing found no overflow on any layer and used 14.0% of the routing resources (32.3% on M2, 27.3% on M3). The first pass of the detailed router left 6,635 violations, the same count as the earlier runs. Nearly all of them lie on M2 and M3 between standard cell pins (on M2, 2,832 end-of-line keep-out, 1,252 to recheck, 516 end-of-line and 447 shorts), and only 133 lie on M4 and 28 on M5, the layers of the ports. The port placer puts 467 ports along 60 um of the bottom edge and 311 along the left edge, most of them at its minimum pitch of two tracks, but those pins did not cause the violations. The later passes left 810, 501, 12 and 0. The first pass of ``ctc_meta_cache`` left 7,318 violations of the same kinds, so the count of ``ctc_ctrl`` is ordinary for these pieces. The router needed 36 minutes and a peak of 8.3 GB with three threads, so the earlier runs were stopped by memory and time and not by the floorplan, and no setting was changed. A piece of this size should be routed with at least 9 GB free.
 
 ``ctc_l1_desc_cache`` and ``ctc_mshr_service`` are left for a run at their next RTL. ``ctc_l1_tag_bank``, ``ctc_l1_data_rob``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out`` and ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time. ``ctc_l2_tag_data`` has not been laid out. Its global placement among 32 macros did not converge at 40% utilization without a halo. With the slice's halo of 10 um and 30% (a die of 555.7 um square) it was placed, met hold at clock tree synthesis with 2,471 buffers on 659 endpoints, and was then stopped twice in the extra iterations that global routing runs to remove overflow, the second time at iteration 4 of 30 to leave memory to the detailed routing of ``ctc_l2_tag_pipeline`` (run at ``41da7e5``).
 
