@@ -258,7 +258,7 @@ The port reference made hold repair much lighter than the latency model did. Wit
 
 ``ctc_l1_desc_cache`` and ``ctc_mshr_service`` are left for a run at their next RTL. ``ctc_l1_tag_bank``, ``ctc_l1_data_rob``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out`` and ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time. ``ctc_l2_tag_data`` has not been laid out. Its global placement among 32 macros did not converge at 40% utilization without a halo. With the slice's halo of 10 um and 30% (a die of 555.7 um square) it was placed, met hold at clock tree synthesis with 2,471 buffers on 659 endpoints, and was then stopped twice in the extra iterations that global routing runs to remove overflow, the second time at iteration 4 of 30 to leave memory to the detailed routing of ``ctc_l2_tag_pipeline`` (run at ``41da7e5``).
 
-``ctc_l2_tag_pipeline`` was still in detailed routing when these results were taken (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=3`` at ``57eaaf7``, work area ``build/pnr``). It was placed at 40% on a die of 160.4 um square with its 15 macros, took 1,135 hold buffers on 391 endpoints at clock tree synthesis, and left global routing with no overflow (15.5% of the resources used), no hold violation and a worst setup slack of +1223.8 ps at ``WC`` on global routing parasitics. The first pass of the detailed router took 19 minutes and left 9,265 violations of the same kinds as ``ctc_ctrl`` (3,777 end-of-line keep-out on M2), and in its second pass the router held 15.5 GB with three threads. A piece of this size therefore needs about 16 GB free for its detailed routing.
+``ctc_l2_tag_pipeline`` has not been laid out, because the kernel stopped its detailed routing for lack of memory in the second pass, at 15.6 GB with three threads, while two other layout runs shared the machine (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=3`` at ``57eaaf7``). Up to that point it had been placed at 40% on a die of 160.4 um square with its 15 macros, had taken 1,135 hold buffers on 391 endpoints at clock tree synthesis, and had left global routing with no overflow (15.5% of the resources used), no hold violation and a worst setup slack of +1223.8 ps at ``WC`` on global routing parasitics. The first pass of the detailed router took 19 minutes and left 9,265 violations of the same kinds as ``ctc_ctrl`` (3,777 end-of-line keep-out on M2), and the second pass was down to 7,090 at 30% of its work. The piece needs about 16 GB free for its detailed routing, or fewer threads.
 
 Before the port reference, the port delays referred to a virtual clock whose source latency was one value per piece, the mean of the sink latencies of the piece's tree at ``WC`` and at ``BC`` (taken by a target that built the tree without repair). The tree is about 30% faster at ``BC``, so the modelled neighbour captured late at ``BC`` and early at ``WC``. With it ``ctc_scrubber`` passed with a hold slack of +7.8 ps at ``BC``, and ``ctc_desc_table`` routed with 0 DRC and met setup, but 354 registered outputs failed hold at ``BC`` by up to 30.7 ps with a hold margin of 10 ps, because at 25 ps its hold repair reached the buffer limit of ``repair_timing`` (RSZ-0060). Those runs were made at the RTL of ``d9a7b88`` for these units.
 
