@@ -140,7 +140,7 @@ Every piece is timed on its own ports with the block's port budgets. The port de
 | `ctc_l1_tag_split` | 4,367 | 484.9 | 0 | 4,441 of 4,441 | 0 | +1568.5 / +1755.0 | +76.0 / +31.1 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_l1_tag_split` |
 | `ctc_l1_miss_table` | 568 | 64.5 | 0 | 482 of 482 | 0 | +2044.1 / +2294.1 | +104.4 / +54.2 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_l1_miss_table` |
 | `ctc_l1_data_fill` | 10,226 | 1401.9 | 0 | 10,073 of 10,073 | 0 | +1788.7 / +2160.7 | +67.5 / +24.9 | pass | `986b430` | `pnr-piece PIECE=ctc_l1_data_fill` |
-| `ctc_l1_addr_gen` | 14,548 | 1944.3 | 0 | 13,969 of 13,969 | 0 | +1492.3 / +2056.5 | +90.4 / +25.3 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_l1_addr_gen` |
+| `ctc_l1_addr_gen` | 14,548 | 1944.3 | 0 | 13,969 of 13,969 | 0 | +1492.3 / +2056.5 | +90.4 / +25.3 | pass, predates the current RTL of the piece (an outdated input added) | `e5c70f0` | `pnr-piece PIECE=ctc_l1_addr_gen` |
 | `ctc_mshr_retry` | 3,926 | 463.4 | 3 | 3,776 of 3,776 | 0 | +1424.3 / +1990.9 | +48.5 / +21.4 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_mshr_retry` |
 | `ctc_mshr_quota` | 4,058 | 472.8 | 0 | 3,859 of 3,859 | 0 | +1462.1 / +2164.6 | +60.9 / +30.5 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_mshr_quota` |
 | `ctc_mshr_fill_store` | 9,052 | 685.9 | 16 | 9,277 of 9,277 | 0 | +1370.5 / +2016.8 | +157.0 / +43.9 | pass | `f1e5e07` | `pnr-piece PIECE=ctc_mshr_fill_store` |
