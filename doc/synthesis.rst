@@ -225,7 +225,7 @@ The tag pipeline of ``ctc_l2_tag`` (32,422 cells, 6,013 flops and 15 macros in t
 Layout results
 ~~~~~~~~~~~~~~
 
-Every piece below was laid out with the constraints of Constraints at the release RTL. The commit of each row is that of its run, which differs from ``8c9d5f7`` only outside ``rtl/`` and, from ``57eaaf7`` on, in the parameter ``PIPELINE_ONLY`` of ``ctc_l2_tag``, which is 0 in the block. Each row is the one that ``make pnr-piece PIECE=<piece>`` printed, and ``make pnr-report`` prints them again from the work area.
+Every piece below was laid out with the constraints of Constraints. The commit of each row is that of its run. Up to ``57eaaf7`` the RTL of every piece is that of the release (``8c9d5f7``), apart from the parameter ``PIPELINE_ONLY`` of ``ctc_l2_tag``, which is 0 in the block. ``ctc_desc_table`` was laid out again at ``bc14fc4``, with the L1 broadcast of the exact commit point. The row of ``ctc_l1_addr_gen`` predates its current RTL, which adds the input that marks a quad outdated when it enters with an old descriptor. Each row is the one that ``make pnr-piece PIECE=<piece>`` printed, and ``make pnr-report`` prints them again from the work area.
 
 .. table:: Routed pieces (``make pnr-piece PIECE=<piece>``, timing in ps, area in um2)
 
@@ -233,7 +233,7 @@ Every piece below was laid out with the constraints of Constraints at the releas
    Piece                    Cells  Area (um2) Macros WNS WC  WHS WC WNS BC  WHS BC DRC Routed nets      Commit      Result
    ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
    ``ctc_scrubber``         3,947  352.6      8      +1760.1 +70.3  +1821.9 +29.7  0   3,621 of 3,621   ``e5c70f0`` pass
-   ``ctc_desc_table``       7,352  788.8      4      +1731.1 +68.0  +1821.1 +25.8  0   6,547 of 6,547   ``e5c70f0`` pass
+   ``ctc_desc_table``       7,861  856.7      4      +1702.4 +62.9  +1818.3 +13.0  0   7,043 of 7,043   ``bc14fc4`` pass
    ``ctc_l1_tag_split``     4,367  484.9      0      +1568.5 +76.0  +1755.0 +31.1  0   4,441 of 4,441   ``e5c70f0`` pass
    ``ctc_l1_miss_table``    568    64.5       0      +2044.1 +104.4 +2294.1 +54.2  0   482 of 482       ``6c7bec3`` pass
    ``ctc_l1_data_fill``     10,226 1401.9     0      +1788.7 +67.5  +2160.7 +24.9  0   10,073 of 10,073 ``986b430`` pass
