@@ -22,7 +22,7 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 Main holds release 1.0 of Copan-TC with two changes to its RTL: a commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance, and the MSHR install choice is registered, so that the slice meets 320 MHz after placement. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
 
 - The slice meets 320 MHz after placement by +7.5 ps (`make synth-place UNIT=ctc_l2_slice`), before clock tree synthesis and routing.
-- Of the 27 layout pieces, 14 are routed with every net, no DRC violation and no negative setup or hold slack at WC and BC, `ctc_meta_cache` fails hold at BC by 16.6 ps, and 12 have not been laid out (two of them were started and stopped). The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
+- Of the 27 layout pieces, 13 are routed with every net, no DRC violation and no negative setup or hold slack at WC and BC (the row of `ctc_l1_addr_gen` predates its current RTL), `ctc_meta_cache` fails hold at BC by 16.6 ps, and 13 have not been laid out (two of them were started and stopped). The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
 - The gate-level checks run on a reduced top of one L1 and one slice.
 
 ## Features
@@ -107,7 +107,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Quads that meet a commit of their slot, each checked against the descriptor in force at its acceptance | every quad uses the descriptor of the last commit whose B came no later than its acceptance | pass; on the release 1.0 RTL the six `top-commit-*` runs of `dv/top/commit_tests.cpp` and `top-commit-refill` fail with a quad that used the next commit's descriptor | `top-commit-desc-miss`, `-back-to-back`, `-every-base`, `-held-input`, `-at-b`, `-wrap-held`, `top-commit-refill`, `top-commit-walk` |
 | Slice after placement at 320 MHz, WC | no negative setup slack | +7.5 ps, no failing endpoint, 447,944 standard cells after placement (`51d060c`) | `synth-place UNIT=ctc_l2_slice` |
 | Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`) | `synth` |
-| Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 14 of 27 pieces pass, `ctc_meta_cache` fails hold at BC by 16.6 ps, 12 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
+| Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 13 of 27 pieces pass, `ctc_meta_cache` fails hold at BC by 16.6 ps, 13 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (`5946665`) | `netlist-x` |
 | Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (`5946665`) | `netlist-test` |
 | CI run time, `.ci/run` on 2 cores | well inside 120 minutes | not timed at the current tests; 67.9 minutes on two cores of a shared 8-core machine at the release tests (`edcbc97`). On four cores beside layout runs the current `.ci/run` took 31.5 minutes (`bc14fc4`) | `ci` |
@@ -161,7 +161,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Issue | Reason |
 |---|---|
 | Slice placement margin | The slice meets 320 MHz after placement by +7.5 ps (`make synth-place UNIT=ctc_l2_slice` at `51d060c`, no failing endpoint at WC), before clock tree synthesis and routing, with placement that is not timing-driven. Its worst path runs from `o_entry_reg` of `ctc_mshr_meta` to the read address of a metadata tag macro in `ctc_meta_cache` (41 levels), and the next from a context queue's `ready_reg` in `ctc_mem_port` to `head_line_reg` of `ctc_mshr_meta` (+20.9 ps). Clock skew and routed wires may take this margin away. |
-| Place and route | Of the 27 layout pieces, 14 pass (`make pnr-piece`, table in Synthesis and layout). `ctc_meta_cache` fails hold at BC by 16.6 ps on four macro write-data pins fed by a late clock wire, after two runs. `ctc_l2_tag_pipeline` was stopped by the kernel for lack of memory in detailed routing at 15.6 GB, and `ctc_l2_tag_data` was stopped in the overflow iterations of global routing. `ctc_l1_desc_cache`, `ctc_mshr_service`, `ctc_l1_tag_bank`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out. `make pnr` as a whole has not been run. The fill network is laid out with two of its eight outputs, and the parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
+| Place and route | Of the 27 layout pieces, 13 pass (`make pnr-piece`, table in Synthesis and layout). `ctc_meta_cache` fails hold at BC by 16.6 ps on four macro write-data pins fed by a late clock wire, after two runs. `ctc_l2_tag_pipeline` was stopped by the kernel for lack of memory in detailed routing at 15.6 GB, and `ctc_l2_tag_data` was stopped in the overflow iterations of global routing. `ctc_l1_desc_cache`, `ctc_mshr_service`, `ctc_l1_tag_bank`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out. `make pnr` as a whole has not been run. The fill network is laid out with two of its eight outputs, and the parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
 | Port delay reference | The port delays of a piece refer to the clock pin of one of its own flops, the first by name among those next to a port. The skew between that flop and the others stays in the port paths, and the wires between pieces are left out. The minimum port delays are fast-corner figures of the flop and are used at both corners, which is optimistic for output hold at WC by up to 34 ps. Earlier layouts timed the ports against one clock latency per piece, the mean of WC and BC, and `ctc_desc_table` then failed hold at BC by 30.7 ps on 354 registered outputs. |
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. |
 | Memory port reserve pick | The issue decision of `ctc_mem_port` starts from flops, but the pick of a floored context's reserve still runs through the debt test and the bypass arbiter in the grant clock (50 levels in a generic Yosys map). After synthesis it is not among the slice's worst families. A read that finds its context queue empty reaches AR one clock later than before the head registers. |
