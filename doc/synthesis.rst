@@ -225,7 +225,7 @@ The tag pipeline of ``ctc_l2_tag`` (32,422 cells, 6,013 flops and 15 macros in t
 Layout results
 ~~~~~~~~~~~~~~
 
-Every piece below was laid out with the constraints of Constraints. The commit of each row is that of its run. Up to ``57eaaf7`` the RTL of every piece is that of the release (``8c9d5f7``), apart from the parameter ``PIPELINE_ONLY`` of ``ctc_l2_tag``, which is 0 in the block. ``ctc_desc_table`` was laid out again at ``bc14fc4``, with the L1 broadcast of the exact commit point. The row of ``ctc_l1_addr_gen`` predates its current RTL, which adds the input that marks a quad outdated when it enters with an old descriptor. Each row is the one that ``make pnr-piece PIECE=<piece>`` printed, and ``make pnr-report`` prints them again from the work area.
+Every piece below was laid out with the constraints of Constraints. The commit of each row is that of its run. Up to ``57eaaf7`` the RTL of every piece is that of the release (``8c9d5f7``), apart from the parameter ``PIPELINE_ONLY`` of ``ctc_l2_tag``, which is 0 in the block. ``ctc_desc_table`` and ``ctc_l1_addr_gen`` were laid out again at ``bc14fc4``, with the L1 broadcast of the exact commit point and the input that marks a quad outdated when it enters with an old descriptor. Each row is the one that ``make pnr-piece PIECE=<piece>`` printed, and ``make pnr-report`` prints them again from the work area.
 
 .. table:: Routed pieces (``make pnr-piece PIECE=<piece>``, timing in ps, area in um2)
 
@@ -237,7 +237,7 @@ Every piece below was laid out with the constraints of Constraints. The commit o
    ``ctc_l1_tag_split``     4,367  484.9      0      +1568.5 +76.0  +1755.0 +31.1  0   4,441 of 4,441   ``e5c70f0`` pass
    ``ctc_l1_miss_table``    568    64.5       0      +2044.1 +104.4 +2294.1 +54.2  0   482 of 482       ``6c7bec3`` pass
    ``ctc_l1_data_fill``     10,226 1401.9     0      +1788.7 +67.5  +2160.7 +24.9  0   10,073 of 10,073 ``986b430`` pass
-   ``ctc_l1_addr_gen``      14,548 1944.3     0      +1492.3 +90.4  +2056.5 +25.3  0   13,969 of 13,969 ``e5c70f0`` pass
+   ``ctc_l1_addr_gen``      14,600 1953.8     0      +1536.9 +83.9  +2083.1 +27.4  0   14,021 of 14,021 ``bc14fc4`` pass
    ``ctc_mshr_retry``       3,926  463.4      3      +1424.3 +48.5  +1990.9 +21.4  0   3,776 of 3,776   ``6c7bec3`` pass
    ``ctc_mshr_quota``       4,058  472.8      0      +1462.1 +60.9  +2164.6 +30.5  0   3,859 of 3,859   ``e5c70f0`` pass
    ``ctc_mshr_fill_store``  9,052  685.9      16     +1370.5 +157.0 +2016.8 +43.9  0   9,277 of 9,277   ``f1e5e07`` pass

@@ -22,7 +22,7 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 Main holds release 1.0 of Copan-TC with two changes to its RTL: a commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance, and the MSHR install choice is registered, so that the slice meets 320 MHz after placement. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
 
 - The slice meets 320 MHz after placement by +7.5 ps (`make synth-place UNIT=ctc_l2_slice`), before clock tree synthesis and routing.
-- Of the 27 layout pieces, 13 are routed with every net, no DRC violation and no negative setup or hold slack at WC and BC (the row of `ctc_l1_addr_gen` predates its current RTL), `ctc_meta_cache` fails hold at BC by 16.6 ps, and 13 have not been laid out (two of them were started and stopped). The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
+- Of the 27 layout pieces, 13 are routed with every net, no DRC violation and no negative setup or hold slack at WC and BC, `ctc_meta_cache` fails hold at BC by 16.6 ps, and 13 have not been laid out (two of them were started and stopped). The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
 - The gate-level checks run on a reduced top of one L1 and one slice.
 
 ## Features
@@ -140,7 +140,7 @@ Every piece is timed on its own ports with the block's port budgets. The port de
 | `ctc_l1_tag_split` | 4,367 | 484.9 | 0 | 4,441 of 4,441 | 0 | +1568.5 / +1755.0 | +76.0 / +31.1 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_l1_tag_split` |
 | `ctc_l1_miss_table` | 568 | 64.5 | 0 | 482 of 482 | 0 | +2044.1 / +2294.1 | +104.4 / +54.2 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_l1_miss_table` |
 | `ctc_l1_data_fill` | 10,226 | 1401.9 | 0 | 10,073 of 10,073 | 0 | +1788.7 / +2160.7 | +67.5 / +24.9 | pass | `986b430` | `pnr-piece PIECE=ctc_l1_data_fill` |
-| `ctc_l1_addr_gen` | 14,548 | 1944.3 | 0 | 13,969 of 13,969 | 0 | +1492.3 / +2056.5 | +90.4 / +25.3 | pass, predates the current RTL of the piece (an outdated input added) | `e5c70f0` | `pnr-piece PIECE=ctc_l1_addr_gen` |
+| `ctc_l1_addr_gen` | 14,600 | 1953.8 | 0 | 14,021 of 14,021 | 0 | +1536.9 / +2083.1 | +83.9 / +27.4 | pass | `bc14fc4` | `pnr-piece PIECE=ctc_l1_addr_gen` |
 | `ctc_mshr_retry` | 3,926 | 463.4 | 3 | 3,776 of 3,776 | 0 | +1424.3 / +1990.9 | +48.5 / +21.4 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_mshr_retry` |
 | `ctc_mshr_quota` | 4,058 | 472.8 | 0 | 3,859 of 3,859 | 0 | +1462.1 / +2164.6 | +60.9 / +30.5 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_mshr_quota` |
 | `ctc_mshr_fill_store` | 9,052 | 685.9 | 16 | 9,277 of 9,277 | 0 | +1370.5 / +2016.8 | +157.0 / +43.9 | pass | `f1e5e07` | `pnr-piece PIECE=ctc_mshr_fill_store` |
