@@ -78,7 +78,7 @@ The tools expected on the machine are Verilator 5.052 with `verilator_coverage`,
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `bc14fc4`, which has the current RTL and testbenches, run with an empty HOME on four cores of the 8-core machine (`taskset -c 0-3`, so `make -j4 ci`) while layouts ran on the other cores. It passed all six targets in 31.5 minutes. The seed regression and the netlist checks ran at the release RTL and predate the current RTL, as their rows say.
+Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `bc14fc4`, which has the current RTL and testbenches, run with an empty HOME on four cores of the 8-core machine (`taskset -c 0-3`, so `make -j4 ci`) while layouts ran on the other cores. It passed all six targets in 31.5 minutes. The seed regression ran at the release RTL and predates the current RTL, as its row says.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -108,8 +108,8 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Slice after placement at 320 MHz, WC | no negative setup slack | +7.5 ps, no failing endpoint, 447,944 standard cells after placement (`51d060c`) | `synth-place UNIT=ctc_l2_slice` |
 | Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`) | `synth` |
 | Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 13 of 27 pieces pass, `ctc_meta_cache` fails hold at BC by 16.6 ps, 13 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
-| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (`5946665`) | `netlist-x` |
-| Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (`5946665`) | `netlist-test` |
+| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `bc14fc4`) | `netlist-x` |
+| Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (RTL of `bc14fc4`) | `netlist-test` |
 | CI run time, `.ci/run` on 2 cores | well inside 120 minutes | not timed at the current tests; 67.9 minutes on two cores of a shared 8-core machine at the release tests (`edcbc97`). On four cores beside layout runs the current `.ci/run` took 31.5 minutes (`bc14fc4`) | `ci` |
 | CI run time on 8 cores | 30 minutes | 15.7 minutes (944 s), `.ci/run` on a clean clone of `51909e4` (the release RTL and testbenches) with an empty HOME on the idle 8-core machine, all six targets passed | `ci` |
 
@@ -152,7 +152,7 @@ Every piece is timed on its own ports with the block's port budgets. The port de
 
 `ctc_ctrl` routed with no change of floorplan or RTL. Its global routing had no overflow on any layer, and the 6,635 violations left by the first pass of detailed routing lie nearly all on M2 and M3 between standard-cell pins, not at the ports. The router cleared them in three more passes (501, 12, 0) in 36 minutes at 8.3 GB, so the earlier runs had stopped for memory and time, not for a fault of the piece. `ctc_meta_cache` fails hold at BC by 16.6 ps on four write-data pins of one data macro, whose clock arrives over a long, weakly driven wire (247 ps at the macro against 158 ps at the launching flop). Global routing had repaired these paths to +19.7 ps, and detailed routing took 36 ps more. A second run with a hold margin of 60 ps for the piece ran out of hold buffers at clock tree synthesis (4,690 buffers), so the setting was taken back. `ctc_l2_tag_pipeline` (38,003 cells after synthesis) met setup (+1223.8 ps at WC) and hold after global routing with no overflow, and its detailed routing was stopped by the kernel for lack of memory at 15.6 GB in its second pass (7,090 violations left), while two other pieces routed beside it. `ctc_l2_tag_data` placed and met hold at clock tree synthesis with 2,471 buffers, and its global routing was stopped in the fourth of its overflow iterations to give memory to the tag pipeline. `ctc_l1_desc_cache` and `ctc_mshr_service` have not been laid out at their current RTL. `ctc_l1_tag_bank`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out, for lack of time on this machine. Detailed routing took 8 to 9 GB on the pieces of 20,000 to 25,000 cells and 15.6 GB on the tag pipeline, so a piece of that size needs the machine nearly to itself.
 
-The netlist checks ran on 2026-12-21 on a reduced top of one L1 and one slice (640,057 cells), synthesized from the RTL of `5946665` by `make netlist-synth`, because a gate-level run of the full top does not fit the machine. `make netlist-test` passed: the data test ran on the reduced RTL against the reference model at seed 1, and its record of every port in every clock (2,930 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
+The netlist checks ran on a reduced top of one L1 and one slice, synthesized from the current RTL (that of `bc14fc4`) by `make netlist-synth` in 13.6 minutes at 1.5 GB, because a gate-level run of the full top does not fit the machine. The reduced top of the release RTL (`5946665`) had 640,057 cells, and the cells of the current one were not counted. `make netlist-test` passed: the data test ran on the reduced RTL against the reference model at seed 1, and its record of every port in every clock (2,930 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
 
 ## Known issues
 
@@ -175,5 +175,5 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | CI run time | `.ci/run` took 15.7 minutes on the idle 8-core machine at the release tests (`51909e4`), inside the aim of 30 minutes. The current tests add eight top-level runs of 10 to 90 seconds each and took 31.5 minutes on four cores beside layout runs (`bc14fc4`). The two-core time was last measured at the release tests (67.9 minutes at `edcbc97`) and has not been measured at the current tests. |
 | Tolerance of the reference model | A lane error of a quad accepted after its failing read has ended is accepted up to the first later read error of its port on the same L1 line, because the clock in which the L1 takes the error fill is not visible at the ports. The first such error of a port and line is therefore always accepted. A whole read of a constant tile whose code is resident is missed at the top when it follows a read of its metadata line on the same port before any read at the length of a known code of that line (`doc/verification.rst`, Gaps). |
 | Code repetition | The testbenches share their harness, test list, failure record, packet layout and tile format (`dv/common`), but 250 pairs of six or more alike lines remain in `dv/`, most of them declaration lists and port assignments of the same shape. The two RAM testbench wrappers still share about 40 lines, `l2_slice_smoke` keeps its own slice driver, and the end of the clock step is repeated in the two L1 data smoke benches. |
-| Checks at the release RTL | The seed regression (`make regress`, 1,960 runs, all passed at `2f67ab0`) and the netlist checks (`make netlist-test` and `make netlist-x` at `5946665`) have not been run at the current RTL, which changes the descriptor table, the L1 front end and the MSHR install choice. |
+| Seed regression at the release RTL | The seed regression (`make regress`, 1,960 runs, all passed at `2f67ab0`) has not been run at the current RTL, which changes the descriptor table, the L1 front end and the MSHR install choice. The new commit-point tests ran at seeds 2 to 4 besides their own, and the L1 commit and random tests at seeds 2 to 6. |
 | Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
