@@ -585,7 +585,7 @@ The data test on the netlist starts from zero, and only the X run covers a start
 Results
 ~~~~~~~
 
-The runs below used the RTL and testbenches of commit ``5946665``, which has the slice's storage reductions and the line slot change of ``689e0ac``. The machine had a load of about 20 and was shared with a slice placement, layout runs and a two-core CI run.
+The checks were run again at the current RTL (that of ``bc14fc4``, with the exact commit point and the registered install choice) on a machine shared with one layout run. ``make netlist-synth`` took 13 min 34 s at 1.5 GB, ``make netlist-x`` passed with the same figures as below (2,600 clocks checked, first ready in clock 1,025 after reset, the read and write answered in clock 1,027, the quad in 1,044), and ``make netlist-test`` passed (the data test on the RTL, 5 cases, and the replay of 2,930 clocks at seed 1 on the netlist with no mismatching clock). Its cells were not counted. The table below gives the earlier runs, which used the RTL and testbenches of commit ``5946665``, with the slice's storage reductions and the line slot change of ``689e0ac``. The machine had a load of about 20 and was shared with a slice placement, layout runs and a two-core CI run.
 
 .. table:: Reduced top (``NUM_L1`` = 1, ``NUM_SLICE`` = 1)
 
