@@ -107,17 +107,19 @@ module ctc_l2_tag_props (
   end
 
   // the arrays as they stand now, with every earlier write landed
-  wire [WAYS*TAG_W-1:0] r_array_tags = u_tag.u_tags.g_flops.mem_reg[u_tag.r_set_reg];
-  wire [WAYS*STATE_W-1:0] r_array_state = u_tag.u_state.g_flops.mem_reg[u_tag.r_set_reg];
-  wire [WAYS*TAG_W-1:0] c_array_tags = u_tag.u_tags.g_flops.mem_reg[u_tag.c_set_reg];
-  wire [WAYS*STATE_W-1:0] c_array_state = u_tag.u_state.g_flops.mem_reg[u_tag.c_set_reg];
-  wire [WAYS*TAG_W-1:0] d_array_tags = u_tag.u_tags.g_flops.mem_reg[u_tag.d_set_reg];
-  wire [WAYS*STATE_W-1:0] d_array_state = u_tag.u_state.g_flops.mem_reg[u_tag.d_set_reg];
-  wire [WAYS*TAG_W-1:0] w1_array_tags = u_tag.u_tags.g_flops.mem_reg[u_tag.w1_set_reg];
-  wire [WAYS*STATE_W-1:0] w1_array_state = u_tag.u_state.g_flops.mem_reg[u_tag.w1_set_reg];
+  wire [WAYS*TAG_W-1:0] r_array_tags = u_tag.u_pipe.u_tags.g_flops.mem_reg[u_tag.u_pipe.r_set_reg];
+  wire [WAYS*STATE_W-1:0] r_array_state = u_tag.u_pipe.u_state.g_flops.mem_reg[u_tag.u_pipe.r_set_reg];
+  wire [WAYS*TAG_W-1:0] c_array_tags = u_tag.u_pipe.u_tags.g_flops.mem_reg[u_tag.u_pipe.c_set_reg];
+  wire [WAYS*STATE_W-1:0] c_array_state = u_tag.u_pipe.u_state.g_flops.mem_reg[u_tag.u_pipe.c_set_reg];
+  wire [WAYS*TAG_W-1:0] d_array_tags = u_tag.u_pipe.u_tags.g_flops.mem_reg[u_tag.u_pipe.d_set_reg];
+  wire [WAYS*STATE_W-1:0] d_array_state = u_tag.u_pipe.u_state.g_flops.mem_reg[u_tag.u_pipe.d_set_reg];
+  wire [WAYS*TAG_W-1:0] w1_array_tags = u_tag.u_pipe.u_tags.g_flops.mem_reg[u_tag.u_pipe.w1_set_reg];
+  wire [WAYS*STATE_W-1:0] w1_array_state = u_tag.u_pipe.u_state.g_flops.mem_reg[u_tag.u_pipe.w1_set_reg];
 
   // the request's own line, slot and version against each way of its set
-  wire [TAG_W-1:0] d_request_tag = {u_tag.d_addr_reg, u_tag.d_slot_reg, u_tag.d_version_reg};
+  wire [TAG_W-1:0] d_request_tag = {
+    u_tag.u_pipe.d_addr_reg, u_tag.u_pipe.d_slot_reg, u_tag.u_pipe.d_version_reg
+  };
   logic [WAYS-1:0] d_array_exact;
 
   always_comb begin
@@ -126,46 +128,47 @@ module ctc_l2_tag_props (
     end
   end
 
-  wire [WAYS-1:0] d_exact_used = u_tag.d_exact;
-  wire [TAG_W-1:0] hit_tag = d_array_tags[u_tag.d_hit_way*TAG_W+:TAG_W];
-  wire hit_valid = d_array_state[u_tag.d_hit_way*STATE_W+ST_VALID];
-  wire in_walk = u_tag.init_busy;
-  wire [`CTC_SLOT_W+`CTC_VER_W-1:0] swept_key = d_array_tags[u_tag.d_way_reg*TAG_W+:`CTC_SLOT_W+`CTC_VER_W];
+  wire [WAYS-1:0] d_exact_used = u_tag.u_pipe.d_exact;
+  wire [TAG_W-1:0] hit_tag = d_array_tags[u_tag.u_pipe.d_hit_way*TAG_W+:TAG_W];
+  wire hit_valid = d_array_state[u_tag.u_pipe.d_hit_way*STATE_W+ST_VALID];
+  wire in_walk = u_tag.u_pipe.init_busy;
+  wire [`CTC_SLOT_W+`CTC_VER_W-1:0] swept_key = d_array_tags[u_tag.u_pipe.d_way_reg*TAG_W+:`CTC_SLOT_W+`CTC_VER_W];
 
   always_comb begin
     if (reset_seen) begin
       // a hit reads a way that holds the request's line now
-      if (u_tag.d_hit) begin
+      if (u_tag.u_pipe.d_hit) begin
         hit_resident : assert (hit_valid && hit_tag == d_request_tag);
       end
 
       // every stage sees its set as the arrays hold it now, through the forwarding paths
-      if (u_tag.r_valid_reg) begin
+      if (u_tag.u_pipe.r_valid_reg) begin
         read_stage_current :
-        assert (u_tag.r_tags == r_array_tags && u_tag.r_state == r_array_state);
+        assert (u_tag.u_pipe.r_tags == r_array_tags && u_tag.u_pipe.r_state == r_array_state);
       end
-      if (u_tag.c_valid_reg) begin
+      if (u_tag.u_pipe.c_valid_reg) begin
         compare_stage_current :
-        assert (u_tag.c_tags == c_array_tags && u_tag.c_state == c_array_state);
+        assert (u_tag.u_pipe.c_tags == c_array_tags && u_tag.u_pipe.c_state == c_array_state);
       end
-      if (u_tag.d_valid_reg) begin
+      if (u_tag.u_pipe.d_valid_reg) begin
         decide_stage_current :
-        assert (u_tag.d_tags == d_array_tags && u_tag.d_state == d_array_state);
+        assert (u_tag.u_pipe.d_tags == d_array_tags && u_tag.u_pipe.d_state == d_array_state);
         decide_compare_current : assert (d_exact_used == d_array_exact);
       end
       // a sweep step judges the line the arrays hold now
-      if (u_tag.d_valid_reg && u_tag.d_sweep_reg) begin
-        sweep_line_current : assert ({u_tag.d_sweep_slot, u_tag.d_sweep_line_version} == swept_key);
+      if (u_tag.u_pipe.d_valid_reg && u_tag.u_pipe.d_sweep_reg) begin
+        sweep_line_current :
+        assert ({u_tag.u_pipe.d_sweep_slot, u_tag.u_pipe.d_sweep_line_version} == swept_key);
       end
-      if (u_tag.w1_valid_reg) begin
+      if (u_tag.u_pipe.w1_valid_reg) begin
         last_write_current :
-        assert (u_tag.w1_tags_reg == w1_array_tags && u_tag.w1_state_reg == w1_array_state);
+        assert (u_tag.u_pipe.w1_tags_reg == w1_array_tags && u_tag.u_pipe.w1_state_reg == w1_array_state);
       end
 
       // nothing is in flight during the init walk
       walk_idle :
-      assert (!in_walk || !(u_tag.r_valid_reg || u_tag.c_valid_reg || u_tag.d_valid_reg ||
-                            u_tag.w1_valid_reg || u_tag.init_done));
+      assert (!in_walk || !(u_tag.u_pipe.r_valid_reg || u_tag.u_pipe.c_valid_reg || u_tag.u_pipe.d_valid_reg ||
+                            u_tag.u_pipe.w1_valid_reg || u_tag.u_pipe.init_done));
     end
   end
 

@@ -8,6 +8,7 @@ rtl/common/ctc_init_walk.v
 rtl/l2/ctc_l2_tag_shadow.v
 rtl/l2/ctc_l2_tag_decide.v
 rtl/l2/ctc_l2_tag_data.v
+rtl/l2/ctc_l2_tag_pipe.v
 rtl/l2/ctc_l2_tag.v
 rtl/l2/ctc_meta_cache.v
 rtl/l2/ctc_mshr_cam.v

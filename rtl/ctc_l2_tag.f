@@ -5,4 +5,5 @@ rtl/common/ctc_init_walk.v
 rtl/l2/ctc_l2_tag_shadow.v
 rtl/l2/ctc_l2_tag_decide.v
 rtl/l2/ctc_l2_tag_data.v
+rtl/l2/ctc_l2_tag_pipe.v
 rtl/l2/ctc_l2_tag.v

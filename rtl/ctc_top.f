@@ -27,6 +27,7 @@ rtl/l2/ctc_decomp.v
 rtl/l2/ctc_decomp_locate.v
 rtl/l2/ctc_l2_slice.v
 rtl/l2/ctc_l2_tag.v
+rtl/l2/ctc_l2_tag_pipe.v
 rtl/l2/ctc_l2_tag_data.v
 rtl/l2/ctc_l2_tag_decide.v
 rtl/l2/ctc_l2_tag_shadow.v

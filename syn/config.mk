@@ -36,11 +36,8 @@ CTC_MODULE_ctc_xbar_fill_reduced = ctc_xbar_fill
 CTC_PARAMS_ctc_xbar_fill_reduced = NUM_L1 2
 CTC_LIST_ctc_xbar_fill_reduced = ctc_xbar
 
-# The tag pipeline takes ctc_l2_tag with PIPELINE_ONLY set, which leaves out
-# the data array and all but two entries of the fill FIFO, both pieces of
-# their own.
-CTC_MODULE_ctc_l2_tag_pipeline = ctc_l2_tag
-CTC_PARAMS_ctc_l2_tag_pipeline = PIPELINE_ONLY 1
+# the tag pipeline keeps the piece name under which it was routed
+CTC_MODULE_ctc_l2_tag_pipeline = ctc_l2_tag_pipe
 CTC_LIST_ctc_l2_tag_pipeline = ctc_l2_tag
 
 CTC_FILE_LIST ?= $(CTC_ROOT)/rtl/$(or $(CTC_LIST_$(CTC_TOP)),$(CTC_TOP)).f

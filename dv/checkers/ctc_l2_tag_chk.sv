@@ -32,11 +32,6 @@ module ctc_l2_tag_chk (
     input [                 `CTC_LINE_W-1:0] s_inst_data,
     input                                    m_inst_done_valid,
     input                                    m_miss_valid,
-    input                                    m_fill_valid,
-    input                                    m_fill_ready,
-    input [                 `CTC_FILL_W-1:0] m_fill_data,
-    input                                    fifo_push,
-    input                                    fifo_ready,
     input [                             3:0] fifo_count,
     input [                             3:0] in_flight,
     input [                  `CTC_CTX_W-1:0] r_ctx_reg,
@@ -169,12 +164,6 @@ module ctc_l2_tag_chk (
   sweep_slot_given_up :
   cover property (sweep_valid && lookup_take);
 
-  // fill output handshake
-  fill_valid_held :
-  assert property (m_fill_valid && !m_fill_ready |=> m_fill_valid);
-  fill_data_stable :
-  assert property (m_fill_valid && !m_fill_ready |=> $stable(m_fill_data));
-
   // one operation per clock, nothing before the walk ends
   one_issue :
   assert property ($onehot0({req_take, retry_take, inst_take, sweep_take}));
@@ -205,8 +194,6 @@ module ctc_l2_tag_chk (
   assert property (!(m_miss_valid && m_inst_done_valid));
 
   // hit queue credit
-  fifo_no_overflow :
-  assert property (fifo_push |-> fifo_ready);
   fifo_credit :
   assert property (32'(fifo_count) + 32'(in_flight) <= FIFO_DEPTH);
 
@@ -409,7 +396,37 @@ module ctc_l2_tag_chk (
 
 endmodule
 
-bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (
+// the output queue of the unit is outside the pipeline
+/* verilator lint_off DECLFILENAME */
+module ctc_l2_tag_fill_chk (
+    input                   clk,
+    input                   rst_n,
+    input                   m_fill_valid,
+    input                   m_fill_ready,
+    input [`CTC_FILL_W-1:0] m_fill_data,
+    input                   fifo_push,
+    input                   fifo_ready
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // fill output handshake
+  fill_valid_held :
+  assert property (m_fill_valid && !m_fill_ready |=> m_fill_valid);
+  fill_data_stable :
+  assert property (m_fill_valid && !m_fill_ready |=> $stable(m_fill_data));
+
+  // hit queue room
+  fifo_no_overflow :
+  assert property (fifo_push |-> fifo_ready);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind ctc_l2_tag_pipe ctc_l2_tag_chk u_ctc_l2_tag_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .enable              (enable),
@@ -420,7 +437,7 @@ bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (
     .cfg_way_mask        (cfg_way_mask),
     .bcast_valid         (bcast_valid),
     .bcast_slot          (bcast_slot),
-    .bcast_version       (bcast_desc[`CTC_DESC_VERSION]),
+    .bcast_version       (bcast_version),
     .sweep_valid         (sweep_valid),
     .sweep_ready         (sweep_ready),
     .credit_ok           (credit_ok),
@@ -441,11 +458,6 @@ bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (
     .s_inst_data         (s_inst_data),
     .m_inst_done_valid   (m_inst_done_valid),
     .m_miss_valid        (m_miss_valid),
-    .m_fill_valid        (m_fill_valid),
-    .m_fill_ready        (m_fill_ready),
-    .m_fill_data         (m_fill_data),
-    .fifo_push           (fifo_push),
-    .fifo_ready          (fifo_ready),
     .fifo_count          (fifo_count),
     .in_flight           (in_flight),
     .r_ctx_reg           (r_ctx_reg),
@@ -483,4 +495,14 @@ bind ctc_l2_tag ctc_l2_tag_chk u_ctc_l2_tag_chk (
     .w1_set_reg          (w1_set_reg),
     .w1_tags_reg         (w1_tags_reg),
     .w1_state_reg        (w1_state_reg)
+);
+
+bind ctc_l2_tag ctc_l2_tag_fill_chk u_ctc_l2_tag_fill_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .m_fill_valid(m_fill_valid),
+    .m_fill_ready(m_fill_ready),
+    .m_fill_data (m_fill_data),
+    .fifo_push   (fifo_push),
+    .fifo_ready  (fifo_ready)
 );
