@@ -256,7 +256,7 @@ Compressed misses, metadata hits with every code, metadata misses, joins to a me
 L2 tag forwarding
 -----------------
 
-The job instantiates ``ctc_l2_tag`` with its arrays and data banks. All inputs are free, and nothing is assumed beyond the first reset.
+The job instantiates ``ctc_l2_tag`` with its arrays and data banks and reads the stage registers and arrays of its tag pipeline (``u_pipe``). All inputs are free, and nothing is assumed beyond the first reset.
 
 ======================== ======================================================================
 Assertion                Statement
@@ -332,7 +332,7 @@ mshr-merge     ctc_mshr_cam.v           ``forward_hit`` tied to 0               
 mshr-release   ctc_mshr.v               ``!read_busy_reg[i]`` dropped from ``freeable``      BMC trace breaks free_after_beats
                                                                                              at step 5
 mshr-targets   ctc_mshr_service.v       a walk always ends its list                          BMC trace breaks slot_kept at step 8
-l2_tag         ctc_l2_tag.v             ``r_forward`` tied to 0                              induction fails, BMC trace breaks
+l2_tag         ctc_l2_tag_pipe.v        ``r_forward`` tied to 0                              induction fails, BMC trace breaks
                                                                                              read_stage_current at step 131
 l1_data        ctc_l1_data_rob.v        ``fetch_ptr`` no longer advances past the head       induction fails, BMC trace breaks
                                                                                              response_in_order at step 8
@@ -347,6 +347,8 @@ scrubber       ctc_scrubber.v           the sweep compares an L1 line with ``o``
 bound          ctc_scrubber_props.sv    hold limit lowered from 38 to 30 clocks              BMC trace breaks held_released
                                                                                              at step 52
 ============== ======================== ==================================================== ================================
+
+The L2 fault was first planted in ``ctc_l2_tag.v``. After the tag pipeline moved into ``ctc_l2_tag_pipe.v``, its induction was run again with the fault there and failed at read_stage_current, and its BMC was not repeated.
 
 Version aliasing rule
 ---------------------

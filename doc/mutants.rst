@@ -89,6 +89,8 @@ M36  mshr     It survived ``mshr-smoke``. Its line tested ``beats_reg != 0`` bes
 
 Their replacements were drawn in the same units, so the unit shares and the balance of classes are unchanged.
 
+When the tag pipeline moved from ``ctc_l2_tag.v`` into ``ctc_l2_tag_pipe.v``, the rows M14 and M15 were pointed at their lines in the new file with the same old and new text. The new file matches the l2_tag pattern of ``units.tsv``, so later draws take their lines from it.
+
 Operators
 ---------
 

@@ -168,9 +168,9 @@ The flow evaluates ``syn/constraints.sdc`` once, at synthesis, and every later s
 Pieces
 ~~~~~~
 
-A unit under 40,000 cells is laid out whole. ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` are laid out as their submodules. Every piece has the constraints of Constraints on its own ports, and its parameters keep their defaults, which are the values of its instance. About 30,000 cells route in an hour and 60,000 cells take about 18 GB, so at that rate the pieces of up to 50,000 cells finish within two hours on a machine of 24 GB. ``ctc_l2_tag`` and ``ctc_xbar_fill`` have about 70,000 cells each and would need about 21 GB, so each is laid out through smaller pieces. The fill FIFO of ``ctc_l2_tag`` (``ctc_l2_tag_fill_fifo``, a ``ctc_fifo`` of its width and depth), its data array (``ctc_l2_tag_data``) and its tag pipeline (``ctc_l2_tag_pipeline``) are pieces of their own. The fill network is laid out with two L1 outputs in place of eight (``ctc_xbar_fill_reduced``, ``NUM_L1`` of 2), which keeps the logic of one output and the shared input side. Its synthesis gives 32,222 cells at two outputs, 38,268 at three, 45,812 at four and 72,905 at eight (``make synth-piece PIECE=ctc_xbar_fill_reduced`` with ``CTC_PARAMS_ctc_xbar_fill_reduced`` changed), so each further output adds about 6,800 cells of the same logic.
+A unit under 40,000 cells is laid out whole. ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` are laid out as their submodules. Every piece has the constraints of Constraints on its own ports, and its parameters keep their defaults, which are the values of its instance. About 30,000 cells route in an hour and 60,000 cells take about 18 GB, so at that rate the pieces of up to 50,000 cells finish within two hours on a machine of 24 GB. ``ctc_l2_tag`` and ``ctc_xbar_fill`` have about 70,000 cells each and would need about 21 GB, so each is laid out through smaller pieces. The fill FIFO of ``ctc_l2_tag`` (``ctc_l2_tag_fill_fifo``, a ``ctc_fifo`` of its width and depth), its data array (``ctc_l2_tag_data``) and its tag pipeline (``ctc_l2_tag_pipeline``, the module ``ctc_l2_tag_pipe``) are pieces of their own. The fill network is laid out with two L1 outputs in place of eight (``ctc_xbar_fill_reduced``, ``NUM_L1`` of 2), which keeps the logic of one output and the shared input side. Its synthesis gives 32,222 cells at two outputs, 38,268 at three, 45,812 at four and 72,905 at eight (``make synth-piece PIECE=ctc_xbar_fill_reduced`` with ``CTC_PARAMS_ctc_xbar_fill_reduced`` changed), so each further output adds about 6,800 cells of the same logic.
 
-The cells of the whole units are those of Units. The others come from the synthesis of ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` with this configuration at ``5e4ff91``, except the fill FIFO, the data array and the reduced fill network, which come from ``make synth-piece`` at ``d3877a8``, and the tag pipeline, which comes from the synthesis step of its layout run at ``57eaaf7``. ``ctc_l1_miss_table`` has no count of its own, because synthesis flattened it into the commit stage.
+The cells of the whole units are those of Units. The others come from the synthesis of ``ctc_l1``, ``ctc_xbar`` and ``ctc_l2_slice`` with this configuration at ``5e4ff91``, except the fill FIFO, the data array and the reduced fill network, which come from ``make synth-piece`` at ``d3877a8``, and the tag pipeline, which comes from ``make synth-piece`` at ``52187f1``. ``ctc_l1_miss_table`` has no count of its own, because synthesis flattened it into the commit stage.
 
 .. table:: Layout pieces (cells after synthesis)
 
@@ -203,7 +203,7 @@ The cells of the whole units are those of Units. The others come from the synthe
    ``ctc_mshr_targets``      ``ctc_l2_slice``   49,612 0      Submodule
    ``ctc_l2_tag_fill_fifo``  ``ctc_l2_slice``   18,280 0      Submodule of ``ctc_l2_tag``
    ``ctc_l2_tag_data``       ``ctc_l2_slice``   18,807 32     Submodule of ``ctc_l2_tag``
-   ``ctc_l2_tag_pipeline``   ``ctc_l2_slice``   38,003 15     ``ctc_l2_tag`` with ``PIPELINE_ONLY``
+   ``ctc_l2_tag_pipeline``   ``ctc_l2_slice``   32,368 15     Submodule of ``ctc_l2_tag`` (``ctc_l2_tag_pipe``)
    ========================= ================== ====== ====== ======================================
 
 .. table:: Logic of the large units in no piece
@@ -218,14 +218,16 @@ The cells of the whole units are those of Units. The others come from the synthe
 
 A piece leaves out the logic of its parent that lies in no piece, and the wires between pieces. Paths between pieces are timed only in the synthesized top (``make synth``), without wire delay.
 
-``syn/config.mk`` reads a piece without a file list of its own from the list of its parent (``CTC_LIST_<piece>``) and gives it the macros it holds (``CTC_MACROS_<piece>``). A piece that is a module at other parameters names its module (``CTC_MODULE_<piece>``) and its parameters (``CTC_PARAMS_<piece>``), which the flow takes as ``DESIGN_NAME`` and ``VERILOG_TOP_PARAMS``. ``make synth-piece PIECE=<piece>`` synthesizes one piece with the report of ``make synth-unit``.
+``syn/config.mk`` reads a piece without a file list of its own from the list of its parent (``CTC_LIST_<piece>``) and gives it the macros it holds (``CTC_MACROS_<piece>``). A piece named other than its module names the module (``CTC_MODULE_<piece>``) and any parameters it is laid out with (``CTC_PARAMS_<piece>``), which the flow takes as ``DESIGN_NAME`` and ``VERILOG_TOP_PARAMS``. ``make synth-piece PIECE=<piece>`` synthesizes one piece with the report of ``make synth-unit``.
 
-The tag pipeline of ``ctc_l2_tag`` (32,422 cells, 6,013 flops and 15 macros in the slice, the tag, way state and shadow arrays) is laid out as ``ctc_l2_tag_pipeline``, which is ``ctc_l2_tag`` with the parameter ``PIPELINE_ONLY`` set to 1. The parameter is 0 in the block and is set only by ``CTC_PARAMS_ctc_l2_tag_pipeline``. With it set, the 32 banks of ``ctc_l2_tag_data`` are replaced by one 512-bit register that takes the XOR of the two sectors of the install data and the access fields, so every input of the data array still ends on a flop, and the fill FIFO has two entries in place of seven, with the hit credit sized to match. Every pipeline stage and the 15 macros are kept. The piece synthesizes to 38,003 cells, 5,581 more than the pipeline in the slice, and the difference includes the register and the two FIFO entries. At ``57eaaf7`` the block with the parameter at 0 passed ``make lint``, ``make elab``, ``make l2-tag-smoke`` and ``make test-l2``, and Verilator ``-Wall`` and slang ``-Wextra -Werror`` found nothing in ``ctc_l2_tag`` with the parameter at 1. The piece at 1 has not been simulated.
+The tag pipeline of ``ctc_l2_tag`` (32,422 cells, 6,013 flops and 15 macros in the slice, the tag, way state and shadow arrays) is the module ``ctc_l2_tag_pipe``, laid out as ``ctc_l2_tag_pipeline`` at its default parameters. It holds every stage from issue to the data access and the hit stage of the output queue. The data access and the hits leave it on ports towards ``ctc_l2_tag_data`` and the fill FIFO, and the FIFO's entry count comes back on a port for the hit credit. Its read and write enables and its way leave the Decide logic without a flop, because the access register of ``ctc_l2_tag_data`` takes them, so in the piece these paths end at output ports under the port budget. The piece synthesizes to 32,368 standard cells, 6,013 of them flops, and 15 macros, with a worst setup slack of +1376.2 ps at ``WC`` on the path from ``d_forward_reg`` through ``ctc_l2_tag_decide`` to the ``data_way`` output (``make synth-piece PIECE=ctc_l2_tag_pipeline`` at ``52187f1``).
+
+Before ``ctc_l2_tag_pipe`` existed, the piece was ``ctc_l2_tag`` with a parameter ``PIPELINE_ONLY`` set to 1 (0 in the block). It replaced the 32 banks of ``ctc_l2_tag_data`` by one 512-bit register that took the XOR of the two sectors of the install data and the access fields, and it cut the fill FIFO to two entries with the hit credit sized to match. That form synthesized to 38,003 cells, and it is the one routed at ``56946d7`` (Layout results). The parameter has since been removed.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-Every piece below was laid out with the constraints of Constraints. The commit of each row is that of its run. Up to ``57eaaf7`` the RTL of every piece is that of the release (``8c9d5f7``), apart from the parameter ``PIPELINE_ONLY`` of ``ctc_l2_tag``, which is 0 in the block. ``ctc_desc_table`` and ``ctc_l1_addr_gen`` were laid out again at ``bc14fc4``, with the L1 broadcast of the exact commit point and the input that marks a quad outdated when it enters with an old descriptor. Each row is the one that ``make pnr-piece PIECE=<piece>`` printed, and ``make pnr-report`` prints them again from the work area.
+Every piece below was laid out with the constraints of Constraints. The commit of each row is that of its run. Up to ``57eaaf7`` the RTL of every piece is that of the release (``8c9d5f7``), apart from the parameter ``PIPELINE_ONLY`` that ``ctc_l2_tag`` then had, which was 0 in the block. The row of ``ctc_l2_tag_pipeline`` predates the module ``ctc_l2_tag_pipe``. It was run at ``56946d7`` on ``ctc_l2_tag`` with that parameter set, and the module itself has not been laid out. ``ctc_desc_table`` and ``ctc_l1_addr_gen`` were laid out again at ``bc14fc4``, with the L1 broadcast of the exact commit point and the input that marks a quad outdated when it enters with an old descriptor. Each row is the one that ``make pnr-piece PIECE=<piece>`` printed, and ``make pnr-report`` prints them again from the work area.
 
 .. table:: Routed pieces (``make pnr-piece PIECE=<piece>``, timing in ps, area in um2)
 
@@ -259,7 +261,7 @@ The port reference made hold repair much lighter than the latency model did. Wit
 
 ``ctc_l1_desc_cache`` and ``ctc_mshr_service`` are left for a run at their next RTL. ``ctc_l1_tag_bank``, ``ctc_l1_data_rob``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out`` and ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time. ``ctc_l2_tag_data`` has not been laid out. Its global placement among 32 macros did not converge at 40% utilization without a halo. With the slice's halo of 10 um and 30% (a die of 555.7 um square) it was placed, met hold at clock tree synthesis with 2,471 buffers on 659 endpoints, and was then stopped twice in the extra iterations that global routing runs to remove overflow, the second time at iteration 4 of 30 to leave memory to the detailed routing of ``ctc_l2_tag_pipeline`` (run at ``41da7e5``).
 
-The first detailed routing of ``ctc_l2_tag_pipeline`` was stopped by the kernel for lack of memory in the second pass, at 15.6 GB with three threads, while two other layout runs shared the machine (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=3`` at ``57eaaf7``). Up to that point it had been placed at 40% on a die of 160.4 um square with its 15 macros, had taken 1,135 hold buffers on 391 endpoints at clock tree synthesis, and had left global routing with no overflow (15.5% of the resources used), no hold violation and a worst setup slack of +1223.8 ps at ``WC`` on global routing parasitics. The first pass of the detailed router took 19 minutes and left 9,265 violations of the same kinds as ``ctc_ctrl`` (3,777 end-of-line keep-out on M2), and the second pass was down to 7,090 at 30% of its work. The detailed routing was then resumed from the global routing result with the machine to itself (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=6`` at ``56946d7``, whose RTL of ``ctc_l2_tag`` is the current one). It left 9,265 violations after its first pass, as before, reached 0 in 27 minutes at a peak of 16.9 GB, and the piece passes (row above). A piece of this size needs about 17 GB free for its detailed routing.
+The first detailed routing of ``ctc_l2_tag_pipeline`` was stopped by the kernel for lack of memory in the second pass, at 15.6 GB with three threads, while two other layout runs shared the machine (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=3`` at ``57eaaf7``). Up to that point it had been placed at 40% on a die of 160.4 um square with its 15 macros, had taken 1,135 hold buffers on 391 endpoints at clock tree synthesis, and had left global routing with no overflow (15.5% of the resources used), no hold violation and a worst setup slack of +1223.8 ps at ``WC`` on global routing parasitics. The first pass of the detailed router took 19 minutes and left 9,265 violations of the same kinds as ``ctc_ctrl`` (3,777 end-of-line keep-out on M2), and the second pass was down to 7,090 at 30% of its work. The detailed routing was then resumed from the global routing result with the machine to itself (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=6`` at ``56946d7``, whose pipeline stages are those of ``ctc_l2_tag_pipe``). It left 9,265 violations after its first pass, as before, reached 0 in 27 minutes at a peak of 16.9 GB, and the piece passes (row above). A piece of this size needs about 17 GB free for its detailed routing.
 
 Before the port reference, the port delays referred to a virtual clock whose source latency was one value per piece, the mean of the sink latencies of the piece's tree at ``WC`` and at ``BC`` (taken by a target that built the tree without repair). The tree is about 30% faster at ``BC``, so the modelled neighbour captured late at ``BC`` and early at ``WC``. With it ``ctc_scrubber`` passed with a hold slack of +7.8 ps at ``BC``, and ``ctc_desc_table`` routed with 0 DRC and met setup, but 354 registered outputs failed hold at ``BC`` by up to 30.7 ps with a hold margin of 10 ps, because at 25 ps its hold repair reached the buffer limit of ``repair_timing`` (RSZ-0060). Those runs were made at the RTL of ``d9a7b88`` for these units.
 

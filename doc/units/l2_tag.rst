@@ -3,7 +3,24 @@ L2 slice tag pipeline
 
 ``ctc_l2_tag`` holds the tags, way state and data of one 256 KiB slice, 128 sets of 16 ways of 128-byte lines. It takes one operation per clock: an install from the MSHR file (highest priority), a sweep step from the scrubber, a retried request, or a new request from the crossbar. A lookup that hits returns its sector through a small output queue, and a lookup that misses is passed to ``ctc_mshr`` on ``m_miss``, which is never refused. An install writes one line of an MSHR entry into a victim way chosen inside the context's allocation mask. The unit also keeps the slice's version shadow of all 1,024 slots.
 
-The unit is split into ``ctc_l2_tag`` (issue, pipeline registers, forwarding, output queue, init walk), ``ctc_l2_tag_decide`` (hit, stale marking, victim choice and the next tag and state words), ``ctc_l2_tag_data`` (the sixteen data banks) and ``ctc_l2_tag_shadow`` (the version shadow).
+``ctc_l2_tag`` joins the tag pipeline ``ctc_l2_tag_pipe`` (issue, pipeline registers, forwarding, init walk, and the tag, way state and shadow arrays), the data array ``ctc_l2_tag_data`` (the sixteen data banks) and the output queue. Inside the pipeline, ``ctc_l2_tag_decide`` forms the hit, stale marks, victim choice and the next tag and state words, and ``ctc_l2_tag_shadow`` holds the version shadow. The pipeline drives the data access and the hits for the queue, and it takes the queue's entry count back for its credit:
+
+=================== === ===== ==============================================================
+Signal              Dir Width Meaning
+=================== === ===== ==============================================================
+data_read_valid     out 1     A lookup hit at Decide, read its sector
+data_write_valid    out 1     An install writes its line at Decide
+data_way            out 4     Victim of an install, else the hit way
+data_sector         out 1     Sector of the lookup
+data_set            out 7     Set of the operation
+data_write_data     out 1024  Install payload (both sector halves)
+hit_valid           out 1     Hit entering the output queue, one clock after Output
+hit_miss_id         out 5     ``CTC_REQ_MISS_ID`` of the hit
+hit_l1              out 3     ``CTC_REQ_L1`` of the hit
+fifo_count          in  4     Entries in use in the output queue
+=================== === ===== ==============================================================
+
+Its other ports are those of ``ctc_l2_tag`` without ``m_fill``, and it takes ``bcast_version`` (the ``CTC_DESC_VERSION`` field) in place of ``bcast_desc``.
 
 Ports
 -----
@@ -203,7 +220,7 @@ After reset the unit writes a zero state word to each of the 128 sets and a zero
 Checks
 ------
 
-The bound checker ``ctc_l2_tag_chk`` asserts the handshakes of the four inputs and of ``m_fill``, one operation per clock, nothing before the walk ends, one ``m_inst_done`` per install, the output queue credit, unique valid tags in every written set, that a hit reads a way whose tag (in the checker's own copy of the arrays) equals the request's, and that installs stay inside the allocation mask. It keeps its own copy of the shadow, updated in the clock after each broadcast, for the sweep rules:
+The checker ``ctc_l2_tag_chk``, bound into ``ctc_l2_tag_pipe``, asserts the handshakes of the four inputs, one operation per clock, nothing before the walk ends, one ``m_inst_done`` per install, the output queue credit, unique valid tags in every written set, that a hit reads a way whose tag (in the checker's own copy of the arrays) equals the request's, and that installs stay inside the allocation mask. It keeps its own copy of the shadow, updated in the clock after each broadcast, for the sweep rules:
 
 =================================== ===================================================================
 Assertion                           Rule
@@ -219,6 +236,8 @@ sweep_every_other_slot              After a step took a slot from a lookup, no s
                                     lookup can use until a lookup has been taken
 sweep_refused_once                  A step offered is refused in at most one clock without an install
 =================================== ===================================================================
+
+``ctc_l2_tag_fill_chk``, in the same file and bound into ``ctc_l2_tag``, asserts the handshake of ``m_fill`` and that no hit finds the output queue full.
 
 ``dv/checkers/ctc_l2_sweep_chk.sv`` holds ``ctc_l2_sweep_chk``, bound into ``ctc_l2_slice``, which checks the sweep fork of the slice. It is compiled into every build of the slice and of the top. A step is refused by the slice in at most one clock in which neither pipeline that still waits for it takes an install (``sweep_step_refused_once``), and after a metadata lookup has lost its slot to a step no further lookup loses one until a lookup has been taken (``meta_lookup_every_other``).
 
