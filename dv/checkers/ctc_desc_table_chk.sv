@@ -66,6 +66,7 @@ module ctc_desc_table_chk #(
   reg [SLOT_W-1:0] version_slot_reg;
   reg bcast_seen_reg;
   reg [1:0] bcast_age_reg;
+  reg bcast_open_reg;
   reg last_valid_reg;
   reg [SLOT_W-1:0] last_slot_reg;
   reg [DESC_W-1:0] last_desc_reg;
@@ -80,6 +81,7 @@ module ctc_desc_table_chk #(
       version_open_reg  <= 1'b0;
       bcast_seen_reg    <= 1'b0;
       bcast_age_reg     <= 2'd0;
+      bcast_open_reg    <= 1'b0;
       last_valid_reg    <= 1'b0;
       l1_last_valid_reg <= 1'b0;
     end else begin
@@ -108,6 +110,11 @@ module ctc_desc_table_chk #(
         last_desc_reg  <= m_bcast_desc;
       end else if (bcast_seen_reg && (bcast_age_reg != 2'd3)) begin
         bcast_age_reg <= bcast_age_reg + 2'd1;
+      end
+      if (m_bcast_valid) begin
+        bcast_open_reg <= 1'b1;
+      end else if (m_l1_bcast_valid) begin
+        bcast_open_reg <= 1'b0;
       end
       if (m_l1_bcast_valid) begin
         l1_last_valid_reg <= 1'b1;
@@ -171,6 +178,15 @@ module ctc_desc_table_chk #(
   l1_bcast_matches_bcast :
   assert property (m_l1_bcast_valid |-> last_valid_reg && (m_l1_bcast_slot == last_slot_reg) &&
                    (m_l1_bcast_desc == last_desc_reg));
+  l1_bcast_after_bcast :
+  assert property (m_l1_bcast_valid |-> bcast_open_reg);
+
+  // The l1s take the slot and record of the slice broadcast with the later valid, so both must
+  // hold from the write back to the l1 broadcast, a version write taken right after the done
+  // included.
+  bcast_payload_stable :
+  assert property (bcast_open_reg |-> (m_bcast_slot == last_slot_reg) &&
+                   (m_bcast_desc == last_desc_reg));
   l1_bcast_old_desc :
   assert property (m_l1_bcast_valid && l1_last_valid_reg && (m_l1_bcast_slot == l1_last_slot_reg)
                    |-> m_l1_bcast_old_desc == l1_last_desc_reg);
