@@ -75,8 +75,6 @@ m_bcast_valid       out 1          Commit broadcast to the slices, one clock pul
 m_bcast_slot        out 10         Committed slot
 m_bcast_desc        out 128        New descriptor (``CTC_DESC_*``)
 m_l1_bcast_valid    out 1          Commit broadcast to the L1s, with ``m_dwr_done``
-m_l1_bcast_slot     out 10         Committed slot
-m_l1_bcast_desc     out 128        New descriptor
 m_l1_bcast_old_desc out 128        Descriptor of the slot before the commit
 s_refill_valid      in  8          Descriptor refill request from L1 k
 s_refill_ready      out 8          Refill request taken
@@ -87,7 +85,7 @@ m_refill_rsp_desc   out 128        Answered descriptor (shared by all L1s)
 init_done           out 1          Slot clearing walk finished
 =================== === ========== ===========================================================
 
-Every receiver registers its broadcast and applies it one clock later. The slices take ``m_bcast_*`` two clocks before ``m_dwr_done``, so their shadows hold the new version before the B response. The L1s take ``m_l1_bcast_*`` with ``m_dwr_done`` and apply it in the first clock of the B response, so a quad accepted in that clock or later sees the new descriptor and an earlier one the old. The table sends refill answers and L1 broadcasts in the order of its RAM accesses and never both in one clock, so an L1 installs whatever it receives in arrival order.
+Every receiver registers its broadcast and applies it one clock later. The slices take ``m_bcast_*`` two clocks before ``m_dwr_done``, so their shadows hold the new version before the B response. The L1s take ``m_l1_bcast_valid`` and ``m_l1_bcast_old_desc`` with ``m_dwr_done``, together with ``m_bcast_slot`` and ``m_bcast_desc``, which hold from the write back until then, and apply the broadcast in the first clock of the B response, so a quad accepted in that clock or later sees the new descriptor and an earlier one the old. The table sends refill answers and L1 broadcasts in the order of its RAM accesses and never both in one clock, so an L1 installs whatever it receives in arrival order.
 
 ``ctc_ctrl`` owns the registers, the statistics counters and ``irq``. Its statistics inputs are event vectors from the units:
 

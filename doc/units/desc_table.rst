@@ -54,8 +54,8 @@ Write back  t + 3   The merged record is written to the RAM and driven on ``m_bc
                     ``m_bcast_valid`` in the same clock, for the slice shadows. The record
                     read at t is kept as the old record.
 Done        t + 5   ``m_dwr_done``, ``commit_done`` and ``m_l1_bcast_valid`` of the version
-                    write. ``m_l1_bcast_desc`` carries the merged record and
-                    ``m_l1_bcast_old_desc`` the old record.
+                    write. ``m_bcast_slot`` and ``m_bcast_desc`` still carry the slot and
+                    the merged record, and ``m_l1_bcast_old_desc`` the old record.
 =========== ======= ==========================================================================
 
 A refill request taken in clock ``t`` is answered at ``t + 3`` at the earliest. With no commit and no descriptor read in flight the port answers one refill per clock, and because each L1 queue holds two requests behind a registered ready, a single L1 also gets one answer per clock. A version write taken at clock ``x`` with ``commit_hold`` low is broadcast to the slices at ``x + 4``, and broadcast to the L1s and done at ``x + 6``. ``ctc_ctrl`` registers the done, so ``s_axil_bvalid`` of the write rises at ``x + 7``, and that is the clock in which every L1 writes the broadcast into its descriptor cache.
@@ -63,7 +63,9 @@ A refill request taken in clock ``t`` is answered at ``t + 3`` at the earliest. 
 Commit ordering
 ---------------
 
-The commit point is the first clock of the B response, which is the clock after ``m_dwr_done``. The slices need the new version earlier, so that a miss of a quad accepted before B reaches its slice as an outdated request, and they take ``m_bcast_*`` at the write back. The L1s must not see the new descriptor before B, and they take ``m_l1_bcast_*`` with the done pulse and write it one clock later. The L1 broadcast carries the old record beside the new one, because a quad that is waiting for its descriptor in an L1 when the broadcast is written takes the old one from it.
+The commit point is the first clock of the B response, which is the clock after ``m_dwr_done``. The slices need the new version earlier, so that a miss of a quad accepted before B reaches its slice as an outdated request, and they take ``m_bcast_*`` at the write back. The L1s must not see the new descriptor before B. They register ``m_l1_bcast_valid`` with the done pulse, together with the slot and record on ``m_bcast_slot`` and ``m_bcast_desc`` and the old record on ``m_l1_bcast_old_desc``, and write the broadcast one clock later. The old record is needed because a quad that is waiting for its descriptor in an L1 when the broadcast is written takes it.
+
+The L1 broadcast has no slot and record of its own, because ``m_bcast_slot`` and ``m_bcast_desc`` are the pending slot register and the merged record register, which hold from the write back to the done pulse in every case. ``s_dwr_ready`` is low from the clock after a write is taken through the clock of its ``m_dwr_done``. The next version write, held or not, is therefore taken at W + 3 at the earliest, its slot reaches the pending slot register at W + 4 and its merged record reaches the record register at W + 7. Refill answers and descriptor reads use registers of their own. The checker assertion ``bcast_payload_stable`` holds both outputs fixed from ``m_bcast_valid`` until the following ``m_l1_bcast_valid``.
 
 Refill answers leave the table two clocks after their RAM read, and the L1 broadcast leaves two clocks after the write back. The port serves one client per clock, so an L1 receives answers and broadcasts in the order of the RAM accesses, and never both in one clock. A refill read of the committing slot issued before the write back, even between the commit read and the write back, returns the old record and reaches the L1 before the broadcast. One issued after the write back returns the new record and reaches the L1 after it. No refill has to wait for a commit.
 
@@ -107,7 +109,7 @@ Reset clears the control state. RAM contents are not reset. From the first clock
 Verification
 ------------
 
-The table and ``ctc_ctrl`` are tested together through the wrapper ``dv/desc/ctc_desc_harness.v``, which registers the table's ``init_done`` into ``enable`` as the top does. The C++ testbench in ``dv/desc`` keeps a reference model of the register file, the staging buffer and the committed descriptors written from the interface specification. It drives AW and W on independent random delays, so either may come first, applies random backpressure on B and R, drives eight refill requesters, and checks every response, every broadcast record and every refill answer against the model. A broadcast must belong to the oldest unanswered write, which must be a VERSION write of that slot, and its B must come at least three clocks later. The L1 broadcast must follow it with the same slot and record and the model's record from before the commit, and ``s_axil_bvalid`` of the write must rise exactly one clock after the L1 broadcast. A refill answer must equal the record that the L1s hold at the clock of the answer, which is the old record from the slice broadcast of a commit of its slot until that commit's L1 broadcast, and must not come in the clock of an L1 broadcast. The bound checkers are compiled in with ``--assert``. The table's checker also requires that ``pending_valid`` shows the waiting version write with a stable slot and version while it is held, that no commit read is issued while ``commit_held`` is high, that ``commit_done`` comes with ``m_dwr_done`` of every version write and carries the slot and version of its broadcast, and that the L1 broadcast comes with that done pulse and no refill answer. A refill answer of the committing slot between the two broadcasts must carry the old record, and any other refill answer of the slot of the last L1 broadcast must carry its record. ``make desc-unit`` and ``make desc-smoke`` run the tests. The smoke test checks a few of the same cases with literal values.
+The table and ``ctc_ctrl`` are tested together through the wrapper ``dv/desc/ctc_desc_harness.v``, which registers the table's ``init_done`` into ``enable`` as the top does. The C++ testbench in ``dv/desc`` keeps a reference model of the register file, the staging buffer and the committed descriptors written from the interface specification. It drives AW and W on independent random delays, so either may come first, applies random backpressure on B and R, drives eight refill requesters, and checks every response, every broadcast record and every refill answer against the model. A broadcast must belong to the oldest unanswered write, which must be a VERSION write of that slot, and its B must come at least three clocks later. At the L1 broadcast, ``m_bcast_slot`` and ``m_bcast_desc`` must still carry that slot and record, and ``m_l1_bcast_old_desc`` the model's record from before the commit, and ``s_axil_bvalid`` of the write must rise exactly one clock after the L1 broadcast. A refill answer must equal the record that the L1s hold at the clock of the answer, which is the old record from the slice broadcast of a commit of its slot until that commit's L1 broadcast, and must not come in the clock of an L1 broadcast. The bound checkers are compiled in with ``--assert``. The table's checker also requires that ``pending_valid`` shows the waiting version write with a stable slot and version while it is held, that no commit read is issued while ``commit_held`` is high, that ``commit_done`` comes with ``m_dwr_done`` of every version write and carries the slot and version of its broadcast, that the L1 broadcast comes with that done pulse and no refill answer, and that ``m_bcast_slot`` and ``m_bcast_desc`` do not change between a broadcast and its L1 broadcast. A refill answer of the committing slot between the two broadcasts must carry the old record, and any other refill answer of the slot of the last L1 broadcast must carry its record. ``make desc-unit`` and ``make desc-smoke`` run the tests. The smoke test checks a few of the same cases with literal values.
 
 =========================== =============================================================================
 Test                        Checks

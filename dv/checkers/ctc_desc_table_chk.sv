@@ -31,8 +31,6 @@ module ctc_desc_table_chk #(
     input [       `CTC_SLOT_W-1:0] m_bcast_slot,
     input [       `CTC_DESC_W-1:0] m_bcast_desc,
     input                          m_l1_bcast_valid,
-    input [       `CTC_SLOT_W-1:0] m_l1_bcast_slot,
-    input [       `CTC_DESC_W-1:0] m_l1_bcast_desc,
     input [       `CTC_DESC_W-1:0] m_l1_bcast_old_desc,
     input [            NUM_L1-1:0] s_refill_valid,
     input [            NUM_L1-1:0] s_refill_ready,
@@ -118,8 +116,8 @@ module ctc_desc_table_chk #(
       end
       if (m_l1_bcast_valid) begin
         l1_last_valid_reg <= 1'b1;
-        l1_last_slot_reg  <= m_l1_bcast_slot;
-        l1_last_desc_reg  <= m_l1_bcast_desc;
+        l1_last_slot_reg  <= m_bcast_slot;
+        l1_last_desc_reg  <= m_bcast_desc;
       end
     end
   end
@@ -175,9 +173,6 @@ module ctc_desc_table_chk #(
   assert property (m_l1_bcast_valid |-> m_dwr_done && version_open_reg);
   version_done_l1_bcast :
   assert property (m_dwr_done && version_open_reg |-> m_l1_bcast_valid);
-  l1_bcast_matches_bcast :
-  assert property (m_l1_bcast_valid |-> last_valid_reg && (m_l1_bcast_slot == last_slot_reg) &&
-                   (m_l1_bcast_desc == last_desc_reg));
   l1_bcast_after_bcast :
   assert property (m_l1_bcast_valid |-> bcast_open_reg);
 
@@ -188,7 +183,7 @@ module ctc_desc_table_chk #(
   assert property (bcast_open_reg |-> (m_bcast_slot == last_slot_reg) &&
                    (m_bcast_desc == last_desc_reg));
   l1_bcast_old_desc :
-  assert property (m_l1_bcast_valid && l1_last_valid_reg && (m_l1_bcast_slot == l1_last_slot_reg)
+  assert property (m_l1_bcast_valid && l1_last_valid_reg && (m_bcast_slot == l1_last_slot_reg)
                    |-> m_l1_bcast_old_desc == l1_last_desc_reg);
 
   // refill answers and l1 broadcasts in one order
@@ -308,8 +303,6 @@ bind ctc_desc_table ctc_desc_table_chk #(
     .m_bcast_slot       (m_bcast_slot),
     .m_bcast_desc       (m_bcast_desc),
     .m_l1_bcast_valid   (m_l1_bcast_valid),
-    .m_l1_bcast_slot    (m_l1_bcast_slot),
-    .m_l1_bcast_desc    (m_l1_bcast_desc),
     .m_l1_bcast_old_desc(m_l1_bcast_old_desc),
     .s_refill_valid     (s_refill_valid),
     .s_refill_ready     (s_refill_ready),

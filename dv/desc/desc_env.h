@@ -317,19 +317,20 @@ class Env {
     b_open_ = d->s_axil_bvalid && !d->s_axil_bready;
   }
 
-  // the l1 broadcast follows the broadcast of the oldest write, with its old descriptor
+  // The l1 broadcast follows the broadcast of the oldest write, with its old descriptor. The
+  // l1s take its slot and record from the slice broadcast ports.
   void check_l1_bcast() {
     Vdut* d = dut();
     if (!d->l1_bcast_valid) return;
     l1_bcasts++;
-    int slot = d->l1_bcast_slot;
+    int slot = d->bcast_slot;
     if (!l1_pending_ || axil.writes.empty() || !axil.writes.front().committed ||
         axil.writes.front().l1_committed) {
       fail("l1 broadcast of slot " + std::to_string(slot) + " without a broadcast before it");
       return;
     }
     WriteTxn& t = axil.writes.front();
-    Record seen = record_of(d->l1_bcast_desc);
+    Record seen = record_of(d->bcast_desc);
     Record seen_old = record_of(d->l1_bcast_old_desc);
     if (slot != l1_slot_ || seen != l1_new_ || seen_old != l1_old_)
       fail("l1 broadcast slot " + std::to_string(slot) + " desc " + seen.text() + " old " +

@@ -35,10 +35,8 @@ module ctc_desc_table #(
     output wire                          m_bcast_valid,
     output wire [       `CTC_SLOT_W-1:0] m_bcast_slot,
     output wire [       `CTC_DESC_W-1:0] m_bcast_desc,
-    // commit broadcast to the l1 descriptor caches
+    // commit broadcast to the l1 descriptor caches, slot and record on m_bcast_*
     output wire                          m_l1_bcast_valid,
-    output wire [       `CTC_SLOT_W-1:0] m_l1_bcast_slot,
-    output wire [       `CTC_DESC_W-1:0] m_l1_bcast_desc,
     output wire [       `CTC_DESC_W-1:0] m_l1_bcast_old_desc,
     // l1 refills
     input  wire [            NUM_L1-1:0] s_refill_valid,
@@ -223,6 +221,10 @@ module ctc_desc_table #(
   // Refill answers leave two clocks after their RAM read and the l1 broadcast two clocks after
   // its write back, so every l1 receives both in RAM port order and a refill never waits for a
   // commit. The l1s apply the broadcast in the clock after done, the first clock of B.
+
+  // The l1 broadcast has no slot and record of its own. The l1s take those of m_bcast_* with
+  // m_l1_bcast_valid, which is safe because s_dwr_ready stays low until the done, so the next
+  // version write cannot reach version_slot_reg or write_desc_reg before then.
 
   // port schedule: init walk, write back, commit read, descriptor read, refill
   wire port_init = init_busy;
@@ -449,8 +451,6 @@ module ctc_desc_table #(
   assign m_bcast_slot        = version_slot_reg;
   assign m_bcast_desc        = write_desc_reg;
   assign m_l1_bcast_valid    = commit_done_reg;
-  assign m_l1_bcast_slot     = version_slot_reg;
-  assign m_l1_bcast_desc     = write_desc_reg;
   assign m_l1_bcast_old_desc = write_old_desc_reg;
   assign m_refill_rsp_valid  = data_refill_reg;
   assign m_refill_rsp_slot   = data_slot_reg;

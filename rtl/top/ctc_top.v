@@ -143,8 +143,6 @@ module ctc_top #(
   wire [`CTC_SLOT_W-1:0] bcast_slot;
   wire [`CTC_DESC_W-1:0] bcast_desc;
   wire l1_bcast_valid;
-  wire [`CTC_SLOT_W-1:0] l1_bcast_slot;
-  wire [`CTC_DESC_W-1:0] l1_bcast_desc;
   wire [`CTC_DESC_W-1:0] l1_bcast_old_desc;
   wire [NUM_L1-1:0] refill_valid;
   wire [NUM_L1-1:0] refill_ready;
@@ -295,8 +293,6 @@ module ctc_top #(
       .m_bcast_slot(bcast_slot),
       .m_bcast_desc(bcast_desc),
       .m_l1_bcast_valid(l1_bcast_valid),
-      .m_l1_bcast_slot(l1_bcast_slot),
-      .m_l1_bcast_desc(l1_bcast_desc),
       .m_l1_bcast_old_desc(l1_bcast_old_desc),
       .s_refill_valid(refill_valid),
       .s_refill_ready(refill_ready),
@@ -364,8 +360,8 @@ module ctc_top #(
           .m_tex_rsp_lane_error(m_tex_rsp_lane_error[k*`CTC_LANES+:`CTC_LANES]),
           .m_tex_rsp_data(m_tex_rsp_data[k*LANE_DATA_W+:LANE_DATA_W]),
           .bcast_valid(l1_bcast_valid),
-          .bcast_slot(l1_bcast_slot),
-          .bcast_desc(l1_bcast_desc),
+          .bcast_slot(bcast_slot),
+          .bcast_desc(bcast_desc),
           .bcast_old_desc(l1_bcast_old_desc),
           .m_refill_valid(refill_valid[k]),
           .m_refill_ready(refill_ready[k]),
