@@ -313,11 +313,9 @@ module ctc_desc_table #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_owner_reg <= {SLOT_W{1'b0}};
       stage_words_reg <= {STAGED_WORDS{1'b0}};
       stage_strb_reg  <= {STAGED_WORDS * 4{1'b0}};
     end else if (stage_write) begin
-      stage_owner_reg <= s_dwr_slot;
       for (word_index = 0; word_index < STAGED_WORDS; word_index = word_index + 1) begin
         if (s_dwr_word == word_index[2:0]) begin
           stage_words_reg[word_index] <= 1'b1;
@@ -336,6 +334,7 @@ module ctc_desc_table #(
 
   always @(posedge clk) begin
     if (stage_write) begin
+      stage_owner_reg <= s_dwr_slot;
       for (word_index = 0; word_index < STAGED_WORDS; word_index = word_index + 1) begin
         for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
           if ((s_dwr_word == word_index[2:0]) && s_dwr_strb[byte_index]) begin

@@ -85,22 +85,17 @@ module ctc_l1_accept #(
 
   // held descriptors
   always @(posedge clk) begin
-    if (!rst_n) begin
-      head_desc_reg  <= {DESC_W{1'b0}};
-      spare_desc_reg <= {DESC_W{1'b0}};
-    end else begin
-      if (out_free) begin
-        if (spare_take) begin
-          head_desc_reg <= update_old_desc;
-        end else if (spare_valid_reg) begin
-          head_desc_reg <= spare_desc_reg;
-        end
-      end else if (head_take) begin
+    if (out_free) begin
+      if (spare_take) begin
         head_desc_reg <= update_old_desc;
+      end else if (spare_valid_reg) begin
+        head_desc_reg <= spare_desc_reg;
       end
-      if (spare_take && !out_free) begin
-        spare_desc_reg <= update_old_desc;
-      end
+    end else if (head_take) begin
+      head_desc_reg <= update_old_desc;
+    end
+    if (spare_take && !out_free) begin
+      spare_desc_reg <= update_old_desc;
     end
   end
 

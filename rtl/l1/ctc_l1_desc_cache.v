@@ -156,12 +156,10 @@ module ctc_l1_desc_cache (
   always @(posedge clk) begin
     if (!rst_n) begin
       refill_valid_reg <= 1'b0;
-      refill_slot_reg  <= {SLOT_W{1'b0}};
       refill_wait_reg  <= 1'b0;
     end else begin
       if (refill_issue) begin
         refill_valid_reg <= 1'b1;
-        refill_slot_reg  <= lookup_slot;
       end else if (refill_valid_reg && m_refill_ready) begin
         refill_valid_reg <= 1'b0;
       end
@@ -170,6 +168,12 @@ module ctc_l1_desc_cache (
       end else if (s_refill_rsp_valid) begin
         refill_wait_reg <= 1'b0;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (refill_issue) begin
+      refill_slot_reg <= lookup_slot;
     end
   end
 

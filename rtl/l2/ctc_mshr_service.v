@@ -273,21 +273,19 @@ module ctc_mshr_service #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      inst_slot_reg  <= {SLOT_W{1'b0}};
       inst_valid_reg <= 1'b0;
       inst_drop_reg  <= 1'b0;
     end else if (inst_older) begin
-      inst_slot_reg  <= inst_older_slot;
       inst_valid_reg <= older_show && !older_bad;
       inst_drop_reg  <= older_show && older_bad;
     end else begin
-      inst_slot_reg  <= free_slot;
       inst_valid_reg <= new_show && !new_bad;
       inst_drop_reg  <= new_show && new_bad;
     end
   end
 
   always @(posedge clk) begin
+    inst_slot_reg  <= inst_older ? inst_older_slot : free_slot;
     inst_entry_reg <= inst_older ? entry_reg[inst_older_slot] : grant_idx[LINE_IDX_W-1:1];
     inst_line_reg  <= inst_older ? line_reg[inst_older_slot] : grant_idx[0];
   end
