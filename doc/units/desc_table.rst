@@ -142,6 +142,8 @@ The capture and saturation test presets a counter through a public signal, becau
 
 An L1 broadcast one clock early (``m_l1_bcast_valid`` driven from ``done_wait_reg``), planted in a copy of the RTL of ``fdcb49e``, made 13 of the 20 cases of ``make desc-unit`` fail, by ``version_done_l1_bcast`` or by a refill answer in the clock of the L1 broadcast.
 
+Record registers that refill answers also load (``write_desc_reg`` and ``write_old_desc_reg`` written when ``data_refill_reg`` is set), planted in a copy of the RTL of ``a7007ec`` and run without coverage counters, made 9 of the 20 cases of ``make desc-unit`` fail. ``bcast_payload_stable`` fired in 8 of them.
+
 Each fault below was planted alone in a copy of the RTL of ``2687b6a`` and ``make desc-unit`` was run in that copy, without coverage counters. Every one makes the test fail, and the unchanged copy passes all 20 cases.
 
 =============================== ================================================================= ==========================================
