@@ -140,6 +140,8 @@ reset_under_traffic         Reset in mid-traffic, readies low during the walk, a
 
 The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 20 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage).
 
+``bcast_payload_stable`` was first run on ``dc69f66``, where the L1 broadcast still had slot and record ports of its own. ``desc-unit``, ``desc-unit-ctx4``, ``desc-smoke``, ``top-versions`` and the eight ``top-commit-*`` runs passed there, and they passed again at ``a7007ec`` without those ports, with logs byte for byte equal to those of ``fb28e39``.
+
 An L1 broadcast one clock early (``m_l1_bcast_valid`` driven from ``done_wait_reg``), planted in a copy of the RTL of ``fdcb49e``, made 13 of the 20 cases of ``make desc-unit`` fail, by ``version_done_l1_bcast`` or by a refill answer in the clock of the L1 broadcast.
 
 Record registers that refill answers also load (``write_desc_reg`` and ``write_old_desc_reg`` written when ``data_refill_reg`` is set), planted in a copy of the RTL of ``a7007ec`` and run without coverage counters, made 9 of the 20 cases of ``make desc-unit`` fail. ``bcast_payload_stable`` fired in 8 of them.
