@@ -31,8 +31,6 @@ module ctc_desc_table_chk #(
     input [       `CTC_SLOT_W-1:0] m_bcast_slot,
     input [       `CTC_DESC_W-1:0] m_bcast_desc,
     input                          m_l1_bcast_valid,
-    input [       `CTC_SLOT_W-1:0] m_l1_bcast_slot,
-    input [       `CTC_DESC_W-1:0] m_l1_bcast_desc,
     input [       `CTC_DESC_W-1:0] m_l1_bcast_old_desc,
     input [            NUM_L1-1:0] s_refill_valid,
     input [            NUM_L1-1:0] s_refill_ready,
@@ -66,6 +64,7 @@ module ctc_desc_table_chk #(
   reg [SLOT_W-1:0] version_slot_reg;
   reg bcast_seen_reg;
   reg [1:0] bcast_age_reg;
+  reg bcast_open_reg;
   reg last_valid_reg;
   reg [SLOT_W-1:0] last_slot_reg;
   reg [DESC_W-1:0] last_desc_reg;
@@ -80,6 +79,7 @@ module ctc_desc_table_chk #(
       version_open_reg  <= 1'b0;
       bcast_seen_reg    <= 1'b0;
       bcast_age_reg     <= 2'd0;
+      bcast_open_reg    <= 1'b0;
       last_valid_reg    <= 1'b0;
       l1_last_valid_reg <= 1'b0;
     end else begin
@@ -109,10 +109,15 @@ module ctc_desc_table_chk #(
       end else if (bcast_seen_reg && (bcast_age_reg != 2'd3)) begin
         bcast_age_reg <= bcast_age_reg + 2'd1;
       end
+      if (m_bcast_valid) begin
+        bcast_open_reg <= 1'b1;
+      end else if (m_l1_bcast_valid) begin
+        bcast_open_reg <= 1'b0;
+      end
       if (m_l1_bcast_valid) begin
         l1_last_valid_reg <= 1'b1;
-        l1_last_slot_reg  <= m_l1_bcast_slot;
-        l1_last_desc_reg  <= m_l1_bcast_desc;
+        l1_last_slot_reg  <= m_bcast_slot;
+        l1_last_desc_reg  <= m_bcast_desc;
       end
     end
   end
@@ -168,11 +173,17 @@ module ctc_desc_table_chk #(
   assert property (m_l1_bcast_valid |-> m_dwr_done && version_open_reg);
   version_done_l1_bcast :
   assert property (m_dwr_done && version_open_reg |-> m_l1_bcast_valid);
-  l1_bcast_matches_bcast :
-  assert property (m_l1_bcast_valid |-> last_valid_reg && (m_l1_bcast_slot == last_slot_reg) &&
-                   (m_l1_bcast_desc == last_desc_reg));
+  l1_bcast_after_bcast :
+  assert property (m_l1_bcast_valid |-> bcast_open_reg);
+
+  // The l1s take the slot and record of the slice broadcast with the later valid, so both must
+  // hold from the write back to the l1 broadcast, a version write taken right after the done
+  // included.
+  bcast_payload_stable :
+  assert property (bcast_open_reg |-> (m_bcast_slot == last_slot_reg) &&
+                   (m_bcast_desc == last_desc_reg));
   l1_bcast_old_desc :
-  assert property (m_l1_bcast_valid && l1_last_valid_reg && (m_l1_bcast_slot == l1_last_slot_reg)
+  assert property (m_l1_bcast_valid && l1_last_valid_reg && (m_bcast_slot == l1_last_slot_reg)
                    |-> m_l1_bcast_old_desc == l1_last_desc_reg);
 
   // refill answers and l1 broadcasts in one order
@@ -292,8 +303,6 @@ bind ctc_desc_table ctc_desc_table_chk #(
     .m_bcast_slot       (m_bcast_slot),
     .m_bcast_desc       (m_bcast_desc),
     .m_l1_bcast_valid   (m_l1_bcast_valid),
-    .m_l1_bcast_slot    (m_l1_bcast_slot),
-    .m_l1_bcast_desc    (m_l1_bcast_desc),
     .m_l1_bcast_old_desc(m_l1_bcast_old_desc),
     .s_refill_valid     (s_refill_valid),
     .s_refill_ready     (s_refill_ready),

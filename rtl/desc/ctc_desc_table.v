@@ -35,10 +35,8 @@ module ctc_desc_table #(
     output wire                          m_bcast_valid,
     output wire [       `CTC_SLOT_W-1:0] m_bcast_slot,
     output wire [       `CTC_DESC_W-1:0] m_bcast_desc,
-    // commit broadcast to the l1 descriptor caches
+    // commit broadcast to the l1 descriptor caches, slot and record on m_bcast_*
     output wire                          m_l1_bcast_valid,
-    output wire [       `CTC_SLOT_W-1:0] m_l1_bcast_slot,
-    output wire [       `CTC_DESC_W-1:0] m_l1_bcast_desc,
     output wire [       `CTC_DESC_W-1:0] m_l1_bcast_old_desc,
     // l1 refills
     input  wire [            NUM_L1-1:0] s_refill_valid,
@@ -224,6 +222,10 @@ module ctc_desc_table #(
   // its write back, so every l1 receives both in RAM port order and a refill never waits for a
   // commit. The l1s apply the broadcast in the clock after done, the first clock of B.
 
+  // The l1 broadcast has no slot and record of its own. The l1s take those of m_bcast_* with
+  // m_l1_bcast_valid, which is safe because s_dwr_ready stays low until the done, so the next
+  // version write cannot reach version_slot_reg or write_desc_reg before then.
+
   // port schedule: init walk, write back, commit read, descriptor read, refill
   wire port_init = init_busy;
   wire port_write = init_done && write_commit_reg;
@@ -311,11 +313,9 @@ module ctc_desc_table #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_owner_reg <= {SLOT_W{1'b0}};
       stage_words_reg <= {STAGED_WORDS{1'b0}};
       stage_strb_reg  <= {STAGED_WORDS * 4{1'b0}};
     end else if (stage_write) begin
-      stage_owner_reg <= s_dwr_slot;
       for (word_index = 0; word_index < STAGED_WORDS; word_index = word_index + 1) begin
         if (s_dwr_word == word_index[2:0]) begin
           stage_words_reg[word_index] <= 1'b1;
@@ -334,6 +334,7 @@ module ctc_desc_table #(
 
   always @(posedge clk) begin
     if (stage_write) begin
+      stage_owner_reg <= s_dwr_slot;
       for (word_index = 0; word_index < STAGED_WORDS; word_index = word_index + 1) begin
         for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
           if ((s_dwr_word == word_index[2:0]) && s_dwr_strb[byte_index]) begin
@@ -449,8 +450,6 @@ module ctc_desc_table #(
   assign m_bcast_slot        = version_slot_reg;
   assign m_bcast_desc        = write_desc_reg;
   assign m_l1_bcast_valid    = commit_done_reg;
-  assign m_l1_bcast_slot     = version_slot_reg;
-  assign m_l1_bcast_desc     = write_desc_reg;
   assign m_l1_bcast_old_desc = write_old_desc_reg;
   assign m_refill_rsp_valid  = data_refill_reg;
   assign m_refill_rsp_slot   = data_slot_reg;
