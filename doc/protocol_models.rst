@@ -1,7 +1,7 @@
 Copan-TC protocol models
 ========================
 
-Two Murphi models check the protocols that decide data correctness, at the smallest sizes at which requests collide. ``model/ctc_version.m`` covers the version protocol from the descriptor commit to the scrubber, with every unit reduced to atomic steps. ``model/ctc_l2_pipe.m`` covers one set of the slice tag pipeline clock by clock, with its forwarding and its MSHR table. ``make model`` generates each verifier with rumur, compiles it with ``cc -O2 -mcx16`` and runs it. The target is not part of CI.
+Three Murphi models check the protocols that decide data correctness, at the smallest sizes at which requests collide. ``model/ctc_version.m`` covers the version protocol from the descriptor commit to the scrubber, with every unit reduced to atomic steps. ``model/ctc_l2_pipe.m`` covers one set of the slice tag pipeline clock by clock, with its forwarding and its MSHR table. ``model/ctc_xlate.m`` covers address translation in one slice against invalidation, with walks and reads in flight and AXI IDs reused. ``make model`` generates each verifier with rumur, compiles it with ``cc -O2 -mcx16`` and runs it. The target is not part of CI.
 
 Version protocol model
 ----------------------
@@ -49,6 +49,25 @@ A retried lookup enters only while its context is not blocked, and a new lookup 
 
 The model writes the whole tag row and state word of a set from the operation's own copy, which covers register files written without a bit mask. The row written in the write stage is forwarded to both younger operations of that clock, the one in the compare stage and the one reading the set. An allocation made in the write stage is forwarded to the lookup in the compare stage. An entry frees once its data has arrived, its targets are served and each install has reached the write stage, but never while a lookup in the write stage holds a CAM match to it.
 
+Translation model
+-----------------
+
+The model holds one slice, a mapped context that translates and a plain context that never does, one virtual page, two walk slots of the mapped context and two MSHR entries, whose indexes are their AXI IDs. It is not clocked. Every rule is one step (a handshake, a lookup, a memory event or a register write), and the verifier tries every order of steps. The issue of a read from a memory port queue is one step, so the waits for tokens, the beat cap and the arbiter are covered by the freedom of its order.
+
+============== ==========================================================================================================
+Part           Contents
+============== ==========================================================================================================
+Software       Rewrites the level-1 entry or the level-2 entry of the page, writes ``XLATE_INVAL``, writes the table base (a rewrite of every entry in the clock of the invalidation) or writes the enable bit. Page table entries are rewritten only while no invalidation is in progress.
+MSHR file      An entry of the mapped context knows its metadata code, reads the metadata line itself, or waits on the entry that reads it. It then hands its tile read to the translation unit, after its metadata read. An entry of the plain context sends one untranslated tile read, and one plain entry is live at a time. An entry frees when its reads have ended, its code is known and no walk read holds its ID.
+Translation    The micro-TLB entry of the page and the cached level-1 entry, each with a valid bit, a lookup stage, two walk slots, per ID the count of reads sent and not yet returned, and per ID a drain mark. A walk reads the level-1 entry unless it is cached, then the level-2 entry, under the ID of the entry that started it. Each walk read records how many reads of its ID are ahead of it, and a returning read is taken as a walk answer when a walk read of its ID has none ahead.
+Memory port    One FIFO queue per context, 2 reads deep for the mapped context and 1 for the plain one. A read is sent only into a queue with room, and the heads of the two queues are issued in any order.
+Memory         Returns the reads of one ID in order and reads of different IDs in any order. A walk answer carries a valid or an invalid entry, chosen when it returns. An error response is not modelled apart, because it fails a walk exactly as an invalid entry does.
+============== ==========================================================================================================
+
+A ghost age is kept with every translation: in the micro-TLB, in the cached level-1 entry, in each walk slot (the level-1 answer it holds and the entry its read took from memory) and in each tile read that holds a translated address. A rewrite of a page table entry makes every translation read from it superseded. An invalidation write makes every superseded translation of its context forbidden. A walk read takes its entry from memory when it is issued from the memory port, the earliest point at which memory can read it, so that a walk read in flight across a rewrite returns a superseded answer. Tile reads that hold a translation at the invalidation write are also marked as translated before the write.
+
+States that differ only in a field that no rule reads are stored once. The fields of a free entry, an idle walk slot, an empty queue place and a missing translation are undefined.
+
 Checks
 ------
 
@@ -87,15 +106,39 @@ Checks
      - pipeline
      - Invariant
    * - No deadlock
-     - both
+     - all
      - A draining flag, raised at any time, stops new work and the sweep. Traffic that cannot drain then leaves only rules that change nothing, which rumur reports as a deadlock.
+   * - Only current translations after an invalidation
+     - translation
+     - Error when a tile read leaves the translation unit with a forbidden translation, that is one superseded before an invalidation write and used after it
+   * - Reads of old translations end before B
+     - translation
+     - Error when B comes while a tile read marked as translated before the write has not returned
+   * - No walk beat taken as fill, and no fill taken as a walk beat
+     - translation
+     - Error when the unit passes a walk answer to the MSHR file, or takes another read as a walk answer or another walk's answer as its own. Error when a beat reaches an entry that does not expect it.
+   * - Every waiting entry released or failed once
+     - translation
+     - Error when a walk releases or fails an entry that does not wait on it. Invariant: every entry that waits on a walk names a live, not discarded walk of its page. An entry whose walk is discarded waits again from the lookup.
+   * - A walk keeps its ID
+     - translation
+     - Invariant: while a walk slot is busy, the entry whose ID it uses is live. Invariant: each ID's count of reads sent equals the reads of that ID in the queues and in memory.
+   * - A faulted walk still delivers the metadata read
+     - translation
+     - Invariant: every metadata read in flight belongs to a live entry that waits for it, and every entry that waits on a metadata line has a live reader whose read is unsent or in flight. The reader may have failed.
+   * - Every entry frees
+     - translation
+     - Liveness: from every state a state with every entry free, every walk slot idle and no invalidation in progress can be reached
+   * - Cases reached
+     - translation
+     - Cover: an invalidation waits for a translated read, two walk reads of one ID are in flight, an entry waits for a walk slot, an entry waits on the metadata line of an entry whose walk has faulted, a plain read and a walk read are in flight together, and translation is off while a translated read is in flight. A cover that is never reached fails the run.
 
 In the version model draining starts only at the walk, which halves the states it adds. A state stuck with the scrubber elsewhere reaches the walk first, so nothing is lost.
 
 Left out
 --------
 
-Both models leave out errors (SLVERR, DECERR, decode errors), compression and the metadata cache, way masks and partition modes, quotas and floors, more than one context, slot, L1 or slice, the data arrays and their bank timing, RRPV values (the victim is any valid way when no way is invalid or stale) and the scrubber's rate.
+The version and pipeline models leave out errors (SLVERR, DECERR, decode errors), compression and the metadata cache, way masks and partition modes, quotas and floors, more than one context, slot, L1 or slice, the data arrays and their bank timing, RRPV values (the victim is any valid way when no way is invalid or stale) and the scrubber's rate.
 
 The version model has three version values where the RTL has 256. Cases that need four distinct versions at once are left out, for example a write of a version outside an interval ``o`` to ``c`` that already spans three values. With three values such an interval spans every value, so every write is held.
 
@@ -111,18 +154,21 @@ In the descriptor path the version model leaves out the following:
 
 The pipeline model uses 1-bit versions (current and other), lets any request carry either, and does not check data, only tags, keys and targets.
 
+The translation model leaves out the clock, and with it the bound on the wait for B and the one clock that a micro-TLB hit adds. It leaves out other slices, other translating contexts and a mask that names several contexts, the page number inside the level-1 and level-2 tables, data, the fault record and the statistics, reset, errors on metadata and tile reads, the merging of requests and their targets, and the beats of a read, which return as one step. It has one page, so the micro-TLB never replaces an entry and every miss of the context joins or starts a walk of that page. With two pages (``PAGES`` set to 2) it passed as well, with 1,976,068 states in 168 s on two threads, which is too slow for ``make model`` on a loaded machine. An entry that waits for a walk slot may take any slot that frees, not the first in order of arrival. A metadata code of 0 that arrives while the tile read waits for its walk does not change the model, because the tile read is never withdrawn (decision 22).
+
 Running
 -------
 
 ``make model`` runs each verifier under a limit of ``MODEL_TIMEOUT`` seconds (default 300, the five minutes allowed for a model) and fails when rumur is missing, when a verifier reports an error, when the limit is reached, or when it does not finish with ``No error found``. The log and the first error trace go to ``build/model``. The verifier uses every hardware thread of the machine it was generated on.
 
-The figures below were measured by ``make model`` on an 8-core machine shared with other jobs (load average 14 to 20).
+The figures below were measured by ``make model`` (the translation model by ``make model-ctc_xlate``) on an 8-core machine shared with other jobs (load average 14 to 21).
 
 ============= ========== ============ ======
 Model         States     Rules fired  Time
 ============= ========== ============ ======
 ctc_l2_pipe   961,128    5,702,229    58 s
 ctc_version   487,044    2,008,490    9 s
+ctc_xlate     468,246    2,939,784    38 s
 ============= ========== ============ ======
 
 The time of a run depends mostly on the load of the machine.
@@ -147,10 +193,23 @@ The plan left the following points open. Each was settled as stated, and the mod
 13. The L1 applies a broadcast to its descriptor cache at B and no earlier. A quad accepted before B that has no descriptor yet, whether it waits for a refill or has not been looked up, takes the old descriptor from the broadcast, is outdated, and ignores the refill answer that follows (V5).
 14. A quad that has taken the old descriptor keeps it through later commits of its slot. It is outdated, so it never hits, and its requests neither hit nor merge in the slice.
 
+The translation model settled these points. Each is written into the interface specification or the manual of ``ctc_l2_xlate``.
+
+15. The memory port keeps the reads of one context in order, and memory returns the reads of one ID in order. The translation unit tells walk beats from other beats only by counting, for each walk read, the reads of its ID that are still outstanding when it is sent.
+16. A walk sends its reads under the ID of the entry that started it, and that entry is not freed while a walk read under its ID is waiting to be sent or outstanding, even when the entry has ended by a fault of another walk (X1).
+17. A walk read that exists when its walk is discarded is still sent, and its answer is absorbed when it returns. The discarded walk keeps its slot until then (X3). A copy that drops the reads of a discarded walk that have not been sent yet, and has no ID hold, also passes (244,036 states), because a read already sent stays ahead of every read that could end its entry. The ID hold is kept because it does not depend on that order.
+18. At the invalidation pulse the unit drops the context's micro-TLB entries and its cached level-1 entry (X5), discards every walk of the context (X6), and sends every tile read that it still holds, whether looked up or released, back to the lookup (X4). Those reads are translated again after the write.
+19. B waits for every tile read of the context that left the unit with a translated address before the pulse, and for nothing else (X2). It does not wait for discarded walks, whose reads may still be sent and return after B, nor for tile reads still inside the unit.
+20. The invalidation covers the page table entries that software wrote before the invalidation write. Entries written between the write and its B may be seen or not.
+21. Metadata reads are never translated, and the metadata read of an entry is sent before its tile read. An entry whose walk faults therefore still delivers its metadata read to the entries waiting on that line.
+22. A tile read that the MSHR file has handed to the unit is never withdrawn. It ends with its last beat or with a fault, also when the metadata code that arrives meanwhile says the tile is constant.
+23. A fault is not cached. Every entry that waits on the walk ends once with the fault, and a later miss of the page walks again.
+24. An entry whose walk is discarded is neither released nor failed by it. It is looked up again, and a new walk counts as a new wait.
+
 Counterexamples
 ---------------
 
-Each counterexample was produced by a copy of a model with one mechanism removed or changed, as described in its section. The copies are made in the build folder or in ``/tmp`` only. Copies V1, V2, V3 and V5 and the version model's deadlock copy were run against the version model with the commit at B, and V4 against the version model before that change, in which the L1 applied a broadcast when it arrived. The pipeline copies were run against the pipeline model as it now stands. Every copy ran with a verifier of one thread (rumur ``--threads 1``) so that the count of states before the error is repeatable, and every one failed as stated. Each case names the tests that cover it, and says where no test at the top level exists. Expected values come from the reference model, which follows decision 1.
+Each counterexample was produced by a copy of a model with one mechanism removed or changed, as described in its section. The copies are made in the build folder or in ``/tmp`` only. Copies V1, V2, V3 and V5 and the version model's deadlock copy were run against the version model with the commit at B, and V4 against the version model before that change, in which the L1 applied a broadcast when it arrived. The pipeline copies and the translation copies were run against their models as they now stand. Every copy ran with a verifier of one thread (rumur ``--threads 1``) so that the count of states before the error is repeatable, and every one failed as stated. Each case names the tests that cover it, and says where no test at the top level exists. Expected values come from the reference model, which follows decision 1.
 
 V1. Outdated mark removed
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -251,7 +310,72 @@ The copy frees an entry without regard to lookups that matched it. It fails with
 
 Test (``l2-merge-late``). A second request for the tile of a lone miss, on the same sector or on line 1 and from another L1, is taken from 16 clocks before to 16 clocks after the last beat of the first read, and both must be answered from one read. A second form commits the slot from 8 clocks before to 8 clocks after that last beat, with the second request from 3 clocks before to 3 clocks after the commit and a request of the new version behind them. Every request must be answered, with at most one read of the tile per version.
 
+X1. ID freed under a walk read
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy frees an entry, and allocates its ID again, without regard to walk reads under that ID. It fails with the beat of another read taken as a walk answer after 27,467 states.
+
+1. Entry E (ID 1) of the mapped context hands over its tile read, misses the micro-TLB and starts walk W1, whose level-1 read is not yet sent.
+2. Software writes the table base. W1 is discarded, E looks up again and starts W2 in the other slot, also under ID 1.
+3. The unit sends W2's read before W1's. W2's read is issued and returns an invalid entry, so E's tile read ends with a fault and E frees ID 1 while W1's read still waits in the mapped context's queue.
+4. An entry of the plain context takes ID 1. Its tile read passes W1's read through the plain context's queue, returns first, and is taken as W1's answer because no read of ID 1 is counted ahead of W1. The plain entry loses its data, and W1's beat would later reach it as fill data.
+
+A top-level test does not exist yet. It must translate one context and not another, hold the translated context's reads at its memory port (``TB_RATE`` of 1 and a full queue), invalidate while a walk read waits to be sent, make the walk that follows fault, and then miss with the other context in the same slice. Expected: every response of the other context equals the reference decode, and the translation checker's ID hold assertion never fails.
+
+X2. B without the drain
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy gives B as soon as the invalidation is written. It fails with a read translated before the write still outstanding at B after 11,916 states.
+
+1. Entry E misses, walks the level-1 and level-2 entries, and its tile read leaves with the translated address.
+2. Software writes the table base, and B follows at once while the tile read is outstanding, so software may reuse the old physical page while it is still read.
+
+A top-level test does not exist yet. The memory model must hold the last beat of a translated tile read, and the testbench writes ``XLATE_INVAL`` for its context. Expected: B comes after that beat and within the bound of the interface specification.
+
+X3. Walk slot freed at the discard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy frees a walk slot when the walk is discarded, although its read is outstanding. It fails with a walk beat passed to the MSHR file after 919 states.
+
+1. Entry E misses and its walk sends the level-1 read.
+2. Software writes the table base, and the slot is freed.
+3. The read returns, no walk claims it, and the unit passes it to E as fill data.
+
+A top-level test does not exist yet. It invalidates a context while its walk reads are in flight and checks that every response equals the reference decode.
+
+X4. Released read kept at the pulse
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy lets a tile read that has its translated address, but has not yet left the unit, keep it across the invalidation pulse. It fails with a read translated before the write still outstanding at B after 8,182 states.
+
+1. Entry E walks both levels, and its tile read is released with the translated address but waits for room in the memory port queue.
+2. Software writes the table base. No read of the context has left the unit, so nothing is marked for the drain, and B follows while E's read still holds the old address.
+
+The same test as X2, with the translated context's memory port queue full at the write.
+
+X5. Level-1 entry kept at the pulse
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy keeps the cached level-1 entry across the invalidation. It fails with a read sent after the write with a translation that the write removed after 38,859 states.
+
+1. Entry E walks both levels, which installs the page and the level-1 entry.
+2. Software writes the table base. The micro-TLB entry is dropped, and E looks up again.
+3. The new walk starts at level 2 from the old level-1 entry, reads the old table, and E's tile read leaves with the old page.
+
+A top-level test does not exist yet. It moves a context to a second page table whose level-1 entry points at other level-2 tables and checks that reads after B use the new tables.
+
+X6. Discarded walk installs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy treats the answer of a discarded walk like any other. It fails with a read sent after the write with a translation that the write removed after 11,988 states.
+
+1. Entry E misses, and its level-1 read is issued to memory, which reads the old table.
+2. Software writes the table base, the walk is discarded, and E waits in the lookup.
+3. The answer returns, and the walk goes on to level 2 and installs a page from the old table, which E's tile read then uses.
+
+The test of X5 covers it when the level-1 read of the first walk is in flight at the write.
+
 Deadlock checks
 ~~~~~~~~~~~~~~~
 
-Two further copies confirm that the deadlock check bites. A version model whose scrubber does not run for a held write while draining reports a deadlock after 325 states, and a pipeline model that never releases a blocked context reports one after 44,087 states.
+Further copies confirm that the deadlock check bites. A version model whose scrubber does not run for a held write while draining reports a deadlock after 325 states, and a pipeline model that never releases a blocked context reports one after 44,087 states. A translation model whose discarded walks never send a read that they have not sent yet, so that they keep their slot and the ID for ever, reports a deadlock after 7,121 states. The same copy with deadlock detection off (rumur ``--deadlock-detection off``) violates the liveness property after 199,464 states.
