@@ -139,7 +139,8 @@ A lane completes with an error when:
 * its slot is not enabled,
 * its descriptor selects compression with a texel size other than 4 bytes,
 * the tile's metadata code is reserved (9 to 15), or its payload does not fit its code,
-* a memory read that its data depends on returned SLVERR or DECERR.
+* a memory read that its data depends on returned SLVERR or DECERR,
+* the translation of its tile address faulted (see Address translation).
 
 The first two are detected before any memory access, and the lane causes no memory read. Each error sets its bit in ``ERR_STATUS``.
 
@@ -276,14 +277,80 @@ Each slice issues reads on its own AXI4 master. A read is an INCR burst of 32-by
 * A constant tile is not read when its code is known from a resident metadata line.
 * On a metadata miss, the 32-byte metadata line is read as a 1-beat burst at ``(meta_base + (offset >> 9))`` rounded down to 32 bytes, followed under the same ID by an 8-beat read of the whole tile.
 * A metadata miss whose line is already being read in the slice for the same slot and version reads only the tile, as one 8-beat burst, and takes its code from that line when it arrives.
+* With translation on for the context, a tile read is preceded, when its page is not held, by one or two 1-beat reads of page table entries under the same ID (see Address translation).
 
 A slice tracks up to eight metadata lines in flight. A miss that finds all eight in use, and a miss of an outdated request, reads its metadata line itself. A metadata line that is resident is normally not read again, but a lookup that meets a metadata install or a metadata sweep step in the same clock counts as a miss, so the line can be read twice. The data returned never depends on these choices. The tile read that follows a metadata miss is issued before the code is known, so it is made even when the code turns out to be 0 or reserved. Its data is then not used, but the entry still waits for its last beat, and an error on it fails the requests of the tile that have not been answered.
 
-Reads never cross a 4 KiB boundary. An ID is issued again only after the last beat of every read previously issued under it has been received. Beats of different IDs may interleave in any order, as AXI4 allows, and are accepted. ``m_axi_rready`` is high whenever the block is out of reset and initialized.
+Reads never cross a 4 KiB boundary. An ID is issued again only after the last beat of every read previously issued under it has been received, page table reads included. Beats of different IDs may interleave in any order, as AXI4 allows, and are accepted. ``m_axi_rready`` is high whenever the block is out of reset and initialized.
 
 An RRESP of SLVERR or DECERR on any beat of a data read fails the read: every request waiting on that tile and not yet answered completes with an error, nothing of the tile is installed, and ``ERR_STATUS.READ`` is set. Requests already answered keep their data. An error on a metadata read fails every entry waiting on that metadata line in the same way and sets ``ERR_STATUS.META_READ``. The entry and its ID are released only after the last beat of every read issued under the ID.
 
 Each port holds at most ``BEAT_CAP`` beats outstanding (issued and not yet received), part of which is reserved for contexts with an MSHR floor (see Beat reserve).
+
+Address translation
+-------------------
+
+Each context can read memory through a page table of its own. While ``XLATE[c].ENABLE`` is 1, the base of every slot of context ``c`` is a virtual address, and so is every tile address computed from it (see Surface layout). The metadata base stays physical, so metadata reads are never translated. Lines, tags, the slice hash and the merging of requests keep the virtual tile address, so lookups, hits and versions behave as without translation. Only the reads that a slice issues to memory for tiles are translated. While ENABLE is 0, tile addresses are physical.
+
+Page table
+~~~~~~~~~~
+
+Virtual and physical addresses are 40 bits, and pages are 64 KiB. The table has two levels of 4,096 entries. Each entry is 8 bytes, stored little endian, and its bits not listed below are ignored.
+
+======= ================= ================================================ ==========================================
+Level   Index             Entry address                                    Entry bits
+======= ================= ================================================ ==========================================
+1       ``VA[39:28]``     ``table base + 8 * VA[39:28]``                   [0] VALID, [39:12] base of a level-2 table
+2       ``VA[27:16]``     ``level-2 base + 8 * VA[27:16]``                 [0] VALID, [39:16] physical page
+======= ================= ================================================ ==========================================
+
+The table base is ``{XLATE_HI[c][7:0], XLATE[c][31:12], 12'b0}``. Table bases are 4 KiB aligned, and each table occupies 32 KiB. The physical address of a byte is ``{page[39:16], VA[15:0]}``. A tile never crosses a page, so each tile read needs one translation.
+
+Walks
+~~~~~
+
+Each slice translates on its own and holds, per context, 8 page translations and one level-1 entry. A context's misses replace only its own translations. A tile read whose page is held leaves for the memory port one clock later than it would without translation. Otherwise the slice walks the table. The walk reads the level-1 entry, unless the slice holds the context's level-1 entry for ``VA[39:28]``, and then the level-2 entry. A walk read is a 1-beat read (``ARLEN`` 0) at the entry address with bits 4:0 cleared, and the entry is the 64-bit word at byte ``8 * addr[4:3]`` of the beat. The answer is held as a translation and releases every tile read waiting on the walk.
+
+A walk issues its reads under the ID of the MSHR entry whose tile read started it, and charges them to that entry's context. They count against the beat cap, the context's token bucket and its share of the memory port, and each beat adds 32 to ``FILL_BYTES``. Under one ID the reads are issued in this order: the entry's metadata read, the walk reads, and the entry's tile read. The ID is not given to another entry until every walk read under it has returned, even when its entry has ended. A metadata read is never delayed by a walk, because the entry issues it before its tile read is translated.
+
+Misses of one context on one page in one slice share one walk. Each context has two walks in flight per slice, and a tile read that finds both busy waits for one. Misses of the same page in different slices walk separately. A context's walks use only its own walk slots and translations, so they delay other contexts only through the shared memory port, as any of its reads do.
+
+Faults
+~~~~~~
+
+A walk faults when it reads an entry with VALID 0, or when a walk read is answered with SLVERR or DECERR. The fault fails every tile read waiting on the walk: requests of the tile not yet answered complete with ``lane_error`` set, and nothing of the tile is installed. Requests already answered, for example from a constant metadata code, keep their data. An entry whose tile read faulted still receives its metadata read, so the entries waiting on that metadata line take their code from it. Faults are not remembered, and the next miss on the page walks again.
+
+Each fault sets ``ERR_STATUS.XLATE`` and counts once in ``XLATE_FAULTS`` of its context, however many tile reads it fails. A walk read error does not set ``ERR_STATUS.READ``. ``XLATE_FAULT`` records the first fault. While its VALID bit is 0, a fault writes its context, its virtual page (``VA[39:16]``) and its kind, and sets VALID. A W1C write that clears ``ERR_STATUS.XLATE`` also clears VALID. A fault in the clock of that write is recorded and leaves both bits set. When faults occur in several slices in one clock, the one of the lowest slice number is recorded.
+
+==== =================================
+Kind Fault
+==== =================================
+0    Level-1 entry with VALID 0
+1    Level-2 entry with VALID 0
+2    SLVERR or DECERR on a walk read
+==== =================================
+
+Invalidation
+~~~~~~~~~~~~
+
+A slice keeps a translation until it is invalidated. A write to ``XLATE_INVAL`` invalidates every context whose bit is set in its mask. A write to ``XLATE`` or ``XLATE_HI`` of context ``c``, whatever its strobes and even when the value is unchanged, invalidates ``c`` in the same way, and the new enable bit and table base apply to every tile read that is passed on to the memory port after the write. When the write executes, every slice drops the translations and the level-1 entries of the named contexts and discards every walk of those contexts. A tile read of those contexts that the slice still holds, waiting for a walk, a walk slot or the memory port, is translated again.
+
+The B response of the write is its ordering point. It is given once every tile read of the named contexts that was translated and passed on to the memory port before the write executed has received its last beat. From B on, for each named context:
+
+* every tile read translated before the write has ended, so software may reuse the physical pages of the old mapping,
+* every tile read issued uses a translation that a walk read from memory after the write executed,
+* every fault reported comes from a walk that started after the write executed.
+
+The write covers every change of a page table entry that is visible to the block's memory reads before the write executes. Changes made after that may be seen before B or not, and changes made without an invalidation may be seen by some reads and not by others until the next invalidation of the context. Page table reads of discarded walks may still be issued, and may return after B. Their answers are never used.
+
+An invalidation removes no cache line. Lines keep their virtual addresses and remain valid whatever the mapping, so a remapping that changes what a surface reads is a change of its memory, and software follows the rule of Versions for it: no request of the slot outstanding, then a new version before the new contents are sampled. A remapping to a copy with the same contents needs only the invalidation.
+
+A write to ``XLATE_INVAL`` with a mask of 0 is answered as any register write. Otherwise the B response comes at most ``P + L + XLATE_DRAIN_EXTRA`` clocks after the write executes. ``P`` is the time in which each memory port issues the tile reads of the named contexts that it holds when the write executes, each within the bound of Progress bound for the reads ahead of it and the time its context's token bucket needs to gain its beats. ``L`` is the longest memory latency of those reads, from the read address to the last beat. ``XLATE_DRAIN_EXTRA`` is a fixed number of clocks, given in the manual of ``ctc_l2_xlate``. While a write waits for its B, later writes wait behind it (the write channel takes at most two further address and data transfers), and reads are served.
+
+Reset
+~~~~~
+
+Reset writes 0 to ``XLATE`` and ``XLATE_HI`` of every context, so translation is off and every tile address is physical. It clears every translation, walk and fault record, and walk reads in flight are abandoned with every other read (see Clocking and reset).
 
 Quality of service
 ------------------
@@ -365,7 +432,7 @@ With only hits, no context blocked in the slice and no retries, the bound is ``4
 Register map
 ------------
 
-All registers are 32 bits wide at word-aligned addresses, and ``addr[1:0]`` is ignored. An access to an address not listed returns SLVERR, has no effect, and sets ``ERR_STATUS.CONFIG``. Byte strobes apply to register writes as to descriptor words: a byte whose strobe is clear keeps its value, and the rules below are checked on the merged value. Reads and writes are served independently, and the order between a read and a write that are in flight at the same time is free. A configuration write takes effect in every unit at most 8 clocks after its B response. The beat reserve is the exception. A ``FLOOR`` or ``BEAT_CAP`` write changes its parts, its size and the set of floored contexts 10 clocks after the B response, or up to 19 clocks after it while an earlier change is being formed (see Beat reserve).
+All registers are 32 bits wide at word-aligned addresses, and ``addr[1:0]`` is ignored. An access to an address not listed returns SLVERR, has no effect, and sets ``ERR_STATUS.CONFIG``. Byte strobes apply to register writes as to descriptor words: a byte whose strobe is clear keeps its value, and the rules below are checked on the merged value. Reads and writes are served independently, and the order between a read and a write that are in flight at the same time is free. A configuration write takes effect in every unit at most 8 clocks after its B response. A write to ``XLATE`` or ``XLATE_HI`` takes effect before its B response (see Invalidation), and the beat reserve is the other exception. A ``FLOOR`` or ``BEAT_CAP`` write changes its parts, its size and the set of floored contexts 10 clocks after the B response, or up to 19 clocks after it while an earlier change is being formed (see Beat reserve).
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -376,15 +443,18 @@ Offset Name         Acc  Reset         Bits
 0x0000 ID           RO   0x43544331    Block identifier
 0x0004 STATUS       RO   0             [0] INIT_DONE, [1] COMMIT_HELD
 0x0008 CONTROL      RW   0             [1:0] PART_MODE, [6:4] STEREO_A, [10:8] STEREO_B
-0x000C ERR_STATUS   W1C  0             [5:0] one sticky bit per error class (below)
-0x0010 ERR_IRQ_EN   RW   0             [5:0] interrupt enable per ERR_STATUS bit
+0x000C ERR_STATUS   W1C  0             [6:0] one sticky bit per error class (below)
+0x0010 ERR_IRQ_EN   RW   0             [6:0] interrupt enable per ERR_STATUS bit
 0x0014 BEAT_CAP     RW   128           [9:0] outstanding-beat cap per memory port, 8 to 512, also
                                          sets the beat reserve ``min(BEAT_CAP / 4, BEAT_CAP - 8)``
 0x0018 SCRUB_RATE   RW   16            [8:0] scrub steps per 256 clocks while no write is held, 1 to 256
 0x001C STATS_CTRL   WO   0             [0] write 1 to clear every statistics counter
+0x0020 XLATE_INVAL  WO   0             [7:0] mask of the contexts to invalidate
+0x0024 XLATE_FAULT  RO   0             [23:0] virtual page ``VA[39:16]``, [26:24] context,
+                                         [29:28] kind, [31] VALID, of the first fault
 ====== ============ ==== ============= ======================================================
 
-A PART_MODE of 3, a BEAT_CAP outside 8 to 512 or a SCRUB_RATE outside 1 to 256 returns SLVERR with no effect. Writes to ID and STATUS are ignored and return OKAY, and STATS_CTRL reads as zero. The read data of an access that returns SLVERR is zero. An error that occurs in the clock of a W1C write to ERR_STATUS stays set, and ``irq`` follows ERR_STATUS and ERR_IRQ_EN one clock later.
+A PART_MODE of 3, a BEAT_CAP outside 8 to 512 or a SCRUB_RATE outside 1 to 256 returns SLVERR with no effect. Writes to ID, STATUS and XLATE_FAULT are ignored and return OKAY, and STATS_CTRL and XLATE_INVAL read as zero. The read data of an access that returns SLVERR is zero. An error that occurs in the clock of a W1C write to ERR_STATUS stays set, and ``irq`` follows ERR_STATUS and ERR_IRQ_EN one clock later.
 
 ============= === ==============================================================
 ERR_STATUS    Bit Set by
@@ -395,6 +465,7 @@ DECODE        2   A reserved metadata code or a payload that does not fit its co
 READ          3   SLVERR or DECERR on a data read
 META_READ     4   SLVERR or DECERR on a metadata read
 CONFIG        5   An AXI4-Lite access that returned SLVERR
+XLATE         6   A walk fault (see Faults)
 ============= === ==============================================================
 
 Per-context registers
@@ -412,16 +483,17 @@ Offset Name         Acc  Reset  Bits
                                  sizes the context's part of the beat reserve
 0x10   TB_RATE      RW   256    [8:0] token bucket credit per clock in 1/256 beat, 1 to 256
 0x14   TB_DEPTH     RW   1024   [15:0] token bucket depth in beats, 8 to 65535
-0x18   reserved
-0x1C   reserved
+0x18   XLATE        RW   0      [0] ENABLE, [31:12] page table base bits 31:12, [11:1]
+                                 read as zero
+0x1C   XLATE_HI     RW   0      [7:0] page table base bits 39:32
 ====== ============ ==== ====== =========================================================
 
-A WEIGHT of 0, a TB_RATE outside 1 to 256 or a TB_DEPTH below 8 returns SLVERR with no effect, as do the quota and floor writes described under Quality of service. The reserved words read as zero and return SLVERR on write.
+A WEIGHT of 0, a TB_RATE outside 1 to 256 or a TB_DEPTH below 8 returns SLVERR with no effect, as do the quota and floor writes described under Quality of service. Every write to XLATE or XLATE_HI invalidates the context's translations, and its B response waits as described under Invalidation.
 
 Statistics
 ~~~~~~~~~~
 
-Context c has six 48-bit counters at ``0x1000 + 64*c``. Counter ``i`` occupies offset ``8*i`` (bits 31:0) and ``8*i + 4`` (bits 47:32). Reading the low word of a counter captures its high word in a single capture register, which a read of the high word of the same counter returns until the next low-word read, statistics clear or reset. A high-word read of another counter returns that counter's live value. Counters saturate at their maximum, are cleared by reset and by ``STATS_CTRL``, and ignore writes (writes return SLVERR).
+Context c has eight 48-bit counters at ``0x1000 + 64*c``. Counter ``i`` occupies offset ``8*i`` (bits 31:0) and ``8*i + 4`` (bits 47:32). Reading the low word of a counter captures its high word in a single capture register, which a read of the high word of the same counter returns until the next low-word read, statistics clear or reset. A high-word read of another counter returns that counter's live value. Counters saturate at their maximum, are cleared by reset and by ``STATS_CTRL``, and ignore writes (writes return SLVERR).
 
 === ============ ===================================================================
 i   Name         Counts, for requests of context c
@@ -430,8 +502,11 @@ i   Name         Counts, for requests of context c
 1   L1_MISSES    Distinct sectors of a quad for which the L1 sent a miss request
 2   L2_HITS      Miss requests answered from the L2 data array at their first lookup
 3   L2_MISSES    Miss requests that missed the L2 at their first lookup
-4   FILL_BYTES   32 per beat received from memory
+4   FILL_BYTES   32 per beat received from memory, page table reads included
 5   STALL_CYCLES Clocks in which the context was blocked at one or more slices
+6   XLATE_WALKS  Walks started in any slice, each once whether it reads one level or
+                 two, and again when it is restarted after an invalidation
+7   XLATE_FAULTS Walks that ended in a fault, each once
 === ============ ===================================================================
 
 Lanes with a descriptor error and the lanes of outdated quads are counted in neither L1 counter, although outdated quads send miss requests.
@@ -462,6 +537,9 @@ Every error completes the affected lanes with ``lane_error`` set, sets its stick
    * - SLVERR or DECERR on a metadata read
      - Every entry waiting on that metadata line fails as above
      - META_READ
+   * - Page table entry with VALID 0, or SLVERR or DECERR on a walk read
+     - Every tile read waiting on the walk fails as for a data read error, and the fault is recorded in XLATE_FAULT
+     - XLATE
    * - Unmapped AXI4-Lite address, a configuration write that breaks its rule, or a staged write to a second slot
      - SLVERR, no effect
      - CONFIG
@@ -486,6 +564,17 @@ Quota or floor write against allocation            Same as mask writes; entries 
 Error on a read against merged targets             Targets not yet answered get an error; answered targets keep their data
 Fill error against a later lookup                  Lanes waiting on the fill get an error; later lookups miss and fetch again (1)
 Two contexts blocked at one slice                  Each waits for its own entries; other ports' contexts proceed
+Two misses of one context on one page in a slice   One walk; both tile reads wait for it
+Misses of one page in two slices                   Each slice walks on its own
+Invalidation against a walk in flight              The walk is discarded; its reads may still be issued and return after B;
+                                                   the tile reads waiting on it are translated again
+Invalidation against a tile read inside a slice    Translated again after the write
+Invalidation against a translated read in flight   B waits for its last beat
+Page table change without an invalidation          Reads may use the old or the new entry until the next invalidation
+                                                   (order free)
+Walk fault against a metadata line being read      The faulting entry's metadata read completes; entries waiting on the line
+                                                   take their code from it
+Invalidation write while another waits for B       It waits behind the first, as every later write does
 Reset against traffic                              Everything in flight is abandoned; nothing is answered after reset
 ================================================== ==========================================================================
 
