@@ -39,6 +39,7 @@ ctc_mshr        ``units/mshr.rst``
 ctc_meta_cache  ``units/meta_cache.rst``
 ctc_decomp      ``units/decomp.rst``
 ctc_mem_port    ``units/mem_port.rst``
+ctc_l2_xlate    ``units/l2_xlate.rst``
 ctc_scrubber    ``units/scrubber.rst``
 =============== =====================
 
