@@ -228,8 +228,6 @@ begin
   entry[i].beforeWrite := false;
 end;
 
--- a fault ends the tile read with an error, and the mshr file treats it as
--- the read's last beat
 procedure fault(i: EntryId; s: SlotId);
 begin
   if !entry[i].busy | entry[i].tile != TILE_WALK | entry[i].walk != s then
@@ -282,8 +280,7 @@ begin
   end;
 end;
 
--- software rewrites a page table entry, and every translation read from it
--- is superseded
+-- page table rewrites
 procedure supersedeFirst();
 begin
   if firstCache.valid then supersede(firstCache.age); end;
@@ -318,9 +315,7 @@ begin
   end;
 end;
 
--- the invalidation pulse. the ghost first marks what it must outlaw, then
--- the unit drops its translations, discards its walks and sends every tile
--- read it still holds back to the lookup
+-- the ghost marks what the pulse outlaws before the unit drops it
 procedure invalidate();
 begin
   if invalActive then error "second invalidation before b"; end;
@@ -455,8 +450,6 @@ end;
 
 -- mshr file
 
--- a mapped entry reads the metadata line itself, waits on the entry that
--- reads it, or knows its code
 ruleset i: EntryId; m: MetaState; p: Page do
   rule "allocate mapped entry"
     !draining & !entry[i].busy & !idHold(i) & m != META_OUT
@@ -496,8 +489,7 @@ ruleset i: EntryId do
     entry[i].meta := META_OUT;
   end;
 
-  -- the tile read follows the metadata read of its entry. an untranslated
-  -- read passes straight through, a translated one enters the lookup stage
+  -- the tile read follows the metadata read of its entry
   rule "hand over tile read"
     entry[i].busy & entry[i].tile = TILE_UNSENT & entry[i].meta != META_UNSENT
     & (entry[i].context = MAPPED & enable
