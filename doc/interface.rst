@@ -277,7 +277,7 @@ Each slice issues reads on its own AXI4 master. A read is an INCR burst of 32-by
 * A constant tile is not read when its code is known from a resident metadata line.
 * On a metadata miss, the 32-byte metadata line is read as a 1-beat burst at ``(meta_base + (offset >> 9))`` rounded down to 32 bytes, followed under the same ID by an 8-beat read of the whole tile.
 * A metadata miss whose line is already being read in the slice for the same slot and version reads only the tile, as one 8-beat burst, and takes its code from that line when it arrives.
-* With translation on for the context, a tile read is preceded, when its page is not held, by one or two 1-beat reads of page table entries under the same ID (see Address translation).
+* With translation on for the context, a tile read whose page is not held in the slice waits for a walk, which reads one or two page table entries as 1-beat reads under the ID of the entry that started it (see Address translation).
 
 A slice tracks up to eight metadata lines in flight. A miss that finds all eight in use, and a miss of an outdated request, reads its metadata line itself. A metadata line that is resident is normally not read again, but a lookup that meets a metadata install or a metadata sweep step in the same clock counts as a miss, so the line can be read twice. The data returned never depends on these choices. The tile read that follows a metadata miss is issued before the code is known, so it is made even when the code turns out to be 0 or reserved. Its data is then not used, but the entry still waits for its last beat, and an error on it fails the requests of the tile that have not been answered.
 
