@@ -1,0 +1,613 @@
+#include <algorithm>
+#include <cinttypes>
+#include <vector>
+
+#include "test_list.h"
+#include "xlate_env.h"
+
+namespace {
+
+using xlate::Entry;
+using xlate::Env;
+using xlate::MemoryRead;
+using xlate::WalkRead;
+
+constexpr uint64_t kWait = 20000;
+
+bool resolved(const Entry& entry) {
+  return entry.tile == xlate::kLeft || entry.tile == xlate::kTileDone || entry.tile == xlate::kFailed;
+}
+
+bool all_resolved(Env& env, const std::vector<int>& ids) {
+  for (int id : ids) {
+    if (!resolved(env.last(id))) return false;
+  }
+  return true;
+}
+
+bool settle(Env& env, const std::vector<int>& ids) {
+  if (env.wait_until([&] { return all_resolved(env, ids); }, kWait)) return true;
+  env.fail("tile reads neither left the unit nor failed");
+  return false;
+}
+
+// tables for every context, translation on where the mask says so
+void setup(Env& env, uint8_t translated, int regions = 3, int pages = 12, double invalid_regions = 0,
+           double invalid_pages = 0) {
+  for (int ctx = 0; ctx < xlate::kContexts; ctx++) {
+    env.build_space(ctx, regions, pages, invalid_regions, invalid_pages);
+    env.configure(ctx, (translated >> ctx) & 1, xlate::kFresh);
+  }
+  env.reset(4);
+}
+
+// a page of the context whose walk ends as asked, or -1
+int64_t page_with(Env& env, int ctx, xlate::Outcome outcome, uint32_t other = 0xffffffff) {
+  for (uint32_t page : env.space(ctx).pages) {
+    if (page == other) continue;
+    if (env.tables(ctx).translate(static_cast<uint64_t>(page) << 16).outcome == outcome) return page;
+  }
+  return -1;
+}
+
+std::vector<WalkRead> walk_reads_since(const Env& env, size_t first, int ctx, int64_t page = -1) {
+  std::vector<WalkRead> reads;
+  for (size_t index = first; index < env.walk_reads().size(); index++) {
+    const WalkRead& read = env.walk_reads()[index];
+    if (read.ctx == ctx && (page < 0 || read.page == page)) reads.push_back(read);
+  }
+  return reads;
+}
+
+int reports_of(const Env& env, int ctx, uint32_t page, int kind) {
+  int count = 0;
+  for (const auto& report : env.fault_reports()) count += report.ctx == ctx && report.page == page && report.kind == kind;
+  return count;
+}
+
+// one tile read alone, returning the clocks from its lookup to m_rd, or -1 if it failed
+int64_t single(Env& env, int ctx, uint64_t va, bool meta = false) {
+  int id = env.read(ctx, va, meta, true);
+  if (id < 0) {
+    env.fail("no free ID");
+    return -1;
+  }
+  if (!settle(env, {id})) return -1;
+  if (!env.wait_until([&] { return env.id_free(id); }, kWait)) {
+    env.fail(text("ID %d not freed", id));
+    return -1;
+  }
+  const Entry& entry = env.last(id);
+  if (entry.tile == xlate::kFailed) return -1;
+  return static_cast<int64_t>(entry.left - entry.taken);
+}
+
+void quiet_memory(Env& env, int walk_latency, int data_latency) {
+  env.latency_of = [walk_latency, data_latency](const MemoryRead& read) {
+    return read.walk >= 0 ? walk_latency : data_latency;
+  };
+}
+
+// translation off and metadata reads in the clock they are taken, hits one clock later
+
+void test_pass_hit(Env& env) {
+  setup(env, 0xf0);
+  env.knobs.generate_rate = 0.6;
+  env.knobs.active = 0x0f;
+  env.knobs.ids_per_ctx = 8;
+  env.knobs.meta_share = 0.5;
+  quiet_memory(env, 20, 20);
+
+  for (int ctx = 4; ctx < 8; ctx++) {
+    uint32_t page = env.pick_page(ctx, true);
+    if (single(env, ctx, env.tile_address(page)) < 1) env.fail("walk of a mapped page did not translate");
+
+    // other contexts stream pass-through reads, which never hold back a hit
+    for (int count = 0; count < 8; count++) {
+      int64_t delay = single(env, ctx, env.tile_address(page), count % 2 == 1);
+      if (delay != 1) {
+        env.fail(text("micro-TLB hit of context %d reached m_rd %" PRId64 " clocks after its lookup, expected 1", ctx,
+                      delay));
+      }
+    }
+
+    // a metadata read of a context with translation on passes at once
+    int id = env.read(ctx, 0, true, false);
+    if (id < 0 || !env.wait_until([&] { return env.last(id).meta_presented; }, 100)) env.fail("metadata read not taken");
+  }
+  env.drain(kWait);
+}
+
+// several misses on one page share one walk, the level-1 entry is kept for the next walk
+
+void test_merge(Env& env) {
+  setup(env, 0x04);
+  quiet_memory(env, 150, 30);
+  const int ctx = 2;
+  uint32_t page = env.pick_page(ctx, true);
+  size_t first = env.walk_reads().size();
+  int pulses = env.walk_pulses(ctx);
+  std::vector<int> ids;
+  for (int count = 0; count < 6; count++) {
+    ids.push_back(env.read(ctx, env.tile_address(page), count % 2 == 0, true));
+    env.run(1 + count * 3);
+  }
+  if (!settle(env, ids)) return;
+
+  std::vector<WalkRead> reads = walk_reads_since(env, first, ctx);
+  if (reads.size() != 2 || reads[0].level != 1 || reads[1].level != 2) {
+    env.fail(text("six misses of one page made %zu walk reads, expected one level-1 and one level-2 read", reads.size()));
+    return;
+  }
+  if (env.walk_pulses(ctx) - pulses != 1) env.fail("walk_valid pulsed other than once for one walk");
+  uint64_t answer = reads[1].returned;
+  uint64_t latest = 0;
+  for (int id : ids) {
+    const Entry& entry = env.last(id);
+    if (entry.tile == xlate::kFailed) env.fail(text("ID %d failed on a mapped page", id));
+    if (entry.left < answer) env.fail(text("ID %d left before the walk answer", id));
+    latest = std::max(latest, entry.left);
+  }
+  std::printf("  six waiters released within %" PRIu64 " clocks of the level-2 beat\n", latest - answer);
+  if (latest > answer + 32) env.fail("waiters released more than 32 clocks after the walk answer");
+  if (!env.drain(kWait)) return;
+
+  // the next page of the same region needs the level-2 read only
+  uint32_t neighbour = page;
+  for (uint32_t candidate : env.space(ctx).pages) {
+    if (candidate != page && (candidate >> 12) == (page >> 12) &&
+        env.tables(ctx).translate(static_cast<uint64_t>(candidate) << 16).outcome == xlate::kMapped) {
+      neighbour = candidate;
+      break;
+    }
+  }
+  if (neighbour == page) {
+    env.fail("no second mapped page in the region");
+    return;
+  }
+  first = env.walk_reads().size();
+  if (single(env, ctx, env.tile_address(neighbour)) < 1) env.fail("second page of the region did not translate");
+  reads = walk_reads_since(env, first, ctx);
+  if (reads.size() != 1 || reads[0].level != 2) {
+    env.fail(text("walk of a page whose level-1 entry is cached made %zu reads, expected one level-2 read",
+                  reads.size()));
+  }
+
+  // a page of another region reads its level-1 entry again
+  uint32_t other = neighbour;
+  for (uint32_t candidate : env.space(ctx).pages) {
+    if ((candidate >> 12) != (page >> 12) &&
+        env.tables(ctx).translate(static_cast<uint64_t>(candidate) << 16).outcome == xlate::kMapped) {
+      other = candidate;
+      break;
+    }
+  }
+  if (other != neighbour) {
+    first = env.walk_reads().size();
+    single(env, ctx, env.tile_address(other));
+    reads = walk_reads_since(env, first, ctx);
+    if (reads.size() != 2 || reads[0].level != 1) env.fail("walk of another region did not read its level-1 entry");
+  }
+  env.drain(kWait);
+}
+
+// both walk slots of a context busy: later misses wait in order, other contexts go on
+
+void test_slots(Env& env) {
+  setup(env, 0x18, 3, 16);
+  const int ctx = 3;
+  env.latency_of = [](const MemoryRead& read) { return read.walk >= 0 && read.ctx == 3 ? 200 : 20; };
+  std::vector<uint32_t> pages;
+  while (pages.size() < 5) {
+    uint32_t page = env.pick_page(ctx, true);
+    if (std::find(pages.begin(), pages.end(), page) == pages.end()) pages.push_back(page);
+  }
+  size_t first = env.walk_reads().size();
+  std::vector<int> ids;
+  for (uint32_t page : pages) {
+    ids.push_back(env.read(ctx, env.tile_address(page), false, true));
+    env.run(2);
+  }
+  env.run(20);
+  int other = env.read(4, env.tile_address(env.pick_page(4, true)), false, true);
+  if (!settle(env, {other})) return;
+  uint64_t other_left = env.last(other).left;
+  if (!settle(env, ids)) return;
+
+  std::vector<WalkRead> reads = walk_reads_since(env, first, ctx);
+  std::vector<uint64_t> start(pages.size(), UINT64_MAX);
+  uint64_t first_answer = UINT64_MAX;
+  for (const WalkRead& read : reads) {
+    for (size_t index = 0; index < pages.size(); index++) {
+      if (read.page == pages[index]) start[index] = std::min(start[index], read.clock);
+    }
+    if (read.returned) first_answer = std::min(first_answer, read.returned);
+  }
+  for (size_t index = 1; index < pages.size(); index++) {
+    if (start[index] < start[index - 1]) {
+      env.fail(text("walk of the miss taken %zu-th started before the one taken before it", index + 1));
+    }
+  }
+  if (start[2] <= first_answer) env.fail("third walk started while both slots were busy");
+  if (other_left > first_answer) {
+    env.fail(text("context 4 read left at clock %" PRIu64 ", after context 3's first walk beat at %" PRIu64, other_left,
+                  first_answer));
+  }
+  env.drain(kWait);
+}
+
+// a faulting walk fails each waiter once and reports once, and is not remembered
+
+void fault_case(Env& env, int ctx, xlate::Outcome outcome, int kind) {
+  int64_t found = page_with(env, ctx, outcome);
+  if (found < 0) {
+    env.fail(text("context %d has no page with outcome %d", ctx, outcome));
+    return;
+  }
+  uint32_t page = static_cast<uint32_t>(found);
+  for (int round = 0; round < 2; round++) {
+    size_t first = env.walk_reads().size();
+    int pulses = env.walk_pulses(ctx);
+    std::vector<int> ids;
+    for (int count = 0; count < 3 - 2 * round; count++) {
+      ids.push_back(env.read(ctx, env.tile_address(page), count != 1, true));
+      env.run(1);
+    }
+    if (!settle(env, ids)) return;
+    for (int id : ids) {
+      if (env.last(id).tile != xlate::kFailed) env.fail(text("ID %d on a page with an invalid entry did not fail", id));
+    }
+    if (!env.drain(kWait)) return;
+    size_t reads = walk_reads_since(env, first, ctx, page).size();
+    if (reads == 0) env.fail(text("round %d: no walk read, so the fault was remembered", round));
+    if (kind == 0 && reads != 1) env.fail(text("walk to an invalid level-1 entry made %zu reads", reads));
+    if (env.walk_pulses(ctx) - pulses != 1) env.fail("walk_valid pulsed other than once for one walk");
+    if (reports_of(env, ctx, page, kind) != round + 1) {
+      env.fail(text("round %d: %d fault reports of kind %d for the page", round, reports_of(env, ctx, page, kind), kind));
+    }
+  }
+}
+
+void test_fault_level1(Env& env) {
+  setup(env, 0xff, 4, 24, 0.6, 0.3);
+  quiet_memory(env, 100, 40);
+  fault_case(env, 1, xlate::kLevel1Invalid, 0);
+  fault_case(env, 6, xlate::kLevel1Invalid, 0);
+}
+
+void test_fault_level2(Env& env) {
+  setup(env, 0xff, 4, 24, 0.0, 0.4);
+  quiet_memory(env, 100, 40);
+  fault_case(env, 1, xlate::kLevel2Invalid, 1);
+  fault_case(env, 5, xlate::kLevel2Invalid, 1);
+}
+
+// an error answer to either walk read fails the waiters, and the next access walks again
+
+void test_walk_error(Env& env) {
+  setup(env, 0x60);
+  quiet_memory(env, 80, 40);
+  int errors = 0;
+  for (int level = 1; level <= 2; level++) {
+    const int ctx = 4 + level;
+    uint32_t page = env.pick_page(ctx, true);
+    if (level == 2) {
+      // load the level-1 entry of the region first, so the error hits a level-2 read
+      int64_t neighbour = -1;
+      for (uint32_t candidate : env.space(ctx).pages) {
+        if (candidate != page && (candidate >> 12) == (page >> 12)) neighbour = candidate;
+      }
+      if (neighbour >= 0) single(env, ctx, env.tile_address(static_cast<uint32_t>(neighbour)));
+      if (!env.drain(kWait)) return;
+    }
+    errors = 1;
+    env.error_of = [&errors, ctx, level](const MemoryRead& read) {
+      if (read.walk < 0 || read.ctx != ctx || read.level != level || errors == 0) return false;
+      errors--;
+      return true;
+    };
+    std::vector<int> ids;
+    for (int count = 0; count < 4; count++) {
+      ids.push_back(env.read(ctx, env.tile_address(page), count == 0, true));
+      env.run(2);
+    }
+    if (!settle(env, ids)) {
+      env.error_of = nullptr;
+      return;
+    }
+    for (int id : ids) {
+      if (env.last(id).tile != xlate::kFailed) env.fail(text("ID %d did not fail after an error on its walk read", id));
+    }
+    if (errors != 0) env.fail("no walk read of the asked level was made");
+    if (!env.drain(kWait)) return;
+    if (reports_of(env, ctx, page, 2) != 1) env.fail("walk read error not reported once with kind 2");
+
+    size_t first = env.walk_reads().size();
+    if (single(env, ctx, env.tile_address(page)) < 1) env.fail("page did not translate after the failed walk");
+    if (walk_reads_since(env, first, ctx, page).empty()) env.fail("no new walk after a walk read error");
+    env.error_of = nullptr;
+    env.drain(kWait);
+  }
+}
+
+// invalidation while walks are in flight
+
+void test_inval_walk(Env& env) {
+  setup(env, 0xc0, 3, 12);
+  quiet_memory(env, 150, 100);
+  const int ctx = 6;
+
+  // a read translated before the pulse, a walk at level 1 and one of context 7 beside it
+  int before = env.read(ctx, env.tile_address(env.pick_page(ctx, true)), false, true);
+  if (!settle(env, {before})) return;
+  uint32_t page = env.pick_page(ctx, true);
+  while (page == (env.last(before).va >> 16)) page = env.pick_page(ctx, true);
+  size_t first = env.walk_reads().size();
+  std::vector<int> ids;
+  for (int count = 0; count < 3; count++) ids.push_back(env.read(ctx, env.tile_address(page), false, true));
+  int neighbour = env.read(7, env.tile_address(env.pick_page(7, true)), false, true);
+  if (!env.wait_until([&] { return !walk_reads_since(env, first, ctx, page).empty(); }, 1000)) {
+    env.fail("no walk read for the waiting misses");
+    return;
+  }
+  env.run(5);
+  uint64_t pulse = env.now();
+  env.invalidate(1 << ctx, xlate::kFresh);
+  ids.push_back(neighbour);
+  if (!settle(env, ids)) return;
+  if (!env.wait_until([&] { return !env.inval_pending(); }, kWait)) {
+    env.fail("no inval_done");
+    return;
+  }
+  if (env.inval_done_clock() < env.last_beat_clock(before)) env.fail("inval_done before the last beat of a read translated before it");
+  std::printf("  inval_done %" PRIu64 " clocks after the pulse, %" PRIu64 " after the last beat of the read before it\n",
+              env.inval_done_clock() - pulse, env.inval_done_clock() - env.last_beat_clock(before));
+  bool again = false;
+  for (const WalkRead& read : walk_reads_since(env, first, ctx, page)) again |= read.clock > pulse;
+  if (!again) env.fail("entries of a discarded walk did not walk again");
+  if (walk_reads_since(env, first, 7).size() != 2) env.fail("a walk of another context was disturbed by the pulse");
+  if (!env.drain(kWait)) return;
+
+  // the pulse lands while the level-2 read is out
+  page = env.pick_page(ctx, true);
+  first = env.walk_reads().size();
+  ids.clear();
+  for (int count = 0; count < 2; count++) ids.push_back(env.read(ctx, env.tile_address(page), count == 0, true));
+  bool level2 = env.wait_until(
+      [&] {
+        for (const WalkRead& read : walk_reads_since(env, first, ctx, page)) {
+          if (read.level == 2) return true;
+        }
+        return false;
+      },
+      2000);
+  if (!level2) {
+    env.fail("no level-2 walk read");
+    return;
+  }
+  pulse = env.now();
+  env.invalidate(1 << ctx, xlate::kInPlace);
+  if (!settle(env, ids)) return;
+  bool level1_again = false;
+  for (const WalkRead& read : walk_reads_since(env, first, ctx, page)) level1_again |= read.clock > pulse && read.level == 1;
+  if (!level1_again) env.fail("walk after the pulse did not read the level-1 entry again");
+  if (!env.drain(kWait)) return;
+
+  // translation switched off under a waiting miss, then on again
+  page = env.pick_page(ctx, true);
+  first = env.walk_reads().size();
+  ids.clear();
+  for (int count = 0; count < 2; count++) ids.push_back(env.read(ctx, env.tile_address(page), false, true));
+  env.wait_until([&] { return !walk_reads_since(env, first, ctx, page).empty(); }, 1000);
+  env.invalidate(1 << ctx, xlate::kKeep, true);
+  if (!settle(env, ids)) return;
+  if (!env.drain(kWait)) return;
+  env.invalidate(1 << ctx, xlate::kNewLevel2, true);
+  if (single(env, ctx, env.tile_address(env.pick_page(ctx, true))) < 1) env.fail("no translation after enable");
+
+  // a pulse with nothing in flight
+  env.drain(kWait);
+  pulse = env.now();
+  env.invalidate(0xff, xlate::kKeep);
+  env.wait_until([&] { return !env.inval_pending(); }, 200);
+  std::printf("  idle invalidation done %" PRIu64 " clocks after its pulse\n", env.inval_done_clock() - pulse);
+  env.drain(kWait);
+}
+
+// an entry keeps its ID while a discarded walk read under it is out
+
+void test_id_hold(Env& env) {
+  setup(env, 0x01, 2, 16);
+  const int ctx = 0;
+  uint64_t fast_from = UINT64_MAX;
+  env.latency_of = [&env, &fast_from](const MemoryRead& read) {
+    return read.walk < 0 || env.now() >= fast_from ? 20 : 400;
+  };
+  int reached = 0;
+  for (int round = 0; round < 8; round++) {
+    uint32_t page = env.pick_page(ctx, true);
+    size_t first = env.walk_reads().size();
+    fast_from = UINT64_MAX;
+    std::vector<int> ids;
+    ids.push_back(env.read(ctx, env.tile_address(page), false, true));
+    ids.push_back(env.read(ctx, env.tile_address(page), false, true));
+    if (!env.wait_until([&] { return !walk_reads_since(env, first, ctx, page).empty(); }, 1000)) {
+      env.fail("no walk read");
+      return;
+    }
+    int starter = walk_reads_since(env, first, ctx, page)[0].id;
+    env.run(10);
+
+    // the page becomes unmapped, so a walk after the pulse fails its waiters quickly
+    fast_from = env.now();
+    env.set_page_valid(ctx, page, false);
+    env.invalidate(1 << ctx, xlate::kFresh);
+    env.run(round % 4);
+    ids.push_back(env.read(ctx, env.tile_address(page), false, true));
+    if (!settle(env, ids)) return;
+    if (!env.drain(kWait)) return;
+    const Entry& entry = env.last(starter);
+    uint64_t returned = walk_reads_since(env, first, ctx, page)[0].returned;
+    if (entry.tile == xlate::kFailed && entry.finished < returned) reached++;
+  }
+  std::printf("  %d of 8 rounds failed the walk's first entry before its discarded walk read returned\n", reached);
+}
+
+// a context whose queue stays full, or whose walks are slow, holds up no other
+
+void test_cross_context(Env& env) {
+  setup(env, 0x0b, 3, 16);
+  env.knobs.ids_per_ctx = 8;
+  env.knobs.active = 0x0f;
+  env.knobs.generate_rate = 0.4;
+  env.latency_of = [](const MemoryRead& read) { return read.walk >= 0 && read.ctx == 3 ? 3000 : 40; };
+  env.run(500);
+  env.knobs.blocked = 1 << 1;
+  env.run(4000);
+
+  // with context 1 blocked and context 3 walking, contexts 0 and 2 drain
+  env.knobs.generate_rate = 0;
+  bool drained = env.wait_until(
+      [&] {
+        for (int id = 0; id < 24; id++) {
+          if (id / 8 != 1 && !env.id_free(id)) return false;
+        }
+        return true;
+      },
+      2000);
+  if (!drained) env.fail("contexts 0 and 2 stalled beside a blocked context 1 and a slow context 3");
+
+  // a hit of context 0 still takes exactly one clock
+  uint32_t page = env.pick_page(0, true);
+  single(env, 0, env.tile_address(page));
+  int64_t delay = single(env, 0, env.tile_address(page));
+  if (delay != 1) env.fail(text("context 0 hit took %" PRId64 " clocks beside a blocked context", delay));
+
+  env.knobs.blocked = 0;
+  env.latency_of = nullptr;
+  env.drain(kWait * 2);
+}
+
+// reset in mid-walk, then a read in the first clock after it
+
+void test_reset(Env& env) {
+  setup(env, 0xf0, 3, 12);
+  env.knobs.generate_rate = 0.3;
+  env.knobs.latency_low = 60;
+  env.knobs.latency_high = 300;
+  env.knobs.ready_rate[4] = 0.5;
+  env.knobs.inval_rate = 0.003;
+  env.knobs.flip_rate = 0.1;
+  for (int round = 0; round < 6; round++) {
+    env.run(200 + env.bench().below(800));
+    env.reset(1 + static_cast<int>(env.bench().below(4)));
+    uint32_t page = env.pick_page(5, true);
+    size_t first = env.walk_reads().size();
+    uint64_t clock = env.now();
+    int id = env.read(5, env.tile_address(page), false, true);
+
+    // the unit takes reads from the second clock after reset, as its ready is registered
+    env.step();
+    if (env.last(id).tile == xlate::kTileQueued) env.step();
+    if (env.last(id).taken != clock && env.last(id).taken != clock + 1) {
+      env.fail("read not taken in the first two clocks after reset");
+    }
+    if (!settle(env, {id})) return;
+    if (walk_reads_since(env, first, 5, page).empty()) env.fail("translation from before reset used after it");
+  }
+  env.drain(kWait);
+}
+
+// per-context micro-TLB: eight pages stay while another context walks
+
+void test_tlb(Env& env) {
+  setup(env, 0x03, 2, 32);
+  quiet_memory(env, 30, 20);
+  std::vector<uint32_t> pages;
+  while (pages.size() < 8) {
+    uint32_t page = env.pick_page(0, true);
+    if (std::find(pages.begin(), pages.end(), page) == pages.end()) pages.push_back(page);
+  }
+  for (uint32_t page : pages) single(env, 0, env.tile_address(page));
+  for (uint32_t page : pages) {
+    if (single(env, 0, env.tile_address(page)) != 1) env.fail(text("page %06x of eight was not a hit", page));
+  }
+  for (uint32_t page : env.space(1).pages) single(env, 1, env.tile_address(page));
+  size_t first = env.walk_reads().size();
+  for (uint32_t page : pages) {
+    if (single(env, 0, env.tile_address(page)) != 1) env.fail(text("page %06x evicted by another context", page));
+  }
+  if (!walk_reads_since(env, first, 0).empty()) env.fail("context 0 walked again after context 1's walks");
+  env.drain(kWait);
+}
+
+// random traffic on fixed seeds
+
+struct Mix {
+  double generate;
+  double ready;
+  int depth;
+  double issue;
+  int latency_low;
+  int latency_high;
+  double beat;
+  double walk_error;
+  double data_error;
+  double inval;
+  double toggle;
+  int resets;
+};
+
+void random_run(Env& env, const Mix& mix) {
+  setup(env, static_cast<uint8_t>(env.bench().below(256)) | 0x11, 3, 14, 0.2, 0.15);
+  env.knobs.generate_rate = mix.generate;
+  env.knobs.present_rate = 0.9;
+  env.knobs.issue_rate = mix.issue;
+  env.knobs.latency_low = mix.latency_low;
+  env.knobs.latency_high = mix.latency_high;
+  env.knobs.beat_rate = mix.beat;
+  env.knobs.walk_error_rate = mix.walk_error;
+  env.knobs.data_error_rate = mix.data_error;
+  env.knobs.inval_rate = mix.inval;
+  env.knobs.enable_toggle_rate = mix.toggle;
+  env.knobs.flip_rate = 0.1;
+  for (int ctx = 0; ctx < xlate::kContexts; ctx++) {
+    env.knobs.ready_rate[ctx] = mix.ready + (1 - mix.ready) * env.bench().below(100) / 100.0;
+    env.knobs.queue_depth[ctx] = 1 + static_cast<int>(env.bench().below(mix.depth));
+  }
+  for (int phase = 0; phase <= mix.resets; phase++) {
+    if (!env.run(30000 / (mix.resets + 1))) return;
+    if (phase < mix.resets) env.reset(1 + static_cast<int>(env.bench().below(3)));
+  }
+  env.drain(kWait * 2);
+}
+
+void test_random_plain(Env& env) { random_run(env, {0.3, 0.7, 8, 0.8, 20, 150, 0.9, 0, 0, 0, 0, 0}); }
+void test_random_errors(Env& env) { random_run(env, {0.3, 0.6, 6, 0.7, 20, 200, 0.8, 0.05, 0.02, 0.002, 0, 0}); }
+void test_random_inval(Env& env) { random_run(env, {0.5, 0.5, 4, 0.5, 100, 300, 0.8, 0.02, 0.01, 0.004, 0.1, 0}); }
+void test_random_reset(Env& env) { random_run(env, {0.4, 0.6, 8, 0.7, 20, 250, 0.9, 0.03, 0.01, 0.002, 0.05, 4}); }
+
+const NamedTest<Env> kTests[] = {
+    {"xlate-pass-hit", 1, test_pass_hit},
+    {"xlate-merge", 2, test_merge},
+    {"xlate-slots", 3, test_slots},
+    {"xlate-fault-level1", 4, test_fault_level1},
+    {"xlate-fault-level2", 5, test_fault_level2},
+    {"xlate-walk-error", 6, test_walk_error},
+    {"xlate-inval-walk", 7, test_inval_walk},
+    {"xlate-id-hold", 8, test_id_hold},
+    {"xlate-cross-context", 9, test_cross_context},
+    {"xlate-reset", 10, test_reset},
+    {"xlate-tlb", 11, test_tlb},
+    {"xlate-random-plain", 21, test_random_plain},
+    {"xlate-random-errors", 22, test_random_errors},
+    {"xlate-random-inval", 23, test_random_inval},
+    {"xlate-random-reset", 24, test_random_reset},
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  return run_test_list(argc, argv, kTests, [](const Env& env) { env.print_counts(); });
+}
