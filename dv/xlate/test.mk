@@ -19,7 +19,7 @@ TEST_TARGETS += $(1)
 endef
 
 XLATE_TESTS := xlate-pass-hit xlate-merge xlate-slots xlate-fault-level1 xlate-fault-level2 xlate-walk-error \
-  xlate-inval-walk xlate-id-hold xlate-cross-context xlate-reset xlate-tlb xlate-random-plain xlate-random-errors \
-  xlate-random-inval xlate-random-reset
+  xlate-inval-walk xlate-id-hold xlate-cross-context xlate-reset xlate-tlb xlate-answer-race xlate-random-plain xlate-random-errors \
+  xlate-random-inval xlate-random-reset xlate-random-hits xlate-random-thrash xlate-random-stalls
 
 $(foreach test,$(XLATE_TESTS),$(eval $(call xlate_run,$(test))))

@@ -45,7 +45,9 @@ void Env::build_space(int ctx, int regions, int pages, double invalid_regions, d
   space = Space();
   std::set<uint32_t> used;
   while (static_cast<int>(space.regions.size()) < regions) {
+    // virtual addresses stay below the table region too, as they pass unchanged with translation off
     uint32_t region = bench_.below(kLevelEntries);
+    if ((region >> 8) == 0xf) region &= 0x7ff;
     if (!used.insert(region).second) continue;
     space.regions.push_back(region);
     space.region_valid.push_back(space.regions.size() == 1 || !bench_.chance(invalid_regions));
@@ -509,6 +511,7 @@ void Env::tile_leaves(int id, int ctx, uint64_t address, int length) {
     fail(text("tile read of ID %d left with ARLEN %d, taken with %d", id, length, entry.length));
     return;
   }
+  if (now() <= entry.taken) fail(text("translated tile read of ID %d left in the clock it was taken", id));
   if (entry.must_fail) {
     fail(text("tile read of ID %d (VA %010" PRIx64 ") left the unit, but the walk it waited on faulted", id, entry.va));
   }
@@ -815,7 +818,7 @@ void Env::memory_side() {
   if (bench_.chance(knobs.issue_rate)) {
     for (int offset = 0; offset < kContexts; offset++) {
       int ctx = (issue_pointer_ + offset) % kContexts;
-      if (port_queue_[ctx].empty() || ((knobs.blocked >> ctx) & 1)) continue;
+      if (port_queue_[ctx].empty() || (((knobs.blocked | knobs.held) >> ctx) & 1)) continue;
       MemoryRead read = port_queue_[ctx].front();
       port_queue_[ctx].pop_front();
       if (read.walk >= 0) {

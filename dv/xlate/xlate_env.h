@@ -132,6 +132,7 @@ struct Knobs {
   double ready_rate[kContexts] = {1, 1, 1, 1, 1, 1, 1, 1};
   int queue_depth[kContexts] = {8, 8, 8, 8, 8, 8, 8, 8};
   uint8_t blocked = 0;
+  uint8_t held = 0;
   double issue_rate = 1.0;
   int latency_low = 20;
   int latency_high = 60;

@@ -139,6 +139,9 @@ void test_merge(Env& env) {
     env.fail(text("six misses of one page made %zu walk reads, expected one level-1 and one level-2 read", reads.size()));
     return;
   }
+  if (reads[0].id != ids[0] || reads[1].id != ids[0]) {
+    env.fail(text("walk reads under IDs %d and %d, the first miss was ID %d", reads[0].id, reads[1].id, ids[0]));
+  }
   if (env.walk_pulses(ctx) - pulses != 1) env.fail("walk_valid pulsed other than once for one walk");
   uint64_t answer = reads[1].returned;
   uint64_t latest = 0;
@@ -411,6 +414,38 @@ void test_inval_walk(Env& env) {
   env.invalidate(0xff, xlate::kKeep);
   env.wait_until([&] { return !env.inval_pending(); }, 200);
   std::printf("  idle invalidation done %" PRIu64 " clocks after its pulse\n", env.inval_done_clock() - pulse);
+  if (!env.drain(kWait)) return;
+
+  // unchanged tables: the named context walks again, the other keeps its entries
+  uint32_t kept = env.pick_page(7, true);
+  uint32_t dropped = env.pick_page(ctx, true);
+  single(env, 7, env.tile_address(kept));
+  single(env, ctx, env.tile_address(dropped));
+  env.invalidate(1 << ctx, xlate::kKeep);
+  env.run(1);
+  first = env.walk_reads().size();
+  if (single(env, 7, env.tile_address(kept)) != 1) env.fail("hit of context 7 lost by an invalidation of context 6");
+  if (single(env, ctx, env.tile_address(dropped)) < 1) env.fail("page did not translate after the invalidation");
+  if (walk_reads_since(env, first, ctx, dropped).empty()) env.fail("translation from before an invalidation used after it");
+  if (!env.drain(kWait)) return;
+
+  // a read translated before the pulse waits in the memory port queue, so inval_done waits for it
+  env.knobs.held = 1 << ctx;
+  int queued = env.read(ctx, env.tile_address(env.pick_page(ctx, true)), false, true);
+  if (!env.wait_until([&] { return resolved(env.last(queued)); }, 2000)) {
+    env.fail("read did not leave");
+    return;
+  }
+  env.run(3);
+  pulse = env.now();
+  env.invalidate(1 << ctx, xlate::kFresh);
+  env.run(500);
+  if (!env.inval_pending()) env.fail("inval_done while a read translated before it waits in the memory port queue");
+  env.knobs.held = 0;
+  if (!env.wait_until([&] { return !env.inval_pending(); }, 2000)) env.fail("no inval_done after the queue drained");
+  std::printf("  invalidation behind a held queue done %" PRIu64 " clocks after the pulse, %" PRIu64
+              " after the read's last beat\n",
+              env.inval_done_clock() - pulse, env.inval_done_clock() - env.last_beat_clock(queued));
   env.drain(kWait);
 }
 
@@ -498,6 +533,7 @@ void test_reset(Env& env) {
   env.knobs.ready_rate[4] = 0.5;
   env.knobs.inval_rate = 0.003;
   env.knobs.flip_rate = 0.1;
+  int first_clock = 0;
   for (int round = 0; round < 6; round++) {
     env.run(200 + env.bench().below(800));
     env.reset(1 + static_cast<int>(env.bench().below(4)));
@@ -512,10 +548,69 @@ void test_reset(Env& env) {
     if (env.last(id).taken != clock && env.last(id).taken != clock + 1) {
       env.fail("read not taken in the first two clocks after reset");
     }
+    first_clock += env.last(id).taken == clock;
     if (!settle(env, {id})) return;
     if (walk_reads_since(env, first, 5, page).empty()) env.fail("translation from before reset used after it");
   }
+  std::printf("  %d of 6 reads taken in the first clock after reset, the others in the second\n", first_clock);
   env.drain(kWait);
+}
+
+// a miss looked up around the clock in which the walk of its page answers, with the other slot
+// of its context idle or busy, and with a mapped or an unmapped page
+void test_answer_race(Env& env) {
+  setup(env, 0x01, 2, 24, 0.0, 0.3);
+  const int ctx = 0;
+  const int latency = 100;
+  quiet_memory(env, latency, 20);
+  int64_t unmapped = page_with(env, ctx, xlate::kLevel2Invalid);
+  if (unmapped < 0) {
+    env.fail("no unmapped page");
+    return;
+  }
+  int cases = 0;
+  for (int busy = 0; busy < 2; busy++) {
+    for (int mapped = 0; mapped < 2; mapped++) {
+      for (int offset = -3; offset <= 3; offset++) {
+        uint32_t page = mapped ? env.pick_page(ctx, true) : static_cast<uint32_t>(unmapped);
+        uint32_t other = env.pick_page(ctx, true);
+        while (other == page) other = env.pick_page(ctx, true);
+        size_t first = env.walk_reads().size();
+        std::vector<int> ids;
+        if (busy) ids.push_back(env.read(ctx, env.tile_address(other), false, true));
+        ids.push_back(env.read(ctx, env.tile_address(page), false, true));
+
+        // the last walk read of the page answers latency + 1 clocks after it is on m_rd
+        bool last_read = env.wait_until(
+            [&] {
+              for (const WalkRead& read : walk_reads_since(env, first, ctx, page)) {
+                if (read.level == 2) return true;
+              }
+              return false;
+            },
+            2000);
+        if (!last_read) {
+          env.fail("no level-2 walk read");
+          return;
+        }
+        uint64_t answer = env.now() - 1 + latency + 1;
+        env.wait_until([&] { return env.now() + 1 >= answer + offset; }, 2 * latency);
+        ids.push_back(env.read(ctx, env.tile_address(page), false, true));
+        if (!settle(env, ids)) return;
+        if (!env.drain(kWait)) {
+          env.fail(text("case: other slot %s, page %s, taken %d clocks after the walk answer", busy ? "busy" : "idle",
+                        mapped ? "mapped" : "unmapped", offset - 1));
+          return;
+        }
+        cases++;
+
+        // the page leaves the micro-TLB again, so the next case walks
+        env.invalidate(1 << ctx, xlate::kKeep);
+        if (!env.drain(kWait)) return;
+      }
+    }
+  }
+  std::printf("  %d cases\n", cases);
 }
 
 // per-context micro-TLB: eight pages stay while another context walks
@@ -556,10 +651,13 @@ struct Mix {
   double inval;
   double toggle;
   int resets;
+  int pages;
+  int ids_per_ctx;
+  uint64_t clocks;
 };
 
 void random_run(Env& env, const Mix& mix) {
-  setup(env, static_cast<uint8_t>(env.bench().below(256)) | 0x11, 3, 14, 0.2, 0.15);
+  setup(env, static_cast<uint8_t>(env.bench().below(256)) | 0x11, 3, mix.pages, 0.2, 0.15);
   env.knobs.generate_rate = mix.generate;
   env.knobs.present_rate = 0.9;
   env.knobs.issue_rate = mix.issue;
@@ -571,21 +669,50 @@ void random_run(Env& env, const Mix& mix) {
   env.knobs.inval_rate = mix.inval;
   env.knobs.enable_toggle_rate = mix.toggle;
   env.knobs.flip_rate = 0.1;
+  env.knobs.ids_per_ctx = mix.ids_per_ctx;
   for (int ctx = 0; ctx < xlate::kContexts; ctx++) {
     env.knobs.ready_rate[ctx] = mix.ready + (1 - mix.ready) * env.bench().below(100) / 100.0;
     env.knobs.queue_depth[ctx] = 1 + static_cast<int>(env.bench().below(mix.depth));
   }
   for (int phase = 0; phase <= mix.resets; phase++) {
-    if (!env.run(30000 / (mix.resets + 1))) return;
+    if (!env.run(mix.clocks / (mix.resets + 1))) return;
     if (phase < mix.resets) env.reset(1 + static_cast<int>(env.bench().below(3)));
   }
   env.drain(kWait * 2);
 }
 
-void test_random_plain(Env& env) { random_run(env, {0.3, 0.7, 8, 0.8, 20, 150, 0.9, 0, 0, 0, 0, 0}); }
-void test_random_errors(Env& env) { random_run(env, {0.3, 0.6, 6, 0.7, 20, 200, 0.8, 0.05, 0.02, 0.002, 0, 0}); }
-void test_random_inval(Env& env) { random_run(env, {0.5, 0.5, 4, 0.5, 100, 300, 0.8, 0.02, 0.01, 0.004, 0.1, 0}); }
-void test_random_reset(Env& env) { random_run(env, {0.4, 0.6, 8, 0.7, 20, 250, 0.9, 0.03, 0.01, 0.002, 0.05, 4}); }
+// long stalls: each context in turn has its queue held for a while
+void test_random_stalls(Env& env) {
+  setup(env, 0xff, 3, 10, 0.1, 0.1);
+  env.knobs.generate_rate = 0.4;
+  env.knobs.ids_per_ctx = 8;
+  env.knobs.latency_low = 30;
+  env.knobs.latency_high = 200;
+  env.knobs.walk_error_rate = 0.02;
+  env.knobs.inval_rate = 0.001;
+  env.knobs.flip_rate = 0.1;
+  for (int round = 0; round < 40; round++) {
+    env.knobs.blocked = static_cast<uint8_t>(1u << env.bench().below(8) | 1u << env.bench().below(8));
+    if (!env.run(1500 + env.bench().below(1500))) return;
+  }
+  env.knobs.blocked = 0;
+  env.drain(kWait * 2);
+}
+
+void test_random_plain(Env& env) { random_run(env, {0.3, 0.7, 8, 0.8, 20, 150, 0.9, 0, 0, 0, 0, 0, 14, 0, 100000}); }
+void test_random_errors(Env& env) {
+  random_run(env, {0.3, 0.6, 6, 0.7, 20, 200, 0.8, 0.05, 0.02, 0.002, 0, 0, 14, 0, 100000});
+}
+void test_random_inval(Env& env) {
+  random_run(env, {0.5, 0.5, 4, 0.5, 100, 300, 0.8, 0.02, 0.01, 0.004, 0.1, 0, 14, 0, 100000});
+}
+void test_random_reset(Env& env) {
+  random_run(env, {0.4, 0.6, 8, 0.7, 20, 250, 0.9, 0.03, 0.01, 0.002, 0.05, 8, 14, 0, 100000});
+}
+void test_random_hits(Env& env) { random_run(env, {0.6, 0.8, 8, 0.9, 20, 100, 1.0, 0.01, 0.01, 0.0005, 0, 0, 6, 8, 100000}); }
+void test_random_thrash(Env& env) {
+  random_run(env, {0.5, 0.7, 8, 0.8, 50, 300, 0.9, 0.01, 0, 0.001, 0.02, 2, 64, 4, 100000});
+}
 
 const NamedTest<Env> kTests[] = {
     {"xlate-pass-hit", 1, test_pass_hit},
@@ -599,10 +726,14 @@ const NamedTest<Env> kTests[] = {
     {"xlate-cross-context", 9, test_cross_context},
     {"xlate-reset", 10, test_reset},
     {"xlate-tlb", 11, test_tlb},
+    {"xlate-answer-race", 12, test_answer_race},
     {"xlate-random-plain", 21, test_random_plain},
     {"xlate-random-errors", 22, test_random_errors},
     {"xlate-random-inval", 23, test_random_inval},
     {"xlate-random-reset", 24, test_random_reset},
+    {"xlate-random-hits", 25, test_random_hits},
+    {"xlate-random-thrash", 26, test_random_thrash},
+    {"xlate-random-stalls", 27, test_random_stalls},
 };
 
 }  // namespace
