@@ -239,6 +239,107 @@ void test_slots(Env& env) {
   env.drain(kWait);
 }
 
+// misses of one page queued behind two busy slots: the first to get a slot walks, the others join
+// it, and each is released or failed once, also when the slot is used again
+void test_slot_queue(Env& env) {
+  setup(env, 0x08, 3, 24, 0.0, 0.3);
+  const int ctx = 3;
+  env.latency_of = [](const MemoryRead& read) { return read.walk >= 0 ? 150 : 20; };
+  int64_t unmapped = page_with(env, ctx, xlate::kLevel2Invalid);
+  if (unmapped < 0) {
+    env.fail("no unmapped page");
+    return;
+  }
+  for (int mapped = 0; mapped < 2; mapped++) {
+    std::vector<uint32_t> pages;
+    while (pages.size() < 4) {
+      uint32_t page = env.pick_page(ctx, true);
+      if (std::find(pages.begin(), pages.end(), page) == pages.end()) pages.push_back(page);
+    }
+    uint32_t shared = mapped ? pages[2] : static_cast<uint32_t>(unmapped);
+    std::vector<int> ids;
+    ids.push_back(env.read(ctx, env.tile_address(pages[0]), false, true));
+    ids.push_back(env.read(ctx, env.tile_address(pages[1]), false, true));
+    env.run(4);
+    for (int count = 0; count < 3; count++) {
+      ids.push_back(env.read(ctx, env.tile_address(shared), false, true));
+      env.run(2);
+    }
+    ids.push_back(env.read(ctx, env.tile_address(pages[3]), false, true));
+    if (!settle(env, ids)) return;
+    env.run(600);
+    if (!env.drain(kWait)) {
+      env.fail(text("case: %s page behind two busy slots", mapped ? "mapped" : "unmapped"));
+      return;
+    }
+  }
+}
+
+// The same with the answer of the queued page's walk placed around the clock in which the other
+// slot frees and the next queued miss takes it.
+void test_slot_race(Env& env) {
+  setup(env, 0x08, 1, 40, 0.0, 0.2);
+  const int ctx = 3;
+  int64_t unmapped = page_with(env, ctx, xlate::kLevel2Invalid);
+  if (unmapped < 0) {
+    env.fail("no unmapped page");
+    return;
+  }
+  uint64_t other_due = 0;
+  uint32_t pages[5] = {};
+  int offset = 0;
+  env.latency_of = [&](const MemoryRead& read) {
+    if (read.walk < 0) return 20;
+    uint32_t page = env.walk_reads()[read.log].page;
+    uint64_t issue = env.now();
+    if (page == pages[0]) return 100;
+    if (page == pages[1]) {
+      other_due = issue + 130;
+      return 130;
+    }
+    if (page == pages[2]) return static_cast<int>(std::max<int64_t>(5, static_cast<int64_t>(other_due + offset - issue)));
+    return 20;
+  };
+  int cases = 0;
+  for (int mapped = 0; mapped < 2; mapped++) {
+    for (offset = -4; offset <= 4; offset++) {
+      std::vector<uint32_t> chosen;
+      while (chosen.size() < 4) {
+        uint32_t page = env.pick_page(ctx, true);
+        if (std::find(chosen.begin(), chosen.end(), page) == chosen.end()) chosen.push_back(page);
+      }
+      pages[0] = chosen[0];
+      pages[1] = chosen[1];
+      pages[2] = mapped ? chosen[2] : static_cast<uint32_t>(unmapped);
+      pages[3] = chosen[3];
+
+      // the level-1 entry is loaded first, so every walk is one level-2 read
+      single(env, ctx, env.tile_address(chosen[3]));
+      std::vector<int> ids;
+      ids.push_back(env.read(ctx, env.tile_address(pages[0]), false, true));
+      ids.push_back(env.read(ctx, env.tile_address(pages[1]), false, true));
+      env.run(4);
+      ids.push_back(env.read(ctx, env.tile_address(pages[2]), false, true));
+      env.run(1);
+      ids.push_back(env.read(ctx, env.tile_address(pages[2]), false, true));
+      env.run(1);
+      ids.push_back(env.read(ctx, env.tile_address(pages[3] ^ 0x800), false, true));
+      env.run(1);
+      ids.push_back(env.read(ctx, env.tile_address(pages[2]), false, true));
+      if (!settle(env, ids)) return;
+      env.run(400);
+      if (!env.drain(kWait)) {
+        env.fail(text("case: %s page answering %d clocks after the other slot", mapped ? "mapped" : "unmapped", offset));
+        return;
+      }
+      env.invalidate(1 << ctx, xlate::kKeep);
+      if (!env.drain(kWait)) return;
+      cases++;
+    }
+  }
+  std::printf("  %d cases\n", cases);
+}
+
 // a faulting walk fails each waiter once and reports once, and is not remembered
 
 void fault_case(Env& env, int ctx, xlate::Outcome outcome, int kind) {
@@ -430,8 +531,10 @@ void test_inval_walk(Env& env) {
   if (!env.drain(kWait)) return;
 
   // a read translated before the pulse waits in the memory port queue, so inval_done waits for it
+  uint32_t resident = env.pick_page(ctx, true);
+  single(env, ctx, env.tile_address(resident));
   env.knobs.held = 1 << ctx;
-  int queued = env.read(ctx, env.tile_address(env.pick_page(ctx, true)), false, true);
+  int queued = env.read(ctx, env.tile_address(resident), false, true);
   if (!env.wait_until([&] { return resolved(env.last(queued)); }, 2000)) {
     env.fail("read did not leave");
     return;
@@ -718,6 +821,8 @@ const NamedTest<Env> kTests[] = {
     {"xlate-pass-hit", 1, test_pass_hit},
     {"xlate-merge", 2, test_merge},
     {"xlate-slots", 3, test_slots},
+    {"xlate-slot-queue", 13, test_slot_queue},
+    {"xlate-slot-race", 14, test_slot_race},
     {"xlate-fault-level1", 4, test_fault_level1},
     {"xlate-fault-level2", 5, test_fault_level2},
     {"xlate-walk-error", 6, test_walk_error},
