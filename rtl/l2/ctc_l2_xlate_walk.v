@@ -205,7 +205,7 @@ module ctc_l2_xlate_walk #(
   assign look_go = look_valid && (look_inval || (look_joins && join_done && !done_fault));
   assign look_fail = look_valid && !look_inval && look_joins && join_done && done_fault;
   assign look_start = look_valid && !look_inval && !look_joins && can_start;
-  assign look_wait = look_valid && !look_inval && ((look_joins && !join_done) || can_start);
+  assign look_wait = look_valid && !look_inval && ((look_joins && !join_done) || (!look_joins && can_start));
   assign look_slot = look_joins ? join_slot : start_slot;
   assign look_queue = look_valid && !look_inval && !look_joins && !can_start;
 
