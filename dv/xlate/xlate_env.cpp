@@ -689,6 +689,8 @@ void Env::walk_beat(MemoryRead& read) {
   if (kind < 0) return;
 
   walk.finished = true;
+  trace(text("walk %d of ctx %d page %06x faulted, kind %d%s", read.walk, ctx, walk.page, kind,
+             ambiguous ? ", may be discarded" : ""));
   FaultRecord record;
   record.ctx = ctx;
   record.page = walk.page;
@@ -753,9 +755,12 @@ void Env::fault_report() {
   uint32_t page = dut->fault_page;
   int kind = dut->fault_kind;
   fault_reports_.push_back(FaultReport{now(), ctx, page, kind});
-  for (FaultRecord& record : records_) {
-    if (!record.reported && record.ctx == ctx && record.page == page && record.kind == kind && record.clock <= now()) {
-      record.reported = true;
+  trace(text("fault report ctx %d page %06x kind %d", ctx, page, kind));
+  // the newest fault of the page, as a walk that may have been discarded need not report
+  for (auto record = records_.rbegin(); record != records_.rend(); ++record) {
+    if (!record->reported && record->ctx == ctx && record->page == page && record->kind == kind &&
+        record->clock <= now()) {
+      record->reported = true;
       if (kind < 3) fault_count_[kind]++;
       return;
     }

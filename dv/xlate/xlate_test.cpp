@@ -552,6 +552,148 @@ void test_inval_walk(Env& env) {
   env.drain(kWait);
 }
 
+// A walk read still waiting in the unit for its context's queue when the pulse comes. The walk is
+// discarded, and its entries walk the new tables. Rounds differ in the level of the held read, in
+// an earlier pulse that discarded a first walk of the page, in one or two pulses while the queue is
+// held, and in how long it stays held.
+void test_inval_queued(Env& env) {
+  setup(env, 0x0c, 2, 100);
+  const int ctx = 3;
+  quiet_memory(env, 100, 20);
+  const xlate::Rewrite rewrites[] = {xlate::kNewLevel2, xlate::kInPlace, xlate::kFresh};
+  std::vector<uint32_t> used;
+  for (int round = 0; round < 32; round++) {
+    int level = 1 + (round & 1);
+    bool crowd = (round >> 4) & 1;
+    bool discarded_before = (round >> 1) & 1;
+    int pulses = 1 + ((round >> 2) & 1);
+    int hold = (round >> 3) & 1 ? 600 : 60;
+    uint32_t page = env.pick_page(ctx, true);
+    while (std::find(used.begin(), used.end(), page) != used.end()) page = env.pick_page(ctx, true);
+    used.push_back(page);
+    size_t first = env.walk_reads().size();
+    std::vector<int> ids;
+    ids.push_back(env.read(ctx, env.tile_address(page), false, true));
+    ids.push_back(env.read(ctx, env.tile_address(page), true, true));
+    if (crowd) {
+      uint32_t other = env.pick_page(ctx, true);
+      while (std::find(used.begin(), used.end(), other) != used.end()) other = env.pick_page(ctx, true);
+      used.push_back(other);
+      ids.push_back(env.read(ctx, env.tile_address(other), false, true));
+      ids.push_back(env.read(2, env.tile_address(env.pick_page(2, true)), false, true));
+      ids.push_back(env.read(2, env.tile_address(env.pick_page(2, true)), false, true));
+    }
+    if (discarded_before) {
+      if (!env.wait_until([&] { return !walk_reads_since(env, first, ctx, page).empty(); }, 1000)) {
+        env.fail("no walk read");
+        return;
+      }
+      env.run(20);
+      env.invalidate(1 << ctx, xlate::kInPlace);
+      env.run(1);
+      first = env.walk_reads().size();
+      env.wait_until([&] { return !env.inval_pending(); }, 1000);
+    }
+
+    // hold the context's queue before the read of this level can leave the unit
+    if (level == 1) {
+      env.run(1);
+      env.knobs.blocked = crowd ? 0x0c : 1 << ctx;
+    } else {
+      if (!env.wait_until([&] { return !walk_reads_since(env, first, ctx, page).empty(); }, 1000)) {
+        env.fail("no walk read");
+        return;
+      }
+      env.run(90);
+      env.knobs.blocked = crowd ? 0x0c : 1 << ctx;
+      env.run(40);
+    }
+    if (walk_reads_since(env, first, ctx, page).size() >= static_cast<size_t>(level)) {
+      env.fail(text("round %d: the level-%d read left before the queue was held", round, level));
+    }
+    env.run(30);
+    uint64_t pulse = 0;
+    for (int count = 0; count < pulses; count++) {
+      pulse = env.now();
+      env.invalidate(crowd ? 0x0d : 1 << ctx, rewrites[(round + count) % 3]);
+      env.wait_until([&] { return !env.inval_pending(); }, 1000);
+      env.run(hold / pulses);
+    }
+    uint64_t released = env.now();
+    env.knobs.blocked = 0;
+    if (!settle(env, ids) || !env.drain(kWait)) {
+      env.fail(text("round %d: level-%d walk read held in the unit across %d pulses, %s", round, level, pulses,
+                    discarded_before ? "after a discarded walk" : "first walk"));
+      return;
+    }
+    bool again = false;
+    for (const WalkRead& read : walk_reads_since(env, first, ctx, page)) again |= read.clock >= released && read.level == 1;
+    if (!again) env.fail(text("round %d: no new walk after the pulse at %" PRIu64, round, pulse));
+  }
+}
+
+// A pulse a few clocks around the answer of a walk read, of either level. A walk whose answer has
+// not been used by the pulse is discarded, and its entries walk the new tables.
+void test_inval_answer(Env& env) {
+  setup(env, 0x20, 2, 100);
+  const int ctx = 5;
+  const int latency = 100;
+  quiet_memory(env, latency, 20);
+  std::vector<uint32_t> used;
+  int cases = 0;
+  for (int crowd = 0; crowd < 2; crowd++) {
+  for (int level = 1; level <= 2; level++) {
+    for (int rewrite = 0; rewrite < 2; rewrite++) {
+      for (int offset = -4; offset <= 2; offset++) {
+        // every case starts from an empty micro-TLB, so its walk reads the level-1 entry
+        env.invalidate(1 << ctx, xlate::kKeep);
+        if (!env.drain(kWait)) return;
+        uint32_t page = env.pick_page(ctx, true);
+        while (std::find(used.begin(), used.end(), page) != used.end()) page = env.pick_page(ctx, true);
+        used.push_back(page);
+        size_t first = env.walk_reads().size();
+        std::vector<int> ids;
+
+        // with a crowd, the other slot is busy and two misses wait for a slot, so the entries of a
+        // discarded walk wait behind them
+        if (crowd) ids.push_back(env.read(ctx, env.tile_address(env.pick_page(ctx, true)), false, true));
+        ids.push_back(env.read(ctx, env.tile_address(page), false, true));
+        ids.push_back(env.read(ctx, env.tile_address(page), true, true));
+        for (int count = 0; count < 2 * crowd; count++) {
+          uint32_t other = env.pick_page(ctx, true);
+          while (other == page) other = env.pick_page(ctx, true);
+          ids.push_back(env.read(ctx, env.tile_address(other), false, true));
+        }
+        bool issued = env.wait_until(
+            [&] {
+              for (const WalkRead& read : walk_reads_since(env, first, ctx, page)) {
+                if (read.level == level) return true;
+              }
+              return false;
+            },
+            1000);
+        if (!issued) {
+          env.fail(text("no level-%d walk read", level));
+          return;
+        }
+
+        // the answer is on s_beat latency + 1 clocks after its read was on m_rd
+        uint64_t answer = env.now() - 1 + latency + 1;
+        env.wait_until([&] { return env.now() >= answer + offset; }, 2 * latency);
+        env.invalidate(1 << ctx, rewrite ? xlate::kNewLevel2 : xlate::kKeep);
+        if (!settle(env, ids) || !env.drain(kWait)) {
+          env.fail(text("case: pulse %d clocks after the level-%d answer, tables %s%s", offset, level,
+                        rewrite ? "moved" : "kept", crowd ? ", other slot busy and two misses queued" : ""));
+          return;
+        }
+        cases++;
+      }
+    }
+  }
+  }
+  std::printf("  %d cases\n", cases);
+}
+
 // an entry keeps its ID while a discarded walk read under it is out
 
 void test_id_hold(Env& env) {
@@ -796,6 +938,7 @@ void test_random_stalls(Env& env) {
   env.knobs.flip_rate = 0.1;
   for (int round = 0; round < 40; round++) {
     env.knobs.blocked = static_cast<uint8_t>(1u << env.bench().below(8) | 1u << env.bench().below(8));
+    env.trace(text("queues of contexts %02x held", env.knobs.blocked));
     if (!env.run(1500 + env.bench().below(1500))) return;
   }
   env.knobs.blocked = 0;
@@ -828,6 +971,8 @@ const NamedTest<Env> kTests[] = {
     {"xlate-walk-error", 6, test_walk_error},
     {"xlate-inval-walk", 7, test_inval_walk},
     {"xlate-id-hold", 8, test_id_hold},
+    {"xlate-inval-queued", 15, test_inval_queued},
+    {"xlate-inval-answer", 16, test_inval_answer},
     {"xlate-cross-context", 9, test_cross_context},
     {"xlate-reset", 10, test_reset},
     {"xlate-tlb", 11, test_tlb},
