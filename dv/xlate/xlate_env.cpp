@@ -182,6 +182,7 @@ void Env::apply_pulse() {
   exact_walks_ = false;
 
   inval_reads_.clear();
+  inval_optional_.clear();
   for (int id = 0; id < kIds; id++) {
     const Entry& entry = entries_[id];
     if (entry.live && entry.tile == kLeft && entry.left_translated && ((pulse_mask_ >> entry.ctx) & 1)) {
@@ -239,6 +240,7 @@ void Env::reset(int clocks) {
   walks_.clear();
   records_.clear();
   inval_reads_.clear();
+  inval_optional_.clear();
   inval_pending_ = false;
   pulse_requested_ = false;
   beat_valid_ = false;
@@ -407,17 +409,29 @@ void Env::walk_read(int id, int ctx, uint64_t address, int length) {
   int level = 0;
   uint64_t entry_address = 0;
 
-  // the level-2 read of a walk whose level-1 read returned
+  // The level-2 read of a walk whose level-1 read returned. A walk discarded by a pulse may still
+  // send it, but a new walk of the same page that found the level-1 entry cached sends the same
+  // address, so the discarded walk is taken only when no walk of the current tables fits.
+  int waiting = -1;
   for (int index = static_cast<int>(walks_.size()) - 1; index >= 0; index--) {
     Walk& candidate = walks_[index];
     if (candidate.id == id && !candidate.finished && candidate.waiting_level2 &&
         (candidate.level2_address & ~31ull) == address) {
-      walk = index;
-      level = 2;
-      entry_address = candidate.level2_address;
-      candidate.waiting_level2 = false;
+      waiting = index;
       break;
     }
+  }
+  bool fresh_fits = false;
+  if (waiting >= 0 && walks_[waiting].epoch != current && tables_[ctx][current].enable) {
+    Translation translation = tables_[ctx][current].translate(entry.va);
+    fresh_fits = translation.outcome != kLevel1Invalid && (translation.level2_address & ~31ull) == address &&
+                 level1_loaded_[ctx].count(level1_index(entry.va));
+  }
+  if (waiting >= 0 && !fresh_fits) {
+    walk = waiting;
+    level = 2;
+    entry_address = walks_[waiting].level2_address;
+    walks_[waiting].waiting_level2 = false;
   }
 
   // Otherwise a new walk, of the tables in force at some clock since the read was taken. Where
@@ -555,6 +569,9 @@ void Env::tile_leaves(int id, int ctx, uint64_t address, int length) {
     }
   }
   trace(text("tile ID %d leaves at %010" PRIx64, id, address));
+  // A read that leaves in the clock of the pulse or the next may still be waited for, as the
+  // unit can count it among those translated before the pulse.
+  if (inval_pending_ && ((inval_mask_ >> ctx) & 1) && now() <= inval_clock_ + 1) inval_optional_.insert(id);
   if (now() == entry.taken + 1) hit_count_++;
   entry.tile = kLeft;
   entry.left = now();
@@ -642,6 +659,7 @@ void Env::data_beat(MemoryRead& read) {
   last_beat_[read.id] = now();
   done_count_++;
   if (inval_reads_.erase(read.id) && inval_reads_.empty()) inval_settled_ = std::max(inval_settled_, now());
+  if (inval_optional_.erase(read.id)) inval_settled_ = std::max(inval_settled_, now());
 }
 
 void Env::walk_beat(MemoryRead& read) {
@@ -771,6 +789,7 @@ void Env::fault_report() {
 void Env::inval_done() {
   Vdut* dut = bench_.dut();
   if (dut->inval_done) {
+    trace("inval_done");
     if (!inval_pending_) {
       fail("inval_done with no invalidation outstanding");
     } else if (!inval_reads_.empty()) {
@@ -779,11 +798,12 @@ void Env::inval_done() {
                 inval_reads_.size(), inval_clock_, *inval_reads_.begin()));
     }
     inval_pending_ = false;
+    inval_optional_.clear();
     inval_done_clock_ = now();
     longest_inval_ = std::max(longest_inval_, now() - inval_clock_);
     return;
   }
-  if (!inval_pending_ || !inval_reads_.empty()) return;
+  if (!inval_pending_ || !inval_reads_.empty() || !inval_optional_.empty()) return;
   for (const Walk& walk : walks_) {
     if (walk.reads_out > 0 && ((inval_mask_ >> walk.ctx) & 1) &&
         walk.epoch + 1 < static_cast<int>(tables_[walk.ctx].size())) {

@@ -267,6 +267,7 @@ class Env {
   uint64_t inval_done_clock_ = 0;
   uint64_t inval_settled_ = 0;
   std::set<int> inval_reads_;
+  std::set<int> inval_optional_;
 
   uint64_t id_hold_seen_ = 0;
   uint8_t s_rd_ready_seen_ = 0;

@@ -635,12 +635,12 @@ void test_inval_queued(Env& env) {
 // A pulse a few clocks around the answer of a walk read, of either level. A walk whose answer has
 // not been used by the pulse is discarded, and its entries walk the new tables.
 void test_inval_answer(Env& env) {
-  setup(env, 0x20, 2, 100);
+  setup(env, 0x20, 2, 40);
   const int ctx = 5;
   const int latency = 100;
   quiet_memory(env, latency, 20);
-  std::vector<uint32_t> used;
   int cases = 0;
+  for (int hold = 0; hold <= 4; hold += 2) {
   for (int crowd = 0; crowd < 2; crowd++) {
   for (int level = 1; level <= 2; level++) {
     for (int rewrite = 0; rewrite < 2; rewrite++) {
@@ -649,8 +649,6 @@ void test_inval_answer(Env& env) {
         env.invalidate(1 << ctx, xlate::kKeep);
         if (!env.drain(kWait)) return;
         uint32_t page = env.pick_page(ctx, true);
-        while (std::find(used.begin(), used.end(), page) != used.end()) page = env.pick_page(ctx, true);
-        used.push_back(page);
         size_t first = env.walk_reads().size();
         std::vector<int> ids;
 
@@ -677,18 +675,30 @@ void test_inval_answer(Env& env) {
           return;
         }
 
-        // the answer is on s_beat latency + 1 clocks after its read was on m_rd
+        // The answer is on s_beat latency + 1 clocks after its read was on m_rd. The context's queue
+        // is held from the clock before the answer for a few clocks, so the next walk read waits
+        // in the unit when the pulse comes.
         uint64_t answer = env.now() - 1 + latency + 1;
-        env.wait_until([&] { return env.now() >= answer + offset; }, 2 * latency);
-        env.invalidate(1 << ctx, rewrite ? xlate::kNewLevel2 : xlate::kKeep);
+        uint64_t hold_end = answer - 1 + static_cast<uint64_t>(hold);
+        uint64_t pulse = answer + offset;
+        while (env.ok() && (env.now() <= pulse || env.now() < hold_end)) {
+          if (env.now() == answer - 1 && hold > 0) env.knobs.blocked = 1 << ctx;
+          if (env.now() == hold_end) env.knobs.blocked = 0;
+          if (env.now() == pulse) env.invalidate(1 << ctx, rewrite ? xlate::kNewLevel2 : xlate::kKeep);
+          env.step();
+        }
+        env.knobs.blocked = 0;
         if (!settle(env, ids) || !env.drain(kWait)) {
-          env.fail(text("case: pulse %d clocks after the level-%d answer, tables %s%s", offset, level,
-                        rewrite ? "moved" : "kept", crowd ? ", other slot busy and two misses queued" : ""));
+          env.fail(text("case: pulse %d clocks after the level-%d answer, queue held %d clocks from the clock "
+                        "before it, tables %s%s",
+                        offset, level, hold, rewrite ? "moved" : "kept",
+                        crowd ? ", other slot busy and two misses queued" : ""));
           return;
         }
         cases++;
       }
     }
+  }
   }
   }
   std::printf("  %d cases\n", cases);
