@@ -6,7 +6,7 @@ The block is verified against the interface specification by a C++ Verilator tes
 Test targets
 ------------
 
-``make test`` makes every target below, goes on after a failure, and then counts the targets that passed. Each leaves its log in ``build/results``. The top-level runs and the four unit testbenches are described in the sections that follow. The smoke tests of the descriptor table, the L1 units, the crossbar, the L2 tag pipeline, the MSHR file, the memory port and the decompressor are described in their unit manuals, and those of the common cells, the L2 slice, the metadata cache and the scrubber only in their sources.
+``make test`` makes every target below, goes on after a failure, and then counts the targets that passed. Each leaves its log in ``build/results``. The top-level runs and the five unit testbenches are described in the sections that follow. The smoke tests of the descriptor table, the L1 units, the crossbar, the L2 tag pipeline, the MSHR file, the memory port and the decompressor are described in their unit manuals, and those of the common cells, the L2 slice, the metadata cache and the scrubber only in their sources.
 
 ========================================================= ================================================================
 Target                                                    Design under test
@@ -26,6 +26,7 @@ l2-tag-smoke, l2-tag-smoke-asap7                          ``ctc_l2_tag``
 l2-slice-smoke, l2-slice-errors, l2-slice-compressed      ``ctc_l2_slice``, one build with three sets of cases
 mshr-smoke, mshr-smoke-asap7                              ``ctc_mshr``
 mem-port-smoke                                            ``ctc_mem_port``
+xlate-pass-hit to xlate-random-stalls                     ``ctc_l2_xlate``, 23 tests, one target each (see Translation unit testbench)
 meta-cache-smoke, meta-cache-smoke-asap7                  ``ctc_meta_cache``
 decomp-smoke                                              ``ctc_decomp`` and ``ctc_decomp_locate``
 scrub-smoke                                               ``ctc_scrubber``
@@ -829,6 +830,94 @@ Run           Figure
 wrap          768 commits and 3 holds at the shipped size, worst hold 6,136 clocks
 epochs        14 holds at the shipped size, worst 12,883 clocks with misses of 12,000 clocks outstanding
 ============= ====================================================================================
+
+Translation unit testbench
+--------------------------
+
+The translation testbench (``dv/xlate``) drives one ``ctc_l2_xlate`` from C++ under Verilator and plays the MSHR file on ``s_rd``, the memory port on ``m_rd`` and ``s_beat``, and the control block on the configuration and invalidation inputs. Each test is its own make target (``make xlate-merge``) and runs from reset on a fixed seed. All targets share the build ``build/xlate/Vdut``, which runs one test by name (``build/xlate/Vdut xlate-merge [--seed N]``). With ``XLATE_TRACE`` set in the environment it prints every take, walk read, walk answer, fault, pulse and reset with its clock. The build binds the checker of ``ctc_rr_arb``, and the unit's own checker only once ``dv/checkers/ctc_l2_xlate_chk.sv`` exists, so until then it is left out without stopping the build.
+
+Environment
+~~~~~~~~~~~
+
+================ ================================================================================================
+Part             Behaviour
+================ ================================================================================================
+MSHR file        64 entries, which are also the AXI IDs. An entry issues a metadata read, a tile read, or a metadata read followed by its tile read, back to back or up to 40 clocks later. A read is offered only for a context whose ``s_rd_ready`` bit is high, and an ID is used again only after all its reads have ended (last beat or ``m_fault``) and ``id_hold`` is low for it. Tests can give each context its own range of IDs.
+Memory port      One queue per context of random depth (1 to 8). ``m_rd_ready[c]`` is a register, high when the queue has room and a random draw allows it. One read per clock is issued to memory, round robin over the contexts. A context can be blocked (never ready, nothing issued) or held (reads taken, none issued).
+Memory           Each read returns after a random latency, reads of one ID in order and reads of different IDs out of order, beats of different IDs interleaved, and a beat in a random share of the clocks. SLVERR or DECERR (``s_beat_error``) is injected on walk reads and data reads at a set rate or on chosen reads. A walk read returns the 32 bytes of the table memory at its address as they are when the read is issued.
+Page tables      Per context a level-1 table of 4,096 entries of 8 bytes at a 4 KiB aligned base and one level-2 table per level-1 region in use, in the entry format of the interface specification, with the ignored bits of every entry random. Entries never written read with VALID clear and random other bits. Tables lie at and above 0xF0_0000_0000, and data pages and virtual addresses below it. Pages of one region are clustered, so a walk beat often holds several valid entries.
+Control block    One invalidation at a time. In the clock of a pulse the tables of the named contexts can be kept, rewritten in place (new pages), given new level-2 tables, or moved to a new base, and translation can be switched on or off, each with ``cfg_xlate_enable`` and ``cfg_xlate_base`` changed in that clock. Pages and regions can change validity at a rewrite.
+================ ================================================================================================
+
+Reference and checks
+~~~~~~~~~~~~~~~~~~~~
+
+The reference keeps, per context, the tables and configuration in force between pulses (an epoch), and per ID the state of its reads. A tile read taken with translation on is parked in the unit until it leaves on ``m_rd`` or fails on ``m_fault``. Every read of the unit itself on ``m_rd`` is a walk read when its address is in the table region and the tile read of its ID otherwise.
+
+================ ================================================================================================
+Check            Rule
+================ ================================================================================================
+Pass-through     A metadata read, or a tile read of a context with translation off, is on ``m_rd`` in the clock it is taken, with every field unchanged.
+Translation      A parked tile read leaves at least one clock after it was taken, with its length, its context and PA = {page, VA[15:0]} from the tables in force when it leaves. Only in the clock of a pulse may it leave with the translation from before. It never leaves when its page is unmapped in those tables, and leaves with its VA when translation is off by then.
+Hits             In the directed tests a read of a page translated before, with every queue ready and no other read of the unit, is on ``m_rd`` exactly one clock after it was taken.
+Walk reads       ARLEN 0, 32-byte aligned, under the ID of a parked tile read of the same context, at the level-1 entry address of its VA or the level-2 entry address given by the level-1 entry. A level-2 read that starts a walk needs a level-1 read of its region since the last pulse or reset. At most two walks of a context and one walk of a page are in flight. In the merge test both reads are under the ID of the first miss.
+Beats            A walk beat never reaches ``m_beat``. Every other beat is on ``m_beat`` in its own clock with ID, data, error and last unchanged, and ``m_beat_valid`` is low without a beat.
+Faults           ``m_fault`` names only a parked tile read, and only after a walk of its page ended with an invalid entry or an error and while that walk could still have been joined (up to 2 clocks after its last ``m_fault``). Every entry of the page taken from the walk's first read to 2 clocks before its answer must fail, unless a walk of the page succeeded since the last pulse. Each ``fault_valid`` matches one faulting walk in context, page and kind, and every faulting walk that was not discarded is reported.
+Invalidation     ``inval_done`` comes once per pulse, never before the last beat of every tile read of the named contexts that left with a translated address before the pulse, and at most 64 clocks after the last of those beats, of the beats of discarded walks and of reads that left in the clock of the pulse or the next. A walk in flight at the pulse reports no fault.
+``id_hold``      High for an ID from the clock a walk read under it is on ``m_rd`` until the clock of its beat, and low for every ID at the end of a test.
+Handshakes       ``m_rd_valid`` only for a context whose ``m_rd_ready`` bit is high. ``s_rd_ready[c]`` only when ``m_rd_ready[c]`` is high, all of ``s_rd_ready`` low in a clock in which ``m_rd`` carries a read of the unit, and ``s_rd_ready`` unchanged by ``s_rd_valid`` in the same clock.
+Counts           One ``walk_valid`` per walk seen on ``m_rd`` while no pulse or reset cut a walk short, and at least one otherwise.
+Reset            Every output valid, ``s_rd_ready`` and ``id_hold`` low from the second clock of reset.
+Progress         A test fails when a read neither leaves nor fails within 20,000 clocks, or when the reads are not all ended in its final drain.
+================ ================================================================================================
+
+A walk answer that comes in the clock of a pulse, or at most 2 clocks before it, may be used or discarded, and so may a walk read whose address is the same under the tables before and after a pulse, which happens when tables are kept or rewritten in place.
+
+Tests
+~~~~~
+
+==================== ==================================================================================================
+Test                 Stimulus and pass condition
+==================== ==================================================================================================
+xlate-pass-hit       Four contexts with translation off stream metadata and tile reads while each of four others walks one page and then hits it 8 times, half of them behind a metadata read. Every hit takes exactly one clock.
+xlate-merge          Six misses of one page, three with metadata reads, make one walk of two reads under the first miss's ID and one ``walk_valid``. A second page of the region then reads only its level-2 entry, and a page of another region its level-1 entry again.
+xlate-slots          Five misses of different pages behind walk reads of 200 clocks. Walks start in the order of the misses, the third only after a walk answer, while a miss of another context walks and leaves at once.
+xlate-slot-queue     Misses of one page, mapped and then unmapped at level 2, queued behind two busy walk slots with a miss of another page.
+xlate-slot-race      The same queue with the walk of the queued page answering 4 clocks before to 4 clocks after the other slot frees.
+xlate-fault-level1   Three misses of a page whose level-1 entry is invalid, each failed once, one report of kind 0 and one walk read, then one more miss that must walk and be reported again. Two contexts.
+xlate-fault-level2   The same with an invalid level-2 entry and kind 1.
+xlate-walk-error     An error answer to a level-1 walk read, and then to a level-2 read after the region's level-1 entry is cached, with four waiters each. Every waiter fails, one report of kind 2, and the next miss of the page walks again and translates.
+xlate-inval-walk     A pulse that moves the tables while a walk is at level 1, with a translated read still in memory and a walk of another context beside it, then one while the level-2 read is out, translation switched off under a waiting miss and on again, a pulse with nothing in flight, a pulse with the tables kept (the named context walks again, the other keeps its hits), and a read held in the memory port queue for 500 clocks after the pulse.
+xlate-inval-queued   32 rounds of a walk read held in the unit by a blocked queue across one or two pulses, at either level, after an earlier walk of the page was discarded or not, with a crowd of walks in two contexts or not, held 60 or 600 clocks.
+xlate-inval-answer   168 cases of a pulse from 4 clocks before to 2 clocks after a walk answer at either level, with the queue held around the answer for 0, 2 or 4 clocks, the tables kept or given new level-2 tables, and the other slot busy with two misses queued or not.
+xlate-id-hold        A walk read of 400 clocks under the first of two misses, then a pulse that unmaps the page, so that a new walk of 20 clocks can fail the first miss while its discarded read is out. Eight rounds with a third miss taken 0 to 3 clocks after the pulse.
+xlate-cross-context  Traffic of four contexts with 8 IDs each, then context 1's queue blocked for 4,000 clocks while context 3's walks take 3,000 clocks. Contexts 0 and 2 drain within 2,000 clocks and a hit of context 0 takes one clock.
+xlate-reset          Six resets of 1 to 4 clocks under traffic with walks and invalidations in flight. A miss offered from the first clock after reset is taken in the first or second clock and walks again.
+xlate-tlb            Eight pages of context 0 hit after their walks, 32 walks of context 1, and the eight pages still hit with no walk.
+xlate-answer-race    A miss taken 4 clocks before to 2 clocks after the answer of the walk of its page, mapped or unmapped, with the other slot idle or busy.
+xlate-random-plain   100,000 clocks of random traffic on all contexts, translation on for a random set, queues ready 70 to 100% of the clocks, latency 20 to 150.
+xlate-random-errors  As above with 5% walk read errors, 2% data read errors and an invalidation every 500 clocks on average, latency 20 to 200.
+xlate-random-inval   Heavier traffic with queues of 1 to 4 reads ready 50 to 100% of the clocks, latency 100 to 300, pulses every 250 clocks on average and translation switched in one pulse in ten.
+xlate-random-reset   Walk and data read errors, invalidations, translation switched in one pulse in twenty, and eight resets under traffic.
+xlate-random-hits    Six pages per context, one in twenty unmapped and none changed at a pulse, 8 IDs per context, so most tile reads hit.
+xlate-random-thrash  64 pages per context, 4 IDs per context, two resets.
+xlate-random-stalls  Two contexts at a time with their queues blocked for 1,500 to 3,000 clocks, 40 times, with walk errors and invalidations.
+==================== ==================================================================================================
+
+Results
+~~~~~~~
+
+Every test passed in ``make -k -j2 xlate-pass-hit ... xlate-random-stalls`` on the RTL of ``5dc85cd``, built with coverage counters, and the seven random tests also passed at seeds 100 to 119 (``build/xlate/Vdut <test> --seed N``). The first RTL of the unit failed xlate-answer-race, xlate-slot-race and five random tests: a miss that joined a walk also stayed queued for a slot, and was later released, failed or walked a second time. ``make test``, ``make coverage`` and the mutant runs were not run with these tests.
+
+================== ====================================================================================
+Run                Figure
+================== ====================================================================================
+xlate-merge        six waiters on ``m_rd`` within 7 clocks of the level-2 answer
+xlate-inval-walk   ``inval_done`` 2 clocks after the last beat of the read translated before the pulse, and 2 clocks after the pulse with nothing in flight
+xlate-id-hold      7 of 8 rounds failed the first miss while its discarded walk read was out
+xlate-reset        s_rd_ready was low in the first clock after every reset, so each miss was taken in the second
+xlate-random-hits  430 walks for 6,217 translated reads, 4,780 of them on ``m_rd`` one clock after they were taken
+================== ====================================================================================
 
 Coverage
 --------

@@ -4,7 +4,6 @@
 #include <map>
 #include <random>
 #include <unordered_map>
-#include <vector>
 
 namespace xlate {
 

@@ -6,12 +6,6 @@
 
 namespace xlate {
 
-namespace {
-
-uint64_t bit(int index) { return 1ull << index; }
-
-}  // namespace
-
 Env::Env(uint32_t seed, const char* name) : bench_(seed), name_(name), failures_(name, 8), memory_(seed ^ 0x7a11u) {
   for (int ctx = 0; ctx < kContexts; ctx++) {
     tables_[ctx].push_back(TableSet());
@@ -28,13 +22,6 @@ void Env::set_page_valid(int ctx, uint32_t page, bool valid) {
   Space& space = spaces_[ctx];
   for (size_t index = 0; index < space.pages.size(); index++) {
     if (space.pages[index] == page) space.page_valid[index] = valid;
-  }
-}
-
-void Env::set_region_valid(int ctx, uint32_t region, bool valid) {
-  Space& space = spaces_[ctx];
-  for (size_t index = 0; index < space.regions.size(); index++) {
-    if (space.regions[index] == region) space.region_valid[index] = valid;
   }
 }
 
@@ -167,7 +154,6 @@ void Env::apply_pulse() {
     build_tables(ctx, pulse_rewrite_);
     if (pulse_toggle_) tables_[ctx].back().enable = !tables_[ctx].back().enable;
     epoch_start_[ctx].push_back(clock);
-    last_pulse_[ctx] = clock;
     level1_loaded_[ctx].clear();
     mapped_seen_[ctx].clear();
     for (Entry& entry : entries_) {
@@ -470,7 +456,6 @@ void Env::walk_read(int id, int ctx, uint64_t address, int length) {
       started.epoch = matched;
       started.ambiguous = older;
       started.started = now();
-      started.level1_first = level == 1;
       if (matched == current && !older) {
         if (level == 2 && !level1_loaded_[ctx].count(level1_index(entry.va))) {
           fail(text("level-2 walk read of context %d page %06x with no level-1 read of its region since the last "
@@ -549,7 +534,6 @@ void Env::tile_leaves(int id, int ctx, uint64_t address, int length) {
     if (old.enable && before.outcome == kMapped && address == before.pa) {
       good = true;
       entry.left_translated = true;
-      entry.old_translation = true;
       if (inval_pending_ && ((inval_mask_ >> ctx) & 1)) inval_reads_.insert(id);
     } else if (!old.enable && address == entry.va) {
       good = true;
@@ -762,7 +746,6 @@ void Env::fault() {
   entry.finished = now();
   failed_count_++;
   done_count_++;
-  fault_clocks_.push_back(now());
 }
 
 void Env::fault_report() {
@@ -824,7 +807,6 @@ void Env::check_hold() {
     if (entries_[id].walk_reads > 0 && !((hold >> id) & 1)) {
       fail(text("id_hold[%d] low while a walk read under ID %d has not returned", id, id));
     }
-    if ((hold >> id) & 1) id_hold_clocks_[id]++;
   }
   if (hold != id_hold_seen_) trace(text("id_hold %016" PRIx64, hold));
   id_hold_seen_ = hold;

@@ -16,7 +16,6 @@ namespace xlate {
 constexpr int kContexts = 8;
 constexpr int kIds = 64;
 constexpr int kBeatWords = 8;
-constexpr int kLevelBase = 28;
 
 // An invalidation is complete once its last tile read has its last beat. The unit may take
 // this many clocks more to pulse inval_done before the bench reports it late.
@@ -43,7 +42,6 @@ struct Entry {
   uint64_t left = 0;
   uint64_t finished = 0;
   bool left_translated = false;
-  bool old_translation = false;
   bool must_fail = false;
   int walk_reads = 0;
 };
@@ -55,7 +53,6 @@ struct Walk {
   int epoch = 0;
   bool ambiguous = false;
   uint64_t started = 0;
-  bool level1_first = false;
   bool waiting_level2 = false;
   uint64_t level2_address = 0;
   bool finished = false;
@@ -119,6 +116,7 @@ struct Space {
 };
 
 struct Knobs {
+  // MSHR side
   double generate_rate = 0.0;
   double present_rate = 1.0;
   double meta_share = 0.4;
@@ -129,8 +127,10 @@ struct Knobs {
   uint8_t active = 0xff;
   int ids_per_ctx = 0;
 
+  // memory port and memory
   double ready_rate[kContexts] = {1, 1, 1, 1, 1, 1, 1, 1};
   int queue_depth[kContexts] = {8, 8, 8, 8, 8, 8, 8, 8};
+  // a blocked context's queue takes and issues nothing, a held one takes reads but issues none
   uint8_t blocked = 0;
   uint8_t held = 0;
   double issue_rate = 1.0;
@@ -140,6 +140,7 @@ struct Knobs {
   double walk_error_rate = 0.0;
   double data_error_rate = 0.0;
 
+  // invalidations and table changes
   double inval_rate = 0.0;
   double enable_toggle_rate = 0.0;
   double flip_rate = 0.0;
@@ -161,9 +162,8 @@ class Env {
 
   // tables and configuration, applied at once before traffic or with a pulse later
   void build_space(int ctx, int regions, int pages, double invalid_regions, double invalid_pages);
-  // validity of a page or its region in the tables built next
+  // validity of a page in the tables built next
   void set_page_valid(int ctx, uint32_t page, bool valid);
-  void set_region_valid(int ctx, uint32_t region, bool valid);
   void configure(int ctx, bool enable, Rewrite rewrite);
   const TableSet& tables(int ctx) const { return tables_[ctx].back(); }
   const Space& space(int ctx) const { return spaces_[ctx]; }
@@ -188,22 +188,13 @@ class Env {
   std::function<int(const MemoryRead&)> latency_of;
   std::function<bool(const MemoryRead&)> error_of;
 
-  const Entry& entry(int id) const { return entries_[id]; }
   // the entry of an ID, or its last lifetime once freed
   const Entry& last(int id) const { return entries_[id].live ? entries_[id] : retired_[id]; }
   const std::vector<WalkRead>& walk_reads() const { return walk_reads_; }
   const std::vector<FaultReport>& fault_reports() const { return fault_reports_; }
-  const std::vector<uint64_t>& fault_clocks() const { return fault_clocks_; }
   int walk_pulses(int ctx) const { return walk_pulses_[ctx]; }
-  int walks_seen(int ctx) const { return walks_seen_[ctx]; }
-  int id_hold_clocks(int id) const { return id_hold_clocks_[id]; }
   uint64_t inval_done_clock() const { return inval_done_clock_; }
-  uint64_t inval_clock() const { return inval_clock_; }
   uint64_t last_beat_clock(int id) const { return last_beat_[id]; }
-  uint8_t ready_seen() const { return s_rd_ready_seen_; }
-  uint64_t reads_taken() const { return taken_count_; }
-  uint64_t reads_done() const { return done_count_; }
-  bool id_hold(int id) const { return (id_hold_seen_ >> id) & 1; }
   bool quiet() const;
 
  private:
@@ -240,7 +231,6 @@ class Env {
   Space spaces_[kContexts];
   std::set<uint32_t> level1_loaded_[kContexts];
   std::set<uint32_t> mapped_seen_[kContexts];
-  uint64_t last_pulse_[kContexts] = {};
 
   Entry entries_[kIds];
   std::deque<int> mshr_queue_[kContexts];
@@ -273,11 +263,9 @@ class Env {
   uint8_t s_rd_ready_seen_ = 0;
   int walk_pulses_[kContexts] = {};
   int walks_seen_[kContexts] = {};
-  int id_hold_clocks_[kIds] = {};
   uint64_t last_beat_[kIds] = {};
   std::vector<WalkRead> walk_reads_;
   std::vector<FaultReport> fault_reports_;
-  std::vector<uint64_t> fault_clocks_;
   bool exact_walks_ = true;
   bool tracing_ = false;
   Entry retired_[kIds];

@@ -42,9 +42,8 @@ void setup(Env& env, uint8_t translated, int regions = 3, int pages = 12, double
 }
 
 // a page of the context whose walk ends as asked, or -1
-int64_t page_with(Env& env, int ctx, xlate::Outcome outcome, uint32_t other = 0xffffffff) {
+int64_t page_with(Env& env, int ctx, xlate::Outcome outcome) {
   for (uint32_t page : env.space(ctx).pages) {
-    if (page == other) continue;
     if (env.tables(ctx).translate(static_cast<uint64_t>(page) << 16).outcome == outcome) return page;
   }
   return -1;
@@ -909,10 +908,14 @@ struct Mix {
   int pages;
   int ids_per_ctx;
   uint64_t clocks;
+  double invalid_regions = 0.2;
+  double invalid_pages = 0.15;
+  double flip = 0.1;
 };
 
 void random_run(Env& env, const Mix& mix) {
-  setup(env, static_cast<uint8_t>(env.bench().below(256)) | 0x11, 3, mix.pages, 0.2, 0.15);
+  setup(env, static_cast<uint8_t>(env.bench().below(256)) | 0x11, 3, mix.pages, mix.invalid_regions,
+        mix.invalid_pages);
   env.knobs.generate_rate = mix.generate;
   env.knobs.present_rate = 0.9;
   env.knobs.issue_rate = mix.issue;
@@ -923,7 +926,7 @@ void random_run(Env& env, const Mix& mix) {
   env.knobs.data_error_rate = mix.data_error;
   env.knobs.inval_rate = mix.inval;
   env.knobs.enable_toggle_rate = mix.toggle;
-  env.knobs.flip_rate = 0.1;
+  env.knobs.flip_rate = mix.flip;
   env.knobs.ids_per_ctx = mix.ids_per_ctx;
   for (int ctx = 0; ctx < xlate::kContexts; ctx++) {
     env.knobs.ready_rate[ctx] = mix.ready + (1 - mix.ready) * env.bench().below(100) / 100.0;
@@ -965,7 +968,9 @@ void test_random_inval(Env& env) {
 void test_random_reset(Env& env) {
   random_run(env, {0.4, 0.6, 8, 0.7, 20, 250, 0.9, 0.03, 0.01, 0.002, 0.05, 8, 14, 0, 100000});
 }
-void test_random_hits(Env& env) { random_run(env, {0.6, 0.8, 8, 0.9, 20, 100, 1.0, 0.01, 0.01, 0.0005, 0, 0, 6, 8, 100000}); }
+void test_random_hits(Env& env) {
+  random_run(env, {0.6, 0.8, 8, 0.9, 20, 100, 1.0, 0.01, 0.01, 0.0005, 0, 0, 6, 8, 100000, 0, 0.05, 0});
+}
 void test_random_thrash(Env& env) {
   random_run(env, {0.5, 0.7, 8, 0.8, 50, 300, 0.9, 0.01, 0, 0.001, 0.02, 2, 64, 4, 100000});
 }
