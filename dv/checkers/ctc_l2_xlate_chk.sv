@@ -110,7 +110,7 @@ module ctc_l2_xlate_chk #(
     one_state :
     assert property ($onehot0({go[i], wait_walk[i], fail[i]}));
     wait_ends :
-    assert property ($fell(wait_walk[i]) |-> go[i] ^ fail[i]);
+    assert property ($past(rst_n) && $fell(wait_walk[i]) |-> go[i] ^ fail[i]);
     state_held :
     assert property ((go[i] || wait_walk[i] || fail[i]) |-> held[i]);
   end
