@@ -210,6 +210,9 @@ module ctc_l2_xlate_chk #(
   assert property (inval_done |-> inval_pending && !inval_valid);
   done_after_drain :
   assert property (inval_done |-> drain == '0);
+  // inval_done comes two clocks after the last beat of the drain
+  done_when_drained :
+  assert property (inval_pending && (drain == '0) && !inval_done |=> inval_done);
 
   // no translation installed before a pulse is used after it
   logic [7:0] generation[NUM_CTX];
