@@ -102,6 +102,8 @@ module ctc_l2_xlate_chk #(
   assert property (stage_issue |-> held[stage_id]);
   fault_held :
   assert property (m_fault_valid |-> held[m_fault_id]);
+  walk_read_while_held :
+  assert property (walk_read |-> held[m_rd_id]);
   fault_not_issued :
   assert property (m_fault_valid && stage_issue |-> m_fault_id != stage_id);
 

@@ -93,11 +93,14 @@ module ctc_l2_xlate #(
   integer i;
 
   // held reads looked up again, picked among contexts whose port queue is ready
+  // A read whose id still has a walk read to send, left by a discarded walk, is not picked, so the
+  // walk reads of an id always leave ahead of its tile read.
+  wire [ENTRIES-1:0] read_wait;
   reg [ENTRIES-1:0] go_request;
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      go_request[i] = go_reg[i] && m_rd_ready[ctx_reg[i]];
+      go_request[i] = go_reg[i] && m_rd_ready[ctx_reg[i]] && !read_wait[i];
     end
   end
 
@@ -253,7 +256,6 @@ module ctc_l2_xlate #(
   wire [IW-1:0] walk_rd_id;
   wire [CW-1:0] walk_rd_ctx;
   wire [`CTC_ADDR_W-1:0] walk_rd_addr;
-  wire [ENTRIES-1:0] read_wait;
   wire walk_beat;
   wire done_valid;
   wire [CW-1:0] done_ctx;

@@ -94,6 +94,7 @@ module ctc_l2_xlate_walk #(
   reg [STATE_W-1:0] state_reg[0:SLOTS-1];
   reg [SLOTS-1:0] level_reg;
   reg [SLOTS-1:0] zombie_reg;
+  reg [SLOTS-1:0] younger_reg;
   reg [VPN_W-1:0] vpn_reg[0:SLOTS-1];
   reg [ENTRY_W-1:0] id_reg[0:SLOTS-1];
   reg [BEAT_ADDR_W-1:0] addr_reg[0:SLOTS-1];
@@ -130,8 +131,8 @@ module ctc_l2_xlate_walk #(
     for (s = 0; s < SLOTS; s = s + 1) begin
       slot_free[s] = state_reg[s] == SLOT_FREE;
       slot_live[s] = !slot_free[s] && !zombie_reg[s];
-      // a second walk read under one id waits until a discarded one has returned
-      blocked[s] = (state_reg[s^1] == SLOT_WAIT) && zombie_reg[s^1] && (id_reg[s^1] == id_reg[s]);
+      // a walk read waits until an older one under the same id has returned
+      blocked[s] = younger_reg[s] && !slot_free[s^1] && (id_reg[s^1] == id_reg[s]);
       candidate[s] = (state_reg[s] == SLOT_READ) && m_rd_ready[s/2] && !blocked[s] &&
           !(pick_valid_reg && (pick_reg == s[SLOT_W-1:0]));
     end
@@ -283,26 +284,37 @@ module ctc_l2_xlate_walk #(
           zombie_next[s] = 1'b0;
         end
       end
-      if (inval_valid && inval_mask[s/2]) begin
-        if (state_next[s] == SLOT_READ) begin
-          state_next[s] = SLOT_FREE;
-        end else if (state_next[s] == SLOT_WAIT) begin
-          zombie_next[s] = 1'b1;
-        end
+      if (inval_valid && inval_mask[s/2] && (state_next[s] != SLOT_FREE)) begin
+        zombie_next[s] = 1'b1;
+      end
+    end
+  end
+
+  // a walk started beside a discarded one of the same id is the younger of the two
+  reg [SLOTS-1:0] younger_next;
+
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (look_start && (start_index == s[SLOT_W-1:0])) begin
+        younger_next[s] = (state_next[s^1] != SLOT_FREE) && (id_reg[s^1] == look_id);
+      end else begin
+        younger_next[s] = younger_reg[s] && (state_next[s^1] != SLOT_FREE);
       end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      level_reg  <= {SLOTS{1'b0}};
-      zombie_reg <= {SLOTS{1'b0}};
+      level_reg   <= {SLOTS{1'b0}};
+      zombie_reg  <= {SLOTS{1'b0}};
+      younger_reg <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         state_reg[s] <= SLOT_FREE;
       end
     end else begin
-      level_reg  <= level_next;
-      zombie_reg <= zombie_next;
+      level_reg   <= level_next;
+      zombie_reg  <= zombie_next;
+      younger_reg <= younger_next;
       for (s = 0; s < SLOTS; s = s + 1) begin
         state_reg[s] <= state_next[s];
       end
