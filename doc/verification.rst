@@ -834,7 +834,7 @@ epochs        14 holds at the shipped size, worst 12,883 clocks with misses of 1
 Translation unit testbench
 --------------------------
 
-The translation testbench (``dv/xlate``) drives one ``ctc_l2_xlate`` from C++ under Verilator and plays the MSHR file on ``s_rd``, the memory port on ``m_rd`` and ``s_beat``, and the control block on the configuration and invalidation inputs. Each test is its own make target (``make xlate-merge``) and runs from reset on a fixed seed. All targets share the build ``build/xlate/Vdut``, which runs one test by name (``build/xlate/Vdut xlate-merge [--seed N]``). With ``XLATE_TRACE`` set in the environment it prints every take, walk read, walk answer, fault, pulse and reset with its clock. The build binds the checker of ``ctc_rr_arb``, and the unit's own checker only once ``dv/checkers/ctc_l2_xlate_chk.sv`` exists, so until then it is left out without stopping the build.
+The translation testbench (``dv/xlate``) drives one ``ctc_l2_xlate`` from C++ under Verilator and plays the MSHR file on ``s_rd``, the memory port on ``m_rd`` and ``s_beat``, and the control block on the configuration and invalidation inputs. Each test is its own make target (``make xlate-merge``) and runs from reset on a fixed seed. All targets share the build ``build/xlate/Vdut``, which runs one test by name (``build/xlate/Vdut xlate-merge [--seed N]``). With ``XLATE_TRACE`` set in the environment it prints every take, walk read, walk answer, fault, pulse and reset with its clock. The build binds the unit's checker (``ctc_l2_xlate_chk``) and that of ``ctc_rr_arb``.
 
 Environment
 ~~~~~~~~~~~
@@ -881,7 +881,7 @@ Test                 Stimulus and pass condition
 ==================== ==================================================================================================
 xlate-pass-hit       Four contexts with translation off stream metadata and tile reads while each of four others walks one page and then hits it 8 times, half of them behind a metadata read. Every hit takes exactly one clock.
 xlate-merge          Six misses of one page, three with metadata reads, make one walk of two reads under the first miss's ID and one ``walk_valid``. A second page of the region then reads only its level-2 entry, and a page of another region its level-1 entry again.
-xlate-slots          Five misses of different pages behind walk reads of 200 clocks. Walks start in the order of the misses, the third only after a walk answer, while a miss of another context walks and leaves at once.
+xlate-slots          Five misses of different pages behind walk reads of 200 clocks. Walks start in the order of the misses, within 2 clocks, the third only after a walk answer, while a miss of another context walks and leaves before that answer.
 xlate-slot-queue     Misses of one page, mapped and then unmapped at level 2, queued behind two busy walk slots with a miss of another page.
 xlate-slot-race      The same queue with the walk of the queued page answering 4 clocks before to 4 clocks after the other slot frees.
 xlate-fault-level1   Three misses of a page whose level-1 entry is invalid, each failed once, one report of kind 0 and one walk read, then one more miss that must walk and be reported again. Two contexts.
@@ -907,7 +907,7 @@ xlate-random-stalls  Two contexts at a time with their queues blocked for 1,500 
 Results
 ~~~~~~~
 
-Every test passed in ``make -k -j2 xlate-pass-hit ... xlate-random-stalls`` on the RTL of ``5dc85cd``, built with coverage counters, and the seven random tests also passed at seeds 100 to 119 (``build/xlate/Vdut <test> --seed N``). The first RTL of the unit failed xlate-answer-race, xlate-slot-race and five random tests: a miss that joined a walk also stayed queued for a slot, and was later released, failed or walked a second time. ``make test``, ``make coverage`` and the mutant runs were not run with these tests.
+Every test passed in ``make -k -j2 xlate-pass-hit ... xlate-random-stalls`` on the RTL and checker of ``5acb9fc``, built with coverage counters. The seven random tests also passed at seeds 100 to 119 and the directed tests at seeds 200 to 209 (``build/xlate/Vdut <test> --seed N``). The first RTL of the unit failed xlate-answer-race, xlate-slot-race and five random tests: a miss that joined a walk also stayed queued for a slot, and was later released, failed or walked a second time. ``make test``, ``make coverage`` and the mutant runs were not run with these tests.
 
 ================== ====================================================================================
 Run                Figure

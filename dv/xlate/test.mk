@@ -1,6 +1,6 @@
 XLATE_BUILD := $(BUILD_DIR)/xlate
 XLATE_LIST := rtl/ctc_l2_xlate.f
-XLATE_CHECKERS := dv/checkers/ctc_rr_arb_chk.sv $(wildcard dv/checkers/ctc_l2_xlate_chk.sv)
+XLATE_CHECKERS := dv/checkers/ctc_l2_xlate_chk.sv dv/checkers/ctc_rr_arb_chk.sv
 XLATE_SOURCES := dv/xlate/xlate_env.cpp dv/xlate/xlate_test.cpp
 XLATE_DEPS := $(XLATE_LIST) $(shell cat $(XLATE_LIST) 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(XLATE_CHECKERS) \
   $(XLATE_SOURCES) $(wildcard dv/xlate/*.h) $(wildcard dv/common/*.h) dv/model/results.h

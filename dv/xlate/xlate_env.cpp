@@ -475,7 +475,9 @@ void Env::walk_read(int id, int ctx, uint64_t address, int length) {
       }
       walks_.push_back(started);
       walk = static_cast<int>(walks_.size()) - 1;
-      walks_seen_[ctx]++;
+
+      // a read that may belong to a discarded walk seen before is not counted as a walk
+      if (waiting < 0) walks_seen_[ctx]++;
     }
   }
 

@@ -225,8 +225,10 @@ void test_slots(Env& env) {
     }
     if (read.returned) first_answer = std::min(first_answer, read.returned);
   }
+  // Two slots that free in neighbouring clocks may send their first reads in either order, as a
+  // walk that starts at level 2 has its read ready sooner, so the start order allows 2 clocks.
   for (size_t index = 1; index < pages.size(); index++) {
-    if (start[index] < start[index - 1]) {
+    if (start[index] + 2 < start[index - 1]) {
       env.fail(text("walk of the miss taken %zu-th started before the one taken before it", index + 1));
     }
   }
@@ -374,8 +376,13 @@ void fault_case(Env& env, int ctx, xlate::Outcome outcome, int kind) {
 void test_fault_level1(Env& env) {
   setup(env, 0xff, 4, 24, 0.6, 0.3);
   quiet_memory(env, 100, 40);
-  fault_case(env, 1, xlate::kLevel1Invalid, 0);
-  fault_case(env, 6, xlate::kLevel1Invalid, 0);
+  int cases = 0;
+  for (int ctx = 1; ctx < xlate::kContexts && cases < 2; ctx++) {
+    if (page_with(env, ctx, xlate::kLevel1Invalid) < 0) continue;
+    fault_case(env, ctx, xlate::kLevel1Invalid, 0);
+    cases++;
+  }
+  if (cases < 2) env.fail("fewer than two contexts with an invalid level-1 entry");
 }
 
 void test_fault_level2(Env& env) {
@@ -790,6 +797,7 @@ void test_reset(Env& env) {
   int first_clock = 0;
   for (int round = 0; round < 6; round++) {
     env.run(200 + env.bench().below(800));
+    env.knobs.generate_rate = 0;
     env.reset(1 + static_cast<int>(env.bench().below(4)));
     uint32_t page = env.pick_page(5, true);
     size_t first = env.walk_reads().size();
@@ -803,6 +811,7 @@ void test_reset(Env& env) {
       env.fail("read not taken in the first two clocks after reset");
     }
     first_clock += env.last(id).taken == clock;
+    env.knobs.generate_rate = 0.3;
     if (!settle(env, {id})) return;
     if (walk_reads_since(env, first, 5, page).empty()) env.fail("translation from before reset used after it");
   }
