@@ -368,8 +368,11 @@ void Env::own_read() {
     return;
   }
   if (s_rd_ready_seen_) fail(text("s_rd_ready %02x high in a clock in which m_rd carries a read of the unit", s_rd_ready_seen_));
+  // A walk discarded by a pulse still sends a read it had made, even once its entry has left or
+  // failed, as long as id_hold keeps the ID.
   const Entry& entry = entries_[id];
-  if (!entry.live || entry.tile != kParked) {
+  bool stale = entry.live && entry.translated && entry.tile != kParked && address >= kTableRegion;
+  if (!entry.live || (entry.tile != kParked && !stale)) {
     fail(text("m_rd read at %010" PRIx64 " under ID %d, which has no tile read waiting in the unit", address, id));
     return;
   }
@@ -378,13 +381,13 @@ void Env::own_read() {
     return;
   }
   if (address >= kTableRegion) {
-    walk_read(id, ctx, address, length);
+    walk_read(id, ctx, address, length, stale);
   } else {
     tile_leaves(id, ctx, address, length);
   }
 }
 
-void Env::walk_read(int id, int ctx, uint64_t address, int length) {
+void Env::walk_read(int id, int ctx, uint64_t address, int length, bool stale) {
   Entry& entry = entries_[id];
   if (length != 0 || (address & 31)) {
     fail(text("walk read under ID %d at %010" PRIx64 " with ARLEN %d", id, address, length));
@@ -408,11 +411,12 @@ void Env::walk_read(int id, int ctx, uint64_t address, int length) {
     }
   }
   bool fresh_fits = false;
-  if (waiting >= 0 && walks_[waiting].epoch != current && tables_[ctx][current].enable) {
+  if (waiting >= 0 && !stale && walks_[waiting].epoch != current && tables_[ctx][current].enable) {
     Translation translation = tables_[ctx][current].translate(entry.va);
     fresh_fits = translation.outcome != kLevel1Invalid && (translation.level2_address & ~31ull) == address &&
                  level1_loaded_[ctx].count(level1_index(entry.va));
   }
+  if (stale && waiting >= 0 && walks_[waiting].epoch == current) waiting = -1;
   if (waiting >= 0 && !fresh_fits) {
     walk = waiting;
     level = 2;
@@ -426,7 +430,7 @@ void Env::walk_read(int id, int ctx, uint64_t address, int length) {
   if (walk < 0) {
     int matched = -1;
     bool older = false;
-    for (int epoch = current; epoch >= entry.take_epoch; epoch--) {
+    for (int epoch = stale ? current - 1 : current; epoch >= entry.take_epoch; epoch--) {
       const TableSet& set = tables_[ctx][epoch];
       if (!set.enable) continue;
       Translation translation = set.translate(entry.va);
@@ -481,6 +485,12 @@ void Env::walk_read(int id, int ctx, uint64_t address, int length) {
     }
   }
 
+  if (walk < 0 && stale) {
+    fail(text("walk read at %010" PRIx64 " under ID %d, whose tile read is no longer in the unit, is no read of a "
+              "walk discarded by a pulse",
+              address, id));
+    return;
+  }
   if (walk < 0) {
     Translation translation = tables_[ctx][current].translate(entry.va);
     fail(text("walk read at %010" PRIx64 " under ID %d (context %d, VA %010" PRIx64

@@ -207,7 +207,7 @@ class Env {
   void choose_beat();
   void take_read(int id, int ctx, uint64_t address, int length, bool meta);
   void own_read();
-  void walk_read(int id, int ctx, uint64_t address, int length);
+  void walk_read(int id, int ctx, uint64_t address, int length, bool stale);
   void tile_leaves(int id, int ctx, uint64_t address, int length);
   void beat();
   void walk_beat(MemoryRead& read);
