@@ -893,7 +893,7 @@ xlate-inval-answer   168 cases of a pulse from 4 clocks before to 2 clocks after
 xlate-id-hold        A walk read of 400 clocks under the first of two misses, then a pulse that unmaps the page, so that a new walk of 20 clocks can fail the first miss while its discarded read is out. Eight rounds with a third miss taken 0 to 3 clocks after the pulse.
 xlate-cross-context  Traffic of four contexts with 8 IDs each, then context 1's queue blocked for 4,000 clocks while context 3's walks take 3,000 clocks. Contexts 0 and 2 drain within 2,000 clocks and a hit of context 0 takes one clock.
 xlate-reset          Six resets of 1 to 4 clocks under traffic with walks and invalidations in flight. A miss offered from the first clock after reset is taken in the first or second clock and walks again.
-xlate-tlb            Eight pages of context 0 hit after their walks, 32 walks of context 1, and the eight pages still hit with no walk.
+xlate-tlb            Eight pages of context 0 hit after their walks, 32 walks of context 1, and the eight pages still hit with no walk. Eight new pages of context 0 then replace them and all hit, which holds for round robin, least recently used and first in first out replacement.
 xlate-answer-race    A miss taken 4 clocks before to 2 clocks after the answer of the walk of its page, mapped or unmapped, with the other slot idle or busy.
 xlate-random-plain   100,000 clocks of random traffic on all contexts, translation on for a random set, queues ready 70 to 100% of the clocks, latency 20 to 150.
 xlate-random-errors  As above with 5% walk read errors, 2% data read errors and an invalidation every 500 clocks on average, latency 20 to 200.

@@ -896,6 +896,23 @@ void test_tlb(Env& env) {
     if (single(env, 0, env.tile_address(page)) != 1) env.fail(text("page %06x evicted by another context", page));
   }
   if (!walk_reads_since(env, first, 0).empty()) env.fail("context 0 walked again after context 1's walks");
+
+  // Eight new pages replace the eight old ones, and then all of them hit. This holds for round
+  // robin, least recently used and first in first out replacement.
+  std::vector<uint32_t> fresh;
+  while (fresh.size() < 8) {
+    uint32_t page = env.pick_page(0, true);
+    if (std::find(pages.begin(), pages.end(), page) == pages.end() &&
+        std::find(fresh.begin(), fresh.end(), page) == fresh.end()) {
+      fresh.push_back(page);
+    }
+  }
+  for (uint32_t page : fresh) single(env, 0, env.tile_address(page));
+  first = env.walk_reads().size();
+  for (uint32_t page : fresh) {
+    if (single(env, 0, env.tile_address(page)) != 1) env.fail(text("page %06x of eight replacing ones missed", page));
+  }
+  if (!walk_reads_since(env, first, 0).empty()) env.fail("eight pages that replaced eight others walked again");
   env.drain(kWait);
 }
 
