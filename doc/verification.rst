@@ -26,7 +26,7 @@ l2-tag-smoke, l2-tag-smoke-asap7                          ``ctc_l2_tag``
 l2-slice-smoke, l2-slice-errors, l2-slice-compressed      ``ctc_l2_slice``, one build with three sets of cases
 mshr-smoke, mshr-smoke-asap7                              ``ctc_mshr``
 mem-port-smoke                                            ``ctc_mem_port``
-xlate-pass-hit to xlate-random-stalls                     ``ctc_l2_xlate``, 23 tests, one target each (see Translation unit testbench)
+xlate-pass-hit to xlate-random-stalls                     ``ctc_l2_xlate``, 24 tests, one target each (see Translation unit testbench)
 meta-cache-smoke, meta-cache-smoke-asap7                  ``ctc_meta_cache``
 decomp-smoke                                              ``ctc_decomp`` and ``ctc_decomp_locate``
 scrub-smoke                                               ``ctc_scrubber``
@@ -884,6 +884,7 @@ xlate-merge          Six misses of one page, three with metadata reads, make one
 xlate-slots          Five misses of different pages behind walk reads of 200 clocks. Walks start in the order of the misses, within 2 clocks, the third only after a walk answer, while a miss of another context walks and leaves before that answer.
 xlate-slot-queue     Misses of one page, mapped and then unmapped at level 2, queued behind two busy walk slots with a miss of another page.
 xlate-slot-race      The same queue with the walk of the queued page answering 4 clocks before to 4 clocks after the other slot frees.
+xlate-slot-flood     60 misses of one context over 60 pages, one in five behind a metadata read, with walk reads of 300 clocks, so that most of them wait for a slot. A resident page of another context still hits in one clock.
 xlate-fault-level1   Three misses of a page whose level-1 entry is invalid, each failed once, one report of kind 0 and one walk read, then one more miss that must walk and be reported again. Two contexts.
 xlate-fault-level2   The same with an invalid level-2 entry and kind 1.
 xlate-walk-error     An error answer to a level-1 walk read, and then to a level-2 read after the region's level-1 entry is cached, with four waiters each. Every waiter fails, one report of kind 2, and the next miss of the page walks again and translates.

@@ -341,6 +341,34 @@ void test_slot_race(Env& env) {
   std::printf("  %d cases\n", cases);
 }
 
+// Every ID of one context misses a different page behind slow walks, so as many misses wait for a
+// slot as the MSHR file can hold, while another context keeps hitting.
+void test_slot_flood(Env& env) {
+  setup(env, 0x14, 3, 90, 0.0, 0.1);
+  const int ctx = 2;
+  env.latency_of = [](const MemoryRead& read) { return read.walk >= 0 && read.ctx == 2 ? 300 : 20; };
+  std::vector<uint32_t> pages;
+  for (uint32_t page : env.space(ctx).pages) pages.push_back(page);
+  uint32_t resident = env.pick_page(4, true);
+  single(env, 4, env.tile_address(resident));
+
+  std::vector<int> ids;
+  for (int count = 0; count < 60; count++) {
+    int id = env.read(ctx, env.tile_address(pages[count % pages.size()]), count % 5 == 0, true);
+    if (id < 0) {
+      env.fail("no free ID");
+      return;
+    }
+    ids.push_back(id);
+    env.run(1);
+  }
+  for (int count = 0; count < 3; count++) {
+    if (single(env, 4, env.tile_address(resident)) != 1) env.fail("hit of context 4 held up by the queued misses");
+  }
+  if (!settle(env, ids)) return;
+  env.drain(kWait * 4);
+}
+
 // a faulting walk fails each waiter once and reports once, and is not remembered
 
 void fault_case(Env& env, int ctx, xlate::Outcome outcome, int kind) {
@@ -1007,6 +1035,7 @@ const NamedTest<Env> kTests[] = {
     {"xlate-slots", 3, test_slots},
     {"xlate-slot-queue", 13, test_slot_queue},
     {"xlate-slot-race", 14, test_slot_race},
+    {"xlate-slot-flood", 17, test_slot_flood},
     {"xlate-fault-level1", 4, test_fault_level1},
     {"xlate-fault-level2", 5, test_fault_level2},
     {"xlate-walk-error", 6, test_walk_error},
