@@ -287,7 +287,7 @@ void test_slot_race(Env& env) {
     return;
   }
   uint64_t other_due = 0;
-  uint32_t pages[5] = {};
+  uint32_t pages[4] = {};
   int offset = 0;
   env.latency_of = [&](const MemoryRead& read) {
     if (read.walk < 0) return 20;
@@ -324,6 +324,7 @@ void test_slot_race(Env& env) {
       env.run(1);
       ids.push_back(env.read(ctx, env.tile_address(pages[2]), false, true));
       env.run(1);
+      // a page beside the space, whose level-2 entry was never written, so its walk faults
       ids.push_back(env.read(ctx, env.tile_address(pages[3] ^ 0x800), false, true));
       env.run(1);
       ids.push_back(env.read(ctx, env.tile_address(pages[2]), false, true));
@@ -341,8 +342,8 @@ void test_slot_race(Env& env) {
   std::printf("  %d cases\n", cases);
 }
 
-// Every ID of one context misses a different page behind slow walks, so as many misses wait for a
-// slot as the MSHR file can hold, while another context keeps hitting.
+// Sixty misses of one context on different pages behind slow walks, so that most of them wait for
+// a slot, while another context keeps hitting.
 void test_slot_flood(Env& env) {
   setup(env, 0x14, 3, 90, 0.0, 0.1);
   const int ctx = 2;
