@@ -26,7 +26,7 @@ l2-tag-smoke, l2-tag-smoke-asap7                          ``ctc_l2_tag``
 l2-slice-smoke, l2-slice-errors, l2-slice-compressed      ``ctc_l2_slice``, one build with three sets of cases
 mshr-smoke, mshr-smoke-asap7                              ``ctc_mshr``
 mem-port-smoke                                            ``ctc_mem_port``
-xlate-pass-hit to xlate-random-stalls                     ``ctc_l2_xlate``, 23 tests, one target each (see Translation unit testbench)
+xlate-pass-hit to xlate-random-stalls                     ``ctc_l2_xlate``, 24 tests, one target each (see Translation unit testbench)
 meta-cache-smoke, meta-cache-smoke-asap7                  ``ctc_meta_cache``
 decomp-smoke                                              ``ctc_decomp`` and ``ctc_decomp_locate``
 scrub-smoke                                               ``ctc_scrubber``
@@ -884,6 +884,7 @@ xlate-merge          Six misses of one page, three with metadata reads, make one
 xlate-slots          Five misses of different pages behind walk reads of 200 clocks. Walks start in the order of the misses, within 2 clocks, the third only after a walk answer, while a miss of another context walks and leaves before that answer.
 xlate-slot-queue     Misses of one page, mapped and then unmapped at level 2, queued behind two busy walk slots with a miss of another page.
 xlate-slot-race      The same queue with the walk of the queued page answering 4 clocks before to 4 clocks after the other slot frees.
+xlate-slot-flood     60 misses of one context over 60 pages, one in five behind a metadata read, with walk reads of 300 clocks, so that most of them wait for a slot. A resident page of another context still hits in one clock.
 xlate-fault-level1   Three misses of a page whose level-1 entry is invalid, each failed once, one report of kind 0 and one walk read, then one more miss that must walk and be reported again. Two contexts.
 xlate-fault-level2   The same with an invalid level-2 entry and kind 1.
 xlate-walk-error     An error answer to a level-1 walk read, and then to a level-2 read after the region's level-1 entry is cached, with four waiters each. Every waiter fails, one report of kind 2, and the next miss of the page walks again and translates.
@@ -893,7 +894,7 @@ xlate-inval-answer   168 cases of a pulse from 4 clocks before to 2 clocks after
 xlate-id-hold        A walk read of 400 clocks under the first of two misses, then a pulse that unmaps the page, so that a new walk of 20 clocks can fail the first miss while its discarded read is out. Eight rounds with a third miss taken 0 to 3 clocks after the pulse.
 xlate-cross-context  Traffic of four contexts with 8 IDs each, then context 1's queue blocked for 4,000 clocks while context 3's walks take 3,000 clocks. Contexts 0 and 2 drain within 2,000 clocks and a hit of context 0 takes one clock.
 xlate-reset          Six resets of 1 to 4 clocks under traffic with walks and invalidations in flight. A miss offered from the first clock after reset is taken in the first or second clock and walks again.
-xlate-tlb            Eight pages of context 0 hit after their walks, 32 walks of context 1, and the eight pages still hit with no walk.
+xlate-tlb            Eight pages of context 0 hit after their walks, 32 walks of context 1, and the eight pages still hit with no walk. Eight new pages of context 0 then replace them and all hit, which holds for round robin, least recently used and first in first out replacement.
 xlate-answer-race    A miss taken 4 clocks before to 2 clocks after the answer of the walk of its page, mapped or unmapped, with the other slot idle or busy.
 xlate-random-plain   100,000 clocks of random traffic on all contexts, translation on for a random set, queues ready 70 to 100% of the clocks, latency 20 to 150.
 xlate-random-errors  As above with 5% walk read errors, 2% data read errors and an invalidation every 500 clocks on average, latency 20 to 200.

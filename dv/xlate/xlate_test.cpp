@@ -287,7 +287,7 @@ void test_slot_race(Env& env) {
     return;
   }
   uint64_t other_due = 0;
-  uint32_t pages[5] = {};
+  uint32_t pages[4] = {};
   int offset = 0;
   env.latency_of = [&](const MemoryRead& read) {
     if (read.walk < 0) return 20;
@@ -324,6 +324,7 @@ void test_slot_race(Env& env) {
       env.run(1);
       ids.push_back(env.read(ctx, env.tile_address(pages[2]), false, true));
       env.run(1);
+      // a page beside the space, whose level-2 entry was never written, so its walk faults
       ids.push_back(env.read(ctx, env.tile_address(pages[3] ^ 0x800), false, true));
       env.run(1);
       ids.push_back(env.read(ctx, env.tile_address(pages[2]), false, true));
@@ -339,6 +340,34 @@ void test_slot_race(Env& env) {
     }
   }
   std::printf("  %d cases\n", cases);
+}
+
+// Sixty misses of one context on different pages behind slow walks, so that most of them wait for
+// a slot, while another context keeps hitting.
+void test_slot_flood(Env& env) {
+  setup(env, 0x14, 3, 90, 0.0, 0.1);
+  const int ctx = 2;
+  env.latency_of = [](const MemoryRead& read) { return read.walk >= 0 && read.ctx == 2 ? 300 : 20; };
+  std::vector<uint32_t> pages;
+  for (uint32_t page : env.space(ctx).pages) pages.push_back(page);
+  uint32_t resident = env.pick_page(4, true);
+  single(env, 4, env.tile_address(resident));
+
+  std::vector<int> ids;
+  for (int count = 0; count < 60; count++) {
+    int id = env.read(ctx, env.tile_address(pages[count % pages.size()]), count % 5 == 0, true);
+    if (id < 0) {
+      env.fail("no free ID");
+      return;
+    }
+    ids.push_back(id);
+    env.run(1);
+  }
+  for (int count = 0; count < 3; count++) {
+    if (single(env, 4, env.tile_address(resident)) != 1) env.fail("hit of context 4 held up by the queued misses");
+  }
+  if (!settle(env, ids)) return;
+  env.drain(kWait * 4);
 }
 
 // a faulting walk fails each waiter once and reports once, and is not remembered
@@ -896,6 +925,23 @@ void test_tlb(Env& env) {
     if (single(env, 0, env.tile_address(page)) != 1) env.fail(text("page %06x evicted by another context", page));
   }
   if (!walk_reads_since(env, first, 0).empty()) env.fail("context 0 walked again after context 1's walks");
+
+  // Eight new pages replace the eight old ones, and then all of them hit. This holds for round
+  // robin, least recently used and first in first out replacement.
+  std::vector<uint32_t> fresh;
+  while (fresh.size() < 8) {
+    uint32_t page = env.pick_page(0, true);
+    if (std::find(pages.begin(), pages.end(), page) == pages.end() &&
+        std::find(fresh.begin(), fresh.end(), page) == fresh.end()) {
+      fresh.push_back(page);
+    }
+  }
+  for (uint32_t page : fresh) single(env, 0, env.tile_address(page));
+  first = env.walk_reads().size();
+  for (uint32_t page : fresh) {
+    if (single(env, 0, env.tile_address(page)) != 1) env.fail(text("page %06x of eight replacing ones missed", page));
+  }
+  if (!walk_reads_since(env, first, 0).empty()) env.fail("eight pages that replaced eight others walked again");
   env.drain(kWait);
 }
 
@@ -990,6 +1036,7 @@ const NamedTest<Env> kTests[] = {
     {"xlate-slots", 3, test_slots},
     {"xlate-slot-queue", 13, test_slot_queue},
     {"xlate-slot-race", 14, test_slot_race},
+    {"xlate-slot-flood", 17, test_slot_flood},
     {"xlate-fault-level1", 4, test_fault_level1},
     {"xlate-fault-level2", 5, test_fault_level2},
     {"xlate-walk-error", 6, test_walk_error},
