@@ -6,7 +6,7 @@ MUTANT_DIR := $(BUILD_DIR)/mutants
 MUTANT_TIMEOUT ?= 2700
 
 # units whose own tests pass, so that their rows run
-MUTANT_UNITS ?= desc ctrl l1_tag l1_data xbar l2_tag mshr mem_port meta_cache decomp scrubber
+MUTANT_UNITS ?= desc ctrl l1_tag l1_data xbar l2_tag mshr mem_port meta_cache decomp scrubber xlate
 
 mutant_rows = awk -F'\t' -v units=" $(MUTANT_UNITS) " '$$1 ~ /^M[0-9]+$$/ && index(units, " " $$2 " ")' $(MUTANT_TABLE)
 
