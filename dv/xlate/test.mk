@@ -18,9 +18,9 @@ $(1): $(XLATE_BUILD)/Vdut
 TEST_TARGETS += $(1)
 endef
 
-XLATE_TESTS := xlate-pass-hit xlate-merge xlate-slots xlate-slot-queue xlate-slot-race xlate-fault-level1 xlate-fault-level2 xlate-walk-error \
-  xlate-inval-walk xlate-inval-queued xlate-inval-answer \
-  xlate-id-hold xlate-cross-context xlate-reset xlate-tlb xlate-answer-race xlate-random-plain xlate-random-errors \
-  xlate-random-inval xlate-random-reset xlate-random-hits xlate-random-thrash xlate-random-stalls
+XLATE_TESTS := xlate-pass-hit xlate-merge xlate-slots xlate-slot-queue xlate-slot-race xlate-slot-order \
+  xlate-fault-level1 xlate-fault-level2 xlate-walk-error xlate-inval-walk xlate-inval-queued xlate-inval-answer \
+  xlate-id-hold xlate-cross-context xlate-ready-toggle xlate-reset xlate-tlb xlate-answer-race xlate-random-plain \
+  xlate-random-errors xlate-random-inval xlate-random-reset xlate-random-hits xlate-random-thrash xlate-random-stalls
 
 $(foreach test,$(XLATE_TESTS),$(eval $(call xlate_run,$(test))))

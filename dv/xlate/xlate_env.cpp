@@ -850,6 +850,8 @@ void Env::memory_side() {
   uint8_t ready = 0;
   for (int ctx = 0; ctx < kContexts; ctx++) {
     bool room = static_cast<int>(port_queue_[ctx].size()) < knobs.queue_depth[ctx];
+    uint8_t off_phase = (now() & 1) ? knobs.ready_even : knobs.ready_odd;
+    if ((off_phase >> ctx) & 1) room = false;
     if (room && !((knobs.blocked >> ctx) & 1) && bench_.chance(knobs.ready_rate[ctx])) ready |= 1u << ctx;
   }
   ready_ = ready;

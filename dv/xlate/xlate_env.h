@@ -133,6 +133,9 @@ struct Knobs {
   // a blocked context's queue takes and issues nothing, a held one takes reads but issues none
   uint8_t blocked = 0;
   uint8_t held = 0;
+  // queues that are ready only in even or only in odd clocks
+  uint8_t ready_even = 0;
+  uint8_t ready_odd = 0;
   double issue_rate = 1.0;
   int latency_low = 20;
   int latency_high = 60;

@@ -341,6 +341,67 @@ void test_slot_race(Env& env) {
   std::printf("  %d cases\n", cases);
 }
 
+// A miss of another page taken around the clock in which a slot frees must not take that slot
+// ahead of the miss already waiting for one.
+void test_slot_order(Env& env) {
+  setup(env, 0x08, 1, 40);
+  const int ctx = 3;
+  uint32_t pages[4] = {};
+  env.latency_of = [&](const MemoryRead& read) {
+    if (read.walk < 0) return 20;
+    uint32_t page = env.walk_reads()[read.log].page;
+    if (page == pages[0]) return 100;
+    if (page == pages[1]) return 400;
+    return 20;
+  };
+  int cases = 0;
+  for (int offset = -8; offset <= 4; offset++) {
+    uint32_t loaded = env.pick_page(ctx, true);
+    single(env, ctx, env.tile_address(loaded));
+    std::vector<uint32_t> chosen;
+    while (chosen.size() < 4) {
+      uint32_t page = env.pick_page(ctx, true);
+      if (page != loaded && std::find(chosen.begin(), chosen.end(), page) == chosen.end()) chosen.push_back(page);
+    }
+    std::copy(chosen.begin(), chosen.end(), pages);
+
+    // two slots busy, one miss waiting, then a miss of a fourth page near the end of the shorter walk
+    size_t first = env.walk_reads().size();
+    std::vector<int> ids;
+    ids.push_back(env.read(ctx, env.tile_address(pages[0]), false, true));
+    ids.push_back(env.read(ctx, env.tile_address(pages[1]), false, true));
+    if (!env.wait_until([&] { return !walk_reads_since(env, first, ctx, pages[0]).empty(); }, 200)) {
+      env.fail("walk of the first page not started");
+      return;
+    }
+    uint64_t frees = walk_reads_since(env, first, ctx, pages[0]).front().clock + 100;
+    env.run(4);
+    ids.push_back(env.read(ctx, env.tile_address(pages[2]), false, true));
+    env.run(frees + offset - env.now());
+    ids.push_back(env.read(ctx, env.tile_address(pages[3]), false, true));
+    if (!settle(env, ids)) return;
+
+    std::vector<WalkRead> waiting = walk_reads_since(env, first, ctx, pages[2]);
+    std::vector<WalkRead> later = walk_reads_since(env, first, ctx, pages[3]);
+    if (waiting.empty() || later.empty()) {
+      env.fail(text("offset %d: a miss of a mapped page made no walk read", offset));
+      return;
+    }
+    if (later.front().clock < waiting.front().clock) {
+      env.fail(text("offset %d: miss taken at clock %" PRIu64 " walked at %" PRIu64
+                    ", ahead of the miss waiting since %" PRIu64 " (walked at %" PRIu64 ")",
+                    offset, env.last(ids[3]).taken, later.front().clock, env.last(ids[2]).taken,
+                    waiting.front().clock));
+    }
+    if (!env.drain(kWait)) return;
+    env.invalidate(1 << ctx, xlate::kKeep);
+    if (!env.drain(kWait)) return;
+    cases++;
+  }
+  env.latency_of = nullptr;
+  std::printf("  %d cases\n", cases);
+}
+
 // a faulting walk fails each waiter once and reports once, and is not remembered
 
 void fault_case(Env& env, int ctx, xlate::Outcome outcome, int kind) {
@@ -784,6 +845,75 @@ void test_cross_context(Env& env) {
   env.drain(kWait * 2);
 }
 
+// Two contexts whose queues are ready in alternate clocks have a walk read to pick in every
+// clock, and the reads that a walk answer of a third context releases must still leave.
+void test_ready_toggle(Env& env) {
+  setup(env, 0x0e, 1, 24);
+  const int ctx = 3;
+  env.latency_of = [](const MemoryRead& read) {
+    if (read.walk < 0) return 20;
+    return read.ctx == 3 ? 150 : 40;
+  };
+  uint32_t loaded = env.pick_page(ctx, true);
+  uint32_t page = loaded;
+  while (page == loaded) page = env.pick_page(ctx, true);
+  single(env, ctx, env.tile_address(loaded));
+
+  // six misses of one page wait on its level-2 read
+  size_t first = env.walk_reads().size();
+  std::vector<int> waiters;
+  for (int count = 0; count < 6; count++) {
+    waiters.push_back(env.read(ctx, env.tile_address(page), false, true));
+    env.run(1);
+  }
+  auto taken = [&](int id) { return env.last(id).tile != xlate::kNoTile && env.last(id).tile != xlate::kTileQueued; };
+  bool started = env.wait_until(
+      [&] {
+        return !walk_reads_since(env, first, ctx, page).empty() && std::all_of(waiters.begin(), waiters.end(), taken);
+      },
+      200);
+  if (!started) {
+    env.fail("misses of context 3 not taken, or its walk not started");
+    return;
+  }
+
+  // Contexts 1 and 2 then walk, and their queues toggle before the level-1 answers come back,
+  // so each level-2 read is picked in every clock its queue is ready and never sent.
+  std::vector<int> others = {env.read(1, env.tile_address(env.pick_page(1, true)), false, true),
+                             env.read(2, env.tile_address(env.pick_page(2, true)), false, true)};
+  bool sent = env.wait_until(
+      [&] { return !walk_reads_since(env, first, 1).empty() && !walk_reads_since(env, first, 2).empty(); }, 30);
+  if (!sent) {
+    env.fail("level-1 reads of contexts 1 and 2 not sent");
+    return;
+  }
+  env.knobs.ready_even = 1 << 1;
+  env.knobs.ready_odd = 1 << 2;
+  if (!env.wait_until([&] { return walk_reads_since(env, first, ctx, page).front().returned != 0; }, 400)) {
+    env.fail("walk of context 3 not answered");
+    return;
+  }
+  uint64_t answer = walk_reads_since(env, first, ctx, page).front().returned;
+  if (walk_reads_since(env, first, 1).size() != 1 || walk_reads_since(env, first, 2).size() != 1) {
+    env.fail("a level-2 read of context 1 or 2 was sent while its queue toggled");
+  }
+  if (!env.wait_until([&] { return all_resolved(env, waiters); }, 200)) {
+    env.fail(
+        text("reads of context 3 released at clock %" PRIu64 " held back by the walks of contexts 1 and 2", answer));
+  }
+  uint64_t latest = 0;
+  for (int id : waiters) latest = std::max(latest, env.last(id).left);
+  if (latest > answer) {
+    std::printf("  six waiters released within %" PRIu64 " clocks of the level-2 beat\n", latest - answer);
+  }
+  if (latest > answer + 32) env.fail("waiters released more than 32 clocks after the walk answer");
+
+  env.knobs.ready_even = 0;
+  env.knobs.ready_odd = 0;
+  if (!settle(env, others)) return;
+  env.drain(kWait);
+}
+
 // reset in mid-walk, then a read in the first clock after it
 
 void test_reset(Env& env) {
@@ -974,7 +1104,12 @@ void test_random_errors(Env& env) {
 void test_random_inval(Env& env) {
   random_run(env, {0.5, 0.5, 4, 0.5, 100, 300, 0.8, 0.02, 0.01, 0.004, 0.1, 0, 14, 0, 100000});
 }
+// opens with the slot order and toggling queue cases, whose faults random traffic rarely shows
 void test_random_reset(Env& env) {
+  test_slot_order(env);
+  if (!env.ok()) return;
+  test_ready_toggle(env);
+  if (!env.ok()) return;
   random_run(env, {0.4, 0.6, 8, 0.7, 20, 250, 0.9, 0.03, 0.01, 0.002, 0.05, 8, 14, 0, 100000});
 }
 void test_random_hits(Env& env) {
@@ -990,6 +1125,7 @@ const NamedTest<Env> kTests[] = {
     {"xlate-slots", 3, test_slots},
     {"xlate-slot-queue", 13, test_slot_queue},
     {"xlate-slot-race", 14, test_slot_race},
+    {"xlate-slot-order", 17, test_slot_order},
     {"xlate-fault-level1", 4, test_fault_level1},
     {"xlate-fault-level2", 5, test_fault_level2},
     {"xlate-walk-error", 6, test_walk_error},
@@ -998,6 +1134,7 @@ const NamedTest<Env> kTests[] = {
     {"xlate-inval-queued", 15, test_inval_queued},
     {"xlate-inval-answer", 16, test_inval_answer},
     {"xlate-cross-context", 9, test_cross_context},
+    {"xlate-ready-toggle", 18, test_ready_toggle},
     {"xlate-reset", 10, test_reset},
     {"xlate-tlb", 11, test_tlb},
     {"xlate-answer-race", 12, test_answer_race},
