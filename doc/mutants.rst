@@ -3,7 +3,7 @@ Mutation testing
 
 The mutation table holds one-line faults that are planted on purpose, each in a private copy of the RTL, to show that a unit's own tests notice a broken line. These are deliberate test bugs. None of them is ever present in ``rtl/``, and the product has no switch that enables one. The table is ``dv/mutants/mutants.tsv`` and is run by ``make mutants``.
 
-The table holds 30 rows that apply to the current RTL, 15 in control logic and 15 in data paths. The metadata cache, the fill decompressor and the version scrubber have two rows each, and the other eight units share the rest.
+The table holds 38 rows that apply to the current RTL, 19 in control logic and 19 in data paths. Thirty of them cover the eleven units of the cache. The metadata cache, the fill decompressor and the version scrubber have two rows each, and the other eight units share the rest. The translation unit, which was added later, has eight rows.
 
 Table
 -----
@@ -30,9 +30,9 @@ Units
 
 ``dv/mutants/units.tsv`` names the RTL files of each unit and the test that its rows run. The test is the strongest test of the unit that passes at the time of the draw.
 
-========== ================================================================ ================
+========== ================================================================ ==================
 Unit       RTL files                                                        Test
-========== ================================================================ ================
+========== ================================================================ ==================
 desc       ``rtl/desc/ctc_desc_table.v``                                    desc-unit
 l1_tag     ``rtl/l1/ctc_l1_tag*.v``, ``ctc_l1_addr_gen.v``,                 l1-tag-smoke
            ``ctc_l1_desc_cache.v``, ``ctc_l1_miss_table.v``
@@ -45,9 +45,12 @@ ctrl       ``rtl/ctrl/*.v``                                                 desc
 meta_cache ``rtl/l2/ctc_meta_cache*.v``                                     meta-cache-smoke
 decomp     ``rtl/l2/ctc_decomp*.v``                                         test-decomp
 scrubber   ``rtl/scrub/ctc_scrubber*.v``                                    top-wrap
-========== ================================================================ ================
+xlate      ``rtl/l2/ctc_l2_xlate*.v``                                       xlate-random-reset
+========== ================================================================ ==================
 
 The scrubber unit testbench (``test-scrub``) did not pass when the scrubber rows were drawn, so ``units.tsv`` names ``top-wrap``, the strongest scrubber test that passed then. The rows themselves now name ``scrub-smoke`` (see Running), a directed test of ``ctc_scrubber`` alone that checks the sweep order and the pacing of passes against ``SCRUB_RATE``.
+
+The translation unit names ``xlate-random-reset``. Of the seven random tests of its testbench, which all passed at the draw, it covered the most lines of its model with coverage counters (632 of 659 lines with every point covered, against 538 to 623 for the others), because it mixes walk and data read errors, invalidations, switches of translation and resets.
 
 The common cells in ``rtl/common`` and the wrappers ``ctc_l1``, ``ctc_l2_slice`` and ``ctc_top`` belong to no unit.
 
@@ -62,7 +65,7 @@ A line is eligible when it is logic: a continuous or procedural assignment, a ne
 
 A line is control when it is a condition, when the assigned name ends in a handshake or state word (such as ``valid``, ``ready``, ``grant``, ``pop`` or ``state``), or when its value is a logical or compare expression. Names that end in a data word (such as ``addr``, ``line``, ``data``, ``count`` or ``payload``) are data. Every other line is data.
 
-The first draw used seed 4242 over the units in build order (M01 to M24). The second used seed 5150, first with ``--count 2`` over ``meta_cache decomp`` and then over ``scrubber`` (M25 to M30), and then for the replacements of the removed rows, ``--count 1`` over ``desc`` (M31) and ``--count 2`` over ``mshr`` (M32 and M33). A third draw with seed 6060 and ``--count 1`` over ``l2_tag`` replaced M13 (M34), a fourth with seed 7070 and ``--count 1`` over ``l1_data`` replaced M08 (M35), a fifth with seed 8080 and ``--count 1`` over ``mshr`` replaced M18 (M36), and a sixth with seed 9090 and ``--count 1`` over ``mshr`` replaced M36 (M37). The sixth draw was made with M36 already out of the table, so that the class it filled was the one M36 left short, and its row was numbered M37 by hand, because ``draw.py`` would have given it the retired number M36. A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
+The first draw used seed 4242 over the units in build order (M01 to M24). The second used seed 5150, first with ``--count 2`` over ``meta_cache decomp`` and then over ``scrubber`` (M25 to M30), and then for the replacements of the removed rows, ``--count 1`` over ``desc`` (M31) and ``--count 2`` over ``mshr`` (M32 and M33). A third draw with seed 6060 and ``--count 1`` over ``l2_tag`` replaced M13 (M34), a fourth with seed 7070 and ``--count 1`` over ``l1_data`` replaced M08 (M35), a fifth with seed 8080 and ``--count 1`` over ``mshr`` replaced M18 (M36), and a sixth with seed 9090 and ``--count 1`` over ``mshr`` replaced M36 (M37). The sixth draw was made with M36 already out of the table, so that the class it filled was the one M36 left short, and its row was numbered M37 by hand, because ``draw.py`` would have given it the retired number M36. A seventh draw with seed 3131 and ``--count 8`` over ``xlate`` gave the translation unit rows (M38 to M45), four of each class, and the table was committed with them before any of them ran. A draw reads the RTL as it stands, so it can be repeated exactly only on the same RTL.
 
 Seven rows were removed because their lines are gone, and ``run.sh`` reports them as ``line-gone``:
 
@@ -177,6 +180,10 @@ Rows that survived an earlier run are killed by checks added to their tests:
 Id   Check
 ==== ============================================================================================
 M12  With one slice, every request reaches slice 0 exactly once.
+M40  Reads released by a walk answer leave while two other contexts each have a walk read picked in
+     every clock (``xlate-ready-toggle``, run at the start of ``xlate-random-reset``).
+M42  A miss waiting for a walk slot walks before a later miss of another page (``xlate-slot-order``,
+     run at the start of ``xlate-random-reset``).
 ==== ============================================================================================
 
 The checks added for M03 (``STATUS.COMMIT_HELD`` and a held version write in ``desc-unit``) and for M17 (``err_decode`` never pulsing more often than compressed misses were sent, in ``mshr-smoke``) stay in their tests, although their rows have left the table.
@@ -184,3 +191,29 @@ The checks added for M03 (``STATUS.COMMIT_HELD`` and a held version write in ``d
 The L1 and slice testbenches were also run against the rows of the first draw, ``test-l1`` against M04 to M09 and ``test-l2`` against M13 to M21. They kill every row that the smoke tests kill, and M13 and M14 survive them as well. The rows keep the smoke tests, which are faster.
 
 M22 cannot be killed by any test. Its line is in the generate branch for contexts at or above ``NUM_CTX``, so the shipped build (``NUM_CTX`` = 8) does not contain it. In a reduced build the words of an absent context are selected only when the address decodes to a present context, so a read of an absent WEIGHT word returns SLVERR with zero data and a write is refused, whatever the word holds. ``desc-unit-ctx4`` checks exactly this and M22 survives it. An eqy run on ``ctc_ctrl_regs`` with ``NUM_CTX`` = 4, comparing ports and registers only, proves the mutant equivalent, and the same run with M23 planted finds the difference. ``make mutants`` runs this proof from ``dv/mutants/M22.eqy`` whenever M22 survives its test, and counts the row as passed only when eqy finishes with PASS.
+
+Translation unit rows
+~~~~~~~~~~~~~~~~~~~~~
+
+Like every other row, M38 to M45 are deliberate test bugs, planted only in copies under ``build/mutants``. They were first run on a shared 8-core machine with ``make -j2 mutant-base-xlate-random-reset mutant-M38 mutant-M39 ... mutant-M45`` on the testbench as it stood at the draw. After the two cases below were added, ``make -j2 mutants MUTANT_UNITS=xlate`` ran them again and printed ``mutants: 8 passed, 0 failed`` after 317 seconds of wall clock. The unmodified test passed both times, and a run with its build took 45 to 70 seconds. The seconds below are those of the second run. ``make mutants`` over every unit was not run with these rows.
+
+==== ============================ ================ ======= ========= ========= =======
+Id   Line                         Operator         Class   First run Second    Seconds
+==== ============================ ================ ======= ========= ========= =======
+M38  ``ctc_l2_xlate.v:372``       tie-enable       control killed    killed    70
+M39  ``ctc_l2_xlate_walk.v:168``  swap-mux         data    killed    killed    62
+M40  ``ctc_l2_xlate.v:145``       tie-enable       control survived  killed    63
+M41  ``ctc_l2_xlate_walk.v:337``  const-off-by-one data    killed    killed    67
+M42  ``ctc_l2_xlate_walk.v:202``  drop-not         control survived  killed    59
+M43  ``ctc_l2_xlate_walk.v:210``  swap-mux         data    killed    killed    69
+M44  ``ctc_l2_xlate_walk.v:394``  tie-enable       control killed    killed    70
+M45  ``ctc_l2_xlate.v:433``       const-off-by-one data    killed    killed    50
+==== ============================ ================ ======= ========= ========= =======
+
+M38 never reports a failed read on ``m_fault``, so its entries never end, and the test fails when its final drain still finds 64 live entries after 40,000 clocks. That limit is counted in clocks, so the row is a kill. The other rows fail a check of the reference at once (a fault report, an address, a level-2 read without its level-1 read, or a missing ``walk_valid``) or a read that neither leaves nor fails within 20,000 clocks.
+
+M40 keeps the turn of the port on the walk reads after the first lookup that is picked again, so a read released by a walk answer waits as long as any walk read waits to be picked. It survived each of the 23 tests of the unit's testbench at the draw. ``xlate-ready-toggle`` makes the queues of contexts 1 and 2 ready in alternate clocks after their level-1 reads have left, so that each level-2 read is picked in every clock in which its queue is ready and is never sent. The six reads of context 3 that its walk answer releases must then leave within 32 clocks. The unit releases them within 12 clocks, and the mutant holds them until the test gives up after 200 clocks.
+
+M42 lets a miss start a walk only while misses of its context are queued for a slot. Every miss that finds a free slot goes through the queue first, which is slower but keeps the order, and a miss whose lookup falls in the clock in which a slot frees, while another miss is queued, takes that slot ahead of it. ``xlate-slot-order`` keeps both slots of context 3 busy with walks of 100 and 400 clocks, queues a miss of a third page, and takes a miss of a fourth page from 8 clocks before to 4 clocks after the first slot frees, one case per clock. The queued miss must walk first. The mutant survived each of the 23 tests of the testbench at the draw and fails this one at 1 clock after.
+
+Both cases are also targets of their own, and the rows keep ``xlate-random-reset``, which now runs the two cases before its random traffic.

@@ -26,7 +26,7 @@ l2-tag-smoke, l2-tag-smoke-asap7                          ``ctc_l2_tag``
 l2-slice-smoke, l2-slice-errors, l2-slice-compressed      ``ctc_l2_slice``, one build with three sets of cases
 mshr-smoke, mshr-smoke-asap7                              ``ctc_mshr``
 mem-port-smoke                                            ``ctc_mem_port``
-xlate-pass-hit to xlate-random-stalls                     ``ctc_l2_xlate``, 23 tests, one target each (see Translation unit testbench)
+xlate-pass-hit to xlate-random-stalls                     ``ctc_l2_xlate``, 25 tests, one target each (see Translation unit testbench)
 meta-cache-smoke, meta-cache-smoke-asap7                  ``ctc_meta_cache``
 decomp-smoke                                              ``ctc_decomp`` and ``ctc_decomp_locate``
 scrub-smoke                                               ``ctc_scrubber``
@@ -843,7 +843,7 @@ Environment
 Part             Behaviour
 ================ ================================================================================================
 MSHR file        64 entries, which are also the AXI IDs. An entry issues a metadata read, a tile read, or a metadata read followed by its tile read, back to back or up to 40 clocks later. A read is offered only for a context whose ``s_rd_ready`` bit is high, and an ID is used again only after all its reads have ended (last beat or ``m_fault``) and ``id_hold`` is low for it. Tests can give each context its own range of IDs.
-Memory port      One queue per context of random depth (1 to 8). ``m_rd_ready[c]`` is a register, high when the queue has room and a random draw allows it. One read per clock is issued to memory, round robin over the contexts. A context can be blocked (never ready, nothing issued) or held (reads taken, none issued).
+Memory port      One queue per context of random depth (1 to 8). ``m_rd_ready[c]`` is a register, high when the queue has room and a random draw allows it. Tests can also hold a queue's ready low in every odd or every even clock. One read per clock is issued to memory, round robin over the contexts. A context can be blocked (never ready, nothing issued) or held (reads taken, none issued).
 Memory           Each read returns after a random latency, reads of one ID in order and reads of different IDs out of order, beats of different IDs interleaved, and a beat in a random share of the clocks. SLVERR or DECERR (``s_beat_error``) is injected on walk reads and data reads at a set rate or on chosen reads. A walk read returns the 32 bytes of the table memory at its address as they are when the read is issued.
 Page tables      Per context a level-1 table of 4,096 entries of 8 bytes at a 4 KiB aligned base and one level-2 table per level-1 region in use, in the entry format of the interface specification, with the ignored bits of every entry random. Entries never written read with VALID clear and random other bits. Tables lie at and above 0xF0_0000_0000, and data pages and virtual addresses below it. Pages of one region are clustered, so a walk beat often holds several valid entries.
 Control block    One invalidation at a time. In the clock of a pulse the tables of the named contexts can be kept, rewritten in place (new pages), given new level-2 tables, or moved to a new base, and translation can be switched on or off, each with ``cfg_xlate_enable`` and ``cfg_xlate_base`` changed in that clock. Pages and regions can change validity at a rewrite.
@@ -884,6 +884,7 @@ xlate-merge          Six misses of one page, three with metadata reads, make one
 xlate-slots          Five misses of different pages behind walk reads of 200 clocks. Walks start in the order of the misses, within 2 clocks, the third only after a walk answer, while a miss of another context walks and leaves before that answer.
 xlate-slot-queue     Misses of one page, mapped and then unmapped at level 2, queued behind two busy walk slots with a miss of another page.
 xlate-slot-race      The same queue with the walk of the queued page answering 4 clocks before to 4 clocks after the other slot frees.
+xlate-slot-order     Both slots busy with walks of 100 and 400 clocks and a miss queued, then a miss of another page taken from 8 clocks before to 4 clocks after the shorter walk ends, 13 cases. The queued miss walks first.
 xlate-fault-level1   Three misses of a page whose level-1 entry is invalid, each failed once, one report of kind 0 and one walk read, then one more miss that must walk and be reported again. Two contexts.
 xlate-fault-level2   The same with an invalid level-2 entry and kind 1.
 xlate-walk-error     An error answer to a level-1 walk read, and then to a level-2 read after the region's level-1 entry is cached, with four waiters each. Every waiter fails, one report of kind 2, and the next miss of the page walks again and translates.
@@ -892,13 +893,14 @@ xlate-inval-queued   32 rounds of a walk read held in the unit by a blocked queu
 xlate-inval-answer   168 cases of a pulse from 4 clocks before to 2 clocks after a walk answer at either level, with the queue held around the answer for 0, 2 or 4 clocks, the tables kept or given new level-2 tables, and the other slot busy with two misses queued or not.
 xlate-id-hold        A walk read of 400 clocks under the first of two misses, then a pulse that unmaps the page, so that a new walk of 20 clocks can fail the first miss while its discarded read is out. Eight rounds with a third miss taken 0 to 3 clocks after the pulse.
 xlate-cross-context  Traffic of four contexts with 8 IDs each, then context 1's queue blocked for 4,000 clocks while context 3's walks take 3,000 clocks. Contexts 0 and 2 drain within 2,000 clocks and a hit of context 0 takes one clock.
+xlate-ready-toggle   Six misses of context 3 wait on one walk while the queues of contexts 1 and 2 are ready in alternate clocks, so that their level-2 reads are picked in every clock and never sent. The six reads leave within 32 clocks of the walk answer.
 xlate-reset          Six resets of 1 to 4 clocks under traffic with walks and invalidations in flight. A miss offered from the first clock after reset is taken in the first or second clock and walks again.
 xlate-tlb            Eight pages of context 0 hit after their walks, 32 walks of context 1, and the eight pages still hit with no walk.
 xlate-answer-race    A miss taken 4 clocks before to 2 clocks after the answer of the walk of its page, mapped or unmapped, with the other slot idle or busy.
 xlate-random-plain   100,000 clocks of random traffic on all contexts, translation on for a random set, queues ready 70 to 100% of the clocks, latency 20 to 150.
 xlate-random-errors  As above with 5% walk read errors, 2% data read errors and an invalidation every 500 clocks on average, latency 20 to 200.
 xlate-random-inval   Heavier traffic with queues of 1 to 4 reads ready 50 to 100% of the clocks, latency 100 to 300, pulses every 250 clocks on average and translation switched in one pulse in ten.
-xlate-random-reset   Walk and data read errors, invalidations, translation switched in one pulse in twenty, and eight resets under traffic.
+xlate-random-reset   The cases of xlate-slot-order and xlate-ready-toggle, then walk and data read errors, invalidations, translation switched in one pulse in twenty, and eight resets under traffic.
 xlate-random-hits    Six pages per context, one in twenty unmapped and none changed at a pulse, 8 IDs per context, so most tile reads hit.
 xlate-random-thrash  64 pages per context, 4 IDs per context, two resets.
 xlate-random-stalls  Two contexts at a time with their queues blocked for 1,500 to 3,000 clocks, 40 times, with walk errors and invalidations.
@@ -908,6 +910,8 @@ Results
 ~~~~~~~
 
 Every test passed in ``make -k -j2 xlate-pass-hit ... xlate-random-stalls`` on the RTL and checker of ``5acb9fc``, built with coverage counters. The seven random tests also passed at seeds 100 to 119 and the directed tests at seeds 200 to 209 (``build/xlate/Vdut <test> --seed N``). The first RTL of the unit failed xlate-answer-race, xlate-slot-race and five random tests: a miss that joined a walk also stayed queued for a slot, and was later released, failed or walked a second time. ``make test``, ``make coverage`` and the mutant runs were not run with these tests.
+
+xlate-slot-order and xlate-ready-toggle were added for two mutants that survived xlate-random-reset (see the mutation manual). All 25 tests passed in ``make -j2`` of every target on the RTL of ``be8d89f`` with coverage counters, the two new tests also at seeds 200 to 209 and xlate-random-reset at seeds 100 to 119. ``make test`` and ``make coverage`` were not run.
 
 ================== ====================================================================================
 Run                Figure
