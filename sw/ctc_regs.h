@@ -13,6 +13,8 @@
 #define CTC_BEAT_CAP 0x0014u
 #define CTC_SCRUB_RATE 0x0018u
 #define CTC_STATS_CTRL 0x001Cu
+#define CTC_XLATE_INVAL 0x0020u
+#define CTC_XLATE_FAULT 0x0024u
 
 #define CTC_ID_VALUE 0x43544331u
 
@@ -37,7 +39,8 @@
 #define CTC_ERR_READ (1u << 3)
 #define CTC_ERR_META_READ (1u << 4)
 #define CTC_ERR_CONFIG (1u << 5)
-#define CTC_ERR_ALL 0x0000003Fu
+#define CTC_ERR_XLATE (1u << 6)
+#define CTC_ERR_ALL 0x0000007Fu
 
 #define CTC_BEAT_CAP_MASK 0x000003FFu
 #define CTC_BEAT_CAP_RESET 128u
@@ -53,6 +56,24 @@
 
 #define CTC_STATS_CTRL_CLEAR (1u << 0)
 
+/* XLATE_INVAL takes a context mask; its B response waits until every slice has dropped those
+   translations and every read translated before the write has returned. A zero mask returns at once. */
+#define CTC_XLATE_INVAL_MASK 0x000000FFu
+
+/* XLATE_FAULT holds the first translation fault after ERR_STATUS.XLATE was last clear;
+   clearing ERR_STATUS.XLATE clears VALID */
+#define CTC_XLATE_FAULT_PAGE_SHIFT 0u
+#define CTC_XLATE_FAULT_PAGE_MASK 0x00FFFFFFu
+#define CTC_XLATE_FAULT_CTX_SHIFT 24u
+#define CTC_XLATE_FAULT_CTX_MASK 0x07000000u
+#define CTC_XLATE_FAULT_KIND_SHIFT 28u
+#define CTC_XLATE_FAULT_KIND_MASK 0x30000000u
+#define CTC_XLATE_FAULT_VALID (1u << 31)
+
+#define CTC_XLATE_KIND_L1_INVALID 0u
+#define CTC_XLATE_KIND_L2_INVALID 1u
+#define CTC_XLATE_KIND_READ_ERROR 2u
+
 /* per-context registers, context c at 0x0100 + 32 * c */
 #define CTC_CTX_BASE 0x0100u
 #define CTC_CTX_STRIDE 0x20u
@@ -64,6 +85,8 @@
 #define CTC_CTX_FLOOR 0x0Cu
 #define CTC_CTX_TB_RATE 0x10u
 #define CTC_CTX_TB_DEPTH 0x14u
+#define CTC_CTX_XLATE 0x18u
+#define CTC_CTX_XLATE_HI 0x1Cu
 
 #define CTC_WAY_MASK(c) CTC_CTX_REG(c, CTC_CTX_WAY_MASK)
 #define CTC_WEIGHT(c) CTC_CTX_REG(c, CTC_CTX_WEIGHT)
@@ -71,6 +94,8 @@
 #define CTC_FLOOR(c) CTC_CTX_REG(c, CTC_CTX_FLOOR)
 #define CTC_TB_RATE(c) CTC_CTX_REG(c, CTC_CTX_TB_RATE)
 #define CTC_TB_DEPTH(c) CTC_CTX_REG(c, CTC_CTX_TB_DEPTH)
+#define CTC_XLATE(c) CTC_CTX_REG(c, CTC_CTX_XLATE)
+#define CTC_XLATE_HI(c) CTC_CTX_REG(c, CTC_CTX_XLATE_HI)
 
 #define CTC_WAY_MASK_MASK 0x0000FFFFu
 #define CTC_WAY_MASK_RESET 0xFFFFu
@@ -94,7 +119,13 @@
 #define CTC_TB_DEPTH_RESET 1024u
 #define CTC_TB_DEPTH_MIN 8u
 
-/* statistics, six 48-bit counters per context at 0x1000 + 64 * c */
+/* a write to XLATE or XLATE_HI, whatever its strobes, invalidates the context as XLATE_INVAL does */
+#define CTC_XLATE_ENABLE (1u << 0)
+#define CTC_XLATE_BASE_LO_MASK 0xFFFFF000u
+#define CTC_XLATE_BASE_HI_MASK 0x000000FFu
+#define CTC_XLATE_TABLE_ALIGN 4096u
+
+/* statistics, eight 48-bit counters per context at 0x1000 + 64 * c */
 #define CTC_STATS_BASE 0x1000u
 #define CTC_STATS_STRIDE 0x40u
 
@@ -104,7 +135,9 @@
 #define CTC_STAT_L2_MISSES 3u
 #define CTC_STAT_FILL_BYTES 4u
 #define CTC_STAT_STALL_CYCLES 5u
-#define CTC_STAT_COUNT 6u
+#define CTC_STAT_XLATE_WALKS 6u
+#define CTC_STAT_XLATE_FAULTS 7u
+#define CTC_STAT_COUNT 8u
 
 /* reading LO captures HI for the next read of HI of the same counter */
 #define CTC_STAT_LO(c, i) (CTC_STATS_BASE + CTC_STATS_STRIDE * (unsigned)(c) + 8u * (unsigned)(i))

@@ -1,47 +1,53 @@
 `include "ctc_defs.vh"
 
 module ctc_ctrl_chk #(
-    parameter NUM_CTX = `CTC_NUM_CTX
+    parameter NUM_SLICE = `CTC_NUM_SLICE,
+    parameter NUM_CTX   = `CTC_NUM_CTX
 ) (
-    input                               clk,
-    input                               rst_n,
-    input                               enable,
-    input                               commit_held,
-    input                               s_axil_awvalid,
-    input                               s_axil_awready,
-    input [       `CTC_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input                               s_axil_wvalid,
-    input                               s_axil_wready,
-    input [       `CTC_AXIL_DATA_W-1:0] s_axil_wdata,
-    input [                        3:0] s_axil_wstrb,
-    input                               s_axil_bvalid,
-    input                               s_axil_bready,
-    input [                        1:0] s_axil_bresp,
-    input                               s_axil_arvalid,
-    input                               s_axil_arready,
-    input [       `CTC_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input                               s_axil_rvalid,
-    input                               s_axil_rready,
-    input [       `CTC_AXIL_DATA_W-1:0] s_axil_rdata,
-    input [                        1:0] s_axil_rresp,
-    input                               m_dwr_valid,
-    input                               m_dwr_ready,
-    input [            `CTC_SLOT_W-1:0] m_dwr_slot,
-    input [                        2:0] m_dwr_word,
-    input [                       31:0] m_dwr_data,
-    input [                        3:0] m_dwr_strb,
-    input                               s_dwr_done,
-    input                               s_dwr_error,
-    input                               m_drd_valid,
-    input                               m_drd_ready,
-    input [            `CTC_SLOT_W-1:0] m_drd_slot,
-    input [                        2:0] m_drd_word,
-    input                               s_drd_done,
-    input [                       31:0] s_drd_data,
-    input [       `CTC_PART_MODE_W-1:0] cfg_part_mode,
-    input [             `CTC_CTX_W-1:0] cfg_stereo_a,
-    input [             `CTC_CTX_W-1:0] cfg_stereo_b,
-    input [NUM_CTX*`CTC_WAY_MASK_W-1:0] cfg_way_mask
+    input                                 clk,
+    input                                 rst_n,
+    input                                 enable,
+    input                                 commit_held,
+    input                                 s_axil_awvalid,
+    input                                 s_axil_awready,
+    input [         `CTC_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input                                 s_axil_wvalid,
+    input                                 s_axil_wready,
+    input [         `CTC_AXIL_DATA_W-1:0] s_axil_wdata,
+    input [                          3:0] s_axil_wstrb,
+    input                                 s_axil_bvalid,
+    input                                 s_axil_bready,
+    input [                          1:0] s_axil_bresp,
+    input                                 s_axil_arvalid,
+    input                                 s_axil_arready,
+    input [         `CTC_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input                                 s_axil_rvalid,
+    input                                 s_axil_rready,
+    input [         `CTC_AXIL_DATA_W-1:0] s_axil_rdata,
+    input [                          1:0] s_axil_rresp,
+    input                                 m_dwr_valid,
+    input                                 m_dwr_ready,
+    input [              `CTC_SLOT_W-1:0] m_dwr_slot,
+    input [                          2:0] m_dwr_word,
+    input [                         31:0] m_dwr_data,
+    input [                          3:0] m_dwr_strb,
+    input                                 s_dwr_done,
+    input                                 s_dwr_error,
+    input                                 m_drd_valid,
+    input                                 m_drd_ready,
+    input [              `CTC_SLOT_W-1:0] m_drd_slot,
+    input [                          2:0] m_drd_word,
+    input                                 s_drd_done,
+    input [                         31:0] s_drd_data,
+    input [         `CTC_PART_MODE_W-1:0] cfg_part_mode,
+    input [               `CTC_CTX_W-1:0] cfg_stereo_a,
+    input [               `CTC_CTX_W-1:0] cfg_stereo_b,
+    input [  NUM_CTX*`CTC_WAY_MASK_W-1:0] cfg_way_mask,
+    input [                  NUM_CTX-1:0] cfg_xlate_enable,
+    input [NUM_CTX*`CTC_XLATE_BASE_W-1:0] cfg_xlate_base,
+    input                                 xlate_inval_valid,
+    input [                  NUM_CTX-1:0] xlate_inval_mask,
+    input [                NUM_SLICE-1:0] xlate_inval_done
 );
 
   default clocking @(posedge clk);
@@ -155,6 +161,52 @@ module ctc_ctrl_chk #(
       s_drd_data
   )));
 
+  // invalidation handshake, one pulse in flight and B the clock after the last done
+  localparam BASE_W = `CTC_XLATE_BASE_W;
+
+  reg  [NUM_SLICE-1:0] inval_open_reg;
+  wire [NUM_SLICE-1:0] inval_open_next = inval_open_reg & ~xlate_inval_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inval_open_reg <= '0;
+    end else if (xlate_inval_valid) begin
+      inval_open_reg <= {NUM_SLICE{1'b1}} & ~xlate_inval_done;
+    end else begin
+      inval_open_reg <= inval_open_next;
+    end
+  end
+
+  inval_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !xlate_inval_valid);
+  inval_single :
+  assert property (xlate_inval_valid |-> inval_open_reg == '0);
+  inval_mask_nonzero :
+  assert property (xlate_inval_valid |-> xlate_inval_mask != '0);
+  inval_done_owned :
+  assert property ((xlate_inval_done & ~(xlate_inval_valid ? {NUM_SLICE{1'b1}} : inval_open_reg)) == '0);
+  b_not_before_dones :
+  assert property (s_axil_bvalid |-> inval_open_reg == '0 && !xlate_inval_valid);
+  b_after_last_done :
+  assert property (inval_open_reg != '0 && inval_open_next == '0 |=>
+                   s_axil_bvalid && s_axil_bresp == `CTC_AXI_RESP_OKAY);
+  b_after_pulse_done :
+  assert property (xlate_inval_valid && (xlate_inval_done == {NUM_SLICE{1'b1}}) |=>
+                   s_axil_bvalid && s_axil_bresp == `CTC_AXI_RESP_OKAY);
+
+  // a translation setting changes only at the edge that raises its context's pulse
+  genvar x;
+  generate
+    for (x = 0; x < NUM_CTX; x = x + 1) begin : g_xlate
+      xlate_config_with_pulse :
+      assert property ($past(
+          rst_n
+      ) && $changed(
+          {cfg_xlate_enable[x], cfg_xlate_base[x*BASE_W+:BASE_W]}
+      ) |-> xlate_inval_valid && xlate_inval_mask[x]);
+    end
+  endgenerate
+
   // partition settings, modelled from the writes in the order of their B responses
   localparam int CONTROL_ADDR = 'h008;
   localparam int CONTEXT_BASE = 'h100;
@@ -247,6 +299,10 @@ module ctc_ctrl_chk #(
   cover property (commit_held && s_axil_awvalid);
   read_while_held :
   cover property (commit_held && r_fire);
+  read_while_inval_open :
+  cover property (inval_open_reg != '0 && r_fire);
+  inval_dones_apart :
+  cover property (inval_open_reg != '0 && inval_open_next != '0 && xlate_inval_done != '0);
 
 endmodule
 
@@ -268,7 +324,9 @@ module ctc_ctrl_regs_chk #(
     input [                        7:0] reserve_sum,
     input [             `CTC_ERR_W-1:0] err_status,
     input [             `CTC_ERR_W-1:0] err_irq_en,
-    input                               irq
+    input                               irq,
+    input                               fault_valid,
+    input                               fault_record_valid
 );
 
   localparam QUOTA_W = `CTC_QUOTA_W;
@@ -321,69 +379,81 @@ module ctc_ctrl_regs_chk #(
   assert property ((cfg_scrub_rate != 9'd0) && (cfg_scrub_rate <= 9'd256));
   irq_follows_status :
   assert property ($past(rst_n) |-> irq == $past(|(err_status & err_irq_en)));
+  fault_record_with_status :
+  assert property (fault_record_valid |-> err_status[`CTC_ERR_XLATE]);
+  fault_recorded :
+  assert property (fault_valid |=> fault_record_valid);
 
 endmodule
 /* verilator lint_on DECLFILENAME */
 
 bind ctc_ctrl ctc_ctrl_chk #(
-    .NUM_CTX(NUM_CTX)
+    .NUM_SLICE(NUM_SLICE),
+    .NUM_CTX  (NUM_CTX)
 ) u_ctc_ctrl_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .enable        (enable),
-    .commit_held   (commit_held),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .m_dwr_valid   (m_dwr_valid),
-    .m_dwr_ready   (m_dwr_ready),
-    .m_dwr_slot    (m_dwr_slot),
-    .m_dwr_word    (m_dwr_word),
-    .m_dwr_data    (m_dwr_data),
-    .m_dwr_strb    (m_dwr_strb),
-    .s_dwr_done    (s_dwr_done),
-    .s_dwr_error   (s_dwr_error),
-    .m_drd_valid   (m_drd_valid),
-    .m_drd_ready   (m_drd_ready),
-    .m_drd_slot    (m_drd_slot),
-    .m_drd_word    (m_drd_word),
-    .s_drd_done    (s_drd_done),
-    .s_drd_data    (s_drd_data),
-    .cfg_part_mode (cfg_part_mode),
-    .cfg_stereo_a  (cfg_stereo_a),
-    .cfg_stereo_b  (cfg_stereo_b),
-    .cfg_way_mask  (cfg_way_mask)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .enable           (enable),
+    .commit_held      (commit_held),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_awaddr    (s_axil_awaddr),
+    .s_axil_wvalid    (s_axil_wvalid),
+    .s_axil_wready    (s_axil_wready),
+    .s_axil_wdata     (s_axil_wdata),
+    .s_axil_wstrb     (s_axil_wstrb),
+    .s_axil_bvalid    (s_axil_bvalid),
+    .s_axil_bready    (s_axil_bready),
+    .s_axil_bresp     (s_axil_bresp),
+    .s_axil_arvalid   (s_axil_arvalid),
+    .s_axil_arready   (s_axil_arready),
+    .s_axil_araddr    (s_axil_araddr),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .s_axil_rready    (s_axil_rready),
+    .s_axil_rdata     (s_axil_rdata),
+    .s_axil_rresp     (s_axil_rresp),
+    .m_dwr_valid      (m_dwr_valid),
+    .m_dwr_ready      (m_dwr_ready),
+    .m_dwr_slot       (m_dwr_slot),
+    .m_dwr_word       (m_dwr_word),
+    .m_dwr_data       (m_dwr_data),
+    .m_dwr_strb       (m_dwr_strb),
+    .s_dwr_done       (s_dwr_done),
+    .s_dwr_error      (s_dwr_error),
+    .m_drd_valid      (m_drd_valid),
+    .m_drd_ready      (m_drd_ready),
+    .m_drd_slot       (m_drd_slot),
+    .m_drd_word       (m_drd_word),
+    .s_drd_done       (s_drd_done),
+    .s_drd_data       (s_drd_data),
+    .cfg_part_mode    (cfg_part_mode),
+    .cfg_stereo_a     (cfg_stereo_a),
+    .cfg_stereo_b     (cfg_stereo_b),
+    .cfg_way_mask     (cfg_way_mask),
+    .cfg_xlate_enable (cfg_xlate_enable),
+    .cfg_xlate_base   (cfg_xlate_base),
+    .xlate_inval_valid(xlate_inval_valid),
+    .xlate_inval_mask (xlate_inval_mask),
+    .xlate_inval_done (xlate_inval_done)
 );
 
 bind ctc_ctrl_regs ctc_ctrl_regs_chk #(
     .NUM_CTX(NUM_CTX)
 ) u_ctc_ctrl_regs_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cfg_part_mode (cfg_part_mode),
-    .cfg_weight    (cfg_weight),
-    .cfg_quota     (cfg_quota),
-    .cfg_floor     (cfg_floor),
-    .cfg_tb_rate   (cfg_tb_rate),
-    .cfg_tb_depth  (cfg_tb_depth),
-    .cfg_beat_cap  (cfg_beat_cap),
-    .cfg_scrub_rate(cfg_scrub_rate),
-    .reserve_sum   (reserve_sum_reg),
-    .err_status    (err_status_reg),
-    .err_irq_en    (err_irq_en_reg),
-    .irq           (irq)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .cfg_part_mode     (cfg_part_mode),
+    .cfg_weight        (cfg_weight),
+    .cfg_quota         (cfg_quota),
+    .cfg_floor         (cfg_floor),
+    .cfg_tb_rate       (cfg_tb_rate),
+    .cfg_tb_depth      (cfg_tb_depth),
+    .cfg_beat_cap      (cfg_beat_cap),
+    .cfg_scrub_rate    (cfg_scrub_rate),
+    .reserve_sum       (reserve_sum_reg),
+    .err_status        (err_status_reg),
+    .err_irq_en        (err_irq_en_reg),
+    .irq               (irq),
+    .fault_valid       (fault_valid),
+    .fault_record_valid(fault_record_valid_reg)
 );

@@ -55,6 +55,19 @@ module ctc_desc_harness #(
     output wire [NUM_CTX*`CTC_TB_DEPTH_W-1:0] cfg_tb_depth,
     output wire [        `CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
     output wire [                        8:0] cfg_scrub_rate,
+    // translation settings, and slices that answer an invalidation after 1 + delay clocks
+    output wire [                NUM_CTX-1:0] cfg_xlate_enable,
+    output wire [NUM_CTX*`CTC_XLATE_BASE_W-1:0] cfg_xlate_base,
+    output wire                               xlate_inval_valid,
+    output wire [                NUM_CTX-1:0] xlate_inval_mask,
+    input  wire [            NUM_SLICE*4-1:0] xlate_inval_delay,
+    output wire [              NUM_SLICE-1:0] xlate_inval_done,
+    input  wire [              NUM_SLICE-1:0] xlate_fault_valid,
+    input  wire [   NUM_SLICE*`CTC_CTX_W-1:0] xlate_fault_ctx,
+    input  wire [NUM_SLICE*`CTC_XLATE_PAGE_W-1:0] xlate_fault_page,
+    input  wire [NUM_SLICE*`CTC_XLATE_KIND_W-1:0] xlate_fault_kind,
+    input  wire [              NUM_SLICE-1:0] xlate_walk_valid,
+    input  wire [   NUM_SLICE*`CTC_CTX_W-1:0] xlate_walk_ctx,
     // statistics and errors
     input  wire [                 NUM_L1-1:0] l1_stat_valid,
     input  wire [      NUM_L1*`CTC_CTX_W-1:0] l1_stat_ctx,
@@ -98,6 +111,37 @@ module ctc_desc_harness #(
   wire [2:0] drd_word;
   wire drd_done;
   wire [31:0] drd_data;
+
+  // slice side of the invalidation
+  reg [NUM_SLICE-1:0] inval_busy_reg;
+  reg [NUM_SLICE*4-1:0] inval_count_reg;
+  integer p;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inval_busy_reg <= {NUM_SLICE{1'b0}};
+    end else begin
+      for (p = 0; p < NUM_SLICE; p = p + 1) begin
+        if (xlate_inval_valid) begin
+          inval_busy_reg[p] <= 1'b1;
+          inval_count_reg[p*4+:4] <= xlate_inval_delay[p*4+:4];
+        end else if (inval_busy_reg[p]) begin
+          if (inval_count_reg[p*4+:4] == 4'd0) begin
+            inval_busy_reg[p] <= 1'b0;
+          end else begin
+            inval_count_reg[p*4+:4] <= inval_count_reg[p*4+:4] - 4'd1;
+          end
+        end
+      end
+    end
+  end
+
+  genvar s;
+  generate
+    for (s = 0; s < NUM_SLICE; s = s + 1) begin : g_inval_done
+      assign xlate_inval_done[s] = inval_busy_reg[s] && (inval_count_reg[s*4+:4] == 4'd0);
+    end
+  endgenerate
 
   ctc_ctrl #(
       .NUM_L1   (NUM_L1),
@@ -152,6 +196,17 @@ module ctc_desc_harness #(
       .cfg_tb_depth  (cfg_tb_depth),
       .cfg_beat_cap  (cfg_beat_cap),
       .cfg_scrub_rate(cfg_scrub_rate),
+      .cfg_xlate_enable(cfg_xlate_enable),
+      .cfg_xlate_base(cfg_xlate_base),
+      .xlate_inval_valid(xlate_inval_valid),
+      .xlate_inval_mask(xlate_inval_mask),
+      .xlate_inval_done(xlate_inval_done),
+      .xlate_fault_valid(xlate_fault_valid),
+      .xlate_fault_ctx(xlate_fault_ctx),
+      .xlate_fault_page(xlate_fault_page),
+      .xlate_fault_kind(xlate_fault_kind),
+      .xlate_walk_valid(xlate_walk_valid),
+      .xlate_walk_ctx(xlate_walk_ctx),
       .l1_stat_valid (l1_stat_valid),
       .l1_stat_ctx   (l1_stat_ctx),
       .l1_stat_hits  (l1_stat_hits),

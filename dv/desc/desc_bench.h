@@ -2,6 +2,7 @@
 
 #include <verilated.h>
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -40,6 +41,9 @@ constexpr uint16_t kErrIrqEn = 0x0010;
 constexpr uint16_t kBeatCap = 0x0014;
 constexpr uint16_t kScrubRate = 0x0018;
 constexpr uint16_t kStatsCtrl = 0x001C;
+constexpr uint16_t kXlateInval = 0x0020;
+constexpr uint16_t kXlateFault = 0x0024;
+constexpr uint16_t kGlobalEnd = 0x0028;
 constexpr uint16_t kCtxBase = 0x0100;
 constexpr uint16_t kWayMask = 0x00;
 constexpr uint16_t kWeight = 0x04;
@@ -47,10 +51,15 @@ constexpr uint16_t kQuota = 0x08;
 constexpr uint16_t kFloor = 0x0C;
 constexpr uint16_t kTbRate = 0x10;
 constexpr uint16_t kTbDepth = 0x14;
+constexpr uint16_t kXlate = 0x18;
+constexpr uint16_t kXlateHi = 0x1C;
 constexpr uint16_t kStatsBase = 0x1000;
 constexpr uint16_t kDescBase = 0x8000;
 constexpr uint32_t kBlockId = 0x43544331;
 constexpr int kErrConfig = 5;
+constexpr int kErrXlate = 6;
+constexpr uint32_t kErrMask = 0x7F;
+constexpr int kStatKinds = 8;
 
 inline uint16_t ctx_addr(int ctx, uint16_t offset) { return kCtxBase + 32 * ctx + offset; }
 inline uint16_t stat_addr(int ctx, int kind, bool high) {
@@ -215,7 +224,7 @@ class StatsModel {
   void set(int ctx, int kind, uint64_t value) { count_[ctx][kind] = value; }
 
  private:
-  std::array<std::array<uint64_t, 6>, kNumCtx> count_{};
+  std::array<std::array<uint64_t, kStatKinds>, kNumCtx> count_{};
 };
 
 // register file as software sees it
@@ -236,7 +245,10 @@ class RegModel {
       floor[c] = 0;
       tb_rate[c] = 256;
       tb_depth[c] = 1024;
+      xlate[c] = 0;
+      xlate_hi[c] = 0;
     }
+    fault_record = 0;
     desc.reset();
   }
 
@@ -253,9 +265,10 @@ class RegModel {
   bool read(uint16_t addr, uint32_t& value, bool commit_held = false) const {
     addr &= 0xFFFC;
     value = 0;
-    if (addr < 0x20) {
+    if (addr < kGlobalEnd) {
       switch (addr) {
         case kId: value = kBlockId; break;
+        case kXlateFault: value = fault_record; break;
         case kStatus: value = 1u | (commit_held ? 2u : 0u); break;
         case kControl: value = control; break;
         case kErrStatus: value = err_status; break;
@@ -275,6 +288,8 @@ class RegModel {
         case kFloor: value = floor[c]; break;
         case kTbRate: value = tb_rate[c]; break;
         case kTbDepth: value = tb_depth[c]; break;
+        case kXlate: value = xlate[c]; break;
+        case kXlateHi: value = xlate_hi[c]; break;
         default: value = 0; break;
       }
       return true;
@@ -286,7 +301,7 @@ class RegModel {
   static bool stats_mapped(uint16_t addr) {
     int ctx = (addr - 0x1000) / 64;
     int kind = ((addr - 0x1000) % 64) / 8;
-    return stats_addr(addr) && ctx < kNumCtx && kind < 6;
+    return stats_addr(addr) && ctx < kNumCtx && kind < kStatKinds;
   }
 
   // register writes outside the descriptor window
@@ -295,7 +310,7 @@ class RegModel {
     uint32_t mask = strobe_mask(strb);
     auto merge = [&](uint32_t old) { return (old & ~mask) | (data & mask); };
     bool ok = true;
-    if (addr < 0x20) {
+    if (addr < kGlobalEnd) {
       uint32_t v;
       switch (addr) {
         case kControl:
@@ -304,9 +319,12 @@ class RegModel {
           else control = v;
           break;
         case kErrStatus:
-          if (strb & 1) err_status &= ~(data & 0x3F);
+          if (strb & 1) {
+            err_status &= ~(data & kErrMask);
+            if ((data >> kErrXlate) & 1) fault_record &= ~0x80000000u;
+          }
           break;
-        case kErrIrqEn: irq_en = merge(irq_en) & 0x3F; break;
+        case kErrIrqEn: irq_en = merge(irq_en) & kErrMask; break;
         case kBeatCap:
           v = merge(beat_cap) & 0x3FF;
           if (v < 8 || v > 512) ok = false;
@@ -352,6 +370,8 @@ class RegModel {
           if (v < 8) ok = false;
           else tb_depth[c] = v;
           break;
+        case kXlate: xlate[c] = merge(xlate[c]) & 0xFFFFF001u; break;
+        case kXlateHi: xlate_hi[c] = merge(xlate_hi[c]) & 0xFFu; break;
         default: ok = false; break;
       }
     } else {
@@ -369,9 +389,32 @@ class RegModel {
 
   void config_error() { err_status |= 1u << kErrConfig; }
 
+  // contexts whose translation a write invalidates; any strobe of XLATE or XLATE_HI counts
+  static uint32_t inval_mask(uint16_t addr, uint32_t data, uint8_t strb) {
+    addr &= 0xFFFC;
+    if (addr == kXlateInval) return (strb & 1) ? (data & ((1u << kNumCtx) - 1)) : 0;
+    if (addr >= kCtxBase && addr < kCtxBase + 32 * kNumCtx &&
+        ((addr & 0x1F) == kXlate || (addr & 0x1F) == kXlateHi))
+      return 1u << ((addr - kCtxBase) / 32);
+    return 0;
+  }
+
+  // translation table base of a context, bits 39:12
+  uint32_t xlate_base(int c) const { return (xlate_hi[c] << 20) | (xlate[c] >> 12); }
+
+  // a fault reported by the slices; the first one after a clear of ERR_STATUS.XLATE is kept
+  void fault(int ctx, uint32_t page, int kind) {
+    if (!(fault_record >> 31))
+      fault_record = 0x80000000u | (static_cast<uint32_t>(kind) << 28) |
+                     (static_cast<uint32_t>(ctx) << 24) | (page & 0xFFFFFF);
+    err_status |= 1u << kErrXlate;
+  }
+
   uint32_t control, err_status, irq_en, beat_cap, scrub_rate;
   uint32_t way_mask[kNumCtx], weight[kNumCtx], quota[kNumCtx], floor[kNumCtx];
   uint32_t tb_rate[kNumCtx], tb_depth[kNumCtx];
+  uint32_t xlate[kNumCtx], xlate_hi[kNumCtx];
+  uint32_t fault_record;
   int stats_clear_count = 0;
   DescModel desc;
 };
@@ -402,6 +445,9 @@ class Bench {
     d->fill_stat_beat = 0;
     d->ctx_blocked = 0;
     d->err_event = 0;
+    d->xlate_inval_delay = 0;
+    d->xlate_fault_valid = 0;
+    d->xlate_walk_valid = 0;
     d->eval();
   }
 
@@ -456,6 +502,8 @@ struct WriteTxn {
   uint64_t bcast_cycle = 0;
   bool l1_committed = false;
   uint64_t l1_bcast_cycle = 0;
+  bool invalidated = false;
+  uint64_t inval_cycle = 0;
 };
 
 struct ReadTxn {

@@ -33,6 +33,12 @@ struct StatEvents {
   uint32_t beat = 0;
   int beat_ctx[kNumSlice] = {};
   uint32_t blocked = 0;
+  uint32_t walk = 0;
+  int walk_ctx[kNumSlice] = {};
+  uint32_t fault = 0;
+  int fault_ctx[kNumSlice] = {};
+  uint32_t fault_page[kNumSlice] = {};
+  int fault_kind[kNumSlice] = {};
 };
 
 class Env {
@@ -46,6 +52,9 @@ class Env {
   RefillAgent l1[kNumL1];
   bool commit_hold = false;
   uint32_t err_event = 0;
+  // clocks after the first that each slice takes to answer an invalidation
+  int inval_delay[kNumSlice] = {};
+  uint64_t inval_pulses = 0;
   std::function<void(Env&, StatEvents&)> stat_source;
   std::vector<Result> write_results;
   std::vector<Result> read_results;
@@ -94,6 +103,8 @@ class Env {
     d->rst_n = in_reset_ ? 0 : 1;
     d->commit_hold = commit_hold;
     d->err_event = in_reset_ ? 0 : err_event;
+    d->xlate_inval_delay = 0;
+    for (int p = 0; p < kNumSlice; p++) put_bits(d->xlate_inval_delay, 4 * p, 4, inval_delay[p]);
     if (in_reset_) {
       d->s_axil_awvalid = 0;
       d->s_axil_wvalid = 0;
@@ -118,6 +129,7 @@ class Env {
       check_bcast();
       check_refills();
       check_l1_bcast();
+      check_inval();
       if (b.valid) check_b(b);
       if (r.valid) check_r(r);
       count_stats(events);
@@ -191,7 +203,7 @@ class Env {
   // reads whose value depends on timing are left to the test
   static bool timing_dependent(uint16_t addr) {
     addr &= 0xFFFC;
-    return addr == kStatus || addr == kErrStatus || RegModel::stats_addr(addr);
+    return addr == kStatus || addr == kErrStatus || addr == kXlateFault || RegModel::stats_addr(addr);
   }
 
  private:
@@ -247,6 +259,14 @@ class Env {
       put_bits(d->fill_stat_ctx, 3 * p, 3, e.beat_ctx[p]);
     }
     d->ctx_blocked = e.blocked;
+    d->xlate_walk_valid = e.walk;
+    d->xlate_fault_valid = e.fault;
+    for (int p = 0; p < kNumSlice; p++) {
+      put_bits(d->xlate_walk_ctx, 3 * p, 3, e.walk_ctx[p]);
+      put_bits(d->xlate_fault_ctx, 3 * p, 3, e.fault_ctx[p]);
+      put_bits(d->xlate_fault_page, 24 * p, 24, e.fault_page[p]);
+      put_bits(d->xlate_fault_kind, 2 * p, 2, e.fault_kind[p]);
+    }
   }
 
   void count_stats(const StatEvents& e) {
@@ -259,6 +279,14 @@ class Env {
       if ((e.l2_hit >> p) & 1) stats.add(e.l2_ctx[p], 2, 1);
       if ((e.l2_miss >> p) & 1) stats.add(e.l2_ctx[p], 3, 1);
       if ((e.beat >> p) & 1) stats.add(e.beat_ctx[p], 4, 32);
+      if ((e.walk >> p) & 1) stats.add(e.walk_ctx[p], 6, 1);
+      if ((e.fault >> p) & 1) stats.add(e.fault_ctx[p], 7, 1);
+    }
+    for (int p = 0; p < kNumSlice; p++) {
+      if ((e.fault >> p) & 1) {
+        model.fault(e.fault_ctx[p], e.fault_page[p], e.fault_kind[p]);
+        break;
+      }
     }
     for (int c = 0; c < kNumCtx; c++) {
       bool stalled = false;
@@ -308,6 +336,15 @@ class Env {
     Vdut* d = dut();
     if (d->s_axil_bvalid && !b_open_ && !axil.writes.empty()) {
       const WriteTxn& t = axil.writes.front();
+      if (!(t.addr & 0x8000) && RegModel::inval_mask(t.addr, t.data, t.strb) != 0) {
+        int slowest = 0;
+        for (int p = 0; p < kNumSlice; p++) slowest = std::max(slowest, inval_delay[p]);
+        if (!t.invalidated || bench.cycle() != t.inval_cycle + 2 + slowest)
+          fail("B of the invalidating write " + hex(t.addr) + " rose " +
+               (t.invalidated ? std::to_string(bench.cycle() - t.inval_cycle) + " clocks after"
+                              : std::string("before")) +
+               " its pulse, expected " + std::to_string(2 + slowest));
+      }
       if (version_word(t.addr) && (!t.l1_committed || bench.cycle() != t.l1_bcast_cycle + 1))
         fail("B of slot " + std::to_string((t.addr >> 5) & 0x3FF) + " rose " +
              (t.l1_committed ? std::to_string(bench.cycle() - t.l1_bcast_cycle) + " clocks after"
@@ -338,6 +375,26 @@ class Env {
     l1_pending_ = false;
     t.l1_committed = true;
     t.l1_bcast_cycle = bench.cycle();
+  }
+
+  // an invalidation pulse belongs to the oldest write, which has no B yet
+  void check_inval() {
+    Vdut* d = dut();
+    if (!d->xlate_inval_valid) return;
+    inval_pulses++;
+    if (axil.writes.empty()) {
+      fail("invalidation without a write");
+      return;
+    }
+    WriteTxn& t = axil.writes.front();
+    uint32_t mask = (t.addr & 0x8000) ? 0 : RegModel::inval_mask(t.addr, t.data, t.strb);
+    if (mask == 0 || t.invalidated || d->xlate_inval_mask != mask) {
+      fail("invalidation of mask " + hex(d->xlate_inval_mask) + " not owned by the oldest write " +
+           hex(t.addr));
+      return;
+    }
+    t.invalidated = true;
+    t.inval_cycle = bench.cycle();
   }
 
   void check_refills() {

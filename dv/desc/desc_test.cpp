@@ -18,6 +18,11 @@ static_assert(CTC_STAT_LO(2, CTC_STAT_FILL_BYTES) == 0x10A0, "statistics low wor
 static_assert(CTC_STAT_HI(7, CTC_STAT_STALL_CYCLES) == 0x11EC, "statistics high word");
 static_assert(CTC_DESC_REG(1023, CTC_DESC_VERSION) == 0xFFFC, "last descriptor word");
 static_assert(CTC_DESC_REG(5, CTC_DESC_FORMAT) == 0x80AC, "descriptor format word");
+static_assert(CTC_XLATE_INVAL == kXlateInval && CTC_XLATE_FAULT == kXlateFault, "translation globals");
+static_assert(CTC_XLATE(2) == 0x158 && CTC_XLATE_HI(7) == 0x1FC, "translation context registers");
+static_assert(CTC_ERR_XLATE == (1u << kErrXlate) && CTC_ERR_ALL == kErrMask, "translation error bit");
+static_assert(CTC_STAT_LO(1, CTC_STAT_XLATE_WALKS) == 0x1070 && CTC_STAT_HI(7, CTC_STAT_XLATE_FAULTS) == 0x11FC,
+              "translation counters");
 static_assert(CTC_FORMAT_ENABLE == 1 && CTC_FORMAT_TEXEL_MASK == 6 && CTC_FORMAT_COMPRESSED == 0x10 &&
                   CTC_FORMAT_CTX_MASK == 0x700,
               "format fields");
@@ -42,6 +47,8 @@ void check_cfg(Env& env) {
     if (get_bits(d->cfg_floor, 7 * c, 7) != m.floor[c]) env.fail("cfg_floor " + std::to_string(c));
     if (get_bits(d->cfg_tb_rate, 9 * c, 9) != m.tb_rate[c]) env.fail("cfg_tb_rate " + std::to_string(c));
     if (get_bits(d->cfg_tb_depth, 16 * c, 16) != m.tb_depth[c]) env.fail("cfg_tb_depth " + std::to_string(c));
+    if (get_bits(d->cfg_xlate_enable, c, 1) != (m.xlate[c] & 1)) env.fail("cfg_xlate_enable " + std::to_string(c));
+    if (get_bits(d->cfg_xlate_base, 28 * c, 28) != m.xlate_base(c)) env.fail("cfg_xlate_base " + std::to_string(c));
   }
 }
 
@@ -86,6 +93,8 @@ bool test_reset_values(Tally& tally) {
   expect_read(env, kBeatCap, 128);
   expect_read(env, kScrubRate, 16);
   expect_read(env, kStatsCtrl, 0);
+  expect_read(env, kXlateInval, 0);
+  expect_read(env, kXlateFault, 0);
   for (int c = 0; c < kNumCtx; c++) {
     expect_read(env, ctx_addr(c, kWayMask), 0xFFFF);
     expect_read(env, ctx_addr(c, kWeight), 1);
@@ -95,7 +104,7 @@ bool test_reset_values(Tally& tally) {
     expect_read(env, ctx_addr(c, kTbDepth), 1024);
     expect_read(env, ctx_addr(c, 0x18), 0);
     expect_read(env, ctx_addr(c, 0x1C), 0);
-    for (int kind = 0; kind < 6; kind++) {
+    for (int kind = 0; kind < kStatKinds; kind++) {
       expect_read(env, stat_addr(c, kind, false), 0);
       expect_read(env, stat_addr(c, kind, true), 0);
     }
@@ -163,8 +172,10 @@ bool test_register_rules(Tally& tally) {
       {kControl, 0x652, 0xF, kOkay},
       {kId, 0, 0xF, kOkay},
       {kStatus, 0xFFFFFFFF, 0xF, kOkay},
-      {ctx_addr(2, 0x18), 1, 0xF, kSlvErr},
-      {ctx_addr(2, 0x1C), 1, 0xF, kSlvErr},
+      {ctx_addr(2, kXlate), 0xFFFFFFFF, 0xF, kOkay},
+      {ctx_addr(2, kXlateHi), 0x1FF, 0xF, kOkay},
+      {kXlateFault, 0xFFFFFFFF, 0xF, kOkay},
+      {kXlateInval, 0, 0xF, kOkay},
   };
   for (const Step& s : steps) expect_write(env, s.addr, s.data, s.strb, s.resp);
   expect_read(env, ctx_addr(0, kWeight), 15);
@@ -175,6 +186,10 @@ bool test_register_rules(Tally& tally) {
   expect_read(env, ctx_addr(5, kWayMask), 0xFF34);
   expect_read(env, ctx_addr(5, kQuota), 64);
   expect_read(env, ctx_addr(7, kTbDepth), 0x1200);
+  expect_read(env, ctx_addr(2, kXlate), 0xFFFFF001);
+  expect_read(env, ctx_addr(2, kXlateHi), 0xFF);
+  expect_read(env, kXlateFault, 0);
+  expect_read(env, kXlateInval, 0);
   expect_read(env, kControl, 0x652);
   expect_read(env, kId, kBlockId);
   expect_read(env, kErrStatus, 1u << kErrConfig);
@@ -187,11 +202,11 @@ bool test_register_rules(Tally& tally) {
 bool test_unmapped_and_irq(Tally& tally) {
   Env env(3);
   env.start();
-  for (uint16_t addr : {0x0020, 0x00FC, 0x0200, 0x0FFC, 0x1030, 0x103C, 0x11F8, 0x1200, 0x7FFC}) {
+  for (uint16_t addr : {0x0028, 0x003C, 0x00FC, 0x0200, 0x0FFC, 0x1200, 0x7FFC}) {
     Result r = env.read(addr);
     if (r.resp != kSlvErr) env.fail("read of unmapped " + hex(addr) + " not SLVERR");
   }
-  for (uint16_t addr : {0x0020, 0x0200, 0x1000, 0x1004, 0x7FFC})
+  for (uint16_t addr : {0x0028, 0x0200, 0x1000, 0x1004, 0x7FFC})
     expect_write(env, addr, 0x5A5A5A5A, 0xF, kSlvErr);
   expect_read(env, kErrStatus, 1u << kErrConfig);
   env.idle(3);
@@ -693,6 +708,116 @@ bool test_capture_and_saturation(Tally& tally) {
   return env.error.empty();
 }
 
+// invalidation handshake, fault record and translation counters
+bool test_translation(Tally& tally) {
+  Env env(11);
+  env.start();
+  auto b_latency = [&](uint16_t addr, uint32_t data, uint8_t strb) -> uint64_t {
+    uint64_t begin = env.cycle();
+    expect_write(env, addr, data, strb, kOkay);
+    return env.cycle() - begin;
+  };
+
+  // settings reach the slices with the pulse, B waits for the slowest slice
+  const int delays[kNumSlice] = {3, 0, 7, 1};
+  for (int p = 0; p < kNumSlice; p++) env.inval_delay[p] = delays[p];
+  uint64_t pulses = env.inval_pulses;
+  uint64_t quick = b_latency(kXlateInval, 0, 0xF);
+  if (env.inval_pulses != pulses) env.fail("a zero mask sent a pulse");
+  b_latency(ctx_addr(3, kXlate), 0xABCDE7FF, 0xF);
+  b_latency(ctx_addr(3, kXlateHi), 0x1C5, 0x1);
+  expect_read(env, ctx_addr(3, kXlate), 0xABCDE001);
+  expect_read(env, ctx_addr(3, kXlateHi), 0xC5);
+  check_cfg(env);
+  uint64_t slow = b_latency(kXlateInval, 0xA5, 0xF);
+  if (slow < quick + 8) env.fail("invalidating write answered in " + std::to_string(slow) + " clocks");
+  // any strobe of XLATE invalidates, and a mask without strobe 0 does not
+  b_latency(ctx_addr(3, kXlate), 0, 0x0);
+  b_latency(kXlateInval, 0xFF, 0xE);
+  if (env.inval_pulses != pulses + 4) env.fail("pulse count " + std::to_string(env.inval_pulses - pulses));
+  expect_read(env, ctx_addr(3, kXlate), 0xABCDE001);
+  check_cfg(env);
+
+  // reads are served while an invalidation waits
+  for (int p = 0; p < kNumSlice; p++) env.inval_delay[p] = 15;
+  uint64_t write_id = env.axil.write(kXlateInval, 0x01);
+  env.idle(3);
+  Result r = env.read(ctx_addr(3, kXlateHi));
+  Result w = env.wait_write(write_id);
+  if (r.resp != kOkay || r.data != 0xC5 || r.cycle >= w.cycle) env.fail("read waited for an invalidation");
+  for (int p = 0; p < kNumSlice; p++) env.inval_delay[p] = 0;
+  b_latency(ctx_addr(3, kXlate), 0, 0xF);
+  b_latency(ctx_addr(3, kXlateHi), 0, 0xF);
+  check_cfg(env);
+
+  // the first fault is kept, the lowest slice of a clock wins
+  expect_write(env, kErrIrqEn, 1u << kErrXlate, 0xF, kOkay);
+  env.stat_source = [](Env&, StatEvents& e) {
+    e.fault = 0x6;
+    e.fault_ctx[1] = 5;
+    e.fault_page[1] = 0x123456;
+    e.fault_kind[1] = 1;
+    e.fault_ctx[2] = 2;
+    e.fault_page[2] = 0xABCDEF;
+    e.fault_kind[2] = 2;
+  };
+  env.step();
+  env.stat_source = [](Env&, StatEvents& e) {
+    e.fault = 0x1;
+    e.fault_ctx[0] = 7;
+    e.fault_page[0] = 0x777777;
+  };
+  env.step();
+  env.stat_source = nullptr;
+  env.idle(4);
+  if (!env.dut()->irq) env.fail("irq missing after a fault");
+  const uint32_t first = 0x80000000u | (1u << 28) | (5u << 24) | 0x123456;
+  expect_read(env, kXlateFault, first);
+  expect_read(env, kErrStatus, 1u << kErrXlate);
+  expect_write(env, kErrStatus, 1u << kErrXlate, 0xF, kOkay);
+  expect_read(env, kXlateFault, first & 0x7FFFFFFF);
+  expect_read(env, kErrStatus, 0);
+  env.stat_source = [](Env&, StatEvents& e) {
+    e.fault = 0x8;
+    e.fault_ctx[3] = 1;
+    e.fault_page[3] = 0xFEDCBA;
+    e.fault_kind[3] = 0;
+  };
+  env.step();
+  env.stat_source = nullptr;
+  env.idle(4);
+  expect_read(env, kXlateFault, 0x80000000u | (1u << 24) | 0xFEDCBA);
+  expect_read(env, kErrStatus, 1u << kErrXlate);
+
+  // walks and faults per context
+  env.stat_source = [](Env& e, StatEvents& events) {
+    Bench& bench = e.bench;
+    for (int p = 0; p < kNumSlice; p++) {
+      if (bench.chance(0.5)) events.walk |= 1u << p;
+      events.walk_ctx[p] = bench.below(kNumCtx);
+      if (bench.chance(0.2)) events.fault |= 1u << p;
+      events.fault_ctx[p] = bench.below(kNumCtx);
+      events.fault_page[p] = bench.word() & 0xFFFFFF;
+      events.fault_kind[p] = bench.below(3);
+    }
+  };
+  env.idle(2000);
+  env.stat_source = nullptr;
+  env.idle(4);
+  for (int c = 0; c < kNumCtx; c++)
+    for (int kind = 6; kind < kStatKinds; kind++) {
+      uint64_t seen = read_counter(env, c, kind);
+      if (seen != env.stats.get(c, kind) || seen == 0)
+        env.fail("counter ctx " + std::to_string(c) + " kind " + std::to_string(kind) + " " + hex(seen) +
+                 " expected " + hex(env.stats.get(c, kind)));
+    }
+  expect_write(env, kStatsCtrl, 1, 0xF, kOkay);
+  env.idle(4);
+  if (read_counter(env, 4, 7) != 0) env.fail("translation counter not cleared");
+  tally.record("translation", env.error.empty(), env.error);
+  return env.error.empty();
+}
+
 bool test_reset_under_traffic(Tally& tally) {
   Env env(10);
   env.start();
@@ -783,6 +908,7 @@ int main(int argc, char** argv) {
   for (uint32_t seed : kSeeds) test_random(tally, seed);
   test_statistics(tally);
   test_capture_and_saturation(tally);
+  test_translation(tally);
   test_reset_under_traffic(tally);
   return tally.finish();
 }

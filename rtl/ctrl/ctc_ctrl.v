@@ -5,81 +5,96 @@ module ctc_ctrl #(
     parameter NUM_SLICE = `CTC_NUM_SLICE,
     parameter NUM_CTX   = `CTC_NUM_CTX
 ) (
-    input  wire                               clk,
-    input  wire                               rst_n,
-    input  wire                               enable,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   enable,
     // configuration port
-    input  wire                               s_axil_awvalid,
-    output wire                               s_axil_awready,
-    input  wire [       `CTC_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire                                   s_axil_awvalid,
+    output wire                                   s_axil_awready,
+    input  wire [           `CTC_AXIL_ADDR_W-1:0] s_axil_awaddr,
     // verilator lint_off UNUSEDSIGNAL
     // protection is ignored
-    input  wire [                        2:0] s_axil_awprot,
+    input  wire [                            2:0] s_axil_awprot,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire                               s_axil_wvalid,
-    output wire                               s_axil_wready,
-    input  wire [       `CTC_AXIL_DATA_W-1:0] s_axil_wdata,
-    input  wire [                        3:0] s_axil_wstrb,
-    output wire                               s_axil_bvalid,
-    input  wire                               s_axil_bready,
-    output wire [                        1:0] s_axil_bresp,
-    input  wire                               s_axil_arvalid,
-    output wire                               s_axil_arready,
-    input  wire [       `CTC_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire                                   s_axil_wvalid,
+    output wire                                   s_axil_wready,
+    input  wire [           `CTC_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [                            3:0] s_axil_wstrb,
+    output wire                                   s_axil_bvalid,
+    input  wire                                   s_axil_bready,
+    output wire [                            1:0] s_axil_bresp,
+    input  wire                                   s_axil_arvalid,
+    output wire                                   s_axil_arready,
+    input  wire [           `CTC_AXIL_ADDR_W-1:0] s_axil_araddr,
     // verilator lint_off UNUSEDSIGNAL
     // protection is ignored
-    input  wire [                        2:0] s_axil_arprot,
+    input  wire [                            2:0] s_axil_arprot,
     // verilator lint_on UNUSEDSIGNAL
-    output wire                               s_axil_rvalid,
-    input  wire                               s_axil_rready,
-    output wire [       `CTC_AXIL_DATA_W-1:0] s_axil_rdata,
-    output wire [                        1:0] s_axil_rresp,
+    output wire                                   s_axil_rvalid,
+    input  wire                                   s_axil_rready,
+    output wire [           `CTC_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                            1:0] s_axil_rresp,
     // descriptor table
-    output wire                               m_dwr_valid,
-    input  wire                               m_dwr_ready,
-    output wire [            `CTC_SLOT_W-1:0] m_dwr_slot,
-    output wire [                        2:0] m_dwr_word,
-    output wire [                       31:0] m_dwr_data,
-    output wire [                        3:0] m_dwr_strb,
-    input  wire                               s_dwr_done,
-    input  wire                               s_dwr_error,
-    output wire                               m_drd_valid,
-    input  wire                               m_drd_ready,
-    output wire [            `CTC_SLOT_W-1:0] m_drd_slot,
-    output wire [                        2:0] m_drd_word,
-    input  wire                               s_drd_done,
-    input  wire [                       31:0] s_drd_data,
-    input  wire                               commit_held,
+    output wire                                   m_dwr_valid,
+    input  wire                                   m_dwr_ready,
+    output wire [                `CTC_SLOT_W-1:0] m_dwr_slot,
+    output wire [                            2:0] m_dwr_word,
+    output wire [                           31:0] m_dwr_data,
+    output wire [                            3:0] m_dwr_strb,
+    input  wire                                   s_dwr_done,
+    input  wire                                   s_dwr_error,
+    output wire                                   m_drd_valid,
+    input  wire                                   m_drd_ready,
+    output wire [                `CTC_SLOT_W-1:0] m_drd_slot,
+    output wire [                            2:0] m_drd_word,
+    input  wire                                   s_drd_done,
+    input  wire [                           31:0] s_drd_data,
+    input  wire                                   commit_held,
     // configuration outputs
-    output wire [       `CTC_PART_MODE_W-1:0] cfg_part_mode,
-    output wire [             `CTC_CTX_W-1:0] cfg_stereo_a,
-    output wire [             `CTC_CTX_W-1:0] cfg_stereo_b,
-    output wire [NUM_CTX*`CTC_WAY_MASK_W-1:0] cfg_way_mask,
-    output wire [  NUM_CTX*`CTC_WEIGHT_W-1:0] cfg_weight,
-    output wire [   NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
-    output wire [   NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
-    output wire [ NUM_CTX*`CTC_TB_RATE_W-1:0] cfg_tb_rate,
-    output wire [NUM_CTX*`CTC_TB_DEPTH_W-1:0] cfg_tb_depth,
-    output wire [        `CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
-    output wire [                        8:0] cfg_scrub_rate,
+    output wire [           `CTC_PART_MODE_W-1:0] cfg_part_mode,
+    output wire [                 `CTC_CTX_W-1:0] cfg_stereo_a,
+    output wire [                 `CTC_CTX_W-1:0] cfg_stereo_b,
+    output wire [    NUM_CTX*`CTC_WAY_MASK_W-1:0] cfg_way_mask,
+    output wire [      NUM_CTX*`CTC_WEIGHT_W-1:0] cfg_weight,
+    output wire [       NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
+    output wire [       NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
+    output wire [     NUM_CTX*`CTC_TB_RATE_W-1:0] cfg_tb_rate,
+    output wire [    NUM_CTX*`CTC_TB_DEPTH_W-1:0] cfg_tb_depth,
+    output wire [            `CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
+    output wire [                            8:0] cfg_scrub_rate,
+    // address translation
+    output wire [                    NUM_CTX-1:0] cfg_xlate_enable,
+    output wire [  NUM_CTX*`CTC_XLATE_BASE_W-1:0] cfg_xlate_base,
+    output wire                                   xlate_inval_valid,
+    output wire [                    NUM_CTX-1:0] xlate_inval_mask,
+    input  wire [                  NUM_SLICE-1:0] xlate_inval_done,
+    input  wire [                  NUM_SLICE-1:0] xlate_fault_valid,
+    input  wire [       NUM_SLICE*`CTC_CTX_W-1:0] xlate_fault_ctx,
+    input  wire [NUM_SLICE*`CTC_XLATE_PAGE_W-1:0] xlate_fault_page,
+    input  wire [NUM_SLICE*`CTC_XLATE_KIND_W-1:0] xlate_fault_kind,
+    input  wire [                  NUM_SLICE-1:0] xlate_walk_valid,
+    input  wire [       NUM_SLICE*`CTC_CTX_W-1:0] xlate_walk_ctx,
     // statistics events
-    input  wire [                 NUM_L1-1:0] l1_stat_valid,
-    input  wire [      NUM_L1*`CTC_CTX_W-1:0] l1_stat_ctx,
-    input  wire [               NUM_L1*3-1:0] l1_stat_hits,
-    input  wire [               NUM_L1*3-1:0] l1_stat_misses,
-    input  wire [              NUM_SLICE-1:0] l2_stat_hit,
-    input  wire [              NUM_SLICE-1:0] l2_stat_miss,
-    input  wire [   NUM_SLICE*`CTC_CTX_W-1:0] l2_stat_ctx,
-    input  wire [              NUM_SLICE-1:0] fill_stat_beat,
-    input  wire [   NUM_SLICE*`CTC_CTX_W-1:0] fill_stat_ctx,
-    input  wire [      NUM_SLICE*NUM_CTX-1:0] ctx_blocked,
-    input  wire [             `CTC_ERR_W-1:0] err_event,
-    output wire                               irq
+    input  wire [                     NUM_L1-1:0] l1_stat_valid,
+    input  wire [          NUM_L1*`CTC_CTX_W-1:0] l1_stat_ctx,
+    input  wire [                   NUM_L1*3-1:0] l1_stat_hits,
+    input  wire [                   NUM_L1*3-1:0] l1_stat_misses,
+    input  wire [                  NUM_SLICE-1:0] l2_stat_hit,
+    input  wire [                  NUM_SLICE-1:0] l2_stat_miss,
+    input  wire [       NUM_SLICE*`CTC_CTX_W-1:0] l2_stat_ctx,
+    input  wire [                  NUM_SLICE-1:0] fill_stat_beat,
+    input  wire [       NUM_SLICE*`CTC_CTX_W-1:0] fill_stat_ctx,
+    input  wire [          NUM_SLICE*NUM_CTX-1:0] ctx_blocked,
+    input  wire [                 `CTC_ERR_W-1:0] err_event,
+    output wire                                   irq
 );
 
   localparam ADDR_W = `CTC_AXIL_ADDR_W;
   localparam DATA_W = `CTC_AXIL_DATA_W;
   localparam SLOT_W = `CTC_SLOT_W;
+  localparam CTX_W = `CTC_CTX_W;
+  localparam PAGE_W = `CTC_XLATE_PAGE_W;
+  localparam KIND_W = `CTC_XLATE_KIND_W;
   localparam [ADDR_W-10:0] STATS_PAGE = 7'h08;
 
   // channel queues
@@ -164,13 +179,23 @@ module ctc_ctrl #(
   reg [2:0] dwr_word_reg;
   reg [31:0] dwr_data_reg;
   reg [3:0] dwr_strb_reg;
+  reg inval_busy_reg;
+  reg inval_valid_reg;
+  reg [NUM_CTX-1:0] inval_mask_reg;
+  reg [NUM_SLICE-1:0] inval_wait_reg;
 
   wire b_free = !bvalid_reg || s_axil_bready;
   wire write_desc = aw_head_addr[ADDR_W-1];
-  assign write_go = aw_head_valid && w_head_valid && b_free && !dwr_busy_reg;
+  assign write_go = aw_head_valid && w_head_valid && b_free && !dwr_busy_reg && !inval_busy_reg;
   wire reg_write = write_go && !write_desc;
   wire desc_write = write_go && write_desc;
   wire reg_write_error;
+
+  // a write that invalidates translations answers once every slice is done with it
+  wire [NUM_CTX-1:0] reg_inval_mask;
+  wire inval_write = reg_write && (reg_inval_mask != {NUM_CTX{1'b0}});
+  wire [NUM_SLICE-1:0] inval_wait_next = inval_wait_reg & ~xlate_inval_done;
+  wire inval_complete = inval_busy_reg && (inval_wait_next == {NUM_SLICE{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -179,9 +204,12 @@ module ctc_ctrl #(
       dwr_busy_reg  <= 1'b0;
       dwr_valid_reg <= 1'b0;
     end else begin
-      if (reg_write) begin
+      if (reg_write && !inval_write) begin
         bvalid_reg <= 1'b1;
         bresp_reg  <= reg_write_error ? `CTC_AXI_RESP_SLVERR : `CTC_AXI_RESP_OKAY;
+      end else if (inval_complete) begin
+        bvalid_reg <= 1'b1;
+        bresp_reg  <= `CTC_AXI_RESP_OKAY;
       end else if (s_dwr_done) begin
         bvalid_reg <= 1'b1;
         bresp_reg  <= s_dwr_error ? `CTC_AXI_RESP_SLVERR : `CTC_AXI_RESP_OKAY;
@@ -200,6 +228,31 @@ module ctc_ctrl #(
           dwr_busy_reg <= 1'b0;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inval_busy_reg  <= 1'b0;
+      inval_valid_reg <= 1'b0;
+      inval_wait_reg  <= {NUM_SLICE{1'b0}};
+    end else begin
+      inval_valid_reg <= inval_write;
+      if (inval_write) begin
+        inval_busy_reg <= 1'b1;
+        inval_wait_reg <= {NUM_SLICE{1'b1}};
+      end else begin
+        if (inval_complete) begin
+          inval_busy_reg <= 1'b0;
+        end
+        inval_wait_reg <= inval_wait_next;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inval_write) begin
+      inval_mask_reg <= reg_inval_mask;
     end
   end
 
@@ -278,6 +331,40 @@ module ctc_ctrl #(
     end
   end
 
+  // translation faults, the lowest slice of a clock is recorded
+  reg fault_valid_reg;
+  reg [CTX_W-1:0] fault_ctx_reg;
+  reg [PAGE_W-1:0] fault_page_reg;
+  reg [KIND_W-1:0] fault_kind_reg;
+  reg [CTX_W-1:0] fault_pick_ctx;
+  reg [PAGE_W-1:0] fault_pick_page;
+  reg [KIND_W-1:0] fault_pick_kind;
+  integer p;
+
+  always @(*) begin
+    fault_pick_ctx  = {CTX_W{1'b0}};
+    fault_pick_page = {PAGE_W{1'b0}};
+    fault_pick_kind = {KIND_W{1'b0}};
+    for (p = NUM_SLICE - 1; p >= 0; p = p - 1) begin
+      if (xlate_fault_valid[p]) begin
+        fault_pick_ctx  = xlate_fault_ctx[p*CTX_W+:CTX_W];
+        fault_pick_page = xlate_fault_page[p*PAGE_W+:PAGE_W];
+        fault_pick_kind = xlate_fault_kind[p*KIND_W+:KIND_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_valid_reg <= 1'b0;
+    end else begin
+      fault_valid_reg <= |xlate_fault_valid;
+    end
+    fault_ctx_reg  <= fault_pick_ctx;
+    fault_page_reg <= fault_pick_page;
+    fault_kind_reg <= fault_pick_kind;
+  end
+
   // every slverr sets err_status.config
   wire config_error = (reg_write && reg_write_error) || (reg_read && reg_read_error) ||
       (s_dwr_done && s_dwr_error);
@@ -286,33 +373,40 @@ module ctc_ctrl #(
   ctc_ctrl_regs #(
       .NUM_CTX(NUM_CTX)
   ) u_regs (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .enable        (enable),
-      .commit_held   (commit_held),
-      .err_event     (err_event),
-      .config_error  (config_error),
-      .write_valid   (reg_write),
-      .write_addr    (aw_head_addr),
-      .write_data    (w_head_data),
-      .write_strb    (w_head_strb),
-      .write_error   (reg_write_error),
-      .read_addr     (ar_head_addr),
-      .read_data     (regs_read_data),
-      .read_error    (regs_read_error),
-      .stats_clear   (stats_clear),
-      .irq           (irq),
-      .cfg_part_mode (cfg_part_mode),
-      .cfg_stereo_a  (cfg_stereo_a),
-      .cfg_stereo_b  (cfg_stereo_b),
-      .cfg_way_mask  (cfg_way_mask),
-      .cfg_weight    (cfg_weight),
-      .cfg_quota     (cfg_quota),
-      .cfg_floor     (cfg_floor),
-      .cfg_tb_rate   (cfg_tb_rate),
-      .cfg_tb_depth  (cfg_tb_depth),
-      .cfg_beat_cap  (cfg_beat_cap),
-      .cfg_scrub_rate(cfg_scrub_rate)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (enable),
+      .commit_held     (commit_held),
+      .err_event       (err_event),
+      .config_error    (config_error),
+      .fault_valid     (fault_valid_reg),
+      .fault_ctx       (fault_ctx_reg),
+      .fault_page      (fault_page_reg),
+      .fault_kind      (fault_kind_reg),
+      .write_valid     (reg_write),
+      .write_addr      (aw_head_addr),
+      .write_data      (w_head_data),
+      .write_strb      (w_head_strb),
+      .write_error     (reg_write_error),
+      .write_inval_mask(reg_inval_mask),
+      .read_addr       (ar_head_addr),
+      .read_data       (regs_read_data),
+      .read_error      (regs_read_error),
+      .stats_clear     (stats_clear),
+      .irq             (irq),
+      .cfg_part_mode   (cfg_part_mode),
+      .cfg_stereo_a    (cfg_stereo_a),
+      .cfg_stereo_b    (cfg_stereo_b),
+      .cfg_way_mask    (cfg_way_mask),
+      .cfg_weight      (cfg_weight),
+      .cfg_quota       (cfg_quota),
+      .cfg_floor       (cfg_floor),
+      .cfg_tb_rate     (cfg_tb_rate),
+      .cfg_tb_depth    (cfg_tb_depth),
+      .cfg_beat_cap    (cfg_beat_cap),
+      .cfg_scrub_rate  (cfg_scrub_rate),
+      .cfg_xlate_enable(cfg_xlate_enable),
+      .cfg_xlate_base  (cfg_xlate_base)
   );
 
   ctc_ctrl_stats #(
@@ -320,23 +414,27 @@ module ctc_ctrl #(
       .NUM_SLICE(NUM_SLICE),
       .NUM_CTX  (NUM_CTX)
   ) u_stats (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (stats_clear),
-      .l1_stat_valid (l1_stat_valid),
-      .l1_stat_ctx   (l1_stat_ctx),
-      .l1_stat_hits  (l1_stat_hits),
-      .l1_stat_misses(l1_stat_misses),
-      .l2_stat_hit   (l2_stat_hit),
-      .l2_stat_miss  (l2_stat_miss),
-      .l2_stat_ctx   (l2_stat_ctx),
-      .fill_stat_beat(fill_stat_beat),
-      .fill_stat_ctx (fill_stat_ctx),
-      .ctx_blocked   (ctx_blocked),
-      .read_valid    (reg_read && read_stats),
-      .read_addr     (ar_head_addr[8:0]),
-      .read_data     (stats_read_data),
-      .read_error    (stats_read_error)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (stats_clear),
+      .l1_stat_valid    (l1_stat_valid),
+      .l1_stat_ctx      (l1_stat_ctx),
+      .l1_stat_hits     (l1_stat_hits),
+      .l1_stat_misses   (l1_stat_misses),
+      .l2_stat_hit      (l2_stat_hit),
+      .l2_stat_miss     (l2_stat_miss),
+      .l2_stat_ctx      (l2_stat_ctx),
+      .fill_stat_beat   (fill_stat_beat),
+      .fill_stat_ctx    (fill_stat_ctx),
+      .ctx_blocked      (ctx_blocked),
+      .xlate_walk_valid (xlate_walk_valid),
+      .xlate_walk_ctx   (xlate_walk_ctx),
+      .xlate_fault_valid(xlate_fault_valid),
+      .xlate_fault_ctx  (xlate_fault_ctx),
+      .read_valid       (reg_read && read_stats),
+      .read_addr        (ar_head_addr[8:0]),
+      .read_data        (stats_read_data),
+      .read_error       (stats_read_error)
   );
 
   assign s_axil_bvalid = bvalid_reg;
@@ -352,5 +450,7 @@ module ctc_ctrl #(
   assign m_drd_valid   = drd_valid_reg;
   assign m_drd_slot    = drd_slot_reg;
   assign m_drd_word    = drd_word_reg;
+  assign xlate_inval_valid = inval_valid_reg;
+  assign xlate_inval_mask = inval_mask_reg;
 
 endmodule

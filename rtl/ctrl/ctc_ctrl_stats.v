@@ -19,6 +19,10 @@ module ctc_ctrl_stats #(
     input  wire [           NUM_SLICE-1:0] fill_stat_beat,
     input  wire [NUM_SLICE*`CTC_CTX_W-1:0] fill_stat_ctx,
     input  wire [   NUM_SLICE*NUM_CTX-1:0] ctx_blocked,
+    input  wire [           NUM_SLICE-1:0] xlate_walk_valid,
+    input  wire [NUM_SLICE*`CTC_CTX_W-1:0] xlate_walk_ctx,
+    input  wire [           NUM_SLICE-1:0] xlate_fault_valid,
+    input  wire [NUM_SLICE*`CTC_CTX_W-1:0] xlate_fault_ctx,
     // read port, answered in the same clock
     input  wire                            read_valid,
     // verilator lint_off UNUSEDSIGNAL
@@ -34,6 +38,8 @@ module ctc_ctrl_stats #(
   localparam HIGH_W = COUNT_W - 32;
   localparam KINDS = 6;
   localparam COUNTERS = NUM_CTX * KINDS;
+  localparam XLATE_KINDS = 2;
+  localparam XLATE_COUNTERS = NUM_CTX * XLATE_KINDS;
   localparam L1_SUM_W = $clog2(NUM_L1 * 4 + 1);
   localparam SLICE_SUM_W = $clog2(NUM_SLICE + 1);
   localparam DELTA_W = (L1_SUM_W > SLICE_SUM_W + 5) ? L1_SUM_W : SLICE_SUM_W + 5;
@@ -45,6 +51,8 @@ module ctc_ctrl_stats #(
   localparam L2_MISSES = 3;
   localparam FILL_BYTES = 4;
   localparam STALL_CYCLES = 5;
+  localparam XLATE_WALKS = 6;
+  localparam XLATE_FAULTS = 7;
 
   localparam [31:0] CTX_COUNT = NUM_CTX;
 
@@ -59,6 +67,10 @@ module ctc_ctrl_stats #(
   reg [NUM_SLICE-1:0] beat_reg;
   reg [NUM_SLICE*CTX_W-1:0] beat_ctx_reg;
   reg [NUM_SLICE*NUM_CTX-1:0] blocked_reg;
+  reg [NUM_SLICE-1:0] walk_reg;
+  reg [NUM_SLICE*CTX_W-1:0] walk_ctx_reg;
+  reg [NUM_SLICE-1:0] fault_reg;
+  reg [NUM_SLICE*CTX_W-1:0] fault_ctx_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -67,12 +79,16 @@ module ctc_ctrl_stats #(
       l2_miss_reg  <= {NUM_SLICE{1'b0}};
       beat_reg     <= {NUM_SLICE{1'b0}};
       blocked_reg  <= {NUM_SLICE * NUM_CTX{1'b0}};
+      walk_reg     <= {NUM_SLICE{1'b0}};
+      fault_reg    <= {NUM_SLICE{1'b0}};
     end else begin
       l1_valid_reg <= l1_stat_valid;
       l2_hit_reg   <= l2_stat_hit;
       l2_miss_reg  <= l2_stat_miss;
       beat_reg     <= fill_stat_beat;
       blocked_reg  <= ctx_blocked;
+      walk_reg     <= xlate_walk_valid;
+      fault_reg    <= xlate_fault_valid;
     end
   end
 
@@ -82,11 +98,17 @@ module ctc_ctrl_stats #(
     l1_misses_reg <= l1_stat_misses;
     l2_ctx_reg    <= l2_stat_ctx;
     beat_ctx_reg  <= fill_stat_ctx;
+    walk_ctx_reg  <= xlate_walk_ctx;
+    fault_ctx_reg <= xlate_fault_ctx;
   end
 
   // stage 2: per-context sums
   reg [COUNTERS*DELTA_W-1:0] delta_reg;
   reg [COUNTERS*DELTA_W-1:0] delta_next;
+  reg [XLATE_COUNTERS*SLICE_SUM_W-1:0] xlate_delta_reg;
+  reg [XLATE_COUNTERS*SLICE_SUM_W-1:0] xlate_delta_next;
+  reg [SLICE_SUM_W-1:0] walk_sum;
+  reg [SLICE_SUM_W-1:0] fault_sum;
   reg [L1_SUM_W-1:0] l1_hit_sum;
   reg [L1_SUM_W-1:0] l1_miss_sum;
   reg [SLICE_SUM_W-1:0] l2_hit_sum;
@@ -140,11 +162,31 @@ module ctc_ctrl_stats #(
     end
   end
 
+  always @(*) begin
+    xlate_delta_next = {XLATE_COUNTERS * SLICE_SUM_W{1'b0}};
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      walk_sum  = {SLICE_SUM_W{1'b0}};
+      fault_sum = {SLICE_SUM_W{1'b0}};
+      for (p = 0; p < NUM_SLICE; p = p + 1) begin
+        if (walk_ctx_reg[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
+          walk_sum = walk_sum + {{(SLICE_SUM_W - 1) {1'b0}}, walk_reg[p]};
+        end
+        if (fault_ctx_reg[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
+          fault_sum = fault_sum + {{(SLICE_SUM_W - 1) {1'b0}}, fault_reg[p]};
+        end
+      end
+      xlate_delta_next[(c*XLATE_KINDS+XLATE_WALKS-KINDS)*SLICE_SUM_W+:SLICE_SUM_W]  = walk_sum;
+      xlate_delta_next[(c*XLATE_KINDS+XLATE_FAULTS-KINDS)*SLICE_SUM_W+:SLICE_SUM_W] = fault_sum;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      delta_reg <= {COUNTERS * DELTA_W{1'b0}};
+      delta_reg       <= {COUNTERS * DELTA_W{1'b0}};
+      xlate_delta_reg <= {XLATE_COUNTERS * SLICE_SUM_W{1'b0}};
     end else begin
-      delta_reg <= delta_next;
+      delta_reg       <= delta_next;
+      xlate_delta_reg <= xlate_delta_next;
     end
   end
 
@@ -169,11 +211,31 @@ module ctc_ctrl_stats #(
     end
   endgenerate
 
+  // translation counters, kept apart so that the first six keep their layout
+  reg [XLATE_COUNTERS*COUNT_W-1:0] xlate_count_reg;
+
+  generate
+    for (n = 0; n < XLATE_COUNTERS; n = n + 1) begin : g_xlate_counter
+      wire [COUNT_W:0] sum = {1'b0, xlate_count_reg[n*COUNT_W+:COUNT_W]} +
+          {{(COUNT_W + 1 - SLICE_SUM_W) {1'b0}}, xlate_delta_reg[n*SLICE_SUM_W+:SLICE_SUM_W]};
+
+      always @(posedge clk) begin
+        if (!rst_n || clear) begin
+          xlate_count_reg[n*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        end else if (sum[COUNT_W]) begin
+          xlate_count_reg[n*COUNT_W+:COUNT_W] <= {COUNT_W{1'b1}};
+        end else begin
+          xlate_count_reg[n*COUNT_W+:COUNT_W] <= sum[COUNT_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
   // read: ctx in [8:6], kind in [5:3], high word in [2]
   wire [CTX_W-1:0] read_ctx = read_addr[8:6];
   wire [2:0] read_kind = read_addr[5:3];
   wire read_high = read_addr[2];
-  assign read_error = (read_kind >= KINDS[2:0]) || ({1'b0, read_ctx} >= CTX_COUNT[CTX_W:0]);
+  assign read_error = ({1'b0, read_ctx} >= CTX_COUNT[CTX_W:0]);
 
   reg [COUNT_W-1:0] read_count;
   integer kind;
@@ -184,6 +246,11 @@ module ctc_ctrl_stats #(
       for (kind = 0; kind < KINDS; kind = kind + 1) begin
         if ((read_ctx == c[CTX_W-1:0]) && (read_kind == kind[2:0])) begin
           read_count = count_reg[(c*KINDS+kind)*COUNT_W+:COUNT_W];
+        end
+      end
+      for (kind = 0; kind < XLATE_KINDS; kind = kind + 1) begin
+        if ((read_ctx == c[CTX_W-1:0]) && (read_kind == XLATE_WALKS[2:0] + kind[2:0])) begin
+          read_count = xlate_count_reg[(c*XLATE_KINDS+kind)*COUNT_W+:COUNT_W];
         end
       end
     end

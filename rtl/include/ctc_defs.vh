@@ -142,6 +142,15 @@
 `define CTC_ERR_READ 3
 `define CTC_ERR_META_READ 4
 `define CTC_ERR_CONFIG 5
-`define CTC_ERR_W 6
+`define CTC_ERR_XLATE 6
+`define CTC_ERR_W 7
+
+// address translation
+`define CTC_XLATE_BASE_W 28
+`define CTC_XLATE_PAGE_W 24
+`define CTC_XLATE_KIND_W 2
+`define CTC_XLATE_KIND_L1 2'd0
+`define CTC_XLATE_KIND_L2 2'd1
+`define CTC_XLATE_KIND_READ 2'd2
 
 `endif

@@ -193,6 +193,7 @@ module ctc_top #(
   assign err_event[`CTC_ERR_READ] = |slice_err_read;
   assign err_event[`CTC_ERR_META_READ] = |slice_err_meta_read;
   assign err_event[`CTC_ERR_CONFIG] = 1'b0;
+  assign err_event[`CTC_ERR_XLATE] = 1'b0;
 
   // control block
   ctc_ctrl #(
