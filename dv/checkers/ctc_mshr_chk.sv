@@ -69,6 +69,10 @@ module ctc_mshr_chk #(
     input logic [             `CTC_MSHR_IDX_W-1:0] r_entry,
     input logic                                    s_beat_error,
     input logic                                    s_beat_last,
+    input logic                                    s_fault_valid,
+    input logic [             `CTC_MSHR_IDX_W-1:0] s_fault_id,
+    input logic [           `CTC_MSHR_ENTRIES-1:0] id_hold,
+    input logic                                    m_rd_meta,
     // decision stage
     input logic                                    s2_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -257,6 +261,8 @@ module ctc_mshr_chk #(
   assert property (free_fire |-> pending[free_pick] == '0 && inst_busy[free_pick] == '0);
   free_invisible :
   assert property (free_fire |-> !visible[free_pick]);
+  free_without_hold :
+  assert property (free_fire |-> !id_hold[free_pick]);
 
   // quota and floor, against the configuration the permission was computed from
   function automatic logic [QW-1:0] field(input logic [NUM_CTX*QW-1:0] vector, input int c);
@@ -386,6 +392,12 @@ module ctc_mshr_chk #(
   assert property (beat_meta |-> s_beat_last);
   reads_per_id :
   assert property (valid[m_rd_id] && m_rd_valid |-> read_count[m_rd_id] < 2'd2);
+  fault_for_open_tile :
+  assert property (s_fault_valid |-> valid[s_fault_id] && read_busy[s_fault_id]);
+  fault_apart_from_last_beat :
+  assert property (s_fault_valid && s_beat_valid && s_beat_last |-> s_beat_id != s_fault_id);
+  meta_flag_exact :
+  assert property (m_rd_valid |-> m_rd_meta == meta_queued[m_rd_id]);
   tile_after_meta :
   assert property (m_rd_valid && !meta_queued[m_rd_id] && meta_busy[m_rd_id] |-> read_count[m_rd_id] == 2'd1);
   inst_done_expected :
@@ -461,7 +473,8 @@ module ctc_mshr_chk #(
         reads_open[i] <= '0;
       end else begin
         reads_open[i] <= reads_open[i] + 2'(m_rd_valid && int'(m_rd_id) == i) -
-            2'(s_beat_valid && s_beat_last && int'(s_beat_id) == i);
+            2'(s_beat_valid && s_beat_last && int'(s_beat_id) == i) -
+            2'(s_fault_valid && int'(s_fault_id) == i);
       end
     end
   end
@@ -646,6 +659,10 @@ module ctc_mshr_chk #(
 
   error_several_targets :
   cover property (s_beat_valid && s_beat_error && !beat_meta && pending[s_beat_id] >= 9'd2);
+  fault_with_metadata_open :
+  cover property (s_fault_valid && meta_busy[s_fault_id]);
+  free_held_by_walk :
+  cover property (|(id_hold & valid & ~read_queued & ~read_busy & ~meta_busy));
   file_full :
   cover property (valid == '1 && s2_valid && !s2_merge);
   quota_reached :
@@ -755,6 +772,10 @@ bind ctc_mshr ctc_mshr_chk #(
     .r_entry          (r_entry),
     .s_beat_error     (s_beat_error),
     .s_beat_last      (s_beat_last),
+    .s_fault_valid    (s_fault_valid),
+    .s_fault_id       (s_fault_id),
+    .id_hold          (id_hold),
+    .m_rd_meta        (m_rd_meta),
     .s2_valid         (s2_valid),
     .s2_data          (s2_data),
     .s2_stale         (s2_stale),

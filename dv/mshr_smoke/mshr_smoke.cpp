@@ -252,6 +252,8 @@ class Smoke {
     dut->enable = 0;
     dut->s_miss_valid = 0;
     dut->s_beat_valid = 0;
+    dut->s_fault_valid = 0;
+    dut->id_hold = 0;
     dut->s_inst_done_valid = 0;
     dut->s_look_valid = 0;
     dut->s_meta_inst_done_valid = 0;

@@ -53,11 +53,15 @@ module ctc_mshr #(
     output [     `CTC_ADDR_W-1:0] m_rd_addr,
     output [  `CTC_AXI_LEN_W-1:0] m_rd_len,
     output [      `CTC_CTX_W-1:0] m_rd_ctx,
+    output                        m_rd_meta,
     input                         s_beat_valid,
     input  [         ENTRY_W-1:0] s_beat_id,
     input  [ `CTC_AXI_DATA_W-1:0] s_beat_data,
     input                         s_beat_error,
     input                         s_beat_last,
+    input                         s_fault_valid,
+    input  [         ENTRY_W-1:0] s_fault_id,
+    input  [         ENTRIES-1:0] id_hold,
     output                        m_look_valid,
     output [          LINE_W-1:0] m_look_line,
     output [     `CTC_SLOT_W-1:0] m_look_slot,
@@ -197,7 +201,7 @@ module ctc_mshr #(
       entry_key[i*KEY_W+:KEY_W] = {entry_slot_reg[i], entry_version_reg[i], entry_tile_reg[i]};
       freeable[i] = valid_reg[i] && (pending_reg[i] == {PENDING_W{1'b0}}) &&
           !read_queued_reg[i] && (read_count_reg[i] == 2'd0) && !meta_wait[i] &&
-          (inst_busy_reg[i] == 2'b00) &&
+          (inst_busy_reg[i] == 2'b00) && !id_hold[i] &&
           ((inst_need_reg[2*i+:2] == 2'b00) || outdated_reg[i] || failed_reg[i]);
 
       // kind of tile, once its code is known
@@ -403,6 +407,7 @@ module ctc_mshr #(
       .m_rd_addr             (m_rd_addr),
       .m_rd_len              (m_rd_len),
       .m_rd_ctx              (m_rd_ctx),
+      .m_rd_meta             (m_rd_meta),
       .issue_tile            (issue_tile),
       .s_beat_valid          (s_beat_valid),
       .s_beat_id             (s_beat_id),
@@ -611,14 +616,11 @@ module ctc_mshr #(
         read_queued_reg[m_rd_id] <= 1'b0;
         read_busy_reg[m_rd_id]   <= 1'b1;
       end
+      // a translation fault ends the tile read as its last beat would
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if ((m_rd_valid && m_rd_id == i[IW-1:0]) &&
-            !(s_beat_valid && s_beat_last && s_beat_id == i[IW-1:0])) begin
-          read_count_reg[i] <= read_count_reg[i] + 1'b1;
-        end else if (!(m_rd_valid && m_rd_id == i[IW-1:0]) &&
-                     (s_beat_valid && s_beat_last && s_beat_id == i[IW-1:0])) begin
-          read_count_reg[i] <= read_count_reg[i] - 1'b1;
-        end
+        read_count_reg[i] <= read_count_reg[i] + {1'b0, m_rd_valid && (m_rd_id == i[IW-1:0])} -
+            {1'b0, s_beat_valid && s_beat_last && (s_beat_id == i[IW-1:0])} -
+            {1'b0, s_fault_valid && (s_fault_id == i[IW-1:0])};
       end
 
       // beats
@@ -631,6 +633,10 @@ module ctc_mshr #(
           read_busy_reg[s_beat_id] <= 1'b0;
           read_done_reg[s_beat_id] <= 1'b1;
         end
+      end
+      if (s_fault_valid) begin
+        failed_reg[s_fault_id]    <= 1'b1;
+        read_busy_reg[s_fault_id] <= 1'b0;
       end
 
       // installs

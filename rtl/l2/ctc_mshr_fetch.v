@@ -55,6 +55,7 @@ module ctc_mshr_fetch #(
     output [     `CTC_ADDR_W-1:0] m_rd_addr,
     output [  `CTC_AXI_LEN_W-1:0] m_rd_len,
     output [      `CTC_CTX_W-1:0] m_rd_ctx,
+    output                        m_rd_meta,
     output                        issue_tile,
     // beats
     input                         s_beat_valid,
@@ -214,6 +215,7 @@ module ctc_mshr_fetch #(
 
   assign issue_meta = m_rd_valid && meta_queued[m_rd_id];
   assign issue_tile = m_rd_valid && !meta_queued[m_rd_id];
+  assign m_rd_meta  = issue_meta;
   wire [CODE_W-1:0] issue_code = entry_code[m_rd_id*CODE_W+:CODE_W];
   wire issue_short = entry_comp[m_rd_id] && code_known[m_rd_id] && !long_read[m_rd_id] &&
       (issue_code != CODE_CONSTANT) && (issue_code < CODE_RAW);
