@@ -24,6 +24,11 @@ rtl/l2/ctc_mshr_meta.v
 rtl/l2/ctc_mshr_fetch.v
 rtl/l2/ctc_mshr_window.v
 rtl/l2/ctc_mshr.v
+rtl/l2/ctc_l2_xlate_tlb.v
+rtl/l2/ctc_l2_xlate_queue.v
+rtl/l2/ctc_l2_xlate_track.v
+rtl/l2/ctc_l2_xlate_walk.v
+rtl/l2/ctc_l2_xlate.v
 rtl/l2/ctc_mem_port_bucket.v
 rtl/l2/ctc_mem_port.v
 rtl/l2/ctc_l2_slice.v

@@ -276,8 +276,12 @@ void SliceEnv::drive_config() {
     set_field(dut->cfg_floor, 7 * ctx, 7, config.floor[ctx]);
     set_field(dut->cfg_tb_rate, 9 * ctx, 9, config.tb_rate[ctx]);
     set_field(dut->cfg_tb_depth, 16 * ctx, 16, config.tb_depth[ctx]);
+    set_field(dut->cfg_xlate_base, 28 * ctx, 28, 0);
   }
   dut->cfg_beat_cap = config.beat_cap;
+  dut->cfg_xlate_enable = 0;
+  dut->xlate_inval_valid = 0;
+  dut->xlate_inval_mask = 0;
   config_dirty_ = false;
 }
 

@@ -290,7 +290,11 @@ class SliceSmoke {
       set_field(dut->cfg_way_mask, c * 16, 16, 0xffff);
       set_field(dut->cfg_tb_rate, c * 9, 9, 256);
       set_field(dut->cfg_tb_depth, c * 16, 16, 1024);
+      set_field(dut->cfg_xlate_base, c * 28, 28, 0);
     }
+    dut->cfg_xlate_enable = 0;
+    dut->xlate_inval_valid = 0;
+    dut->xlate_inval_mask = 0;
     dut->cfg_weight = weights;
     dut->cfg_quota = quotas;
     if (quota_ != 64) {

@@ -1,56 +1,67 @@
 `include "ctc_defs.vh"
 
 module ctc_l2_slice (
-    input                                     clk,
-    input                                     rst_n,
-    input                                     enable,
-    output                                    init_done,
-    input  [            `CTC_PART_MODE_W-1:0] cfg_part_mode,
-    input  [                  `CTC_CTX_W-1:0] cfg_stereo_a,
-    input  [                  `CTC_CTX_W-1:0] cfg_stereo_b,
-    input  [`CTC_NUM_CTX*`CTC_WAY_MASK_W-1:0] cfg_way_mask,
-    input  [  `CTC_NUM_CTX*`CTC_WEIGHT_W-1:0] cfg_weight,
-    input  [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
-    input  [   `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
-    input  [ `CTC_NUM_CTX*`CTC_TB_RATE_W-1:0] cfg_tb_rate,
-    input  [`CTC_NUM_CTX*`CTC_TB_DEPTH_W-1:0] cfg_tb_depth,
-    input  [             `CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
-    input                                     bcast_valid,
-    input  [                 `CTC_SLOT_W-1:0] bcast_slot,
-    input  [                 `CTC_DESC_W-1:0] bcast_desc,
-    input                                     s_req_valid,
-    output                                    s_req_ready,
-    input  [                  `CTC_REQ_W-1:0] s_req_data,
-    output [                `CTC_NUM_CTX-1:0] ctx_blocked,
-    input                                     sweep_valid,
-    output                                    sweep_ready,
-    input  [          `CTC_SWEEP_INDEX_W-1:0] sweep_index,
-    output                                    m_fill_valid,
-    input                                     m_fill_ready,
-    output [                 `CTC_FILL_W-1:0] m_fill_data,
-    output                                    m_axi_arvalid,
-    input                                     m_axi_arready,
-    output [               `CTC_AXI_ID_W-1:0] m_axi_arid,
-    output [                 `CTC_ADDR_W-1:0] m_axi_araddr,
-    output [              `CTC_AXI_LEN_W-1:0] m_axi_arlen,
-    output [                             2:0] m_axi_arsize,
-    output [                             1:0] m_axi_arburst,
-    output [                             3:0] m_axi_arcache,
-    output [                             2:0] m_axi_arprot,
-    input                                     m_axi_rvalid,
-    output                                    m_axi_rready,
-    input  [               `CTC_AXI_ID_W-1:0] m_axi_rid,
-    input  [             `CTC_AXI_DATA_W-1:0] m_axi_rdata,
-    input  [                             1:0] m_axi_rresp,
-    input                                     m_axi_rlast,
-    output                                    stat_hit,
-    output                                    stat_miss,
-    output [                  `CTC_CTX_W-1:0] stat_ctx,
-    output                                    fill_stat_beat,
-    output [                  `CTC_CTX_W-1:0] fill_stat_ctx,
-    output                                    err_decode,
-    output                                    err_read,
-    output                                    err_meta_read
+    input                                       clk,
+    input                                       rst_n,
+    input                                       enable,
+    output                                      init_done,
+    input  [              `CTC_PART_MODE_W-1:0] cfg_part_mode,
+    input  [                    `CTC_CTX_W-1:0] cfg_stereo_a,
+    input  [                    `CTC_CTX_W-1:0] cfg_stereo_b,
+    input  [  `CTC_NUM_CTX*`CTC_WAY_MASK_W-1:0] cfg_way_mask,
+    input  [    `CTC_NUM_CTX*`CTC_WEIGHT_W-1:0] cfg_weight,
+    input  [     `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_quota,
+    input  [     `CTC_NUM_CTX*`CTC_QUOTA_W-1:0] cfg_floor,
+    input  [   `CTC_NUM_CTX*`CTC_TB_RATE_W-1:0] cfg_tb_rate,
+    input  [  `CTC_NUM_CTX*`CTC_TB_DEPTH_W-1:0] cfg_tb_depth,
+    input  [               `CTC_BEAT_CAP_W-1:0] cfg_beat_cap,
+    input  [                  `CTC_NUM_CTX-1:0] cfg_xlate_enable,
+    input  [`CTC_NUM_CTX*`CTC_XLATE_BASE_W-1:0] cfg_xlate_base,
+    input                                       xlate_inval_valid,
+    input  [                  `CTC_NUM_CTX-1:0] xlate_inval_mask,
+    output                                      xlate_inval_done,
+    input                                       bcast_valid,
+    input  [                   `CTC_SLOT_W-1:0] bcast_slot,
+    input  [                   `CTC_DESC_W-1:0] bcast_desc,
+    input                                       s_req_valid,
+    output                                      s_req_ready,
+    input  [                    `CTC_REQ_W-1:0] s_req_data,
+    output [                  `CTC_NUM_CTX-1:0] ctx_blocked,
+    input                                       sweep_valid,
+    output                                      sweep_ready,
+    input  [            `CTC_SWEEP_INDEX_W-1:0] sweep_index,
+    output                                      m_fill_valid,
+    input                                       m_fill_ready,
+    output [                   `CTC_FILL_W-1:0] m_fill_data,
+    output                                      m_axi_arvalid,
+    input                                       m_axi_arready,
+    output [                 `CTC_AXI_ID_W-1:0] m_axi_arid,
+    output [                   `CTC_ADDR_W-1:0] m_axi_araddr,
+    output [                `CTC_AXI_LEN_W-1:0] m_axi_arlen,
+    output [                               2:0] m_axi_arsize,
+    output [                               1:0] m_axi_arburst,
+    output [                               3:0] m_axi_arcache,
+    output [                               2:0] m_axi_arprot,
+    input                                       m_axi_rvalid,
+    output                                      m_axi_rready,
+    input  [                 `CTC_AXI_ID_W-1:0] m_axi_rid,
+    input  [               `CTC_AXI_DATA_W-1:0] m_axi_rdata,
+    input  [                               1:0] m_axi_rresp,
+    input                                       m_axi_rlast,
+    output                                      stat_hit,
+    output                                      stat_miss,
+    output [                    `CTC_CTX_W-1:0] stat_ctx,
+    output                                      fill_stat_beat,
+    output [                    `CTC_CTX_W-1:0] fill_stat_ctx,
+    output                                      err_decode,
+    output                                      err_read,
+    output                                      err_meta_read,
+    output                                      xlate_walk_valid,
+    output [                    `CTC_CTX_W-1:0] xlate_walk_ctx,
+    output                                      xlate_fault_valid,
+    output [                    `CTC_CTX_W-1:0] xlate_fault_ctx,
+    output [             `CTC_XLATE_PAGE_W-1:0] xlate_fault_page,
+    output [             `CTC_XLATE_KIND_W-1:0] xlate_fault_kind
 );
 
   localparam FILL_SOURCES = 2;
@@ -155,18 +166,33 @@ module ctc_l2_slice (
       .sweep_index      (sweep_index)
   );
 
-  // mshr file and memory port
+  // mshr file, translation and memory port
   wire rd_valid;
   wire [`CTC_NUM_CTX-1:0] rd_ready;
   wire [`CTC_MSHR_IDX_W-1:0] rd_id;
   wire [`CTC_ADDR_W-1:0] rd_addr;
   wire [`CTC_AXI_LEN_W-1:0] rd_len;
   wire [`CTC_CTX_W-1:0] rd_ctx;
+  wire rd_meta;
   wire beat_valid;
-  wire [`CTC_AXI_ID_W-1:0] beat_id;
+  wire [`CTC_MSHR_IDX_W-1:0] beat_id;
   wire [`CTC_AXI_DATA_W-1:0] beat_data;
   wire beat_error;
   wire beat_last;
+  wire fault_valid;
+  wire [`CTC_MSHR_IDX_W-1:0] fault_id;
+  wire [`CTC_MSHR_ENTRIES-1:0] id_hold;
+  wire port_rd_valid;
+  wire [`CTC_NUM_CTX-1:0] port_rd_ready;
+  wire [`CTC_MSHR_IDX_W-1:0] port_rd_id;
+  wire [`CTC_ADDR_W-1:0] port_rd_addr;
+  wire [`CTC_AXI_LEN_W-1:0] port_rd_len;
+  wire [`CTC_CTX_W-1:0] port_rd_ctx;
+  wire port_beat_valid;
+  wire [`CTC_AXI_ID_W-1:0] port_beat_id;
+  wire [`CTC_AXI_DATA_W-1:0] port_beat_data;
+  wire port_beat_error;
+  wire port_beat_last;
 
   // metadata cache
   wire meta_init_done;
@@ -270,11 +296,15 @@ module ctc_l2_slice (
       .m_rd_addr             (rd_addr),
       .m_rd_len              (rd_len),
       .m_rd_ctx              (rd_ctx),
+      .m_rd_meta             (rd_meta),
       .s_beat_valid          (beat_valid),
       .s_beat_id             (beat_id),
       .s_beat_data           (beat_data),
       .s_beat_error          (beat_error),
       .s_beat_last           (beat_last),
+      .s_fault_valid         (fault_valid),
+      .s_fault_id            (fault_id),
+      .id_hold               (id_hold),
       .m_look_valid          (look_valid),
       .m_look_line           (look_line),
       .m_look_slot           (look_slot),
@@ -299,6 +329,53 @@ module ctc_l2_slice (
       .err_meta_read         (err_meta_read)
   );
 
+  ctc_l2_xlate #(
+      .NUM_CTX(`CTC_NUM_CTX),
+      .ENTRIES(`CTC_MSHR_ENTRIES),
+      .ENTRY_W(`CTC_MSHR_IDX_W)
+  ) u_xlate (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (enable),
+      .cfg_xlate_enable(cfg_xlate_enable),
+      .cfg_xlate_base  (cfg_xlate_base),
+      .inval_valid     (xlate_inval_valid),
+      .inval_mask      (xlate_inval_mask),
+      .inval_done      (xlate_inval_done),
+      .s_rd_valid      (rd_valid),
+      .s_rd_ready      (rd_ready),
+      .s_rd_id         (rd_id),
+      .s_rd_addr       (rd_addr),
+      .s_rd_len        (rd_len),
+      .s_rd_ctx        (rd_ctx),
+      .s_rd_meta       (rd_meta),
+      .m_rd_valid      (port_rd_valid),
+      .m_rd_ready      (port_rd_ready),
+      .m_rd_id         (port_rd_id),
+      .m_rd_addr       (port_rd_addr),
+      .m_rd_len        (port_rd_len),
+      .m_rd_ctx        (port_rd_ctx),
+      .s_beat_valid    (port_beat_valid),
+      .s_beat_id       (port_beat_id),
+      .s_beat_data     (port_beat_data),
+      .s_beat_error    (port_beat_error),
+      .s_beat_last     (port_beat_last),
+      .m_beat_valid    (beat_valid),
+      .m_beat_id       (beat_id),
+      .m_beat_data     (beat_data),
+      .m_beat_error    (beat_error),
+      .m_beat_last     (beat_last),
+      .m_fault_valid   (fault_valid),
+      .m_fault_id      (fault_id),
+      .id_hold         (id_hold),
+      .walk_valid      (xlate_walk_valid),
+      .walk_ctx        (xlate_walk_ctx),
+      .fault_valid     (xlate_fault_valid),
+      .fault_ctx       (xlate_fault_ctx),
+      .fault_page      (xlate_fault_page),
+      .fault_kind      (xlate_fault_kind)
+  );
+
   ctc_mem_port u_mem_port (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -308,17 +385,17 @@ module ctc_l2_slice (
       .cfg_tb_rate   (cfg_tb_rate),
       .cfg_tb_depth  (cfg_tb_depth),
       .cfg_floor     (cfg_floor),
-      .s_rd_valid    (rd_valid),
-      .s_rd_ready    (rd_ready),
-      .s_rd_id       (rd_id),
-      .s_rd_addr     (rd_addr),
-      .s_rd_len      (rd_len),
-      .s_rd_ctx      (rd_ctx),
-      .m_beat_valid  (beat_valid),
-      .m_beat_id     (beat_id),
-      .m_beat_data   (beat_data),
-      .m_beat_error  (beat_error),
-      .m_beat_last   (beat_last),
+      .s_rd_valid    (port_rd_valid),
+      .s_rd_ready    (port_rd_ready),
+      .s_rd_id       (port_rd_id),
+      .s_rd_addr     (port_rd_addr),
+      .s_rd_len      (port_rd_len),
+      .s_rd_ctx      (port_rd_ctx),
+      .m_beat_valid  (port_beat_valid),
+      .m_beat_id     (port_beat_id),
+      .m_beat_data   (port_beat_data),
+      .m_beat_error  (port_beat_error),
+      .m_beat_last   (port_beat_last),
       .m_axi_arvalid (m_axi_arvalid),
       .m_axi_arready (m_axi_arready),
       .m_axi_arid    (m_axi_arid),

@@ -187,6 +187,19 @@ module ctc_top #(
   wire [NUM_SLICE-1:0] slice_err_meta_read;
   wire [`CTC_ERR_W-1:0] err_event;
 
+  // address translation
+  wire [NUM_CTX-1:0] cfg_xlate_enable;
+  wire [NUM_CTX*`CTC_XLATE_BASE_W-1:0] cfg_xlate_base;
+  wire xlate_inval_valid;
+  wire [NUM_CTX-1:0] xlate_inval_mask;
+  wire [NUM_SLICE-1:0] xlate_inval_done;
+  wire [NUM_SLICE-1:0] xlate_walk_valid;
+  wire [NUM_SLICE*`CTC_CTX_W-1:0] xlate_walk_ctx;
+  wire [NUM_SLICE-1:0] xlate_fault_valid;
+  wire [NUM_SLICE*`CTC_CTX_W-1:0] xlate_fault_ctx;
+  wire [NUM_SLICE*`CTC_XLATE_PAGE_W-1:0] xlate_fault_page;
+  wire [NUM_SLICE*`CTC_XLATE_KIND_W-1:0] xlate_fault_kind;
+
   assign err_event[`CTC_ERR_SLOT_DISABLED] = |l1_err_slot_disabled;
   assign err_event[`CTC_ERR_BAD_FORMAT] = |l1_err_bad_format;
   assign err_event[`CTC_ERR_DECODE] = |slice_err_decode;
@@ -249,6 +262,17 @@ module ctc_top #(
       .cfg_tb_depth(cfg_tb_depth),
       .cfg_beat_cap(cfg_beat_cap),
       .cfg_scrub_rate(cfg_scrub_rate),
+      .cfg_xlate_enable(cfg_xlate_enable),
+      .cfg_xlate_base(cfg_xlate_base),
+      .xlate_inval_valid(xlate_inval_valid),
+      .xlate_inval_mask(xlate_inval_mask),
+      .xlate_inval_done(xlate_inval_done),
+      .xlate_fault_valid(xlate_fault_valid),
+      .xlate_fault_ctx(xlate_fault_ctx),
+      .xlate_fault_page(xlate_fault_page),
+      .xlate_fault_kind(xlate_fault_kind),
+      .xlate_walk_valid(xlate_walk_valid),
+      .xlate_walk_ctx(xlate_walk_ctx),
       .l1_stat_valid(l1_stat_valid),
       .l1_stat_ctx(l1_stat_ctx),
       .l1_stat_hits(l1_stat_hits),
@@ -445,6 +469,11 @@ module ctc_top #(
           .cfg_tb_rate(cfg_tb_rate),
           .cfg_tb_depth(cfg_tb_depth),
           .cfg_beat_cap(cfg_beat_cap),
+          .cfg_xlate_enable(cfg_xlate_enable),
+          .cfg_xlate_base(cfg_xlate_base),
+          .xlate_inval_valid(xlate_inval_valid),
+          .xlate_inval_mask(xlate_inval_mask),
+          .xlate_inval_done(xlate_inval_done[p]),
           .bcast_valid(bcast_valid),
           .bcast_slot(bcast_slot),
           .bcast_desc(bcast_desc),
@@ -480,7 +509,13 @@ module ctc_top #(
           .fill_stat_ctx(fill_stat_ctx[p*`CTC_CTX_W+:`CTC_CTX_W]),
           .err_decode(slice_err_decode[p]),
           .err_read(slice_err_read[p]),
-          .err_meta_read(slice_err_meta_read[p])
+          .err_meta_read(slice_err_meta_read[p]),
+          .xlate_walk_valid(xlate_walk_valid[p]),
+          .xlate_walk_ctx(xlate_walk_ctx[p*`CTC_CTX_W+:`CTC_CTX_W]),
+          .xlate_fault_valid(xlate_fault_valid[p]),
+          .xlate_fault_ctx(xlate_fault_ctx[p*`CTC_CTX_W+:`CTC_CTX_W]),
+          .xlate_fault_page(xlate_fault_page[p*`CTC_XLATE_PAGE_W+:`CTC_XLATE_PAGE_W]),
+          .xlate_fault_kind(xlate_fault_kind[p*`CTC_XLATE_KIND_W+:`CTC_XLATE_KIND_W])
       );
     end
   endgenerate
