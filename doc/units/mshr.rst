@@ -51,6 +51,19 @@ s_meta_inst_done_valid in  1      The install was written, skipped or refused
 s_meta_inst_done_tag   in  3
 ====================== === ====== ================================================================
 
+Toward the translation unit (``ctc_l2_xlate``), which sits between ``m_rd`` and the memory port and between the memory port and ``s_beat``, the unit has these ports:
+
+====================== === ====== ================================================================
+Signal                 Dir Width  Meaning
+====================== === ====== ================================================================
+m_rd_meta              out 1      With ``m_rd_valid``: the read is a metadata read
+s_fault_valid          in  1      The tile read of entry ``s_fault_id`` ends with an error
+s_fault_id             in  6      An entry whose tile read has been issued and not ended
+id_hold                in  64     Bit i: entry i must not be released
+====================== === ====== ================================================================
+
+With ``s_fault_valid`` and ``id_hold`` low the unit behaves exactly as without them.
+
 Parameters
 ----------
 
@@ -115,7 +128,8 @@ Field           Bits  Meaning
 =============== ===== ================================================================
 valid           1     Entry in use
 outdated        1     No merges and no installs
-failed          1     Read error, metadata read error or reserved code; targets get errors
+failed          1     Read error, translation fault, metadata read error or reserved code;
+                      targets get errors
 comp            1     Compressed descriptor
 read_queued     1     Waiting in its context's read queue for its tile read
 read_busy       1     Tile read issued, last beat not yet received
@@ -147,7 +161,7 @@ metadata line   64 x 35 When the entry becomes the head of its At the entry's me
 
 A table read returns the old value when the same entry is written in the same clock. Neither table is read in the allocation clock of the entry it names, and the bound checker asserts this for both.
 
-An entry is released when it has no pending targets, no read queued, no read under its ID without its last beat, no wait on a metadata line, no install in flight, and no install still needed unless it is outdated or failed. One entry is released per clock.
+An entry is released when it has no pending targets, no read queued, no read under its ID without its last beat, no wait on a metadata line, no install in flight, no install still needed unless it is outdated or failed, and its bit of ``id_hold`` low. One entry is released per clock. The translation unit holds the bit while a page table read under the entry's ID is queued or outstanding, so the ID is not handed to a new entry whose fill storage the walk beat could reach.
 
 Quotas and floors
 -----------------
@@ -188,7 +202,7 @@ metadata miss, line not in flight             a 1-beat read at ``{line, 5'h00}``
 metadata miss, line in flight                 one 8-beat tile read
 ============================================= ===================================================
 
-An entry that reads its metadata line stays at the head of its queue after the metadata read, so its tile read follows it into the memory port, and the port keeps the order of one context. The two reads return in order because they share the ID, so the first beat under the ID while the metadata read is open is the metadata beat.
+An entry that reads its metadata line stays at the head of its queue after the metadata read, so its tile read follows it into the memory port, and the port keeps the order of one context. ``m_rd_meta`` is high for the metadata read. An entry enters a read queue once in its life, in the Resolve stage of its allocation, and leaves it with its tile read. In between it issues at most its one metadata read, so every entry issues at most one metadata read and then at most one tile read, both under its ID and in that order. The translation unit relies on this to tell its own beats from those of the entry. The two reads return in order because they share the ID, so the first beat under the ID while the metadata read is open is the metadata beat.
 
 The line address of a metadata read comes from the metadata line table. ``ctc_mshr_reads`` reports each entry that becomes the head of a queue. A pop that leaves an entry behind the head reads that entry's line from the table, and the new head can be granted in the next clock, when the read returns. In that clock the line is taken from the read data, and after it from a head register of the context, which is loaded from the read data. A push into an empty queue loads the head register from the Resolve stage, one clock after the table write of the Decision stage. Since a queue is only entered in the Resolve stage, a pop never reads the table in the allocation clock of the entry it names. A metadata read therefore leaves in the same clock as it would from flops. ``mshr-smoke`` (case ``queued_metadata_reads``) holds the read port of one context while twelve compressed misses on separate metadata lines queue behind each other, then releases it, so every metadata read after the first leaves in the clock after its entry became head.
 
@@ -231,6 +245,8 @@ Errors
 
 A tile beat with ``s_beat_error`` fails its entry and pulses ``err_read``, also when the entry had already failed on its metadata read or its code. Every target not yet taken from a list is answered with ``CTC_FILL_ERROR`` set. Installs wait for the whole tile, so a failed tile installs nothing, even when an error arrives after its first line has served targets. A failed entry leaves the CAM at once, so later misses on the tile allocate a new entry and fetch again. The entry is released only after the last beat of its burst.
 
+A translation fault (``s_fault_valid``) ends the entry's tile read as its last beat would: the read count of the ID falls by one and the tile read is no longer open. The entry fails as for a read error, so its targets not yet served are answered with errors and nothing is installed, but ``err_read`` does not pulse, because the control block reports the fault itself. A metadata read issued before the tile read is still delivered and its line installed, because other entries may wait on it. A fault and the metadata beat of the same ID may arrive in one clock, and then the count falls by two.
+
 An error on the metadata beat fails the entry that read it and every entry waiting on that line, pulses ``err_meta_read``, and installs nothing. The place stays dead, so later misses on the line read it again. A reserved code (9 to 15) fails the entry when the code is learned and pulses ``err_decode``. A payload that does not fit its code is found by the decompressor, which returns the sector with ``m_error``. Its targets are answered with errors, the line's install is dropped, and ``err_decode`` pulses. Every sector of such a tile fails the same way. In every case the entry and its ID are released only after the last beat of every read under the ID.
 
 An install handed to a line slot before a commit of its slot lands is still offered. The tag pipeline refuses it when the version changed, and a commit that keeps the version does not change the line's contents.
@@ -271,6 +287,10 @@ pool_bound                   At most 256 targets pending, and a node exists for 
 free_after_reads             An entry is released only with no read queued or in flight
 free_after_last_beat         An entry is released only after the last beat of every read under its ID
 free_after_metadata          An entry is released only when it waits on no metadata line
+free_without_hold            An entry is released only with its ``id_hold`` bit low
+fault_for_open_tile          A translation fault names a valid entry whose tile read is open
+meta_flag_exact              ``m_rd_meta`` is high exactly for the read of an entry whose
+                             metadata read is queued
 beat_for_open_read           Every beat belongs to a read under its ID that has not ended
 meta_beat_single             A metadata beat is the last beat of its read
 tile_after_meta              A tile read behind a metadata read is the second read under the ID
@@ -290,7 +310,7 @@ inst_choice_entry            The registered entry and line are those of the chos
 fill, inst and retry         Valid held and payload stable until taken
 ============================ ==============================================================
 
-The ring order (``busy_in_ring``, ``oldest_busy``) and the five install properties above are also proved by induction in the ``ctc_mshr-pool`` job, together with the target pool. The checker also holds the concurrent form of every property of the MSHR formal jobs, paired with the proof assertions in the formal verification manual (Concurrent forms), and ``retry_within_parks`` and ``reparks_within_events`` for the retry term of the crossbar bound, with ``retry_loop_latency`` for the return time of a retry that misses. Its cover properties are ``sibling_in_flight``, ``error_several_targets``, ``file_full``, ``quota_reached``, ``floor_reached`` and ``retry_parked_again``.
+The ring order (``busy_in_ring``, ``oldest_busy``) and the five install properties above are also proved by induction in the ``ctc_mshr-pool`` job, together with the target pool. The checker also holds the concurrent form of every property of the MSHR formal jobs, paired with the proof assertions in the formal verification manual (Concurrent forms), and ``retry_within_parks`` and ``reparks_within_events`` for the retry term of the crossbar bound, with ``retry_loop_latency`` for the return time of a retry that misses. Its cover properties are ``sibling_in_flight``, ``error_several_targets``, ``file_full``, ``quota_reached``, ``floor_reached`` and ``retry_parked_again``, and ``fault_with_metadata_open`` and ``free_held_by_walk`` for the translation inputs, which only top-level runs with translation on can reach. The formal jobs tie ``s_fault_valid`` and ``id_hold`` low.
 
 ``ctc_mshr_meta_chk`` asserts that every waiting entry and every reading owner points at a live place, that a miss joins only a live place, that metadata installs are always taken and each answer matches an install in flight, that a waiting entry takes its code only from a place whose data has arrived, that every metadata read address carries the line written at the entry's allocation (``issue_line_value``), and that a head load never reads an entry in the clock it is written (``line_read_after_write``). ``ctc_mshr_window_chk`` asserts that the decompressor takes every sector it is offered, that no decoded sector appears without a request, and that at most six sectors are between the service and the decoded output.
 

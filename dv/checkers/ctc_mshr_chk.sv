@@ -394,8 +394,6 @@ module ctc_mshr_chk #(
   assert property (valid[m_rd_id] && m_rd_valid |-> read_count[m_rd_id] < 2'd2);
   fault_for_open_tile :
   assert property (s_fault_valid |-> valid[s_fault_id] && read_busy[s_fault_id]);
-  fault_apart_from_last_beat :
-  assert property (s_fault_valid && s_beat_valid && s_beat_last |-> s_beat_id != s_fault_id);
   meta_flag_exact :
   assert property (m_rd_valid |-> m_rd_meta == meta_queued[m_rd_id]);
   tile_after_meta :
