@@ -31,6 +31,8 @@ constexpr uint32_t kClear = 0x5a5a5a5au;
 constexpr uint64_t kMetaBase = 0x2000000000ull;
 constexpr int kLookDelay = 3;
 constexpr int kMetaDoneDelay = 3;
+// clocks from a planned tile read to the translation fault that ends it
+constexpr int kFaultDelay = 30;
 
 uint8_t memory_byte(uint64_t address) {
   uint32_t value = static_cast<uint32_t>(address) * 0x9e3779b1u;
@@ -131,6 +133,7 @@ class Smoke {
     reset_test();
     file_full_test();
     leak_test();
+    fault_test();
     return tally_.finish();
   }
 
@@ -162,6 +165,9 @@ class Smoke {
   std::map<uint32_t, int> error_beat_plan_;
   std::map<uint32_t, std::pair<int, int>> pause_plan_;
   std::set<uint32_t> no_install_tiles_;
+  std::set<uint32_t> fault_plan_;
+  std::deque<std::pair<uint64_t, int>> fault_queue_;
+  uint64_t hold_mask_ = 0;
   std::map<int, std::pair<bool, std::vector<uint8_t>>> answers_;
   int answer_count_ = 0;
   std::vector<std::pair<uint64_t, int>> fill_log_;
@@ -340,7 +346,7 @@ class Smoke {
 
   bool idle() const {
     if (!outstanding_.empty() || !reads_.empty() || !done_queue_.empty() || !behind_.empty() ||
-        !meta_done_queue_.empty())
+        !meta_done_queue_.empty() || !fault_queue_.empty())
       return false;
     for (const Op& op : pipe_) {
       if (op.valid) return false;
@@ -399,6 +405,14 @@ class Smoke {
         dut->s_beat_last = beat_read->next_beat == beat_read->beats - 1;
       }
     }
+
+    // translation faults and ID holds
+    dut->s_fault_valid = 0;
+    if (!fault_queue_.empty() && fault_queue_.front().first <= now) {
+      dut->s_fault_valid = 1;
+      dut->s_fault_id = fault_queue_.front().second;
+    }
+    dut->id_hold = hold_mask_;
 
     // install answers
     dut->s_inst_done_valid = 0;
@@ -507,6 +521,7 @@ class Smoke {
     pipe_.push_front(entering);
     if (pending_bcast_slot_ >= 0) pending_bcast_slot_ = -1;
     if (dut->s_inst_done_valid) done_queue_.pop_front();
+    if (dut->s_fault_valid) fault_queue_.pop_front();
 
     if (beat_read) {
       beat_read->next_beat++;
@@ -557,7 +572,12 @@ class Smoke {
         read.pause_until = bench_.cycle() + pause->second.second;
         pause_plan_.erase(pause);
       }
-      if (behind_meta) {
+      if (!meta && fault_plan_.count(read.tile)) {
+        fault_plan_.erase(read.tile);
+        error_tiles_.insert(read.tile);
+        no_install_tiles_.insert(read.tile);
+        fault_queue_.push_back({bench_.cycle() + kFaultDelay, read_id});
+      } else if (behind_meta) {
         behind_[read_id] = read;
       } else {
         reads_[read_id] = read;
@@ -1308,6 +1328,45 @@ class Smoke {
     bool idle_ok = run_until_idle(40000);
     finish_case("no_entry_leaked", reads == expect && idle_ok && answer_count_ == 64,
                 "reads " + std::to_string(reads) + " of " + std::to_string(expect));
+  }
+
+  // A translation fault ends the tile read of an entry with one free slot in its context's
+  // quota, while every ID is held. The targets fail without an install or err_read, and the
+  // next miss of the context allocates only after the hold drops.
+  void fault_test() {
+    clear_counts();
+    quota_[5] = 1;
+    apply_config();
+    run(4);
+    uint32_t tile = 0x00777700u;
+    uint32_t next_tile = 0x00777800u;
+    shadow_[30] = 3;
+    fault_plan_.insert(tile);
+    hold_mask_ = ~uint64_t(0);
+    issue(0, 5, 30, 3, tile, 0, 0);
+    issue(1, 5, 30, 3, tile, 1, 1);
+    run(10);
+    issue(2, 5, 30, 3, next_tile, 0, 1);
+    run(kFaultDelay + 200);
+    int errors_held = error_count_;
+    int answers_held = answer_count_;
+    int reads_held = read_ctx_count_[5];
+    hold_mask_ = 0;
+    bool idle_ok = run_until_idle(4000);
+    bool failed = errors_held == 2 && answers_held == 2 && err_read_pulses_ == 0;
+    bool held = reads_held == 1;
+    bool next = read_ctx_count_[5] == 2 && answer_count_ == 3 && error_count_ == 2 &&
+                install_count_[{tile, 0}] == 0 && install_count_[{tile, 1}] == 0 &&
+                install_count_[{next_tile, 0}] == 1;
+    no_install_tiles_.erase(tile);
+    error_tiles_.erase(tile);
+    quota_[5] = 64;
+    apply_config();
+    run(4);
+    finish_case("translation_fault_and_hold", idle_ok && failed && held && next,
+                "errors " + std::to_string(errors_held) + " of " + std::to_string(answers_held) +
+                    " answers while held, reads while held " + std::to_string(reads_held) +
+                    ", err_read pulses " + std::to_string(err_read_pulses_));
   }
 };
 
