@@ -245,7 +245,7 @@ Errors
 
 A tile beat with ``s_beat_error`` fails its entry and pulses ``err_read``, also when the entry had already failed on its metadata read or its code. Every target not yet taken from a list is answered with ``CTC_FILL_ERROR`` set. Installs wait for the whole tile, so a failed tile installs nothing, even when an error arrives after its first line has served targets. A failed entry leaves the CAM at once, so later misses on the tile allocate a new entry and fetch again. The entry is released only after the last beat of its burst.
 
-A translation fault (``s_fault_valid``) ends the entry's tile read as its last beat would: the read count of the ID falls by one and the tile read is no longer open. The entry fails as for a read error, so its targets not yet served are answered with errors and nothing is installed, but ``err_read`` does not pulse, because the control block reports the fault itself. A metadata read issued before the tile read is still delivered and its line installed, because other entries may wait on it. A fault and the metadata beat of the same ID may arrive in one clock, and then the count falls by two.
+A translation fault (``s_fault_valid``) ends the entry's tile read as its last beat would: the read count of the ID falls by one and the tile read is no longer open. The entry fails as for a read error, so its targets not yet served are answered with errors and nothing is installed, but ``err_read`` does not pulse, because the control block reports the fault itself. A metadata read issued before the tile read is still delivered and its line installed, because other entries may wait on it. A fault and the metadata beat of the same ID may arrive in one clock, and then the count falls by two. ``mshr-smoke`` (case ``translation_fault_and_hold``) faults the tile read of an entry while every bit of ``id_hold`` is set, and checks that both targets are answered with errors, that nothing is installed and ``err_read`` stays low, and that the next miss of the context, held at a quota of one, reads only after the hold drops.
 
 An error on the metadata beat fails the entry that read it and every entry waiting on that line, pulses ``err_meta_read``, and installs nothing. The place stays dead, so later misses on the line read it again. A reserved code (9 to 15) fails the entry when the code is learned and pulses ``err_decode``. A payload that does not fit its code is found by the decompressor, which returns the sector with ``m_error``. Its targets are answered with errors, the line's install is dropped, and ``err_decode`` pulses. Every sector of such a tile fails the same way. In every case the entry and its ID are released only after the last beat of every read under the ID.
 
