@@ -14,7 +14,7 @@ opt_clean
 
 [match ctc_ctrl_regs]
 # only ports and registers are compared
-gold-nomatch /^(?!(clk|rst_n|enable|commit_held|err_event|config_error|write_valid|write_addr|write_data|write_strb|write_error|read_addr|read_data|read_error|stats_clear|irq|cfg_[a-z_]+)$)(?!.*_reg$).*$/
+gold-nomatch /^(?!(clk|rst_n|enable|commit_held|err_event|config_error|fault_valid|fault_ctx|fault_page|fault_kind|write_valid|write_addr|write_data|write_strb|write_error|write_inval_mask|read_addr|read_data|read_error|stats_clear|irq|cfg_[a-z_]+)$)(?!.*_reg$).*$/
 
 [strategy sat]
 use sat
