@@ -25,7 +25,7 @@ L2_SLICE_SMOKE_BUILD := $(BUILD_DIR)/l2_tag/slice_smoke
 L2_SLICE_SMOKE_CHECKERS := dv/checkers/ctc_l2_tag_chk.sv dv/checkers/ctc_l2_sweep_chk.sv dv/checkers/ctc_mshr_chk.sv \
   dv/checkers/ctc_mem_port_chk.sv dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv dv/checkers/ctc_rr_arb_chk.sv \
   dv/checkers/ctc_meta_cache_chk.sv dv/checkers/ctc_decomp_chk.sv dv/checkers/ctc_dwrr_arb_chk.sv \
-  dv/checkers/ctc_init_walk_chk.sv
+  dv/checkers/ctc_init_walk_chk.sv dv/checkers/ctc_l2_xlate_chk.sv
 L2_SLICE_SMOKE_DEPS := rtl/ctc_l2_slice.f $(shell cat rtl/ctc_l2_slice.f) rtl/include/ctc_defs.vh \
   $(L2_SLICE_SMOKE_CHECKERS) dv/l2_tag_smoke/l2_slice_smoke.cpp dv/common/harness.h dv/common/packets.h dv/model/lossless.cpp \
   dv/model/lossless.h dv/model/results.h

@@ -7,7 +7,8 @@ TOP_CHECKERS := dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv dv/check
   dv/checkers/ctc_ctrl_chk.sv dv/checkers/ctc_scrubber_chk.sv dv/checkers/ctc_l1_tag_chk.sv \
   dv/checkers/ctc_l1_data_chk.sv dv/checkers/ctc_xbar_chk.sv dv/checkers/ctc_l2_tag_chk.sv \
   dv/checkers/ctc_l2_sweep_chk.sv dv/checkers/ctc_mshr_chk.sv dv/checkers/ctc_meta_cache_chk.sv \
-  dv/checkers/ctc_decomp_chk.sv dv/checkers/ctc_mem_port_chk.sv dv/checkers/ctc_latency_chk.sv
+  dv/checkers/ctc_decomp_chk.sv dv/checkers/ctc_mem_port_chk.sv dv/checkers/ctc_latency_chk.sv \
+  dv/checkers/ctc_l2_xlate_chk.sv
 
 TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
   dv/model/registers.cpp dv/model/reference.cpp
