@@ -57,6 +57,8 @@ xlate_fault_page    out 24             Its virtual page, VA[39:16]
 xlate_fault_kind    out 2              0 invalid level-1 entry, 1 invalid level-2 entry, 2 read error
 =================== === ============== ============================================================
 
+The slice was checked against the RTL of ``fb28e39``, which has no translation unit, with translation off. The logs of ``make test-l2``, ``l2-slice-smoke``, ``l2-slice-errors`` and ``l2-slice-compressed`` were identical, clock counts included, on the RTL of ``5076000`` with the unit's checker bound. So were the logs of ``mshr-smoke`` apart from its added case, and of fourteen top-level runs (smoke, random-11, errors, reset, compression, compression-errors, fill-cost, upscaler, stats, stats-exact, versions, commit-at-b, quota and wrap) on the same RTL. Every other top-level run passed on the RTL of ``813828d``, except ``top-registers``, whose test still expected the former reserved words to be unmapped. The top-level runs with translation on were not run on this branch.
+
 A sweep step is offered to the tag pipeline and the metadata cache at once. Each is marked when it takes the step (``tag_swept_reg``, ``meta_swept_reg``) and is not offered it again, and ``sweep_ready`` rises in the clock in which the last of the two takes it. The two units may take a step in different clocks, because each gives way to its own installs and to its own waiting lookups. ``ctc_l2_sweep_chk``, bound into the slice, checks that a step is refused in at most one clock without an install.
 
 Fill output
