@@ -12,7 +12,7 @@ CELL_LOGIC = $(addprefix $(CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t
 MACRO_MODELS := $(shell cat rtl/ctc_asap7_models.f 2> /dev/null)
 
 NETLIST_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
-  dv/model/registers.cpp dv/model/reference.cpp
+  dv/model/registers.cpp dv/model/reference.cpp dv/model/page_table.cpp
 NETLIST_HARNESS := dv/netlist/netlist_test.cpp
 NETLIST_CFLAGS := -std=c++17 -I$(abspath dv/model) -I$(abspath dv/common)
 NETLIST_CXX_DEPS := $(NETLIST_MODEL) $(NETLIST_HARNESS) $(wildcard dv/model/*.h dv/common/*.h)

@@ -20,6 +20,7 @@ void AxiMemory::reset() {
   taken_window_cap_ = 0;
   outstanding_beats_ = 0;
   error_reads_.clear();
+  read_log_.clear();
 }
 
 void AxiMemory::flag(uint64_t now, const std::string& what) {
@@ -82,7 +83,9 @@ void AxiMemory::accept(uint64_t now, const AxiAr& ar) {
   if (!queue.empty()) {
     const Read& older = reads_.at(queue.front());
     bool pair = config.allow_id_pair && queue.size() == 1 && older.record.beats == 1;
-    if (!pair) flag(now, what + ": ID reused while a read under it is outstanding");
+    bool chain = config.allow_id_chain;
+    for (uint64_t serial : queue) chain &= reads_.at(serial).record.beats == 1;
+    if (!pair && !chain) flag(now, what + ": ID reused while a read under it is outstanding");
   }
 
   outstanding_beats_ += beats;
@@ -124,6 +127,7 @@ void AxiMemory::accept(uint64_t now, const AxiAr& ar) {
 
   reads_issued_++;
   if (read.record.error_beat >= 0) error_reads_.push_back(read.record);
+  if (config.log_reads) read_log_.push_back(read.record);
   if (on_issue) on_issue(read.record);
   queue.push_back(read.record.serial);
   reads_.emplace(read.record.serial, std::move(read));

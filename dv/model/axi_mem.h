@@ -75,6 +75,11 @@ struct AxiMemoryConfig {
   uint32_t max_beats = 8;
   // a 1-beat read may be followed under its ID by one more read before it returns
   bool allow_id_pair = true;
+  // with translation, any number of 1-beat reads (metadata and walk reads) may be outstanding
+  // under an ID when another read is issued under it
+  bool allow_id_chain = false;
+  // keep a record of every read accepted, for checks of the addresses read after a clock
+  bool log_reads = false;
 };
 
 // Per-clock AXI4 read slave over a MemoryImage. Outputs are valid before the edge; clock()
@@ -104,6 +109,8 @@ class AxiMemory {
 
   // Every read that carries an error, finished or not, since the last reset.
   const std::vector<AxiReadRecord>& error_reads() const { return error_reads_; }
+  // Every read accepted while log_reads was set, since the last reset.
+  const std::vector<AxiReadRecord>& read_log() const { return read_log_; }
   // First protocol violation seen, empty while clean.
   const std::string& violation() const { return violation_; }
 
@@ -145,6 +152,7 @@ class AxiMemory {
   uint64_t beats_returned_ = 0;
   uint64_t reads_issued_ = 0;
   std::vector<AxiReadRecord> error_reads_;
+  std::vector<AxiReadRecord> read_log_;
   std::string violation_;
 };
 

@@ -10,6 +10,7 @@
 #include "axi_mem.h"
 #include "lossless.h"
 #include "mem_image.h"
+#include "page_table.h"
 #include "reference.h"
 #include "registers.h"
 #include "results.h"
@@ -463,6 +464,175 @@ bool read_errors() {
   return failure.empty();
 }
 
+// page tables
+
+bool page_tables() {
+  MemoryImage memory;
+  PageTables tables(memory);
+  const uint64_t root = 0x10000000;
+  const uint64_t level2 = 0x10010000;
+  const uint64_t virtual_page = 0x3456780000ull;
+  const uint64_t page = 0x00AB450000ull;
+  tables.clear_table(root, 5);
+  tables.clear_table(level2, 5);
+
+  Walk walk = tables.walk(root, virtual_page + 0x1234, 10);
+  check(walk.result == WalkResult::kLevel1Fault, "empty level-1 table");
+  check(walk.level1_entry == root + 8 * 0x345, "level-1 entry address " + std::to_string(walk.level1_entry));
+  tables.map_table(root, virtual_page, level2, 20);
+  walk = tables.walk(root, virtual_page + 0x1234, 20);
+  check(walk.result == WalkResult::kLevel2Fault, "empty level-2 table");
+  check(walk.level2_entry == level2 + 8 * 0x678, "level-2 entry address " + std::to_string(walk.level2_entry));
+  tables.map_page(level2, virtual_page, page, 30);
+  walk = tables.walk(root, virtual_page + 0xFF00, 30);
+  check(walk.result == WalkResult::kMapped && walk.address == page + 0xFF00, "mapped tile address");
+  check(tables.walk(root, virtual_page + 0x10000, 30).fault(), "next page mapped by the same entry");
+
+  // entries as written to memory, little endian, other bits ignored
+  uint64_t stored = 0;
+  for (int i = 0; i < 8; i++) stored |= uint64_t(memory.read_byte(level2 + 8 * 0x678 + i)) << (8 * i);
+  check(stored == (page | 1), "level-2 entry in memory");
+  check(walk_beat(level2 + 8 * 0x67B) == level2 + 0x33C0, "walk beat of an entry");
+  tables.write_entry(level2 + 8 * 0x678, page | 0xFFFF00000000FFFEull | 1, 40);
+  check(tables.walk(root, virtual_page, 40).address == page,
+        "bits above 39 or below 16 of a page entry used");
+
+  // earlier clocks and the walks of a window
+  check(tables.walk(root, virtual_page, 19).result == WalkResult::kLevel1Fault, "walk before the level-1 write");
+  check(tables.walk(root, virtual_page, 29).result == WalkResult::kLevel2Fault, "walk before the level-2 write");
+  std::vector<Walk> walks;
+  tables.walks(root, virtual_page, 25, 35, &walks);
+  check(walks.size() == 2 && walks[0].result == WalkResult::kLevel2Fault && walks[1].address == page,
+        "walks of a window across a level-2 write");
+  walks.clear();
+  tables.walks(root, virtual_page, 10, 15, &walks);
+  check(walks.size() == 1 && walks[0].result == WalkResult::kLevel1Fault, "walks of a window without a write");
+  walks.clear();
+  tables.walks(root, virtual_page, 10, 100, &walks);
+  check(walks.size() == 4, std::to_string(walks.size()) + " walks across every write");
+  return failure.empty();
+}
+
+// lanes of translated contexts
+
+bool translation() {
+  MemoryImage image;
+  PageTables tables(image);
+  AxiMemory memory(image, 6, "memory");
+  memory.config.ar_ready_rate = 1.0;
+  memory.config.beat_rate = 1.0;
+  memory.config.latency_min = 100;
+  memory.config.latency_max = 100;
+  Reference reference(image);
+  reference.watch(&memory);
+  reference.attach(&tables);
+  reference.reset(0);
+
+  const int context = 3;
+  const uint64_t root = 0x20000000;
+  const uint64_t level2 = 0x20010000;
+  const uint64_t first_page = 0x0012340000ull;
+  const uint64_t second_page = 0x0056780000ull;
+  tables.clear_table(root, 1);
+  tables.clear_table(level2, 1);
+  Descriptor raw;
+  raw.enable = true;
+  raw.base = 0xC000000000ull;
+  raw.pitch = 1;
+  raw.texel = 2;
+  raw.context = context;
+  reference.commit(8, raw, 2);
+  for (uint64_t i = 0; i < 2 * kXlatePageBytes; i++) {
+    image.write_byte(first_page + i, static_cast<uint8_t>(i * 7 + 1));
+    image.write_byte(second_page + i, static_cast<uint8_t>(i * 13 + 5));
+  }
+
+  Quad quad;
+  quad.slot = 8;
+  quad.lane_valid = 0x1;
+  quad.x[0] = 5;
+  quad.y[0] = 6;
+  Location where = locate(raw, 5, 6);
+  QuadResponse first;
+  first.lane_valid = 0x1;
+  image.read(first_page + (where.sector & (kXlatePageBytes - 1)), kSectorBytes, first.data[0]);
+  QuadResponse second = first;
+  image.read(second_page + (where.sector & (kXlatePageBytes - 1)), kSectorBytes, second.data[0]);
+  QuadResponse untranslated = first;
+  image.read(where.sector, kSectorBytes, untranslated.data[0]);
+  QuadResponse failed;
+  failed.lane_valid = 0x1;
+  failed.lane_error = 0x1;
+  std::string why;
+
+  // translation off reads the base as physical
+  check(reference.check(quad, 10, 20, untranslated, &why), "untranslated read refused: " + why);
+  check(!reference.check(quad, 10, 20, failed, &why), "error accepted with translation off");
+
+  // on, with a level-1 fault, then a level-2 fault, then mapped
+  reference.set_translation(context, true, root, 100, 95);
+  check(reference.translating(context, 100) && !reference.translating(context, 99), "enable at B");
+  check(reference.check(quad, 99, 120, untranslated, &why), "quad accepted before the enable refused: " + why);
+  check(!reference.check(quad, 100, 120, untranslated, &why), "quad accepted at the enable read untranslated");
+  check(reference.check(quad, 100, 120, failed, &why), "level-1 fault without an error: " + why);
+  tables.map_table(root, raw.base, level2, 130);
+  reference.invalidate(1u << context, 140, 135);
+  check(reference.check(quad, 140, 150, failed, &why), "level-2 fault without an error: " + why);
+  check(!reference.check(quad, 140, 150, first, &why), "data of a page not yet mapped");
+  tables.map_page(level2, raw.base, first_page, 160);
+  reference.invalidate(1u << context, 170, 165);
+  check(reference.check(quad, 170, 200, first, &why), "mapped page refused: " + why);
+  check(!reference.check(quad, 170, 200, failed, &why), "error accepted for a mapped page");
+  check(!reference.check(quad, 170, 200, second, &why), "data of another page accepted");
+  check(!reference.check(quad, 170, 200, untranslated, &why), "untranslated data accepted with translation on");
+
+  // a remap is certain only from the B of the invalidation that follows it
+  tables.map_page(level2, raw.base, second_page, 300);
+  check(reference.check(quad, 310, 320, first, &why), "old page before the invalidation refused: " + why);
+  check(reference.check(quad, 310, 320, second, &why), "new page before the invalidation refused: " + why);
+  reference.invalidate(1u << context, 350, 340);
+  check(reference.check(quad, 349, 360, first, &why), "old page of a quad accepted before B refused: " + why);
+  check(reference.check(quad, 350, 360, second, &why), "new page at B refused: " + why);
+  check(!reference.check(quad, 350, 360, first, &why), "old page accepted for a quad accepted at B");
+
+  // another context keeps its own settings
+  Descriptor other = raw;
+  other.context = 4;
+  reference.commit(9, other, 2);
+  Quad other_quad = quad;
+  other_quad.slot = 9;
+  check(reference.check(other_quad, 400, 410, untranslated, &why), "another context translated: " + why);
+
+  // a failing walk read excuses the lanes waiting on it
+  tables.map_page(level2, raw.base, first_page, 500);
+  reference.invalidate(1u << context, 520, 510);
+  AxiErrorRule rule;
+  rule.first = walk_beat(level2_entry_address(level2, raw.base));
+  rule.last = rule.first + kBeatBytes - 1;
+  memory.add_error(rule);
+  AxiAr ar;
+  ar.valid = true;
+  ar.addr = rule.first;
+  ar.len = 0;
+  memory.clock(600, ar, true);
+  memory.clock(601, ar, true);
+  ar.valid = false;
+  for (uint64_t clock = 602; clock < 900 && !memory.idle(); clock++) memory.clock(clock, ar, true);
+  if (!check(memory.error_reads().size() == 1, "the walk read error rule did not fire")) return false;
+  uint64_t finished = memory.error_reads()[0].finished;
+  check(reference.check(quad, 590, finished + 10, failed, &why, nullptr, 0),
+        "error of a lane whose walk read failed refused: " + why);
+  check(!reference.check(quad, finished + 200, finished + 300, failed, &why, nullptr, 0),
+        "error of a lane accepted long after the failed walk read");
+
+  // turned off again, with a quad in flight across the write
+  reference.set_translation(context, false, root, 1000, 990);
+  check(reference.check(quad, 995, 1010, first, &why) && reference.check(quad, 995, 1010, untranslated, &why),
+        "quad in flight across the disable refused: " + why);
+  check(!reference.check(quad, 1000, 1010, first, &why), "translated data accepted after the disable");
+  return failure.empty();
+}
+
 // memory model
 
 bool axi_memory() {
@@ -594,7 +764,8 @@ int main(int argc, char** argv) {
       {"model-codec-hand-vectors", codec_hand_vectors}, {"model-codec-errors", codec_errors},
       {"model-layout", layout}, {"model-registers", register_model},
       {"model-history", history}, {"model-read-errors", read_errors},
-      {"model-axi-memory", axi_memory},
+      {"model-axi-memory", axi_memory}, {"model-page-tables", page_tables},
+      {"model-translation", translation},
   };
   for (auto& test : tests) {
     failure.clear();

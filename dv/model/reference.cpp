@@ -14,6 +14,12 @@ void Reference::reset(uint64_t clock) {
     cleared.reset = true;
     slot.push_back(cleared);
   }
+  for (int c = 0; c < kNumContexts; c++) {
+    settings_[c].assign(1, Setting());
+    settings_[c].front().clock = clock;
+    invalidations_[c].clear();
+  }
+  reset_clock_ = clock;
   failed_reads_.clear();
   indexed_.assign(memories_.size(), 0);
   error_answers_.clear();
@@ -34,6 +40,57 @@ bool Reference::commit(uint32_t slot, const Descriptor& descriptor, uint64_t clo
   entry.clock = clock;
   commits.push_back(entry);
   return true;
+}
+
+void Reference::set_translation(uint32_t context, bool enable, uint64_t table, uint64_t clock, uint64_t issued) {
+  Setting setting;
+  setting.clock = clock;
+  setting.enable = enable;
+  setting.table = table & kTableBaseMask;
+  settings_[context].push_back(setting);
+  invalidate(1u << context, clock, issued);
+}
+
+void Reference::invalidate(uint32_t mask, uint64_t clock, uint64_t issued) {
+  for (int c = 0; c < kNumContexts; c++) {
+    if ((mask >> c) & 1) invalidations_[c].push_back({clock, issued});
+  }
+}
+
+bool Reference::translating(uint32_t context, uint64_t clock) const {
+  bool enable = false;
+  for (const Setting& setting : settings_[context]) {
+    if (setting.clock <= clock) enable = setting.enable;
+  }
+  return enable;
+}
+
+void Reference::translations(uint32_t context, uint64_t tile, uint64_t accepted, uint64_t answered,
+                             std::vector<Walk>* out) const {
+  out->clear();
+  const auto& settings = settings_[context];
+  size_t first = 0;
+  while (first + 1 < settings.size() && settings[first + 1].clock <= accepted) first++;
+
+  // a micro-TLB may hold any entry walked since the last invalidation that ended before acceptance
+  uint64_t walked_from = reset_clock_;
+  for (const Invalidation& invalidation : invalidations_[context]) {
+    if (invalidation.clock <= accepted) walked_from = std::max(walked_from, invalidation.issued);
+  }
+
+  for (size_t i = first; i < settings.size() && (i == first || settings[i].clock <= answered); i++) {
+    if (!settings[i].enable || !tables_) {
+      Walk off;
+      off.address = tile;
+      out->push_back(off);
+      continue;
+    }
+    tables_->walks(settings[i].table, tile, walked_from, answered, out);
+  }
+  std::sort(out->begin(), out->end());
+  out->erase(std::unique(out->begin(), out->end(),
+                         [](const Walk& a, const Walk& b) { return !(a < b) && !(b < a); }),
+             out->end());
 }
 
 const Commit& Reference::in_force(uint32_t slot, uint64_t accepted) const {
@@ -94,6 +151,28 @@ ReadExcuse Reference::read_error_excuse(uint64_t first, uint64_t length, uint64_
   return excuse;
 }
 
+namespace {
+
+ReadExcuse stronger(ReadExcuse a, ReadExcuse b) {
+  if (a == ReadExcuse::kInFlight || b == ReadExcuse::kInFlight) return ReadExcuse::kInFlight;
+  if (a == ReadExcuse::kBeforeFill || b == ReadExcuse::kBeforeFill) return ReadExcuse::kBeforeFill;
+  return ReadExcuse::kNone;
+}
+
+}  // namespace
+
+ReadExcuse Reference::walk_excuse(const Walk& walk, uint64_t line_address, int port, uint64_t accepted,
+                                  uint64_t answered) const {
+  if (walk.result == WalkResult::kOff) return ReadExcuse::kNone;
+  ReadExcuse excuse =
+      read_error_excuse(walk_beat(walk.level1_entry), kBeatBytes, line_address, port, accepted, answered);
+  if (walk.result != WalkResult::kLevel1Fault) {
+    excuse = stronger(excuse, read_error_excuse(walk_beat(walk.level2_entry), kBeatBytes, line_address, port,
+                                                accepted, answered));
+  }
+  return excuse;
+}
+
 LaneExpectation Reference::expect(const Descriptor& descriptor, uint32_t x, uint32_t y,
                                   uint64_t accepted, uint64_t answered, int port) const {
   LaneExpectation lane;
@@ -109,28 +188,51 @@ LaneExpectation Reference::expect(const Descriptor& descriptor, uint32_t x, uint
 
   const Location& where = lane.location;
   uint64_t line_address = where.tile + where.line * 128;
-  lane.read_error = read_error_excuse(where.tile, kTileBytes, line_address, port, accepted, answered);
-
-  if (!descriptor.compressed) {
-    memory_.read(where.sector, kSectorBytes, lane.data);
-    return lane;
-  }
-
+  uint64_t sector_in_tile = where.sector - where.tile;
   uint64_t meta_line = where.meta_byte & ~uint64_t(kBeatBytes - 1);
-  if (lane.read_error != ReadExcuse::kInFlight) {
-    ReadExcuse meta = read_error_excuse(meta_line, kBeatBytes, line_address, port, accepted, answered);
-    if (meta != ReadExcuse::kNone) lane.read_error = meta;
+  if (descriptor.compressed) lane.code = read_meta_code(memory_, descriptor, where.offset);
+
+  std::vector<Walk> walks;
+  translations(descriptor.context, where.tile, accepted, answered, &walks);
+  bool have_data = false;
+  LaneError first_error = LaneError::kNone;
+  for (const Walk& walk : walks) {
+    lane.read_error = stronger(lane.read_error, walk_excuse(walk, line_address, port, accepted, answered));
+    if (walk.fault()) {
+      if (first_error == LaneError::kNone) first_error = LaneError::kTranslation;
+      continue;
+    }
+
+    uint64_t tile_address = walk.address;
+    lane.read_error =
+        stronger(lane.read_error, read_error_excuse(tile_address, kTileBytes, line_address, port, accepted, answered));
+    std::array<uint8_t, kSectorBytes> data;
+    if (!descriptor.compressed) {
+      memory_.read(tile_address + sector_in_tile, kSectorBytes, data.data());
+    } else {
+      if (lane.read_error != ReadExcuse::kInFlight) {
+        lane.read_error = stronger(lane.read_error,
+                                   read_error_excuse(meta_line, kBeatBytes, line_address, port, accepted, answered));
+      }
+      uint8_t payload[kTileBytes];
+      size_t length = code_read_bytes(lane.code);
+      if (length) memory_.read(tile_address, length, payload);
+      uint8_t tile[kTileBytes];
+      if (!decode_tile(lane.code, payload, length, descriptor.clear, tile)) {
+        if (first_error == LaneError::kNone) first_error = LaneError::kDecode;
+        continue;
+      }
+      std::memcpy(data.data(), tile + sector_in_tile, kSectorBytes);
+    }
+    if (!have_data) {
+      std::memcpy(lane.data, data.data(), kSectorBytes);
+      have_data = true;
+    } else if (std::memcmp(lane.data, data.data(), kSectorBytes) != 0) {
+      lane.other_data.push_back(data);
+    }
   }
-  lane.code = read_meta_code(memory_, descriptor, where.offset);
-  uint8_t payload[kTileBytes];
-  size_t length = code_read_bytes(lane.code);
-  if (length) memory_.read(where.tile, length, payload);
-  uint8_t tile[kTileBytes];
-  if (!decode_tile(lane.code, payload, length, descriptor.clear, tile)) {
-    lane.error = LaneError::kDecode;
-    return lane;
-  }
-  std::memcpy(lane.data, tile + where.line * 128 + where.half * 64, kSectorBytes);
+  lane.error_possible = first_error != LaneError::kNone;
+  if (!have_data) lane.error = first_error;
   return lane;
 }
 
@@ -146,10 +248,14 @@ bool Reference::matches(const Quad& quad, const Descriptor& descriptor, uint64_t
     char text[320];
     const char* kind = expected.error == LaneError::kSlotDisabled ? "slot disabled"
                        : expected.error == LaneError::kBadFormat  ? "bad format"
-                                                                  : "decode error";
+                       : expected.error == LaneError::kDecode     ? "decode error"
+                                                                  : "translation fault";
 
     if (error) {
-      if (expected.error != LaneError::kNone || expected.read_error != ReadExcuse::kNone) continue;
+      if (expected.error != LaneError::kNone || expected.error_possible ||
+          expected.read_error != ReadExcuse::kNone) {
+        continue;
+      }
       std::snprintf(text, sizeof text, "lane %d (%u,%u) sector 0x%010llx: error without cause", lane,
                     quad.x[lane], quad.y[lane], static_cast<unsigned long long>(expected.location.sector));
       if (why) *why = text;
@@ -161,6 +267,9 @@ bool Reference::matches(const Quad& quad, const Descriptor& descriptor, uint64_t
       if (why) *why = text;
       return false;
     }
+    bool other = false;
+    for (const auto& data : expected.other_data) other |= std::memcmp(response.data[lane], data.data(), kSectorBytes) == 0;
+    if (other) continue;
     for (int byte = 0; byte < kSectorBytes; byte++) {
       if (response.data[lane][byte] == expected.data[byte]) continue;
       std::snprintf(text, sizeof text,

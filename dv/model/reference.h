@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <array>
 #include <map>
 #include <string>
 #include <utility>
@@ -8,6 +9,7 @@
 
 #include "axi_mem.h"
 #include "mem_image.h"
+#include "page_table.h"
 #include "surface.h"
 
 namespace ctc {
@@ -27,17 +29,22 @@ struct QuadResponse {
   uint8_t data[kLanes][kSectorBytes] = {};
 };
 
-enum class LaneError { kNone, kSlotDisabled, kBadFormat, kDecode };
+enum class LaneError { kNone, kSlotDisabled, kBadFormat, kDecode, kTranslation };
 
 // Why a lane error that no descriptor or decode error explains may still be accepted.
 enum class ReadExcuse { kNone, kInFlight, kBeforeFill };
 
+// A lane whose tile can be translated in more than one way, because its context's settings or
+// page tables changed while it was in flight, may return any of the outcomes. error is set
+// only when every outcome is an error, and data holds the first outcome with data.
 struct LaneExpectation {
   LaneError error = LaneError::kNone;
+  bool error_possible = false;
   ReadExcuse read_error = ReadExcuse::kNone;
   Location location;
   uint8_t code = kCodeRaw;
   uint8_t data[kSectorBytes] = {};
+  std::vector<std::array<uint8_t, kSectorBytes>> other_data;
 };
 
 struct Commit {
@@ -53,10 +60,23 @@ class Reference {
   explicit Reference(const MemoryImage& memory) : memory_(memory) { reset(0); }
 
   void reset(uint64_t clock);
+  void attach(const PageTables* tables) { tables_ = tables; }
   // false when the clock precedes the slot's last recorded commit
   bool commit(uint32_t slot, const Descriptor& descriptor, uint64_t clock);
   const Descriptor& current(uint32_t slot) const { return history_[slot].back().descriptor; }
   const std::vector<Commit>& history(uint32_t slot) const { return history_[slot]; }
+
+  // Translation settings of a context as of the B response of their write, which also
+  // invalidates the context. An invalidation takes effect at its B response, and issued is
+  // the clock its write was started, from which the tables it leaves may have been walked.
+  void set_translation(uint32_t context, bool enable, uint64_t table, uint64_t clock, uint64_t issued);
+  void invalidate(uint32_t mask, uint64_t clock, uint64_t issued);
+  bool translating(uint32_t context, uint64_t clock) const;
+  // Every translation of a virtual tile address of a context that a quad accepted and answered
+  // in the given clocks may have used: the settings in force at acceptance or later, and the
+  // tables as they stood at any clock since the last invalidation before acceptance.
+  void translations(uint32_t context, uint64_t tile, uint64_t accepted, uint64_t answered,
+                    std::vector<Walk>* out) const;
 
   // Memory models whose failing reads excuse lane errors.
   void watch(const AxiMemory* memory);
@@ -95,8 +115,25 @@ class Reference {
   std::string describe(const Commit& commit) const;
   void index_failed_reads() const;
 
+  struct Setting {
+    uint64_t clock = 0;
+    bool enable = false;
+    uint64_t table = 0;
+  };
+  struct Invalidation {
+    uint64_t clock = 0;
+    uint64_t issued = 0;
+  };
+
+  ReadExcuse walk_excuse(const Walk& walk, uint64_t line_address, int port, uint64_t accepted,
+                         uint64_t answered) const;
+
   const MemoryImage& memory_;
+  const PageTables* tables_ = nullptr;
   std::vector<std::vector<Commit>> history_;
+  std::vector<Setting> settings_[kNumContexts];
+  std::vector<Invalidation> invalidations_[kNumContexts];
+  uint64_t reset_clock_ = 0;
   std::vector<const AxiMemory*> memories_;
 
   // failing reads by 256-byte block, kept up to date from the memory models

@@ -7,7 +7,6 @@
 
 namespace ctc {
 
-constexpr int kNumContexts = 8;
 constexpr uint32_t kIdValue = 0x43544331u;
 
 namespace reg {

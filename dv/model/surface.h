@@ -8,6 +8,7 @@
 namespace ctc {
 
 constexpr int kNumSlots = 1024;
+constexpr int kNumContexts = 8;
 constexpr int kSectorBytes = 64;
 
 struct Descriptor {

@@ -10,7 +10,7 @@ TOP_CHECKERS := dv/checkers/ctc_fifo_chk.sv dv/checkers/ctc_skid_chk.sv dv/check
   dv/checkers/ctc_decomp_chk.sv dv/checkers/ctc_mem_port_chk.sv dv/checkers/ctc_latency_chk.sv
 
 TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp dv/model/axi_mem.cpp \
-  dv/model/registers.cpp dv/model/reference.cpp
+  dv/model/registers.cpp dv/model/reference.cpp dv/model/page_table.cpp
 TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/top_test.cpp \
   dv/top/comp_tests.cpp dv/top/version_tests.cpp dv/top/contention_tests.cpp dv/top/hold_tests.cpp \
   dv/top/model_case_tests.cpp dv/top/commit_tests.cpp

@@ -17,14 +17,23 @@ TopEnv::TopEnv(uint32_t seed) : bench(seed) {
     memories.emplace_back(new AxiMemory(memory, seed * 16 + p + 1, "memory port " + std::to_string(p)));
     AxiMemory& model = *memories.back();
     model.on_issue = [this, p](const AxiReadRecord& read) { check_read(p, read); };
-    model.on_beat = [this](const AxiReadRecord& read, uint32_t) {
+    model.on_beat = [this, p](const AxiReadRecord& read, uint32_t beat) {
       const Region* region = region_of(read.addr);
       if (region) counts.fill_beats[region->context]++;
+      if (beat + 1 == read.beats) {
+        auto owner = port_reads_[p].by_id.find(read.id);
+        if (owner != port_reads_[p].by_id.end()) {
+          owner->second.erase(read.serial);
+          if (owner->second.empty()) port_reads_[p].by_id.erase(owner);
+        }
+      }
       progress_clock_ = now();
     };
     reference.watch(&model);
   }
+  reference.attach(&tables);
   next_base_ = 0x5A00000000ull + uint64_t(seed % 16) * 0x10000000ull;
+  next_virtual_ = 0xC000000000ull + uint64_t(seed % 16) * 0x100000000ull;
 }
 
 void TopEnv::fail(const std::string& what) {
@@ -194,6 +203,7 @@ void TopEnv::drive() {
       axil.write_op = axil.writes.front();
       axil.writes.pop_front();
       axil.write_busy = true;
+      axil.write_start = now();
       axil.aw_wait = static_cast<int>(below(axil.max_delay + 1));
       axil.w_wait = static_cast<int>(below(axil.max_delay + 1));
       axil.aw_done = axil.w_done = axil.b_seen = false;
@@ -509,24 +519,49 @@ void TopEnv::check_read(int slice, const AxiReadRecord& read) {
     fail(what + ": a surface that no request since the last reset names");
     return;
   }
+  check_id_owner(slice, read, region->context, region->kind == kPageTable, what);
+  if (region->kind == kPageTable) {
+    if (read.beats != 1) fail(what + ": a walk read is one beat");
+    return;
+  }
   if (region->kind == kMetadata) {
     if (read.beats != 1) fail(what + ": a metadata read is one beat");
     reads.metadata_issued[read.addr] = read.issued;
     reads.last_by_id[read.id] = read;
     return;
   }
+
+  // slices and metadata are chosen by the virtual tile address
+  uint64_t tile = region->virtual_first + (read.addr - region->first);
   if (read.addr & 0xFF) fail(what + ": a tile read starts at the tile address");
   if (region->kind == kRawData && read.beats != 8) fail(what + ": a raw tile is read as 8 beats");
-  if (slice_of(read.addr) != uint32_t(slice)) {
-    fail(what + ": the tile belongs to slice " + std::to_string(slice_of(read.addr)));
+  if (slice_of(tile) != uint32_t(slice)) {
+    fail(what + ": the tile belongs to slice " + std::to_string(slice_of(tile)));
   }
   if (region->kind == kCodedData) check_coded_read(slice, read, *region, what);
   reads.last_by_id[read.id] = read;
 }
 
+// A walk read uses the ID of the entry that started the walk, which keeps it until the walk
+// read has returned. A read of another context under that ID meanwhile means the ID was given
+// to a new entry, whose data the walk beat could then land in.
+void TopEnv::check_id_owner(int slice, const AxiReadRecord& read, int context, bool walk, const std::string& what) {
+  auto& outstanding = port_reads_[slice].by_id[read.id];
+  for (const auto& entry : outstanding) {
+    int other_context = entry.second.first;
+    bool other_walk = entry.second.second;
+    if ((walk || other_walk) && other_context != context) {
+      fail(what + " of context " + std::to_string(context) + " under ID " + std::to_string(read.id) + " while a " +
+           (other_walk ? "walk read" : "read") + " of context " + std::to_string(other_context) +
+           " under that ID is outstanding");
+    }
+  }
+  outstanding[read.serial] = {context, walk};
+}
+
 void TopEnv::check_coded_read(int slice, const AxiReadRecord& read, const Region& region, const std::string& what) {
   PortReads& reads = port_reads_[slice];
-  uint64_t offset = (read.addr - region.layout.base) & ~uint64_t(0xFF);
+  uint64_t offset = (region.virtual_first + (read.addr - region.first) - region.layout.base) & ~uint64_t(0xFF);
   uint8_t code = read_meta_code(memory, region.layout, offset);
   uint64_t meta_line = (region.layout.meta + (offset >> 9)) & ~uint64_t(kBeatBytes - 1);
   std::string tile = what + ", a tile of code " + std::to_string(code);
@@ -636,9 +671,17 @@ uint64_t TopEnv::allocate(uint64_t bytes) {
   return base;
 }
 
-void TopEnv::add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind) {
+uint64_t TopEnv::allocate_virtual(uint64_t bytes) {
+  uint64_t base = next_virtual_;
+  next_virtual_ += ((bytes + kXlatePageBytes - 1) & ~(kXlatePageBytes - 1)) + kXlatePageBytes;
+  return base;
+}
+
+void TopEnv::add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind, uint64_t virtual_first) {
   Region region;
+  region.first = first;
   region.last = first + bytes - 1;
+  region.virtual_first = virtual_first == UINT64_MAX ? first : virtual_first;
   region.context = context;
   region.kind = kind;
   regions_[first] = region;

@@ -11,6 +11,7 @@
 
 #include "axi_mem.h"
 #include "harness.h"
+#include "page_table.h"
 #include "reference.h"
 #include "registers.h"
 
@@ -84,6 +85,7 @@ class AxilDriver {
 
   bool write_busy = false;
   AxilOp write_op;
+  uint64_t write_start = 0;
   int aw_wait = 0;
   int w_wait = 0;
   bool aw_done = false;
@@ -137,6 +139,7 @@ class TopEnv {
 
   Bench bench;
   MemoryImage memory;
+  PageTables tables{memory};
   Reference reference{memory};
   RegisterModel registers;
   std::vector<std::unique_ptr<AxiMemory>> memories;
@@ -193,8 +196,13 @@ class TopEnv {
   void fill_random(const Surface& surface);
   Surface copy_layout(const Surface& surface);
   uint64_t allocate(uint64_t bytes);
-  enum RegionKind { kRawData, kCodedData, kMetadata };
-  void add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind);
+  // addresses of a virtual space, never read as they are
+  uint64_t allocate_virtual(uint64_t bytes);
+  enum RegionKind { kRawData, kCodedData, kMetadata, kPageTable };
+  // a region of physical memory; the data of a translated surface names the virtual address
+  // of its first byte, by which its reads are judged
+  void add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind, uint64_t virtual_first = UINT64_MAX);
+  void remove_region(uint64_t first) { regions_.erase(first); }
   // the data and metadata areas of a compressed surface, whose reads are judged by tile code
   void add_coded_surface(const Surface& surface);
   // reads of surfaces made before this call fail, for work abandoned by a reset
@@ -222,7 +230,9 @@ class TopEnv {
   void probe_combinational();
   void note_cap(uint32_t cap, uint64_t clock);
   struct Region {
+    uint64_t first = 0;
     uint64_t last = 0;
+    uint64_t virtual_first = 0;
     int context = 0;
     RegionKind kind = kRawData;
     bool retired = false;
@@ -233,9 +243,12 @@ class TopEnv {
     std::map<uint32_t, AxiReadRecord> last_by_id;
     std::map<uint64_t, uint64_t> metadata_issued;
     std::map<uint64_t, uint64_t> code_length_issued;
+    // reads outstanding under each ID, by serial: context and whether it is a walk read
+    std::map<uint32_t, std::map<uint64_t, std::pair<int, bool>>> by_id;
   };
   const Region* region_of(uint64_t address) const;
   void check_read(int slice, const AxiReadRecord& read);
+  void check_id_owner(int slice, const AxiReadRecord& read, int context, bool walk, const std::string& what);
   void check_coded_read(int slice, const AxiReadRecord& read, const Region& region, const std::string& what);
 
   bool in_reset_ = true;
@@ -245,6 +258,7 @@ class TopEnv {
   uint64_t serial_ = 0;
   int held_delay_ = -1;
   uint64_t next_base_ = 0;
+  uint64_t next_virtual_ = 0;
   uint32_t cap_now_ = 256;
   uint32_t cap_next_ = 256;
   uint64_t cap_switch_ = 0;
