@@ -222,48 +222,57 @@ module ctc_mem_port_chk #(
   beats_expected :
   assert property (r_fire |-> bus_beats > 0);
 
-  // reads per id, at most two, and a second only as the tile read behind a one-beat metadata read
+  // Reads per id in issue order. A read may follow others under its id only while every one
+  // of them is a one-beat read, a metadata read or a walk read, whose beats come back first.
+  localparam int ID_DEPTH = 4;
   int reads[NUM_ID];
+  int lens[NUM_ID][ID_DEPTH];
   int first_len[NUM_ID];
-  int second_len[NUM_ID];
   int beat_index[NUM_ID];
+  logic only_single[NUM_ID];
+
+  always_comb begin
+    for (int i = 0; i < NUM_ID; i++) begin
+      first_len[i] = lens[i][0];
+      only_single[i] = 1'b1;
+      for (int k = 0; k < ID_DEPTH; k++) begin
+        if (k < reads[i] && lens[i][k] != 0) only_single[i] = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_ID; i++) begin
-        reads[i]      <= 0;
-        first_len[i]  <= 0;
-        second_len[i] <= 0;
+        reads[i] <= 0;
         beat_index[i] <= 0;
+        for (int k = 0; k < ID_DEPTH; k++) lens[i][k] <= 0;
       end
     end else begin
       for (int i = 0; i < NUM_ID; i++) begin
         int count;
-        int head_len;
-        int tail_len;
         int index;
+        int queue[ID_DEPTH];
         count = reads[i];
-        head_len = first_len[i];
-        tail_len = second_len[i];
         index = beat_index[i];
+        for (int k = 0; k < ID_DEPTH; k++) queue[k] = lens[i][k];
         if (r_fire && (int'(m_axi_rid) == i) && (count > 0)) begin
-          if (index == head_len) begin
+          if (index == queue[0]) begin
+            for (int k = 0; k < ID_DEPTH - 1; k++) queue[k] = queue[k+1];
+            queue[ID_DEPTH-1] = 0;
             count = count - 1;
-            head_len = tail_len;
             index = 0;
           end else begin
             index = index + 1;
           end
         end
-        if (ar_fire && (int'(m_axi_arid) == i)) begin
-          if (count == 0) head_len = int'(m_axi_arlen);
-          else tail_len = int'(m_axi_arlen);
+        if (ar_fire && (int'(m_axi_arid) == i) && (count < ID_DEPTH)) begin
+          queue[count] = int'(m_axi_arlen);
           count = count + 1;
         end
-        reads[i]      <= count;
-        first_len[i]  <= head_len;
-        second_len[i] <= tail_len;
+        reads[i] <= count;
         beat_index[i] <= index;
+        for (int k = 0; k < ID_DEPTH; k++) lens[i][k] <= queue[k];
       end
     end
   end
@@ -462,7 +471,7 @@ module ctc_mem_port_chk #(
 
   id_reuse :
   assert property (ar_fire |-> (reads[m_axi_arid] == 0) ||
-                   ((reads[m_axi_arid] == 1) && (first_len[m_axi_arid] == 0) && (int'(m_axi_arlen) == TILE_BEATS - 1)));
+                   ((reads[m_axi_arid] < ID_DEPTH) && only_single[m_axi_arid]));
   r_id_outstanding :
   assert property (r_fire |-> reads[m_axi_rid] > 0);
   r_last_position :

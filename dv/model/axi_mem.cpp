@@ -85,7 +85,18 @@ void AxiMemory::accept(uint64_t now, const AxiAr& ar) {
     bool pair = config.allow_id_pair && queue.size() == 1 && older.record.beats == 1;
     bool chain = config.allow_id_chain;
     for (uint64_t serial : queue) chain &= reads_.at(serial).record.beats == 1;
-    if (!pair && !chain) flag(now, what + ": ID reused while a read under it is outstanding");
+    if (!pair && !chain) {
+      std::string held;
+      for (uint64_t serial : queue) {
+        const AxiReadRecord& record = reads_.at(serial).record;
+        char entry[96];
+        std::snprintf(entry, sizeof entry, "%s0x%010llx len %u from clock %llu", held.empty() ? "" : ", ",
+                      static_cast<unsigned long long>(record.addr), record.beats - 1,
+                      static_cast<unsigned long long>(record.issued));
+        held += entry;
+      }
+      flag(now, what + ": ID reused while reads under it are outstanding (" + held + ")");
+    }
   }
 
   outstanding_beats_ += beats;

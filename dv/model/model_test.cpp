@@ -268,7 +268,17 @@ bool register_model() {
   check(model.read(reg::kId).data == kIdValue, "ID");
   check(model.read(reg::kBeatCap).data == 128 && model.read(reg::kScrubRate).data == 16, "reset values");
   check(model.read(reg::context(3, reg::kQuota)).data == 64, "quota reset");
-  check(model.read(0x0020).resp == 2 && model.read(reg::stat(0, 6)).resp == 2, "unmapped reads");
+  check(model.read(0x0028).resp == 2 && model.read(0x00FC).resp == 2, "unmapped reads");
+  check(model.read(reg::stat(7, kXlateFaults) + 4).resp == 0 && model.read(reg::kXlateInval).data == 0, "mapped reads");
+
+  // translation settings, each write invalidating its context
+  RegisterAccess enable = model.write(reg::context(5, reg::kXlate), 0xABCDEFFF, 0xF);
+  check(enable.resp == 0 && enable.invalidates == 0x20, "XLATE write");
+  check(model.read(reg::context(5, reg::kXlate)).data == 0xABCDE001, "XLATE bits 11:1 read as zero");
+  check(model.write(reg::context(5, reg::kXlateHi), 0x1234, 0xF).invalidates == 0x20, "XLATE_HI write");
+  check(model.xlate_enable(5) && model.xlate_table(5) == 0x34ABCDE000ull && !model.xlate_enable(4), "table base");
+  check(model.write(reg::kXlateInval, 0x1A5, 0xF).invalidates == 0xA5, "XLATE_INVAL mask");
+  check(model.write(reg::kErrIrqEn, 0xFF, 0xF).resp == 0 && model.read(reg::kErrIrqEn).data == 0x7F, "ERR_IRQ_EN bits");
 
   check(model.write(reg::slot(3, kWordBaseLo), 0x12345FFF, 0xF).resp == 0, "stage slot 3");
   check(model.read(reg::slot(3, kWordBaseLo)).data == 0, "staged word visible");

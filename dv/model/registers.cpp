@@ -35,6 +35,8 @@ void RegisterModel::reset() {
     floor_[c] = 0;
     tb_rate_[c] = 256;
     tb_depth_[c] = 1024;
+    xlate_[c] = 0;
+    xlate_hi_[c] = 0;
   }
   committed_.assign(kNumSlots, Descriptor());
   staging_owner_ = -1;
@@ -73,7 +75,7 @@ RegisterAccess RegisterModel::write(uint32_t address, uint32_t data, uint32_t st
     case reg::kErrStatus:
       return access;
     case reg::kErrIrqEn:
-      err_irq_en_ = data & 0x3F;
+      err_irq_en_ = data & 0x7F;
       return access;
     case reg::kBeatCap: {
       uint32_t cap = data & 0x3FF;
@@ -89,6 +91,11 @@ RegisterAccess RegisterModel::write(uint32_t address, uint32_t data, uint32_t st
     }
     case reg::kStatsCtrl:
       access.clears_stats = data & 1;
+      return access;
+    case reg::kXlateInval:
+      access.invalidates = data & 0xFF;
+      return access;
+    case reg::kXlateFault:
       return access;
     default:
       return slave_error();
@@ -134,6 +141,14 @@ RegisterAccess RegisterModel::write_context(int context, uint32_t offset, uint32
       tb_depth_[context] = depth;
       return access;
     }
+    case reg::kXlate:
+      xlate_[context] = data & 0xFFFFF001u;
+      access.invalidates = 1u << context;
+      return access;
+    case reg::kXlateHi:
+      xlate_hi_[context] = data & 0xFF;
+      access.invalidates = 1u << context;
+      return access;
     default:
       return slave_error();
   }
@@ -199,6 +214,12 @@ RegisterAccess RegisterModel::read(uint32_t address) const {
       case reg::kTbDepth:
         access.data = tb_depth_[c];
         break;
+      case reg::kXlate:
+        access.data = xlate_[c];
+        break;
+      case reg::kXlateHi:
+        access.data = xlate_hi_[c];
+        break;
       default:
         access.data = 0;
         break;
@@ -232,7 +253,11 @@ RegisterAccess RegisterModel::read(uint32_t address) const {
       access.data_known = false;
       return access;
     case reg::kStatsCtrl:
+    case reg::kXlateInval:
       access.data = 0;
+      return access;
+    case reg::kXlateFault:
+      access.data_known = false;
       return access;
     default: {
       RegisterAccess error = slave_error();

@@ -18,6 +18,8 @@ constexpr uint32_t kErrIrqEn = 0x0010;
 constexpr uint32_t kBeatCap = 0x0014;
 constexpr uint32_t kScrubRate = 0x0018;
 constexpr uint32_t kStatsCtrl = 0x001C;
+constexpr uint32_t kXlateInval = 0x0020;
+constexpr uint32_t kXlateFault = 0x0024;
 constexpr uint32_t kContextBase = 0x0100;
 constexpr uint32_t kWayMask = 0x00;
 constexpr uint32_t kWeight = 0x04;
@@ -25,6 +27,8 @@ constexpr uint32_t kQuota = 0x08;
 constexpr uint32_t kFloor = 0x0C;
 constexpr uint32_t kTbRate = 0x10;
 constexpr uint32_t kTbDepth = 0x14;
+constexpr uint32_t kXlate = 0x18;
+constexpr uint32_t kXlateHi = 0x1C;
 constexpr uint32_t kStatsBase = 0x1000;
 constexpr uint32_t kSlotBase = 0x8000;
 
@@ -33,7 +37,17 @@ inline uint32_t stat(int c, int counter) { return kStatsBase + 64 * c + 8 * coun
 inline uint32_t slot(int s, int word) { return kSlotBase + 32 * s + 4 * word; }
 }  // namespace reg
 
-enum StatCounter { kL1Hits = 0, kL1Misses, kL2Hits, kL2Misses, kFillBytes, kStallCycles, kNumStats };
+enum StatCounter {
+  kL1Hits = 0,
+  kL1Misses,
+  kL2Hits,
+  kL2Misses,
+  kFillBytes,
+  kStallCycles,
+  kXlateWalks,
+  kXlateFaults,
+  kNumStats
+};
 
 enum ErrorBit {
   kErrSlotDisabled = 0,
@@ -42,6 +56,7 @@ enum ErrorBit {
   kErrRead,
   kErrMetaRead,
   kErrConfig,
+  kErrXlate,
   kNumErrorBits
 };
 
@@ -57,6 +72,8 @@ struct RegisterAccess {
   int slot = -1;
   Descriptor descriptor;
   bool clears_stats = false;
+  // contexts whose translation is invalidated at the B response
+  uint32_t invalidates = 0;
 };
 
 class RegisterModel {
@@ -74,6 +91,10 @@ class RegisterModel {
   uint32_t quota(int context) const { return quota_[context]; }
   uint32_t floor(int context) const { return floor_[context]; }
   int staging_owner() const { return staging_owner_; }
+  bool xlate_enable(int context) const { return xlate_[context] & 1; }
+  uint64_t xlate_table(int context) const {
+    return uint64_t(xlate_hi_[context]) << 32 | (xlate_[context] & 0xFFFFF000u);
+  }
 
  private:
   RegisterAccess write_context(int context, uint32_t offset, uint32_t data);
@@ -90,6 +111,8 @@ class RegisterModel {
   uint32_t floor_[kNumContexts];
   uint32_t tb_rate_[kNumContexts];
   uint32_t tb_depth_[kNumContexts];
+  uint32_t xlate_[kNumContexts];
+  uint32_t xlate_hi_[kNumContexts];
   std::vector<Descriptor> committed_;
   int staging_owner_ = -1;
   uint32_t staged_[kSlotWords] = {};

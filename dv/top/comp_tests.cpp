@@ -130,7 +130,9 @@ bool test_upscaler_compressed(TopEnv& env, const Options&, std::string* why) {
 }
 
 // both slots are bumped before every sample, so every line and metadata line misses again
-bool test_fill_cost(TopEnv& env, const Options&, std::string* why) {
+bool test_fill_cost(TopEnv& env, const Options&, std::string* why) { return run_fill_cost(env, why, nullptr); }
+
+bool run_fill_cost(TopEnv& env, std::string* why, const SurfacePrepare& prepare) {
   if (!env.start()) return settle(env, why);
   env.set_backpressure(1.0, 1.0);
   env.set_memory(kFillLatency, kFillLatency, 1.0, 1.0);
@@ -158,8 +160,17 @@ bool test_fill_cost(TopEnv& env, const Options&, std::string* why) {
       codes.push_back(code);
     }
   }
+  if (prepare) {
+    // every tile is read once from each port of a slice, so each slice holds the translations
+    if (!configure(env, prepare(&packed)) || !configure(env, prepare(&plain))) return settle(env, why);
+  }
   if (!env.commit(packed.slot, packed.descriptor, true) || !env.commit(plain.slot, plain.descriptor, true)) {
     return settle(env, why);
+  }
+  if (prepare) {
+    read_all(env, packed, 0);
+    read_all(env, plain, 1);
+    if (!env.drain()) return settle(env, why);
   }
 
   std::map<int, uint64_t> latency;

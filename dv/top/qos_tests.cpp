@@ -78,6 +78,10 @@ bool configure(TopEnv& env, const std::vector<std::pair<uint32_t, uint32_t>>& wr
 // fairness
 
 bool test_fairness(TopEnv& env, const Options& options, std::string* why) {
+  return run_fairness(env, options, why, nullptr);
+}
+
+bool run_fairness(TopEnv& env, const Options& options, std::string* why, const SurfacePrepare& prepare) {
   if (!env.start()) return settle(env, why);
   const int contexts = 2;
   const uint32_t weights[contexts] = {1, options.weight};
@@ -99,6 +103,7 @@ bool test_fairness(TopEnv& env, const Options& options, std::string* why) {
   std::vector<TileLoop> loops;
   for (int c = 0; c < contexts; c++) {
     Surface surface = tile_surface(env, 900 + c, c, 512);
+    if (prepare && !configure(env, prepare(&surface))) return settle(env, why);
     if (!env.commit(surface.slot, surface.descriptor, true)) return settle(env, why);
     loops.emplace_back(surface, 0, uint64_t(512) * kTilesAcross);
   }
@@ -175,6 +180,8 @@ struct IsolationSetup {
   uint32_t beat_cap = 0;
   uint32_t streamer_floor = 0;
   IsolationLoad load;
+  // made again after every reset
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
 };
 
 constexpr int kCompositorPort = 0;
@@ -210,6 +217,7 @@ bool isolation_run(TopEnv& env, const IsolationSetup& setup, bool streamer, uint
   };
   if (setup.beat_cap) writes.push_back({reg::kBeatCap, setup.beat_cap});
   if (setup.streamer_floor) writes.push_back({reg::context(kStreamer, reg::kFloor), setup.streamer_floor});
+  writes.insert(writes.end(), setup.writes.begin(), setup.writes.end());
   if (!configure(env, writes)) return false;
   for (const Surface* surface : {&setup.working, &setup.fresh, &setup.stream}) {
     if (!env.commit(surface->slot, surface->descriptor, true)) return false;
@@ -300,7 +308,7 @@ void print_isolation(const char* label, const IsolationFigures& figures) {
 }  // namespace
 
 bool compare_isolation(TopEnv& env, const Options& options, const std::string& beside, const IsolationLoad& load,
-                       std::string* why) {
+                       std::string* why, const SurfacePrepare& prepare) {
   IsolationSetup setup;
   setup.working = tile_surface(env, 800, kCompositor, kWorkingTiles / kTilesAcross);
   setup.fresh = tile_surface(env, 801, kCompositor, 64);
@@ -308,6 +316,12 @@ bool compare_isolation(TopEnv& env, const Options& options, const std::string& b
   setup.beat_cap = options.beat_cap;
   // a streamer with a floor of its own must not reach the compositor's part of the beat reserve
   if (options.name.find("-floored-streamer") != std::string::npos) setup.streamer_floor = 1;
+  if (prepare) {
+    for (Surface* surface : {&setup.working, &setup.fresh, &setup.stream}) {
+      auto writes = prepare(surface);
+      setup.writes.insert(setup.writes.end(), writes.begin(), writes.end());
+    }
+  }
 
   // the shared run first, as it sets the number of quads for the solo run
   IsolationFigures shared;

@@ -13,7 +13,7 @@ TOP_MODEL := dv/model/mem_image.cpp dv/model/lossless.cpp dv/model/surface.cpp d
   dv/model/registers.cpp dv/model/reference.cpp dv/model/page_table.cpp
 TOP_HARNESS := dv/top/top_env.cpp dv/top/upscaler.cpp dv/top/qos_board.cpp dv/top/qos_tests.cpp dv/top/top_test.cpp \
   dv/top/comp_tests.cpp dv/top/version_tests.cpp dv/top/contention_tests.cpp dv/top/hold_tests.cpp \
-  dv/top/model_case_tests.cpp dv/top/commit_tests.cpp
+  dv/top/model_case_tests.cpp dv/top/commit_tests.cpp dv/top/address_space.cpp dv/top/xlate_tests.cpp
 TOP_HEADERS := $(wildcard dv/model/*.h dv/top/*.h dv/common/*.h)
 TOP_DEPS := rtl/ctc_top.f $(shell cat rtl/ctc_top.f 2> /dev/null) $(INCLUDE_DIR)/ctc_defs.vh $(TOP_CHECKERS) \
   $(TOP_MODEL) $(TOP_HARNESS) $(TOP_HEADERS)
@@ -102,6 +102,24 @@ $(eval $(call top_run,commit-every-base,commit-every-base,133))
 $(eval $(call top_run,commit-held-input,commit-held-input,134))
 $(eval $(call top_run,commit-at-b,commit-at-b,135))
 $(eval $(call top_run,commit-wrap-held,commit-wrap-held,136))
+
+# address translation
+$(eval $(call top_run,xlate-mixed-141,xlate-mixed,141))
+$(eval $(call top_run,xlate-mixed-142,xlate-mixed,142))
+$(eval $(call top_run,xlate-mixed-143,xlate-mixed,143))
+$(eval $(call top_run,xlate-pages,xlate-pages,144))
+$(eval $(call top_run,xlate-faults,xlate-faults,145))
+$(eval $(call top_run,xlate-walk-error,xlate-walk-error,146))
+$(eval $(call top_run,xlate-invalidate,xlate-invalidate,147))
+$(eval $(call top_run,xlate-settings,xlate-settings,148))
+$(eval $(call top_run,xlate-reset,xlate-reset,149))
+$(eval $(call top_run,xlate-meta-fault,xlate-meta-fault,150))
+$(eval $(call top_run,xlate-id-hold,xlate-id-hold,151))
+$(eval $(call top_run,xlate-fill-cost,xlate-fill-cost,152))
+$(eval $(call top_run,xlate-isolation,xlate-isolation,153))
+$(eval $(call top_run,xlate-fairness-1to1,xlate-fairness,154,--weight 1))
+$(eval $(call top_run,xlate-fairness-3to1,xlate-fairness,155,--weight 3))
+$(eval $(call top_run,xlate-throughput,xlate-throughput,156))
 
 test-top: $(TOP_RUNS)
 	@mkdir -p $(RESULTS_DIR)

@@ -425,6 +425,7 @@ void TopEnv::observe_axil(uint64_t clock) {
         if ((axil.write_op.addr & 0xFFFC) == reg::kBeatCap && !access.config_error) {
           note_cap(registers.beat_cap(), clock);
         }
+        note_translation(access, clock);
         if (on_b) on_b(axil.write_op, clock);
       }
       if (axil.b_ready) {
@@ -497,6 +498,25 @@ void TopEnv::observe_memory(uint64_t clock) {
     bool r_ready = (d->m_axi_rready >> p) & 1;
     memories[p]->clock(clock, ar, r_ready);
     if (!memories[p]->violation().empty()) fail(memories[p]->violation());
+  }
+}
+
+// A translation setting takes effect, and an invalidation is complete, at the B response. A
+// micro-TLB may hold entries walked from the clock the write was started.
+void TopEnv::note_translation(const RegisterAccess& access, uint64_t clock) {
+  if (!access.invalidates) return;
+  uint32_t address = axil.write_op.addr & 0xFFFC;
+  bool setting = address >= reg::kContextBase && address < reg::kContextBase + 32 * kNumContexts;
+  if (!setting) {
+    reference.invalidate(access.invalidates, clock, axil.write_start);
+    return;
+  }
+  int context = (address - reg::kContextBase) / 32;
+  reference.set_translation(context, registers.xlate_enable(context), registers.xlate_table(context), clock,
+                            axil.write_start);
+  // metadata and walk reads may wait under one ID ahead of a read
+  if (registers.xlate_enable(context)) {
+    for (auto& model : memories) model->config.allow_id_chain = true;
   }
 }
 
@@ -590,6 +610,13 @@ void TopEnv::check_coded_read(int slice, const AxiReadRecord& read, const Region
   auto known = reads.code_length_issued.find(meta_line);
   bool line_in_flight = line_read != reads.metadata_issued.end() &&
                         (known == reads.code_length_issued.end() || known->second < line_read->second);
+
+  // A whole read that waited for a walk can leave after a later entry read the tile at its code
+  // length, so with translation on any earlier read of the line allows it.
+  bool translated = reference.translating(static_cast<uint32_t>(region.context), read.issued) ||
+                    (line_read != reads.metadata_issued.end() &&
+                     reference.translating(static_cast<uint32_t>(region.context), line_read->second));
+  if (translated && line_read != reads.metadata_issued.end()) line_in_flight = true;
   if (own_line) coded_reads.own_line++;
   if (!own_line && line_in_flight) coded_reads.line_in_flight++;
   if (!own_line && !line_in_flight) {
@@ -677,11 +704,13 @@ uint64_t TopEnv::allocate_virtual(uint64_t bytes) {
   return base;
 }
 
-void TopEnv::add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind, uint64_t virtual_first) {
+void TopEnv::add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind, uint64_t virtual_first,
+                        const Descriptor* layout) {
   Region region;
   region.first = first;
   region.last = first + bytes - 1;
   region.virtual_first = virtual_first == UINT64_MAX ? first : virtual_first;
+  if (layout) region.layout = *layout;
   region.context = context;
   region.kind = kind;
   regions_[first] = region;
@@ -702,6 +731,15 @@ void TopEnv::retire_regions() {
 int TopEnv::context_of(uint64_t address) const {
   const Region* region = region_of(address);
   return region ? region->context : -1;
+}
+
+bool TopEnv::describe(uint64_t address, RegionKind* kind, int* context, uint64_t* virtual_address) const {
+  const Region* region = region_of(address);
+  if (!region) return false;
+  *kind = region->kind;
+  *context = region->context;
+  *virtual_address = region->virtual_first + (address - region->first);
+  return true;
 }
 
 const TopEnv::Region* TopEnv::region_of(uint64_t address) const {

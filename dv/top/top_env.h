@@ -201,7 +201,8 @@ class TopEnv {
   enum RegionKind { kRawData, kCodedData, kMetadata, kPageTable };
   // a region of physical memory; the data of a translated surface names the virtual address
   // of its first byte, by which its reads are judged
-  void add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind, uint64_t virtual_first = UINT64_MAX);
+  void add_region(uint64_t first, uint64_t bytes, int context, RegionKind kind, uint64_t virtual_first = UINT64_MAX,
+                  const Descriptor* layout = nullptr);
   void remove_region(uint64_t first) { regions_.erase(first); }
   // the data and metadata areas of a compressed surface, whose reads are judged by tile code
   void add_coded_surface(const Surface& surface);
@@ -209,6 +210,8 @@ class TopEnv {
   void retire_regions();
   // context of the surface or metadata area holding an address, -1 outside every one
   int context_of(uint64_t address) const;
+  // kind, context and virtual address of a physical address, false outside every region
+  bool describe(uint64_t address, RegionKind* kind, int* context, uint64_t* virtual_address) const;
   Quad bilinear(const Surface& surface, uint32_t u, uint32_t v) const;
   Quad scattered(const Surface& surface);
   void issue(int port_index, const Quad& quad, int tag = 0);
@@ -229,6 +232,7 @@ class TopEnv {
   void check_quiet(uint64_t clock);
   void probe_combinational();
   void note_cap(uint32_t cap, uint64_t clock);
+  void note_translation(const RegisterAccess& access, uint64_t clock);
   struct Region {
     uint64_t first = 0;
     uint64_t last = 0;

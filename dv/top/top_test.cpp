@@ -127,7 +127,7 @@ bool test_registers(TopEnv& env, const Options&, std::string* why) {
   for (int s : {0, 3, 4, 1023}) {
     for (int word = 0; word < kSlotWords; word++) addresses.push_back(reg::slot(s, word));
   }
-  std::vector<uint32_t> unmapped = {0x0020, 0x00FC, 0x0200, 0x0FFC, 0x1030, 0x103C, 0x1200, 0x2000, 0x4000, 0x7FFC};
+  std::vector<uint32_t> unmapped = {0x0028, 0x00FC, 0x0200, 0x0FFC, 0x1200, 0x1204, 0x2000, 0x4000, 0x7FFC};
 
   // reset values
   uint32_t status = 0;
@@ -165,7 +165,8 @@ bool test_registers(TopEnv& env, const Options&, std::string* why) {
       {reg::context(3, reg::kFloor), 0},    {reg::context(5, reg::kTbRate), 0},
       {reg::context(5, reg::kTbRate), 257}, {reg::context(5, reg::kTbRate), 1},
       {reg::context(6, reg::kTbDepth), 7},  {reg::context(6, reg::kTbDepth), 65535},
-      {reg::context(7, 0x18), 5},           {reg::context(7, 0x1C), 5},
+      {reg::context(7, reg::kXlate), 0x5FFF}, {reg::context(7, reg::kXlateHi), 0x105},
+      {reg::kXlateInval, 0x1FF},            {reg::kXlateFault, 0xFFFFFFFF},
       {reg::stat(0, 0), 1},                 {reg::stat(3, kFillBytes) + 4, 1},
       {reg::kBeatCap, 256},                 {reg::kScrubRate, 16},
   };
@@ -240,7 +241,7 @@ bool test_registers(TopEnv& env, const Options&, std::string* why) {
   if (!env.drain()) return settle(env, why);
   for (uint32_t address : addresses) env.queue_read(address);
   if (!env.drain()) return settle(env, why);
-  env.write_reg(reg::kErrStatus, 0x3F);
+  env.write_reg(reg::kErrStatus, 0x7F);
   return settle(env, why) && why->empty();
 }
 
@@ -964,8 +965,9 @@ bool test_throughput(TopEnv& env, const Options& options, std::string* why) {
   return run_throughput(env, options, why);
 }
 
-bool run_throughput(TopEnv& env, const Options& options, std::string* why) {
+bool run_throughput(TopEnv& env, const Options& options, std::string* why, const SurfacePrepare& prepare) {
   Surface surface = env.make_surface(500, 2, 32, 32, 0);
+  if (prepare && !configure(env, prepare(&surface))) return settle(env, why);
   env.commit(500, surface.descriptor, true);
   env.set_backpressure(1.0, 1.0);
 
@@ -1182,6 +1184,19 @@ const std::map<std::string, TestFunction>& tests() {
       {"commit-held-input", test_commit_held_input},
       {"commit-at-b", test_commit_at_b},
       {"commit-wrap-held", test_commit_wrap_held},
+      {"xlate-mixed", test_xlate_mixed},
+      {"xlate-pages", test_xlate_pages},
+      {"xlate-faults", test_xlate_faults},
+      {"xlate-walk-error", test_xlate_walk_error},
+      {"xlate-invalidate", test_xlate_invalidate},
+      {"xlate-settings", test_xlate_settings},
+      {"xlate-reset", test_xlate_reset},
+      {"xlate-meta-fault", test_xlate_meta_fault},
+      {"xlate-id-hold", test_xlate_id_hold},
+      {"xlate-fill-cost", test_xlate_fill_cost},
+      {"xlate-isolation", test_xlate_isolation},
+      {"xlate-fairness", test_xlate_fairness},
+      {"xlate-throughput", test_xlate_throughput},
   };
   return table;
 }

@@ -22,6 +22,10 @@ struct Options {
 
 using TestFunction = bool (*)(TopEnv&, const Options&, std::string*);
 
+// Changes a surface before its first commit, for instance by moving it into a translated
+// address space, and gives the register writes that must come before that commit.
+using SurfacePrepare = std::function<std::vector<std::pair<uint32_t, uint32_t>>(Surface*)>;
+
 bool settle(TopEnv& env, std::string* why);
 bool expect(bool condition, const std::string& what, std::string* why);
 uint32_t read_errors(TopEnv& env);
@@ -52,17 +56,18 @@ using IsolationLoad = std::function<bool()>;
 // The compositor's isolation workload with the streamer, or with the load when one is given,
 // then alone for as many quads, judged against the isolation target.
 bool compare_isolation(TopEnv& env, const Options& options, const std::string& beside, const IsolationLoad& load,
-                       std::string* why);
+                       std::string* why, const SurfacePrepare& prepare = nullptr);
 
 // quality of service
 bool test_fairness(TopEnv& env, const Options& options, std::string* why);
+bool run_fairness(TopEnv& env, const Options& options, std::string* why, const SurfacePrepare& prepare);
 bool test_isolation(TopEnv& env, const Options& options, std::string* why);
 bool test_quota(TopEnv& env, const Options& options, std::string* why);
 bool test_progress_xbar(TopEnv& env, const Options& options, std::string* why);
 bool test_progress_memory(TopEnv& env, const Options& options, std::string* why);
 
 // throughput trace on a started block
-bool run_throughput(TopEnv& env, const Options& options, std::string* why);
+bool run_throughput(TopEnv& env, const Options& options, std::string* why, const SurfacePrepare& prepare = nullptr);
 
 // versions, the scrubber and partition rewrites
 bool test_partition_rewrite(TopEnv& env, const Options& options, std::string* why);
@@ -84,6 +89,7 @@ bool test_commit_walk(TopEnv& env, const Options& options, std::string* why);
 bool test_random_compressed(TopEnv& env, const Options& options, std::string* why);
 bool test_upscaler_compressed(TopEnv& env, const Options& options, std::string* why);
 bool test_fill_cost(TopEnv& env, const Options& options, std::string* why);
+bool run_fill_cost(TopEnv& env, std::string* why, const SurfacePrepare& prepare);
 
 // contention: blocked contexts, statistics and settings rewritten under load
 bool test_head_of_line(TopEnv& env, const Options& options, std::string* why);
@@ -100,5 +106,20 @@ bool test_commit_every_base(TopEnv& env, const Options& options, std::string* wh
 bool test_commit_held_input(TopEnv& env, const Options& options, std::string* why);
 bool test_commit_at_b(TopEnv& env, const Options& options, std::string* why);
 bool test_commit_wrap_held(TopEnv& env, const Options& options, std::string* why);
+
+// address translation
+bool test_xlate_mixed(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_pages(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_faults(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_walk_error(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_invalidate(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_settings(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_reset(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_meta_fault(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_id_hold(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_fill_cost(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_isolation(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_fairness(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_throughput(TopEnv& env, const Options& options, std::string* why);
 
 }  // namespace top
