@@ -72,6 +72,7 @@ AXI4-Lite driver   One write and one read in flight. AW and W are offered after 
 Memory models      Four, one per slice (``dv/model/axi_mem.h``). Each read returns after 100 to 300 clocks, reads return out of order, beats of different IDs interleave, ARREADY is random, and SLVERR or DECERR is injected by address or at a given rate. A failing beat carries random data.
 Scoreboard         One queue of accepted quads per port. Every response is matched against the oldest queued quad of its port, so a lost, duplicated or reordered response fails. A test that passes must end with every queue empty, and then runs 2,000 idle clocks in which any response or memory read fails it.
 Watchdog           A test fails when nothing is accepted, answered or returned for 20,000 clocks while work is outstanding.
+Page tables        The translation tests give a context a level-1 table and level-2 tables in the memory image (``dv/top/address_space.h``) and move its surfaces into its virtual space, with their pages in order or scattered over physical memory. Every physical page is registered with the virtual address it holds and every table with its context, so each read on a memory port names its surface, its virtual tile address and its context.
 QoS scoreboard     Follows every read on the memory ports in the quality-of-service tests (``dv/top/qos_board.h``). An ID with a read outstanding is an MSHR entry in use, and the surface that holds the address gives its context. The board counts these entries per slice and context, measures the arbitration gaps of one context and counts the beats returned to each context in a window.
 ================== ==============================================================================
 
@@ -83,10 +84,11 @@ The testbench also checks the port rules that the scoreboard does not see:
 * a texture response or an AR request holds its payload until it is taken,
 * a B or R response never arrives without a complete write or read,
 * every memory read is a 32-byte INCR burst of 1 to 8 beats with ARCACHE 4'b0011 and ARPROT 0 that does not cross 4 KiB,
-* a tile read starts at a tile address and is issued by the slice that the address hash selects, and a raw tile is read as 8 beats,
-* a tile of a compressed surface is read as a burst of its code's length or as 8 beats, and as 8 beats for a code other than 8 only behind a metadata miss. Either the last earlier read under the same ID was the tile's metadata line, or a read of that line came earlier on the same port and no read at the length of a known code of the same line came between them. A constant or reserved tile is never read otherwise. The reads of one context leave the memory port in the order their entries were allocated, so a read at the length of a known code shows that the line was resident before the whole read was queued,
+* a tile read starts at a tile address and is issued by the slice that the hash of its virtual tile address selects, and a raw tile is read as 8 beats,
+* a walk read is one beat inside a page table of its context, and while a walk read is outstanding under an ID no read of another context is issued under that ID, nor a walk read while a read of another context is outstanding under it,
+* a tile of a compressed surface is read as a burst of its code's length or as 8 beats, and as 8 beats for a code other than 8 only behind a metadata miss. Either the last earlier read under the same ID was the tile's metadata line, or a read of that line came earlier on the same port and no read at the length of a known code of the same line came between them. A constant or reserved tile is never read otherwise. The reads of one context leave the memory port in the order their entries were allocated, so a read at the length of a known code shows that the line was resident before the whole read was queued. With translation on, a whole read can wait for a walk while later reads pass it, so any earlier read of the line allows it,
 * no read names a surface that was made before the last reset,
-* an ID is reused while a read under it is outstanding only when that read is a single metadata beat,
+* an ID is reused while a read under it is outstanding only when that read is a single metadata beat, or, once translation has been turned on, when every read outstanding under it is one beat (metadata and walk reads),
 * the beats outstanding on a port never exceed BEAT_CAP. A read is judged against the cap in force when it was first offered, because its address cannot be withdrawn, and a new cap is trusted 9 clocks after its B response,
 * in the quality-of-service tests, the entries of a context with reads outstanding at a slice never exceed its QUOTA, and the sum over all contexts of the larger of these entries and ``max(FLOOR, 1)`` never exceeds the 64 entries of a slice. The ports show only entries whose read has been issued, which are a subset of those in use, so both rules must hold for them as well. The quotas and floors of these tests are written before traffic starts and never changed under it.
 
@@ -101,10 +103,13 @@ Part           Contents
 Memory image   Sparse 40-bit byte image. Bytes never written read as a hash of their address. The testbench writes surfaces, metadata and the upscaler's intermediate surface into it, and the memory models read it when a read address is accepted.
 Registers      Every register of the map with its reset value, range rules, staging buffer and commit. It predicts BRESP, RRESP and read data, and the descriptor that each VERSION write commits. A read that overlaps a write may return the value from before or after that write.
 History        Every commit of a slot with the first clock of its B response, in the order of those clocks. A reset records a cleared descriptor for every slot.
+Translation    The translation setting of every context (enable and table base) from the first clock of the B response of its write, the B clock and the start of every invalidation, and every page table entry change with its clock (``dv/model/page_table.h``).
 Codec          Encoder and decoder of the lossless format. The encoder chooses the constant code when every texel equals the clear value, raw above 224 bytes, and otherwise the smallest code that holds the payload, with each channel based at its minimum.
 ============== ===================================================================================
 
 A response is correct when its ``lane_valid`` equals the request's and every valid lane matches the descriptor in force when the quad was accepted. That is the descriptor left by the last commit of the slot whose B response began in the clock of the texture handshake or earlier. The testbench records the clock of every texture handshake and the first clock of the B response of every VERSION write, and a commit recorded out of clock order fails the run. No other descriptor is accepted, however many commits of the slot come before the response. Under that descriptor, a lane must return an error when the slot is disabled, when the slot is compressed with a texel size other than 4 bytes, or when the tile's code is reserved or its payload does not fit the code. Otherwise the lane must return the sector at its address, read raw or decoded from the memory image as it stands when the response is taken. The testbench changes the memory of a surface only when no quad of its slot is outstanding, so the image cannot differ from what the design fetched.
+
+With translation on for the descriptor's context, the tile address is virtual, and the model walks the page tables as the interface specification defines them. A quad may meet more than one translation, because a setting write can take effect in a slice before its B response, and because a slice may hold an entry walked at any time since the last invalidation of the context. The model therefore tries every setting in force from the quad's acceptance to its response, and the tables as they stood at every clock from the start of the last invalidation write whose B response came at or before the acceptance. Each outcome is a physical tile address or a fault. The lane must return an error when every outcome is a fault, may return one when some outcome is, and otherwise must return the sector at one of the physical addresses. A failing walk read excuses a lane error under the rules below for data reads, at the beat of the lane's level-1 or level-2 entry. In every run without a setting or table change under traffic exactly one outcome exists. The tests change a mapping only to a copy with the same contents, so the outcomes that remain hold the same data, and a read of a released page is caught by address (see Address translation).
 
 A failure names the expected descriptor (the clock of its B response, its version and base) and the first lane and byte that differ. The model then tries every other descriptor in the slot's history and names the first one that the response matches, so a quad that used a newer or older commit is reported with the descriptor it used.
 
@@ -170,6 +175,22 @@ top-commit-every-base          commit-every-base   133  Random traffic on six sl
 top-commit-held-input          commit-held-input   134  Quads of a slot held behind a full reorder queue while the slot is committed twice.
 top-commit-at-b                commit-at-b         135  Quads accepted in the clock before B and in the clock of B, with the slot cached and not cached.
 top-commit-wrap-held           commit-wrap-held    136  A quad held before its tag stage while its slot goes through a whole version wrap to a compressed layout (design review DR-11).
+top-xlate-mixed-141            xlate-mixed         141  Contexts 1, 3 and 5 translate and the others read physical addresses, side by side on all eight ports. Eight surfaces of every texel size, three of them compressed, the translated ones over pages in order or scattered, and a surface of context 3 at the same virtual addresses as one of context 1. A translated slot swapped between two copies, XLATE_INVAL writes of random masks and the configuration writes of the random test under traffic, 1,200 quads per port.
+top-xlate-mixed-142            xlate-mixed         142  As seed 141, with the backpressure and memory rates of random seed 13.
+top-xlate-mixed-143            xlate-mixed         143  As seed 141, with every surface larger than an L1.
+top-xlate-pages                xlate-pages         144  Raster streams of bilinear quads over two surfaces of 7 and 10 pages, one with page boundaries inside tile rows, twice with a version bump between (see Address translation).
+top-xlate-faults               xlate-faults        145  Invalid level-2 and level-1 entries, the fault record, ERR_STATUS.XLATE, ``irq``, faults not remembered, and the pages mapped again.
+top-xlate-walk-error           xlate-walk-error    146  SLVERR on every level-2 walk read of a page, DECERR on every level-1 read, one failing walk read among many, then 4% of all reads failing under random traffic with an invalidation.
+top-xlate-invalidate           xlate-invalidate    147  Eight invalidations under traffic while pages move to copies, with the old pages checked at and after each B response, and a write with an empty mask.
+top-xlate-settings             xlate-settings      148  Twelve XLATE writes under traffic that turn translation off or on, and switch between a table of the surfaces' own pages and one of copies.
+top-xlate-reset                xlate-reset         149  Four resets while walk reads are in flight, some with an invalidation in flight, registers at reset values afterwards, and accesses held into the first clock after each walk.
+top-xlate-meta-fault           xlate-meta-fault    150  A faulting walk of an entry that other entries wait on for a metadata line, at level 2 and level 1 (design review DR-12).
+top-xlate-id-hold              xlate-id-hold       151  An entry whose constant tile is answered before its walk read leaves keeps its ID, while another context fills the slice (design review DR-13).
+top-xlate-fill-cost            xlate-fill-cost     152  The fill-cost target with translation on and every page translated in every slice (design review DR-15).
+top-xlate-isolation            xlate-isolation     153  The isolation target with translation on for both contexts.
+top-xlate-fairness-1to1        xlate-fairness      154  The fairness target with weights 1:1 and translation on for both contexts.
+top-xlate-fairness-3to1        xlate-fairness      155  The fairness target with weights 3:1 and translation on for both contexts.
+top-xlate-throughput           xlate-throughput    156  The throughput target with translation on.
 ============================== =================== ==== ==========================================================================
 
 The upscaler client follows the access pattern of the two-pass edge-directed interpolation in *An iterative enhanced super-resolution system with edge-dominated interpolation and adaptive enhancements* (section 3, "Two-pass edge-dominated interpolation"). The testbench generates a 24 by 16 source frame of 32-bit pixels. Pass one reads, for every diagonal target, the 2 by 2 known pixels and the eight pixels around them, with mirrored borders, as three quads. The testbench then writes the 48 by 32 intermediate surface (known pixels, diagonal pixels and zeros) into the memory image and commits a new version of its slot. Pass two reads, for every remaining target, its four direct neighbours and eight pixels at a knight's move, again as three quads. Nothing is flushed between the passes, and every sector of both passes is checked.
@@ -251,6 +272,29 @@ commit-wrap-held    pass   4       17 quads held through all 256 commits, the la
 =================== ====== ======= ==============================================================================
 
 Each run also passed at seeds 2, 3 and 4, run from the same binary outside make. The other runs of test-top that commit under traffic (smoke, errors, versions, version-race, wrap, wrap-traffic, wrap-outstanding, wrap-blocked-port, scrub-reset, held-channel, registers, reset, upscaler, upscaler-compressed, compression, fill-cost, random-11 to 13 and random-compressed-14 to 16) pass on that RTL with this model. On the release RTL top-versions and top-random-11 fail with the same kind of case (random-11: port 3, slot 988, accepted at 1520, returned the commit whose B came at 1581), and the others of that list that were run there (smoke, errors, version-race, wrap, wrap-traffic, upscaler) pass. The remaining runs of test-top, coverage and the regression were not run with this model.
+
+Address translation
+~~~~~~~~~~~~~~~~~~~
+
+These runs check translation at the ports (interface specification, Address translation). Each ends by comparing the walk and fault counters with the reads seen at the memory ports. A context walks only while its translation is on, a walk issues one or two reads, a context counts no more faults than walks, and FILL_BYTES grows by 32 per beat, walk beats included. A walk that an invalidation discards before its first read still counts, so runs that invalidate a context under traffic check only that no walk issues more than two reads.
+
+=================== ==============================================================================================
+Test                Stimulus and pass condition
+=================== ==============================================================================================
+xlate-mixed         Every translated context must walk, and ERR_STATUS and XLATE_FAULT must stay clear, as no fault or read error is injected.
+xlate-pages         Context 2 reads a 48 by 1,600 surface of 32-bit texels over 7 scattered pages, whose pitch of 1.5 or 2 KiB puts page boundaries inside tile rows, and a 512 by 512 surface of 2-byte texels over 10 pages in order, with bilinear quads every 8 texels across and 4 down from all ports. Each slice starts without translations, so the first pass must walk at least once for every slice and page that it reads, and no more often than it reads tiles. The second pass bumps both versions first, so every tile is read again, and may skip at most the 8 pages per context that each slice holds.
+xlate-faults        Context 2 reads a surface of four scattered pages whose second page has an invalid level-2 entry, and a surface in the next 256 MiB whose level-1 entry is invalid. Quads on every tile of the unmapped page from all ports must all fail, with at least one fault counted per slice that read it, ERR_STATUS equal to XLATE alone, XLATE_FAULT holding context 2, the page and kind 1, and ``irq`` following ERR_IRQ_EN. A level-1 fault then leaves that record in place. A write-one-to-clear of ERR_STATUS.XLATE clears VALID and ``irq``, and the next level-1 fault is recorded with kind 0. The unmapped page read again must walk and fault again. After random quads over the whole surface both entries are made valid and the context is invalidated, and the same tiles must return data.
+xlate-walk-error    Context 3 reads four scattered pages beside an untranslated context. With every level-2 walk read of the first page answered with SLVERR, every lane of that page must fail, ERR_STATUS must be XLATE alone, and XLATE_FAULT must hold the page with kind 2. After an invalidation every level-1 read is answered with DECERR, and every lane of the third page must fail in the same way. Then at most one level-1 read per slice fails among the walks of two pages, and all pages must read cleanly afterwards. Last, 4% of all reads fail under random traffic with an invalidation, after which ERR_STATUS may hold only READ and XLATE.
+xlate-invalidate    Context 1 reads a raw surface of 8 scattered pages and a compressed one, and two ports add an untranslated context and translated context 6. In each of 8 rounds, after random traffic, up to two pages of each surface move to new physical pages with the same contents, quads on the moved pages start walks, and XLATE_INVAL names context 1, and context 6 in some rounds. At the B response no read of an old page may be outstanding. The old pages are then overwritten with random bytes, and the read log of the memory models must show no read of them accepted from that clock on. A write with an empty mask must be answered within 32 clocks while reads are in flight.
+xlate-settings      Context 5 has a raw and a compressed surface, each on pages of its own, and two tables, one mapping the pages to themselves and one to copies. Twelve writes to XLATE under traffic turn translation off, some with the base of the other table, or on with either table. From the B response of a write that leaves a translated setting, no read of the old setting's pages may be outstanding and none may be issued. A write drains only translated reads (Invalidation in the interface specification), so after a write that turns translation on, the pages that untranslated reads used stay allowed. XLATE then reads back as written, and a write to XLATE_HI alone must be answered.
+xlate-reset         Four rounds, each from a reset. Contexts 0, 3 and 7 translate one surface each, one of them compressed, beside an untranslated context, with 300 quads per port. Each round ends with a reset once walk reads are in flight, in odd rounds with an XLATE_INVAL write queued. After the reset XLATE, XLATE_HI and XLATE_FAULT must read zero, no read may name a surface or table of an earlier round, and quads and an AXI4-Lite write and read are held into the first clock after the walk. A last round runs to the end.
+xlate-meta-fault    Six rounds, each with a new compressed surface of context 6 whose first metadata line covers 8 KiB on each side of a page boundary, or of a 256 MiB boundary in odd rounds. The page below the boundary has an invalid level-2 entry, or an invalid level-1 entry. A quad on one tile below the boundary is followed 2 to 13 clocks later by quads on up to 14 tiles above it in the same slice, which wait for the code from the metadata read of the first entry. The first quad must fail, every waiting quad must return data without a hang, and XLATE_FAULT must name the page below the boundary with its kind.
+xlate-id-hold       Context 6 translates a compressed surface and has a token bucket of depth 8 that gains one beat in 256 clocks. Context 7 streams misses into slice 0 from six ports, so an entry that frees there is taken again at once. In each of 8 rounds a raw tile whose metadata line and page the slice already holds spends the bucket, and then a constant tile of a new page and a new metadata line misses. With the bucket empty, its metadata read and then its walk read each wait for a token, so the tile can be answered before its walk read is issued. The ID check of the testbench and the scoreboard of both contexts must hold. The run prints how many walk reads left after their tile was answered.
+xlate-fill-cost     The fill-cost run (see Targets) with both slots in the space of context 0, over scattered pages. Every tile of both slots is read once before the samples, so that each slice holds the pages, and no walk read may be issued during the samples.
+xlate-isolation     The isolation run (see Isolation) with the compositor's surfaces and the streamer's 8 MiB in spaces of their own, their pages in order, and translation turned on after each reset. The streamer enters a new page every 256 tiles and walks it in each slice.
+xlate-fairness      The fairness run (see Fairness) with both loops in spaces of their own.
+xlate-throughput    The throughput run with its surface in the space of context 0.
+=================== ==============================================================================================
 
 Cover points
 ------------
@@ -466,6 +510,11 @@ Throughput, isolation, fairness, fill cost       throughput, throughput-scrub,  
                                                  fill-cost
 Compositor isolation while version writes of     held-isolation                        p99 latency and L2 hit rate of the compositor against its solo run,
 another context are held                                                               with every aliasing write held and judged against its bound
+Targets with translation on                      xlate-throughput, xlate-isolation,    As under Targets, with translation on for every context of the run and,
+                                                 xlate-fairness (two runs),            for fill cost, every page translated in every slice
+                                                 xlate-fill-cost
+Reset in mid-walk, access in the first clock     xlate-reset                           Four resets with walk reads in flight, translation registers at reset
+after it                                                                               values afterwards, quads and an AXI4-Lite write and read held from reset
 ================================================ ===================================== ====================================================================
 
 Ordering rules of the interface specification
@@ -495,6 +544,19 @@ Reset against traffic                            reset, scrub-reset             
 Beats outstanding at most BEAT_CAP               every run, qos-rewrite                Testbench check with the cap in force 9 clocks after its B response, with caps from 8 to 80 written under saturated traffic in qos-rewrite
 Token bucket                                     qos-rewrite                           Reads of each context at each port against an upper bound of its bucket
 Statistics                                       stats, stats-exact, head-of-line      Sums over random traffic, then exact values of every counter, and STALL_CYCLES zero or within derived bounds
+Ordering point of an invalidation                xlate-invalidate, xlate-settings      No read of a released page outstanding at B and none accepted after it.
+                                                                                       With translation turned on, reads made untranslated are not drained
+Invalidation against a walk in flight            xlate-invalidate, xlate-mixed         Walks in flight at the writes (printed), data by the scoreboard under
+                                                                                       the tables of every clock since the last invalidation
+Page table change without an invalidation        xlate-invalidate                      Either mapping is accepted until the B response of the next
+(order free)                                                                           invalidation
+Misses of one page share a walk per slice        xlate-pages                           At least one walk per slice and page read and no more walks than tile
+                                                                                       reads. The walks and the slice and page pairs are printed
+Walk reads under the ID of their entry, which    xlate-id-hold, every run with         No read of another context under the ID of an outstanding walk read, and
+keeps it until they return                       translation                           walk reads issued after their constant tile was answered (printed)
+Walk fault against a metadata line being read    xlate-meta-fault                      The waiting entries take their code, the faulting tile fails, no hang
+Walk faults, fault record, ERR_STATUS.XLATE,     xlate-faults, xlate-walk-error        First fault kept, cleared with ERR_STATUS.XLATE, faults not remembered,
+``irq`` and the counters                                                               READ clear on a walk read error, counters against the walk reads seen
 ================================================ ===================================== ====================================================================
 
 Gaps

@@ -26,9 +26,10 @@ class AddressSpace {
   // and its contents move to pages mapped in order, or scattered over physical memory. The
   // surface's old region is dropped, so a read of its old addresses fails.
   void adopt(Surface* surface, bool scatter, uint64_t virtual_base = 0);
-  // a surface whose pages map to themselves, so it reads the same with translation on or off
+  // A surface whose pages map to themselves, so it reads the same with translation on or off,
+  // and one whose pages at their own addresses map to copies. Reads of a page are judged by the
+  // one surface it is registered for, so such a surface must not share a page with another.
   void identity(const Surface& surface);
-  // the pages of a surface, at their own addresses, mapped to copies of their contents
   void mirror(const Surface& surface);
 
   // level-2 tables are made when a page needs one

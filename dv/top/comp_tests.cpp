@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstring>
+#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -167,10 +168,24 @@ bool run_fill_cost(TopEnv& env, std::string* why, const SurfacePrepare& prepare)
   if (!env.commit(packed.slot, packed.descriptor, true) || !env.commit(plain.slot, plain.descriptor, true)) {
     return settle(env, why);
   }
+  // with the pages held by every slice, no sample may need a walk
+  uint64_t walk_reads = 0;
+  std::vector<std::function<void(const AxiReadRecord&)>> saved;
   if (prepare) {
     read_all(env, packed, 0);
     read_all(env, plain, 1);
     if (!env.drain()) return settle(env, why);
+    for (auto& model : env.memories) {
+      auto previous = model->on_issue;
+      saved.push_back(previous);
+      model->on_issue = [previous, &env, &walk_reads](const AxiReadRecord& read) {
+        if (previous) previous(read);
+        TopEnv::RegionKind kind;
+        int context = -1;
+        uint64_t address = 0;
+        if (env.describe(read.addr, &kind, &context, &address) && kind == TopEnv::kPageTable) walk_reads++;
+      };
+    }
   }
 
   std::map<int, uint64_t> latency;
@@ -228,6 +243,7 @@ bool run_fill_cost(TopEnv& env, std::string* why, const SurfacePrepare& prepare)
     by_code[codes[tile]].extra.push_back(cost - base);
   }
   env.on_answer = nullptr;
+  for (size_t p = 0; p < saved.size(); p++) env.memories[p]->on_issue = saved[p];
   if (!env.ok()) return settle(env, why);
 
   std::printf("fill cost at a fixed memory latency of %d clocks, compressed miss minus raw miss:\n", kFillLatency);
@@ -239,6 +255,10 @@ bool run_fill_cost(TopEnv& env, std::string* why, const SurfacePrepare& prepare)
     if (by_code[code].extra.empty()) continue;
     std::printf("  code %d: %zu misses, mean %+.2f, maximum %+lld\n", code, by_code[code].extra.size(),
                 by_code[code].mean(), static_cast<long long>(by_code[code].maximum()));
+  }
+  if (prepare) {
+    std::printf("%llu walk reads during the samples\n", static_cast<unsigned long long>(walk_reads));
+    expect(walk_reads == 0, std::to_string(walk_reads) + " walk reads while every page was translated", why);
   }
   expect(resident.extra.size() == 32 && missing.extra.size() == 32, "fewer than 64 samples measured", why);
   expect(resident.maximum() <= kFillCostTarget,

@@ -23,8 +23,8 @@ bool read_all_stats(TopEnv& env, uint64_t values[kNumContexts][kNumStats]) {
   return true;
 }
 
-const char* const kCounterNames[kNumStats] = {"L1_HITS", "L1_MISSES", "L2_HITS", "L2_MISSES", "FILL_BYTES",
-                                              "STALL_CYCLES"};
+const char* const kCounterNames[kNumStats] = {"L1_HITS",      "L1_MISSES",   "L2_HITS",     "L2_MISSES",
+                                              "FILL_BYTES",   "STALL_CYCLES", "XLATE_WALKS", "XLATE_FAULTS"};
 
 std::string count_text(uint64_t value) { return std::to_string(static_cast<unsigned long long>(value)); }
 
@@ -370,6 +370,8 @@ bool test_stats_exact(TopEnv& env, const Options&, std::string* why) {
       check(kFillBytes, 32 * beats);
       check(kFillBytes, uint64_t(kTileBytes) * tiles);
       check(kStallCycles, 0);
+      check(kXlateWalks, 0);
+      check(kXlateFaults, 0);
       expect(delta[kL2Hits] + delta[kL2Misses] == delta[kL1Misses],
              where + "L2_HITS + L2_MISSES differ from L1_MISSES", why);
       expect(delta[kL2Misses] >= l2_misses_floor,

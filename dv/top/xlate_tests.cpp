@@ -131,10 +131,12 @@ bool read_counters(TopEnv& env, const ReadWatch& watch, XlateCounters* out) {
   return true;
 }
 
-// Every walk started issues one or two reads, a fault ends a walk, and every beat from memory,
-// walk beats included, counts 32 fill bytes. Contexts not in translated never walk.
+// A walk issues at most two reads, a fault ends a walk, and every beat from memory, walk beats
+// included, counts 32 fill bytes. Contexts not in translated never walk. A walk discarded by an
+// invalidation before its first read counts without a read, so only runs that invalidate no
+// context under traffic can expect a read for every walk.
 bool check_counters(const XlateCounters& before, const XlateCounters& after, uint32_t translated,
-                    uint32_t faulting, std::string* why) {
+                    uint32_t faulting, std::string* why, bool invalidated = false) {
   for (int c = 0; c < kNumContexts; c++) {
     uint64_t walks = after.walks[c] - before.walks[c];
     uint64_t faults = after.faults[c] - before.faults[c];
@@ -151,7 +153,7 @@ bool check_counters(const XlateCounters& before, const XlateCounters& after, uin
     expect(bytes == 32 * beats,
            label + "FILL_BYTES grew by " + std::to_string(bytes) + ", memory returned " + std::to_string(beats) + " beats",
            why);
-    expect(walks <= reads && reads <= 2 * walks,
+    expect((invalidated || walks <= reads) && reads <= 2 * walks,
            label + std::to_string(walks) + " walks counted against " + std::to_string(reads) + " walk reads", why);
     expect(faults <= walks, label + std::to_string(faults) + " faults counted against " + std::to_string(walks) + " walks",
            why);
@@ -309,7 +311,7 @@ bool test_xlate_mixed(TopEnv& env, const Options& options, std::string* why) {
 
   XlateCounters after;
   if (!read_counters(env, watch, &after)) return settle(env, why);
-  check_counters(before, after, translated, 0, why);
+  check_counters(before, after, translated, 0, why, true);
   for (int c : {1, 3, 5}) {
     expect(after.walks[c] > before.walks[c], "context " + std::to_string(c) + " translated without a walk", why);
   }
@@ -614,7 +616,7 @@ bool test_xlate_walk_error(TopEnv& env, const Options&, std::string* why) {
 
   XlateCounters end;
   if (!read_counters(env, watch, &end)) return settle(env, why);
-  check_counters(start, end, 1u << context, 1u << context, why);
+  check_counters(start, end, 1u << context, 1u << context, why, true);
   env.write_reg(reg::kErrStatus, 0x7F);
   env.on_answer = nullptr;
   return settle(env, why) && why->empty();
@@ -738,7 +740,7 @@ bool test_xlate_invalidate(TopEnv& env, const Options&, std::string* why) {
 
   XlateCounters end;
   if (!read_counters(env, watch, &end)) return settle(env, why);
-  check_counters(start, end, (1u << context) | (1u << 6), 0, why);
+  check_counters(start, end, (1u << context) | (1u << 6), 0, why, true);
   uint32_t errors = read_errors(env);
   expect(errors == 0, "ERR_STATUS " + hex(errors), why);
   return settle(env, why) && why->empty();
@@ -757,8 +759,12 @@ bool test_xlate_settings(TopEnv& env, const Options&, std::string* why) {
   AddressSpace copies(env, context);
   if (!expect(same.root() >> 32 == copies.root() >> 32, "the two tables differ in base bits 39:32", why)) return false;
 
+  // each surface on pages of its own, which the tables map as a whole
+  env.allocate(kXlatePageBytes);
   Surface surface = env.make_surface(660, 2, 384, 192, context);
+  env.allocate(kXlatePageBytes);
   Surface compressed = coded_surface(env, 661, 128, 64, context);
+  env.allocate(kXlatePageBytes);
   Surface other = env.make_surface(662, 1, 256, 64, 2);
   std::vector<Surface> own = {surface, compressed};
   std::map<uint64_t, bool> is_copy;
@@ -844,7 +850,7 @@ bool test_xlate_settings(TopEnv& env, const Options&, std::string* why) {
   }
   XlateCounters end;
   if (!read_counters(env, watch, &end)) return settle(env, why);
-  check_counters(start, end, 1u << context, 0, why);
+  check_counters(start, end, 1u << context, 0, why, true);
   uint32_t errors = read_errors(env);
   expect(errors == 0, "ERR_STATUS " + hex(errors), why);
   watch.on_issue = nullptr;
