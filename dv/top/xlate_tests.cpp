@@ -1145,6 +1145,7 @@ bool test_xlate_id_hold(TopEnv& env, const Options&, std::string* why) {
   for (auto& client : env.port) client.queue.clear();
   if (!env.drain()) return settle(env, why);
   std::printf("%d walk reads issued after the constant tile of their entry was answered\n", late);
+  expect(late > 0, "no walk read left after its constant tile was answered, so no entry had to keep its ID", why);
 
   XlateCounters end;
   if (!read_counters(env, watch, &end)) return settle(env, why);
@@ -1180,14 +1181,32 @@ bool test_xlate_fill_cost(TopEnv& env, const Options&, std::string* why) {
   return run_fill_cost(env, why, translate_into(env, &spaces, true));
 }
 
+// walk reads of a context against the slice and page pairs that its tile reads needed
+bool check_walks(const ReadWatch& watch, int context, std::string* why) {
+  uint64_t pairs = watch.pages[context].size();
+  std::printf("context %d: %llu walk reads for %llu slice and page pairs of translated tile reads\n", context,
+              static_cast<unsigned long long>(watch.walk_reads[context]), static_cast<unsigned long long>(pairs));
+  return expect(pairs > 0 && watch.walk_reads[context] >= pairs,
+                "context " + std::to_string(context) + " made " + std::to_string(watch.walk_reads[context]) +
+                    " walk reads for pages read in " + std::to_string(pairs) + " slice and page pairs",
+                why);
+}
+
+// the streamer enters a new page every 256 tiles and must walk it in every slice
 bool test_xlate_isolation(TopEnv& env, const Options& options, std::string* why) {
   std::map<int, AddressSpace> spaces;
-  return compare_isolation(env, options, "the translated streamer", nullptr, why, translate_into(env, &spaces, false));
+  ReadWatch watch(env);
+  bool passed = compare_isolation(env, options, "the translated streamer", nullptr, why,
+                                  translate_into(env, &spaces, false));
+  return check_walks(watch, 1, why) && passed;
 }
 
 bool test_xlate_fairness(TopEnv& env, const Options& options, std::string* why) {
   std::map<int, AddressSpace> spaces;
-  return run_fairness(env, options, why, translate_into(env, &spaces, false));
+  ReadWatch watch(env);
+  bool passed = run_fairness(env, options, why, translate_into(env, &spaces, false));
+  bool walked = check_walks(watch, 0, why);
+  return check_walks(watch, 1, why) && walked && passed;
 }
 
 bool test_xlate_throughput(TopEnv& env, const Options& options, std::string* why) {
