@@ -228,6 +228,36 @@ The exact commit point (architecture plan, section Commit point) changed the pla
 
 The reviewer also worked these cases through the changed plan and found it sound: a descriptor-cache miss with a commit of its slot before the refill answer, two commits of one slot back to back while a quad waits, a quad accepted exactly at B with a descriptor miss, and quads accepted before B that miss in the L2 after the shadow update.
 
+Review of address translation
+-----------------------------
+
+Per-context address translation (architecture plan, section Address translation) was reviewed in the same way, by the reviewer of the commit point. The findings below were fixed in the plan before its RTL was written. None of the runs named was made on a copy of the RTL without its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-12
+     - Entry A misses metadata line L and the page of its metadata misses the micro-TLB. Entry B finds L pending and waits for A's code. A's walk finds an invalid entry, A fails and never reads L, so B never gets a code, its context reaches its quota and its L1 queues never retire.
+     - Hang
+     - Metadata bases stay physical, so a metadata read is never translated. An entry whose tile walk faults still receives the metadata read it issued.
+     - ``top-xlate-meta-fault`` (a faulting tile walk at level 1 or 2 while up to 14 entries of its slice wait on its metadata line, which must answer them without a hang)
+   * - DR-13
+     - Entry A (ID 5) issues its metadata read and starts a walk of its tile page whose read waits for tokens. The code is constant, A serves its targets and frees ID 5 to entry N of another context. The walk read then leaves under ID 5 and its beat lands in N's fill storage as texels.
+     - Data corruption across contexts
+     - The entry that started a walk keeps its ID until every read of the walk has returned.
+     - ``top-xlate-id-hold`` (walk reads that leave after their constant tile was answered while another context fills the slice, with no read of another context under the ID of an outstanding walk read)
+   * - DR-15
+     - The compositor samples three compressed surfaces whose metadata lie in three pages. Two metadata translations per context thrash, so about one compressed miss in 16 per slice waits 100 to 300 clocks for a walk before its metadata read, about 6 clocks per compressed miss on average against a target of 4.
+     - Target missed (fill cost)
+     - Metadata bases stay physical under translation, and the fill-cost target is measured with translation on.
+     - ``top-xlate-fill-cost`` (at most 4 clocks more per compressed miss with the tile pages translated in every slice)
+
 Cases that held
 ---------------
 
