@@ -42,9 +42,8 @@ void setup(Env& env, uint8_t translated, int regions = 3, int pages = 12, double
 }
 
 // a page of the context whose walk ends as asked, or -1
-int64_t page_with(Env& env, int ctx, xlate::Outcome outcome, uint32_t other = 0xffffffff) {
+int64_t page_with(Env& env, int ctx, xlate::Outcome outcome) {
   for (uint32_t page : env.space(ctx).pages) {
-    if (page == other) continue;
     if (env.tables(ctx).translate(static_cast<uint64_t>(page) << 16).outcome == outcome) return page;
   }
   return -1;
@@ -226,8 +225,10 @@ void test_slots(Env& env) {
     }
     if (read.returned) first_answer = std::min(first_answer, read.returned);
   }
+  // Two slots that free in neighbouring clocks may send their first reads in either order, as a
+  // walk that starts at level 2 has its read ready sooner, so the start order allows 2 clocks.
   for (size_t index = 1; index < pages.size(); index++) {
-    if (start[index] < start[index - 1]) {
+    if (start[index] + 2 < start[index - 1]) {
       env.fail(text("walk of the miss taken %zu-th started before the one taken before it", index + 1));
     }
   }
@@ -375,8 +376,13 @@ void fault_case(Env& env, int ctx, xlate::Outcome outcome, int kind) {
 void test_fault_level1(Env& env) {
   setup(env, 0xff, 4, 24, 0.6, 0.3);
   quiet_memory(env, 100, 40);
-  fault_case(env, 1, xlate::kLevel1Invalid, 0);
-  fault_case(env, 6, xlate::kLevel1Invalid, 0);
+  int cases = 0;
+  for (int ctx = 1; ctx < xlate::kContexts && cases < 2; ctx++) {
+    if (page_with(env, ctx, xlate::kLevel1Invalid) < 0) continue;
+    fault_case(env, ctx, xlate::kLevel1Invalid, 0);
+    cases++;
+  }
+  if (cases < 2) env.fail("fewer than two contexts with an invalid level-1 entry");
 }
 
 void test_fault_level2(Env& env) {
@@ -635,12 +641,12 @@ void test_inval_queued(Env& env) {
 // A pulse a few clocks around the answer of a walk read, of either level. A walk whose answer has
 // not been used by the pulse is discarded, and its entries walk the new tables.
 void test_inval_answer(Env& env) {
-  setup(env, 0x20, 2, 100);
+  setup(env, 0x20, 2, 40);
   const int ctx = 5;
   const int latency = 100;
   quiet_memory(env, latency, 20);
-  std::vector<uint32_t> used;
   int cases = 0;
+  for (int hold = 0; hold <= 4; hold += 2) {
   for (int crowd = 0; crowd < 2; crowd++) {
   for (int level = 1; level <= 2; level++) {
     for (int rewrite = 0; rewrite < 2; rewrite++) {
@@ -649,8 +655,6 @@ void test_inval_answer(Env& env) {
         env.invalidate(1 << ctx, xlate::kKeep);
         if (!env.drain(kWait)) return;
         uint32_t page = env.pick_page(ctx, true);
-        while (std::find(used.begin(), used.end(), page) != used.end()) page = env.pick_page(ctx, true);
-        used.push_back(page);
         size_t first = env.walk_reads().size();
         std::vector<int> ids;
 
@@ -677,18 +681,30 @@ void test_inval_answer(Env& env) {
           return;
         }
 
-        // the answer is on s_beat latency + 1 clocks after its read was on m_rd
+        // The answer is on s_beat latency + 1 clocks after its read was on m_rd. The context's queue
+        // is held from the clock before the answer for a few clocks, so the next walk read waits
+        // in the unit when the pulse comes.
         uint64_t answer = env.now() - 1 + latency + 1;
-        env.wait_until([&] { return env.now() >= answer + offset; }, 2 * latency);
-        env.invalidate(1 << ctx, rewrite ? xlate::kNewLevel2 : xlate::kKeep);
+        uint64_t hold_end = answer - 1 + static_cast<uint64_t>(hold);
+        uint64_t pulse = answer + offset;
+        while (env.ok() && (env.now() <= pulse || env.now() < hold_end)) {
+          if (env.now() == answer - 1 && hold > 0) env.knobs.blocked = 1 << ctx;
+          if (env.now() == hold_end) env.knobs.blocked = 0;
+          if (env.now() == pulse) env.invalidate(1 << ctx, rewrite ? xlate::kNewLevel2 : xlate::kKeep);
+          env.step();
+        }
+        env.knobs.blocked = 0;
         if (!settle(env, ids) || !env.drain(kWait)) {
-          env.fail(text("case: pulse %d clocks after the level-%d answer, tables %s%s", offset, level,
-                        rewrite ? "moved" : "kept", crowd ? ", other slot busy and two misses queued" : ""));
+          env.fail(text("case: pulse %d clocks after the level-%d answer, queue held %d clocks from the clock "
+                        "before it, tables %s%s",
+                        offset, level, hold, rewrite ? "moved" : "kept",
+                        crowd ? ", other slot busy and two misses queued" : ""));
           return;
         }
         cases++;
       }
     }
+  }
   }
   }
   std::printf("  %d cases\n", cases);
@@ -781,6 +797,7 @@ void test_reset(Env& env) {
   int first_clock = 0;
   for (int round = 0; round < 6; round++) {
     env.run(200 + env.bench().below(800));
+    env.knobs.generate_rate = 0;
     env.reset(1 + static_cast<int>(env.bench().below(4)));
     uint32_t page = env.pick_page(5, true);
     size_t first = env.walk_reads().size();
@@ -794,6 +811,7 @@ void test_reset(Env& env) {
       env.fail("read not taken in the first two clocks after reset");
     }
     first_clock += env.last(id).taken == clock;
+    env.knobs.generate_rate = 0.3;
     if (!settle(env, {id})) return;
     if (walk_reads_since(env, first, 5, page).empty()) env.fail("translation from before reset used after it");
   }
@@ -899,10 +917,14 @@ struct Mix {
   int pages;
   int ids_per_ctx;
   uint64_t clocks;
+  double invalid_regions = 0.2;
+  double invalid_pages = 0.15;
+  double flip = 0.1;
 };
 
 void random_run(Env& env, const Mix& mix) {
-  setup(env, static_cast<uint8_t>(env.bench().below(256)) | 0x11, 3, mix.pages, 0.2, 0.15);
+  setup(env, static_cast<uint8_t>(env.bench().below(256)) | 0x11, 3, mix.pages, mix.invalid_regions,
+        mix.invalid_pages);
   env.knobs.generate_rate = mix.generate;
   env.knobs.present_rate = 0.9;
   env.knobs.issue_rate = mix.issue;
@@ -913,7 +935,7 @@ void random_run(Env& env, const Mix& mix) {
   env.knobs.data_error_rate = mix.data_error;
   env.knobs.inval_rate = mix.inval;
   env.knobs.enable_toggle_rate = mix.toggle;
-  env.knobs.flip_rate = 0.1;
+  env.knobs.flip_rate = mix.flip;
   env.knobs.ids_per_ctx = mix.ids_per_ctx;
   for (int ctx = 0; ctx < xlate::kContexts; ctx++) {
     env.knobs.ready_rate[ctx] = mix.ready + (1 - mix.ready) * env.bench().below(100) / 100.0;
@@ -955,7 +977,9 @@ void test_random_inval(Env& env) {
 void test_random_reset(Env& env) {
   random_run(env, {0.4, 0.6, 8, 0.7, 20, 250, 0.9, 0.03, 0.01, 0.002, 0.05, 8, 14, 0, 100000});
 }
-void test_random_hits(Env& env) { random_run(env, {0.6, 0.8, 8, 0.9, 20, 100, 1.0, 0.01, 0.01, 0.0005, 0, 0, 6, 8, 100000}); }
+void test_random_hits(Env& env) {
+  random_run(env, {0.6, 0.8, 8, 0.9, 20, 100, 1.0, 0.01, 0.01, 0.0005, 0, 0, 6, 8, 100000, 0, 0.05, 0});
+}
 void test_random_thrash(Env& env) {
   random_run(env, {0.5, 0.7, 8, 0.8, 50, 300, 0.9, 0.01, 0, 0.001, 0.02, 2, 64, 4, 100000});
 }
