@@ -365,8 +365,8 @@ bool test_xlate_pages(TopEnv& env, const Options&, std::string* why) {
     if (!read_counters(env, watch, &after)) return settle(env, why);
     check_counters(before, after, 1u << context, 0, why);
 
-    // Each slice starts with an empty micro-TLB, and one of 8 entries per context cannot hold
-    // the pages of a raster of more pages, so the second pass walks again.
+    // Each slice starts without translations, and its 8 entries per context cannot hold the
+    // pages of a longer raster, so the second pass walks again.
     uint64_t walks = after.walks[context] - before.walks[context];
     uint64_t tile_reads = after.tile_reads[context] - before.tile_reads[context];
     uint64_t pairs = watch.pages[context].size();
