@@ -176,7 +176,7 @@ top-commit-every-base          commit-every-base   133  Random traffic on six sl
 top-commit-held-input          commit-held-input   134  Quads of a slot held behind a full reorder queue while the slot is committed twice.
 top-commit-at-b                commit-at-b         135  Quads accepted in the clock before B and in the clock of B, with the slot cached and not cached.
 top-commit-wrap-held           commit-wrap-held    136  A quad held before its tag stage while its slot goes through a whole version wrap to a compressed layout (design review DR-11).
-top-xlate-mixed-141            xlate-mixed         141  Contexts 1, 3 and 5 translate and the others read physical addresses, side by side on all eight ports. Eight surfaces of every texel size, three of them compressed, the translated ones over pages in order or scattered, and a surface of context 3 at the same virtual addresses as one of context 1. A translated slot swapped between two copies, XLATE_INVAL writes of random masks and the configuration writes of the random test under traffic, 1,200 quads per port.
+top-xlate-mixed-141            xlate-mixed         141  Contexts 1, 3 and 5 translate and the others read physical addresses, side by side on all eight ports. Eight surfaces of random texel sizes, three of them compressed, the translated ones over pages in order or scattered, and a surface of context 3 at the same virtual addresses as one of context 1. A translated slot swapped between two copies, XLATE_INVAL writes of random masks and the configuration writes of the random test under traffic, 1,200 quads per port.
 top-xlate-mixed-142            xlate-mixed         142  As seed 141, with the backpressure and memory rates of random seed 13.
 top-xlate-mixed-143            xlate-mixed         143  As seed 141, with every surface larger than an L1.
 top-xlate-pages                xlate-pages         144  Raster streams of bilinear quads over two surfaces of 7 and 10 pages, one with page boundaries inside tile rows, twice with a version bump between (see Address translation).
@@ -297,27 +297,27 @@ xlate-fairness      The fairness run (see Fairness) with both loops in spaces of
 xlate-throughput    The throughput run with its surface in the space of context 0.
 =================== ==============================================================================================
 
-The runs were made with their make targets on the sources of ``294d7fa``, which hold the control block, MSHR file and slice of ``f545fb8`` and the translation unit of ``98c8cbf``, built with coverage counters as in CI. Every run passed. The seconds are the wall clock of each run on the shared machine under a load of about 15. Clocks of B responses count from the clock in which the write was queued.
+The runs were made with their make targets on ``32031c0``, which holds the control block, MSHR file and slice of ``5076000`` and the translation unit of ``98c8cbf`` with its bound checker, built with coverage counters as in CI. Every run passed. The seconds are the wall clock of each run on the shared machine under a load of about 15. Clocks of B responses count from the clock in which the write was queued.
 
 =================== ====== ======= ==============================================================================
 Run                 Result Seconds Figure
 =================== ====== ======= ==============================================================================
-xlate-mixed-141     pass   64      9,608 quads, 64 invalidations under traffic, 481, 474 and 13 walks by contexts 1, 3 and 5
-xlate-mixed-142     pass   63      75 invalidations, 938, 268 and 4 walks
-xlate-mixed-143     pass   148     154 invalidations, 807, 2,277 and 886 walks
-xlate-pages         pass   47      68 walks in each pass for the 68 slice and page pairs of 3,248 tile reads
-xlate-faults        pass   45      72 walks, 48 of them faults
-xlate-walk-error    pass   15      15 faults, and 87 of 5,964 lanes failed in the random phase
-xlate-invalidate    pass   36      B after 6 to 530 clocks with 0 to 11 walk reads in flight at the write, 32 pages given up and none read after its B, an empty mask answered after 7 clocks
-xlate-settings      pass   25      B after 6 to 466 clocks, with every change between the three settings made at least once
-xlate-reset         pass   16      13 to 24 walk reads in flight at each reset
-xlate-meta-fault    pass   12      6 faults, 7 or 8 tiles waiting on each faulting line, one metadata read per round
-xlate-id-hold       pass   101     6 of the 8 walk reads left after their constant tile was answered
-xlate-fill-cost     pass   101     at most +1 clock with the metadata resident and +2 with it missing, no walk read during the samples
-xlate-isolation     pass   402     L2 hit rate 87.51% beside the streamer and solo, p99 latency 552 against 559 clocks (-1.3%), 548 walk reads of the streamer for 516 slice and page pairs
-xlate-fairness-1to1 pass   256     shares 0.4997 and 0.5003
-xlate-fairness-3to1 pass   262     shares 0.2425 and 0.7575
-xlate-throughput    pass   106     4.00 lookups per clock on every L1
+xlate-mixed-141     pass   80      9,608 quads, 64 invalidations under traffic, 481, 474 and 13 walks by contexts 1, 3 and 5
+xlate-mixed-142     pass   76      75 invalidations, 938, 268 and 4 walks
+xlate-mixed-143     pass   123     154 invalidations, 807, 2,277 and 886 walks
+xlate-pages         pass   46      68 walks in each pass for the 68 slice and page pairs of 3,248 tile reads
+xlate-faults        pass   28      72 walks, 48 of them faults
+xlate-walk-error    pass   10      15 faults, and 87 of 5,964 lanes failed in the random phase
+xlate-invalidate    pass   42      B after 6 to 530 clocks with 0 to 11 walk reads in flight at the write, 32 pages given up and none read after its B, an empty mask answered after 7 clocks
+xlate-settings      pass   20      B after 6 to 466 clocks, with every change between the three settings made at least once
+xlate-reset         pass   14      13 to 24 walk reads in flight at each reset
+xlate-meta-fault    pass   13      6 faults, 7 or 8 tiles waiting on each faulting line, one metadata read per round
+xlate-id-hold       pass   111     6 of the 8 walk reads left after their constant tile was answered
+xlate-fill-cost     pass   114     at most +1 clock with the metadata resident and +2 with it missing, no walk read during the samples
+xlate-isolation     pass   606     L2 hit rate 87.51% beside the streamer and solo, p99 latency 552 against 559 clocks (-1.3%), 548 walk reads of the streamer for 516 slice and page pairs
+xlate-fairness-1to1 pass   291     shares 0.4997 and 0.5003
+xlate-fairness-3to1 pass   260     shares 0.2425 and 0.7575, against 0.2515 and 0.7485 without translation (top-fairness-3to1 on the same RTL)
+xlate-throughput    pass   73      4.00 lookups per clock on every L1
 =================== ====== ======= ==============================================================================
 
 No run was made on a copy of the RTL without the fixes of the design review. On the slice of ``f545fb8`` with the translation unit of ``bbbf030``, before the unit's fix of a miss that joins a walk in the clock the walk answers, top-xlate-pages failed with an 8-beat tile read issued under an ID whose earlier tile read was still outstanding. On the same RTL every run with walk reads first stopped at the ``id_reuse`` assertion of the ``ctc_mem_port`` checker, which allowed only an 8-beat tile read behind a metadata read. The checker now allows any read behind one-beat reads under the same ID, at most four in all, as the interface specification orders them (Walks).

@@ -233,7 +233,7 @@ module ctc_mem_port_chk #(
 
   always_comb begin
     for (int i = 0; i < NUM_ID; i++) begin
-      first_len[i] = lens[i][0];
+      first_len[i]   = lens[i][0];
       only_single[i] = 1'b1;
       for (int k = 0; k < ID_DEPTH; k++) begin
         if (k < reads[i] && lens[i][k] != 0) only_single[i] = 1'b0;
@@ -252,7 +252,7 @@ module ctc_mem_port_chk #(
       for (int i = 0; i < NUM_ID; i++) begin
         int count;
         int index;
-        int queue[ID_DEPTH];
+        int queue [ID_DEPTH];
         count = reads[i];
         index = beat_index[i];
         for (int k = 0; k < ID_DEPTH; k++) queue[k] = lens[i][k];
