@@ -251,7 +251,7 @@ Per-context address translation (architecture plan, section Address translation)
      - Entry A (ID 5) issues its metadata read and starts a walk of its tile page whose read waits for tokens. The code is constant, A serves its targets and frees ID 5 to entry N of another context. The walk read then leaves under ID 5 and its beat lands in N's fill storage as texels.
      - Data corruption across contexts
      - The entry that started a walk keeps its ID until every read of the walk has returned.
-     - ``top-xlate-id-hold`` (walk reads that leave after their constant tile was answered while another context fills the slice, with no read of another context under the ID of an outstanding walk read)
+     - ``top-xlate-id-hold`` (walk reads that leave after their constant tile was answered while another context fills the slice, with no read of another context under the ID of an outstanding walk read). ``mshr-smoke`` (translation_fault_and_hold, which fails on a copy whose entries are released while their ID is held). The protocol model ``ctc_xlate`` fails on a copy in which an entry frees its ID while a walk read under it is outstanding (``doc/protocol_models.rst``). In this design the failing case of the finding cannot arise in its own form, because an entry issues its tile read right behind its metadata read and keeps it until it returns, so the ID hold guards the reads of discarded walks.
    * - DR-15
      - The compositor samples three compressed surfaces whose metadata lie in three pages. Two metadata translations per context thrash, so about one compressed miss in 16 per slice waits 100 to 300 clocks for a walk before its metadata read, about 6 clocks per compressed miss on average against a target of 4.
      - Target missed (fill cost)

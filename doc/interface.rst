@@ -341,6 +341,8 @@ The B response of the write is its ordering point. It is given once every tile r
 * every tile read issued uses a translation that a walk read from memory after the write executed,
 * every fault reported comes from a walk that started after the write executed.
 
+A tile read issued while translation was off for its context is not translated, and B does not wait for it. A write that turns translation on therefore gives no guarantee about the physical pages that the context read untranslated before it, and software must not reuse those pages before its own reads of them have been answered.
+
 The write covers every change of a page table entry that is visible to the block's memory reads before the write executes. Changes made after that may be seen before B or not, and changes made without an invalidation may be seen by some reads and not by others until the next invalidation of the context. Page table reads of discarded walks may still be issued, and may return after B. Their answers are never used.
 
 An invalidation removes no cache line. Lines keep their virtual addresses and remain valid whatever the mapping, so a remapping that changes what a surface reads is a change of its memory, and software follows the rule of Versions for it: no request of the slot outstanding, then a new version before the new contents are sampled. A remapping to a copy with the same contents needs only the invalidation.
