@@ -4,7 +4,8 @@ module ctc_l2_xlate_chk #(
     parameter NUM_CTX = 8,
     parameter ENTRIES = 64,
     parameter ENTRY_W = 6,
-    parameter WAYS    = 8
+    parameter WAYS    = 8,
+    parameter WAY_W   = 3
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -48,12 +49,24 @@ module ctc_l2_xlate_chk #(
     input logic [          WAYS-1:0] hit_way,
     input logic                      install,
     input logic [    `CTC_CTX_W-1:0] install_ctx,
-    input logic [               2:0] install_way,
+    input logic [         WAY_W-1:0] install_way,
+    input logic [              23:0] install_vpn,
+    input logic [              23:0] install_page,
+    input logic                      pass_read,
     input logic                      look_valid,
+    input logic [              23:0] look_vpn,
     input logic                      look_join,
+    input logic                      look_start,
+    input logic                      look_go,
+    input logic                      look_fail,
+    input logic                      look_wait,
+    input logic                      look_slot,
     input logic                      look_queue,
+    input logic [    `CTC_CTX_W-1:0] wait_ctx        [ENTRIES],
+    input logic [       ENTRIES-1:0] wait_slot,
     input logic [               1:0] slot_state      [2*NUM_CTX],
     input logic [       ENTRY_W-1:0] slot_id         [2*NUM_CTX],
+    input logic [              23:0] slot_vpn        [2*NUM_CTX],
     input logic [     2*NUM_CTX-1:0] slot_zombie
 );
 
@@ -106,6 +119,8 @@ module ctc_l2_xlate_chk #(
   assert property (walk_read |-> held[m_rd_id]);
   fault_not_issued :
   assert property (m_fault_valid && stage_issue |-> m_fault_id != stage_id);
+  one_source :
+  assert property ($onehot0({pass_read, stage_issue, walk_read}));
 
   // waiting reads are released or failed exactly once
   for (genvar i = 0; i < ENTRIES; i++) begin : g_id
@@ -115,7 +130,72 @@ module ctc_l2_xlate_chk #(
     assert property ($past(rst_n) && $fell(wait_walk[i]) |-> go[i] ^ fail[i]);
     state_held :
     assert property ((go[i] || wait_walk[i] || fail[i]) |-> held[i]);
+    waiter_has_walk :
+    assert property (wait_walk[i] |-> (slot_state[{wait_ctx[i], wait_slot[i]}] != SLOT_FREE) &&
+                     !slot_zombie[{wait_ctx[i], wait_slot[i]}]);
   end
+
+  // one walk per context and page, joined by every miss on it
+  logic [NUM_CTX-1:0] walk_shared;
+  logic [1:0] look_walking;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      walk_shared[c] = (slot_state[2*c] != SLOT_FREE) && !slot_zombie[2*c] &&
+          (slot_state[2*c+1] != SLOT_FREE) && !slot_zombie[2*c+1] &&
+          (slot_vpn[2*c] == slot_vpn[2*c+1]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      look_walking[k] = (slot_state[2*stage_ctx+k] != SLOT_FREE) && !slot_zombie[2*stage_ctx+k] &&
+          (slot_vpn[2*stage_ctx+k] == look_vpn);
+    end
+  end
+
+  walk_unique :
+  assert property (walk_shared == '0);
+  miss_joins :
+  assert property (look_valid && !(inval_valid && inval_mask[stage_ctx]) && (look_walking != '0)
+                   |-> !look_start && !look_queue &&
+                   (look_go || look_fail || (look_wait && look_walking[look_slot])));
+
+  // a released read leaves with the page that the last walk of its page installed
+  logic [ENTRIES-1:0] installed;
+  logic [23:0] installed_page[ENTRIES];
+  logic [23:0] held_vpn[ENTRIES];
+  logic [15:0] held_offset[ENTRIES];
+  logic [`CTC_CTX_W-1:0] held_ctx[ENTRIES];
+  logic [ENTRIES-1:0] inval_past;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      inval_past[i] <= inval_valid && inval_mask[held_ctx[i]];
+      if (!rst_n) begin
+        installed[i] <= 1'b0;
+      end else if (accept && (int'(s_rd_id) == i)) begin
+        installed[i] <= 1'b0;
+      end else if (install && held[i] && (install_ctx == held_ctx[i]) &&
+                   (install_vpn == held_vpn[i])) begin
+        installed[i] <= 1'b1;
+        installed_page[i] <= install_page;
+      end else if (inval_valid && inval_mask[held_ctx[i]]) begin
+        installed[i] <= 1'b0;
+      end
+      if (accept && (int'(s_rd_id) == i)) begin
+        held_vpn[i] <= s_rd_addr[39:16];
+        held_offset[i] <= s_rd_addr[15:0];
+        held_ctx[i] <= s_rd_ctx;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_release
+    release_installs :
+    assert property ($fell(wait_walk[i]) && go[i] && !inval_past[i] |-> installed[i]);
+  end
+
+  released_page :
+  assert property (stage_issue && stage_translate && installed[stage_id] |->
+                   m_rd_addr == {installed_page[stage_id], held_offset[stage_id]});
 
   // reads of one id in issue order, as AXI returns them
   logic [DEPTH-1:0] kind_walk[ENTRIES];
@@ -287,7 +367,9 @@ endmodule
 bind ctc_l2_xlate ctc_l2_xlate_chk #(
     .NUM_CTX(NUM_CTX),
     .ENTRIES(ENTRIES),
-    .ENTRY_W(ENTRY_W)
+    .ENTRY_W(ENTRY_W),
+    .WAYS   (TLB_WAYS),
+    .WAY_W  (TLB_WAY_W)
 ) u_ctc_l2_xlate_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -330,10 +412,22 @@ bind ctc_l2_xlate ctc_l2_xlate_chk #(
     .install         (inst_valid),
     .install_ctx     (inst_ctx),
     .install_way     (tlb_victim),
+    .install_vpn     (inst_vpn),
+    .install_page    (inst_page),
+    .pass_read       (pass_valid),
     .look_valid      (look_valid),
+    .look_vpn        (stage_vpn),
     .look_join       (u_walk.look_joins),
+    .look_start      (look_start),
+    .look_go         (look_go),
+    .look_fail       (look_fail),
+    .look_wait       (look_wait),
+    .look_slot       (look_slot),
     .look_queue      (look_queue),
+    .wait_ctx        (ctx_reg),
+    .wait_slot       (wait_slot_reg),
     .slot_state      (u_walk.state_reg),
     .slot_id         (u_walk.id_reg),
+    .slot_vpn        (u_walk.vpn_reg),
     .slot_zombie     (u_walk.zombie_reg)
 );

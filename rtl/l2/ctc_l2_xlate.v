@@ -3,7 +3,9 @@
 module ctc_l2_xlate #(
     parameter NUM_CTX = `CTC_NUM_CTX,
     parameter ENTRIES = `CTC_MSHR_ENTRIES,
-    parameter ENTRY_W = `CTC_MSHR_IDX_W
+    parameter ENTRY_W = `CTC_MSHR_IDX_W,
+    parameter TLB_WAYS  = 8,
+    parameter TLB_WAY_W = 3
 ) (
     input                        clk,
     input                        rst_n,
@@ -199,8 +201,8 @@ module ctc_l2_xlate #(
   wire [VPN_W-1:0] tlb_page;
   /* verilator lint_off UNUSEDSIGNAL */
   // the hit way and the victim are read by the bound checker
-  wire [7:0] tlb_way;
-  wire [2:0] tlb_victim;
+  wire [TLB_WAYS-1:0] tlb_way;
+  wire [TLB_WAY_W-1:0] tlb_victim;
   /* verilator lint_on UNUSEDSIGNAL */
   wire inst_valid;
   wire [CW-1:0] inst_ctx;
@@ -209,6 +211,8 @@ module ctc_l2_xlate #(
 
   ctc_l2_xlate_tlb #(
       .NUM_CTX(NUM_CTX),
+      .WAYS   (TLB_WAYS),
+      .WAY_W  (TLB_WAY_W),
       .VPN_W  (VPN_W),
       .PAGE_W (VPN_W)
   ) u_tlb (

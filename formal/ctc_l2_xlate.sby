@@ -1,0 +1,32 @@
+[options]
+mode bmc
+depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -I. -f files.f ctc_l2_xlate_props.sv --top ctc_l2_xlate_props
+prep -top ctc_l2_xlate_props
+memory_map
+opt -fast
+
+[files]
+../rtl/include/ctc_defs.vh
+../rtl/common/ctc_rr_arb.v
+../rtl/common/ctc_ram_1r1w.v
+../rtl/l2/ctc_l2_xlate_tlb.v
+../rtl/l2/ctc_l2_xlate_queue.v
+../rtl/l2/ctc_l2_xlate_track.v
+../rtl/l2/ctc_l2_xlate_walk.v
+../rtl/l2/ctc_l2_xlate.v
+ctc_l2_xlate_props.sv
+
+[file files.f]
+ctc_rr_arb.v
+ctc_ram_1r1w.v
+ctc_l2_xlate_tlb.v
+ctc_l2_xlate_queue.v
+ctc_l2_xlate_track.v
+ctc_l2_xlate_walk.v
+ctc_l2_xlate.v
