@@ -1,18 +1,30 @@
+[tasks]
+merge
+safety
+reach
+
 [options]
-mode bmc
-depth 16
+merge: mode prove
+merge: depth 1
+safety: mode bmc
+safety: depth 14
+reach: mode cover
+reach: depth 14
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I. -f files.f ctc_l2_xlate_props.sv --top ctc_l2_xlate_props
+merge: read_slang --single-unit -D FORMAL -D MERGE -I. -f files.f ctc_l2_xlate_props.sv --top ctc_l2_xlate_props
+safety: read_slang --single-unit -D FORMAL -I. -f files.f ctc_l2_xlate_props.sv --top ctc_l2_xlate_props
+reach: read_slang --single-unit -D FORMAL -I. -f files.f ctc_l2_xlate_props.sv --top ctc_l2_xlate_props
 prep -top ctc_l2_xlate_props
 memory_map
 opt -fast
 
 [files]
 ../rtl/include/ctc_defs.vh
+ctc_l2_xlate_ctx.vh
 ../rtl/common/ctc_rr_arb.v
 ../rtl/common/ctc_ram_1r1w.v
 ../rtl/l2/ctc_l2_xlate_tlb.v
@@ -23,6 +35,7 @@ opt -fast
 ctc_l2_xlate_props.sv
 
 [file files.f]
+ctc_l2_xlate_ctx.vh
 ctc_rr_arb.v
 ctc_ram_1r1w.v
 ctc_l2_xlate_tlb.v

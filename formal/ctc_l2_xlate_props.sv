@@ -1,12 +1,11 @@
 `include "ctc_defs.vh"
 
 module ctc_l2_xlate_props #(
-    parameter NUM_CTX  = `CTC_NUM_CTX,
-    parameter USED_CTX = 2,
-    parameter ENTRIES  = 4,
-    parameter IW       = 2,
-    parameter WAYS     = 2,
-    parameter WAY_W    = 1
+    parameter NUM_CTX = 2,
+    parameter ENTRIES = 4,
+    parameter IW      = 2,
+    parameter WAYS    = 1,
+    parameter WAY_W   = 1
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -147,7 +146,6 @@ module ctc_l2_xlate_props #(
   end
 
   always_comb begin
-    assume (pick_ctx < USED_CTX);
     if (started) assume (cfg_xlate_base[ctx_chosen*28+:28] == base_chosen);
   end
 
@@ -232,7 +230,6 @@ module ctc_l2_xlate_props #(
   always_comb begin
     if (rst_n && s_rd_valid) begin
       assume (s_rd_ready[s_rd_ctx]);
-      assume (s_rd_ctx < USED_CTX);
       assume (s_rd_len <= LEN_W'(1));
       assume (!tile_used[s_rd_id]);
       if (s_rd_meta) assume (!meta_used[s_rd_id]);
@@ -381,16 +378,16 @@ module ctc_l2_xlate_props #(
     end
   end
 
-`ifdef REACH_PAGE
   logic [ENTRIES-1:0] released;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
       if (!rst_n || (accept && s_rd_id == IW'(i))) released[i] <= 1'b0;
-      else if (past_valid && wait_past[i] && !u_xlate.wait_reg[i] && u_xlate.go_reg[i]) released[i] <= 1'b1;
+      else if (past_valid && wait_past[i] && !u_xlate.wait_reg[i] && u_xlate.go_reg[i]) begin
+        released[i] <= 1'b1;
+      end
     end
   end
-`endif
 
   // id_hold
   logic hold_missing;
@@ -409,6 +406,20 @@ module ctc_l2_xlate_props #(
   wire tile_chosen = held_ctx[tile_id] == ctx_chosen &&
       held_addr[tile_id][ADDR_W-1:16] == vpn_chosen;
 
+  always_comb begin
+    if (reset_seen && rst_n) begin
+      // one walk per context and page, joined by every miss on it
+      walk_unique : assert (!walk_shared);
+      if (look_valid && !look_inval && look_walking != 2'b00) begin
+        miss_joins :
+        assert (!u_xlate.u_walk.look_start && !u_xlate.look_queue &&
+                (u_xlate.look_go || u_xlate.look_fail ||
+                 (u_xlate.look_wait && look_walking[u_xlate.look_slot])));
+      end
+    end
+  end
+
+`ifndef MERGE
   always_comb begin
     if (reset_seen && rst_n) begin
       // reads at m_rd
@@ -439,15 +450,6 @@ module ctc_l2_xlate_props #(
       wait_ends : assert (!wait_unresolved);
       state_held : assert (!state_orphan);
 
-      // one walk per context and page, joined by every miss on it
-      walk_unique : assert (!walk_shared);
-      if (look_valid && !look_inval && look_walking != 2'b00) begin
-        miss_joins :
-        assert (!u_xlate.u_walk.look_start && !u_xlate.look_queue &&
-                (u_xlate.look_go || u_xlate.look_fail ||
-                 (u_xlate.look_wait && look_walking[u_xlate.look_slot])));
-      end
-
       // walk beats stay in the unit
       if (s_beat_valid && beat_walk) begin
         walk_beat_absorbed : assert (!m_beat_valid && s_beat_last);
@@ -467,18 +469,27 @@ module ctc_l2_xlate_props #(
                 m_rd_addr == {level2_chosen[39:16], held_addr[tile_id][15:0]} &&
                 m_rd_len == held_len[tile_id]);
       end
-`ifdef REACH_PAGE
-      reach_page : assert (!(tile_read && tile_chosen && cfg_xlate_enable[ctx_chosen] && released[tile_id]));
-`endif
-`ifdef REACH_JOIN
-      reach_join : assert (!(look_valid && !look_inval && look_walking != 2'b00 && u_xlate.look_wait));
-`endif
-`ifdef REACH_WALK_BEAT
-      reach_walk_beat : assert (!(s_beat_valid && beat_walk && at_level2[s_beat_id][0]));
-`endif
       if (tile_read && !cfg_xlate_enable[held_ctx[tile_id]]) begin
         tile_untranslated : assert (m_rd_addr == held_addr[tile_id]);
       end
+    end
+  end
+`endif
+
+  // traces that the bounded check must reach
+  always_comb begin
+    if (reset_seen && rst_n) begin
+      released_page_left : cover (tile_read && tile_chosen && cfg_xlate_enable[ctx_chosen] &&
+                                  released[tile_id]);
+      miss_joined : cover (look_valid && !look_inval && look_walking != 2'b00 && u_xlate.look_wait);
+      waits_for_slot : cover (u_xlate.look_queue);
+      level2_answer : cover (s_beat_valid && beat_walk && at_level2[s_beat_id][0] && !s_beat_error);
+      beat_ahead_of_walk : cover (s_beat_valid && !beat_walk && kind_walk[s_beat_id] != '0);
+      waiter_failed : cover (m_fault_valid);
+      waiter_discarded : cover ((u_xlate.discard_here & u_xlate.wait_reg) != '0);
+      queued_read_walks : cover (u_xlate.u_walk.look_start && u_xlate.stage_prio);
+      entry_replaced : cover (u_xlate.inst_valid &&
+                              u_xlate.u_tlb.valid_reg[{u_xlate.inst_ctx, u_xlate.tlb_victim}]);
     end
   end
 

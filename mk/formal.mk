@@ -4,6 +4,7 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 # sby file and task of every job that CI runs, longest first so that a small -j packs well
 FORMAL_JOBS := \
   ctc_l1_data \
+  ctc_l2_xlate:safety \
   ctc_mshr:targets \
   ctc_scrubber:bound \
   ctc_l2_tag \
@@ -12,6 +13,8 @@ FORMAL_JOBS := \
   ctc_mshr:visible \
   ctc_scrubber:safety \
   ctc_mshr:release \
+  ctc_l2_xlate:reach \
+  ctc_l2_xlate:merge \
   ctc_mshr_quota
 
 formal_name = $(subst :,-,$(1))
