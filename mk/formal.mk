@@ -7,13 +7,13 @@ FORMAL_JOBS := \
   ctc_l2_xlate:safety \
   ctc_mshr:targets \
   ctc_scrubber:bound \
+  ctc_l2_xlate:reach \
   ctc_l2_tag \
   ctc_mshr:pool \
   ctc_mshr:merge \
   ctc_mshr:visible \
   ctc_scrubber:safety \
   ctc_mshr:release \
-  ctc_l2_xlate:reach \
   ctc_l2_xlate:merge \
   ctc_mshr_quota
 

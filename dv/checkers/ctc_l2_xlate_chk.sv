@@ -62,7 +62,7 @@ module ctc_l2_xlate_chk #(
     input logic                      look_wait,
     input logic                      look_slot,
     input logic                      look_queue,
-    input logic [    `CTC_CTX_W-1:0] wait_ctx        [ENTRIES],
+    input logic [    `CTC_CTX_W-1:0] wait_ctx        [  ENTRIES],
     input logic [       ENTRIES-1:0] wait_slot,
     input logic [               1:0] slot_state      [2*NUM_CTX],
     input logic [       ENTRY_W-1:0] slot_id         [2*NUM_CTX],

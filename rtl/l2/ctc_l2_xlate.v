@@ -1,9 +1,9 @@
 `include "ctc_defs.vh"
 
 module ctc_l2_xlate #(
-    parameter NUM_CTX = `CTC_NUM_CTX,
-    parameter ENTRIES = `CTC_MSHR_ENTRIES,
-    parameter ENTRY_W = `CTC_MSHR_IDX_W,
+    parameter NUM_CTX   = `CTC_NUM_CTX,
+    parameter ENTRIES   = `CTC_MSHR_ENTRIES,
+    parameter ENTRY_W   = `CTC_MSHR_IDX_W,
     parameter TLB_WAYS  = 8,
     parameter TLB_WAY_W = 3
 ) (
