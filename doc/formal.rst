@@ -21,14 +21,18 @@ ctc_l2_tag       128 sets of 16 ways, version shadow of 1,024 slots
 ctc_l1_data      reorder queue of 64 quads, 256 lines, 32 miss IDs
 ctc_scrubber     4 slots, 3-bit versions, one L1, one slice, sweep of 4 indices, gap of 3
                  clocks
+ctc_l2_xlate     2 contexts, 4 IDs, 2 walk slots per context, micro-TLB of 1 way per
+                 context
 ================ ========================================================================
 
 The MSHR wrapper also sets ``TAG_STAGES`` to 1 and ``XBAR_STAGES`` to 0, which only lowers the retry store depth that elaboration requires, to 7. A miss's context field keeps its 3 bits, so the wrapper assumes that every miss names one of the 3 contexts and proves that the compare and decision stages hold only such misses (``stage_contexts``).
 
+The walk slots of ``ctc_l2_xlate`` are indexed by the context field, so the unit elaborates only with ``NUM_CTX`` equal to two to the power of ``CTC_CTX_W``. Its job reads the definitions first through ``formal/ctc_l2_xlate_ctx.vh``, which sets ``CTC_CTX_W`` to 1, and reads all files as one unit (``read_slang --single-unit``), so the include guard skips the RTL's own includes and the unit has 2 contexts with a 1-bit context field. The micro-TLB size is the unit parameter ``TLB_WAYS`` (8 in the shipped build, with ``TLB_WAY_W`` of 3). The job sets it to 1 way per context, so that a second page of a context replaces the first within the bound.
+
 Method
 ------
 
-A job in ``prove`` mode runs k-induction with a depth of 1, except ``ctc_scrubber-safety``, which runs it with a depth of 3. The assertions are evaluated in the clock they describe, so the induction step assumes every assertion in one clock and proves it in the next. The wrappers therefore state helper invariants (pipeline contents, counters against the entry state) alongside each property, and a pass proves all of them for every reachable state, without a bound. A job in ``bmc`` mode checks every trace from reset up to the stated depth and proves nothing beyond it.
+A job in ``prove`` mode runs k-induction with a depth of 1, except ``ctc_scrubber-safety``, which runs it with a depth of 3. The assertions are evaluated in the clock they describe, so the induction step assumes every assertion in one clock and proves it in the next. The wrappers therefore state helper invariants (pipeline contents, counters against the entry state) alongside each property, and a pass proves all of them for every reachable state, without a bound. A job in ``bmc`` mode checks every trace from reset up to the stated depth and proves nothing beyond it. A job in ``cover`` mode searches for a trace to each cover statement of its wrapper up to the stated depth and fails if any is not reached.
 
 Every wrapper holds ``rst_n`` low in the first clock and lets it fall again at any later clock. Assertions are checked from the clock after the first reset. A chosen entry, target or quad is taken from a free input in the first clock and then held.
 
@@ -62,6 +66,8 @@ ctc_mshr_quota         ctc_mshr_quota   quotas and floors     induction  pass   
 The jobs took 615 and 515 seconds of CPU time in all, within the 15 minutes stated under Running in CI. Memory was not recorded in these runs. In earlier runs of the same jobs one at a time, the largest resident size of one process was 419 MB for ``ctc_mshr-targets`` and at most 162 MB for every other job that was measured. The CPU time of one job moves several times with the load of the machine: ``ctc_mshr-pool`` took 43 seconds in an earlier run alone at a load average of about 30, and 164 seconds at load averages of 35 to 57.
 
 At the shipped size the MSHR properties took 945 seconds of CPU time with release and targets bounded and without the merge and quota proofs, and the merge induction alone took 2,254 seconds. The release induction at 8 entries passed its base case, but its induction step was stopped after 345 seconds of CPU time without a result, while the same wrapper at 4 entries passes in under 10 seconds. The release job therefore runs at 4 entries and the other MSHR jobs at 8.
+
+The three ``ctc_l2_xlate`` jobs were added after these runs and have not yet run within ``make formal`` or CI. Their figures, from runs one at a time, are given under Address translation.
 
 Yices was tried in place of Bitwuzla on ``ctc_scrubber-safety`` and was slower. It needed 158 seconds of wall clock to reach step 22, which Bitwuzla passed in under a minute on the same machine.
 
@@ -318,7 +324,7 @@ Because the marked quad is any quad and the mark is data that the unit only copi
 Planted faults
 --------------
 
-Each proof was run once on a copy of the sources under ``build/formal`` with one line changed. A BMC of the same wrapper from reset then finds a trace at the step given. Where a helper assertion failed first, the BMC was repeated with the helpers left out so that the trace breaks the property itself, except for the L2 job, whose first 128 clocks are the init walk and whose BMC took 19 minutes. The faults of the scrubber's safety job were run through its induction only, and the row names the assertion that failed first. No BMC trace was produced for them.
+Each proof was run once on a copy of the sources under ``build/formal`` with one line changed. A BMC of the same wrapper from reset then finds a trace at the step given. Where a helper assertion failed first, the BMC was repeated with the helpers left out so that the trace breaks the property itself, except for the L2 job, whose first 128 clocks are the init walk and whose BMC took 19 minutes. The faults of the scrubber's safety job were run through its induction only, and the row names the assertion that failed first. No BMC trace was produced for them. The faults of the translation jobs were run on copies outside the repository, each against the job named in its row.
 
 ============== ======================== ==================================================== ================================
 Job            File                     Change                                               Outcome
@@ -346,6 +352,20 @@ scrubber       ctc_scrubber.v           the sweep compares an L1 line with ``o``
                                         ``c``
 bound          ctc_scrubber_props.sv    hold limit lowered from 38 to 30 clocks              BMC trace breaks held_released
                                                                                              at step 52
+xlate-merge    ctc_l2_xlate_walk.v      ``look_match[1]`` tied to 0                          induction fails at miss_joins,
+                                                                                             job undecided
+xlate-safety   ctc_l2_xlate_walk.v      ``look_match[1]`` tied to 0                          BMC trace breaks miss_joins at
+                                                                                             step 7
+xlate-safety   ctc_l2_xlate_track.v     ``!ahead_reg[s_beat_id]`` dropped from               BMC trace breaks
+                                        ``walk_beat``                                        other_beat_passed at step 7
+xlate-safety   ctc_l2_xlate.v           ``read_wait`` dropped from ``id_hold``               BMC trace breaks
+                                                                                             hold_covers_walks at step 4
+xlate-safety   ctc_l2_xlate_walk.v      level-1 and level-2 word selects swapped in          BMC trace breaks tile_page at
+                                        ``beat_word``                                        step 10
+xlate-safety   ctc_l2_xlate.v           a walk answer with a fault also releases its         BMC trace breaks one_state and
+                                        waiters (``go_next`` without ``!done_fault``)        wait_ends at step 7
+xlate-safety   ctc_l2_xlate.v           a reported failure stays in ``fail_reg``             BMC trace breaks fault_held and
+                                                                                             state_held at step 9
 ============== ======================== ==================================================== ================================
 
 Version aliasing rule
@@ -443,6 +463,99 @@ clear_has_line                       in the L1 sweep pipeline is the one the ans
 The residency rule rests on ``l1_swept`` and ``l2_swept``. A walk moves ``o`` to ``s``, so it needs every line of the slot to lie between ``s`` and ``c``, which the sweep of the pass has made true and which later commits and installs keep. Before these helpers were written both rules were checked by BMC to 30 clocks, about two passes. The proof holds for the reduced size only. It has one L1 and one slice with one line per slot, and an L1 line of the old version is created only between the apply of a write and its commit, so misses that return later under the old epoch are covered by the release rule and not by this proof.
 
 ``ctc_scrubber-bound`` checks ``held_released`` alone by BMC to a depth of 70 clocks from the first reset, so a hold that starts in any of the first 31 clocks is followed past its limit of 38 clocks. With a limit of 30 the BMC finds a longer hold at step 52, and with a limit of 34 it finds none, so the longest hold that it reaches lasts 31 to 34 clocks. With the slice refusing every step once, that covers a write held in any phase of the first two passes. It leaves out holds that start later, and stalls of the slice beyond one clock per step, which are install clocks that the bound does not count.
+
+Address translation
+-------------------
+
+The job instantiates ``ctc_l2_xlate`` with its micro-TLB, walk slots, slot queue and read tracking at the size given under Sizes. The wrapper plays the MSHR file on ``s_rd``, the memory port on ``m_rd`` and ``s_beat``, and the control block on the configuration and invalidation inputs. ``m_rd_ready``, ``enable`` and the time of every beat are free, so a queue may stay full and a read may return at any later clock. Every read is followed at the ports, in issue order per ID, from ``m_rd`` to the beat with ``s_beat_last``, and it is marked as a walk read when the walk pick of the unit drives ``m_rd``. A tile read taken with translation on is held from ``s_rd`` until it leaves on ``m_rd`` or on ``m_fault``.
+
+One context, one virtual page and two page table entries are chosen freely in the first clock and then held. Memory holds the chosen level-1 entry at the address given by the chosen context's table base and the page, and the chosen level-2 entry at the address given by that level-1 entry and the page. Every other word of memory is free and may differ from one read to the next. Either entry may be invalid, and any walk read may be answered with an error.
+
+=================== =========================================================================
+Assertion           Statement
+=================== =========================================================================
+walk_unique         No two walk slots of one context that are busy and not discarded walk the
+                    same page
+miss_joins          A micro-TLB miss on a page that a live slot of its context walks starts
+                    no walk and does not queue for a slot. It waits on that slot, or takes
+                    the walk's answer if it arrives in the same clock
+one_source          At most one of a pass-through read, a tile read and a walk read drives
+                    ``m_rd`` in a clock
+passed_through      A read on ``s_rd`` that is not held leaves on ``m_rd`` in the same clock
+                    with every field unchanged
+accept_free         A tile read is held only for an ID with no tile read held
+tile_held           A tile read leaves on ``m_rd`` only while held, with its ID and context
+fault_held          ``m_fault`` names a held read, never one that leaves on ``m_rd`` in the
+                    same clock
+walk_while_held     A walk read is sent only under the ID of a held read of its context
+waiter_has_walk     A read that waits on a walk names a slot of its own context that is busy
+                    and not discarded
+one_state           A held read is at most one of released, waiting and failed
+wait_ends           A wait ends with the read either released or failed
+state_held          A read that is released, waiting or failed is held
+walk_beat_absorbed  A beat of a walk read never reaches ``m_beat`` and is the last beat of
+                    its read
+other_beat_passed   Every other beat reaches ``m_beat`` in the same clock with its ID and
+                    last flag
+hold_covers_walks   ``id_hold`` is set for every ID with a walk read queued in a slot or
+                    outstanding at the ports
+tile_page           A tile read of the chosen context and page that leaves with translation
+                    on carries its length and ``{page, VA[15:0]}`` from the chosen level-2
+                    entry, and both chosen entries are valid
+tile_untranslated   A tile read that leaves with translation off for its context carries its
+                    virtual address
+read_room           Helper: no ID has more than the 4 reads that the wrapper follows
+=================== =========================================================================
+
+Together ``accept_free``, ``tile_held`` and ``fault_held`` show that a held read leaves at most once, as a read or as a failure, and ``wait_ends`` and ``one_state`` that a wait ends in exactly one of the two. That a wait ends at all is a liveness property and is not proved. ``waiter_has_walk`` shows the safety part of it: a waiting read always names a live walk, whose answer releases or fails it. ``tile_page`` applies to reads that hit the micro-TLB as well as to reads released by a walk, whether the walk reads the level-1 entry or takes it from its cache.
+
+======================= ===================================================================
+Assumption              Reason
+======================= ===================================================================
+Ready of its context    ``s_rd`` shows a read only while ``s_rd_ready`` of its context is
+                        set
+ID lifetime             An ID carries at most one metadata read and then at most one tile
+                        read. The MSHR file frees it, at a free input, only when every read
+                        under it has returned, its tile read is no longer held and
+                        ``id_hold`` is clear
+Read shape              A tile read has address bits 7:0 zero. Every read on ``s_rd`` is 1
+                        or 2 beats long, so that more traffic fits in the bound
+Memory order            A beat names an ID with a read open, reads of one ID return in issue
+                        order, and the last beat completes the read's length. Beats of
+                        different IDs interleave freely
+Invalidation            One pulse at a time until ``inval_done``. A context's enable and
+                        table base change only in the clock of a pulse that names it
+Page table              The chosen entries as above, and the chosen context's table base
+                        never changes
+======================= ===================================================================
+
+``ctc_l2_xlate-merge`` proves ``walk_unique`` and ``miss_joins`` by k-induction with a depth of 1 and needs no helper, because a slot's page changes only when a walk starts, which requires that no live slot of the context walks that page, and a discarded slot never becomes live again. ``ctc_l2_xlate-safety`` checks every assertion by BMC to a depth of 14 clocks from the first reset and proves nothing beyond it. An inductive form of the other assertions needs invariants that tie the wrapper's reads of each ID to the counters of ``ctc_l2_xlate_track``, the slot states and IDs to the walk reads outstanding, the held reads to the lookup stage, the slot queue links, the park RAM and the failure report, and the chosen page in the micro-TLB, the cached level-1 entry and the slot addresses to the chosen entries. These invariants have not been written. Each further clock of the BMC roughly doubles its time. In a run to 24 clocks with 2 micro-TLB ways per context, at a load average of about 16 on 8 cores, step 11 was reached after 18 seconds, step 13 after 74 seconds and step 14 after 169 seconds, so the bound is 14 clocks.
+
+``ctc_l2_xlate-reach`` runs the same wrapper in cover mode to 14 clocks and fails unless every trace below is reached. This shows that the bound of the safety job takes in the cases that its assertions are about.
+
+=================== ====== ================================================================
+Cover               Step   Trace
+=================== ====== ================================================================
+waiter_discarded    4      An invalidation discards a walk that a read waits on
+miss_joined         5      A miss joins a walk in flight and waits on it
+level2_answer       6      A walk read of the chosen level-2 entry is answered without error
+waits_for_slot      7      A miss finds both slots of its context busy and queues
+beat_ahead_of_walk  7      A metadata beat passes while a walk read under its ID is out
+waiter_failed       8      A read fails on ``m_fault``
+entry_replaced      9      A walk answer replaces a valid micro-TLB entry of its context
+released_page_left  11     A read released by a walk leaves with the chosen page
+queued_read_walks   11     A read that queued for a slot starts its own walk
+=================== ====== ================================================================
+
+The three jobs passed on ``75ecee0``, one after another with ``make formal-ctc_l2_xlate-<task>`` at a load average of about 17 on 8 cores, while the unit tests ran beside them.
+
+=================== ========== ======= ====== ======
+Job                 Mode       Result  CPU s  Wall s
+=================== ========== ======= ====== ======
+ctc_l2_xlate-safety BMC 14     pass    153    155
+ctc_l2_xlate-reach  cover 14   pass    62     106
+ctc_l2_xlate-merge  induction  pass    2      3
+=================== ========== ======= ====== ======
 
 Concurrent forms
 ----------------
@@ -574,9 +687,28 @@ offer_latest, walk_drained
 other scrubber helpers             none                                              relate the scrubber to the
                                                                                      wrapper's table, lines and slice
                                                                                      pipeline, or read the record RAM
+walk_unique, miss_joins,           ``ctc_l2_xlate_chk``, same names                  for every context and ID
+one_source, waiter_has_walk,
+one_state, wait_ends, state_held,
+walk_beat_absorbed,
+other_beat_passed, read_room
+passed_through                     ``ctc_l2_xlate_chk.metadata_passes``,             compare the ID and address
+                                   ``untranslated_passes``
+accept_free, tile_held, fault_held ``ctc_l2_xlate_chk.accept_free``, ``issue_held``,
+                                   ``fault_held``, ``fault_not_issued``
+walk_while_held                    ``ctc_l2_xlate_chk.walk_read_while_held``         without the context
+hold_covers_walks                  ``ctc_l2_xlate_chk.hold_in_flight``,
+                                   ``hold_queued``, ``walk_read_holds``
+tile_page                          ``ctc_l2_xlate_chk.release_installs``,            against the page that the last
+                                   ``released_page``                                 walk of the read's page
+                                                                                     installed, not against memory
+tile_untranslated                  none                                              the testbench's reference checks
+                                                                                     every address on ``m_rd``
 ================================== ================================================= =================================
 
 ``l2_in_interval`` relates the scrubber's records to the lines of every slice, which no single checker sees. Its simulation form is therefore split. The scrubber checker requires that every slice takes each sweep index of a pass once and in order before the next walk moves ``o``, and the L2 tag checker requires that a line left valid by its sweep step carries the slice's shadow version. Together they give the property for every line that was resident when its pass began.
+
+``ctc_l2_xlate_chk`` was run in ``make xlate-merge``, ``xlate-slots`` and ``xlate-random-plain`` on a copy of the sources with two faults planted one at a time. With ``look_match[1]`` tied to 0, ``miss_joins`` fails in xlate-random-plain, while xlate-merge and xlate-slots still pass. With bit 0 of the translated page inverted in ``stage_page``, ``released_page`` fails in xlate-merge and xlate-random-plain, where the testbench's own address check fails as well. With the new assertions the checker passed all 23 tests of ``make -j2 xlate-pass-hit ... xlate-random-stalls``.
 
 ``ctc_l2_tag_chk`` was run with a planted fault (``r_forward`` tied to 0), which ``read_stage_current``, ``compare_stage_current``, ``decide_stage_current``, ``sweep_line_current`` and ``last_write_current`` report in ``make l2-tag-smoke``. ``ctc_scrubber_chk`` was run with a pass ended one step early, which ``sweep_pass_complete`` reports in ``make scrub-smoke``. ``ctc_l1_data_chk`` was run in ``make l1-data-smoke`` with three faults planted one at a time in ``ctc_l1_data``. The full flag of the output stage set with one slot in use is reported by ``slots_flags``, a push pointer that steps by two by ``queue_pointers``, and a head register that leaves reset valid by ``head_in_queue``, ``quads_counted``, ``rob_copies_queued`` and ``rob_count_bound``.
 
