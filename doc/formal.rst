@@ -529,7 +529,7 @@ Page table              The chosen entries as above, and the chosen context's ta
                         never changes
 ======================= ===================================================================
 
-``ctc_l2_xlate-merge`` proves ``walk_unique`` and ``miss_joins`` by k-induction with a depth of 1 and needs no helper, because a slot's page changes only when a walk starts, which requires that no live slot of the context walks that page, and a discarded slot never becomes live again. ``ctc_l2_xlate-safety`` checks every assertion by BMC to a depth of 14 clocks from the first reset and proves nothing beyond it. An inductive form of the other assertions needs invariants that tie the wrapper's reads of each ID to the counters of ``ctc_l2_xlate_track``, the slot states and IDs to the walk reads outstanding, the held reads to the lookup stage, the slot queue links, the park RAM and the failure report, and the chosen page in the micro-TLB, the cached level-1 entry and the slot addresses to the chosen entries. These invariants have not been written. Each further clock of the BMC roughly doubles its time. In a run to 24 clocks with 2 micro-TLB ways per context, at a load average of about 16 on 8 cores, step 11 was reached after 18 seconds, step 13 after 74 seconds and step 14 after 169 seconds, so the bound is 14 clocks.
+``ctc_l2_xlate-merge`` proves ``walk_unique`` and ``miss_joins`` by k-induction with a depth of 1 and needs no helper, because a slot's page changes only when a walk starts, which requires that no live slot of the context walks that page, and a discarded slot never becomes live again. ``ctc_l2_xlate-safety`` checks every assertion by BMC to a depth of 14 clocks from the first reset and proves nothing beyond it. An inductive form of the other assertions needs invariants that tie the wrapper's reads of each ID to the counters of ``ctc_l2_xlate_track``, the slot states and IDs to the walk reads outstanding, the held reads to the lookup stage, the slot queue links, the park RAM and the failure report, and the chosen page in the micro-TLB, the cached level-1 entry and the slot addresses to the chosen entries. These invariants have not been written. Each further clock of the BMC roughly doubles its time. In a run to 24 clocks with 2 micro-TLB ways per context, at a load average of about 16 on 8 cores, step 11 was reached after 18 seconds, step 13 after 74 seconds and step 14 after 169 seconds, so the bound is 14 clocks. A single run of the safety job to 16 clocks, outside ``make formal``, also passed, in 720 seconds of CPU time.
 
 ``ctc_l2_xlate-reach`` runs the same wrapper in cover mode to 14 clocks and fails unless every trace below is reached. This shows that the bound of the safety job takes in the cases that its assertions are about.
 
