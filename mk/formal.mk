@@ -4,14 +4,17 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 # sby file and task of every job that CI runs, longest first so that a small -j packs well
 FORMAL_JOBS := \
   ctc_l1_data \
+  ctc_l2_xlate:safety \
   ctc_mshr:targets \
   ctc_scrubber:bound \
+  ctc_l2_xlate:reach \
   ctc_l2_tag \
   ctc_mshr:pool \
   ctc_mshr:merge \
   ctc_mshr:visible \
   ctc_scrubber:safety \
   ctc_mshr:release \
+  ctc_l2_xlate:merge \
   ctc_mshr_quota
 
 formal_name = $(subst :,-,$(1))
