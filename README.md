@@ -14,16 +14,17 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
                v  |
            ctc_l2_slice: ctc_l2_tag <-> ctc_mshr <-> ctc_meta_cache
                                            ^
-                              ctc_decomp <-+- fill storage <-- ctc_mem_port <--> m_axi p      p = 0..3
+                              ctc_decomp <-+- fill storage <-- ctc_l2_xlate <-- ctc_mem_port <--> m_axi p      p = 0..3
 ```
 
 ## Status
 
-Main holds release 1.0 of Copan-TC with two changes to its RTL: a commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance, and the MSHR install choice is registered, so that the slice meets 320 MHz after placement. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
+Main holds release 1.0 of Copan-TC with three changes to its RTL. A commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance. The MSHR install choice is registered, so that the slice meets 320 MHz after placement. Each slice now translates the tile reads of contexts that run in their own virtual address space (`ctc_l2_xlate`), the first feature of the requirements' later work. Translation is tested in its own testbench and at the top, and it has a protocol model, formal jobs and mutants. The slice with it synthesizes at 320 MHz, but it has not been placed and the translation unit has no layout piece yet. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
 
 - The slice meets 320 MHz after placement by +7.5 ps (`make synth-place UNIT=ctc_l2_slice`), before clock tree synthesis and routing.
 - Of the 27 layout pieces, 14 are routed with every net, no DRC violation and no negative setup or hold slack at WC and BC, `ctc_meta_cache` fails hold at BC by 16.6 ps, and 12 have not been laid out. The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
-- The gate-level checks run on a reduced top of one L1 and one slice.
+- The gate-level checks run on a reduced top of one L1 and one slice, synthesized before translation was added.
+- The translation unit has not been laid out, and the slice and full top have not been placed or synthesized with it beyond `make synth-unit UNIT=ctc_l2_slice`.
 
 ## Features
 
@@ -35,6 +36,7 @@ Main holds release 1.0 of Copan-TC with two changes to its RTL: a commit now tak
 - An AXI4 read master per slice with 64 IDs, an outstanding-beat cap with a part reserved for contexts that have an MSHR floor, per-context DWRR charged in beats and token buckets. SLVERR and DECERR answer every waiting request with an error and install nothing.
 - Descriptors staged and committed atomically by the version write. A commit takes effect for quads in exactly the first clock of its B response: a quad accepted before it uses the old descriptor however long it waits and however many later commits pass, and a quad accepted in it or later uses the new one. Outdated requests never hit, merge or install.
 - A version scrubber that tracks the oldest resident version of every slot, sweeps every L1, L2 and metadata tag in the background, and holds a version write that would alias a resident line until the sweep has passed.
+- Per-context address translation in every slice: a micro-TLB per context of 8 fully associative page entries and one level-1 entry, looked up in one registered stage, two walk slots per context with misses of a page merged onto its walk, walk reads under the ID of the entry that started them through the memory port's arbitration and charged to its context, faults that fail the waiting tile reads and are recorded for software, and an invalidation register whose B response is its ordering point. Metadata reads stay physical.
 - Run-time partitioning (shared, way-partitioned, stereo), weights, quotas, floors and token buckets, per-context statistics and an error interrupt.
 
 ## Layout
@@ -178,3 +180,8 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Code repetition | The testbenches share their harness, test list, failure record, packet layout and tile format (`dv/common`), but 250 pairs of six or more alike lines remain in `dv/`, most of them declaration lists and port assignments of the same shape. The two RAM testbench wrappers still share about 40 lines, `l2_slice_smoke` keeps its own slice driver, and the end of the clock step is repeated in the two L1 data smoke benches. |
 | Seed regression at the release RTL | The seed regression (`make regress`, 1,960 runs, all passed at `2f67ab0`) has not been run at the current RTL, which changes the descriptor table, the L1 front end and the MSHR install choice. The new commit-point tests ran at seeds 2 to 4 besides their own, and the L1 commit and random tests at seeds 2 to 6. |
 | Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
+| Translation layout and size | The translation unit has no layout piece. In the slice's synthesis (`make synth-unit UNIT=ctc_l2_slice` at `bde190f`) it takes about 61,000 of the slice's 404,441 standard cells, 13,458 of them in the flop array that holds the parked tile reads (`ctc_ram_1r1w`, 64 by 40 bits), which a register file macro could replace. At that size it must be laid out in pieces. The slice has not been placed with it, and the full top has not been synthesized with it. |
+| Translation under repeated invalidations | An invalidation discards every walk in flight of its contexts, and their tile reads walk again. When invalidations of a context follow each other faster than a walk takes, its walks can be discarded again and again, so no progress bound holds for that context while the writes continue. Other contexts are not affected. |
+| Translation port sharing | The translation unit picks its own reads (walk reads and released tile reads) a clock ahead from flops and holds `s_rd_ready` low for every context in the clock it sends one. When the memory port queue of the chosen context is not ready in that clock, the pick is repeated. The memory port's queue ready falls only after a read enters that queue, so the repeat is short in the block, but a unit testbench probe whose queue ready alternates clock by clock held another context's reads for 300 clocks. |
+| Translation checks | The formal job proves walk merging by induction, and checks release, beat routing, the ID hold and the translated page by a BMC of 14 clocks at 2 contexts and 4 IDs. The MSHR proofs tie the new translation inputs low, so the fault end of a read and the ID hold are checked in simulation only. At the top, the reference model accepts a lane error behind any failed walk read of the same 32-byte beat, accepts translations from any table state since the start of the last invalidation write before acceptance, and checks the walk and fault counters against bounds, not exact counts. |
+| Untranslated reads at a translation enable | The B of a write that turns translation on waits only for translated reads, so tile reads issued before it with physical addresses may still be in flight at B (`doc/interface.rst`, Invalidation). |
