@@ -435,6 +435,8 @@ Slack (ps)  Levels Path
 
 The arbiter paths into the new install registers have +257.2 ps (``m_inst_valid``) and +257.6 ps (``inst_drop_valid``). No net has 32 loads or more after placement. The run took 25 minutes for synthesis, 6 minutes for the floorplan steps, 20 minutes for global placement, 11 minutes for ``repair_design``, 10 minutes for detailed placement and 7 minutes for ``repair_timing``, with at most 4.7 GB resident, on a machine at a load of about 14.
 
+With the translation unit between the MSHR file and the memory port (``bde190f``), ``make synth-unit UNIT=ctc_l2_slice`` gives 404,441 standard cells and 97 macros, with a worst setup slack of +962.7 ps, a total negative slack of 0 and no failing endpoint at ``WC``. The run took 13 minutes. The translation unit adds about 61,000 cells: 17,034 in the micro-TLBs (``ctc_l2_xlate_tlb``), 12,037 in the walk slots (``ctc_l2_xlate_walk``), 4,308 in the beat tracking and drain (``ctc_l2_xlate_track``), 14,293 in the unit's own logic and 13,458 in the flop array of its parked tile reads. The worst family starts at input ``cfg_beat_cap`` and ends at the deficits of ``ctc_mem_port`` (+962.7 ps, 37 levels). The worst path into the unit runs from the beat ID of the memory port to the walk slots (+1120.0 ps, 48 levels), and the worst path from it into ``ctc_mshr`` from a walk slot's ID to the quota counters (+1384.3 ps). The slice has not been placed with the unit.
+
 The run took 9 minutes for the floorplan steps, 51 minutes for global placement, 19 minutes for ``repair_design``, 21 minutes for detailed placement and 29 minutes for ``repair_timing`` and its reports, with at most 5.1 GB resident, on a machine at a load of about 30. A first attempt at detailed placement was killed when the machine ran out of memory, and the flow resumed from ``3_4_place_resized``.
 
 The 2,000 worst endpoints of the slice at ``56602c6`` formed one family: input ``enable`` through three wire buffers (330 ps) to the read issue logic of ``ctc_mshr_reads`` (14 levels), then ``ctc_mshr`` (20 levels) and ``ctc_mem_port`` (8 levels), to the storage of the per-context request queues of the memory port (46 levels). The path is combinational from the port to the queue write, so it needs a register stage in the RTL, at the output of ``ctc_mshr`` toward ``ctc_mem_port`` or after ``enable``.
