@@ -104,8 +104,14 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,954 of 2,959, branches 1,213 of 1,218, toggle bits 77,699 of 79,001 (unit builds only), expression terms 3,636 of 3,679; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
 | Cover points | every point of the test plan hit | 40 of the test plan (`COVER_POINTS`) and 47 in all written, all hit | `coverage` |
 | SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, 387 s of wall clock for the target on four cores | `formal` |
-| Protocol models | no error | 487,044 states (version protocol with the commit point) and 961,128 states (slice tag pipeline), no error, 9 s and 58 s (limit 300 s each) | `model` |
+| Protocol models | no error | 487,044 states (version protocol with the commit point), 961,128 states (slice tag pipeline) and 468,246 states (translation against invalidation), no error, 9 s, 58 s and 38 s (limit 300 s each; the translation model alone, on a loaded machine) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, 1,960 passed and none failed, at the release RTL (`2f67ab0`) | `regress` |
+| L1 lookups per clock, all-hit bilinear trace, translation on for every context | 3.80 | 4.00 on every L1 | `top-xlate-throughput` |
+| Fill bandwidth share with translation on for both contexts, weights 1:1 and 3:1 | 0.5 and 0.25 within 5% | 0.4997 and 0.2425 | `top-xlate-fairness-1to1`, `top-xlate-fairness-3to1` |
+| Compositor L2 hit rate and 99th-percentile miss latency beside an 8 MiB stream, translation on for both, the streamer missing its micro-TLB on every new page (548 walk reads) | within 2 points and 10% of solo | hit rate equal to solo, -1.3% | `top-xlate-isolation` |
+| Compressed miss cost over an uncompressed one with translation on, the tile pages' translations resident | at most 4 clocks | at most +2 clocks | `top-xlate-fill-cost` |
+| Reads of pages released by an invalidation, after its B | none | none of 32 released pages read after B, B 7 to 287 clocks after the write in its rounds | `top-xlate-invalidate` |
+| Slice after synthesis at 320 MHz with the translation unit, WC | no negative setup slack | +962.7 ps, no failing endpoint, 404,441 standard cells (`bde190f`) | `synth-unit UNIT=ctc_l2_slice` |
 | Quads that meet a commit of their slot, each checked against the descriptor in force at its acceptance | every quad uses the descriptor of the last commit whose B came no later than its acceptance | pass; on the release 1.0 RTL the six `top-commit-*` runs of `dv/top/commit_tests.cpp` and `top-commit-refill` fail with a quad that used the next commit's descriptor | `top-commit-desc-miss`, `-back-to-back`, `-every-base`, `-held-input`, `-at-b`, `-wrap-held`, `top-commit-refill`, `top-commit-walk` |
 | Slice after placement at 320 MHz, WC | no negative setup slack | +7.5 ps, no failing endpoint, 447,944 standard cells after placement (`51d060c`) | `synth-place UNIT=ctc_l2_slice` |
 | Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`) | `synth` |
