@@ -116,8 +116,8 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Slice after placement at 320 MHz, WC | no negative setup slack | +7.5 ps, no failing endpoint, 447,944 standard cells after placement (`51d060c`) | `synth-place UNIT=ctc_l2_slice` |
 | Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`) | `synth` |
 | Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 14 of 27 pieces pass, `ctc_meta_cache` fails hold at BC by 16.6 ps, 12 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
-| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `bc14fc4`) | `netlist-x` |
-| Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (RTL of `bc14fc4`) | `netlist-test` |
+| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `a7007ec`, before the tag pipeline module and translation) | `netlist-x` |
+| Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (RTL of `a7007ec`, before the tag pipeline module and translation) | `netlist-test` |
 | CI run time, `.ci/run` on 2 cores | well inside 120 minutes | not timed at the current tests; 67.9 minutes on two cores of a shared 8-core machine at the release tests (`edcbc97`). On four cores beside layout runs the current `.ci/run` took 31.5 minutes (`bc14fc4`) | `ci` |
 | CI run time on 8 cores | 30 minutes | 15.7 minutes (944 s), `.ci/run` on a clean clone of `51909e4` (the release RTL and testbenches) with an empty HOME on the idle 8-core machine, all six targets passed | `ci` |
 
@@ -161,7 +161,7 @@ Every piece is timed on its own ports with the block's port budgets. The port de
 
 `ctc_ctrl` routed with no change of floorplan or RTL. Its global routing had no overflow on any layer, and the 6,635 violations left by the first pass of detailed routing lie nearly all on M2 and M3 between standard-cell pins, not at the ports. The router cleared them in three more passes (501, 12, 0) in 36 minutes at 8.3 GB, so the earlier runs had stopped for memory and time, not for a fault of the piece. `ctc_meta_cache` fails hold at BC by 16.6 ps on four write-data pins of one data macro, whose clock arrives over a long, weakly driven wire (247 ps at the macro against 158 ps at the launching flop). Global routing had repaired these paths to +19.7 ps, and detailed routing took 36 ps more. A second run with a hold margin of 60 ps for the piece ran out of hold buffers at clock tree synthesis (4,690 buffers), so the setting was taken back. The detailed routing of `ctc_l2_tag_pipeline` was first stopped by the kernel for lack of memory at 15.6 GB while two other pieces routed beside it. It was resumed from global routing with the machine to itself and six threads, and it routed in 27 minutes at a peak of 16.9 GB (commit `56946d7`, whose tag pipeline logic is that of `ctc_l2_tag_pipe`, apart from the register that stood in for the data array and the two-entry fill FIFO). `ctc_l2_tag_data` placed and met hold at clock tree synthesis with 2,471 buffers, and its global routing was stopped in the fourth of its overflow iterations to give memory to the tag pipeline. `ctc_l1_desc_cache` and `ctc_mshr_service` have not been laid out at their current RTL. `ctc_l1_tag_bank`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out, for lack of time on this machine. Detailed routing took 8 to 9 GB on the pieces of 20,000 to 25,000 cells and 16.9 GB on the tag pipeline, so a piece of that size needs the machine nearly to itself.
 
-The netlist checks ran on a reduced top of one L1 and one slice, synthesized from the current RTL (that of `bc14fc4`) by `make netlist-synth` in 13.6 minutes at 1.5 GB, because a gate-level run of the full top does not fit the machine. The reduced top of the release RTL (`5946665`) had 640,057 cells, and the cells of the current one were not counted. `make netlist-test` passed: the data test ran on the reduced RTL against the reference model at seed 1, and its record of every port in every clock (2,930 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
+The netlist checks ran on a reduced top of one L1 and one slice, synthesized by `make netlist-synth` from the RTL of `a7007ec`, which has the one broadcast bus of the descriptor table and its data registers out of reset but predates the tag pipeline module (the same logic) and address translation. Synthesis took 37 minutes at 1.5 GB on a loaded machine and gave 646,295 cells, against 640,057 at the release RTL (`5946665`). A gate-level run of the full top does not fit the machine. `make netlist-test` passed: the data test ran on the reduced RTL against the reference model at seed 1, and its record of every port in every clock (2,930 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
 
 ## Known issues
 
