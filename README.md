@@ -114,7 +114,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Slice after synthesis at 320 MHz with the translation unit, WC | no negative setup slack | +962.7 ps, no failing endpoint, 404,441 standard cells (`bde190f`) | `synth-unit UNIT=ctc_l2_slice` |
 | Quads that meet a commit of their slot, each checked against the descriptor in force at its acceptance | every quad uses the descriptor of the last commit whose B came no later than its acceptance | pass; on the release 1.0 RTL the six `top-commit-*` runs of `dv/top/commit_tests.cpp` and `top-commit-refill` fail with a quad that used the next commit's descriptor | `top-commit-desc-miss`, `-back-to-back`, `-every-base`, `-held-input`, `-at-b`, `-wrap-held`, `top-commit-refill`, `top-commit-walk` |
 | Slice after placement at 320 MHz, WC | no negative setup slack | +7.5 ps, no failing endpoint, 447,944 standard cells after placement (`51d060c`) | `synth-place UNIT=ctc_l2_slice` |
-| Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`) | `synth` |
+| Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`, before translation) | `synth` |
 | Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 14 of 27 pieces pass, `ctc_meta_cache` fails hold at BC by 16.6 ps, 12 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `a7007ec`, before the tag pipeline module and translation) | `netlist-x` |
 | Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (RTL of `a7007ec`, before the tag pipeline module and translation) | `netlist-test` |
@@ -127,7 +127,7 @@ The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the r
 
 ## Synthesis and layout
 
-The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.70 million standard cells and 528 macros, worst setup slack +1202.1 ps on data paths and +466.5 ps from the unbuffered `rst_n`, with the current RTL (that of `bc14fc4`). Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once.
+The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.70 million standard cells and 528 macros, worst setup slack +1202.1 ps on data paths and +466.5 ps from the unbuffered `rst_n`, with the RTL of `bc14fc4`, which predates address translation, the one broadcast bus of the descriptor table and the tag pipeline module. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once.
 
 The slice moved four tables out of flops (the fill window's header store, the target pool's recycle queue, the MSHR clear values and metadata lines) and forms its memory port's reserve parts through one multiplier. It synthesizes to 340,654 standard cells and 97 macros with a worst setup slack of +1003.1 ps at `36e15a7`, against 385,976 cells and +939.4 ps before (`make synth-unit UNIT=ctc_l2_slice`). The slice before those changes (`d6f6ef7`) was placed with `repair_timing` run to its end and misses 320 MHz by 10.3 ps on 8 endpoints (`make synth-place UNIT=ctc_l2_slice`), in two path families of the MSHR line slots. One of them was taken off the line pick in the RTL at `689e0ac`. At that commit the slice (340,649 standard cells after synthesis) missed by 10.0 ps on 3 endpoints after `repair_timing`, in the family from the oldest line slot through the install port into the tag pipeline. With the install choice formed a clock ahead from the next state of the line slots (`51d060c`, 341,375 standard cells after synthesis) the slice meets 320 MHz after placement with `repair_timing`: worst setup slack +7.5 ps and no failing endpoint at WC (`make synth-place UNIT=ctc_l2_slice`). After placement `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. Details are in `doc/synthesis.rst`.
 
@@ -144,7 +144,7 @@ Every piece is timed on its own ports with the block's port budgets. The port de
 | Piece | Cells after routing | Cell area | Macros | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Result | Commit | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `ctc_scrubber` | 3,947 | 352.6 | 8 | 3,621 of 3,621 | 0 | +1760.1 / +1821.9 | +70.3 / +29.7 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_scrubber` |
-| `ctc_desc_table` | 7,861 | 856.7 | 4 | 7,043 of 7,043 | 0 | +1702.4 / +1818.3 | +62.9 / +13.0 | pass | `bc14fc4` | `pnr-piece PIECE=ctc_desc_table` |
+| `ctc_desc_table` | 7,861 | 856.7 | 4 | 7,043 of 7,043 | 0 | +1702.4 / +1818.3 | +62.9 / +13.0 | pass | `bc14fc4`, before the one broadcast bus | `pnr-piece PIECE=ctc_desc_table` |
 | `ctc_l1_tag_split` | 4,367 | 484.9 | 0 | 4,441 of 4,441 | 0 | +1568.5 / +1755.0 | +76.0 / +31.1 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_l1_tag_split` |
 | `ctc_l1_miss_table` | 568 | 64.5 | 0 | 482 of 482 | 0 | +2044.1 / +2294.1 | +104.4 / +54.2 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_l1_miss_table` |
 | `ctc_l1_data_fill` | 10,226 | 1401.9 | 0 | 10,073 of 10,073 | 0 | +1788.7 / +2160.7 | +67.5 / +24.9 | pass | `986b430` | `pnr-piece PIECE=ctc_l1_data_fill` |
@@ -155,11 +155,11 @@ Every piece is timed on its own ports with the block's port budgets. The port de
 | `ctc_mshr_cam` | 10,446 | 1145.1 | 0 | 12,685 of 12,685 | 0 | +1904.7 / +2210.6 | +38.1 / +24.8 | pass | `46b263a` | `pnr-piece PIECE=ctc_mshr_cam` |
 | `ctc_mshr_reads` | 8,283 | 912.9 | 0 | 7,834 of 7,834 | 0 | +509.3 / +1250.5 | +69.5 / +51.7 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_mshr_reads` |
 | `ctc_l2_tag_fill_fifo` | 19,683 | 2824.7 | 0 | 18,962 of 18,962 | 0 | +1513.4 / +1976.9 | +83.4 / +36.8 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_l2_tag_fill_fifo` |
-| `ctc_ctrl` | 23,980 | 3405.8 | 0 | 22,893 of 22,893 | 0 | +1395.6 / +1783.0 | +40.5 / +29.6 | pass | `57eaaf7` | `pnr-piece PIECE=ctc_ctrl` |
+| `ctc_ctrl` | 23,980 | 3405.8 | 0 | 22,893 of 22,893 | 0 | +1395.6 / +1783.0 | +40.5 / +29.6 | pass | `57eaaf7`, before the translation registers | `pnr-piece PIECE=ctc_ctrl` |
 | `ctc_meta_cache` | 25,967 | 3022.4 | 28 | 25,995 of 25,995 | 0 | +683.2 / +1592.3 | +33.5 / -16.6 | fail (hold at BC) | `753b8f3` | `pnr-piece PIECE=ctc_meta_cache` |
 | `ctc_l2_tag_pipeline` | 43,250 | 6031.1 | 15 | 43,035 of 43,035 | 0 | +1260.7 / +1650.0 | +40.5 / +29.6 | pass | `56946d7`, before `ctc_l2_tag_pipe` | `pnr-piece PIECE=ctc_l2_tag_pipeline` |
 
-`ctc_ctrl` routed with no change of floorplan or RTL. Its global routing had no overflow on any layer, and the 6,635 violations left by the first pass of detailed routing lie nearly all on M2 and M3 between standard-cell pins, not at the ports. The router cleared them in three more passes (501, 12, 0) in 36 minutes at 8.3 GB, so the earlier runs had stopped for memory and time, not for a fault of the piece. `ctc_meta_cache` fails hold at BC by 16.6 ps on four write-data pins of one data macro, whose clock arrives over a long, weakly driven wire (247 ps at the macro against 158 ps at the launching flop). Global routing had repaired these paths to +19.7 ps, and detailed routing took 36 ps more. A second run with a hold margin of 60 ps for the piece ran out of hold buffers at clock tree synthesis (4,690 buffers), so the setting was taken back. The detailed routing of `ctc_l2_tag_pipeline` was first stopped by the kernel for lack of memory at 15.6 GB while two other pieces routed beside it. It was resumed from global routing with the machine to itself and six threads, and it routed in 27 minutes at a peak of 16.9 GB (commit `56946d7`, whose tag pipeline logic is that of `ctc_l2_tag_pipe`, apart from the register that stood in for the data array and the two-entry fill FIFO). `ctc_l2_tag_data` placed and met hold at clock tree synthesis with 2,471 buffers, and its global routing was stopped in the fourth of its overflow iterations to give memory to the tag pipeline. `ctc_l1_desc_cache` and `ctc_mshr_service` have not been laid out at their current RTL. `ctc_l1_tag_bank`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out, for lack of time on this machine. Detailed routing took 8 to 9 GB on the pieces of 20,000 to 25,000 cells and 16.9 GB on the tag pipeline, so a piece of that size needs the machine nearly to itself.
+`ctc_ctrl` routed with no change of floorplan or RTL. Its global routing had no overflow on any layer, and the 6,635 violations left by the first pass of detailed routing lie nearly all on M2 and M3 between standard-cell pins, not at the ports. The router cleared them in three more passes (501, 12, 0) in 36 minutes at 8.3 GB, so the earlier runs had stopped for memory and time, not for a fault of the piece. `ctc_meta_cache` fails hold at BC by 16.6 ps on four write-data pins of one data macro, whose clock arrives over a long, weakly driven wire (247 ps at the macro against 158 ps at the launching flop). Global routing had repaired these paths to +19.7 ps, and detailed routing took 36 ps more. A second run with a hold margin of 60 ps for the piece ran out of hold buffers at clock tree synthesis (4,690 buffers), so the setting was taken back. The detailed routing of `ctc_l2_tag_pipeline` was first stopped by the kernel for lack of memory at 15.6 GB while two other pieces routed beside it. It was resumed from global routing with the machine to itself and six threads, and it routed in 27 minutes at a peak of 16.9 GB (commit `56946d7`, whose tag pipeline logic is that of `ctc_l2_tag_pipe`, apart from the register that stood in for the data array and the two-entry fill FIFO). `ctc_l2_tag_data` placed and met hold at clock tree synthesis with 2,471 buffers, and its global routing was stopped in the fourth of its overflow iterations to give memory to the tag pipeline. The rows of `ctc_desc_table` and `ctc_ctrl` predate their current RTL: the descriptor table has since lost its duplicate L1 broadcast ports and the reset of one data register, and the control block has gained the translation registers, the invalidation handshake, the fault record and two counters per context. `ctc_l1_desc_cache` and `ctc_mshr_service` have not been laid out at their current RTL. `ctc_l1_tag_bank`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out, for lack of time on this machine. Detailed routing took 8 to 9 GB on the pieces of 20,000 to 25,000 cells and 16.9 GB on the tag pipeline, so a piece of that size needs the machine nearly to itself.
 
 The netlist checks ran on a reduced top of one L1 and one slice, synthesized by `make netlist-synth` from the RTL of `a7007ec`, which has the one broadcast bus of the descriptor table and its data registers out of reset but predates the tag pipeline module (the same logic) and address translation. Synthesis took 37 minutes at 1.5 GB on a loaded machine and gave 646,295 cells, against 640,057 at the release RTL (`5946665`). A gate-level run of the full top does not fit the machine. `make netlist-test` passed: the data test ran on the reduced RTL against the reference model at seed 1, and its record of every port in every clock (2,930 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
 
