@@ -104,7 +104,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,954 of 2,959, branches 1,213 of 1,218, toggle bits 77,699 of 79,001 (unit builds only), expression terms 3,636 of 3,679; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
 | Cover points | every point of the test plan hit | 40 of the test plan (`COVER_POINTS`) and 47 in all written, all hit | `coverage` |
 | SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, 387 s of wall clock for the target on four cores | `formal` |
-| Protocol models | no error | 487,044 states (version protocol with the commit point), 961,128 states (slice tag pipeline) and 468,246 states (translation against invalidation), no error, 9 s, 58 s and 38 s (limit 300 s each; the translation model alone, on a loaded machine) | `model` |
+| Protocol models | no error | 487,044 states (version protocol with the commit point), 961,128 states (slice tag pipeline) and 468,246 states (translation against invalidation), no error, 6 s, 19 s and 65 s on a loaded machine (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, 1,960 passed and none failed, at the release RTL (`2f67ab0`) | `regress` |
 | L1 lookups per clock, all-hit bilinear trace, translation on for every context | 3.80 | 4.00 on every L1 | `top-xlate-throughput` |
 | Fill bandwidth share with translation on for both contexts, weights 1:1 and 3:1 | 0.5 and 0.25 within 5% | 0.4997 and 0.2425 | `top-xlate-fairness-1to1`, `top-xlate-fairness-3to1` |
