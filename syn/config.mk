@@ -121,6 +121,19 @@ CTC_UTILIZATION_ctc_mshr_cam = 10
 CTC_HALO_ctc_l2_tag_data = 10 10
 CTC_UTILIZATION_ctc_l2_tag_data = 30
 
+# The clock tree builds the macro clock pins as a tree of their own and by
+# default drives up to four of them from one leaf buffer. A register file
+# clock pin is 25 fF, so in the metadata cache one leaf drove 115 fF and the
+# clock reached a data macro 89 ps after the flop that feeds its write data,
+# which hold repair could not cover at BC. Each macro clock pin of that piece
+# gets a leaf buffer of its own. CTS_ARGS replaces the flow's argument list,
+# so the flow's two flags are repeated.
+CTC_CTS_ARGS_ctc_meta_cache = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 1
+
+ifneq ($(CTC_CTS_ARGS_$(CTC_TOP)),)
+export CTS_ARGS = $(CTC_CTS_ARGS_$(CTC_TOP))
+endif
+
 export CORE_UTILIZATION ?= $(or $(CTC_UTILIZATION_$(CTC_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
