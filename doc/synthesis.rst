@@ -246,6 +246,7 @@ Every piece below was laid out with the constraints of Constraints. The commit o
    ``ctc_l2_tag_fill_fifo`` 19,683 2824.7     0      +1513.4 +83.4  +1976.9 +36.8  0   18,962 of 18,962 ``6c7bec3`` pass
    ``ctc_ctrl``             23,980 3405.8     0      +1395.6 +40.5  +1783.0 +29.6  0   22,893 of 22,893 ``57eaaf7`` pass
    ``ctc_meta_cache``       25,967 3022.4     28     +683.2  +33.5  +1592.3 -16.6  0   25,995 of 25,995 ``753b8f3`` fail
+   ``ctc_l1_tag_bank``      28,878 3790.9     0      +411.1  +85.5  +1131.6 +51.6  0   27,618 of 27,618 ``fb28e39`` pass
    ``ctc_l2_tag_pipeline``  43,250 6031.1     15     +1260.7 +40.5  +1650.0 +29.6  0   43,035 of 43,035 ``56946d7`` pass
    ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
 
@@ -257,7 +258,9 @@ The port reference made hold repair much lighter than the latency model did. Wit
 
 ``ctc_ctrl`` is laid out with the default floorplan (40%, a die of 94.9 um square). Its steps up to global routing were run through the flow's own ``grt`` target at ``753b8f3``, beside uncommitted changes to ``ctc_l2_tag`` and ``syn/config.mk`` that it does not use, and the rest by ``make pnr-piece PIECE=ctc_ctrl SYNTH_CORES=3`` at ``57eaaf7``. Global routing found no overflow on any layer and used 14.0% of the routing resources (32.3% on M2, 27.3% on M3). The first pass of the detailed router left 6,635 violations, the same count as the earlier runs. Nearly all of them lie on M2 and M3 between standard cell pins (on M2, 2,832 end-of-line keep-out, 1,252 to recheck, 516 end-of-line and 447 shorts), and only 133 lie on M4 and 28 on M5, the layers of the ports. The port placer puts 467 ports along 60 um of the bottom edge and 311 along the left edge, most of them at its minimum pitch of two tracks, but those pins did not cause the violations. The later passes left 810, 501, 12 and 0. The first pass of ``ctc_meta_cache`` left 7,318 violations of the same kinds, so the count of ``ctc_ctrl`` is ordinary for these pieces. The router needed 36 minutes and a peak of 8.3 GB with three threads, so the earlier runs were stopped by memory and time and not by the floorplan, and no setting was changed. A piece of this size should be routed with at least 9 GB free.
 
-``ctc_l1_desc_cache`` and ``ctc_mshr_service`` are left for a run at their next RTL. ``ctc_l1_tag_bank``, ``ctc_l1_data_rob``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out`` and ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time. ``ctc_l2_tag_data`` has not been laid out. Its global placement among 32 macros did not converge at 40% utilization without a halo. With the slice's halo of 10 um and 30% (a die of 555.7 um square) it was placed, met hold at clock tree synthesis with 2,471 buffers on 659 endpoints, and was then stopped twice in the extra iterations that global routing runs to remove overflow, the second time at iteration 4 of 30 to leave memory to the detailed routing of ``ctc_l2_tag_pipeline`` (run at ``41da7e5``).
+``ctc_l1_tag_bank`` was laid out at ``fb28e39``, whose RTL of the bank is that of the release, by ``make pnr-piece PIECE=ctc_l1_tag_bank SYNTH_CORES=4`` and with no setting of its own. It was placed at 40% and met hold at clock tree synthesis without a buffer. The first pass of the detailed router left 9,020 violations, and the later passes left 1,183, 887, 12 and 0. Detailed routing took 85 minutes at a peak of 9.8 GB with four threads, on a machine at a load of about 17 from other builds, global routing took 15 minutes, and the whole run took 1 hour 55 minutes. Its worst setup path at ``WC`` (+411.1 ps, 18 levels) is combinational from input ``m_set`` through the tag compare to output ``c_tag_equal``, so it spends both port budgets.
+
+``ctc_l1_desc_cache`` and ``ctc_mshr_service`` are left for a run at their next RTL. ``ctc_l1_data_rob``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out`` and ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time. ``ctc_l2_tag_data`` has not been laid out. Its global placement among 32 macros did not converge at 40% utilization without a halo. With the slice's halo of 10 um and 30% (a die of 555.7 um square) it was placed, met hold at clock tree synthesis with 2,471 buffers on 659 endpoints, and was then stopped twice in the extra iterations that global routing runs to remove overflow, the second time at iteration 4 of 30 to leave memory to the detailed routing of ``ctc_l2_tag_pipeline`` (run at ``41da7e5``).
 
 The first detailed routing of ``ctc_l2_tag_pipeline`` was stopped by the kernel for lack of memory in the second pass, at 15.6 GB with three threads, while two other layout runs shared the machine (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=3`` at ``57eaaf7``). Up to that point it had been placed at 40% on a die of 160.4 um square with its 15 macros, had taken 1,135 hold buffers on 391 endpoints at clock tree synthesis, and had left global routing with no overflow (15.5% of the resources used), no hold violation and a worst setup slack of +1223.8 ps at ``WC`` on global routing parasitics. The first pass of the detailed router took 19 minutes and left 9,265 violations of the same kinds as ``ctc_ctrl`` (3,777 end-of-line keep-out on M2), and the second pass was down to 7,090 at 30% of its work. The detailed routing was then resumed from the global routing result with the machine to itself (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=6`` at ``56946d7``, whose RTL of ``ctc_l2_tag`` is the current one). It left 9,265 violations after its first pass, as before, reached 0 in 27 minutes at a peak of 16.9 GB, and the piece passes (row above). A piece of this size needs about 17 GB free for its detailed routing.
 
