@@ -122,13 +122,16 @@ CTC_HALO_ctc_l2_tag_data = 10 10
 CTC_UTILIZATION_ctc_l2_tag_data = 30
 
 # The clock tree builds the macro clock pins as a tree of their own and by
-# default drives up to four of them from one leaf buffer. A register file
-# clock pin is 25 fF, so in the metadata cache one leaf drove 115 fF and the
-# clock reached a data macro 89 ps after the flop that feeds its write data,
-# which hold repair could not cover at BC. Each macro clock pin of that piece
-# gets a leaf buffer of its own. CTS_ARGS replaces the flow's argument list,
-# so the flow's two flags are repeated.
-CTC_CTS_ARGS_ctc_meta_cache = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 1
+# default drives up to four of them within 50 um from one leaf buffer. A
+# register file clock pin is 25 fF, so in the metadata cache one leaf drove
+# 115 fF over long wires, and the clock reached a data macro 89 ps after the
+# flop that feeds its write data, which hold repair could not cover at BC.
+# That piece pairs macro clock pins only within 20 um, and a pin left alone
+# is driven straight from the tree. A cluster size of 1 makes no clusters
+# and crashes the tool (SIGSEGV in writeClockNetsToDb). CTS_ARGS replaces the
+# flow's argument list, so the flow's two flags are repeated.
+CTC_CTS_ARGS_ctc_meta_cache = -sink_clustering_enable -repair_clock_nets \
+  -macro_clustering_size 2 -macro_clustering_max_diameter 20
 
 ifneq ($(CTC_CTS_ARGS_$(CTC_TOP)),)
 export CTS_ARGS = $(CTC_CTS_ARGS_$(CTC_TOP))
