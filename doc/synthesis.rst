@@ -78,9 +78,10 @@ Setting                     Value                             Reason
 ``PLACE_DENSITY``           0.60                              Platform default
 ``GPL_TIMING_DRIVEN``       1, 0 on the slice                 Timing-driven global placement, too slow on the slice (see Slice floorplan)
 ``HOLD_SLACK_MARGIN``       25 (ps)                           Hold repair runs at clock tree synthesis and global routing only, and routed wires took up to 20 ps from repaired outputs
+``CTS_ARGS``                flow default, own on one piece    ``ctc_meta_cache`` pairs macro clock pins only within 20 um (see Layout results)
 =========================== ================================= =====================================================================
 
-The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``, ``CTC_GPL_TIMING_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
+The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``, ``CTC_GPL_TIMING_<top>``, ``CTC_CTS_ARGS_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
 
 The fakeram Liberty views have a single typical corner (0.7 V, 25 C). The same view is used at both corners, so a macro has a clock-to-output time of 218 ps and a setup and hold time of 50 ps at ``WC`` and at ``BC`` alike.
 
@@ -245,7 +246,7 @@ Every piece below was laid out with the constraints of Constraints. The commit o
    ``ctc_mshr_reads``       8,283  912.9      0      +509.3  +69.5  +1250.5 +51.7  0   7,834 of 7,834   ``6c7bec3`` pass
    ``ctc_l2_tag_fill_fifo`` 19,683 2824.7     0      +1513.4 +83.4  +1976.9 +36.8  0   18,962 of 18,962 ``6c7bec3`` pass
    ``ctc_ctrl``             23,980 3405.8     0      +1395.6 +40.5  +1783.0 +29.6  0   22,893 of 22,893 ``57eaaf7`` pass
-   ``ctc_meta_cache``       25,967 3022.4     28     +683.2  +33.5  +1592.3 -16.6  0   25,995 of 25,995 ``753b8f3`` fail
+   ``ctc_meta_cache``       25,528 2997.2     28     +648.1  +32.7  +1591.5 +20.5  0   25,553 of 25,553 ``4180dc9`` pass
    ``ctc_l1_tag_bank``      28,878 3790.9     0      +411.1  +85.5  +1131.6 +51.6  0   27,618 of 27,618 ``fb28e39`` pass
    ``ctc_l2_tag_pipeline``  43,250 6031.1     15     +1260.7 +40.5  +1650.0 +29.6  0   43,035 of 43,035 ``56946d7`` pass
    ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
@@ -254,7 +255,11 @@ The port reference made hold repair much lighter than the latency model did. Wit
 
 ``ctc_mshr_cam`` has 3,639 ports and 5,295 cells. At the default utilization of 40% its die has a perimeter of 195 um, and the pin placer needs about 350 um, so the piece is laid out at a utilization of 10% (``CTC_UTILIZATION_ctc_mshr_cam``).
 
-``ctc_meta_cache`` fails hold at ``BC`` by 16.6 ps on four write data pins (``wdata_in``) of one metadata data macro. Its tree reaches the ``wclk`` pin of that macro through a leaf buffer that drives 115 fF over long wires, with a slew of 349 ps at the pin, so the macro sees the edge at 247 ps and the launching flop (``w_data_reg``) at 158 ps. Global routing had repaired those paths to +19.7 ps, short of the margin of 25 ps (RSZ-0064), and the routed wires took another 36 ps. A second run with a hold margin of 60 ps for the piece found 2,374 hold endpoints at clock tree synthesis and stopped at the buffer limit after 4,690 buffers (RSZ-0060), so the setting was taken back. The next attempt needs either a margin of about 40 ps or a tree that buffers the clock wires of the data macros. The row is that of the first run, whose commit record also lists uncommitted changes to ``ctc_l2_tag`` and to the tag pipeline lines of ``syn/config.mk``, none of which this piece uses.
+``ctc_meta_cache`` passed at its third run. The first run (``753b8f3``) failed hold at ``BC`` by 16.6 ps on four write data pins (``wdata_in``) of one metadata data macro. Its tree reached the ``wclk`` pin of that macro through a leaf buffer that drove 115 fF over long wires, with a slew of 349 ps at the pin, so the macro saw the edge at 247 ps and the launching flop (``w_data_reg``) at 158 ps. Global routing had repaired those paths to +19.7 ps, short of the margin of 25 ps (RSZ-0064), and the routed wires took another 36 ps. A second run with a hold margin of 60 ps for the piece found 2,374 hold endpoints at clock tree synthesis and stopped at the buffer limit after 4,690 buffers (RSZ-0060), so that setting was taken back.
+
+The clock tree step splits the clock into a tree for the macro clock pins (``clk``, 56 pins in this piece) and one for the registers (``clk_regs``, 2,730 flops). By default it hangs up to four macro clock pins within 50 um on one leaf buffer (``-macro_clustering_size`` 4, ``-macro_clustering_max_diameter`` 50 in ``report_cts_config``), and a register file clock pin is 25 fF, so a full cluster comes close to the 115 fF of the first run's leaf. The piece now runs ``clock_tree_synthesis`` with arguments of its own (``CTC_CTS_ARGS_ctc_meta_cache``, passed to the flow as ``CTS_ARGS``), which pair macro clock pins only within 20 um and keep the flow's two flags. A cluster size of 1 was tried first at ``a3c6347``. The clustering of the tool then finds no solution, and the step crashed (SIGSEGV in ``writeClockNetsToDb``). The run at ``4180dc9`` was resumed from the placement of that attempt, whose steps up to placement have the same settings. Its macro tree has 27 leaf buffers and a depth of 2 to 3, against 159 leaf buffers and a depth of 4 to 5 in the register tree, and the tool inserted no delay buffers to balance them. At clock tree synthesis 877 endpoints failed the hold margin (worst -33.2 ps, on a write data pin of a tag macro) and took 1,841 buffers, and global routing repaired 151 endpoints with 250 buffers, both up to the margin of 25 ps. The first pass of the detailed router left 7,299 violations and the later passes 1,150, 766, 19, 1, 1 and 0, in 37 minutes at a peak of 10.7 GB with four threads. The routed piece keeps +20.5 ps of hold at ``BC``.
+
+The macro clock of this piece still arrives later than the register clock, because the leaf wires of the macro tree are long (232.3 um of wire per sink on average, against 94.1 um in the register tree, in the log of the clock tree step). The hold of the macro data pins therefore rests on hold buffers and not on a balanced tree. Other settings of the clock tree step (a buffer distance of 10 or 15 um, obstruction-aware buffering turned off, ``-apply_ndr full``, ``-balance_levels``) were tried on a copy of the placed database with the clock tree step alone. None of them brought the macro clock level with the register clock before hold repair, and none was laid out. A tree that delays the register clock to match the macro pins is still missing.
 
 ``ctc_ctrl`` is laid out with the default floorplan (40%, a die of 94.9 um square). Its steps up to global routing were run through the flow's own ``grt`` target at ``753b8f3``, beside uncommitted changes to ``ctc_l2_tag`` and ``syn/config.mk`` that it does not use, and the rest by ``make pnr-piece PIECE=ctc_ctrl SYNTH_CORES=3`` at ``57eaaf7``. Global routing found no overflow on any layer and used 14.0% of the routing resources (32.3% on M2, 27.3% on M3). The first pass of the detailed router left 6,635 violations, the same count as the earlier runs. Nearly all of them lie on M2 and M3 between standard cell pins (on M2, 2,832 end-of-line keep-out, 1,252 to recheck, 516 end-of-line and 447 shorts), and only 133 lie on M4 and 28 on M5, the layers of the ports. The port placer puts 467 ports along 60 um of the bottom edge and 311 along the left edge, most of them at its minimum pitch of two tracks, but those pins did not cause the violations. The later passes left 810, 501, 12 and 0. The first pass of ``ctc_meta_cache`` left 7,318 violations of the same kinds, so the count of ``ctc_ctrl`` is ordinary for these pieces. The router needed 36 minutes and a peak of 8.3 GB with three threads, so the earlier runs were stopped by memory and time and not by the floorplan, and no setting was changed. A piece of this size should be routed with at least 9 GB free.
 
