@@ -128,8 +128,10 @@ CTC_UTILIZATION_ctc_l2_tag_data = 30
 # flop that feeds its write data, which hold repair could not cover at BC.
 # That piece pairs macro clock pins only within 20 um, and a pin left alone
 # is driven straight from the tree. A cluster size of 1 makes no clusters
-# and crashes the tool (SIGSEGV in writeClockNetsToDb). CTS_ARGS replaces the
-# flow's argument list, so the flow's two flags are repeated.
+# and crashes the tool (SIGSEGV in writeClockNetsToDb). The macro clock still
+# arrives after the register clock, so hold buffers carry those paths.
+# CTS_ARGS replaces the flow's argument list, so the flow's two flags are
+# repeated.
 CTC_CTS_ARGS_ctc_meta_cache = -sink_clustering_enable -repair_clock_nets \
   -macro_clustering_size 2 -macro_clustering_max_diameter 20
 
