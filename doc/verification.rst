@@ -1123,6 +1123,12 @@ ctc_mem_port_chk.pick_during_walk        A reserve pick is issued under the old 
 ctc_init_walk_chk.walk_ended             An initialization walk runs to its end
 ctc_l2_tag_chk.sweep_slot_given_up       A sweep step waits while a lookup takes the contested tag slot
 ctc_l2_sweep_chk.meta_lookup_lost        A metadata lookup loses its slot to a sweep step
+ctc_l2_xlate_chk.cover_walk_merge        A tile read misses on a page that a walk slot of its context is walking and joins that walk
+ctc_l2_xlate_chk.cover_both_slots_busy   Both walk slots of a context are busy
+ctc_l2_xlate_chk.cover_fault_level1      A walk faults on a level-1 entry with VALID 0
+ctc_l2_xlate_chk.cover_fault_level2      A walk faults on a level-2 entry with VALID 0
+ctc_l2_xlate_chk.cover_walk_read_error   A walk faults on a walk read answered with an error
+ctc_l2_xlate_chk.cover_inval_during_walk An invalidation names a context that has a walk in flight
 ======================================== ==================================================================
 
 The six points of ``ctc_mshr_chk`` are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
