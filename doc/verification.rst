@@ -1168,6 +1168,8 @@ Regression
 
 Every run writes its log to ``build/regress``. The target then counts the result line of every test in every log and writes ``build/regress/summary.txt`` with the runs, passes, known failures and failures of each test. A log without its closing count line is reported as unfinished and fails the target.
 
+The last run was made at ``fb28e39``, which has the exact commit point and the registered install choice, by ``nice make -j2 CTC_COVERAGE=0 regress`` and, after an hour, by the remaining 219 jobs under ``nice make -j5`` followed by ``make regress-summary``, on the 8-core machine while layouts, synthesis and other test runs shared it (load about 15). All 360 jobs ran to their closing count line: 2,000 runs of 100 tests passed, none failed and none timed out. The longest job was partition-rewrite at seed 1005 (846 seconds), and the jobs add up to 26,300 seconds. The random translation tests are not in the list of runs yet.
+
 Every job is stopped after ``REGRESS_TIMEOUT`` seconds of wall clock (2,400 by default, about three times the longest run), because the cycle watchdog of a testbench does not fire when the model itself stops advancing. A stopped job prints a ``TIMEOUT`` line with its seconds, is listed as timed out in the count and fails the target. A time-out is never counted as a pass.
 
 ``make regress-summary`` takes the same count over the logs already in ``build/regress`` and runs nothing, so a regression made job by job (``make regress-<job>``) is counted by the same rules. A job without a log is reported as not run and fails the count, as does an unfinished or timed-out one.

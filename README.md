@@ -105,7 +105,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Cover points | every point of the test plan hit | 40 of the test plan (`COVER_POINTS`) and 47 in all written, all hit | `coverage` |
 | SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, 387 s of wall clock for the target on four cores | `formal` |
 | Protocol models | no error | 487,044 states (version protocol with the commit point), 961,128 states (slice tag pipeline) and 468,246 states (translation against invalidation), no error, 6 s, 19 s and 65 s on a loaded machine (limit 300 s each) | `model` |
-| Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 1,960 runs of 98 tests, 1,960 passed and none failed, at the release RTL (`2f67ab0`) | `regress` |
+| Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 2,000 runs of 100 tests, 2,000 passed and none failed, none timed out, at `fb28e39` (the exact commit point and the registered install choice, before the tag pipeline module, the one broadcast bus and translation); the translation tests are not yet in the regression | `regress` |
 | L1 lookups per clock, all-hit bilinear trace, translation on for every context | 3.80 | 4.00 on every L1 | `top-xlate-throughput` |
 | Fill bandwidth share with translation on for both contexts, weights 1:1 and 3:1 | 0.5 and 0.25 within 5% | 0.4997 and 0.2425 | `top-xlate-fairness-1to1`, `top-xlate-fairness-3to1` |
 | Compositor L2 hit rate and 99th-percentile miss latency beside an 8 MiB stream, translation on for both, the streamer missing its micro-TLB on every new page (548 walk reads) | within 2 points and 10% of solo | hit rate equal to solo, -1.3% | `top-xlate-isolation` |
@@ -185,7 +185,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | CI run time | `.ci/run` took 15.7 minutes on the idle 8-core machine at the release tests (`51909e4`), inside the aim of 30 minutes. The current tests add eight top-level runs of 10 to 90 seconds each and took 31.5 minutes on four cores beside layout runs (`bc14fc4`). The two-core time was last measured at the release tests (67.9 minutes at `edcbc97`) and has not been measured at the current tests. |
 | Tolerance of the reference model | A lane error of a quad accepted after its failing read has ended is accepted up to the first later read error of its port on the same L1 line, because the clock in which the L1 takes the error fill is not visible at the ports. The first such error of a port and line is therefore always accepted. A whole read of a constant tile whose code is resident is missed at the top when it follows a read of its metadata line on the same port before any read at the length of a known code of that line (`doc/verification.rst`, Gaps). |
 | Code repetition | The testbenches share their harness, test list, failure record, packet layout and tile format (`dv/common`), but 250 pairs of six or more alike lines remain in `dv/`, most of them declaration lists and port assignments of the same shape. The two RAM testbench wrappers still share about 40 lines, `l2_slice_smoke` keeps its own slice driver, and the end of the clock step is repeated in the two L1 data smoke benches. |
-| Seed regression at the release RTL | The seed regression (`make regress`, 1,960 runs, all passed at `2f67ab0`) has not been run at the current RTL, which changes the descriptor table, the L1 front end and the MSHR install choice. The new commit-point tests ran at seeds 2 to 4 besides their own, and the L1 commit and random tests at seeds 2 to 6. |
+| Seed regression | The seed regression (`make regress`, 2,000 runs, all passed) ran at `fb28e39`, with the exact commit point and the registered install choice. It predates the tag pipeline module and the one broadcast bus, whose test logs were shown byte-identical before and after, and address translation. Its list of runs does not yet hold the random translation tests (`xlate-random-*` and `top-xlate-mixed-*`), which ran only at their own seeds and, for the unit tests, at seeds 100 to 119. |
 | Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
 | Translation layout and size | The translation unit has no layout piece. In the slice's synthesis (`make synth-unit UNIT=ctc_l2_slice` at `bde190f`) it takes about 61,000 of the slice's 404,441 standard cells, 13,458 of them in the flop array that holds the parked tile reads (`ctc_ram_1r1w`, 64 by 40 bits), which a register file macro could replace. At that size it must be laid out in pieces. The slice has not been placed with it, and the full top has not been synthesized with it. |
 | Translation under repeated invalidations | An invalidation discards every walk in flight of its contexts, and their tile reads walk again. When invalidations of a context follow each other faster than a walk takes, its walks can be discarded again and again, so no progress bound holds for that context while the writes continue. Other contexts are not affected. |
