@@ -67,9 +67,11 @@ elab: $(ELAB_RUNS)
 # the longest builds and runs are named first, because make starts jobs in goal order. The
 # runs of over a minute come before the rest, longest first, so that on two cores the last
 # jobs are short ones.
-TEST_LONG_RUNS := top-isolation-floored-streamer top-isolation top-isolation-2 top-isolation-3 \
+TEST_LONG_RUNS := top-xlate-isolation top-isolation-floored-streamer top-isolation top-isolation-2 top-isolation-3 \
   top-fairness-3to1-floor top-partition-rewrite top-held-isolation top-fairness-3to1 top-fairness-1to1 \
-  test-l2 top-throughput top-throughput-scrub top-progress-memory top-qos-rewrite top-partition-burst
+  top-xlate-fairness-1to1 top-xlate-fairness-3to1 \
+  test-l2 top-throughput top-throughput-scrub top-progress-memory top-qos-rewrite top-partition-burst \
+  top-xlate-mixed-143 top-xlate-fill-cost top-xlate-id-hold top-xlate-mixed-141 top-xlate-mixed-142 top-xlate-throughput
 TEST_FIRST := $(TEST_LONG_RUNS) test-top test-l1 test-scrub desc-unit
 TEST_ORDER = $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS) $(TOP_RUNS))) \
   $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
