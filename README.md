@@ -80,7 +80,7 @@ The tools expected on the machine are Verilator 5.052 with `verilator_coverage`,
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `bc14fc4`, which has the current RTL and testbenches, run with an empty HOME on four cores of the 8-core machine (`taskset -c 0-3`, so `make -j4 ci`) while layouts ran on the other cores. It passed all six targets in 31.5 minutes. The seed regression ran at the release RTL and predates the current RTL, as its row says.
+Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `fc53312`, which has the current RTL and testbenches, run with an empty HOME on the 8-core machine (`make -j8 ci`) while a seed regression of five jobs ran beside it for its first 20 minutes. Five of its six targets passed in 33.0 minutes. `coverage` failed on two slips that were then mended (an exclusion row that named the line before a moved `default`, and the cover point `ctc_mshr_chk.fault_with_metadata_open`, which no test reaches and which is now listed in `dv/known_failures.txt`), and `make coverage-report` on the data of that run then passed. The seed regression ran at `fb28e39`, before translation, as its row says.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -100,10 +100,10 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Crossbar progress of a weight-1 context, heavy traffic in every slice | at most 108 clocks | 31 clocks | `top-progress-xbar-slices` |
 | Crossbar progress of a weight-1 context while other weights are rewritten | at most the bound of the weights in force (47 clocks) | 34 clocks | `top-xbar-rewrite` |
 | Longest hold of an aliasing version write under traffic on all eight ports | 10,264 clocks plus the return of its misses | 7,206 clocks (bound with miss return 11,641) | `top-wrap-traffic` |
-| Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 30 rows: 27 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
-| Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 2,954 of 2,959, branches 1,213 of 1,218, toggle bits 77,699 of 79,001 (unit builds only), expression terms 3,636 of 3,679; every unit at least 97.7%, 95.7%, 93.6% and 97.2% | `coverage` |
-| Cover points | every point of the test plan hit | 40 of the test plan (`COVER_POINTS`) and 47 in all written, all hit | `coverage` |
-| SymbiYosys jobs | every job proved or bounded as stated | 10 of 10 passed, 387 s of wall clock for the target on four cores | `formal` |
+| Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 38 rows (30 of the first draw and 8 drawn on the translation unit): 35 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
+| Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 3,338 of 3,347, branches 1,378 of 1,385, toggle bits 87,126 of 88,274 (unit builds only), expression terms 4,125 of 4,170; every unit at least 97.7%, 95.7%, 94.8% and 97.4% (the translation unit is counted in `l2`: 1,670 of 1,673 lines, 704 of 706 branches) | `coverage` |
+| Cover points | every point of the test plan hit | 46 of the test plan (`COVER_POINTS`, with six of translation) all hit, 60 written in all, of which `ctc_mshr_chk.fault_with_metadata_open` is not reached and is a listed known failure | `coverage` |
+| SymbiYosys jobs | every job proved or bounded as stated | 13 of 13 passed (three of translation: walk merging by induction, a BMC of 14 clocks and its cover traces), 655 s of wall clock for the target within the 8-core run | `formal` |
 | Protocol models | no error | 487,044 states (version protocol with the commit point), 961,128 states (slice tag pipeline) and 468,246 states (translation against invalidation), no error, 6 s, 19 s and 65 s on a loaded machine (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 2,000 runs of 100 tests, 2,000 passed and none failed, none timed out, at `fb28e39` (the exact commit point and the registered install choice, before the tag pipeline module, the one broadcast bus and translation); the translation tests are not yet in the regression | `regress` |
 | L1 lookups per clock, all-hit bilinear trace, translation on for every context | 3.80 | 4.00 on every L1 | `top-xlate-throughput` |
@@ -118,8 +118,8 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 16 of 27 pieces have a passing row, three of them from before the current RTL of their piece, 11 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `a7007ec`, before the tag pipeline module and translation) | `netlist-x` |
 | Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (RTL of `a7007ec`, before the tag pipeline module and translation) | `netlist-test` |
-| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | not timed at the current tests; 67.9 minutes on two cores of a shared 8-core machine at the release tests (`edcbc97`). On four cores beside layout runs the current `.ci/run` took 31.5 minutes (`bc14fc4`) | `ci` |
-| CI run time on 8 cores | 30 minutes | 15.7 minutes (944 s), `.ci/run` on a clean clone of `51909e4` (the release RTL and testbenches) with an empty HOME on the idle 8-core machine, all six targets passed | `ci` |
+| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 139.2 minutes (8,350 s) for `fb28e39`, before translation, on two cores pinned with `taskset` while the other six ran layouts, synthesis and tests at a load of about 15; other jobs also ran on those two cores (the top-level build took 2,121 s of wall clock for 660 s of processor time), so the figure overstates an idle two-core machine, which was not measured | `ci` |
+| CI run time on 8 cores | 30 minutes | 33.0 minutes (1,982 s) for `fc53312`, with translation, on the 8-core machine with a seed regression of five jobs beside it for 20 minutes; 15.7 minutes (944 s) for the release tests (`51909e4`) on the idle machine | `ci` |
 
 Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
 
@@ -182,7 +182,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
-| CI run time | `.ci/run` took 15.7 minutes on the idle 8-core machine at the release tests (`51909e4`), inside the aim of 30 minutes. The current tests add eight top-level runs of 10 to 90 seconds each and took 31.5 minutes on four cores beside layout runs (`bc14fc4`). The two-core time was last measured at the release tests (67.9 minutes at `edcbc97`) and has not been measured at the current tests. |
+| CI run time | `.ci/run` took 33.0 minutes on the 8-core machine with a regression beside it (`fc53312`, with translation), over the aim of 30 minutes, and 15.7 minutes on the idle machine at the release tests (`51909e4`). The translation tests add about 1,900 s of processor time, the longest run being `top-xlate-isolation` (10 minutes). On two cores of the loaded machine the run before translation (`fb28e39`) took 139.2 minutes, over the two hours the requirements allow, while other jobs shared those cores. An idle two-core run has not been measured, and the two-hour limit on a two-core machine is not shown. The long translation runs now start first in `make test`, after that 8-core run. |
 | Tolerance of the reference model | A lane error of a quad accepted after its failing read has ended is accepted up to the first later read error of its port on the same L1 line, because the clock in which the L1 takes the error fill is not visible at the ports. The first such error of a port and line is therefore always accepted. A whole read of a constant tile whose code is resident is missed at the top when it follows a read of its metadata line on the same port before any read at the length of a known code of that line (`doc/verification.rst`, Gaps). |
 | Code repetition | The testbenches share their harness, test list, failure record, packet layout and tile format (`dv/common`), but 250 pairs of six or more alike lines remain in `dv/`, most of them declaration lists and port assignments of the same shape. The two RAM testbench wrappers still share about 40 lines, `l2_slice_smoke` keeps its own slice driver, and the end of the clock step is repeated in the two L1 data smoke benches. |
 | Seed regression | The seed regression (`make regress`, 2,000 runs, all passed) ran at `fb28e39`, with the exact commit point and the registered install choice. It predates the tag pipeline module and the one broadcast bus, whose test logs were shown byte-identical before and after, and address translation. Its list of runs does not yet hold the random translation tests (`xlate-random-*` and `top-xlate-mixed-*`), which ran only at their own seeds and, for the unit tests, at seeds 100 to 119. |
