@@ -19,9 +19,9 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 
 ## Status
 
-Main holds release 1.0 of Copan-TC with three changes to its RTL. A commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance. The MSHR install choice is registered, so that the slice meets 320 MHz after placement. Each slice now translates the tile reads of contexts that run in their own virtual address space (`ctc_l2_xlate`), the first feature of the requirements' later work. Translation is tested in its own testbench and at the top, and it has a protocol model, formal jobs and mutants. The slice with it synthesizes at 320 MHz, but it has not been placed and the translation unit has no layout piece yet. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` lists only one cover point of the MSHR checker that no test reaches yet. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
+Main holds release 1.0 of Copan-TC with three changes to its RTL. A commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance. The MSHR install choice is registered, with which the slice met 320 MHz after placement before translation was added. Each slice now translates the tile reads of contexts that run in their own virtual address space (`ctc_l2_xlate`), the first feature of the requirements' later work. Translation is tested in its own testbench and at the top, and it has a protocol model, formal jobs and mutants. The slice with it synthesizes at 320 MHz, but it has not been placed and the translation unit has no layout piece yet. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` lists only one cover point of the MSHR checker that no test reaches yet. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
 
-- The slice meets 320 MHz after placement by +7.5 ps (`make synth-place UNIT=ctc_l2_slice`), before clock tree synthesis and routing.
+- The slice met 320 MHz after placement by +7.5 ps before translation was added (`make synth-place UNIT=ctc_l2_slice` at `51d060c`), before clock tree synthesis and routing. With the translation unit it has only been synthesized (+962.7 ps).
 - Of the 27 layout pieces, 16 have a routed row with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 11 have not been laid out. The rows of `ctc_l2_tag_pipeline`, `ctc_desc_table` and `ctc_ctrl` predate the current RTL of their pieces. The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
 - The gate-level checks run on a reduced top of one L1 and one slice, synthesized before translation was added.
 - The translation unit has not been laid out, and the slice and full top have not been placed or synthesized with it beyond `make synth-unit UNIT=ctc_l2_slice`.
