@@ -170,7 +170,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 
 | Issue | Reason |
 |---|---|
-| Slice placement margin | The slice meets 320 MHz after placement by +7.5 ps (`make synth-place UNIT=ctc_l2_slice` at `51d060c`, no failing endpoint at WC), before clock tree synthesis and routing, with placement that is not timing-driven. Its worst path runs from `o_entry_reg` of `ctc_mshr_meta` to the read address of a metadata tag macro in `ctc_meta_cache` (41 levels), and the next from a context queue's `ready_reg` in `ctc_mem_port` to `head_line_reg` of `ctc_mshr_meta` (+20.9 ps). Clock skew and routed wires may take this margin away. |
+| Slice placement margin | The slice met 320 MHz after placement by +7.5 ps before translation was added (`make synth-place UNIT=ctc_l2_slice` at `51d060c`, no failing endpoint at WC), and it has not been placed with the translation unit. That run was before clock tree synthesis and routing, with placement that is not timing-driven. Its worst path runs from `o_entry_reg` of `ctc_mshr_meta` to the read address of a metadata tag macro in `ctc_meta_cache` (41 levels), and the next from a context queue's `ready_reg` in `ctc_mem_port` to `head_line_reg` of `ctc_mshr_meta` (+20.9 ps). Clock skew and routed wires may take this margin away. |
 | Place and route | Of the 27 layout pieces, 16 pass (`make pnr-piece`, table in Synthesis and layout). `ctc_meta_cache` passes only with clock tree arguments of its own, and its data macros still see the clock later than the flops that feed them, so their hold paths rest on hold buffers (+20.5 ps at BC after routing). `ctc_l2_tag_data` was stopped in the overflow iterations of global routing. The passing row of `ctc_l2_tag_pipeline` was run before the piece became the module `ctc_l2_tag_pipe`, which has been synthesized but not laid out, and the rows of `ctc_desc_table` and `ctc_ctrl` predate their current RTL. `ctc_l1_desc_cache`, `ctc_mshr_service`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out. `make pnr` as a whole has not been run. The fill network is laid out with two of its eight outputs, and the parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
 | Port delay reference | The port delays of a piece refer to the clock pin of one of its own flops, the first by name among those next to a port. The skew between that flop and the others stays in the port paths, and the wires between pieces are left out. The minimum port delays are fast-corner figures of the flop and are used at both corners, which is optimistic for output hold at WC by up to 34 ps. Earlier layouts timed the ports against one clock latency per piece, the mean of WC and BC, and `ctc_desc_table` then failed hold at BC by 30.7 ps on 354 registered outputs. |
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. |
