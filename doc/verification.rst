@@ -1282,7 +1282,7 @@ The second run finished 6 minutes sooner, mostly because of the load around it. 
 
 A third run in the same way on ``2687b6a``, which adds the slice's storage reductions and the line slot change, passed in 71.0 minutes of wall clock with 140 processor minutes (196% of one core): ``test`` 4,194 s, ``mutants`` 1,062 s, ``formal`` 542 s, ``elab`` 67 s, ``coverage`` 66 s and ``lint`` 29 s. At the same time the other six cores ran ``make -j6 ci`` of the same commit, which passed in 47 minutes, and two layout runs.
 
-A run on ``fc53312``, with address translation, on the 8-core machine (``make -j8 ci``, empty HOME, clean clone) took 1,982 s (33.0 minutes) while a seed regression of five jobs ran beside it for its first 20 minutes: ``test`` 1,916 s, ``mutants`` 1,079 s, ``formal`` 655 s, ``elab`` 172 s, ``lint`` 85 s and ``coverage`` 64 s. ``coverage`` failed there on an exclusion row whose line had moved and on the cover point ``ctc_mshr_chk.fault_with_metadata_open``. The row was mended, the point listed in ``dv/known_failures.txt``, and ``make coverage-report`` on the data of that run passed with 46 points of the test plan hit. The longest run, ``top-xlate-isolation``, started late in that run, and the long translation runs now lead ``TEST_LONG_RUNS``. A run on ``fb28e39``, before translation, on two cores pinned with ``taskset`` while the other cores ran layouts, synthesis and tests at a load of about 15, took 8,350 s (139.2 minutes). Other jobs also ran on those cores, so that the top-level build took 2,121 s of wall clock for 660 s of processor time, and the figure is no measure of an idle two-core machine, which has not been timed.
+A run on ``fc53312``, with address translation, on the 8-core machine (``make -j8 ci``, empty HOME, clean clone) took 1,982 s (33.0 minutes) while a seed regression of five jobs ran beside it for its first 20 minutes: ``test`` 1,916 s, ``mutants`` 1,079 s, ``formal`` 655 s, ``elab`` 172 s, ``lint`` 85 s and ``coverage`` 64 s. ``coverage`` failed there on an exclusion row whose line had moved and on the cover point ``ctc_mshr_chk.fault_with_metadata_open``. The row was mended, the point listed in ``dv/known_failures.txt``, and ``make coverage-report`` on the data of that run passed with 46 points of the test plan hit. The longest run, ``top-xlate-isolation``, started late in that run, and the long translation runs now lead ``TEST_LONG_RUNS``. A run on ``804a390``, with those changes, on the 8-core machine with nothing else running passed all six targets in 1,199 s (20.0 minutes): ``test`` 1,140 s, ``mutants`` 492 s, ``formal`` 211 s, ``elab`` 69 s, ``coverage`` 57 s and ``lint`` 27 s, with the same coverage figures. A run on ``fb28e39``, before translation, on two cores pinned with ``taskset`` while the other cores ran layouts, synthesis and tests at a load of about 15, took 8,350 s (139.2 minutes). Other jobs also ran on those cores, so that the top-level build took 2,121 s of wall clock for 660 s of processor time, and the figure is no measure of an idle two-core machine, which has not been timed.
 
 A fourth run on ``edcbc97``, the release, with the mutant runs and model compiles taking their slots from the make job server, the checker additions and the end-of-test check of the top-level tests, passed in 4,071 s (67.9 minutes) of wall clock on two cores pinned with ``taskset``, while the other cores ran layouts: ``test`` 4,011 s, ``mutants`` 1,085 s, ``formal`` 498 s, ``elab`` 69 s, ``coverage`` 58 s and ``lint`` 28 s. The top-level build took 966 s and the four isolation runs 310 to 349 s each. Every coverage figure of Coverage and every simulation figure of this manual came out the same, and all 45 cover points were hit.
 
