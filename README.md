@@ -80,7 +80,7 @@ The tools expected on the machine are Verilator 5.052 with `verilator_coverage`,
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `fc53312`, which has the current RTL and testbenches, run with an empty HOME on the 8-core machine (`make -j8 ci`) while a seed regression of five jobs ran beside it for its first 20 minutes. Five of its six targets passed in 33.0 minutes. `coverage` failed on two slips that were then mended (an exclusion row that named the line before a moved `default`, and the cover point `ctc_mshr_chk.fault_with_metadata_open`, which no test reaches and which is now listed in `dv/known_failures.txt`), and `make coverage-report` on the data of that run then passed. The seed regression ran at `fb28e39`, before translation, as its row says.
+Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `804a390`, which has the current RTL and testbenches, run with an empty HOME on the 8-core machine (`make -j8 ci`) with nothing else running. It passed all six targets in 20.0 minutes. The seed regression ran at `fb28e39`, before translation, as its row says.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -103,7 +103,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 38 rows (30 of the first draw and 8 drawn on the translation unit): 35 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
 | Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 3,338 of 3,347, branches 1,378 of 1,385, toggle bits 87,126 of 88,274 (unit builds only), expression terms 4,125 of 4,170; every unit at least 97.7%, 95.7%, 94.8% and 97.4% (the translation unit is counted in `l2`: 1,670 of 1,673 lines, 704 of 706 branches) | `coverage` |
 | Cover points | every point of the test plan hit | 46 of the test plan (`COVER_POINTS`, with six of translation) all hit, 60 written in all, of which `ctc_mshr_chk.fault_with_metadata_open` is not reached and is a listed known failure | `coverage` |
-| SymbiYosys jobs | every job proved or bounded as stated | 13 of 13 passed (three of translation: walk merging by induction, a BMC of 14 clocks and its cover traces), 655 s of wall clock for the target within the 8-core run | `formal` |
+| SymbiYosys jobs | every job proved or bounded as stated | 13 of 13 passed (three of translation: walk merging by induction, a BMC of 14 clocks and its cover traces), 211 s of wall clock for the target within the 8-core run | `formal` |
 | Protocol models | no error | 487,044 states (version protocol with the commit point), 961,128 states (slice tag pipeline) and 468,246 states (translation against invalidation), no error, 6 s, 19 s and 65 s on a loaded machine (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 2,000 runs of 100 tests, 2,000 passed and none failed, none timed out, at `fb28e39` (the exact commit point and the registered install choice, before the tag pipeline module, the one broadcast bus and translation); the translation tests are not yet in the regression | `regress` |
 | L1 lookups per clock, all-hit bilinear trace, translation on for every context | 3.80 | 4.00 on every L1 | `top-xlate-throughput` |
