@@ -49,7 +49,8 @@ PNR_PIECES ?= ctc_scrubber ctc_desc_table ctc_meta_cache ctc_ctrl \
   ctc_l1_data_fill ctc_mshr_reads ctc_l1_miss_table ctc_l1_addr_gen ctc_l2_tag_fill_fifo \
   ctc_l2_tag_data ctc_l1_desc_cache ctc_l1_tag_bank ctc_xbar_port ctc_l1_data_rob \
   ctc_mshr_service ctc_xbar_fill_reduced ctc_mshr_meta ctc_mem_port ctc_decomp \
-  ctc_l1_data_out ctc_mshr_targets ctc_l2_tag_pipeline
+  ctc_l1_data_out ctc_mshr_targets ctc_l2_tag_pipeline ctc_l2_xlate_tlb \
+  ctc_l2_xlate_reduced
 PNR_REPORT := python3 syn/pnr_report.py $(abspath $(PNR_DIR))
 
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) \

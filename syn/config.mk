@@ -36,6 +36,15 @@ CTC_MODULE_ctc_xbar_fill_reduced = ctc_xbar_fill
 CTC_PARAMS_ctc_xbar_fill_reduced = NUM_L1 2
 CTC_LIST_ctc_xbar_fill_reduced = ctc_xbar
 
+# The translation unit is laid out whole with 32 of its 64 read IDs and two
+# micro-TLB entries per context, and its micro-TLBs are laid out again at full
+# size. The walk slots are indexed by the context field, so the context count
+# cannot be reduced without changing the shared widths.
+CTC_MODULE_ctc_l2_xlate_reduced = ctc_l2_xlate
+CTC_PARAMS_ctc_l2_xlate_reduced = ENTRIES 32 ENTRY_W 5 TLB_WAYS 2 TLB_WAY_W 1
+CTC_LIST_ctc_l2_xlate_reduced = ctc_l2_xlate
+CTC_LIST_ctc_l2_xlate_tlb = ctc_l2_xlate
+
 # the tag pipeline keeps the piece name under which it was routed
 CTC_MODULE_ctc_l2_tag_pipeline = ctc_l2_tag_pipe
 CTC_LIST_ctc_l2_tag_pipeline = ctc_l2_tag
@@ -65,6 +74,7 @@ CTC_MACROS_ctc_mshr = fakeregfile_128x64 fakeregfile_64x64
 CTC_MACROS_ctc_mshr_retry = fakeregfile_128x64
 CTC_MACROS_ctc_mshr_fill_store = fakeregfile_128x64
 CTC_MACROS_ctc_mshr_meta = fakeregfile_64x64
+CTC_MACROS_ctc_l2_xlate_reduced = fakeregfile_32x46
 CTC_MACROS_ctc_meta_cache = fakeregfile_128x64 fakeregfile_32x46
 CTC_MACROS_ctc_desc_table = fakeram_256x128
 CTC_MACROS_ctc_scrubber = fakeregfile_128x64

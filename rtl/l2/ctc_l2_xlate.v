@@ -153,10 +153,12 @@ module ctc_l2_xlate #(
   // held read fields
   wire [PARK_W-1:0] park_rdata;
 
+  // a register file macro, because in flops the array and its read mux take about 13,000 cells
   ctc_ram_1r1w #(
-      .WIDTH (PARK_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(IW)
+      .WIDTH     (PARK_W),
+      .DEPTH     (ENTRIES),
+      .ADDR_W    (IW),
+      .FLOP_LIMIT(0)
   ) u_park (
       .clk  (clk),
       .we   (accept),
