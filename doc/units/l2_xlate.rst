@@ -47,7 +47,7 @@ fault_page       out 24             ``VA[39:16]`` of the fault
 fault_kind       out 2              0 level-1 entry invalid, 1 level-2 entry invalid, 2 walk read error
 ================ === ============== ===================================================================
 
-Both read ports follow one rule. A read of context ``c`` is shown on ``s_rd`` only while ``s_rd_ready[c]`` is high, and on ``m_rd`` only while ``m_rd_ready[c]`` is high, and a read that is shown is taken in that clock. ``s_rd_ready`` is formed from flops. The unit's own reads (walk reads, and tile reads released by a walk or leaving the lookup stage) have priority on ``m_rd``, and ``s_rd_ready[c]`` is low for every clock in which they take the port for context ``c``. A context whose memory port queue is full, or whose walks are busy, never holds back the reads of another context.
+Both read ports follow one rule. A read of context ``c`` is shown on ``s_rd`` only while ``s_rd_ready[c]`` is high, and on ``m_rd`` only while ``m_rd_ready[c]`` is high, and a read that is shown is taken in that clock. ``s_rd_ready`` is formed from flops. The unit's own reads (walk reads, and tile reads released by a walk or leaving the lookup stage) have priority on ``m_rd``. The unit picks one of them a clock ahead, and ``s_rd_ready`` is low for every context in the clock after a pick, also when the picked read is not sent because the queue of its context is no longer ready. A pick is only made for a context whose queue is ready, so a full queue holds back no other context. A queue whose ready changes in every clock can have its reads picked again and again without being sent, and the reads of every other context then wait on ``s_rd`` until the pattern ends.
 
 Reads
 -----
@@ -74,7 +74,7 @@ In the clock of ``inval_valid`` the unit drops the micro-TLB entries and the cac
 
 ``inval_done`` pulses once every tile read of those contexts that left on ``m_rd`` with a translated address before the pulse has received its last beat. It does not wait for discarded walks or for reads still inside the unit. The control block sends no second pulse before ``inval_done`` of every slice for the first.
 
-The interface specification bounds the wait for B by the memory port's progress for the reads queued at the write and their memory latency, plus ``XLATE_DRAIN_EXTRA`` clocks. ``XLATE_DRAIN_EXTRA`` is the sum of the clocks from the write's execution to ``inval_valid``, from the last beat of the last drained read on ``s_beat`` to ``inval_done``, and from the last slice's ``inval_done`` to B. It does not depend on traffic. Its value is set by the RTL, which does not exist yet, so this draft does not give it.
+The interface specification bounds the wait for B by the memory port's progress for the reads queued at the write and their memory latency, plus ``XLATE_DRAIN_EXTRA`` clocks. ``XLATE_DRAIN_EXTRA`` is the sum of the clocks from the write's execution to ``inval_valid``, from the last beat of the last drained read on ``s_beat`` to ``inval_done``, and from the last slice's ``inval_done`` to B. It does not depend on traffic. The memory port also holds each beat for one clock between ``m_axi_r*`` and ``s_beat``, and that clock belongs in the sum as well, because the memory latency of the bound ends at the AXI port. In the RTL the parts are 1 clock from the write's execution to ``inval_valid`` (``ctc_ctrl``), 1 clock from the last R beat to ``s_beat``, 2 clocks from that beat to ``inval_done``, and 1 clock from the last ``inval_done`` to B, so ``XLATE_DRAIN_EXTRA`` is 5 clocks. These parts were read from the RTL, and no test checks the bound.
 
 Reset
 -----
@@ -84,7 +84,7 @@ Reset clears every micro-TLB entry, cached level-1 entry, walk, waiting read, dr
 Checks
 ------
 
-The bound checker ``ctc_l2_xlate_chk`` is to assert these rules:
+The bound checker ``ctc_l2_xlate_chk`` asserts these rules:
 
 ============================ ==================================================================
 Rule                         Form
@@ -102,4 +102,6 @@ Translations after a pulse   After ``inval_done``, no read of an invalidated con
 Status
 ------
 
-This manual precedes the RTL of the unit. Its rules were checked in the translation protocol model (``make model-ctc_xlate``, described in the protocol models manual), which has one slice, two walk slots, two MSHR entries and no clock. No RTL test has run.
+The rules of this manual were first checked in the translation protocol model (``make model-ctc_xlate``, described in the protocol models manual), which has one slice, two walk slots, two MSHR entries and no clock. The RTL is tested by the unit testbench (``dv/xlate``, the ``xlate-*`` targets) and by the ``top-xlate-*`` tests.
+
+The RTL does not yet follow the Invalidation section for a tile read whose lookup stage falls in the clock of ``inval_valid``. The micro-TLB entries are cleared at the end of that clock, so such a read can leave with the dropped translation, and ``inval_done`` then waits for its last beat. ``xlate-inval-stage`` shows the case and fails until it is fixed. The checker rule on translations after a pulse counts a pulse only from the next clock, so it does not catch the case.

@@ -19,7 +19,7 @@ TEST_TARGETS += $(1)
 endef
 
 XLATE_TESTS := xlate-pass-hit xlate-merge xlate-slots xlate-slot-queue xlate-slot-race xlate-slot-order xlate-slot-flood \
-  xlate-fault-level1 xlate-fault-level2 xlate-walk-error xlate-inval-walk xlate-inval-queued xlate-inval-answer \
+  xlate-fault-level1 xlate-fault-level2 xlate-walk-error xlate-inval-walk xlate-inval-queued xlate-inval-answer xlate-inval-stage \
   xlate-id-hold xlate-cross-context xlate-ready-toggle xlate-reset xlate-tlb xlate-answer-race xlate-random-plain \
   xlate-random-errors xlate-random-inval xlate-random-reset xlate-random-hits xlate-random-thrash xlate-random-stalls
 

@@ -943,6 +943,64 @@ void test_ready_toggle(Env& env) {
   env.drain(kWait);
 }
 
+// A tile read whose lookup falls in the clock of the pulse must look up the dropped micro-TLB
+// again and walk, and the pulse must not wait for it. Each round takes a read of a resident page
+// in the clock before the pulse, so its lookup stage is the pulse clock.
+void test_inval_stage(Env& env) {
+  setup(env, 0x04);
+  const int ctx = 2;
+  quiet_memory(env, 20, 200);
+  uint32_t page = env.pick_page(ctx, true);
+  if (single(env, ctx, env.tile_address(page)) < 1) {
+    env.fail("walk of a mapped page did not translate");
+    return;
+  }
+
+  for (int round = 0; round < 4 && env.ok(); round++) {
+    if (round > 0 && single(env, ctx, env.tile_address(page)) < 1) {
+      env.fail("walk after the pulse did not translate");
+      return;
+    }
+    int id = env.read(ctx, env.tile_address(page), false, true);
+    if (id < 0 || !env.wait_until([&] { return env.last(id).tile != xlate::kTileQueued; }, 100)) {
+      env.fail("tile read not taken");
+      return;
+    }
+    uint64_t pulse = env.now();
+    if (env.last(id).taken + 1 != pulse) {
+      env.fail("tile read not taken in the clock before the pulse");
+      return;
+    }
+    size_t first = env.walk_reads().size();
+    env.invalidate(1 << ctx, xlate::kKeep);
+    if (!settle(env, {id})) return;
+    if (!env.wait_until([&] { return !env.inval_pending() && env.id_free(id); }, kWait)) {
+      env.fail("invalidation or tile read not finished");
+      return;
+    }
+
+    const Entry& entry = env.last(id);
+    if (entry.tile == xlate::kFailed) {
+      env.fail(text("tile read of ID %d failed on a mapped page", id));
+      continue;
+    }
+    if (entry.left <= pulse) {
+      env.fail(text("tile read of ID %d in the lookup stage in the pulse clock %" PRIu64
+                    " left in clock %" PRIu64 " with the dropped translation, expected a new walk",
+                    id, pulse, entry.left));
+    }
+    if (walk_reads_since(env, first, ctx, page).empty()) {
+      env.fail(text("no walk of page %06x after the pulse of clock %" PRIu64, page, pulse));
+    }
+    if (env.inval_done_clock() > env.last_beat_clock(id)) {
+      env.fail(text("inval_done in clock %" PRIu64 " waited for the last beat of ID %d in clock %" PRIu64
+                    ", which was in the lookup stage in the pulse clock %" PRIu64,
+                    env.inval_done_clock(), id, env.last_beat_clock(id), pulse));
+    }
+  }
+  env.drain(kWait);
+}
+
 // reset in mid-walk, then a read in the first clock after it
 
 void test_reset(Env& env) {
@@ -1180,6 +1238,7 @@ const NamedTest<Env> kTests[] = {
     {"xlate-id-hold", 8, test_id_hold},
     {"xlate-inval-queued", 15, test_inval_queued},
     {"xlate-inval-answer", 16, test_inval_answer},
+    {"xlate-inval-stage", 20, test_inval_stage},
     {"xlate-cross-context", 9, test_cross_context},
     {"xlate-ready-toggle", 18, test_ready_toggle},
     {"xlate-reset", 10, test_reset},
