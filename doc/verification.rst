@@ -945,7 +945,7 @@ The reference keeps, per context, the tables and configuration in force between 
 Check            Rule
 ================ ================================================================================================
 Pass-through     A metadata read, or a tile read of a context with translation off, is on ``m_rd`` in the clock it is taken, with every field unchanged.
-Translation      A parked tile read leaves at least one clock after it was taken, with its length, its context and PA = {page, VA[15:0]} from the tables in force when it leaves. Only in the clock of a pulse may it leave with the translation from before. It never leaves when its page is unmapped in those tables, and leaves with its VA when translation is off by then.
+Translation      A parked tile read leaves at least one clock after it was taken, with its length, its context and PA = {page, VA[15:0]} from the tables in force when it leaves. Only in the clock of a pulse may it leave with the translation from before. The unit manual does not allow that for a read whose lookup is in the pulse clock, and xlate-inval-stage checks it. It never leaves when its page is unmapped in those tables, and leaves with its VA when translation is off by then.
 Hits             In the directed tests a read of a page translated before, with every queue ready and no other read of the unit, is on ``m_rd`` exactly one clock after it was taken.
 Walk reads       ARLEN 0, 32-byte aligned, under the ID of a parked tile read of the same context, at the level-1 entry address of its VA or the level-2 entry address given by the level-1 entry. A level-2 read that starts a walk needs a level-1 read of its region since the last pulse or reset. At most two walks of a context and one walk of a page are in flight. In the merge test both reads are under the ID of the first miss.
 Beats            A walk beat never reaches ``m_beat``. Every other beat is on ``m_beat`` in its own clock with ID, data, error and last unchanged, and ``m_beat_valid`` is low without a beat.
@@ -979,6 +979,7 @@ xlate-walk-error     An error answer to a level-1 walk read, and then to a level
 xlate-inval-walk     A pulse that moves the tables while a walk is at level 1, with a translated read still in memory and a walk of another context beside it, then one while the level-2 read is out, translation switched off under a waiting miss and on again, a pulse with nothing in flight, a pulse with the tables kept (the named context walks again, the other keeps its hits), and a read held in the memory port queue for 500 clocks after the pulse.
 xlate-inval-queued   32 rounds of a walk read held in the unit by a blocked queue across one or two pulses, at either level, after an earlier walk of the page was discarded or not, with a crowd of walks in two contexts or not, held 60 or 600 clocks.
 xlate-inval-answer   168 cases of a pulse from 4 clocks before to 2 clocks after a walk answer at either level, with the queue held around the answer for 0, 2 or 4 clocks, the tables kept or given new level-2 tables, and the other slot busy with two misses queued or not.
+xlate-inval-stage    Four rounds of a read of a resident page taken in the clock before a pulse that keeps the tables, so that its lookup stage falls in the pulse clock. The read must not leave in that clock, its page must be walked again, and ``inval_done`` must come before the read's last beat.
 xlate-id-hold        A walk read of 400 clocks under the first of two misses, then a pulse that unmaps the page, so that a new walk of 20 clocks can fail the first miss while its discarded read is out. Eight rounds with a third miss taken 0 to 3 clocks after the pulse.
 xlate-cross-context  Traffic of four contexts with 8 IDs each, then context 1's queue blocked for 4,000 clocks while context 3's walks take 3,000 clocks. Contexts 0 and 2 drain within 2,000 clocks and a hit of context 0 takes one clock.
 xlate-ready-toggle   Six misses of context 3 wait on one walk while the queues of contexts 1 and 2 are ready in alternate clocks, so that their level-2 reads are picked in every clock and never sent. The six reads leave within 32 clocks of the walk answer.
@@ -997,7 +998,7 @@ xlate-random-stalls  Two contexts at a time with their queues blocked for 1,500 
 Results
 ~~~~~~~
 
-Every test passed in ``make -k -j2 xlate-pass-hit ... xlate-random-stalls`` on the RTL and checker of ``5acb9fc``, built with coverage counters. The seven random tests also passed at seeds 100 to 119 and the directed tests at seeds 200 to 209 (``build/xlate/Vdut <test> --seed N``). The first RTL of the unit failed xlate-answer-race, xlate-slot-race and five random tests: a miss that joined a walk also stayed queued for a slot, and was later released, failed or walked a second time. ``make test``, ``make coverage`` and the mutant runs were not run with these tests. The checker assertions that carry the formal properties of the unit (formal verification manual, Address translation) were added on ``75ecee0``, and all 23 tests passed again on that commit (``make -j2 xlate-pass-hit ... xlate-random-stalls``).
+Every test passed in ``make -k -j2 xlate-pass-hit ... xlate-random-stalls`` on the RTL and checker of ``5acb9fc``, built with coverage counters. The seven random tests also passed at seeds 100 to 119 and the directed tests at seeds 200 to 209 (``build/xlate/Vdut <test> --seed N``). The first RTL of the unit failed xlate-answer-race, xlate-slot-race and five random tests: a miss that joined a walk also stayed queued for a slot, and was later released, failed or walked a second time. ``make test``, ``make coverage`` and the mutant runs were not run with these tests. The checker assertions that carry the formal properties of the unit (formal verification manual, Address translation) were added on ``75ecee0``, and all 23 tests passed again on that commit (``make -j2 xlate-pass-hit ... xlate-random-stalls``). The later test xlate-inval-stage fails on the RTL of ``194129d``, where the read leaves in the pulse clock with the dropped translation and ``inval_done`` waits for its last beat. The other 26 tests passed on that commit (``make -k -j2 xlate-pass-hit ... xlate-random-stalls``).
 
 xlate-slot-order and xlate-ready-toggle were added for two mutants that survived xlate-random-reset (see the mutation manual). All 25 tests passed in ``make -j2`` of every target on the RTL of ``be8d89f`` with coverage counters, the two new tests also at seeds 200 to 209 and xlate-random-reset at seeds 100 to 119. ``make test`` and ``make coverage`` were not run.
 
