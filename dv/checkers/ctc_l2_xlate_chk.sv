@@ -327,6 +327,10 @@ module ctc_l2_xlate_chk #(
       hit_way
   )] == generation[stage_ctx]);
 
+  // no read of a context leaves in the clock of its invalidation
+  issue_not_invalidated :
+  assert property (stage_issue |-> !(inval_valid && inval_mask[stage_ctx]));
+
   // a walk of a context being invalidated installs nothing
   install_not_invalidated :
   assert property (install |-> !(inval_valid && inval_mask[install_ctx]));

@@ -234,12 +234,15 @@ module ctc_l2_xlate #(
       .inval_mask (inval_mask)
   );
 
+  // The micro-TLB drops the entries of an invalidated context only at the end of the pulse, so a
+  // read of that context in the stage during the pulse is looked up again instead of issued.
+  wire stage_inval = inval_valid && inval_mask[stage_ctx_reg];
   wire stage_hit = !stage_translate || tlb_hit;
   wire [VPN_W-1:0] stage_page = stage_translate ? tlb_page : stage_vpn;
   wire stage_ready = m_rd_ready[stage_ctx_reg];
-  wire stage_issue = stage_valid_reg && stage_hit && stage_ready;
-  wire stage_retry = stage_valid_reg && stage_hit && !stage_ready;
-  wire look_valid = stage_valid_reg && !stage_hit;
+  wire stage_issue = stage_valid_reg && stage_hit && stage_ready && !stage_inval;
+  wire stage_retry = stage_valid_reg && ((stage_hit && !stage_ready) || stage_inval);
+  wire look_valid = stage_valid_reg && !stage_hit && !stage_inval;
   wire stage_prio = prio_reg[stage_id_reg];
 
   // walks
