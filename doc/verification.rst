@@ -945,7 +945,7 @@ The reference keeps, per context, the tables and configuration in force between 
 Check            Rule
 ================ ================================================================================================
 Pass-through     A metadata read, or a tile read of a context with translation off, is on ``m_rd`` in the clock it is taken, with every field unchanged.
-Translation      A parked tile read leaves at least one clock after it was taken, with its length, its context and PA = {page, VA[15:0]} from the tables in force when it leaves. Only in the clock of a pulse may it leave with the translation from before. The unit manual does not allow that for a read whose lookup is in the pulse clock, and xlate-inval-stage checks it. It never leaves when its page is unmapped in those tables, and leaves with its VA when translation is off by then.
+Translation      A parked tile read leaves at least one clock after it was taken, with its length, its context and PA = {page, VA[15:0]} from the tables in force when it leaves. Only in the clock of a pulse may it leave with the translation from before, a tolerance that the RTL no longer needs (xlate-inval-stage and the checker assertion ``issue_not_invalidated`` check the stricter rule). It never leaves when its page is unmapped in those tables, and leaves with its VA when translation is off by then.
 Hits             In the directed tests a read of a page translated before, with every queue ready and no other read of the unit, is on ``m_rd`` exactly one clock after it was taken.
 Walk reads       ARLEN 0, 32-byte aligned, under the ID of a parked tile read of the same context, at the level-1 entry address of its VA or the level-2 entry address given by the level-1 entry. A level-2 read that starts a walk needs a level-1 read of its region since the last pulse or reset. At most two walks of a context and one walk of a page are in flight. In the merge test both reads are under the ID of the first miss.
 Beats            A walk beat never reaches ``m_beat``. Every other beat is on ``m_beat`` in its own clock with ID, data, error and last unchanged, and ``m_beat_valid`` is low without a beat.
@@ -998,7 +998,7 @@ xlate-random-stalls  Two contexts at a time with their queues blocked for 1,500 
 Results
 ~~~~~~~
 
-Every test passed in ``make -k -j2 xlate-pass-hit ... xlate-random-stalls`` on the RTL and checker of ``5acb9fc``, built with coverage counters. The seven random tests also passed at seeds 100 to 119 and the directed tests at seeds 200 to 209 (``build/xlate/Vdut <test> --seed N``). The first RTL of the unit failed xlate-answer-race, xlate-slot-race and five random tests: a miss that joined a walk also stayed queued for a slot, and was later released, failed or walked a second time. ``make test``, ``make coverage`` and the mutant runs were not run with these tests. The checker assertions that carry the formal properties of the unit (formal verification manual, Address translation) were added on ``75ecee0``, and all 23 tests passed again on that commit (``make -j2 xlate-pass-hit ... xlate-random-stalls``). The later test xlate-inval-stage fails on the RTL of ``194129d``, where the read leaves in the pulse clock with the dropped translation and ``inval_done`` waits for its last beat. The other 26 tests passed on that commit (``make -k -j2 xlate-pass-hit ... xlate-random-stalls``).
+Every test passed in ``make -k -j2 xlate-pass-hit ... xlate-random-stalls`` on the RTL and checker of ``5acb9fc``, built with coverage counters. The seven random tests also passed at seeds 100 to 119 and the directed tests at seeds 200 to 209 (``build/xlate/Vdut <test> --seed N``). The first RTL of the unit failed xlate-answer-race, xlate-slot-race and five random tests: a miss that joined a walk also stayed queued for a slot, and was later released, failed or walked a second time. ``make test``, ``make coverage`` and the mutant runs were not run with these tests. The checker assertions that carry the formal properties of the unit (formal verification manual, Address translation) were added on ``75ecee0``, and all 23 tests passed again on that commit (``make -j2 xlate-pass-hit ... xlate-random-stalls``). The later test xlate-inval-stage failed on the earlier RTL, where a read whose lookup fell in the pulse clock left with the dropped translation and ``inval_done`` waited for its last beat. A read of an invalidated context in the lookup stage in the pulse clock is now looked up again, the checker asserts that no read of the context leaves in that clock (``issue_not_invalidated``), and all 27 tests passed (``make -k -j4 xlate-pass-hit ... xlate-random-stalls``).
 
 xlate-slot-order and xlate-ready-toggle were added for two mutants that survived xlate-random-reset (see the mutation manual). All 25 tests passed in ``make -j2`` of every target on the RTL of ``be8d89f`` with coverage counters, the two new tests also at seeds 200 to 209 and xlate-random-reset at seeds 100 to 119. ``make test`` and ``make coverage`` were not run.
 

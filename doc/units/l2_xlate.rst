@@ -70,7 +70,7 @@ A good answer installs the page, and the level-1 entry of the walk, and releases
 Invalidation
 ------------
 
-In the clock of ``inval_valid`` the unit drops the micro-TLB entries and the cached level-1 entries of the contexts in ``inval_mask`` and discards every walk of those contexts. A discarded walk installs nothing, reports no fault and releases no read. A walk read that it has created is still sent, its beat is absorbed when it returns, and its slot stays busy until then. Every tile read of those contexts still inside the unit, in the lookup stage, waiting on a walk or a slot, or released and waiting for ``m_rd``, is looked up again. With translation still on it starts a new walk, which counts as a new walk on ``walk_valid``.
+In the clock of ``inval_valid`` the unit drops the micro-TLB entries and the cached level-1 entries of the contexts in ``inval_mask`` and discards every walk of those contexts. A discarded walk installs nothing, reports no fault and releases no read. A walk read that it has created is still sent, its beat is absorbed when it returns, and its slot stays busy until then. Every tile read of those contexts still inside the unit, in the lookup stage, waiting on a walk or a slot, or released and waiting for ``m_rd``, is looked up again. A read in the lookup stage in the clock of the pulse is not sent in that clock, because the micro-TLB entries are cleared only at its end. With translation still on it starts a new walk, which counts as a new walk on ``walk_valid``.
 
 ``inval_done`` pulses once every tile read of those contexts that left on ``m_rd`` with a translated address before the pulse has received its last beat. It does not wait for discarded walks or for reads still inside the unit. The control block sends no second pulse before ``inval_done`` of every slice for the first.
 
@@ -95,13 +95,11 @@ Release or fail once         Every tile read that waits on a walk leaves on ``m_
                              ``m_fault`` exactly once, or is looked up again after a pulse
 No walk beat as fill         A walk beat never appears on ``m_beat``
 ID hold                      ``id_hold`` covers every walk read waiting to be sent or outstanding
-Translations after a pulse   After ``inval_done``, no read of an invalidated context leaves with a
-                             translation installed before the pulse
+Translations after a pulse   No read of an invalidated context leaves in the clock of the pulse or
+                             later with a translation installed before it
 ============================ ==================================================================
 
 Status
 ------
 
 The rules of this manual were first checked in the translation protocol model (``make model-ctc_xlate``, described in the protocol models manual), which has one slice, two walk slots, two MSHR entries and no clock. The RTL is tested by the unit testbench (``dv/xlate``, the ``xlate-*`` targets) and by the ``top-xlate-*`` tests.
-
-The RTL does not yet follow the Invalidation section for a tile read whose lookup stage falls in the clock of ``inval_valid``. The micro-TLB entries are cleared at the end of that clock, so such a read can leave with the dropped translation, and ``inval_done`` then waits for its last beat. ``xlate-inval-stage`` shows the case and fails until it is fixed. The checker rule on translations after a pulse counts a pulse only from the next clock, so it does not catch the case.
