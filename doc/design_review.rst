@@ -231,7 +231,7 @@ The reviewer also worked these cases through the changed plan and found it sound
 Review of address translation
 -----------------------------
 
-Per-context address translation (architecture plan, section Address translation) was reviewed in the same way, by the reviewer of the commit point. The findings below were fixed in the plan before its RTL was written. None of the runs named was made on a copy of the RTL without its fix.
+Per-context address translation (architecture plan, section Address translation) was reviewed in the same way, by the reviewer of the commit point. The findings below were fixed in the plan before its RTL was written. The runs named were made on the RTL with its fixes, and a row that names a copy of the RTL or of a model without its fix says how that copy failed.
 
 .. list-table::
    :header-rows: 1
