@@ -76,7 +76,7 @@ uint64_t read_counter(Env& env, int ctx, int kind) {
 // test preset of one counter, between clocks with no events in flight
 void preset_counter(Env& env, int ctx, int kind, uint64_t value) {
   auto& count = env.dut()->rootp->ctc_desc_harness__DOT__u_ctrl__DOT__u_stats__DOT__count_reg;
-  int lsb = (ctx * 6 + kind) * 48;
+  int lsb = (ctx * kStatKinds + kind) * 48;
   put_bits(count, lsb, 48, value);
   env.stats.set(ctx, kind, value);
 }
@@ -704,6 +704,20 @@ bool test_capture_and_saturation(Tally& tally) {
   if (env.stats.get(3, 1) != StatsModel::kMax) env.fail("model did not saturate");
   expect_read(env, stat_addr(3, 1, false), 0xFFFFFFFFu);
   expect_read(env, stat_addr(3, 1, true), 0xFFFFu);
+
+  // a translation counter saturates in the same array, its neighbours stay put
+  preset_counter(env, 6, 6, StatsModel::kMax - 2);
+  env.stat_source = [](Env&, StatEvents& e) {
+    e.walk = 0xF;
+    for (int p = 0; p < kNumSlice; p++) e.walk_ctx[p] = 6;
+  };
+  env.idle(2);
+  env.stat_source = nullptr;
+  env.idle(4);
+  if (env.stats.get(6, 6) != StatsModel::kMax) env.fail("model did not saturate walks");
+  if (read_counter(env, 6, 6) != env.stats.get(6, 6)) env.fail("walk counter did not saturate");
+  for (int kind : {5, 7})
+    if (read_counter(env, 6, kind) != env.stats.get(6, kind)) env.fail("neighbour of walk counter changed");
   tally.record("capture_and_saturation", env.error.empty(), env.error);
   return env.error.empty();
 }
@@ -877,7 +891,7 @@ bool test_reset_under_traffic(Tally& tally) {
   for (int w2 = 0; w2 < 8; w2++) expect_read(env, desc_addr(0, w2), 0);
   expect_read(env, ctx_addr(2, kWeight), 1);
   for (int c = 0; c < kNumCtx; c++)
-    for (int kind = 0; kind < 6; kind++) {
+    for (int kind = 0; kind < kStatKinds; kind++) {
       if (read_counter(env, c, kind) != 0) env.fail("counter not cleared by reset");
     }
   env.l1[0].slots = {0};

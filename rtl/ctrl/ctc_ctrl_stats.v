@@ -36,10 +36,8 @@ module ctc_ctrl_stats #(
   localparam CTX_W = `CTC_CTX_W;
   localparam COUNT_W = 48;
   localparam HIGH_W = COUNT_W - 32;
-  localparam KINDS = 6;
+  localparam KINDS = 8;
   localparam COUNTERS = NUM_CTX * KINDS;
-  localparam XLATE_KINDS = 2;
-  localparam XLATE_COUNTERS = NUM_CTX * XLATE_KINDS;
   localparam L1_SUM_W = $clog2(NUM_L1 * 4 + 1);
   localparam SLICE_SUM_W = $clog2(NUM_SLICE + 1);
   localparam DELTA_W = (L1_SUM_W > SLICE_SUM_W + 5) ? L1_SUM_W : SLICE_SUM_W + 5;
@@ -105,15 +103,13 @@ module ctc_ctrl_stats #(
   // stage 2: per-context sums
   reg [COUNTERS*DELTA_W-1:0] delta_reg;
   reg [COUNTERS*DELTA_W-1:0] delta_next;
-  reg [XLATE_COUNTERS*SLICE_SUM_W-1:0] xlate_delta_reg;
-  reg [XLATE_COUNTERS*SLICE_SUM_W-1:0] xlate_delta_next;
-  reg [SLICE_SUM_W-1:0] walk_sum;
-  reg [SLICE_SUM_W-1:0] fault_sum;
   reg [L1_SUM_W-1:0] l1_hit_sum;
   reg [L1_SUM_W-1:0] l1_miss_sum;
   reg [SLICE_SUM_W-1:0] l2_hit_sum;
   reg [SLICE_SUM_W-1:0] l2_miss_sum;
   reg [SLICE_SUM_W-1:0] beat_sum;
+  reg [SLICE_SUM_W-1:0] walk_sum;
+  reg [SLICE_SUM_W-1:0] fault_sum;
   reg stalled;
   integer c;
   integer k;
@@ -134,6 +130,8 @@ module ctc_ctrl_stats #(
       l2_hit_sum  = {SLICE_SUM_W{1'b0}};
       l2_miss_sum = {SLICE_SUM_W{1'b0}};
       beat_sum    = {SLICE_SUM_W{1'b0}};
+      walk_sum    = {SLICE_SUM_W{1'b0}};
+      fault_sum   = {SLICE_SUM_W{1'b0}};
       stalled     = 1'b0;
       for (p = 0; p < NUM_SLICE; p = p + 1) begin
         if (l2_ctx_reg[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
@@ -142,6 +140,12 @@ module ctc_ctrl_stats #(
         end
         if (beat_ctx_reg[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
           beat_sum = beat_sum + {{(SLICE_SUM_W - 1) {1'b0}}, beat_reg[p]};
+        end
+        if (walk_ctx_reg[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
+          walk_sum = walk_sum + {{(SLICE_SUM_W - 1) {1'b0}}, walk_reg[p]};
+        end
+        if (fault_ctx_reg[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
+          fault_sum = fault_sum + {{(SLICE_SUM_W - 1) {1'b0}}, fault_reg[p]};
         end
         stalled = stalled | blocked_reg[p*NUM_CTX+c];
       end
@@ -159,34 +163,20 @@ module ctc_ctrl_stats #(
       // 32 bytes per beat
       delta_next[(c*KINDS+FILL_BYTES)*DELTA_W+:DELTA_W] = {beat_sum, 5'd0};
       delta_next[(c*KINDS+STALL_CYCLES)*DELTA_W+:DELTA_W] = {{(DELTA_W - 1) {1'b0}}, stalled};
-    end
-  end
-
-  always @(*) begin
-    xlate_delta_next = {XLATE_COUNTERS * SLICE_SUM_W{1'b0}};
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      walk_sum  = {SLICE_SUM_W{1'b0}};
-      fault_sum = {SLICE_SUM_W{1'b0}};
-      for (p = 0; p < NUM_SLICE; p = p + 1) begin
-        if (walk_ctx_reg[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
-          walk_sum = walk_sum + {{(SLICE_SUM_W - 1) {1'b0}}, walk_reg[p]};
-        end
-        if (fault_ctx_reg[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
-          fault_sum = fault_sum + {{(SLICE_SUM_W - 1) {1'b0}}, fault_reg[p]};
-        end
-      end
-      xlate_delta_next[(c*XLATE_KINDS+XLATE_WALKS-KINDS)*SLICE_SUM_W+:SLICE_SUM_W]  = walk_sum;
-      xlate_delta_next[(c*XLATE_KINDS+XLATE_FAULTS-KINDS)*SLICE_SUM_W+:SLICE_SUM_W] = fault_sum;
+      delta_next[(c*KINDS+XLATE_WALKS)*DELTA_W+:DELTA_W] = {
+        {(DELTA_W - SLICE_SUM_W) {1'b0}}, walk_sum
+      };
+      delta_next[(c*KINDS+XLATE_FAULTS)*DELTA_W+:DELTA_W] = {
+        {(DELTA_W - SLICE_SUM_W) {1'b0}}, fault_sum
+      };
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      delta_reg       <= {COUNTERS * DELTA_W{1'b0}};
-      xlate_delta_reg <= {XLATE_COUNTERS * SLICE_SUM_W{1'b0}};
+      delta_reg <= {COUNTERS * DELTA_W{1'b0}};
     end else begin
-      delta_reg       <= delta_next;
-      xlate_delta_reg <= xlate_delta_next;
+      delta_reg <= delta_next;
     end
   end
 
@@ -211,26 +201,6 @@ module ctc_ctrl_stats #(
     end
   endgenerate
 
-  // translation counters, kept apart so that the first six keep their layout
-  reg [XLATE_COUNTERS*COUNT_W-1:0] xlate_count_reg;
-
-  generate
-    for (n = 0; n < XLATE_COUNTERS; n = n + 1) begin : g_xlate_counter
-      wire [COUNT_W:0] sum = {1'b0, xlate_count_reg[n*COUNT_W+:COUNT_W]} +
-          {{(COUNT_W + 1 - SLICE_SUM_W) {1'b0}}, xlate_delta_reg[n*SLICE_SUM_W+:SLICE_SUM_W]};
-
-      always @(posedge clk) begin
-        if (!rst_n || clear) begin
-          xlate_count_reg[n*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
-        end else if (sum[COUNT_W]) begin
-          xlate_count_reg[n*COUNT_W+:COUNT_W] <= {COUNT_W{1'b1}};
-        end else begin
-          xlate_count_reg[n*COUNT_W+:COUNT_W] <= sum[COUNT_W-1:0];
-        end
-      end
-    end
-  endgenerate
-
   // read: ctx in [8:6], kind in [5:3], high word in [2]
   wire [CTX_W-1:0] read_ctx = read_addr[8:6];
   wire [2:0] read_kind = read_addr[5:3];
@@ -246,11 +216,6 @@ module ctc_ctrl_stats #(
       for (kind = 0; kind < KINDS; kind = kind + 1) begin
         if ((read_ctx == c[CTX_W-1:0]) && (read_kind == kind[2:0])) begin
           read_count = count_reg[(c*KINDS+kind)*COUNT_W+:COUNT_W];
-        end
-      end
-      for (kind = 0; kind < XLATE_KINDS; kind = kind + 1) begin
-        if ((read_ctx == c[CTX_W-1:0]) && (read_kind == XLATE_WALKS[2:0] + kind[2:0])) begin
-          read_count = xlate_count_reg[(c*XLATE_KINDS+kind)*COUNT_W+:COUNT_W];
         end
       end
     end
