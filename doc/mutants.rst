@@ -176,6 +176,8 @@ M37  mshr       swap-mux         mshr-smoke           killed
 
 In those runs the lines of M01, M02, M04, M09, M14, M15, M19, M20, M21, M26, M29, M30, M31, M32, M33 and M37 had moved since their draws and were followed, because the text of every row is still found exactly once in its file. After the MSHR file was split, its rows were run alone with ``scripts/mutants/run.sh`` against ``mshr-smoke``, which passed unmodified. M32, M33 and M37 were killed, and M36 survived and then left the table as stated above. M32 stops every install of the MSHR file, and ``mshr-smoke`` fails it on its cycle watchdog. M35 sets the row of every idle data bank of the reorder queue to all ones instead of zero. A bank is enabled only by a fill write, which takes the write address, or by a read of a lane that goes, which takes that lane's row, so the default row never reaches a RAM access. No proof was run for it, and it is waived with that reason in ``dv/mutants/waivers.tsv``.
 
+When the translation counters of ``ctc_ctrl_stats`` joined its one counter array, M24 was run alone with ``scripts/mutants/run.sh`` against ``desc-unit``, which passed unmodified. Its line had moved to 161 and was followed, and the row was killed.
+
 Rows that survived an earlier run are killed by checks added to their tests:
 
 ==== ============================================================================================

@@ -133,12 +133,13 @@ refill_race (4 seeds)       Refills of one slot streaming from all L1s while it 
                             descriptor reads racing the commits
 random (4 seeds)            2,500 random register and descriptor operations with refills
 statistics                  Random events on every input against the counter model, STATS_CTRL
-capture_and_saturation      High-word capture across a carry, saturation at 2\ :sup:`48` - 1
+capture_and_saturation      High-word capture across a carry, saturation at 2\ :sup:`48` - 1 of an L1
+                            counter and of a walk counter beside its neighbours
 reset_under_traffic         Reset in mid-traffic, readies low during the walk, a transfer held from
                             reset taken in the first enabled clock, state cleared
 =========================== =============================================================================
 
-The capture and saturation test presets a counter through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 20 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage).
+The capture and saturation test presets counters through a public signal, because reaching a carry into bit 32 by events alone would take millions of clocks. All 20 cases of ``desc-unit`` and the 7 checks of ``desc-smoke`` passed in the run of ``make -j6 ci`` on ``2687b6a``, the final RTL (verification manual, Coverage).
 
 ``bcast_payload_stable`` was first run on ``dc69f66``, where the L1 broadcast still had slot and record ports of its own. ``desc-unit``, ``desc-unit-ctx4``, ``desc-smoke``, ``top-versions`` and the eight ``top-commit-*`` runs passed there, and they passed again at ``a7007ec`` without those ports, with logs byte for byte equal to those of ``fb28e39``.
 
