@@ -388,7 +388,11 @@ Unit             RTL                                                            
 ``ctc_l2_slice`` memory port queue heads and token check a clock ahead (``585ea84``)                387,297        +981
 ``ctc_l2_slice`` before the storage reductions (``d6f6ef7``)                                        385,976        +939
 ``ctc_l2_slice`` storage reductions (``36e15a7``)                                                   340,654        +1003
+``ctc_ctrl``     translation counters in an array of their own (``194129d``)                        29,843         +1619
+``ctc_ctrl``     all eight counter kinds in one array (``4b191c9``)                                 29,807         +1620
 ================ ================================================================================== ============== ================
+
+The translation counters of ``ctc_ctrl_stats`` now share the counter array and the sum stage of the other six kinds. The sum width stays at 8 bits, the width of a FILL_BYTES sum, so every counter still takes one 48-bit add in its clock and the flop area of the block is unchanged. The worst path inside the block runs from one counter to itself in both runs (+1970.1 ps before, +1978.2 ps after), and the worst path of ``ctc_ctrl`` runs from input ``commit_held`` into the register file in both.
 
 The spare pass takes the L1 stall chain out of the worst families. Before it, the worst L1 path ran from ``m_look_set_reg`` of the commit stage to ``spare_quad_reg`` and ``out_quad_reg`` of the address stage (40 levels). After it, the worst path runs from ``m_look_set_reg`` through the miss choice to the tag bank state (35 levels), and the reorder queue is in neither list. The request stage takes the ``enable`` to request queue path of the slice out of its 20 worst families. The slice's worst family at ``4a1e349`` starts at input ``cfg_tb_rate`` and runs through the token bucket check, the deficit round robin of ``ctc_mem_port``, issue and the queue pop to ``ctx_beats_reg``, the bucket levels, the deficits and the queue storage (44 levels). The next commit registers each bucket's full-rate flag, which takes the input off that path, but the issue decision itself stays in one clock. At ``b055bed`` the input is off the path, and the worst family runs from the memory port's queue read state through the token buckets and the deficit round robin to ``deficit_reg`` (53 levels, +630.9 ps at the floorplan step). Placement of this RTL was started and had reached global placement when the work stopped.
 
