@@ -602,21 +602,38 @@ The data test on the netlist starts from zero, and only the X run covers a start
 Results
 ~~~~~~~
 
-The checks were run again at the current RTL (that of ``bc14fc4``, with the exact commit point and the registered install choice) on a machine shared with one layout run. ``make netlist-synth`` took 13 min 34 s at 1.5 GB, ``make netlist-x`` passed with the same figures as below (2,600 clocks checked, first ready in clock 1,025 after reset, the read and write answered in clock 1,027, the quad in 1,044), and ``make netlist-test`` passed (the data test on the RTL, 5 cases, and the replay of 2,930 clocks at seed 1 on the netlist with no mismatching clock). Its cells were not counted. The table below gives the earlier runs, which used the RTL and testbenches of commit ``5946665``, with the slice's storage reductions and the line slot change of ``689e0ac``. The machine had a load of about 20 and was shared with a slice placement, layout runs and a two-core CI run.
+The checks were last run at the RTL of ``194129d``, in which every slice has the translation unit and its parked tile reads lie in a ``fakeregfile_64x64`` macro. Neither the testbenches nor the macro models needed a change, because the slice already used that macro for three tables. The three targets were run one after another with two flow threads, on a machine at a load of 5 to 19 that was shared with other synthesis, simulation and proof jobs.
 
-.. table:: Reduced top (``NUM_L1`` = 1, ``NUM_SLICE`` = 1)
+.. table:: Reduced top (``NUM_L1`` = 1, ``NUM_SLICE`` = 1) at ``194129d``
 
-   ============================================= =============================================================================
-   Item                                          Result
-   ============================================= =============================================================================
-   Cells after synthesis (``synth_stat.txt``)    640,057, standard cells and macros together
-   ``make netlist-synth``                        23 min 15 s, 1.5 GB peak
-   Data test on the RTL (``netlist-rtl``)        Pass at seed 1. 2,930 clocks
-   Replay on the netlist (``netlist-replay``)    Pass. 2,930 clocks, every output bit equal in every clock, 367 s of simulation
-   ``make netlist-x``                            Pass. Every control output and done flag known from the first edge of reset to 2,600 clocks after it. First ready in clock 1,025 after reset. The STATUS read and the ERR_IRQ_EN write were answered in clock 1,027, the quad in clock 1,044. About 1.5 minutes to compile and 4.5 minutes to simulate
-   ============================================= =============================================================================
+   ================================================ =====================================================================================================================================================================================================================================================================================================
+   Item                                             Result
+   ================================================ =====================================================================================================================================================================================================================================================================================================
+   Cells after synthesis (``synth_stat.txt``)       709,658, standard cells and macros together, of which 126 are macros
+   Standard cells and flops (``syn/cell_count.py``) 709,532 and 92,611. The translation unit (``u_xlate``) has 48,937 and 6,319, and one ``fakeregfile_64x64``
+   ``make netlist-synth``                           16 min 5 s, 1.7 GB peak
+   Data test on the RTL (``netlist-rtl``)           Pass at seed 1, 5 cases. 2,930 clocks, 306 quads answered
+   Replay on the netlist (``netlist-replay``)       Pass. 2,930 clocks, every output bit equal in every clock. 81 s to compile, 334 s of simulation
+   ``make netlist-test``                            6 min 58 s with the reduced RTL model already built (its build and first run took 1 min 21 s), 6.5 GB peak
+   ``make netlist-x``                               Pass. Every control output and done flag known from the first edge of reset to 2,600 clocks after it. First ready in clock 1,025 after reset. The STATUS read and the ERR_IRQ_EN write were answered in clock 1,027, the quad in clock 1,044. 5 min 7 s, about 1 minute of it to compile, 6.5 GB peak
+   ================================================ =====================================================================================================================================================================================================================================================================================================
 
-An earlier synthesis at ``d9a7b88``, before the storage reductions, had 687,651 cells and took 31 min 59 s. Its data test on the RTL also passed at seeds 2 to 5 (``build/netlist/rtl/Vdut --seed N``), its replay on the reduced RTL in Icarus (``netlist-replay-rtl``) matched in every clock in 80 s, and its replay compile took 1.5 to 3 minutes and 6.2 GB. Only the vectors of seed 1 were replayed on a netlist.
+The data test leaves translation off for every context, so every tile read passes ``ctc_l2_xlate`` without being held. The parked-read macro, the micro-TLBs and the walk slots of the netlist are therefore run only in their reset state, and no translated read has been run on a netlist.
+
+The runs at ``a7007ec``, ``bc14fc4`` and ``5946665`` passed ``make netlist-test`` and ``make netlist-x`` with the same clock counts as above. The cells are those of ``synth_stat.txt``.
+
+.. table:: Earlier runs of the reduced top
+
+   =========== ========================================================================= =========== ====================== ===================================================================================================================================================
+   RTL         Contents                                                                  Cells       ``make netlist-synth`` Other figures
+   =========== ========================================================================= =========== ====================== ===================================================================================================================================================
+   ``a7007ec`` One broadcast bus of the descriptor table, before the tag pipeline module 646,295     37 min, 1.5 GB
+   ``bc14fc4`` Exact commit point and registered install choice                          not counted 13 min 34 s, 1.5 GB
+   ``5946665`` Slice storage reductions and the line slot change of ``689e0ac``          640,057     23 min 15 s, 1.5 GB    Replay 367 s of simulation. X run about 1.5 minutes to compile and 4.5 minutes to simulate
+   ``d9a7b88`` Before the storage reductions                                             687,651     31 min 59 s            Data test on the RTL also passed at seeds 2 to 5. ``netlist-replay-rtl`` matched in every clock in 80 s. Replay compile 1.5 to 3 minutes and 6.2 GB
+   =========== ========================================================================= =========== ====================== ===================================================================================================================================================
+
+Only the vectors of seed 1 were replayed on a netlist.
 
 With a flop model of no delay, the replay on the netlist differed in 16 clocks, all in ``m_tex_rsp_data`` of valid responses. Internal ports printed in the netlist and in the RTL in Icarus traced the zero data of two L1 fills back through the crossbar and the slice's fill output to ``read_data`` of the L2 data array (``ctc_l2_tag_data``), whose inputs agreed and whose output was zero in the first read of the run (clock 1,792). The macro contents showed that no write of that array had taken effect. Its banks take enable, write enable and address from flops of the same module, and at the edge the write enable already held the next clock's value when the macro model sampled it. The same netlist module, driven alone in Icarus with its inputs changed away from the clock edge, read back every bank correctly. With the delayed flop model all 16 clocks agree, those in the compressed surface included, which were not traced separately. The netlist of the reduced top returns correct texels on this test at seed 1.
 
@@ -628,5 +645,5 @@ Not run
 * Place and route of ``ctc_top`` and of the logic of the large units that lies in no piece (see Pieces).
 * ``make synth-place`` on ``ctc_l1`` at its current RTL.
 * Routability-driven placement, which ``make synth-place`` turns off.
-* Any gate-level run of the full top, and the data test on the netlist of the reduced top at seeds other than 1 (see Gate-level netlist).
+* Any gate-level run of the full top, the data test on the netlist of the reduced top at seeds other than 1, and a translated read on a netlist (see Gate-level netlist).
 * Placement of ``ctc_top``. Paths that cross a unit boundary were timed only without wire delay and reset buffering, in the synthesized top.
