@@ -388,7 +388,7 @@ Unit             RTL                                                            
 ``ctc_l2_slice`` memory port queue heads and token check a clock ahead (``585ea84``)                387,297        +981
 ``ctc_l2_slice`` before the storage reductions (``d6f6ef7``)                                        385,976        +939
 ``ctc_l2_slice`` storage reductions (``36e15a7``)                                                   340,654        +1003
-``ctc_ctrl``     translation counters in an array of their own (``194129d``)                        29,843         +1619
+``ctc_ctrl``     translation counters in an array of their own (``f639ef7``)                        29,843         +1619
 ``ctc_ctrl``     all eight counter kinds in one array (``4b191c9``)                                 29,807         +1620
 ================ ================================================================================== ============== ================
 
@@ -602,9 +602,9 @@ The data test on the netlist starts from zero, and only the X run covers a start
 Results
 ~~~~~~~
 
-The checks were last run at the RTL of ``194129d``, in which every slice has the translation unit and its parked tile reads lie in a ``fakeregfile_64x64`` macro. Neither the testbenches nor the macro models needed a change, because the slice already used that macro for three tables. The three targets were run one after another with two flow threads, on a machine at a load of 5 to 19 that was shared with other synthesis, simulation and proof jobs.
+The checks were last run at the RTL of ``f639ef7``, in which every slice has the translation unit and its parked tile reads lie in a ``fakeregfile_64x64`` macro. Neither the testbenches nor the macro models needed a change, because the slice already used that macro for three tables. The three targets were run one after another with two flow threads, on a machine at a load of 5 to 19 that was shared with other synthesis, simulation and proof jobs.
 
-.. table:: Reduced top (``NUM_L1`` = 1, ``NUM_SLICE`` = 1) at ``194129d``
+.. table:: Reduced top (``NUM_L1`` = 1, ``NUM_SLICE`` = 1) at ``f639ef7``
 
    ================================================ =====================================================================================================================================================================================================================================================================================================
    Item                                             Result
