@@ -95,7 +95,7 @@ Top                  Macro                      Count Use
 ``ctc_l2_slice``     ``fakeram7_256x256``       32    Data array (``ctc_l2_tag_data``)
 ``ctc_l2_slice``     ``fakeregfile_128x64``     45    Tags (11), way state (1), version shadow copies (3), MSHR window store (16), retry store (3), metadata data (8), metadata shadow copies (3)
 ``ctc_l2_slice``     ``fakeregfile_32x46``      18    Metadata tags (``ctc_meta_cache``)
-``ctc_l2_slice``     ``fakeregfile_64x64``      3     Fill window header store, MSHR clear values, metadata line table
+``ctc_l2_slice``     ``fakeregfile_64x64``      4     Fill window header store, MSHR clear values, metadata line table, parked tile reads of the translation unit
 ``ctc_meta_cache``   ``fakeregfile_128x64``     11    Metadata data (8) and shadow copies (3)
 ``ctc_meta_cache``   ``fakeregfile_32x46``      18    Metadata tags
 ``ctc_desc_table``   ``fakeram_256x128``        4     Committed descriptors
@@ -104,11 +104,11 @@ Top                  Macro                      Count Use
 ``ctc_top``          ``fakeram7_256x256``       128   Four slices
 ``ctc_top``          ``fakeregfile_128x64``     188   Four slices and the scrubber
 ``ctc_top``          ``fakeregfile_32x46``      72    Four slices
-``ctc_top``          ``fakeregfile_64x64``      12    Four slices
+``ctc_top``          ``fakeregfile_64x64``      16    Four slices
 ``ctc_top``          ``fakeram_256x128``        4     Descriptor table
 ==================== ========================== ===== ==========================================================================================
 
-``ctc_xbar``, ``ctc_ctrl`` and ``ctc_decomp`` have no macros. ``syn/config.mk`` lists the macros of each top (``CTC_MACROS_<top>``) and passes exactly those in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. A new RAM geometry or a new top needs a line there.
+``ctc_xbar``, ``ctc_ctrl`` and ``ctc_decomp`` have no macros. The reduced translation unit of the layout piece ``ctc_l2_xlate_reduced`` has 32 read IDs, so its parked tile reads map to one ``fakeregfile_32x46``. ``syn/config.mk`` lists the macros of each top (``CTC_MACROS_<top>``) and passes exactly those in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. A new RAM geometry or a new top needs a line there.
 
 Slice floorplan
 ---------------
