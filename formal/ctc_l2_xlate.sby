@@ -6,8 +6,8 @@ reach
 [options]
 merge: mode prove
 merge: depth 1
-safety: mode bmc
-safety: depth 14
+safety: mode prove
+safety: depth 1
 reach: mode cover
 reach: depth 14
 

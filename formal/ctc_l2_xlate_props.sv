@@ -128,12 +128,15 @@ module ctc_l2_xlate_props #(
     if (!started) assume (!rst_n);
   end
 
-  // one context, page and pair of table entries, chosen freely and then held
+  // One context and page are chosen freely and then held. The table base and the two table
+  // entries of that page are chosen again at every invalidation of the context, which covers a
+  // remapping announced by the invalidation.
   logic [  CW-1:0] ctx_chosen;
   logic [    23:0] vpn_chosen;
   logic [    63:0] level1_chosen;
   logic [    63:0] level2_chosen;
   logic [    27:0] base_chosen;
+  wire             inval_chosen = inval_valid && inval_mask[ctx_chosen];
 
   always_ff @(posedge clk) begin
     if (!started) begin
@@ -142,11 +145,15 @@ module ctc_l2_xlate_props #(
       level1_chosen <= pick_level1;
       level2_chosen <= pick_level2;
       base_chosen   <= cfg_xlate_base[pick_ctx*28+:28];
+    end else if (inval_chosen) begin
+      level1_chosen <= pick_level1;
+      level2_chosen <= pick_level2;
+      base_chosen   <= cfg_xlate_base[ctx_chosen*28+:28];
     end
   end
 
   always_comb begin
-    if (started) assume (cfg_xlate_base[ctx_chosen*28+:28] == base_chosen);
+    if (started && !inval_chosen) assume (cfg_xlate_base[ctx_chosen*28+:28] == base_chosen);
   end
 
   wire [ADDR_W-1:0] level1_addr = {base_chosen, 12'h000} + {25'd0, vpn_chosen[23:12], 3'b000};
@@ -187,6 +194,7 @@ module ctc_l2_xlate_props #(
   wire tile_read = u_xlate.stage_issue;
   wire walk_read = u_xlate.walk_rd_valid;
   wire accept = u_xlate.accept;
+  wire tile_pass = pass_read && !s_rd_meta;
 
   // Each ID carries at most a metadata read and then a tile read in one lifetime, and the MSHR
   // file frees it only after its reads have returned and id_hold is clear.
@@ -243,41 +251,69 @@ module ctc_l2_xlate_props #(
     end
   end
 
-  // Reads of one ID return in issue order, each with the beats of its length. Walk reads and the
-  // reads of the chosen table entries are marked.
+  // Reads of one ID return in issue order, each with the beats of its length. Walk reads, tile
+  // reads and the reads of the chosen table entries are marked. An invalidation of the chosen
+  // context clears the table marks, so the answer of a read sent before it is free.
   logic [DEPTH-1:0] kind_walk[ENTRIES];
+  logic [DEPTH-1:0] kind_tile[ENTRIES];
   logic [DEPTH-1:0] at_level1[ENTRIES];
   logic [DEPTH-1:0] at_level2[ENTRIES];
   logic [LEN_W-1:0] read_len[ENTRIES][DEPTH];
   logic [LEN_W-1:0] beats_seen[ENTRIES];
+  logic [ENTRIES-1:0] tile_sent;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
       logic pop;
       logic push;
       logic [COUNT_W-1:0] count_now;
-      pop  = s_beat_valid && s_beat_id == IW'(i) && s_beat_last;
+      logic [DEPTH-1:0] walk_now;
+      logic [DEPTH-1:0] tile_now;
+      logic [DEPTH-1:0] level1_now;
+      logic [DEPTH-1:0] level2_now;
+      pop = s_beat_valid && s_beat_id == IW'(i) && s_beat_last;
       push = m_rd_valid && m_rd_id == IW'(i);
       count_now = count[i];
+      walk_now = kind_walk[i];
+      tile_now = kind_tile[i];
+      level1_now = at_level1[i];
+      level2_now = at_level2[i];
       if (pop) begin
-        kind_walk[i] <= kind_walk[i] >> 1;
-        at_level1[i] <= at_level1[i] >> 1;
-        at_level2[i] <= at_level2[i] >> 1;
+        walk_now = walk_now >> 1;
+        tile_now = tile_now >> 1;
+        level1_now = level1_now >> 1;
+        level2_now = level2_now >> 1;
         for (int d = 0; d < DEPTH - 1; d++) read_len[i][d] <= read_len[i][d+1];
         count_now = count_now - COUNT_W'(1);
       end
       if (push && count_now < COUNT_W'(DEPTH)) begin
-        kind_walk[i][count_now[1:0]] <= walk_read;
-        at_level1[i][count_now[1:0]] <= walk_read && m_rd_addr == {level1_addr[ADDR_W-1:5], 5'd0};
-        at_level2[i][count_now[1:0]] <= walk_read && m_rd_addr == {level2_addr[ADDR_W-1:5], 5'd0};
+        walk_now[count_now[1:0]] = walk_read;
+        tile_now[count_now[1:0]] = tile_read || tile_pass;
+        level1_now[count_now[1:0]] = walk_read && m_rd_addr == {level1_addr[ADDR_W-1:5], 5'd0};
+        level2_now[count_now[1:0]] = walk_read && m_rd_addr == {level2_addr[ADDR_W-1:5], 5'd0};
         read_len[i][count_now[1:0]] <= m_rd_len;
         count_now = count_now + COUNT_W'(1);
+      end
+      if (inval_chosen) begin
+        level1_now = '0;
+        level2_now = '0;
       end
       if (!rst_n) begin
         count[i] <= '0;
         kind_walk[i] <= '0;
+        kind_tile[i] <= '0;
+        at_level1[i] <= '0;
+        at_level2[i] <= '0;
+        tile_sent[i] <= 1'b0;
       end else begin
         count[i] <= count_now;
+        kind_walk[i] <= walk_now;
+        kind_tile[i] <= tile_now;
+        at_level1[i] <= level1_now;
+        at_level2[i] <= level2_now;
+        if (free_valid && free_id == IW'(i)) tile_sent[i] <= 1'b0;
+        if (tile_read && u_xlate.stage_id_reg == IW'(i)) tile_sent[i] <= 1'b1;
+        if (tile_pass && s_rd_id == IW'(i)) tile_sent[i] <= 1'b1;
       end
       if (!rst_n || pop) begin
         beats_seen[i] <= '0;
@@ -403,6 +439,259 @@ module ctc_l2_xlate_props #(
   end
 
   wire [IW-1:0] tile_id = u_xlate.stage_id_reg;
+
+  // slot queue, with the place of every queued read
+  wire push_queue = u_xlate.look_queue;
+  wire pop_queue = u_xlate.pop_valid;
+  wire [CW-1:0] pop_ctx = u_xlate.pop_ctx;
+  logic [ENTRIES-1:0] queued;
+  logic [1:0] queue_place[ENTRIES];
+  logic [2:0] queue_length[NUM_CTX];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (!rst_n) begin
+        queued[i] <= 1'b0;
+      end else if (push_queue && u_xlate.stage_id_reg == IW'(i)) begin
+        queued[i] <= 1'b1;
+        queue_place[i] <= queue_length[u_xlate.stage_ctx_reg][1:0];
+      end else if (pop_queue && queued[i] && held_ctx[i] == pop_ctx) begin
+        if (queue_place[i] == 2'd0) queued[i] <= 1'b0;
+        queue_place[i] <= queue_place[i] - 2'd1;
+      end
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (!rst_n) begin
+        queue_length[c] <= '0;
+      end else begin
+        queue_length[c] <= queue_length[c] + 3'(push_queue && u_xlate.stage_ctx_reg == CW'(c)) -
+            3'(pop_queue && pop_ctx == CW'(c));
+      end
+    end
+  end
+
+  // invariants over the unit state
+  logic [ENTRIES-1:0] in_stage;
+  logic [ENTRIES-1:0] fault_out;
+  logic [ENTRIES-1:0] bad_states;
+  logic [ENTRIES-1:0] bad_held_fields;
+  logic [ENTRIES-1:0] bad_lifetime;
+  logic [ENTRIES-1:0] bad_wait;
+  logic [ENTRIES-1:0] bad_queue_order;
+  logic [ENTRIES-1:0] bad_tracking;
+  logic [ENTRIES-1:0] bad_queue_links;
+  logic [SLOTS-1:0] bad_slot_owner;
+  logic [SLOTS-1:0] bad_slot_read;
+  logic [SLOTS-1:0] bad_slot_chosen;
+  logic [NUM_CTX-1:0] bad_siblings;
+  logic [NUM_CTX-1:0] bad_queue_length;
+  logic bad_stage;
+  logic bad_ports;
+  logic bad_tlb_chosen;
+  logic bad_level1_chosen;
+
+  always_comb begin
+    bad_stage = 1'b0;
+    bad_ports = 1'b0;
+    bad_tlb_chosen = 1'b0;
+    bad_level1_chosen = 1'b0;
+
+    // one port user per clock
+    if (u_xlate.stage_valid_reg && !u_xlate.own_use_reg) bad_ports = 1'b1;
+    if (u_xlate.u_walk.pick_valid_reg && !u_xlate.own_use_reg) bad_ports = 1'b1;
+    if (u_xlate.stage_valid_reg && u_xlate.u_walk.pick_valid_reg) bad_ports = 1'b1;
+    if (push_queue && pop_queue && pop_ctx == u_xlate.stage_ctx_reg) bad_ports = 1'b1;
+
+    // lookup stage against the held read
+    if (u_xlate.stage_valid_reg) begin
+      if (u_xlate.stage_ctx_reg != held_ctx[tile_id] || u_xlate.read_wait[tile_id]) bad_stage = 1'b1;
+      if (u_xlate.stage_held_reg) begin
+        if (u_xlate.park_rdata != {held_addr[tile_id][ADDR_W-1:8], held_len[tile_id]}) begin
+          bad_stage = 1'b1;
+        end
+      end else if (u_xlate.stage_tile_reg != held_addr[tile_id][ADDR_W-1:8] ||
+                   u_xlate.stage_len_reg != held_len[tile_id]) begin
+        bad_stage = 1'b1;
+      end
+    end
+
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic [2:0] states;
+      logic [IW-1:0] slot_index;
+      logic [1:0] code[DEPTH];
+      logic [COUNT_W-1:0] walks;
+      in_stage[i] = u_xlate.stage_valid_reg && tile_id == IW'(i);
+      fault_out[i] = u_xlate.m_fault_valid_reg && u_xlate.m_fault_id_reg == IW'(i);
+
+      // a held read is in exactly one place
+      states = 3'(in_stage[i]) + 3'(u_xlate.go_reg[i]) + 3'(u_xlate.wait_reg[i]) +
+          3'(u_xlate.fail_reg[i]) + 3'(queued[i]) + 3'(fault_out[i]);
+      bad_states[i] = states != 3'(held[i]) ||
+          (u_xlate.prio_reg[i] && !(u_xlate.go_reg[i] || in_stage[i]));
+
+      // fields of a held read
+      bad_held_fields[i] = held[i] &&
+          (u_xlate.ctx_reg[i] != held_ctx[i] || held_addr[i][7:0] != 8'h00 ||
+           u_xlate.u_park.g_flops.mem_reg[i] != {held_addr[i][ADDR_W-1:8], held_len[i]});
+
+      // one lifetime of the id
+      bad_lifetime[i] = (held[i] && (!tile_used[i] || tile_sent[i])) ||
+          (tile_sent[i] && (!tile_used[i] || u_xlate.read_wait[i])) ||
+          (!tile_used[i] && count[i] > COUNT_W'(1));
+
+      // a waiting read names a live walk of its page
+      slot_index = {u_xlate.ctx_reg[i], u_xlate.wait_slot_reg[i]};
+      bad_wait[i] = u_xlate.wait_reg[i] &&
+          (!slot_live[slot_index] ||
+           u_xlate.u_walk.vpn_reg[slot_index] != held_addr[i][ADDR_W-1:16]);
+
+      // reads of the id in flight: metadata, walk and tile read, in that order
+      walks = '0;
+      bad_queue_order[i] = count[i] > COUNT_W'(3);
+      for (int d = 0; d < DEPTH; d++) begin
+        code[d] = kind_walk[i][d] ? 2'd1 : kind_tile[i][d] ? 2'd2 : 2'd0;
+        walks = walks + COUNT_W'(kind_walk[i][d]);
+        if (COUNT_W'(d) >= count[i] && (kind_walk[i][d] || kind_tile[i][d])) begin
+          bad_queue_order[i] = 1'b1;
+        end
+        if (COUNT_W'(d) < count[i]) begin
+          if (kind_walk[i][d] && kind_tile[i][d]) bad_queue_order[i] = 1'b1;
+          if (code[d] == 2'd0 && !meta_used[i]) bad_queue_order[i] = 1'b1;
+          if (kind_tile[i][d] && !tile_sent[i]) bad_queue_order[i] = 1'b1;
+          if (kind_walk[i][d] && read_len[i][d] != '0) bad_queue_order[i] = 1'b1;
+        end
+      end
+      for (int d = 0; d < DEPTH - 1; d++) begin
+        if (COUNT_W'(d + 1) < count[i] && code[d] >= code[d+1]) bad_queue_order[i] = 1'b1;
+      end
+      if (count[i] == '0 ? beats_seen[i] != '0 : beats_seen[i] > read_len[i][0]) begin
+        bad_queue_order[i] = 1'b1;
+      end
+
+      // beat tracking of the unit against the reads in flight
+      bad_tracking[i] = u_xlate.u_track.walk_out_reg[i] != (kind_walk[i] != '0) ||
+          u_xlate.u_track.ahead_reg[i] != (kind_walk[i] != '0 && !kind_walk[i][0]) ||
+          COUNT_W'(u_xlate.u_track.through_reg[i]) != count[i] - walks;
+      begin
+        logic waiting_slot;
+        waiting_slot = 1'b0;
+        for (int s = 0; s < SLOTS; s++) begin
+          if (slot_state[s] == SLOT_WAIT && u_xlate.u_walk.id_reg[s] == IW'(i)) waiting_slot = 1'b1;
+        end
+        if ((kind_walk[i] != '0) != waiting_slot) bad_tracking[i] = 1'b1;
+      end
+
+      // slot queue links
+      bad_queue_links[i] = 1'b0;
+      if (queued[i]) begin
+        if (3'(queue_place[i]) >= queue_length[held_ctx[i]]) bad_queue_links[i] = 1'b1;
+        if (queue_place[i] == 2'd0 && u_xlate.u_queue.head_reg[held_ctx[i]] != IW'(i)) begin
+          bad_queue_links[i] = 1'b1;
+        end
+        if (3'(queue_place[i]) + 3'd1 == queue_length[held_ctx[i]] &&
+            u_xlate.u_queue.tail_reg[held_ctx[i]] != IW'(i)) begin
+          bad_queue_links[i] = 1'b1;
+        end
+        for (int j = 0; j < ENTRIES; j++) begin
+          if (j != i && queued[j] && held_ctx[j] == held_ctx[i]) begin
+            if (queue_place[j] == queue_place[i]) bad_queue_links[i] = 1'b1;
+            if (3'(queue_place[j]) == 3'(queue_place[i]) + 3'd1 &&
+                u_xlate.u_queue.next_reg[i] != IW'(j)) begin
+              bad_queue_links[i] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic [2:0] members;
+      members = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        members = members + 3'(queued[i] && held_ctx[i] == CW'(c));
+      end
+      bad_queue_length[c] = members != queue_length[c] ||
+          u_xlate.u_queue.nonempty_reg[c] != (queue_length[c] != '0);
+    end
+
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [IW-1:0] owner;
+      owner = u_xlate.u_walk.id_reg[s];
+
+      // a busy slot belongs to the lifetime of its id, and a live one to the read waiting on it
+      bad_slot_owner[s] = slot_state[s] != SLOT_FREE &&
+          (!tile_used[owner] || held_ctx[owner] != CW'(s / 2));
+      if (slot_live[s] && !(u_xlate.wait_reg[owner] && u_xlate.ctx_reg[owner] == CW'(s / 2) &&
+                            u_xlate.wait_slot_reg[owner] == s[0])) begin
+        bad_slot_owner[s] = 1'b1;
+      end
+      if (slot_state[s] == 2'd3) bad_slot_owner[s] = 1'b1;
+
+      // the read of a waiting slot is in flight
+      bad_slot_read[s] = slot_state[s] == SLOT_WAIT && kind_walk[owner] == '0;
+
+      // a live walk of the chosen context reads the chosen entries
+      bad_slot_chosen[s] = 1'b0;
+      if (slot_live[s] && CW'(s / 2) == ctx_chosen) begin
+        if (!u_xlate.u_walk.level_reg[s] &&
+            u_xlate.u_walk.vpn_reg[s][23:12] == vpn_chosen[23:12]) begin
+          if (u_xlate.u_walk.addr_reg[s] != level1_addr[ADDR_W-1:5]) bad_slot_chosen[s] = 1'b1;
+          if (slot_state[s] == SLOT_WAIT && (kind_walk[owner] & ~at_level1[owner]) != '0) begin
+            bad_slot_chosen[s] = 1'b1;
+          end
+        end
+        if (u_xlate.u_walk.level_reg[s] && u_xlate.u_walk.vpn_reg[s] == vpn_chosen) begin
+          if (u_xlate.u_walk.addr_reg[s] != level2_addr[ADDR_W-1:5] || !level1_chosen[0]) begin
+            bad_slot_chosen[s] = 1'b1;
+          end
+          if (slot_state[s] == SLOT_WAIT && (kind_walk[owner] & ~at_level2[owner]) != '0) begin
+            bad_slot_chosen[s] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // two busy slots of one id: the older is discarded and the younger waits to send
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic [1:0] busy;
+      logic [1:0] younger;
+      logic same_id;
+      busy[0] = slot_state[2*c] != SLOT_FREE;
+      busy[1] = slot_state[2*c+1] != SLOT_FREE;
+      younger[0] = u_xlate.u_walk.younger_reg[2*c];
+      younger[1] = u_xlate.u_walk.younger_reg[2*c+1];
+      same_id = u_xlate.u_walk.id_reg[2*c] == u_xlate.u_walk.id_reg[2*c+1];
+      bad_siblings[c] = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (busy[k] && younger[k] && !(busy[1-k] && same_id)) bad_siblings[c] = 1'b1;
+        if (busy[0] && busy[1] && same_id && younger[k] &&
+            (younger[1-k] || slot_state[2*c+k] != SLOT_READ ||
+             !u_xlate.u_walk.zombie_reg[2*c+1-k])) begin
+          bad_siblings[c] = 1'b1;
+        end
+      end
+      if (busy[0] && busy[1] && same_id && younger == 2'b00) bad_siblings[c] = 1'b1;
+    end
+
+    // micro-TLB and cached level-1 entry of the chosen context
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (32'(u_xlate.u_tlb.victim_reg[c]) >= WAYS) bad_tlb_chosen = 1'b1;
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      if (u_xlate.u_tlb.valid_reg[ctx_chosen*WAYS+w] &&
+          u_xlate.u_tlb.vpn_reg[ctx_chosen*WAYS+w] == vpn_chosen &&
+          (u_xlate.u_tlb.page_reg[ctx_chosen*WAYS+w] != level2_chosen[39:16] ||
+           !level1_chosen[0] || !level2_chosen[0])) begin
+        bad_tlb_chosen = 1'b1;
+      end
+    end
+    if (u_xlate.u_walk.l1_valid_reg[ctx_chosen] &&
+        u_xlate.u_walk.l1_tag_reg[ctx_chosen] == vpn_chosen[23:12] &&
+        (u_xlate.u_walk.l1_table_reg[ctx_chosen] != level1_chosen[39:12] || !level1_chosen[0])) begin
+      bad_level1_chosen = 1'b1;
+    end
+  end
+
   wire tile_chosen = held_ctx[tile_id] == ctx_chosen &&
       held_addr[tile_id][ADDR_W-1:16] == vpn_chosen;
 
@@ -441,7 +730,9 @@ module ctc_l2_xlate_props #(
         fault_held : assert (held[m_fault_id] && !(tile_read && tile_id == m_fault_id));
       end
       if (walk_read) begin
-        walk_while_held : assert (held[m_rd_id] && m_rd_ctx == held_ctx[m_rd_id]);
+        walk_while_held :
+        assert (tile_used[m_rd_id] && !tile_sent[m_rd_id] && m_rd_ctx == held_ctx[m_rd_id] &&
+                id_hold[m_rd_id]);
       end
 
       // a waiting read waits on a live walk of its context, and ends released or failed
@@ -472,6 +763,24 @@ module ctc_l2_xlate_props #(
       if (tile_read && !cfg_xlate_enable[held_ctx[tile_id]]) begin
         tile_untranslated : assert (m_rd_addr == held_addr[tile_id]);
       end
+
+      // invariants
+      ports_shared : assert (!bad_ports);
+      stage_contents : assert (!bad_stage);
+      held_states : assert (bad_states == '0);
+      held_fields : assert (bad_held_fields == '0);
+      id_lifetime : assert (bad_lifetime == '0);
+      wait_on_page : assert (bad_wait == '0);
+      reads_in_order : assert (bad_queue_order == '0);
+      beats_tracked : assert (bad_tracking == '0);
+      queue_links : assert (bad_queue_links == '0);
+      queue_length_kept : assert (bad_queue_length == '0);
+      slot_owner : assert (bad_slot_owner == '0);
+      slot_read_out : assert (bad_slot_read == '0);
+      slot_siblings : assert (bad_siblings == '0);
+      slot_chosen : assert (bad_slot_chosen == '0);
+      tlb_chosen : assert (!bad_tlb_chosen);
+      level1_cached : assert (!bad_level1_chosen);
     end
   end
 `endif
