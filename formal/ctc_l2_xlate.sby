@@ -16,7 +16,7 @@ smtbmc bitwuzla
 
 [script]
 merge: read_slang --single-unit -D FORMAL -D MERGE -I. -f files.f ctc_l2_xlate_props.sv --top ctc_l2_xlate_props
-safety: read_slang --single-unit -D FORMAL -I. -f files.f ctc_l2_xlate_props.sv --top ctc_l2_xlate_props
+safety: read_slang --single-unit -G ENTRIES=8 -G IW=3 -G WAYS=8 -G WAY_W=3 -D FORMAL -I. -f files.f ctc_l2_xlate_props.sv --top ctc_l2_xlate_props
 reach: read_slang --single-unit -D FORMAL -I. -f files.f ctc_l2_xlate_props.sv --top ctc_l2_xlate_props
 prep -top ctc_l2_xlate_props
 memory_map

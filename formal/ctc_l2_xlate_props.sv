@@ -445,8 +445,8 @@ module ctc_l2_xlate_props #(
   wire pop_queue = u_xlate.pop_valid;
   wire [CW-1:0] pop_ctx = u_xlate.pop_ctx;
   logic [ENTRIES-1:0] queued;
-  logic [1:0] queue_place[ENTRIES];
-  logic [2:0] queue_length[NUM_CTX];
+  logic [IW-1:0] queue_place[ENTRIES];
+  logic [IW:0] queue_length[NUM_CTX];
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -454,18 +454,18 @@ module ctc_l2_xlate_props #(
         queued[i] <= 1'b0;
       end else if (push_queue && u_xlate.stage_id_reg == IW'(i)) begin
         queued[i] <= 1'b1;
-        queue_place[i] <= queue_length[u_xlate.stage_ctx_reg][1:0];
+        queue_place[i] <= queue_length[u_xlate.stage_ctx_reg][IW-1:0];
       end else if (pop_queue && queued[i] && held_ctx[i] == pop_ctx) begin
-        if (queue_place[i] == 2'd0) queued[i] <= 1'b0;
-        queue_place[i] <= queue_place[i] - 2'd1;
+        if (queue_place[i] == '0) queued[i] <= 1'b0;
+        queue_place[i] <= queue_place[i] - IW'(1);
       end
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       if (!rst_n) begin
         queue_length[c] <= '0;
       end else begin
-        queue_length[c] <= queue_length[c] + 3'(push_queue && u_xlate.stage_ctx_reg == CW'(c)) -
-            3'(pop_queue && pop_ctx == CW'(c));
+        queue_length[c] <= queue_length[c] + (IW+1)'(push_queue && u_xlate.stage_ctx_reg == CW'(c)) -
+            (IW+1)'(pop_queue && pop_ctx == CW'(c));
       end
     end
   end
@@ -517,7 +517,7 @@ module ctc_l2_xlate_props #(
 
     for (int i = 0; i < ENTRIES; i++) begin
       logic [2:0] states;
-      logic [IW-1:0] slot_index;
+      logic [CW:0] slot_index;
       logic [1:0] code[DEPTH];
       logic [COUNT_W-1:0] walks;
       in_stage[i] = u_xlate.stage_valid_reg && tile_id == IW'(i);
@@ -584,18 +584,18 @@ module ctc_l2_xlate_props #(
       // slot queue links
       bad_queue_links[i] = 1'b0;
       if (queued[i]) begin
-        if (3'(queue_place[i]) >= queue_length[held_ctx[i]]) bad_queue_links[i] = 1'b1;
-        if (queue_place[i] == 2'd0 && u_xlate.u_queue.head_reg[held_ctx[i]] != IW'(i)) begin
+        if ((IW+1)'(queue_place[i]) >= queue_length[held_ctx[i]]) bad_queue_links[i] = 1'b1;
+        if (queue_place[i] == '0 && u_xlate.u_queue.head_reg[held_ctx[i]] != IW'(i)) begin
           bad_queue_links[i] = 1'b1;
         end
-        if (3'(queue_place[i]) + 3'd1 == queue_length[held_ctx[i]] &&
+        if ((IW+1)'(queue_place[i]) + (IW+1)'(1) == queue_length[held_ctx[i]] &&
             u_xlate.u_queue.tail_reg[held_ctx[i]] != IW'(i)) begin
           bad_queue_links[i] = 1'b1;
         end
         for (int j = 0; j < ENTRIES; j++) begin
           if (j != i && queued[j] && held_ctx[j] == held_ctx[i]) begin
             if (queue_place[j] == queue_place[i]) bad_queue_links[i] = 1'b1;
-            if (3'(queue_place[j]) == 3'(queue_place[i]) + 3'd1 &&
+            if ((IW+1)'(queue_place[j]) == (IW+1)'(queue_place[i]) + (IW+1)'(1) &&
                 u_xlate.u_queue.next_reg[i] != IW'(j)) begin
               bad_queue_links[i] = 1'b1;
             end
@@ -605,10 +605,10 @@ module ctc_l2_xlate_props #(
     end
 
     for (int c = 0; c < NUM_CTX; c++) begin
-      logic [2:0] members;
+      logic [IW:0] members;
       members = '0;
       for (int i = 0; i < ENTRIES; i++) begin
-        members = members + 3'(queued[i] && held_ctx[i] == CW'(c));
+        members = members + (IW+1)'(queued[i] && held_ctx[i] == CW'(c));
       end
       bad_queue_length[c] = members != queue_length[c] ||
           u_xlate.u_queue.nonempty_reg[c] != (queue_length[c] != '0);
@@ -626,6 +626,11 @@ module ctc_l2_xlate_props #(
         bad_slot_owner[s] = 1'b1;
       end
       if (slot_state[s] == 2'd3) bad_slot_owner[s] = 1'b1;
+
+      // the read of a discarded walk that has a read to send waits for it to leave
+      if (slot_state[s] == SLOT_READ && !slot_live[s] && !u_xlate.go_reg[owner]) begin
+        bad_slot_owner[s] = 1'b1;
+      end
 
       // the read of a waiting slot is in flight
       bad_slot_read[s] = slot_state[s] == SLOT_WAIT && kind_walk[owner] == '0;
@@ -730,9 +735,7 @@ module ctc_l2_xlate_props #(
         fault_held : assert (held[m_fault_id] && !(tile_read && tile_id == m_fault_id));
       end
       if (walk_read) begin
-        walk_while_held :
-        assert (tile_used[m_rd_id] && !tile_sent[m_rd_id] && m_rd_ctx == held_ctx[m_rd_id] &&
-                id_hold[m_rd_id]);
+        walk_while_held : assert (held[m_rd_id] && m_rd_ctx == held_ctx[m_rd_id]);
       end
 
       // a waiting read waits on a live walk of its context, and ends released or failed
