@@ -21,13 +21,14 @@ ctc_l2_tag       128 sets of 16 ways, version shadow of 1,024 slots
 ctc_l1_data      reorder queue of 64 quads, 256 lines, 32 miss IDs
 ctc_scrubber     4 slots, 3-bit versions, one L1, one slice, sweep of 4 indices, gap of 3
                  clocks
-ctc_l2_xlate     2 contexts, 4 IDs, 2 walk slots per context, micro-TLB of 1 way per
-                 context
+ctc_l2_xlate     2 contexts, 2 walk slots per context, and 8 IDs with a micro-TLB of 8
+                 ways per context for ``ctc_l2_xlate-safety``, 4 IDs with 1 way per
+                 context for ``ctc_l2_xlate-merge`` and ``ctc_l2_xlate-reach``
 ================ ========================================================================
 
 The MSHR wrapper also sets ``TAG_STAGES`` to 1 and ``XBAR_STAGES`` to 0, which only lowers the retry store depth that elaboration requires, to 7. A miss's context field keeps its 3 bits, so the wrapper assumes that every miss names one of the 3 contexts and proves that the compare and decision stages hold only such misses (``stage_contexts``).
 
-The walk slots of ``ctc_l2_xlate`` are indexed by the context field, so the unit elaborates only with ``NUM_CTX`` equal to two to the power of ``CTC_CTX_W``. Its job reads the definitions first through ``formal/ctc_l2_xlate_ctx.vh``, which sets ``CTC_CTX_W`` to 1, and reads all files as one unit (``read_slang --single-unit``), so the include guard skips the RTL's own includes and the unit has 2 contexts with a 1-bit context field. The micro-TLB size is the unit parameter ``TLB_WAYS`` (8 in the shipped build, with ``TLB_WAY_W`` of 3). The job sets it to 1 way per context, so that a second page of a context replaces the first within the bound.
+The walk slots of ``ctc_l2_xlate`` are indexed by the context field, so the unit elaborates only with ``NUM_CTX`` equal to two to the power of ``CTC_CTX_W``. Its job reads the definitions first through ``formal/ctc_l2_xlate_ctx.vh``, which sets ``CTC_CTX_W`` to 1, and reads all files as one unit (``read_slang --single-unit``), so the include guard skips the RTL's own includes and the unit has 2 contexts with a 1-bit context field. The micro-TLB size is the unit parameter ``TLB_WAYS`` (8 in the shipped build, with ``TLB_WAY_W`` of 3). The safety task keeps the shipped micro-TLB and sets the wrapper's ``ENTRIES``, ``IW``, ``WAYS`` and ``WAY_W`` with ``read_slang -G``. The merge and reach tasks use 1 way per context, so that a second page of a context replaces the first within the bound of the cover search.
 
 Method
 ------
@@ -67,7 +68,7 @@ The jobs took 615 and 515 seconds of CPU time in all, within the 15 minutes stat
 
 At the shipped size the MSHR properties took 945 seconds of CPU time with release and targets bounded and without the merge and quota proofs, and the merge induction alone took 2,254 seconds. The release induction at 8 entries passed its base case, but its induction step was stopped after 345 seconds of CPU time without a result, while the same wrapper at 4 entries passes in under 10 seconds. The release job therefore runs at 4 entries and the other MSHR jobs at 8.
 
-The three ``ctc_l2_xlate`` jobs were added after these runs and have not yet run within ``make formal`` or CI. Their figures, from runs one at a time, are given under Address translation. Added to the 615 seconds of the first run above, their 217 seconds of CPU time come to about 830 seconds, close to the 15 minutes.
+The three ``ctc_l2_xlate`` jobs were added after these runs and have not yet run within ``make formal`` or CI. Their figures, from runs one at a time, are given under Address translation. Added to the 615 seconds of the first run above, their 118 seconds of CPU time come to about 730 seconds, within the 15 minutes.
 
 Yices was tried in place of Bitwuzla on ``ctc_scrubber-safety`` and was slower. It needed 158 seconds of wall clock to reach step 22, which Bitwuzla passed in under a minute on the same machine.
 
@@ -324,7 +325,7 @@ Because the marked quad is any quad and the mark is data that the unit only copi
 Planted faults
 --------------
 
-Each proof was run once on a copy of the sources under ``build/formal`` with one line changed. A BMC of the same wrapper from reset then finds a trace at the step given. Where a helper assertion failed first, the BMC was repeated with the helpers left out so that the trace breaks the property itself, except for the L2 job, whose first 128 clocks are the init walk and whose BMC took 19 minutes. The faults of the scrubber's safety job were run through its induction only, and the row names the assertion that failed first. No BMC trace was produced for them. The faults of the translation jobs were run on copies outside the repository, each against the job named in its row.
+Each proof was run once on a copy of the sources under ``build/formal`` with one line changed. A BMC of the same wrapper from reset then finds a trace at the step given. Where a helper assertion failed first, the BMC was repeated with the helpers left out so that the trace breaks the property itself, except for the L2 job, whose first 128 clocks are the init walk and whose BMC took 19 minutes. The faults of the scrubber's safety job were run through its induction only, and the row names the assertion that failed first. No BMC trace was produced for them. The faults of the translation jobs were run on copies outside the repository, each against the job named in its row. Those of ``ctc_l2_xlate-safety`` were run through its induction at the size of the job, and the row names every assertion that failed in the induction step. The micro-TLB fault was also run as a BMC of 14 clocks, at the size of the reach task and with the helpers left out.
 
 ============== ======================== ==================================================== ================================
 Job            File                     Change                                               Outcome
@@ -354,18 +355,52 @@ bound          ctc_scrubber_props.sv    hold limit lowered from 38 to 30 clocks 
                                                                                              at step 52
 xlate-merge    ctc_l2_xlate_walk.v      ``look_match[1]`` tied to 0                          induction fails at miss_joins,
                                                                                              job undecided
-xlate-safety   ctc_l2_xlate_walk.v      ``look_match[1]`` tied to 0                          BMC trace breaks miss_joins at
-                                                                                             step 7
-xlate-safety   ctc_l2_xlate_track.v     ``!ahead_reg[s_beat_id]`` dropped from               BMC trace breaks
-                                        ``walk_beat``                                        other_beat_passed at step 7
-xlate-safety   ctc_l2_xlate.v           ``read_wait`` dropped from ``id_hold``               BMC trace breaks
-                                                                                             hold_covers_walks at step 4
-xlate-safety   ctc_l2_xlate_walk.v      level-1 and level-2 word selects swapped in          BMC trace breaks tile_page at
-                                        ``beat_word``                                        step 10
-xlate-safety   ctc_l2_xlate.v           a walk answer with a fault also releases its         BMC trace breaks one_state and
-                                        waiters (``go_next`` without ``!done_fault``)        wait_ends at step 7
-xlate-safety   ctc_l2_xlate.v           a reported failure stays in ``fail_reg``             BMC trace breaks fault_held and
-                                                                                             state_held at step 9
+xlate-safety   ctc_l2_xlate.v           ``read_take`` dropped from ``own_use_reg``           induction fails at ports_shared
+xlate-safety   ctc_l2_xlate.v           a lookup from the go set takes ``s_rd_ctx`` into     induction fails at
+                                        ``stage_ctx_reg``                                    stage_contents, tile_held,
+                                                                                             tile_page
+xlate-safety   ctc_l2_xlate.v           ``go_reg`` kept when its read is taken               induction fails at held_states
+xlate-safety   ctc_l2_xlate.v           the park RAM written only for 1-beat reads           induction fails at held_fields
+xlate-safety   ctc_l2_xlate.v           every tile read taken as a held read, also with      induction fails at id_lifetime
+                                        translation off
+xlate-safety   ctc_l2_xlate.v           ``wait_slot_reg`` set only when the read starts a    induction fails at wait_on_page,
+                                        walk, not when it joins one                          waiter_has_walk
+xlate-safety   ctc_l2_xlate.v           a walk read sent with the length of the lookup stage induction fails at
+                                                                                             reads_in_order
+xlate-safety   ctc_l2_xlate.v           ``!read_wait[i]`` dropped from ``go_request``        induction fails at slot_owner,
+                                                                                             stage_contents
+xlate-safety   ctc_l2_xlate.v           ``read_wait`` dropped from ``id_hold``               induction fails at
+                                                                                             hold_covers_walks
+xlate-safety   ctc_l2_xlate.v           a walk answer with a fault also releases its waiters induction fails at held_states,
+                                        (``go_next`` without ``!done_fault``)                one_state, wait_ends
+xlate-safety   ctc_l2_xlate.v           a reported failure stays in ``fail_reg``             induction fails at held_states
+xlate-safety   ctc_l2_xlate_track.v     ``ahead`` set by a walk read even when the read      induction fails at beats_tracked
+                                        ahead of it ends in that clock
+xlate-safety   ctc_l2_xlate_track.v     ``!ahead_reg[s_beat_id]`` dropped from ``walk_beat`` induction fails at
+                                                                                             other_beat_passed
+xlate-safety   ctc_l2_xlate_queue.v     the successor link written at the head instead of    induction fails at queue_links
+                                        the tail
+xlate-safety   ctc_l2_xlate_queue.v     ``nonempty`` cleared by every pop                    induction fails at
+                                                                                             queue_length_kept
+xlate-safety   ctc_l2_xlate_walk.v      a read that starts a walk waits on slot 0 whatever   induction fails at slot_owner,
+                                        slot it starts                                       wait_on_page
+xlate-safety   ctc_l2_xlate_walk.v      a slot waits for its beat once picked, whether or    induction fails at
+                                        not its read is sent                                 slot_read_out, beats_tracked
+xlate-safety   ctc_l2_xlate_walk.v      ``younger`` set without the ID compare               induction fails at slot_siblings
+xlate-safety   ctc_l2_xlate_walk.v      the level-2 address indexed by ``VA[29:20]``         induction fails at slot_chosen
+xlate-safety   ctc_l2_xlate_walk.v      level-1 and level-2 word selects swapped in          induction fails at
+                                        ``beat_word``                                        level1_cached, slot_chosen
+xlate-safety   ctc_l2_xlate_walk.v      the installed page taken from entry bits 35:12       induction fails at tlb_chosen
+xlate-safety   ctc_l2_xlate_walk.v      the level-1 tag taken from ``VA[27:16]``             induction fails at level1_cached
+xlate-safety   ctc_l2_xlate_walk.v      the cached level-1 entries not dropped by an         induction fails at level1_cached
+                                        invalidation
+xlate-safety   ctc_l2_xlate_walk.v      a walk read charged to the context of the slot's low induction fails at
+                                        bit                                                  walk_while_held
+xlate-safety   ctc_l2_xlate_walk.v      ``look_match[1]`` tied to 0                          induction fails at miss_joins
+xlate-safety   ctc_l2_xlate_tlb.v       the micro-TLB entries not dropped by an invalidation induction fails at tile_page,
+                                                                                             tlb_chosen, BMC trace without
+                                                                                             the helpers breaks tile_page at
+                                                                                             step 11
 ============== ======================== ==================================================== ================================
 
 The L2 fault was first planted in ``ctc_l2_tag.v``. After the tag pipeline moved into ``ctc_l2_tag_pipe.v``, its induction was run again with the fault there and failed at read_stage_current, and its BMC was not repeated.
@@ -471,7 +506,7 @@ Address translation
 
 The job instantiates ``ctc_l2_xlate`` with its micro-TLB, walk slots, slot queue and read tracking at the size given under Sizes. The wrapper plays the MSHR file on ``s_rd``, the memory port on ``m_rd`` and ``s_beat``, and the control block on the configuration and invalidation inputs. ``m_rd_ready``, ``enable`` and the time of every beat are free, so a queue may stay full and a read may return at any later clock. Every read is followed at the ports, in issue order per ID, from ``m_rd`` to the beat with ``s_beat_last``, and it is marked as a walk read when the walk pick of the unit drives ``m_rd``. A tile read taken with translation on is held from ``s_rd`` until it leaves on ``m_rd`` or on ``m_fault``.
 
-One context, one virtual page and two page table entries are chosen freely in the first clock and then held. Memory holds the chosen level-1 entry at the address given by the chosen context's table base and the page, and the chosen level-2 entry at the address given by that level-1 entry and the page. Every other word of memory is free and may differ from one read to the next. Either entry may be invalid, and any walk read may be answered with an error.
+One context and one virtual page are chosen freely in the first clock and then held. The context's table base and the two page table entries of the page are chosen in the first clock and again in every clock of an invalidation that names the context. Until the next such clock, memory holds the chosen level-1 entry at the address given by the table base and the page, and the chosen level-2 entry at the address given by that level-1 entry and the page. A walk read sent before the invalidation, or in its clock, may be answered with any data after it. Every other word of memory is free and may differ from one read to the next. Either entry may be invalid, and any walk read may be answered with an error.
 
 =================== =========================================================================
 Assertion           Statement
@@ -502,14 +537,62 @@ other_beat_passed   Every other beat reaches ``m_beat`` in the same clock with i
 hold_covers_walks   ``id_hold`` is set for every ID with a walk read queued in a slot or
                     outstanding at the ports
 tile_page           A tile read of the chosen context and page that leaves with translation
-                    on carries its length and ``{page, VA[15:0]}`` from the chosen level-2
-                    entry, and both chosen entries are valid
+                    on carries its length and ``{page, VA[15:0]}`` from the level-2 entry
+                    chosen at the last invalidation of the context, and both entries
+                    chosen then are valid
 tile_untranslated   A tile read that leaves with translation off for its context carries its
                     virtual address
 read_room           Helper: no ID has more than the 4 reads that the wrapper follows
+ports_shared        Helper: a read in the lookup stage and a picked walk read were chosen a
+                    clock earlier, when ``s_rd_ready`` was withheld, never both, and no
+                    context's slot queue is pushed and popped in one clock
+stage_contents      Helper: the lookup stage holds its read's context, tile address and
+                    length, in the stage registers or the park RAM's read register, and
+                    its ID has no walk read still to send
+held_states         Helper: a held read is in exactly one of the lookup stage, the go set,
+                    a wait, the slot queue, the failed set and the ``m_fault`` register,
+                    and a read that is not held is in none of them. Only a read in the go
+                    set or the stage carries the priority of a popped read
+held_fields         Helper: the context register and the park RAM entry of a held read
+                    match the read, whose address bits 7:0 are zero
+id_lifetime         Helper: a held read's ID has taken its tile read and not sent it, an ID
+                    whose tile read was sent has no walk read left to send, and an ID
+                    without a tile read has at most one read in flight
+wait_on_page        Helper: a waiting read names a live slot of its context that walks
+                    its page
+reads_in_order      Helper: the reads in flight under an ID are at most a metadata read, a
+                    walk read and a tile read, in that order, a walk read is 1 beat long,
+                    and the beats counted for the oldest read do not exceed its length
+beats_tracked       Helper: ``walk_out``, ``ahead`` and the pass-through count of
+                    ``ctc_l2_xlate_track`` agree with the reads in flight, and a walk read
+                    is in flight under an ID exactly when a slot with that ID waits for
+                    its beat
+queue_links         Helper: every queued read has a place of its own below the length of
+                    its context's queue, and the head, tail and successor links of
+                    ``ctc_l2_xlate_queue`` follow the places
+queue_length_kept   Helper: each context's queue length counts its queued reads, and
+                    ``nonempty`` is set exactly when it is not zero
+slot_owner          Helper: a busy slot belongs to the current lifetime and context of its
+                    ID, the read that started a live slot waits on it, and the read of a
+                    discarded slot with a read still to send is in the go set
+slot_read_out       Helper: a slot that waits for its beat has a walk read in flight
+slot_siblings       Helper: two busy slots with one ID are the two slots of one context,
+                    the older is discarded, and the younger is marked ``younger`` and has
+                    not sent its read
+slot_chosen         Helper: a live slot of the chosen context that reads the chosen
+                    level-1 entry or the chosen page's level-2 entry holds that entry's
+                    address, and its read in flight is marked as a read of that entry
+tlb_chosen          Helper: a valid micro-TLB entry of the chosen context for the chosen
+                    page holds the chosen page, both chosen entries are valid, and every
+                    victim pointer names a way that exists
+level1_cached       Helper: when the cached level-1 entry of the chosen context covers the
+                    chosen page, it holds the chosen level-2 table base and the chosen
+                    level-1 entry is valid
 =================== =========================================================================
 
-Together ``accept_free``, ``tile_held`` and ``fault_held`` show that a held read leaves at most once, as a read or as a failure, and ``wait_ends`` and ``one_state`` that a wait ends in exactly one of the two. That a wait ends at all is a liveness property and is not proved. ``waiter_has_walk`` shows the safety part of it: a waiting read always names a live walk, whose answer releases or fails it. ``tile_page`` applies to reads that hit the micro-TLB as well as to reads released by a walk, whether the walk reads the level-1 entry or takes it from its cache.
+Together ``accept_free``, ``tile_held`` and ``fault_held`` show that a held read leaves at most once, as a read or as a failure, and ``wait_ends`` and ``one_state`` that a wait ends in exactly one of the two. That a wait ends at all is a liveness property and is not proved. ``waiter_has_walk`` shows the safety part of it: a waiting read always names a live walk, whose answer releases or fails it. ``tile_page`` applies to reads that hit the micro-TLB as well as to reads released by a walk, whether the walk reads the level-1 entry or takes it from its cache. Because the entries are chosen again at every invalidation, it also shows that no translation installed before an invalidation, and no answer to a walk read sent before it, is used after it. A read that leaves in the clock of the invalidation still uses the old translation, which the invalidation's drain waits for.
+
+A discarded walk may still have its read to send, and its read then stays in the go set until the walk read has left, because ``go_request`` excludes IDs with a walk read waiting. ``walk_while_held`` therefore holds also for discarded walks, and only the beat of a walk read can return after its read has ended.
 
 ======================= ===================================================================
 Assumption              Reason
@@ -527,13 +610,12 @@ Memory order            A beat names an ID with a read open, reads of one ID ret
                         different IDs interleave freely
 Invalidation            One pulse at a time until ``inval_done``. A context's enable and
                         table base change only in the clock of a pulse that names it
-Page table              The chosen entries as above, and the chosen context's table base
-                        never changes
+Page table              The chosen entries as above
 ======================= ===================================================================
 
-``ctc_l2_xlate-merge`` proves ``walk_unique`` and ``miss_joins`` by k-induction with a depth of 1 and needs no helper, because a slot's page changes only when a walk starts, which requires that no live slot of the context walks that page, and a discarded slot never becomes live again. ``ctc_l2_xlate-safety`` checks every assertion by BMC to a depth of 14 clocks from the first reset and proves nothing beyond it. An inductive form of the other assertions needs invariants that tie the wrapper's reads of each ID to the counters of ``ctc_l2_xlate_track``, the slot states and IDs to the walk reads outstanding, the held reads to the lookup stage, the slot queue links, the park RAM and the failure report, and the chosen page in the micro-TLB, the cached level-1 entry and the slot addresses to the chosen entries. These invariants have not been written. Each further clock of the BMC roughly doubles its time. In a run to 24 clocks with 2 micro-TLB ways per context, at a load average of about 16 on 8 cores, step 11 was reached after 18 seconds, step 13 after 74 seconds and step 14 after 169 seconds, so the bound is 14 clocks. A single run of the safety job to 16 clocks, outside ``make formal``, also passed, in 720 seconds of CPU time.
+``ctc_l2_xlate-merge`` proves ``walk_unique`` and ``miss_joins`` by k-induction with a depth of 1 and needs no helper, because a slot's page changes only when a walk starts, which requires that no live slot of the context walks that page, and a discarded slot never becomes live again. ``ctc_l2_xlate-safety`` proves every assertion of the table, these two included, by k-induction with a depth of 1, for every reachable state and without a bound. The helpers tie the wrapper's copies (the reads in flight under each ID, the held reads, the places in the slot queue and the chosen entries) to the registers of the unit, the park RAM and the micro-TLB, so that all of them hold in a clock whenever all held in the clock before.
 
-``ctc_l2_xlate-reach`` runs the same wrapper in cover mode to 14 clocks and fails unless every trace below is reached. This shows that the bound of the safety job takes in the cases that its assertions are about.
+``ctc_l2_xlate-reach`` runs the same wrapper in cover mode to 14 clocks and fails unless every trace below is reached. This shows that the assumptions admit the cases that the assertions are about, so the proof does not hold for want of them.
 
 =================== ====== ================================================================
 Cover               Step   Trace
@@ -549,14 +631,14 @@ released_page_left  11     A read released by a walk leaves with the chosen page
 queued_read_walks   11     A read that queued for a slot starts its own walk
 =================== ====== ================================================================
 
-The three jobs passed on ``75ecee0``, one after another with ``make formal-ctc_l2_xlate-<task>`` at a load average of about 17 on 8 cores, while the unit tests ran beside them.
+The three jobs passed on ``3aa1bb8``, one after another with ``make formal-ctc_l2_xlate-safety formal-ctc_l2_xlate-reach formal-ctc_l2_xlate-merge`` on cores 2 to 7 of an 8-core machine at a load average of about 20, while other proofs ran beside them.
 
 =================== ========== ======= ====== ======
 Job                 Mode       Result  CPU s  Wall s
 =================== ========== ======= ====== ======
-ctc_l2_xlate-safety BMC 14     pass    153    155
-ctc_l2_xlate-reach  cover 14   pass    62     106
-ctc_l2_xlate-merge  induction  pass    2      3
+ctc_l2_xlate-safety induction  pass    72     118
+ctc_l2_xlate-reach  cover 14   pass    45     49
+ctc_l2_xlate-merge  induction  pass    1      3
 =================== ========== ======= ====== ======
 
 Concurrent forms
@@ -706,6 +788,14 @@ tile_page                          ``ctc_l2_xlate_chk.release_installs``,       
                                                                                      installed, not against memory
 tile_untranslated                  none                                              the testbench's reference checks
                                                                                      every address on ``m_rd``
+ports_shared, stage_contents,      none                                              relate the unit's registers to
+held_states, held_fields,                                                            the wrapper's copies of the
+id_lifetime, wait_on_page,                                                           reads, the slot queue and the
+reads_in_order, beats_tracked,                                                       chosen entries
+queue_links, queue_length_kept,
+slot_owner, slot_read_out,
+slot_siblings, slot_chosen,
+tlb_chosen, level1_cached
 ================================== ================================================= =================================
 
 ``l2_in_interval`` relates the scrubber's records to the lines of every slice, which no single checker sees. Its simulation form is therefore split. The scrubber checker requires that every slice takes each sweep index of a pass once and in order before the next walk moves ``o``, and the L2 tag checker requires that a line left valid by its sweep step carries the slice's shadow version. Together they give the property for every line that was resident when its pass began.

@@ -4,8 +4,8 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 # sby file and task of every job that CI runs, longest first so that a small -j packs well
 FORMAL_JOBS := \
   ctc_l1_data \
-  ctc_l2_xlate:safety \
   ctc_mshr:targets \
+  ctc_l2_xlate:safety \
   ctc_scrubber:bound \
   ctc_l2_xlate:reach \
   ctc_l2_tag \
