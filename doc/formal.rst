@@ -613,7 +613,7 @@ Invalidation            One pulse at a time until ``inval_done``. A context's en
 Page table              The chosen entries as above
 ======================= ===================================================================
 
-``ctc_l2_xlate-merge`` proves ``walk_unique`` and ``miss_joins`` by k-induction with a depth of 1 and needs no helper, because a slot's page changes only when a walk starts, which requires that no live slot of the context walks that page, and a discarded slot never becomes live again. ``ctc_l2_xlate-safety`` proves every assertion of the table, these two included, by k-induction with a depth of 1, for every reachable state and without a bound. The helpers tie the wrapper's copies (the reads in flight under each ID, the held reads, the places in the slot queue and the chosen entries) to the registers of the unit, the park RAM and the micro-TLB, so that all of them hold in a clock whenever all held in the clock before.
+``ctc_l2_xlate-merge`` proves ``walk_unique`` and ``miss_joins`` by k-induction with a depth of 1 and needs no helper, because a slot's page changes only when a walk starts, which requires that no live slot of the context walks that page, and a discarded slot never becomes live again. ``ctc_l2_xlate-safety`` proves every assertion of the table, these two included, by k-induction with a depth of 1, for every reachable state and without a bound. The helpers tie the wrapper's copies (the reads in flight under each ID, the held reads, the places in the slot queue and the chosen entries) to the registers of the unit, the park RAM and the micro-TLB, so that all of them hold in a clock whenever all held in the clock before. The same wrapper also passed on ``3aa1bb8`` in two runs outside ``make formal``, at 4 IDs in 28 seconds of CPU time, and at 4 contexts and 4 IDs in 87 seconds, with ``CTC_CTX_W`` set to 2 in ``formal/ctc_l2_xlate_ctx.vh`` and ``NUM_CTX`` to 4. Both kept 8 micro-TLB ways per context. The job itself runs at 2 contexts and 8 IDs.
 
 ``ctc_l2_xlate-reach`` runs the same wrapper in cover mode to 14 clocks and fails unless every trace below is reached. This shows that the assumptions admit the cases that the assertions are about, so the proof does not hold for want of them.
 
