@@ -68,7 +68,7 @@ The jobs took 615 and 515 seconds of CPU time in all, within the 15 minutes stat
 
 At the shipped size the MSHR properties took 945 seconds of CPU time with release and targets bounded and without the merge and quota proofs, and the merge induction alone took 2,254 seconds. The release induction at 8 entries passed its base case, but its induction step was stopped after 345 seconds of CPU time without a result, while the same wrapper at 4 entries passes in under 10 seconds. The release job therefore runs at 4 entries and the other MSHR jobs at 8.
 
-The three ``ctc_l2_xlate`` jobs were added after these runs and have not yet run within ``make formal`` or CI. Their figures, from runs one at a time, are given under Address translation. Added to the 615 seconds of the first run above, their 118 seconds of CPU time come to about 730 seconds, within the 15 minutes.
+The three ``ctc_l2_xlate`` jobs were added after these runs, and the safety job in its inductive form has not yet run within ``make formal`` or CI. Their figures, from runs one at a time, are given under Address translation. Added to the 615 seconds of the first run above, their 118 seconds of CPU time come to about 730 seconds, within the 15 minutes.
 
 Yices was tried in place of Bitwuzla on ``ctc_scrubber-safety`` and was slower. It needed 158 seconds of wall clock to reach step 22, which Bitwuzla passed in under a minute on the same machine.
 
