@@ -238,7 +238,6 @@ module ctc_l2_xlate_props #(
   always_comb begin
     if (rst_n && s_rd_valid) begin
       assume (s_rd_ready[s_rd_ctx]);
-      assume (s_rd_len <= LEN_W'(1));
       assume (!tile_used[s_rd_id]);
       if (s_rd_meta) assume (!meta_used[s_rd_id]);
       else assume (s_rd_addr[7:0] == 8'h00);
