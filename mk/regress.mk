@@ -4,7 +4,12 @@ REGRESS_SEEDS := 1001 1002 1003 1004 1005 1006 1007 1008 1009 1010 \
 
 # top-level runs whose stimulus is drawn from the seed
 REGRESS_TOP_TESTS := random random-compressed upscaler upscaler-compressed errors reset versions \
-  wrap-traffic version-race partition-rewrite partition-burst stats-exact compression-errors
+  wrap-traffic version-race partition-rewrite partition-burst stats-exact compression-errors \
+  xlate-mixed xlate-faults xlate-walk-error xlate-invalidate xlate-settings xlate-reset
+
+# random tests of the translation unit, all run by one job per seed
+REGRESS_XLATE_TESTS := xlate-random-plain xlate-random-errors xlate-random-inval xlate-random-reset \
+  xlate-random-hits xlate-random-thrash xlate-random-stalls
 
 # A failure at a regression seed is listed in dv/known_failures.txt as name@seed. Each run reads
 # a list of its own seed with the suffix removed, so the names of the base runs never apply.
@@ -41,6 +46,7 @@ $(foreach seed,$(REGRESS_SEEDS),\
   $(eval $(call regress_job,l1-$(seed),$(BUILD_DIR)/l1/Vdut,,$(seed),--known-failures $(REGRESS_DIR)/known-$(seed).txt))\
   $(eval $(call regress_job,l2-$(seed),$(BUILD_DIR)/l2/Vdut,,$(seed),--known $(REGRESS_DIR)/known-$(seed).txt))\
   $(eval $(call regress_job,decomp-$(seed),$(BUILD_DIR)/decomp/Vdut,,$(seed),--known $(REGRESS_DIR)/known-$(seed).txt))\
+  $(eval $(call regress_job,xlate-$(seed),$(BUILD_DIR)/xlate/Vdut,$(REGRESS_XLATE_TESTS),$(seed),--known $(REGRESS_DIR)/known-$(seed).txt))\
   $(foreach size,small shipped,\
     $(eval $(call regress_job,scrub-$(size)-$(seed),$(BUILD_DIR)/scrub/$(size)/Vdut,,$(seed),--known $(REGRESS_DIR)/known-$(seed).txt)))\
   $(foreach test,$(REGRESS_TOP_TESTS),\
