@@ -70,7 +70,7 @@ Component          Behaviour
 Texture clients    Eight, one per port. Each offers queued quads at a random rate and holds a quad until it is taken. Response ready is random per clock. Payload inputs carry random values while valid is low.
 Upscaler client    Replays the two-pass upscaler pattern on one or two ports (see Tests).
 AXI4-Lite driver   One write and one read in flight. AW and W are offered after independent random delays of 0 to 3 clocks, and BREADY and RREADY are random. Bits that the register map ignores are written with random values.
-Memory models      Four, one per slice (``dv/model/axi_mem.h``). Each read returns after 100 to 300 clocks, reads return out of order, beats of different IDs interleave, ARREADY is random, and SLVERR or DECERR is injected by address or at a given rate. A failing beat carries random data.
+Memory models      Four, one per slice (``dv/model/axi_mem.h``). Each read returns after 100 to 300 clocks, reads return out of order, beats of different IDs interleave, ARREADY is random, and SLVERR or DECERR is injected by address or at a given rate. A failing beat carries random data. A test can give single reads a latency of its own (``latency_of``), for example by address.
 Scoreboard         One queue of accepted quads per port. Every response is matched against the oldest queued quad of its port, so a lost, duplicated or reordered response fails. A test that passes must end with every queue empty, and then runs 2,000 idle clocks in which any response or memory read fails it.
 Watchdog           A test fails when nothing is accepted, answered or returned for 20,000 clocks while work is outstanding.
 Page tables        The translation tests give a context a level-1 table and level-2 tables in the memory image (``dv/top/address_space.h``) and move its surfaces into its virtual space, with their pages in order or scattered over physical memory. Every physical page is registered with the virtual address it holds and every table with its context, so each read on a memory port names its surface, its virtual tile address and its context.
@@ -186,6 +186,7 @@ top-xlate-invalidate           xlate-invalidate    147  Eight invalidations unde
 top-xlate-settings             xlate-settings      148  Twelve XLATE writes under traffic that turn translation off or on, and switch between a table of the surfaces' own pages and one of copies.
 top-xlate-reset                xlate-reset         149  Four resets while walk reads are in flight, some with an invalidation in flight, registers at reset values afterwards, and accesses held into the first clock after each walk.
 top-xlate-meta-fault           xlate-meta-fault    150  A faulting walk of an entry that other entries wait on for a metadata line, at level 2 and level 1 (design review DR-12).
+top-xlate-meta-open            xlate-meta-open     157  A faulting walk joined by an entry whose own metadata read is held in memory, with other entries waiting on that line, at level 2 and level 1.
 top-xlate-id-hold              xlate-id-hold       151  An entry whose constant tile is answered before its walk read leaves keeps its ID, while another context fills the slice (design review DR-13).
 top-xlate-fill-cost            xlate-fill-cost     152  The fill-cost target with translation on and every page translated in every slice (design review DR-15).
 top-xlate-isolation            xlate-isolation     153  The isolation target with translation on for both contexts.
@@ -290,6 +291,7 @@ xlate-invalidate    Context 1 reads a raw surface of 8 scattered pages and a com
 xlate-settings      Context 5 has a raw and a compressed surface, each on pages of its own, and two tables, one mapping the pages to themselves and one to copies. Twelve writes to XLATE under traffic turn translation off, some with the base of the other table, or on with either table. From the B response of a write that leaves a translated setting, no read of the old setting's pages may be outstanding and none may be issued. A write drains only translated reads (Invalidation in the interface specification), so after a write that turns translation on, the pages that untranslated reads used stay allowed. XLATE then reads back as written, and a write to XLATE_HI alone must be answered.
 xlate-reset         Four rounds, each from a reset. Contexts 0, 3 and 7 translate one surface each, one of them compressed, beside an untranslated context, with 300 quads per port. Each round ends with a reset once walk reads are in flight, in odd rounds with an XLATE_INVAL write queued. After the reset XLATE, XLATE_HI and XLATE_FAULT must read zero, no read may name a surface or table of an earlier round, and quads and an AXI4-Lite write and read are held into the first clock after the walk. A last round runs to the end.
 xlate-meta-fault    Six rounds, each with a new compressed surface of context 6 whose first metadata line covers 8 KiB on each side of a page boundary, or of a 256 MiB boundary in odd rounds. The page below the boundary has an invalid level-2 entry, or an invalid level-1 entry. A quad on one tile below the boundary is followed 2 to 13 clocks later by quads on up to 14 tiles above it in the same slice, which wait for the code from the metadata read of the first entry. The first quad must fail, every waiting quad must return data without a hang, and XLATE_FAULT must name the page below the boundary with its kind.
+xlate-meta-open     Four rounds, each with a new compressed surface of context 4 whose metadata line 0 lies within one page and whose line 1 straddles the boundary to the next page, or a 256 MiB boundary in odd rounds. The page below the boundary has an invalid level-2 entry, or an invalid level-1 entry. A quad on a raw tile of line 0 starts the walk, 4 clocks later a quad on a raw tile of line 1 below the boundary in the same slice misses its own metadata line and joins that walk, and 30 clocks later quads on up to six tiles of line 1 above the boundary in that slice wait for the line. The memory models answer the second tile's metadata read after 3,000 clocks and page table reads after 20, so the fault reaches the joined entry while its metadata read is outstanding. Both tiles must fail in every lane, the waiting quads must return data, and XLATE_FAULT must name the page with its kind. The reads at the memory port must show the case: one read of each metadata line, walk reads only under the ID of the first tile's metadata read, and the held line still outstanding when the last walk read returned. With the page mapped again and the context invalidated, both tiles must return data, so nothing of the failed entries was installed.
 xlate-id-hold       Context 6 translates a compressed surface and has a token bucket of depth 8 that gains one beat in 256 clocks. Context 7 streams misses into slice 0 from six ports, so an entry that frees there is taken again at once. In each of 8 rounds a raw tile whose metadata line and page the slice already holds spends the bucket, and then a constant tile of a new page and a new metadata line misses. With the bucket empty, its metadata read and then its walk read each wait for a token, so the tile can be answered before its walk read is issued. The ID check of the testbench and the scoreboard of both contexts must hold. The run prints how many walk reads left after their tile was answered.
 xlate-fill-cost     The fill-cost run (see Targets) with both slots in the space of context 0, over scattered pages. Every tile of both slots is read once before the samples, so that each slice holds the pages, and no walk read may be issued during the samples.
 xlate-isolation     The isolation run (see Isolation) with the compositor's surfaces and the streamer's 8 MiB in spaces of their own, their pages in order, and translation turned on after each reset. The streamer enters a new page every 256 tiles and walks it in each slice.
@@ -1130,9 +1132,10 @@ ctc_l2_xlate_chk.cover_fault_level1      A walk faults on a level-1 entry with V
 ctc_l2_xlate_chk.cover_fault_level2      A walk faults on a level-2 entry with VALID 0
 ctc_l2_xlate_chk.cover_walk_read_error   A walk faults on a walk read answered with an error
 ctc_l2_xlate_chk.cover_inval_during_walk An invalidation names a context that has a walk in flight
+ctc_mshr_chk.fault_with_metadata_open    A translation fault reaches an entry whose own metadata read is still outstanding, which only an entry that joined another entry's walk can meet
 ======================================== ==================================================================
 
-The six points of ``ctc_mshr_chk`` are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
+The six points of ``ctc_mshr_chk`` without translation are reached in ``mshr-smoke``, and ``fault_with_metadata_open`` in ``top-xlate-meta-open``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
 
 Pass rule
 ~~~~~~~~~

@@ -27,6 +27,7 @@ COVER_POINTS := \
   ctc_decomp_chk.failed_sector ctc_decomp_chk.decode_error \
   ctc_mshr_chk.error_several_targets ctc_mshr_chk.file_full ctc_mshr_chk.quota_reached \
   ctc_mshr_chk.floor_reached ctc_mshr_chk.sibling_in_flight ctc_mshr_chk.retry_parked_again \
+  ctc_mshr_chk.fault_with_metadata_open \
   ctc_l2_xlate_chk.cover_walk_merge ctc_l2_xlate_chk.cover_both_slots_busy ctc_l2_xlate_chk.cover_fault_level1 \
   ctc_l2_xlate_chk.cover_fault_level2 ctc_l2_xlate_chk.cover_walk_read_error ctc_l2_xlate_chk.cover_inval_during_walk
 

@@ -135,6 +135,10 @@ void AxiMemory::accept(uint64_t now, const AxiAr& ar) {
 
   int span = config.latency_max - config.latency_min + 1;
   read.ready_at = now + config.latency_min + (span > 1 ? random_() % span : 0);
+  if (latency_of) {
+    int latency = latency_of(read.record);
+    if (latency >= 0) read.ready_at = now + uint64_t(latency);
+  }
 
   reads_issued_++;
   if (read.record.error_beat >= 0) error_reads_.push_back(read.record);

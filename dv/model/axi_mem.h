@@ -92,6 +92,9 @@ class AxiMemory {
   AxiMemoryConfig config;
   std::function<void(const AxiReadRecord&)> on_issue;
   std::function<void(const AxiReadRecord&, uint32_t beat)> on_beat;
+  // Latency of one read from its acceptance to its first beat, or negative for the random one.
+  // The random latency is drawn either way, so that setting it leaves other reads unchanged.
+  std::function<int(const AxiReadRecord&)> latency_of;
 
   void reset();
   void add_error(const AxiErrorRule& rule) { rules_.push_back(rule); }

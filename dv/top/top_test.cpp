@@ -1128,6 +1128,7 @@ bool check_end(TopEnv& env, std::string* why) {
   for (auto& model : env.memories) {
     model->on_issue = nullptr;
     model->on_beat = nullptr;
+    model->latency_of = nullptr;
   }
 
   uint64_t reads = 0;
@@ -1192,6 +1193,7 @@ const std::map<std::string, TestFunction>& tests() {
       {"xlate-settings", test_xlate_settings},
       {"xlate-reset", test_xlate_reset},
       {"xlate-meta-fault", test_xlate_meta_fault},
+      {"xlate-meta-open", test_xlate_meta_open},
       {"xlate-id-hold", test_xlate_id_hold},
       {"xlate-fill-cost", test_xlate_fill_cost},
       {"xlate-isolation", test_xlate_isolation},

@@ -116,6 +116,7 @@ bool test_xlate_invalidate(TopEnv& env, const Options& options, std::string* why
 bool test_xlate_settings(TopEnv& env, const Options& options, std::string* why);
 bool test_xlate_reset(TopEnv& env, const Options& options, std::string* why);
 bool test_xlate_meta_fault(TopEnv& env, const Options& options, std::string* why);
+bool test_xlate_meta_open(TopEnv& env, const Options& options, std::string* why);
 bool test_xlate_id_hold(TopEnv& env, const Options& options, std::string* why);
 bool test_xlate_fill_cost(TopEnv& env, const Options& options, std::string* why);
 bool test_xlate_isolation(TopEnv& env, const Options& options, std::string* why);

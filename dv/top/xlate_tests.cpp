@@ -47,7 +47,9 @@ class ReadWatch {
       };
       model.on_beat = [this, p, previous_beat](const AxiReadRecord& read, uint32_t beat) {
         if (previous_beat) previous_beat(read, beat);
-        if (beat + 1 == read.beats) outstanding_[p].erase(read.serial);
+        if (beat + 1 != read.beats) return;
+        outstanding_[p].erase(read.serial);
+        if (on_last_beat) on_last_beat(p, read);
       };
     }
   }
@@ -60,6 +62,7 @@ class ReadWatch {
   }
 
   std::function<void(int port, const AxiReadRecord&)> on_issue;
+  std::function<void(int port, const AxiReadRecord&)> on_last_beat;
   uint64_t walk_reads[kNumContexts] = {};
   uint64_t tile_reads[kNumContexts] = {};
   // slices and virtual pages of translated tile reads, by context
@@ -1009,6 +1012,222 @@ bool test_xlate_meta_fault(TopEnv& env, const Options&, std::string* why) {
   expect(errors == 0, "ERR_STATUS " + hex(errors) + " left after the faults were cleared", why);
   watch.on_issue = nullptr;
   env.on_answer = nullptr;
+  return settle(env, why) && why->empty();
+}
+
+// An entry joins the walk that another entry of its page started, while the metadata read it
+// issued for a line of its own is held in memory. The walk faults, so the entry fails with that
+// read still outstanding. Tiles of the next page wait on the same line and must take their
+// codes from it, and the two failed tiles read correctly once their page is mapped again.
+
+bool test_xlate_meta_open(TopEnv& env, const Options&, std::string* why) {
+  if (!env.start()) return settle(env, why);
+  env.set_backpressure(1.0, 1.0);
+  env.set_memory(100, 200, 1.0, 1.0);
+  ReadWatch watch(env);
+  const int context = 4;
+  const int held_latency = 3000;
+  const int table_latency = 20;
+  const uint64_t line_bytes = 0x4000;
+  AddressSpace space(env, context);
+  if (!configure(env, space.enable_writes())) return settle(env, why);
+  std::map<int, LaneTally> tally;
+  tally_answers(env, &tally);
+  XlateCounters start;
+  if (!read_counters(env, watch, &start)) return settle(env, why);
+
+  // reads of the context in the slice of the round
+  struct SeenRead {
+    TopEnv::RegionKind kind;
+    uint64_t addr;
+    uint32_t id;
+    uint64_t issued;
+    uint64_t finished;
+  };
+  std::map<uint64_t, SeenRead> seen;
+  uint32_t slice = 0;
+  uint64_t held_line = UINT64_MAX;
+  watch.on_issue = [&](int p, const AxiReadRecord& read) {
+    TopEnv::RegionKind kind;
+    int owner = -1;
+    uint64_t address = 0;
+    if (p != int(slice) || !env.describe(read.addr, &kind, &owner, &address) || owner != context) return;
+    seen[read.serial] = {kind, read.addr, read.id, read.issued, UINT64_MAX};
+  };
+  watch.on_last_beat = [&](int p, const AxiReadRecord& read) {
+    auto found = seen.find(read.serial);
+    if (p == int(slice) && found != seen.end()) found->second.finished = env.now();
+  };
+
+  // the held metadata line stays in memory for long, and page table reads return quickly
+  for (auto& model : env.memories) {
+    model->latency_of = [&](const AxiReadRecord& read) {
+      if ((read.addr & ~uint64_t(31)) == held_line) return held_latency;
+      TopEnv::RegionKind kind;
+      int owner = -1;
+      uint64_t address = 0;
+      if (env.describe(read.addr, &kind, &owner, &address) && kind == TopEnv::kPageTable) return table_latency;
+      return -1;
+    };
+  }
+  struct HookGuard {
+    TopEnv& env;
+    ~HookGuard() {
+      for (auto& model : env.memories) model->latency_of = nullptr;
+      env.on_answer = nullptr;
+    }
+  } guard{env};
+
+  int tag = 1;
+  for (int round = 0; round < 4 && env.ok(); round++) {
+    bool level1 = round % 2 == 1;
+    Surface surface = coded_surface(env, 720 + round, 256, 64, context);
+
+    // Metadata line 0 lies within the first page and line 1 straddles the page boundary, so
+    // the walking tile, the held tile and the waiting tiles sit on lines 0, 1 and 1.
+    uint64_t span = surface.data_bytes() + 2 * kXlatePageBytes;
+    uint64_t first_page = level1 ? (((env.allocate_virtual(span + (uint64_t(1) << 28)) >> 28) + 1) << 28) - kXlatePageBytes
+                                 : env.allocate_virtual(span);
+    uint64_t base = first_page + kXlatePageBytes - line_bytes - 0x2000;
+    uint64_t boundary = first_page + kXlatePageBytes;
+    Surface placed = surface;
+    placed.descriptor.base = base;
+    auto walking_tiles = tiles_in(placed, base, line_bytes);
+    auto held_tiles = tiles_in(placed, base + line_bytes, boundary - base - line_bytes);
+    auto beyond_tiles = tiles_in(placed, boundary, 0x2000);
+
+    // the held tile picks the slice, which the other tiles must share
+    std::pair<uint32_t, uint32_t> walking;
+    std::pair<uint32_t, uint32_t> held;
+    std::vector<std::pair<uint32_t, uint32_t>> waiting;
+    size_t offset = env.below(uint32_t(held_tiles.size()));
+    for (size_t i = 0; i < held_tiles.size() && waiting.empty(); i++) {
+      held = held_tiles[(offset + i) % held_tiles.size()];
+      slice = slice_of(tile_address(placed, held.first, held.second));
+      std::vector<std::pair<uint32_t, uint32_t>> walkers;
+      for (const auto& tile : walking_tiles) {
+        if (slice_of(tile_address(placed, tile.first, tile.second)) == slice) walkers.push_back(tile);
+      }
+      if (walkers.empty()) continue;
+      walking = walkers[env.below(uint32_t(walkers.size()))];
+      for (const auto& tile : beyond_tiles) {
+        if (slice_of(tile_address(placed, tile.first, tile.second)) == slice && waiting.size() < 6) waiting.push_back(tile);
+      }
+    }
+    if (!expect(!waiting.empty(), "no three tiles of the metadata lines share a slice", why)) break;
+
+    // both failing tiles are raw, so that no lane of theirs can be answered from a code
+    write_tile(env, surface, walking.first, walking.second, 3);
+    write_tile(env, surface, held.first, held.second, 3);
+    space.adopt(&surface, true, base);
+    uint64_t physical_page = space.physical(first_page);
+    if (level1) {
+      space.unmap_table(first_page);
+    } else {
+      space.unmap(first_page);
+    }
+    if (!env.commit(surface.slot, surface.descriptor, true)) return settle(env, why);
+    if (!env.write_reg(reg::kXlateInval, 1u << context)) return settle(env, why);
+
+    auto line_of = [&](const std::pair<uint32_t, uint32_t>& tile) {
+      return (surface.descriptor.meta + (tile_offset(surface.descriptor, tile.first, tile.second) >> 9)) & ~uint64_t(31);
+    };
+    uint64_t walking_line = line_of(walking);
+    held_line = line_of(held);
+    seen.clear();
+
+    int walking_tag = tag++;
+    int held_tag = tag++;
+    int waiting_tag = tag++;
+    env.issue(0, tile_quad(surface, walking.first, walking.second), walking_tag);
+    env.idle_clocks(4);
+    env.issue(1, tile_quad(surface, held.first, held.second), held_tag);
+    env.idle_clocks(30);
+    for (size_t i = 0; i < waiting.size(); i++) {
+      env.issue(2 + int(i), tile_quad(surface, waiting[i].first, waiting[i].second), waiting_tag);
+    }
+    if (!env.drain(40000)) return settle(env, why);
+
+    expect(tally[walking_tag].lanes > 0 && tally[walking_tag].errors == tally[walking_tag].lanes,
+           "lanes of the tile that started the faulting walk answered", why);
+    expect(tally[held_tag].lanes > 0 && tally[held_tag].errors == tally[held_tag].lanes,
+           "lanes of the tile that joined the faulting walk answered", why);
+    expect(tally[waiting_tag].lanes > 0 && tally[waiting_tag].errors == 0,
+           std::to_string(tally[waiting_tag].errors) + " lanes failed that waited on the held metadata line", why);
+    uint32_t fault = read_fault(env);
+    uint32_t expected = fault_word(context, first_page, level1 ? kFaultLevel1 : kFaultLevel2);
+    expect(fault == expected, "XLATE_FAULT " + fault_text(fault) + ", expected " + fault_text(expected), why);
+
+    // The case is seen at the port: one read of each line, walk reads only under the ID of the
+    // walking tile's metadata read, and the held line still out when the last of them returned.
+    const SeenRead* walking_meta = nullptr;
+    const SeenRead* held_meta = nullptr;
+    int walking_meta_reads = 0;
+    int held_meta_reads = 0;
+    for (const auto& entry : seen) {
+      if (entry.second.kind != TopEnv::kMetadata) continue;
+      uint64_t line = entry.second.addr & ~uint64_t(31);
+      if (line == walking_line) {
+        walking_meta = &entry.second;
+        walking_meta_reads++;
+      }
+      if (line == held_line) {
+        held_meta = &entry.second;
+        held_meta_reads++;
+      }
+    }
+    if (!expect(walking_meta_reads == 1 && held_meta_reads == 1,
+                std::to_string(walking_meta_reads) + " reads of the walking tile's metadata line and " +
+                    std::to_string(held_meta_reads) + " of the held one, expected one each",
+                why)) {
+      break;
+    }
+    int walk_reads = 0;
+    int held_walk_reads = 0;
+    uint64_t answered = 0;
+    for (const auto& entry : seen) {
+      if (entry.second.kind != TopEnv::kPageTable) continue;
+      if (entry.second.id == held_meta->id) held_walk_reads++;
+      if (entry.second.id != walking_meta->id || entry.second.issued < walking_meta->issued) continue;
+      walk_reads++;
+      answered = std::max(answered, entry.second.finished);
+    }
+    std::printf("round %d (%s): tile (%u,%u) joined the walk of tile (%u,%u) in slice %u, its metadata read "
+                "out from clock %llu to %llu, %d walk reads answered by %llu, %zu tiles waited on the line\n",
+                round, level1 ? "level 1" : "level 2", held.first, held.second, walking.first, walking.second, slice,
+                static_cast<unsigned long long>(held_meta->issued), static_cast<unsigned long long>(held_meta->finished),
+                walk_reads, static_cast<unsigned long long>(answered), waiting.size());
+    expect(walk_reads > 0 && held_walk_reads == 0,
+           std::to_string(walk_reads) + " walk reads under the walking tile's ID and " + std::to_string(held_walk_reads) +
+               " under the held tile's, so the held tile did not join the walk",
+           why);
+    expect(held_meta->issued < answered && answered < held_meta->finished,
+           "the held metadata read was not outstanding when the faulting walk was answered", why);
+
+    // mapped again, both tiles read their data, so nothing of the failed entries was installed
+    if (level1) {
+      space.map_table(first_page);
+    } else {
+      space.map(first_page, physical_page);
+    }
+    if (!env.write_reg(reg::kXlateInval, 1u << context)) return settle(env, why);
+    if (!env.write_reg(reg::kErrStatus, kErrXlateBit)) return settle(env, why);
+    held_line = UINT64_MAX;
+    int again_tag = tag++;
+    env.issue(0, tile_quad(surface, walking.first, walking.second), again_tag);
+    env.issue(1, tile_quad(surface, held.first, held.second), again_tag);
+    if (!env.drain(40000)) return settle(env, why);
+    expect(tally[again_tag].lanes > 0 && tally[again_tag].errors == 0,
+           std::to_string(tally[again_tag].errors) + " lanes failed after their page was mapped again", why);
+  }
+
+  XlateCounters end;
+  if (!read_counters(env, watch, &end)) return settle(env, why);
+  check_counters(start, end, 1u << context, 1u << context, why);
+  uint32_t errors = read_errors(env);
+  expect(errors == 0, "ERR_STATUS " + hex(errors) + " left after the faults were cleared", why);
+  watch.on_issue = nullptr;
+  watch.on_last_beat = nullptr;
   return settle(env, why) && why->empty();
 }
 
