@@ -322,6 +322,8 @@ xlate-fairness-3to1 pass   260     shares 0.2425 and 0.7575, against 0.2515 and 
 xlate-throughput    pass   73      4.00 lookups per clock on every L1
 =================== ====== ======= ==============================================================================
 
+xlate-meta-open was added later and passed on ``4253920`` in 118 seconds, built with coverage counters (``make top-xlate-meta-open``). In each of its four rounds the faulting walk was answered 136 to 212 clocks after the joined entry's metadata read was issued, 2,788 to 2,864 clocks before that read returned, and 6 tiles waited on the line.
+
 No run was made on a copy of the RTL without the fixes of the design review. On the slice of ``f545fb8`` with the translation unit of ``bbbf030``, before the unit's fix of a miss that joins a walk in the clock the walk answers, top-xlate-pages failed with an 8-beat tile read issued under an ID whose earlier tile read was still outstanding. On the same RTL every run with walk reads first stopped at the ``id_reuse`` assertion of the ``ctc_mem_port`` checker, which allowed only an 8-beat tile read behind a metadata read. The checker now allows any read behind one-beat reads under the same ID, at most four in all, as the interface specification orders them (Walks).
 
 Cover points
@@ -1135,7 +1137,7 @@ ctc_l2_xlate_chk.cover_inval_during_walk An invalidation names a context that ha
 ctc_mshr_chk.fault_with_metadata_open    A translation fault reaches an entry whose own metadata read is still outstanding, which only an entry that joined another entry's walk can meet
 ======================================== ==================================================================
 
-The six points of ``ctc_mshr_chk`` without translation are reached in ``mshr-smoke``, and ``fault_with_metadata_open`` in ``top-xlate-meta-open``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
+The six points of ``ctc_mshr_chk`` without translation are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. ``fault_with_metadata_open`` is reached in every round of ``top-xlate-meta-open``, 4 times in ``make top-xlate-meta-open`` on ``4253920``, and ``make coverage`` has not been run with it. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
 
 Pass rule
 ~~~~~~~~~
@@ -1168,11 +1170,11 @@ Every cover point then written was hit, 44 in all, among them the 39 of the test
 Regression
 ----------
 
-``make regress`` repeats every test whose stimulus is drawn from its seed at 20 further seeds, 1001 to 1020, outside CI. At each seed it runs the unit binaries ``build/l1/Vdut``, ``build/l2/Vdut``, ``build/decomp/Vdut`` and both scrubber builds once, each with every test inside it, and the top-level tests random, random-compressed, upscaler, upscaler-compressed, errors, reset, versions, wrap-traffic, version-race, partition-rewrite, partition-burst, stats-exact and compression-errors once each. The top-level runs that measure a target (throughput, fill cost, fairness, isolation, quotas and progress) and the directed top-level runs are not repeated, and neither are the smoke tests, whose seeds are fixed in their sources. The target is meant to be run niced with at most three jobs (``nice make -j3 regress``). Without the coverage counters, a top-level run took from 1 second (compression-errors) to 4.8 minutes (partition-rewrite) in the run of Results, and the whole target took 64 minutes on three jobs, builds included. Earlier runs on a more heavily loaded machine took up to 13 minutes for one run of partition-rewrite, and the time-out below is set from that figure.
+``make regress`` repeats every test whose stimulus is drawn from its seed at 20 further seeds, 1001 to 1020, outside CI. At each seed it runs the unit binaries ``build/l1/Vdut``, ``build/l2/Vdut``, ``build/decomp/Vdut`` and both scrubber builds once, each with every test inside it, the seven random tests of the translation unit (``xlate-random-*``) in one run of ``build/xlate/Vdut``, and the top-level tests random, random-compressed, upscaler, upscaler-compressed, errors, reset, versions, wrap-traffic, version-race, partition-rewrite, partition-burst, stats-exact, compression-errors, xlate-mixed, xlate-faults, xlate-walk-error, xlate-invalidate, xlate-settings and xlate-reset once each. The top-level runs that measure a target (throughput, fill cost, fairness, isolation, quotas and progress) and the directed top-level runs are not repeated, and neither are the directed tests of the translation unit and the smoke tests, whose seeds are fixed in their sources. The target is meant to be run niced with at most three jobs (``nice make -j3 regress``). Without the coverage counters, a top-level run took from 1 second (compression-errors) to 4.8 minutes (partition-rewrite) in the run of Results, and the whole target took 64 minutes on three jobs, builds included. Earlier runs on a more heavily loaded machine took up to 13 minutes for one run of partition-rewrite, and the time-out below is set from that figure.
 
 Every run writes its log to ``build/regress``. The target then counts the result line of every test in every log and writes ``build/regress/summary.txt`` with the runs, passes, known failures and failures of each test. A log without its closing count line is reported as unfinished and fails the target.
 
-The last run was made at ``fb28e39``, which has the exact commit point and the registered install choice, by ``nice make -j2 CTC_COVERAGE=0 regress`` and, after an hour, by the remaining 219 jobs under ``nice make -j5`` followed by ``make regress-summary``, on the 8-core machine while layouts, synthesis and other test runs shared it (load about 15). All 360 jobs ran to their closing count line: 2,000 runs of 100 tests passed, none failed and none timed out. The longest job was partition-rewrite at seed 1005 (846 seconds), and the jobs add up to 26,300 seconds. The random translation tests are not in the list of runs yet.
+The last run was made at ``fb28e39``, which has the exact commit point and the registered install choice, by ``nice make -j2 CTC_COVERAGE=0 regress`` and, after an hour, by the remaining 219 jobs under ``nice make -j5`` followed by ``make regress-summary``, on the 8-core machine while layouts, synthesis and other test runs shared it (load about 15). All 360 jobs ran to their closing count line: 2,000 runs of 100 tests passed, none failed and none timed out. The longest job was partition-rewrite at seed 1005 (846 seconds), and the jobs add up to 26,300 seconds. That run predates the translation entries, which were run on their own as below.
 
 Every job is stopped after ``REGRESS_TIMEOUT`` seconds of wall clock (2,400 by default, about three times the longest run), because the cycle watchdog of a testbench does not fire when the model itself stops advancing. A stopped job prints a ``TIMEOUT`` line with its seconds, is listed as timed out in the count and fails the target. A time-out is never counted as a pass.
 
@@ -1213,6 +1215,22 @@ Every run passed, and ``dv/known_failures.txt`` holds no entry for a regression 
 The same count, 1,960 runs with every run passing, was measured earlier on ``d9a7b88``, before the slice's storage reductions (the clear values and the metadata line table of the MSHR file in register files, the header store macro of the fill window, the reserve walk of the memory port, and the free vector and line slot search of the target pool) and before the oldest line slot was moved off the line pick (``689e0ac``).
 
 The failures of an earlier, partial regression on older RTL were fixed before both runs. They were testbench faults in scrub-small-rate, scrub-shipped-rate and scrub-shipped-reset, a version write check of five clocks that the interface specification then did not allow (it now allows two to five, see Version reuse in the interface specification), and a shortfall of the stimulus of top-versions, which now repeats its commit race until enough quads have met a commit. A failure of l2-error-random at seed 1009 on that RTL was never reduced. Every run that failed then passes in both later runs.
+
+The translation entries were run on their own at ``4253920``, by ``taskset -c 2-7 make -j3 -k CTC_COVERAGE=0`` with the 20 jobs ``regress-xlate-<seed>`` and the 120 jobs ``regress-top-xlate-<test>-<seed>`` named as targets, on the 8-core machine while layouts and other builds shared it. All 140 jobs ran to their closing count line and none timed out. The 20 unit jobs took 4 minutes of wall clock and the 120 top-level jobs 27, after a top-level build of 13 minutes. xlate-mixed takes the profile of the random test from its seed modulo 3, so the 20 seeds cover all three, and its longest job (seed 1007) ran the profile with surfaces larger than an L1.
+
+============================================== ===== ====== ===== ====== ============= =============
+Test                                           Runs  Passed Known Failed Seconds a job Seconds in all
+============================================== ===== ====== ===== ====== ============= =============
+the random tests of the translation unit (7)   20    20     0     0      19 to 41      576
+top-xlate-mixed                                20    20     0     0      31 to 214     2,356
+top-xlate-faults                               20    20     0     0      13 to 35      425
+top-xlate-walk-error                           20    20     0     0      13 to 25      387
+top-xlate-invalidate                           20    20     0     0      27 to 53      811
+top-xlate-settings                             20    20     0     0      18 to 35      550
+top-xlate-reset                                20    20     0     0      13 to 26      332
+============================================== ===== ====== ===== ====== ============= =============
+
+The entries add 140 unit runs and 120 top-level runs, 5,437 seconds of jobs, to each regression, which now has 500 jobs. The whole target has not been run with them.
 
 Run time in CI
 --------------
