@@ -325,7 +325,7 @@ Because the marked quad is any quad and the mark is data that the unit only copi
 Planted faults
 --------------
 
-Each proof was run once on a copy of the sources under ``build/formal`` with one line changed. A BMC of the same wrapper from reset then finds a trace at the step given. Where a helper assertion failed first, the BMC was repeated with the helpers left out so that the trace breaks the property itself, except for the L2 job, whose first 128 clocks are the init walk and whose BMC took 19 minutes. The faults of the scrubber's safety job were run through its induction only, and the row names the assertion that failed first. No BMC trace was produced for them. The faults of the translation jobs were run on copies outside the repository, each against the job named in its row. Those of ``ctc_l2_xlate-safety`` were run through its induction at the size of the job, and the row names every assertion that failed in the induction step. They were run on the wrapper of ``3aa1bb8``, which still limited reads on ``s_rd`` to 2 beats. A step that fails under that assumption also fails without it. The micro-TLB fault was also run as a BMC of 14 clocks, at the size of the reach task and with the helpers left out.
+Each proof was run once on a copy of the sources under ``build/formal`` with one line changed. A BMC of the same wrapper from reset then finds a trace at the step given. Where a helper assertion failed first, the BMC was repeated with the helpers left out so that the trace breaks the property itself, except for the L2 job, whose first 128 clocks are the init walk and whose BMC took 19 minutes. The faults of the scrubber's safety job were run through its induction only, and the row names the assertion that failed first. No BMC trace was produced for them. The faults of the translation jobs were run on copies outside the repository, each against the job named in its row. Those of ``ctc_l2_xlate-safety`` were run through its induction at the size of the job, and the row names every assertion that failed in the induction step. They were run on the wrapper of ``02d4fe3``, which still limited reads on ``s_rd`` to 2 beats. A step that fails under that assumption also fails without it. The micro-TLB fault was also run as a BMC of 14 clocks, at the size of the reach task and with the helpers left out.
 
 ============== ======================== ==================================================== ================================
 Job            File                     Change                                               Outcome
@@ -613,7 +613,7 @@ Invalidation            One pulse at a time until ``inval_done``. A context's en
 Page table              The chosen entries as above
 ======================= ===================================================================
 
-``ctc_l2_xlate-merge`` proves ``walk_unique`` and ``miss_joins`` by k-induction with a depth of 1 and needs no helper, because a slot's page changes only when a walk starts, which requires that no live slot of the context walks that page, and a discarded slot never becomes live again. ``ctc_l2_xlate-safety`` proves every assertion of the table, these two included, by k-induction with a depth of 1, for every reachable state and without a bound. The helpers tie the wrapper's copies (the reads in flight under each ID, the held reads, the places in the slot queue and the chosen entries) to the registers of the unit, the park RAM and the micro-TLB, so that all of them hold in a clock whenever all held in the clock before. The same wrapper also passed on ``42d496c`` in two runs outside ``make formal``, at 4 IDs in 11 seconds of CPU time, and at 4 contexts and 4 IDs in 53 seconds, with ``CTC_CTX_W`` set to 2 in ``formal/ctc_l2_xlate_ctx.vh`` and ``NUM_CTX`` to 4. Both kept 8 micro-TLB ways per context. The job itself runs at 2 contexts and 8 IDs.
+``ctc_l2_xlate-merge`` proves ``walk_unique`` and ``miss_joins`` by k-induction with a depth of 1 and needs no helper, because a slot's page changes only when a walk starts, which requires that no live slot of the context walks that page, and a discarded slot never becomes live again. ``ctc_l2_xlate-safety`` proves every assertion of the table, these two included, by k-induction with a depth of 1, for every reachable state and without a bound. The helpers tie the wrapper's copies (the reads in flight under each ID, the held reads, the places in the slot queue and the chosen entries) to the registers of the unit, the park RAM and the micro-TLB, so that all of them hold in a clock whenever all held in the clock before. The same wrapper also passed on ``9e7f125`` in two runs outside ``make formal``, at 4 IDs in 11 seconds of CPU time, and at 4 contexts and 4 IDs in 53 seconds, with ``CTC_CTX_W`` set to 2 in ``formal/ctc_l2_xlate_ctx.vh`` and ``NUM_CTX`` to 4. Both kept 8 micro-TLB ways per context. The job itself runs at 2 contexts and 8 IDs.
 
 ``ctc_l2_xlate-reach`` runs the same wrapper in cover mode to 14 clocks and fails unless every trace below is reached. This shows that the assumptions admit the cases that the assertions are about, so the proof does not hold for want of them.
 
@@ -631,7 +631,7 @@ released_page_left  11     A read released by a walk leaves with the chosen page
 queued_read_walks   11     A read that queued for a slot starts its own walk
 =================== ====== ================================================================
 
-The three jobs passed on ``42d496c``, one after another with ``make formal-ctc_l2_xlate-<task>`` on cores 2 to 7 of an 8-core machine at a load average of about 19, while other proofs ran beside them.
+The three jobs passed on ``9e7f125``, one after another with ``make formal-ctc_l2_xlate-<task>`` on cores 2 to 7 of an 8-core machine at a load average of about 19, while other proofs ran beside them.
 
 =================== ========== ======= ====== ======
 Job                 Mode       Result  CPU s  Wall s

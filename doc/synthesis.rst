@@ -389,7 +389,7 @@ Unit             RTL                                                            
 ``ctc_l2_slice`` before the storage reductions (``d6f6ef7``)                                        385,976        +939
 ``ctc_l2_slice`` storage reductions (``36e15a7``)                                                   340,654        +1003
 ``ctc_ctrl``     translation counters in an array of their own (``f639ef7``)                        29,843         +1619
-``ctc_ctrl``     all eight counter kinds in one array (``4b191c9``)                                 29,807         +1620
+``ctc_ctrl``     all eight counter kinds in one array (``354f82d``)                                 29,807         +1620
 ================ ================================================================================== ============== ================
 
 The translation counters of ``ctc_ctrl_stats`` now share the counter array and the sum stage of the other six kinds. The sum width stays at 8 bits, the width of a FILL_BYTES sum, so every counter still takes one 48-bit add in its clock and the flop area of the block is unchanged. The worst path inside the block runs from one counter to itself in both runs (+1970.1 ps before, +1978.2 ps after), and the worst path of ``ctc_ctrl`` runs from input ``commit_held`` into the register file in both.

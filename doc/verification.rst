@@ -322,7 +322,7 @@ xlate-fairness-3to1 pass   260     shares 0.2425 and 0.7575, against 0.2515 and 
 xlate-throughput    pass   73      4.00 lookups per clock on every L1
 =================== ====== ======= ==============================================================================
 
-xlate-meta-open was added later and passed on ``4253920`` in 118 seconds, built with coverage counters (``make top-xlate-meta-open``). In each of its four rounds the faulting walk was answered 136 to 212 clocks after the joined entry's metadata read was issued, 2,788 to 2,864 clocks before that read returned, and 6 tiles waited on the line.
+xlate-meta-open was added later and passed on ``056474f`` in 118 seconds, built with coverage counters (``make top-xlate-meta-open``). In each of its four rounds the faulting walk was answered 136 to 212 clocks after the joined entry's metadata read was issued, 2,788 to 2,864 clocks before that read returned, and 6 tiles waited on the line.
 
 No run was made on a copy of the RTL without the fixes of the design review. On the slice of ``f545fb8`` with the translation unit of ``bbbf030``, before the unit's fix of a miss that joins a walk in the clock the walk answers, top-xlate-pages failed with an 8-beat tile read issued under an ID whose earlier tile read was still outstanding. On the same RTL every run with walk reads first stopped at the ``id_reuse`` assertion of the ``ctc_mem_port`` checker, which allowed only an 8-beat tile read behind a metadata read. The checker now allows any read behind one-beat reads under the same ID, at most four in all, as the interface specification orders them (Walks).
 
@@ -1137,7 +1137,7 @@ ctc_l2_xlate_chk.cover_inval_during_walk An invalidation names a context that ha
 ctc_mshr_chk.fault_with_metadata_open    A translation fault reaches an entry whose own metadata read is still outstanding, which only an entry that joined another entry's walk can meet
 ======================================== ==================================================================
 
-The six points of ``ctc_mshr_chk`` without translation are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. ``fault_with_metadata_open`` is reached in every round of ``top-xlate-meta-open``, 4 times in ``make top-xlate-meta-open`` on ``4253920``, and ``make coverage`` has not been run with it. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
+The six points of ``ctc_mshr_chk`` without translation are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. ``fault_with_metadata_open`` is reached in every round of ``top-xlate-meta-open``, 4 times in ``make top-xlate-meta-open`` on ``056474f``, and ``make coverage`` has not been run with it. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
 
 Pass rule
 ~~~~~~~~~
@@ -1216,7 +1216,7 @@ The same count, 1,960 runs with every run passing, was measured earlier on ``d9a
 
 The failures of an earlier, partial regression on older RTL were fixed before both runs. They were testbench faults in scrub-small-rate, scrub-shipped-rate and scrub-shipped-reset, a version write check of five clocks that the interface specification then did not allow (it now allows two to five, see Version reuse in the interface specification), and a shortfall of the stimulus of top-versions, which now repeats its commit race until enough quads have met a commit. A failure of l2-error-random at seed 1009 on that RTL was never reduced. Every run that failed then passes in both later runs.
 
-The translation entries were run on their own at ``4253920``, by ``taskset -c 2-7 make -j3 -k CTC_COVERAGE=0`` with the 20 jobs ``regress-xlate-<seed>`` and the 120 jobs ``regress-top-xlate-<test>-<seed>`` named as targets, on the 8-core machine while layouts and other builds shared it. All 140 jobs ran to their closing count line and none timed out. The 20 unit jobs took 4 minutes of wall clock and the 120 top-level jobs 27, after a top-level build of 13 minutes. xlate-mixed takes the profile of the random test from its seed modulo 3, so the 20 seeds cover all three, and its longest job (seed 1007) ran the profile with surfaces larger than an L1.
+The translation entries were run on their own at ``056474f``, by ``taskset -c 2-7 make -j3 -k CTC_COVERAGE=0`` with the 20 jobs ``regress-xlate-<seed>`` and the 120 jobs ``regress-top-xlate-<test>-<seed>`` named as targets, on the 8-core machine while layouts and other builds shared it. All 140 jobs ran to their closing count line and none timed out. The 20 unit jobs took 4 minutes of wall clock and the 120 top-level jobs 27, after a top-level build of 13 minutes. xlate-mixed takes the profile of the random test from its seed modulo 3, so the 20 seeds cover all three, and its longest job (seed 1007) ran the profile with surfaces larger than an L1.
 
 ============================================== ===== ====== ===== ====== ============= =============
 Test                                           Runs  Passed Known Failed Seconds a job Seconds in all

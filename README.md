@@ -80,7 +80,7 @@ The tools expected on the machine are Verilator 5.052 with `verilator_coverage`,
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `804a390`, which has the current RTL and testbenches, run with an empty HOME on the 8-core machine (`make -j8 ci`) with nothing else running. It passed all six targets in 20.0 minutes. The seed regression ran at `fb28e39`, before translation, and its translation entries on their own at `4253920`, as its row says.
+Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `804a390`, which has the current RTL and testbenches, run with an empty HOME on the 8-core machine (`make -j8 ci`) with nothing else running. It passed all six targets in 20.0 minutes. The seed regression ran at `fb28e39`, before translation, and its translation entries on their own at `056474f`, as its row says.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -102,10 +102,10 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Longest hold of an aliasing version write under traffic on all eight ports | 10,264 clocks plus the return of its misses | 7,206 clocks (bound with miss return 11,641) | `top-wrap-traffic` |
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 38 rows (30 of the first draw and 8 drawn on the translation unit): 35 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
 | Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 3,338 of 3,347, branches 1,378 of 1,385, toggle bits 87,126 of 88,274 (unit builds only), expression terms 4,125 of 4,170; every unit at least 97.7%, 95.7%, 94.8% and 97.4% (the translation unit is counted in `l2`: 1,670 of 1,673 lines, 704 of 706 branches) | `coverage` |
-| Cover points | every point of the test plan hit | 46 of the test plan (`COVER_POINTS`, with six of translation) all hit, 60 written in all, of which `ctc_mshr_chk.fault_with_metadata_open` was not reached. That point is now hit 4 times by `top-xlate-meta-open` at `4253920` and is the 47th of the plan, but `make coverage` has not been run since | `coverage`, `top-xlate-meta-open` |
+| Cover points | every point of the test plan hit | 46 of the test plan (`COVER_POINTS`, with six of translation) all hit, 60 written in all, of which `ctc_mshr_chk.fault_with_metadata_open` was not reached. That point is now hit 4 times by `top-xlate-meta-open` at `056474f` and is the 47th of the plan, but `make coverage` has not been run since | `coverage`, `top-xlate-meta-open` |
 | SymbiYosys jobs | every job proved or bounded as stated | 13 of 13 passed (three of translation: walk merging by induction, a BMC of 14 clocks and its cover traces), 211 s of wall clock for the target within the 8-core run | `formal` |
 | Protocol models | no error | 487,044 states (version protocol with the commit point), 961,128 states (slice tag pipeline) and 468,246 states (translation against invalidation), no error, 6 s, 19 s and 65 s on a loaded machine (limit 300 s each) | `model` |
-| Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 2,000 runs of 100 tests, 2,000 passed and none failed, none timed out, at `fb28e39` (the exact commit point and the registered install choice, before the tag pipeline module, the one broadcast bus and translation). The translation entries (7 unit tests and 6 top-level tests) ran on their own at `4253920`: 260 runs, all passed, none timed out | `regress` |
+| Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 2,000 runs of 100 tests, 2,000 passed and none failed, none timed out, at `fb28e39` (the exact commit point and the registered install choice, before the tag pipeline module, the one broadcast bus and translation). The translation entries (7 unit tests and 6 top-level tests) ran on their own at `056474f`: 260 runs, all passed, none timed out | `regress` |
 | L1 lookups per clock, all-hit bilinear trace, translation on for every context | 3.80 | 4.00 on every L1 | `top-xlate-throughput` |
 | Fill bandwidth share with translation on for both contexts, weights 1:1 and 3:1 | 0.5 and 0.25 within 5% | 0.4997 and 0.2425 | `top-xlate-fairness-1to1`, `top-xlate-fairness-3to1` |
 | Compositor L2 hit rate and 99th-percentile miss latency beside an 8 MiB stream, translation on for both, the streamer missing its micro-TLB on every new page (548 walk reads) | within 2 points and 10% of solo | hit rate equal to solo, -1.3% | `top-xlate-isolation` |
@@ -185,7 +185,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | CI run time | `.ci/run` took 20.0 minutes on the idle 8-core machine with translation (`804a390`, all six targets passed), inside the aim of 30 minutes, and 33.0 minutes with a regression beside it (`fc53312`). The translation tests add about 1,900 s of processor time, the longest run being `top-xlate-isolation` (10 minutes). On two cores of the loaded machine the run before translation (`fb28e39`) took 139.2 minutes, over the two hours the requirements allow, while other jobs shared those cores. An idle two-core run has not been measured, and the two-hour limit on a two-core machine is not shown. The long translation runs start first in `make test`. |
 | Tolerance of the reference model | A lane error of a quad accepted after its failing read has ended is accepted up to the first later read error of its port on the same L1 line, because the clock in which the L1 takes the error fill is not visible at the ports. The first such error of a port and line is therefore always accepted. A whole read of a constant tile whose code is resident is missed at the top when it follows a read of its metadata line on the same port before any read at the length of a known code of that line (`doc/verification.rst`, Gaps). |
 | Code repetition | The testbenches share their harness, test list, failure record, packet layout and tile format (`dv/common`), but 250 pairs of six or more alike lines remain in `dv/`, most of them declaration lists and port assignments of the same shape. The two RAM testbench wrappers still share about 40 lines, `l2_slice_smoke` keeps its own slice driver, and the end of the clock step is repeated in the two L1 data smoke benches. |
-| Seed regression | The seed regression (`make regress`, 2,000 runs, all passed) ran at `fb28e39`, with the exact commit point and the registered install choice. It predates the tag pipeline module and the one broadcast bus, whose test logs were shown byte-identical before and after, and address translation. Its list of runs now holds the random tests of the translation unit and six top-level translation tests, whose 260 runs passed when run on their own at `4253920`, but the whole target has not been run with them. |
+| Seed regression | The seed regression (`make regress`, 2,000 runs, all passed) ran at `fb28e39`, with the exact commit point and the registered install choice. It predates the tag pipeline module and the one broadcast bus, whose test logs were shown byte-identical before and after, and address translation. Its list of runs now holds the random tests of the translation unit and six top-level translation tests, whose 260 runs passed when run on their own at `056474f`, but the whole target has not been run with them. |
 | Toggle coverage of `ctc_top` | The top-level build carries line, expression and cover counters but no toggle counters, because toggle counters made its runs two and a half times slower. Toggles are counted in the unit builds only, so the signals of `ctc_top` itself and any toggle that only the top-level runs reach are not counted. |
 | Translation layout and size | The translation unit has no layout piece. In the slice's synthesis (`make synth-unit UNIT=ctc_l2_slice` at `bde190f`) it takes about 61,000 of the slice's 404,441 standard cells, 13,458 of them in the flop array that holds the parked tile reads (`ctc_ram_1r1w`, 64 by 40 bits), which a register file macro could replace. At that size it must be laid out in pieces. The slice has not been placed with it, and the full top has not been synthesized with it. |
 | Translation under repeated invalidations | An invalidation discards every walk in flight of its contexts, and their tile reads walk again. When invalidations of a context follow each other faster than a walk takes, its walks can be discarded again and again, so no progress bound holds for that context while the writes continue. Other contexts are not affected. |
