@@ -631,7 +631,7 @@ released_page_left  11     A read released by a walk leaves with the chosen page
 queued_read_walks   11     A read that queued for a slot starts its own walk
 =================== ====== ================================================================
 
-The three jobs passed on ``9e7f125``, one after another with ``make formal-ctc_l2_xlate-<task>`` on cores 2 to 7 of an 8-core machine at a load average of about 19, while other proofs ran beside them.
+The three jobs passed on ``9e7f125``, one after another with ``make formal-ctc_l2_xlate-<task>`` on cores 2 to 7 of an 8-core machine at a load average of about 19, while other proofs ran beside them. They passed again on ``c553947``, whose RTL looks up again a read that is in the lookup stage in the clock of an invalidation of its context, in 583 s (safety), 158 s (reach) and 5 s (merge) of wall clock at a load average of about 17.
 
 =================== ========== ======= ====== ======
 Job                 Mode       Result  CPU s  Wall s
