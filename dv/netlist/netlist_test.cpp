@@ -1,13 +1,18 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <functional>
+#include <initializer_list>
+#include <map>
 #include <string>
 #include <vector>
 
 #include "axi_mem.h"
 #include "harness.h"
 #include "lossless.h"
+#include "page_table.h"
 #include "reference.h"
 #include "registers.h"
 
@@ -24,6 +29,16 @@ constexpr int kLaneWords = kSectorBytes / 4;
 constexpr uint64_t kRawBase = 0x5A00000000ull;
 constexpr uint64_t kCodedBase = 0x5A00100000ull;
 constexpr uint64_t kMetaBase = 0x5A00200000ull;
+constexpr uint64_t kTableBase = 0x5A00400000ull;
+constexpr uint64_t kPageBase = 0x5A00800000ull;
+constexpr uint64_t kPageArea = 8 * kXlatePageBytes;
+
+// Virtual bases under two level-1 entries, 4 KiB short of the end of a page, so that tile row 2
+// of a 48-texel surface crosses into the next page.
+constexpr int kXlateContext = 1;
+constexpr uint64_t kNearBase = 0xC12347F000ull;
+constexpr uint64_t kFarBase = 0xC13567F000ull;
+constexpr uint64_t kReleaseWindow = 16;
 
 struct Pending {
   Quad quad;
@@ -37,7 +52,18 @@ struct LiteOp {
   bool has_expect = false;
   uint32_t expect = 0;
   uint32_t mask = 0xFFFFFFFFu;
+  uint32_t* store = nullptr;
 };
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+bool in_range(uint64_t address, uint64_t first, uint64_t bytes) { return address >= first && address < first + bytes; }
+bool is_walk_read(uint64_t address) { return in_range(address, kTableBase, 3 * kTableBytes); }
+bool is_translated_read(uint64_t address) { return in_range(address, kPageBase, kPageArea); }
 
 // one line a clock of every port of the reduced top in hex, inputs first, in the order of the
 // replay testbench
@@ -148,21 +174,27 @@ class Env {
   explicit Env(uint32_t seed)
       : bench(seed), reference(memory), axi(memory, seed + 1, "memory port 0"), random_(seed) {
     reference.watch(&axi);
+    reference.attach(&tables);
     axi.on_issue = [this](const AxiReadRecord& read) {
       if (trace) {
         std::printf("clock %llu: read 0x%010llx, %u beats\n", static_cast<unsigned long long>(read.issued),
                     static_cast<unsigned long long>(read.addr), read.beats);
       }
-      if (read.addr >= kMetaBase) {
+      if (in_range(read.addr, kMetaBase, kTableBase - kMetaBase)) {
         meta_reads++;
-      } else if (read.addr >= kCodedBase && read.beats < 8) {
+      } else if (in_range(read.addr, kCodedBase, kMetaBase - kCodedBase) && read.beats < 8) {
         coded_reads++;
       }
+      issue(read);
+    };
+    axi.on_beat = [this](const AxiReadRecord& read, uint32_t beat) {
+      if (beat + 1 == read.beats) last_beat(read);
     };
   }
 
   Bench bench;
   MemoryImage memory;
+  PageTables tables{memory};
   Reference reference;
   RegisterModel registers;
   AxiMemory axi;
@@ -178,6 +210,20 @@ class Env {
   uint64_t lane_errors = 0;
   uint64_t coded_reads = 0;
   uint64_t meta_reads = 0;
+
+  // reads at the memory port
+  std::map<uint64_t, AxiReadRecord> outstanding;
+  uint64_t walk_reads = 0;
+  uint64_t translated_reads = 0;
+  int walks_in_flight = 0;
+  int peak_walks = 0;
+  std::map<uint64_t, uint64_t> walk_beat_of_page;
+  std::map<uint64_t, uint64_t> walk_returned;
+  std::map<std::pair<uint64_t, uint64_t>, int> released;
+  int peak_released = 0;
+  // physical pages given up, with the clock of the B from which no read may reach them
+  std::map<uint64_t, uint64_t> retired;
+  std::function<void(const LiteOp&, uint64_t)> on_b;
 
   Vdut* dut() { return bench.dut(); }
   uint64_t now() const { return bench.cycle(); }
@@ -215,6 +261,18 @@ class Env {
     return ok();
   }
 
+  bool run_until(const std::function<bool()>& done, uint64_t limit) {
+    uint64_t begin = now();
+    while (ok() && !done() && now() - begin < limit) step();
+    return ok() && done();
+  }
+
+  int translated_outstanding() const {
+    int count = 0;
+    for (const auto& entry : outstanding) count += is_translated_read(entry.second.addr);
+    return count;
+  }
+
   void write(uint32_t addr, uint32_t data) {
     LiteOp op;
     op.write = true;
@@ -232,6 +290,13 @@ class Env {
     lite.push_back(op);
   }
 
+  void read_into(uint32_t addr, uint32_t* store) {
+    LiteOp op;
+    op.addr = addr;
+    op.store = store;
+    lite.push_back(op);
+  }
+
   void commit(const Surface& surface) {
     for (int word = 0; word < kSlotWords; word++) {
       write(reg::slot(surface.slot, word), descriptor_word(surface.descriptor, word));
@@ -241,6 +306,9 @@ class Env {
  private:
   void drive();
   void observe(uint64_t clock);
+  void issue(const AxiReadRecord& read);
+  void last_beat(const AxiReadRecord& read);
+  void note_translation(const LiteOp& op, const RegisterAccess& access, uint64_t clock);
 
   bool in_reset_ = true;
   bool offering_ = false;
@@ -249,6 +317,8 @@ class Env {
   bool aw_done_ = false;
   bool w_done_ = false;
   bool ar_done_ = false;
+  bool write_started_ = false;
+  uint64_t write_start_ = 0;
   std::mt19937 random_;
   std::uniform_real_distribution<double> uniform_{0.0, 1.0};
 };
@@ -280,6 +350,10 @@ void Env::drive() {
   const LiteOp* op = (!in_reset_ && !lite.empty()) ? &lite.front() : nullptr;
   bool writing = op && op->write;
   bool reading = op && !op->write;
+  if (writing && !write_started_) {
+    write_started_ = true;
+    write_start_ = now();
+  }
   d->s_axil_awvalid = writing && !aw_done_;
   d->s_axil_awaddr = static_cast<uint16_t>(writing ? op->addr : 0);
   d->s_axil_awprot = 0;
@@ -348,11 +422,13 @@ void Env::observe(uint64_t clock) {
     if (op.write && d->s_axil_bvalid) {
       RegisterAccess access = registers.write(op.addr, op.data, 0xF);
       if (access.commit) reference.commit(access.slot, access.descriptor, clock);
+      note_translation(op, access, clock);
       if (d->s_axil_bresp != access.resp) {
         fail("write " + std::to_string(op.addr) + ": BRESP " + std::to_string(d->s_axil_bresp));
       }
+      if (on_b) on_b(op, clock);
       lite.pop_front();
-      aw_done_ = w_done_ = false;
+      aw_done_ = w_done_ = write_started_ = false;
     } else if (!op.write && d->s_axil_rvalid) {
       uint32_t data = d->s_axil_rdata;
       if (d->s_axil_rresp != 0 || (op.has_expect && (data & op.mask) != (op.expect & op.mask))) {
@@ -361,6 +437,7 @@ void Env::observe(uint64_t clock) {
                       unsigned(d->s_axil_rresp), data, op.expect & op.mask);
         fail(text);
       }
+      if (op.store) *op.store = data;
       lite.pop_front();
       ar_done_ = false;
     }
@@ -380,6 +457,53 @@ void Env::observe(uint64_t clock) {
   ar.prot = d->m_axi_arprot;
   axi.clock(clock, ar, d->m_axi_rready);
   if (!axi.violation().empty()) fail(axi.violation());
+}
+
+// A setting takes effect, and an invalidation is complete, at the B response. A micro-TLB may
+// hold entries walked from the clock the write was started.
+void Env::note_translation(const LiteOp& op, const RegisterAccess& access, uint64_t clock) {
+  if (!access.invalidates) return;
+  uint32_t address = op.addr & 0xFFFC;
+  if (address < reg::kContextBase || address >= reg::kContextBase + 32 * kNumContexts) {
+    reference.invalidate(access.invalidates, clock, write_start_);
+    return;
+  }
+  int context = (address - reg::kContextBase) / 32;
+  reference.set_translation(context, registers.xlate_enable(context), registers.xlate_table(context), clock,
+                            write_start_);
+  // metadata and walk reads may wait under one ID ahead of a read
+  if (registers.xlate_enable(context)) axi.config.allow_id_chain = true;
+}
+
+void Env::issue(const AxiReadRecord& read) {
+  outstanding[read.serial] = read;
+  uint64_t page = read.addr & kXlatePageMask;
+  auto gone = retired.find(page);
+  if (gone != retired.end() && read.issued >= gone->second) {
+    fail("read " + hex(read.addr) + " of a page given up at the B in clock " + std::to_string(gone->second));
+  }
+  if (is_walk_read(read.addr)) {
+    walk_reads++;
+    if (read.beats != 1) fail("walk read of " + std::to_string(read.beats) + " beats");
+    peak_walks = std::max(peak_walks, ++walks_in_flight);
+  }
+  if (!is_translated_read(read.addr)) return;
+  translated_reads++;
+  if (read.beats != 8 || (read.addr & 0xFF)) fail("translated raw tile read not 8 beats at a tile address");
+
+  // tile reads that leave soon after the walk read of their level-2 entry returns
+  auto beat = walk_beat_of_page.find(page);
+  if (beat == walk_beat_of_page.end()) return;
+  auto returned = walk_returned.find(beat->second);
+  if (returned == walk_returned.end() || read.issued - returned->second > kReleaseWindow) return;
+  peak_released = std::max(peak_released, ++released[{beat->second, returned->second}]);
+}
+
+void Env::last_beat(const AxiReadRecord& read) {
+  outstanding.erase(read.serial);
+  if (!is_walk_read(read.addr)) return;
+  walks_in_flight--;
+  walk_returned[read.addr] = now();
 }
 
 // surfaces
@@ -459,6 +583,284 @@ void cover(Env& env, const Surface& surface, uint32_t step) {
   }
 }
 
+// translated surfaces
+
+constexpr uint32_t kFaultValid = 0x80000000u;
+
+struct Mapping {
+  Surface near;
+  Surface far;
+  uint64_t root = kTableBase;
+  uint64_t level2_near = kTableBase + kTableBytes;
+  uint64_t level2_far = kTableBase + 2 * kTableBytes;
+  // virtual pages: the two of the near surface, then the mapped and the unmapped far page
+  uint64_t pages[4] = {};
+  uint64_t physical[3] = {};
+};
+
+Surface translated_surface(uint32_t slot, uint64_t base) {
+  Surface surface;
+  surface.slot = slot;
+  surface.width = 48;
+  surface.height = 32;
+  Descriptor& descriptor = surface.descriptor;
+  descriptor.enable = true;
+  descriptor.texel = 2;
+  descriptor.pitch = pitch_of(surface.width);
+  descriptor.base = base;
+  descriptor.version = 40;
+  descriptor.context = kXlateContext;
+  return surface;
+}
+
+// Two level-2 tables under one root. The far surface's second page stays unmapped, and the
+// physical pages are taken out of order.
+Mapping build_mapping(Env& env) {
+  Mapping map;
+  map.near = translated_surface(20, kNearBase);
+  map.far = translated_surface(21, kFarBase);
+  uint64_t near_page = kNearBase & kXlatePageMask;
+  uint64_t far_page = kFarBase & kXlatePageMask;
+  uint64_t pages[4] = {near_page, near_page + kXlatePageBytes, far_page, far_page + kXlatePageBytes};
+  uint64_t physical[3] = {kPageBase + 3 * kXlatePageBytes, kPageBase + kXlatePageBytes,
+                          kPageBase + 5 * kXlatePageBytes};
+
+  uint64_t clock = env.now();
+  for (uint64_t table : {map.root, map.level2_near, map.level2_far}) env.tables.clear_table(table, clock);
+  env.tables.map_table(map.root, kNearBase, map.level2_near, clock);
+  env.tables.map_table(map.root, kFarBase, map.level2_far, clock);
+  std::vector<uint8_t> data(kXlatePageBytes);
+  for (int i = 0; i < 4; i++) map.pages[i] = pages[i];
+  for (int i = 0; i < 3; i++) {
+    uint64_t level2 = i < 2 ? map.level2_near : map.level2_far;
+    map.physical[i] = physical[i];
+    env.tables.map_page(level2, pages[i], physical[i], clock);
+    for (auto& byte : data) byte = static_cast<uint8_t>(env.below(256));
+    env.memory.write(physical[i], data.size(), data.data());
+    env.walk_beat_of_page[physical[i]] = walk_beat(level2_entry_address(level2, pages[i]));
+  }
+  return map;
+}
+
+uint64_t tile_page(const Surface& surface, uint32_t tile_x, uint32_t tile_y) {
+  return (surface.descriptor.base + tile_offset(surface.descriptor, tile_x, tile_y)) & kXlatePageMask;
+}
+
+using Tile = std::pair<uint32_t, uint32_t>;
+
+// One lane in each of up to four tiles, on a sector chosen at random, so that the L1 can keep
+// many tiles in flight with few outstanding sectors.
+void tile_quads(Env& env, const Surface& surface, const std::vector<Tile>& tiles) {
+  for (size_t first = 0; first < tiles.size(); first += kLanes) {
+    Quad quad;
+    quad.slot = surface.slot;
+    for (size_t lane = 0; lane < kLanes && first + lane < tiles.size(); lane++) {
+      quad.lane_valid |= 1u << lane;
+      quad.x[lane] = static_cast<uint16_t>(tiles[first + lane].first * 8 + env.below(8));
+      quad.y[lane] = static_cast<uint16_t>(tiles[first + lane].second * 8 + env.below(8));
+    }
+    env.quads.push_back(quad);
+  }
+}
+
+// the 24 tiles of a translated surface in random order, or the first count of them
+std::vector<Tile> some_tiles(Env& env, size_t count = 24) {
+  std::vector<Tile> tiles;
+  for (uint32_t tile_y = 0; tile_y < 4; tile_y++) {
+    for (uint32_t tile_x = 0; tile_x < 6; tile_x++) tiles.push_back({tile_x, tile_y});
+  }
+  for (size_t i = tiles.size(); i > 1; i--) std::swap(tiles[i - 1], tiles[env.below(uint32_t(i))]);
+  tiles.resize(std::min(count, tiles.size()));
+  return tiles;
+}
+
+// a 2x2 footprint on tiles 3 and 4 of tile row 2, which lie on either side of a page boundary
+Quad crossing_quad(const Surface& surface) {
+  Quad quad;
+  quad.slot = surface.slot;
+  quad.lane_valid = 0xF;
+  for (int lane = 0; lane < kLanes; lane++) {
+    quad.x[lane] = static_cast<uint16_t>(31 + (lane & 1));
+    quad.y[lane] = static_cast<uint16_t>(17 + (lane >> 1));
+  }
+  return quad;
+}
+
+Quad random_quad(Env& env, const Surface& surface) {
+  Quad quad;
+  quad.slot = surface.slot;
+  quad.lane_valid = 0xF;
+  uint32_t u = env.below(surface.width - 1);
+  uint32_t v = env.below(surface.height - 1);
+  for (int lane = 0; lane < kLanes; lane++) {
+    quad.x[lane] = static_cast<uint16_t>(u + (lane & 1));
+    quad.y[lane] = static_cast<uint16_t>(v + (lane >> 1));
+  }
+  return quad;
+}
+
+struct WalkCount {
+  uint32_t walks = 0;
+  uint32_t faults = 0;
+  uint64_t walk_reads = 0;
+  uint64_t tile_reads = 0;
+  uint64_t clock = 0;
+};
+
+// The counts stay far below 2^32, so the low words are enough.
+bool count_walks(Env& env, WalkCount* count) {
+  env.read_into(reg::stat(kXlateContext, kXlateWalks), &count->walks);
+  env.read_into(reg::stat(kXlateContext, kXlateFaults), &count->faults);
+  bool done = env.drain();
+  count->walk_reads = env.walk_reads;
+  count->tile_reads = env.translated_reads;
+  count->clock = env.now();
+  return done;
+}
+
+void expect(bool condition, const std::string& what, std::string* why) {
+  if (!condition && why->empty()) *why = what;
+}
+
+// walks of a phase against the walk reads seen at the memory port
+WalkCount phase_walks(const WalkCount& before, const WalkCount& after, const char* phase, std::string* why) {
+  WalkCount delta;
+  delta.walks = after.walks - before.walks;
+  delta.faults = after.faults - before.faults;
+  delta.walk_reads = after.walk_reads - before.walk_reads;
+  delta.tile_reads = after.tile_reads - before.tile_reads;
+  std::printf("%s: %llu clocks, %u walks, %llu walk reads, %u faults, %llu translated tile reads\n", phase,
+              static_cast<unsigned long long>(after.clock - before.clock), delta.walks,
+              static_cast<unsigned long long>(delta.walk_reads), delta.faults,
+              static_cast<unsigned long long>(delta.tile_reads));
+  std::string label = std::string(phase) + ": ";
+  expect(delta.walk_reads <= 2 * uint64_t(delta.walks),
+         label + std::to_string(delta.walk_reads) + " walk reads for " + std::to_string(delta.walks) + " walks", why);
+  expect(delta.faults <= delta.walks,
+         label + std::to_string(delta.faults) + " faults for " + std::to_string(delta.walks) + " walks", why);
+  return delta;
+}
+
+bool commit_all(Env& env, std::initializer_list<Surface*> surfaces) {
+  for (Surface* surface : surfaces) {
+    surface->descriptor.version = (surface->descriptor.version + 1) & 0xFF;
+    env.commit(*surface);
+  }
+  return env.drain();
+}
+
+// Context 1 translates through the tables of build_mapping while context 0 reads the raw
+// surface untranslated beside it.
+bool translated_traffic(Env& env, Surface& raw, std::string* why) {
+  Mapping map = build_mapping(env);
+  env.write(reg::context(kXlateContext, reg::kXlateHi), static_cast<uint32_t>(map.root >> 32) & 0xFF);
+  env.write(reg::context(kXlateContext, reg::kXlate), (static_cast<uint32_t>(map.root) & 0xFFFFF000u) | 1);
+  for (Surface* surface : {&map.near, &map.far}) env.commit(*surface);
+  if (!commit_all(env, {&raw})) return false;
+  WalkCount start;
+  if (!count_walks(env, &start)) return false;
+
+  // Misses. The first quad of each surface holds a tile of each of its pages, so both walk
+  // slots fill at once and the far pages wait for one. Only two tiles of the unmapped page are
+  // read, because each of its misses walks again.
+  std::vector<Tile> near_tiles = some_tiles(env);
+  std::vector<Tile> far_tiles;
+  for (const Tile& tile : some_tiles(env)) {
+    if (tile_page(map.far, tile.first, tile.second) == map.pages[2]) far_tiles.push_back(tile);
+  }
+  env.peak_walks = 0;
+  env.peak_released = 0;
+  tile_quads(env, map.near, {{0, 0}, {4, 2}, {1, 0}, {5, 2}});
+  tile_quads(env, map.far, {{0, 0}, {4, 2}, {1, 0}, {5, 3}});
+  env.quads.push_back(crossing_quad(map.near));
+  env.quads.push_back(crossing_quad(map.far));
+  tile_quads(env, map.near, near_tiles);
+  env.quads.push_back(random_quad(env, raw));
+  tile_quads(env, map.far, far_tiles);
+  env.quads.push_back(random_quad(env, raw));
+  if (!env.drain()) return false;
+  WalkCount misses;
+  if (!count_walks(env, &misses)) return false;
+  WalkCount delta = phase_walks(start, misses, "translated misses", why);
+  std::printf("translated misses: at most %d walk reads in flight, at most %d tile reads released by one walk read\n",
+              env.peak_walks, env.peak_released);
+  expect(delta.walks >= 4, std::to_string(delta.walks) + " walks for four pages never walked before", why);
+  expect(delta.walk_reads >= delta.walks,
+         std::to_string(delta.walk_reads) + " walk reads for " + std::to_string(delta.walks) + " walks", why);
+  expect(delta.faults >= 1, "no fault counted for the unmapped page", why);
+  expect(env.peak_walks <= 2, std::to_string(env.peak_walks) + " walk reads of one context in flight", why);
+  expect(env.peak_walks == 2, "the two walk slots of the context were never busy together", why);
+  expect(env.peak_released >= 2, "no walk read released more than one tile read", why);
+
+  // hits: new versions miss the L2 on pages whose translations are held
+  if (!commit_all(env, {&map.near, &map.far, &raw})) return false;
+  env.peak_walks = 0;
+  tile_quads(env, map.near, some_tiles(env, 12));
+  tile_quads(env, map.far, {{0, 0}, {1, 0}, {0, 1}, {1, 1}});
+  env.quads.push_back(random_quad(env, raw));
+  if (!env.drain()) return false;
+  WalkCount hits;
+  if (!count_walks(env, &hits)) return false;
+  delta = phase_walks(misses, hits, "translated hits", why);
+  expect(delta.walks == 0 && delta.walk_reads == 0,
+         std::to_string(delta.walks) + " walks on pages whose translations are held", why);
+  expect(delta.tile_reads > 0, "no translated tile read on held pages", why);
+
+  // XLATE_INVAL while translated reads are in flight, after the second near page moved to a
+  // copy of itself; reads that wait for the unmapped page walk again after the write
+  if (!commit_all(env, {&map.near, &raw})) return false;
+  tile_quads(env, map.near, some_tiles(env, 16));
+  env.quads.push_back(random_quad(env, raw));
+  tile_quads(env, map.far, {{4, 2}, {5, 3}});
+  env.run_until([&] { return env.translated_outstanding() >= 3; }, 600);
+  if (!env.ok()) return false;
+  int in_flight = env.translated_outstanding();
+
+  uint64_t old_page = map.physical[1];
+  uint64_t copy = kPageBase + 7 * kXlatePageBytes;
+  std::vector<uint8_t> contents(kXlatePageBytes);
+  env.memory.read(old_page, contents.size(), contents.data());
+  env.memory.write(copy, contents.size(), contents.data());
+  env.tables.map_page(map.level2_near, map.pages[1], copy, env.now());
+  env.walk_beat_of_page[copy] = env.walk_beat_of_page[old_page];
+
+  uint64_t issued = env.now();
+  uint64_t answer = 0;
+  env.on_b = [&](const LiteOp& op, uint64_t clock) {
+    if ((op.addr & 0xFFFC) != reg::kXlateInval) return;
+    answer = clock;
+    for (const auto& entry : env.outstanding) {
+      const AxiReadRecord& read = entry.second;
+      if ((read.addr & kXlatePageMask) == old_page) {
+        env.fail("read " + hex(read.addr) + " of the page given up still outstanding at the B of XLATE_INVAL");
+      } else if (is_translated_read(read.addr) && read.issued < issued) {
+        env.fail("translated read " + hex(read.addr) + " issued in clock " + std::to_string(read.issued) +
+                 " still outstanding at the B of XLATE_INVAL");
+      }
+    }
+    env.retired[old_page] = clock;
+  };
+  env.write(reg::kXlateInval, (1u << kXlateContext) | 1u);
+  bool drained = env.drain();
+  env.on_b = nullptr;
+  if (!drained) return false;
+  WalkCount invalidated;
+  if (!count_walks(env, &invalidated)) return false;
+  std::printf("XLATE_INVAL with %d translated tile reads in flight, B after %llu clocks\n", in_flight,
+              static_cast<unsigned long long>(answer - issued));
+  delta = phase_walks(hits, invalidated, "invalidation", why);
+  expect(in_flight >= 3, "fewer than three translated tile reads in flight at XLATE_INVAL", why);
+  expect(answer > 0, "no B for XLATE_INVAL", why);
+  expect(delta.walks >= 1 && delta.faults >= 1, "the unmapped page was not walked again after XLATE_INVAL", why);
+
+  // the first fault stays recorded, and the context without translation never walked
+  uint32_t fault = kFaultValid | uint32_t(kFaultLevel2) << 28 | uint32_t(kXlateContext) << 24 |
+                   uint32_t((map.pages[3] >> 16) & 0xFFFFFF);
+  env.read(reg::kXlateFault, fault);
+  env.read(reg::stat(0, kXlateWalks), 0);
+  return env.drain() && why->empty();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -527,8 +929,18 @@ int main(int argc, char** argv) {
   tally.record("compressed", env.ok() && env.coded_reads > 0,
                env.error.empty() ? "no coded tile was read" : env.error);
 
-  // only the early quad may have raised an error
-  env.read(reg::kErrStatus, 1u << kErrSlotDisabled);
+  // translated traffic beside untranslated
+  uint64_t start = env.now();
+  before = env.answered;
+  std::string reason;
+  bool translated = translated_traffic(env, raw, &reason);
+  std::printf("translated traffic: %llu clocks, %llu quads\n", static_cast<unsigned long long>(env.now() - start),
+              static_cast<unsigned long long>(env.answered - before));
+  passed = passed && translated;
+  tally.record("translated", env.ok() && translated, env.error.empty() ? reason : env.error);
+
+  // only the early quad and the unmapped page may have raised errors
+  env.read(reg::kErrStatus, (1u << kErrSlotDisabled) | (1u << kErrXlate));
   env.drain();
   tally.record("errors", env.ok(), env.error);
   std::printf("%llu clocks, %llu quads answered\n", static_cast<unsigned long long>(env.now()),

@@ -57,6 +57,9 @@ static void walk(vpiHandle scope, int inside) {
   vpiHandle children = vpi_iterate(vpiInternalScope, scope);
   vpiHandle child;
 
+  // An automatic function has no variables until it is called, and Icarus crashes on a write
+  // to one, so its scope is left alone.
+  if (vpi_get(vpiAutomatic, scope) == 1) return;
   if (!inside && vpi_get(vpiType, scope) == vpiModule && listed(vpi_get_str(vpiDefName, scope))) {
     inside = 1;
     instances++;
