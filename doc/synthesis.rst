@@ -577,7 +577,25 @@ Target                              Action
 Data test
 ~~~~~~~~~
 
-The data test (``dv/netlist/netlist_test.cpp``) drives the reduced RTL in Verilator with the reference model, the register model and one AXI4 memory model of ``dv/model``, with random response ready and memory latencies of 100 to 300 clocks. A quad to a disabled slot and an ID read are offered from the first clock after reset. A raw surface of 64 by 32 texels is then read twice, so the first pass misses to memory and the second hits, and a compressed surface of constant, coded and raw tiles is read once its metadata line is resident. Every response is compared with the reference model, and ERR_STATUS must show only the disabled slot at the end.
+The data test (``dv/netlist/netlist_test.cpp``) drives the reduced RTL in Verilator with the reference model, the register model, the page tables and one AXI4 memory model of ``dv/model``, with random response ready and memory latencies of 100 to 300 clocks. A quad to a disabled slot and an ID read are offered from the first clock after reset. A raw surface of 64 by 32 texels is then read twice, so the first pass misses to memory and the second hits, and a compressed surface of constant, coded and raw tiles is read once its metadata line is resident. Translation is off for these cases. Every response is compared with the reference model, and at the end ERR_STATUS must show SLOT_DISABLED and XLATE alone.
+
+The last case turns translation on for context 1, while context 0 reads new versions of the raw surface with translation off beside it. The memory image holds a root table and two level-2 tables. A near and a far raw surface of 48 by 32 texels (pitch 1.5 KiB) have their virtual bases under two level-1 entries, each 4 KiB before the end of a page, so tile row 2 crosses into the next page at tile 4. One quad on each surface reads the texels on both sides of that boundary. The near surface lies on two mapped pages, and the far surface on one mapped page and one whose level-2 entry is invalid. The physical pages are not in virtual order. Response checks use the translation settings from the B response of their write, and allow entries walked from the clock at which each invalidating write was started, as in the top-level tests. The case runs in three phases.
+
+1. Misses. The first quad of each surface has a lane on each of its pages, so the two walk slots of the context are busy together and the pages of the other surface wait for one. The following quads place one lane in each tile, so that many tile reads wait for the same walk. Two tiles of the unmapped page are read, and each of them faults.
+2. Hits. New versions of the near surface and of four tiles of the far surface are read, so every tile read misses the L2 on a page whose translation is held.
+3. Invalidation. A new version of the near surface is read. Once at least three translated tile reads are outstanding, its second page is mapped to a copy of the same contents and XLATE_INVAL is written for contexts 0 and 1. Two tiles of the unmapped page are requested at the same time and walk again.
+
+The counts of the phases come from XLATE_WALKS and XLATE_FAULTS of context 1 and from the reads seen at the memory port.
+
+======================= ===========================================================================================
+Phase                   Check
+======================= ===========================================================================================
+Every phase             No more than two walk reads per walk and no more faults than walks. Every walk read is one beat, and every translated tile read is 8 beats at a tile address
+Misses                  At least four walks and one fault, at least one walk read per walk, exactly two walk reads in flight at the peak, and at least two tile reads issued within 16 clocks of the return of one level-2 walk read
+Hits                    No walk and no walk read, and at least one translated tile read
+Invalidation            At the B response, no read of the old page and no translated tile read issued before the write was started is outstanding. No read of the old page is issued from B on. At least one walk and one fault follow the write
+End                     XLATE_FAULT holds the first fault (context 1, the unmapped page, kind 1), and XLATE_WALKS of context 0 is zero
+======================= ===========================================================================================
 
 The RTL is built as it was synthesized. ``CTC_ASAP7`` is defined, so the RAM wrappers instantiate the macro models, and Verilator's ``--x-initial 0`` and ``--x-assign 0`` start every variable, RAM contents included, at zero instead of at the random values of ``make test``. The netlist starts from the same state, so the two runs can be compared bit for bit from the first clock.
 
@@ -590,7 +608,7 @@ The netlist is simulated in Icarus only, because a Verilator build of it was sto
 
 The testbench applies the inputs of one line while the clock is low, compares all 2,168 output bits with the recorded ones 1 ns later with a case inequality, and then raises the clock (3.125 ns period). An X or Z on any compared bit is a mismatch. No output bit and no clock is excluded, which includes the data fields whose valid is low and which the interface leaves free. The first 10 mismatching clocks are listed port by port, and the run stops after 100.
 
-The replay fails on any mismatch, on a missing vector file or header, on a line that does not parse (a field with the wrong number of digits, a character that is not lower-case hex, a value wider than its port, a wrong separator or a missing newline), on a file that ends before its closing line, on a closing line whose count differs from the clocks replayed, and on any line after it. The recipe fails unless the log ends on ``PASS netlist-replay``, or when the run takes longer than ``NETLIST_TIMEOUT`` (3,600 s). ``make netlist-replay-rtl`` compiles the reduced RTL with ``CTC_ASAP7`` in Icarus in place of the netlist and runs the same testbench on it. It checks the vectors and the testbench without the netlist, in about a minute.
+The replay fails on any mismatch, on a missing vector file or header, on a line that does not parse (a field with the wrong number of digits, a character that is not lower-case hex, a value wider than its port, a wrong separator or a missing newline), on a file that ends before its closing line, on a closing line whose count differs from the clocks replayed, and on any line after it. The recipe fails unless the log ends on ``PASS netlist-replay``, or when the run takes longer than ``NETLIST_TIMEOUT`` (3,600 s). ``make netlist-replay-rtl`` compiles the reduced RTL with ``CTC_ASAP7`` in Icarus in place of the netlist and runs the same testbench on it. It checks the vectors and the testbench without the netlist, in about a minute. ``$ctc_zero_state`` leaves the scopes of automatic functions alone, because Icarus crashed on a write to their variables in the RTL replay of the walk unit.
 
 X run
 ~~~~~
@@ -602,25 +620,38 @@ The data test on the netlist starts from zero, and only the X run covers a start
 Results
 ~~~~~~~
 
-The checks were last run at the RTL of ``f639ef7``, in which every slice has the translation unit and its parked tile reads lie in a ``fakeregfile_64x64`` macro. Neither the testbenches nor the macro models needed a change, because the slice already used that macro for three tables. The three targets were run one after another with two flow threads, on a machine at a load of 5 to 19 that was shared with other synthesis, simulation and proof jobs.
+The checks were last run at the RTL of ``354f82d``, which adds to that of ``f639ef7`` a second lookup of a read that meets an invalidation of its context, and the translation counters in the one counter array. The data test then had its translated case, and ``$ctc_zero_state`` its change for automatic functions. The three targets were run one after another with two flow threads, on a machine at a load of 15 to 19 that was shared with other synthesis, simulation and layout jobs.
 
-.. table:: Reduced top (``NUM_L1`` = 1, ``NUM_SLICE`` = 1) at ``f639ef7``
+.. table:: Reduced top (``NUM_L1`` = 1, ``NUM_SLICE`` = 1) at ``354f82d``
 
    ================================================ =====================================================================================================================================================================================================================================================================================================
    Item                                             Result
    ================================================ =====================================================================================================================================================================================================================================================================================================
-   Cells after synthesis (``synth_stat.txt``)       709,658, standard cells and macros together, of which 126 are macros
-   Standard cells and flops (``syn/cell_count.py``) 709,532 and 92,611. The translation unit (``u_xlate``) has 48,937 and 6,319, and one ``fakeregfile_64x64``
-   ``make netlist-synth``                           16 min 5 s, 1.7 GB peak
-   Data test on the RTL (``netlist-rtl``)           Pass at seed 1, 5 cases. 2,930 clocks, 306 quads answered
-   Replay on the netlist (``netlist-replay``)       Pass. 2,930 clocks, every output bit equal in every clock. 81 s to compile, 334 s of simulation
-   ``make netlist-test``                            6 min 58 s with the reduced RTL model already built (its build and first run took 1 min 21 s), 6.5 GB peak
-   ``make netlist-x``                               Pass. Every control output and done flag known from the first edge of reset to 2,600 clocks after it. First ready in clock 1,025 after reset. The STATUS read and the ERR_IRQ_EN write were answered in clock 1,027, the quad in clock 1,044. 5 min 7 s, about 1 minute of it to compile, 6.5 GB peak
+   Cells after synthesis (``synth_stat.txt``)       708,432, standard cells and macros together, of which 126 are macros
+   Standard cells and flops (``syn/cell_count.py``) 708,306 and 92,611. The translation unit (``u_xlate``) has 49,126 and 6,319, and one ``fakeregfile_64x64``
+   ``make netlist-synth``                           19 min 56 s, 1.7 GB peak
+   Data test on the RTL (``netlist-rtl``)           Pass at seed 1, 6 cases. 5,785 clocks, 2,855 of them in the translated case, and 333 quads answered
+   Replay on the netlist (``netlist-replay``)       Pass. 5,785 clocks, every output bit equal in every clock. 62 s to compile, 611 s of simulation
+   Replay on the RTL (``netlist-replay-rtl``)       Pass. 5,785 clocks, every output bit equal in every clock, in 45 s
+   ``make netlist-test``                            11 min 19 s, of which 5 s for the data test on the RTL after an incremental build of its model (the first build and run took 1 min 56 s), 6.6 GB peak
+   ``make netlist-x``                               Pass. Every control output and done flag known from the first edge of reset to 2,600 clocks after it. First ready in clock 1,025 after reset. The STATUS read and the ERR_IRQ_EN write were answered in clock 1,027, the quad in clock 1,044. 4 min 31 s, about 1 minute of it to compile, 6.6 GB peak
    ================================================ =====================================================================================================================================================================================================================================================================================================
 
-The data test leaves translation off for every context, so every tile read passes ``ctc_l2_xlate`` without being held. The parked-read macro, the micro-TLBs and the walk slots of the netlist are therefore run only in their reset state, and no translated read has been run on a netlist.
+The translated case ran tile reads through the micro-TLBs, both walk slots of context 1, the parked-read macro and the invalidation drain of the netlist. Its figures at seed 1 are those of the RTL run, which the netlist matched in every output bit.
 
-The runs at ``a7007ec``, ``bc14fc4`` and ``5946665`` passed ``make netlist-test`` and ``make netlist-x`` with the same clock counts as above. The cells are those of ``synth_stat.txt``.
+.. table:: Translated case of the data test at seed 1 (``make netlist-test``)
+
+   ============ ====== ===== ========== ====== =====================
+   Phase        Clocks Walks Walk reads Faults Translated tile reads
+   ============ ====== ===== ========== ====== =====================
+   Misses       1,167  5     8          2      40
+   Hits         518    0     0          0      16
+   Invalidation 1,005  3     6          1      16
+   ============ ====== ===== ========== ====== =====================
+
+In the miss phase at most two walk reads were in flight, and one level-2 walk read released 7 tile reads within 16 clocks of its return. XLATE_INVAL was written with 3 translated tile reads outstanding, and its B response came 229 clocks after the write was started. The data test on the RTL also passed without a record at seeds 2 to 8, in 5,892 to 6,229 clocks.
+
+The runs at ``a7007ec``, ``bc14fc4``, ``5946665`` and ``f639ef7`` passed ``make netlist-test`` and ``make netlist-x``. Their data test had no translated case and ran 2,930 clocks. The cells are those of ``synth_stat.txt``.
 
 .. table:: Earlier runs of the reduced top
 
@@ -631,6 +662,7 @@ The runs at ``a7007ec``, ``bc14fc4`` and ``5946665`` passed ``make netlist-test`
    ``bc14fc4`` Exact commit point and registered install choice                          not counted 13 min 34 s, 1.5 GB
    ``5946665`` Slice storage reductions and the line slot change of ``689e0ac``          640,057     23 min 15 s, 1.5 GB    Replay 367 s of simulation. X run about 1.5 minutes to compile and 4.5 minutes to simulate
    ``d9a7b88`` Before the storage reductions                                             687,651     31 min 59 s            Data test on the RTL also passed at seeds 2 to 5. ``netlist-replay-rtl`` matched in every clock in 80 s. Replay compile 1.5 to 3 minutes and 6.2 GB
+   ``f639ef7`` Translation unit, parked reads in a ``fakeregfile_64x64``                 709,658     16 min 5 s, 1.7 GB     Replay 81 s to compile and 334 s of simulation. X run 5 min 7 s
    =========== ========================================================================= =========== ====================== ===================================================================================================================================================
 
 Only the vectors of seed 1 were replayed on a netlist.
@@ -645,5 +677,5 @@ Not run
 * Place and route of ``ctc_top`` and of the logic of the large units that lies in no piece (see Pieces).
 * ``make synth-place`` on ``ctc_l1`` at its current RTL.
 * Routability-driven placement, which ``make synth-place`` turns off.
-* Any gate-level run of the full top, the data test on the netlist of the reduced top at seeds other than 1, and a translated read on a netlist (see Gate-level netlist).
+* Any gate-level run of the full top, and the data test on the netlist of the reduced top at seeds other than 1 (see Gate-level netlist).
 * Placement of ``ctc_top``. Paths that cross a unit boundary were timed only without wire delay and reset buffering, in the synthesized top.
