@@ -23,7 +23,7 @@ Main holds release 1.0 of Copan-TC with three changes to its RTL. A commit now t
 
 - The slice met 320 MHz after placement by +7.5 ps before translation was added (`make synth-place UNIT=ctc_l2_slice` at `51d060c`), before clock tree synthesis and routing. With the translation unit it has only been synthesized (+962.7 ps).
 - Of the 27 layout pieces, 16 have a routed row with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 11 have not been laid out. The rows of `ctc_l2_tag_pipeline`, `ctc_desc_table` and `ctc_ctrl` predate the current RTL of their pieces. The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
-- The gate-level checks run on a reduced top of one L1 and one slice, synthesized before translation was added.
+- The gate-level checks run on a reduced top of one L1 and one slice, with translation, and not on the full top.
 - The translation unit has not been laid out, and the slice and full top have not been placed or synthesized with it beyond `make synth-unit UNIT=ctc_l2_slice`.
 
 ## Features
@@ -116,8 +116,8 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Slice after placement at 320 MHz, WC | no negative setup slack | +7.5 ps, no failing endpoint, 447,944 standard cells after placement (`51d060c`) | `synth-place UNIT=ctc_l2_slice` |
 | Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`, before translation) | `synth` |
 | Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 16 of 27 pieces have a passing row, three of them from before the current RTL of their piece, 11 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
-| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `a7007ec`, before the tag pipeline module and translation) | `netlist-x` |
-| Data test of the reduced top replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 2,930 clocks at seed 1, every output bit equal in every clock (RTL of `a7007ec`, before the tag pipeline module and translation) | `netlist-test` |
+| Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `354f82d`, with address translation) | `netlist-x` |
+| Data test of the reduced top, one context reading through page tables beside contexts with translation off, replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 5,785 clocks at seed 1, every output bit equal in every clock (RTL of `354f82d`, translated case included) | `netlist-test` |
 | CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 139.2 minutes (8,350 s) for `fb28e39`, before translation, on two cores pinned with `taskset` while the other six ran layouts, synthesis and tests at a load of about 15; other jobs also ran on those two cores (the top-level build took 2,121 s of wall clock for 660 s of processor time), so the figure overstates an idle two-core machine, which was not measured | `ci` |
 | CI run time on 8 cores | 30 minutes | 20.0 minutes (1,199 s), `.ci/run` on a clean clone of `804a390` (with translation) with an empty HOME on the 8-core machine with nothing else running, all six targets passed; 33.0 minutes for `fc53312` with a seed regression beside it | `ci` |
 
@@ -162,7 +162,7 @@ Every piece is timed on its own ports with the block's port budgets. The port de
 
 `ctc_ctrl` routed with no change of floorplan or RTL. Its global routing had no overflow on any layer, and the 6,635 violations left by the first pass of detailed routing lie nearly all on M2 and M3 between standard-cell pins, not at the ports. The router cleared them in three more passes (501, 12, 0) in 36 minutes at 8.3 GB, so the earlier runs had stopped for memory and time, not for a fault of the piece. `ctc_meta_cache` passes at its third run. The first failed hold at BC by 16.6 ps on four write-data pins of one data macro, whose clock arrived over a long leaf wire (247 ps at the macro against 158 ps at the launching flop), and a second run with a hold margin of 60 ps ran out of hold buffers at clock tree synthesis (4,690 buffers). The clock tree step builds the macro clock pins as a tree of their own and by default hangs up to four of them (25 fF each) within 50 um on one leaf buffer. The piece now has its own clock tree arguments in `syn/config.mk`, which pair macro clock pins only within 20 um, and the hold margin stays at 25 ps. Hold repair then reached the margin at clock tree synthesis (1,841 buffers) and at global routing (250 buffers), and the routed piece keeps +20.5 ps at BC. The macro clock still arrives later than the register clock, so the margin rests on the repair and not on a balanced tree. Detailed routing took 37 minutes at a peak of 10.7 GB with four threads. The detailed routing of `ctc_l2_tag_pipeline` was first stopped by the kernel for lack of memory at 15.6 GB while two other pieces routed beside it. It was resumed from global routing with the machine to itself and six threads, and it routed in 27 minutes at a peak of 16.9 GB (commit `56946d7`, whose tag pipeline logic is that of `ctc_l2_tag_pipe`, apart from the register that stood in for the data array and the two-entry fill FIFO). `ctc_l2_tag_data` placed and met hold at clock tree synthesis with 2,471 buffers, and its global routing was stopped in the fourth of its overflow iterations to give memory to the tag pipeline. `ctc_l1_tag_bank` routed at its first attempt, with the release RTL of the bank (`fb28e39`). The first pass of its detailed routing left 9,020 violations and the later passes 1,183, 887, 12 and 0, in 85 minutes at a peak of 9.8 GB with four threads on a machine at a load of about 17, and the whole run took 1 hour 55 minutes. Its worst setup path at WC (+411.1 ps) is combinational from the set input through the tag compare to the output `c_tag_equal`. The rows of `ctc_desc_table` and `ctc_ctrl` predate their current RTL: the descriptor table has since lost its duplicate L1 broadcast ports and the reset of one data register, and the control block has gained the translation registers, the invalidation handshake, the fault record and two counters per context. `ctc_l1_desc_cache` and `ctc_mshr_service` have not been laid out at their current RTL. `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out, for lack of time on this machine. Detailed routing took 8 to 9 GB on the pieces of 20,000 to 25,000 cells and 16.9 GB on the tag pipeline, so a piece of that size needs the machine nearly to itself.
 
-The netlist checks ran on a reduced top of one L1 and one slice, synthesized by `make netlist-synth` from the RTL of `a7007ec`, which has the one broadcast bus of the descriptor table and its data registers out of reset but predates the tag pipeline module (the same logic) and address translation. Synthesis took 37 minutes at 1.5 GB on a loaded machine and gave 646,295 cells, against 640,057 at the release RTL (`5946665`). A gate-level run of the full top does not fit the machine. `make netlist-test` passed: the data test ran on the reduced RTL against the reference model at seed 1, and its record of every port in every clock (2,930 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
+The netlist checks ran on a reduced top of one L1 and one slice, synthesized by `make netlist-synth` from the RTL of `354f82d`, with address translation and its parked reads in a register file macro. Synthesis took 20 minutes at 1.7 GB on a loaded machine and gave 708,432 cells, against 646,295 at `a7007ec` before translation. A gate-level run of the full top does not fit the machine. `make netlist-test` passed. Its data test ran on the reduced RTL against the reference model at seed 1, with one context reading through two-level page tables beside contexts with translation off. The translated reads include misses that keep both walk slots of the context busy, hits on held translations, a level-2 fault and an `XLATE_INVAL` write with reads in flight. The record of every port in every clock (5,785 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
 
 ## Known issues
 
@@ -173,7 +173,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Slice placement margin | The slice met 320 MHz after placement by +7.5 ps before translation was added (`make synth-place UNIT=ctc_l2_slice` at `51d060c`, no failing endpoint at WC), and it has not been placed with the translation unit. That run was before clock tree synthesis and routing, with placement that is not timing-driven. Its worst path runs from `o_entry_reg` of `ctc_mshr_meta` to the read address of a metadata tag macro in `ctc_meta_cache` (41 levels), and the next from a context queue's `ready_reg` in `ctc_mem_port` to `head_line_reg` of `ctc_mshr_meta` (+20.9 ps). Clock skew and routed wires may take this margin away. |
 | Place and route | Of the 27 layout pieces, 16 pass (`make pnr-piece`, table in Synthesis and layout). `ctc_meta_cache` passes only with clock tree arguments of its own, and its data macros still see the clock later than the flops that feed them, so their hold paths rest on hold buffers (+20.5 ps at BC after routing). `ctc_l2_tag_data` was stopped in the overflow iterations of global routing. The passing row of `ctc_l2_tag_pipeline` was run before the piece became the module `ctc_l2_tag_pipe`, which has been synthesized but not laid out, and the rows of `ctc_desc_table` and `ctc_ctrl` predate their current RTL. `ctc_l1_desc_cache`, `ctc_mshr_service`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out. `make pnr` as a whole has not been run. The fill network is laid out with two of its eight outputs, and the parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
 | Port delay reference | The port delays of a piece refer to the clock pin of one of its own flops, the first by name among those next to a port. The skew between that flop and the others stays in the port paths, and the wires between pieces are left out. The minimum port delays are fast-corner figures of the flop and are used at both corners, which is optimistic for output hold at WC by up to 34 ps. Earlier layouts timed the ports against one clock latency per piece, the mean of WC and BC, and `ctc_desc_table` then failed hold at BC by 30.7 ps on 354 registered outputs. |
-| Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. |
+| Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. Only seed 1 is replayed. Its translated case has no compressed surface, no level-1 fault and no walk read error, and it does not check the bound on the B of an invalidation. |
 | Memory port reserve pick | The issue decision of `ctc_mem_port` starts from flops, but the pick of a floored context's reserve still runs through the debt test and the bypass arbiter in the grant clock (50 levels in a generic Yosys map). After synthesis it is not among the slice's worst families. A read that finds its context queue empty reaches AR one clock later than before the head registers. |
 | Reserve parts after a setting write | The memory port forms its reserve parts through one multiplier, so the parts of a new `FLOOR` or `BEAT_CAP` take force 10 clocks after the write reaches the port, or 19 when a walk is running (`doc/interface.rst`). Until then the old parts stay in force, and after a lowered cap the old reserve can leave the unfloored contexts less of the new cap for those clocks. |
 | Formal proofs | The MSHR proofs run at a reduced size (8 entries, 3 contexts, and 4 entries for the release proof). The target proof (every target served exactly once) is a BMC of 11 clocks. The target pool itself (every node free, picked or in exactly one list or chain, acyclic lists, a slot freed only with its chains empty) is proved by induction, but only at 2 entries and 8 nodes; at 16 nodes it did not finish. Two attempts at an inductive form of the whole target proof did not close. The scrubber's hold bound is a BMC of 70 clocks. The data of the decompressor, the install drop after a decode error and the properties of `ctc_mshr_meta` itself are checked in simulation only. |
@@ -190,5 +190,5 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Translation layout and size | The translation unit has no layout piece. In the slice's synthesis (`make synth-unit UNIT=ctc_l2_slice` at `bde190f`) it takes about 61,000 of the slice's 404,441 standard cells, 13,458 of them in the flop array that holds the parked tile reads (`ctc_ram_1r1w`, 64 by 40 bits), which a register file macro could replace. At that size it must be laid out in pieces. The slice has not been placed with it, and the full top has not been synthesized with it. |
 | Translation under repeated invalidations | An invalidation discards every walk in flight of its contexts, and their tile reads walk again. When invalidations of a context follow each other faster than a walk takes, its walks can be discarded again and again, so no progress bound holds for that context while the writes continue. Other contexts are not affected. |
 | Translation port sharing | The translation unit picks its own reads (walk reads and released tile reads) a clock ahead from flops and holds `s_rd_ready` low for every context in the clock it sends one. When the memory port queue of the chosen context is not ready in that clock, the pick is repeated. The memory port's queue ready falls only after a read enters that queue, so the repeat is short in the block, but a unit testbench probe whose queue ready alternates clock by clock held another context's reads for 300 clocks. |
-| Translation checks | The formal job proves walk merging by induction, and checks release, beat routing, the ID hold and the translated page by a BMC of 14 clocks at 2 contexts and 4 IDs. The MSHR proofs tie the new translation inputs low, so the fault end of a read and the ID hold are checked in simulation only. At the top, the reference model accepts a lane error behind any failed walk read of the same 32-byte beat, accepts translations from any table state since the start of the last invalidation write before acceptance, and checks the walk and fault counters against bounds, not exact counts. |
+| Translation checks | The formal job proves walk merging, the release of every read waiting on a walk (released or failed, exactly once), the routing of walk beats, the ID hold and the translated page by k-induction at 2 contexts, 8 IDs and 8 micro-TLB ways per context. The page is checked against the page table entries in force since the last invalidation of the context. That a wait ends is a liveness property and is not proved. The MSHR proofs tie the new translation inputs low, so the fault end of a read and the ID hold are checked in simulation only. At the top, the reference model accepts a lane error behind any failed walk read of the same 32-byte beat, accepts translations from any table state since the start of the last invalidation write before acceptance, and checks the walk and fault counters against bounds, not exact counts. |
 | Untranslated reads at a translation enable | The B of a write that turns translation on waits only for translated reads, so tile reads issued before it with physical addresses may still be in flight at B (`doc/interface.rst`, Invalidation). |
