@@ -118,7 +118,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 16 of 27 pieces have a passing row, three of them from before the current RTL of their piece, 11 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `354f82d`, with address translation) | `netlist-x` |
 | Data test of the reduced top, one context reading through page tables beside contexts with translation off, replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 5,785 clocks at seed 1, every output bit equal in every clock (RTL of `354f82d`, translated case included) | `netlist-test` |
-| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 139.2 minutes (8,350 s) for `fb28e39`, before translation, on two cores pinned with `taskset` while the other six ran layouts, synthesis and tests at a load of about 15; other jobs also ran on those two cores (the top-level build took 2,121 s of wall clock for 660 s of processor time), so the figure overstates an idle two-core machine, which was not measured | `ci` |
+| CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 86.6 minutes (5,193 s) for `bf7f5e0`, with translation, on a clean clone with an empty HOME, pinned with `taskset` to two cores that no other job used while the other six ran layouts, synthesis and tests at a load of about 17 (the top-level build took 618 s of wall clock for 600 s of processor time); 139.2 minutes for `fb28e39` when other jobs shared the two cores | `ci` |
 | CI run time on 8 cores | 30 minutes | 20.0 minutes (1,199 s), `.ci/run` on a clean clone of `804a390` (with translation) with an empty HOME on the 8-core machine with nothing else running, all six targets passed; 33.0 minutes for `fc53312` with a seed regression beside it | `ci` |
 
 Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
@@ -182,7 +182,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
-| CI run time | `.ci/run` took 20.0 minutes on the idle 8-core machine with translation (`804a390`, all six targets passed), inside the aim of 30 minutes, and 33.0 minutes with a regression beside it (`fc53312`). The translation tests add about 1,900 s of processor time, the longest run being `top-xlate-isolation` (10 minutes). On two cores of the loaded machine the run before translation (`fb28e39`) took 139.2 minutes, over the two hours the requirements allow, while other jobs shared those cores. An idle two-core run has not been measured, and the two-hour limit on a two-core machine is not shown. The long translation runs start first in `make test`. |
+| CI run time | `.ci/run` took 20.0 minutes on the idle 8-core machine with translation (`804a390`, all six targets passed), inside the aim of 30 minutes, and 33.0 minutes with a regression beside it (`fc53312`). The translation tests add about 1,900 s of processor time, the longest run being `top-xlate-isolation` (10 minutes). On two cores that no other job used (`bf7f5e0`, with translation) it took 86.6 minutes, inside the two hours the requirements allow but with a margin of only 28%, while the other six cores of the machine were busy and shared its memory bandwidth. A two-core machine with nothing else running has not been measured. The long translation runs start first in `make test`. |
 | Tolerance of the reference model | A lane error of a quad accepted after its failing read has ended is accepted up to the first later read error of its port on the same L1 line, because the clock in which the L1 takes the error fill is not visible at the ports. The first such error of a port and line is therefore always accepted. A whole read of a constant tile whose code is resident is missed at the top when it follows a read of its metadata line on the same port before any read at the length of a known code of that line (`doc/verification.rst`, Gaps). |
 | Code repetition | The testbenches share their harness, test list, failure record, packet layout and tile format (`dv/common`), but 250 pairs of six or more alike lines remain in `dv/`, most of them declaration lists and port assignments of the same shape. The two RAM testbench wrappers still share about 40 lines, `l2_slice_smoke` keeps its own slice driver, and the end of the clock step is repeated in the two L1 data smoke benches. |
 | Seed regression | The seed regression (`make regress`, 2,000 runs, all passed) ran at `fb28e39`, with the exact commit point and the registered install choice. It predates the tag pipeline module and the one broadcast bus, whose test logs were shown byte-identical before and after, and address translation. Its list of runs now holds the random tests of the translation unit and six top-level translation tests, whose 260 runs passed when run on their own at `056474f`, but the whole target has not been run with them. |
