@@ -54,6 +54,9 @@ module ctc_mshr_props #(
     input logic [            `CTC_AXI_DATA_W-1:0] s_beat_data,
     input logic                                   s_beat_error,
     input logic                                   s_beat_last,
+    input logic                                   s_fault_valid,
+    input logic [                         IW-1:0] s_fault_id,
+    input logic [                    ENTRIES-1:0] id_hold,
     input logic                                   s_look_valid,
     input logic                                   s_look_hit,
     input logic [                            3:0] s_look_code,
@@ -86,6 +89,7 @@ module ctc_mshr_props #(
   logic [     `CTC_ADDR_W-1:0] m_rd_addr;
   logic [  `CTC_AXI_LEN_W-1:0] m_rd_len;
   logic [      `CTC_CTX_W-1:0] m_rd_ctx;
+  logic                        m_rd_meta;
   logic [         NUM_CTX-1:0] ctx_blocked;
   logic                        err_decode;
   logic                        err_read;
@@ -154,15 +158,15 @@ module ctc_mshr_props #(
       .m_rd_addr             (m_rd_addr),
       .m_rd_len              (m_rd_len),
       .m_rd_ctx              (m_rd_ctx),
-      .m_rd_meta             (),
+      .m_rd_meta             (m_rd_meta),
       .s_beat_valid          (s_beat_valid),
       .s_beat_id             (s_beat_id),
       .s_beat_data           (s_beat_data),
       .s_beat_error          (s_beat_error),
       .s_beat_last           (s_beat_last),
-      .s_fault_valid         (1'b0),
-      .s_fault_id            ('0),
-      .id_hold               ('0),
+      .s_fault_valid         (s_fault_valid),
+      .s_fault_id            (s_fault_id),
+      .id_hold               (id_hold),
       .m_look_valid          (m_look_valid),
       .m_look_line           (m_look_line),
       .m_look_slot           (m_look_slot),
@@ -235,11 +239,12 @@ module ctc_mshr_props #(
   end
 
   // Reads under one ID return in issue order, each with the beats of its length. An ID holds
-  // at most a metadata read and the tile read behind it.
+  // at most a metadata read and the tile read behind it, and a fault ends the tile read.
   logic [1:0] reads_open[ENTRIES];
   logic [7:0] first_len[ENTRIES];
   logic [7:0] second_len[ENTRIES];
   logic [7:0] beats_seen[ENTRIES];
+  logic [ENTRIES-1:0] meta_read_open;
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -257,6 +262,10 @@ module ctc_mshr_props #(
           seen_now  = 8'd0;
         end
       end
+      if (s_fault_valid && s_fault_id == IW'(e)) begin
+        open_now = open_now - 2'd1;
+        if (open_now == 2'd0) seen_now = 8'd0;
+      end
       if (m_rd_valid && m_rd_id == IW'(e)) begin
         if (open_now == 2'd0) begin
           first_now = m_rd_len;
@@ -267,9 +276,15 @@ module ctc_mshr_props #(
         open_now = open_now + 2'd1;
       end
       if (!rst_n) begin
-        reads_open[e] <= 2'd0;
+        reads_open[e]     <= 2'd0;
+        meta_read_open[e] <= 1'b0;
       end else begin
         reads_open[e] <= open_now;
+        if (m_rd_valid && m_rd_id == IW'(e) && m_rd_meta) begin
+          meta_read_open[e] <= 1'b1;
+        end else if (s_beat_valid && s_beat_id == IW'(e) && s_beat_last) begin
+          meta_read_open[e] <= 1'b0;
+        end
       end
       first_len[e]  <= first_now;
       beats_seen[e] <= seen_now;
@@ -280,6 +295,60 @@ module ctc_mshr_props #(
     if (rst_n && s_beat_valid) begin
       assume (reads_open[s_beat_id] != 2'd0);
       assume (s_beat_last == (beats_seen[s_beat_id] == first_len[s_beat_id]));
+    end
+  end
+
+  // tile reads as the translation unit sees them
+  logic [ENTRIES-1:0] tile_read_open;
+  logic [ENTRIES-1:0] tile_read_begun;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      tile_read_open[e] = reads_open[e] == 2'd2 || (reads_open[e] == 2'd1 && !meta_read_open[e]);
+      tile_read_begun[e] = !meta_read_open[e] && beats_seen[e] != 8'd0;
+    end
+  end
+
+  // A fault ends a tile read that is held in the translation unit, so it comes at most once
+  // per read and before any beat of it. A beat of the same ID in that clock is a metadata beat.
+  always_comb begin
+    if (rst_n && s_fault_valid) begin
+      assume (tile_read_open[s_fault_id] && !tile_read_begun[s_fault_id]);
+      assume (!(s_beat_valid && s_beat_id == s_fault_id && !meta_read_open[s_fault_id]));
+    end
+  end
+
+  // A walk starts only from a tile read held in the translation unit, so a hold is raised only
+  // while the ID has its tile read open or in the clock after it ended. It may stay up for any
+  // time after that.
+  logic [ENTRIES-1:0] hold_past;
+  logic [ENTRIES-1:0] tile_open_past;
+
+  always_ff @(posedge clk) begin
+    hold_past      <= rst_n ? id_hold : '0;
+    tile_open_past <= rst_n ? tile_read_open : '0;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (id_hold[e] && !hold_past[e]) assume (tile_read_open[e] || tile_open_past[e]);
+      end
+    end
+  end
+
+  // entries whose tile read faulted since their allocation
+  logic [ENTRIES-1:0] faulted;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!rst_n) begin
+        faulted[e] <= 1'b0;
+      end else if (u_mshr.s2_alloc && u_mshr.free_idx_reg == IW'(e)) begin
+        faulted[e] <= 1'b0;
+      end else if (s_fault_valid && s_fault_id == IW'(e)) begin
+        faulted[e] <= 1'b1;
+      end
     end
   end
 
@@ -648,6 +717,31 @@ module ctc_mshr_props #(
       end
     end
   end
+
+  // A fault reaches the target if it comes while the target waits in a list or chain, or in
+  // the clock the target is added. A walk in the fault clock still sees the entry unfailed and
+  // may serve data, as a constant code does.
+  logic fault_reached;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_reached <= 1'b0;
+    end else if (add_is_target) begin
+      fault_reached <= s_fault_valid && s_fault_id == u_mshr.s2_entry;
+    end else if ((place == AT_LIST || (place == AT_SLOT && !walk_target)) && s_fault_valid &&
+                 s_fault_id == node_entry) begin
+      fault_reached <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (reset_seen && rst_n) begin
+      // a target that waited on a faulted read is served once, with an error
+      if (fill_is_target && fault_reached) begin
+        fault_fill_error : assert (m_fill_data[`CTC_FILL_ERROR]);
+      end
+    end
+  end
 `endif
 
 `ifdef RELEASE
@@ -756,6 +850,7 @@ module ctc_mshr_props #(
                                    u_mshr.meta_queued[e] || u_mshr.read_busy_reg[e])) begin
         reads_wrong = 1'b1;
       end
+      if (meta_read_open[e] != meta_open) reads_wrong = 1'b1;
     end
 
     // the stage that pushes a new entry into its read queue
@@ -776,6 +871,122 @@ module ctc_mshr_props #(
       reads_wrong = 1'b1;
     end
     if (u_mshr.free_any_reg && u_mshr.valid_reg[u_mshr.free_idx_reg]) reads_wrong = 1'b1;
+  end
+
+  // installs taken since allocation, and the tile read ahead of them
+  wire [IW-1:0] taken_entry = u_mshr.pick_line[IW:1];
+  logic [ENTRIES-1:0] installs_taken;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!rst_n) begin
+        installs_taken[e] <= 1'b0;
+      end else if (u_mshr.s2_alloc && u_mshr.free_idx_reg == IW'(e)) begin
+        installs_taken[e] <= 1'b0;
+      end else if (u_mshr.pick_inst_taken && taken_entry == IW'(e)) begin
+        installs_taken[e] <= 1'b1;
+      end
+    end
+  end
+
+  logic install_early;
+
+  always_comb begin
+    install_early = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if ((u_mshr.read_queued_reg[e] || u_mshr.read_busy_reg[e]) &&
+          (u_mshr.read_done_reg[e] || installs_taken[e] || faulted[e])) begin
+        install_early = 1'b1;
+      end
+      if (faulted[e] && !u_mshr.failed_reg[e]) install_early = 1'b1;
+    end
+    if (u_mshr.u_fetch.r_valid_reg &&
+        (u_mshr.read_done_reg[push_entry] || installs_taken[push_entry] || faulted[push_entry] ||
+         (u_mshr.comp_reg[push_entry] && u_mshr.code_known[push_entry]))) begin
+      install_early = 1'b1;
+    end
+  end
+
+  // metadata answers in flight and waits name entries in use
+  wire [IW-1:0] answer_entry = u_mshr.u_fetch.u_meta.o_entry_reg;
+  wire [IW-1:0] resolve_entry = u_mshr.u_fetch.u_meta.res_entry_reg;
+  logic answer_wrong;
+
+  always_comb begin
+    answer_wrong = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!u_mshr.valid_reg[e] && u_mshr.meta_wait[e]) answer_wrong = 1'b1;
+    end
+    if (u_mshr.u_fetch.u_meta.o_valid_reg && (!u_mshr.valid_reg[answer_entry] ||
+        (u_mshr.u_fetch.r_valid_reg && answer_entry == push_entry))) begin
+      answer_wrong = 1'b1;
+    end
+    if (u_mshr.u_fetch.u_meta.res_valid_reg && (!u_mshr.valid_reg[resolve_entry] ||
+        (u_mshr.u_fetch.r_valid_reg && resolve_entry == push_entry))) begin
+      answer_wrong = 1'b1;
+    end
+  end
+
+  // A metadata place that has no line yet is read by its owner, whose read is queued, open, or
+  // has just returned its beat. A fault ends only the tile read, so this holds for a faulted
+  // owner too, and every entry waiting on the place will see the line.
+  logic place_orphan;
+  logic waiter_orphan;
+
+  always_comb begin
+    place_orphan  = 1'b0;
+    waiter_orphan = 1'b0;
+    for (int t = 0; t < META_SLOTS; t++) begin
+      logic fed;
+      fed = 1'b0;
+      for (int o = 0; o < ENTRIES; o++) begin
+        if (u_mshr.valid_reg[o] && u_mshr.u_fetch.u_meta.owner_reg[o] &&
+            u_mshr.u_fetch.u_meta.table_of_reg[o] == META_SLOT_W'(t) &&
+            (u_mshr.meta_busy[o] ||
+             (u_mshr.u_fetch.u_meta.o_valid_reg && answer_entry == IW'(o)))) begin
+          fed = 1'b1;
+        end
+      end
+      if (u_mshr.u_fetch.u_meta.slot_valid_reg[t] && !u_mshr.u_fetch.u_meta.slot_data_reg[t] &&
+          !fed) begin
+        place_orphan = 1'b1;
+      end
+    end
+    for (int w = 0; w < ENTRIES; w++) begin
+      if (u_mshr.meta_wait[w] &&
+          !u_mshr.u_fetch.u_meta.slot_valid_reg[u_mshr.u_fetch.u_meta.table_of_reg[w]]) begin
+        waiter_orphan = 1'b1;
+      end
+    end
+    if (u_mshr.u_fetch.u_meta.r_valid_reg && u_mshr.u_fetch.u_meta.r_match_reg &&
+        !u_mshr.u_fetch.u_meta.slot_valid_reg[u_mshr.u_fetch.u_meta.r_match_slot_reg]) begin
+      waiter_orphan = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (reset_seen) begin
+      tile_before_install : assert (!install_early);
+      answers_in_use : assert (!answer_wrong);
+      place_has_reader : assert (!place_orphan);
+      waiter_has_place : assert (!waiter_orphan);
+
+      // a faulted tile read installs nothing, before or after its fault
+      if (rst_n && s_fault_valid) begin
+        fault_before_install : assert (!installs_taken[s_fault_id]);
+      end
+      if (rst_n && u_mshr.pick_inst_taken) begin
+        fault_installs_nothing : assert (!faulted[taken_entry]);
+      end
+
+      // an ID under hold stays in use, so it is never given to a new entry
+      if (rst_n) begin
+        hold_in_use : assert ((id_hold & ~u_mshr.valid_reg) == '0);
+      end
+      if (rst_n && u_mshr.s2_alloc) begin
+        hold_not_allocated : assert (!id_hold[u_mshr.free_idx_reg]);
+      end
+    end
   end
 
   always_comb begin
