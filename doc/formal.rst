@@ -70,6 +70,19 @@ At the shipped size the MSHR properties took 945 seconds of CPU time with releas
 
 The three ``ctc_l2_xlate`` jobs were added after these runs, and the safety job in its inductive form has not yet run within ``make formal`` or CI. Their figures, from runs one at a time, are given under Address translation. Added to the 615 seconds of the first run above, their 157 seconds of CPU time come to about 770 seconds, within the 15 minutes.
 
+The four jobs of ``formal/ctc_mshr_props.sv`` were run again after its translation inputs were made free (see Translation inputs), but not within ``make formal`` or CI. Each column pair below comes from one run of ``make -j4 formal-ctc_mshr-targets formal-ctc_mshr-merge formal-ctc_mshr-visible formal-ctc_mshr-release`` on six cores of the 8-core machine at a load average of about 18, first with the inputs tied low (``194129d``) and then with them free, one run directly after the other. All eight passed.
+
+================ ============ ============ ============ ============
+Job              Tied CPU s   Tied wall s  Free CPU s   Free wall s
+================ ============ ============ ============ ============
+ctc_mshr-targets 63           95           82           110
+ctc_mshr-merge   21           52           11           35
+ctc_mshr-visible 6            25           5            24
+ctc_mshr-release 4            20           4            20
+================ ============ ============ ============ ============
+
+The free inputs add about 20 seconds of CPU time to ``ctc_mshr-targets``. The other three jobs moved within the spread of the load.
+
 Yices was tried in place of Bitwuzla on ``ctc_scrubber-safety`` and was slower. It needed 158 seconds of wall clock to reach step 22, which Bitwuzla passed in under a minute on the same machine.
 
 MSHR quotas and floors
@@ -116,7 +129,7 @@ At the shipped size of 8 contexts and 64 entries the induction step did not fini
 MSHR merging
 ------------
 
-The MSHR jobs instantiate ``ctc_mshr`` with all its submodules at the reduced size and take raw and compressed misses alike. The metadata cache's answers (``s_look_*``), its install handshake and its completions are free inputs, so an entry can hit with any code, miss and read its metadata line, join a line in flight, or fail through a metadata read error or a reserved code. For ``ctc_mshr-visible``, ``ctc_mshr-merge`` and ``ctc_mshr-release`` the outputs of the line service (``pick_line``, ``pick_inst_taken``, ``fill_done_*``, ``inst_drop_*``, ``list_nonempty``, ``node_available``) are cut with ``cutpoint`` and become free inputs. This admits every behaviour of the real service and more, so a pass still holds for the RTL. Two assumptions keep the cut outputs to what the RTL can do: an install is taken only for a line whose install is ready, as the service's pick input is wired, and an install completion or a dropped install (after a decode error) arrives only for an install the service has taken.
+The MSHR jobs instantiate ``ctc_mshr`` with all its submodules at the reduced size and take raw and compressed misses alike. The metadata cache's answers (``s_look_*``), its install handshake and its completions are free inputs, so an entry can hit with any code, miss and read its metadata line, join a line in flight, or fail through a metadata read error or a reserved code. The translation inputs (``s_fault_*`` and ``id_hold``) are free under the assumptions given under Translation inputs, so a tile read can also end with a fault and an ID can be held after its reads have ended. For ``ctc_mshr-visible``, ``ctc_mshr-merge`` and ``ctc_mshr-release`` the outputs of the line service (``pick_line``, ``pick_inst_taken``, ``fill_done_*``, ``inst_drop_*``, ``list_nonempty``, ``node_available``) are cut with ``cutpoint`` and become free inputs. This admits every behaviour of the real service and more, so a pass still holds for the RTL. Two assumptions keep the cut outputs to what the RTL can do: an install is taken only for a line whose install is ready, as the service's pick input is wired, and an install completion or a dropped install (after a decode error) arrives only for an install the service has taken.
 
 ===================== =========================================================================
 Assertion             Statement
@@ -204,7 +217,7 @@ installs_match_port   Helper: installs in flight equal those taken on ``m_inst``
 
 A walked node is free in the next clock, and the lowest free node is picked first, so a node can carry another target and be walked again while the first target still waits in the fill register. ``walk_once`` therefore applies only while the target holds its node. Its earlier form also covered the wait in the fill register, which the recycle queue never reached within the bound, and it failed 10 clocks after reset once nodes came from the free vector.
 
-Together these show that an added target leaves exactly once, as data or error, or returns once through the retry store. The job is bounded at 11 clocks from the first reset, which covers a miss, its allocation and read, and the whole path of a target from its miss to ``m_fill``, but not the last beat of a read or the reuse of its ID. A target that stays in a chain forever without being walked is not caught by a safety property. The job assumes that an L1 does not reuse a miss ID before its fill, that beats follow the rule of the merge jobs, and that the tag pipeline completes only installs taken on ``m_inst``.
+Together these show that an added target leaves exactly once, as data or error, or returns once through the retry store. The job is bounded at 11 clocks from the first reset, which covers a miss, its allocation and read, and the whole path of a target from its miss to ``m_fill``, but not the last beat of a read or the reuse of its ID. A target that stays in a chain forever without being walked is not caught by a safety property. The job assumes that an L1 does not reuse a miss ID before its fill, that beats follow the rule of the merge jobs, that faults and holds follow the rules under Translation inputs, and that the tag pipeline completes only installs taken on ``m_inst``.
 
 The pool and the line slots are proved without a bound by ``ctc_mshr-pool`` (below), which covers ``node_kept``, ``walk_once``, ``walk_own_slot``, ``detach_to_slot`` and ``slot_kept`` for every node and slot. The properties at the ports of ``ctc_mshr`` have no inductive form yet. Such a form also needs the pending count of every entry against its nodes, its chains and the fill register (for ``entry_kept``, and for the empty lists that an allocation relies on), the single copy of the target across the compare and decision stages, the retry store and its output queue (for ``add_once`` and ``retry_once``), and a bound on the parks of each context. The wrapper drives ``s_miss`` freely, so nine parks of one context can overfill its retry store of 8. In the slice the crossbar stops a blocked context first (interface specification, Progress bound), and the bound checker asserts this as ``retry_no_overflow``. The inductive form needs an assumption that models the crossbar and the tag pipeline to the same timing, and it has not been written.
 
@@ -258,7 +271,64 @@ Two faults were planted one at a time in a copy of ``ctc_mshr_targets.v``, each 
 Compressed descriptors
 ----------------------
 
-Compressed misses, metadata hits with every code, metadata misses, joins to a metadata line in flight, metadata read errors and reserved codes all reach the MSHR jobs. The merging properties therefore hold for an entry that waits on its metadata code, and the release properties for an ID that carries a metadata read and a tile read. Every property also holds on the traces in which a constant tile issues no tile read and in which an entry fails and is released. Simulation alone covers the properties of ``ctc_mshr_meta`` itself (a metadata place is released only after its data, its install and every waiting or matching miss, and a waiting entry takes its code from the right line), the decoded data, and the drop of an install after a decode error, which the cut line service does not show.
+Compressed misses, metadata hits with every code, metadata misses, joins to a metadata line in flight, metadata read errors and reserved codes all reach the MSHR jobs. The merging properties therefore hold for an entry that waits on its metadata code, and the release properties for an ID that carries a metadata read and a tile read. Every property also holds on the traces in which a constant tile issues no tile read and in which an entry fails and is released. Apart from ``place_has_reader`` and ``waiter_has_place`` (see Translation inputs), simulation alone covers the properties of ``ctc_mshr_meta`` itself (a metadata place is released only after its data, its install and every waiting or matching miss, and a waiting entry takes its code from the right line), the decoded data, and the drop of an install after a decode error, which the cut line service does not show.
+
+Translation inputs
+------------------
+
+Every MSHR job drives ``s_fault_valid``, ``s_fault_id`` and ``id_hold`` from free inputs. The wrapper follows the reads of each ID at the ports as for the beats, and tells the metadata read from the tile read by ``m_rd_meta``. A fault ends the tile read in the wrapper's count, as it does in ``read_count`` of the entry.
+
+======================= ===================================================================
+Assumption              Reason
+======================= ===================================================================
+Fault of a held read    A fault names an ID whose tile read has been issued, has not ended
+                        and has returned no beat, because the translation unit fails only
+                        a read that it still holds. The fault ends the read, so each tile
+                        read faults at most once. A beat of the same ID in the clock of the
+                        fault is a metadata beat
+Hold of an ID in use    A bit of ``id_hold`` rises only while the tile read of its ID is
+                        open or in the clock after it ended, because a walk starts only from
+                        a tile read held in the translation unit. Once set, the bit may stay
+                        set for any time, and it need not fall
+======================= ===================================================================
+
+``ctc_mshr-release`` proves the following by induction at 4 entries, and ``ctc_mshr-targets`` checks ``fault_fill_error`` by its BMC of 11 clocks.
+
+====================== =========================================================================
+Assertion              Statement
+====================== =========================================================================
+fault_fill_error       A target that waits in a list or chain of its entry when the entry's
+                       tile read faults, or that is added in that clock, is served on
+                       ``m_fill`` with ``CTC_FILL_ERROR`` set
+fault_before_install   A tile read faults only when no install of its entry has been taken
+                       since the entry was allocated
+fault_installs_nothing No install is taken for an entry whose tile read has faulted, until the
+                       entry is allocated again
+hold_not_allocated     An allocation never takes an entry whose ``id_hold`` bit is set
+place_has_reader       A metadata place in use whose line has not arrived has an owner in use
+                       whose metadata read is queued or open, or whose beat is in the answer
+                       register of ``ctc_mshr_meta``
+hold_in_use            Helper: every entry whose ``id_hold`` bit is set is valid
+tile_before_install    Helper: an entry with its tile read queued or open has not finished a
+                       read, taken an install or faulted, a faulted entry is failed, and the
+                       entry in the resolve stage has none of these and, if compressed, no
+                       code yet
+answers_in_use         Helper: the answer and resolve registers of ``ctc_mshr_meta`` name valid
+                       entries other than the one in the resolve stage, and only valid entries
+                       wait on a place
+waiter_has_place       Helper: an entry that waits on a place, or joins one in the resolve
+                       stage, names a place in use
+====================== =========================================================================
+
+``reads_consistent`` also requires the wrapper's open metadata read of each ID to be the one that ``ctc_mshr_meta`` has issued and not yet received.
+
+A walk of the line service in the clock of the fault still sees the entry unfailed, so the target it loads keeps what the line served, as with a constant code. ``fault_fill_error`` therefore follows the targets still waiting after that clock. With ``fill_once`` and the other target assertions it shows that every waiting target of a faulted read leaves exactly once, with an error, within the bound. Installs are checked where the line service takes them (``pick_inst_taken``), because the release job cuts the service. ``ctc_mshr-pool`` proves that the install port offers only an install that a line slot took (``inst_in_busy``, ``inst_choice_entry``), so a faulted read installs nothing at the port either. A port form in the target BMC would be vacuous, because no install reaches ``m_inst`` within 11 clocks (a tile of 8 beats must arrive first).
+
+A bit of ``id_hold`` set for a free entry could meet an allocation of that entry, and the assumption excludes this as the contract of the translation unit does. Within it, an entry whose bit is set has an open tile read or is not released, so it stays valid and the allocation, which takes only a free entry, never reaches it.
+
+The fault ends only the tile read, and the entry is released only after every beat under its ID (``free_after_beats``). ``place_has_reader`` and ``waiter_has_place`` together show that an entry waiting on the metadata line of a faulted entry always has that line's read still to come, so the fault never leaves it waiting on a line that will not arrive. Only the install of the line (``m_meta_inst``) is visible at the ports. That the beat arrives and that each waiting entry then takes its code are liveness properties and are not proved. The hold and metadata properties need the read helpers of the release job, so they run at 4 entries only.
+
+A copy of the wrapper with cover statements, outside ``make formal``, reached the following. In the release wrapper a fault came at step 6, a fault with the metadata read of its ID still open at step 7, a fault of an owner whose place had an entry waiting at step 7, the install of that owner's line on ``m_meta_inst`` at step 8, and the waiting entry taking its code at step 9. In the target wrapper a fault came at step 6 and a target that waited on it was served at step 9.
 
 L2 tag forwarding
 -----------------
@@ -339,6 +409,20 @@ mshr-merge     ctc_mshr_cam.v           ``forward_hit`` tied to 0               
 mshr-release   ctc_mshr.v               ``!read_busy_reg[i]`` dropped from ``freeable``      BMC trace breaks free_after_beats
                                                                                              at step 5
 mshr-targets   ctc_mshr_service.v       a walk always ends its list                          BMC trace breaks slot_kept at step 8
+mshr-targets   ctc_mshr.v               a fault no longer sets ``failed_reg``                BMC trace breaks fault_fill_error
+                                                                                             at step 10
+mshr-release   ctc_mshr.v               ``!failed_reg[i/2]`` dropped from ``inst_ready``     induction fails, BMC trace breaks
+                                                                                             fault_installs_nothing at step 8
+mshr-release   ctc_mshr.v               the read count dropped from ``data_complete`` of a   induction fails at
+                                        constant tile                                        tile_before_install, BMC trace
+                                                                                             breaks fault_before_install at
+                                                                                             step 9
+mshr-release   ctc_mshr.v               ``!id_hold[i]`` dropped from ``freeable``            induction fails at hold_in_use,
+                                                                                             BMC trace breaks
+                                                                                             hold_not_allocated at step 9
+mshr-release   ctc_mshr.v               a fault lowers the read count by two                 induction fails at
+                                                                                             free_after_beats, BMC trace
+                                                                                             breaks place_has_reader at step 9
 l2_tag         ctc_l2_tag_pipe.v        ``r_forward`` tied to 0                              induction fails, BMC trace breaks
                                                                                              read_stage_current at step 131
 l1_data        ctc_l1_data_rob.v        ``fetch_ptr`` no longer advances past the head       induction fails, BMC trace breaks
@@ -403,7 +487,7 @@ xlate-safety   ctc_l2_xlate_tlb.v       the micro-TLB entries not dropped by an 
                                                                                              step 11
 ============== ======================== ==================================================== ================================
 
-The L2 fault was first planted in ``ctc_l2_tag.v``. After the tag pipeline moved into ``ctc_l2_tag_pipe.v``, its induction was run again with the fault there and failed at read_stage_current, and its BMC was not repeated.
+The four faults of the release job were each run against its induction and a BMC of the same wrapper to 14 clocks, and the fault of the target job against its BMC of 11 clocks. Where another assertion failed first in the BMC, every assertion but the one named was left out of the copy of the wrapper, so that the trace breaks the property itself. The L2 fault was first planted in ``ctc_l2_tag.v``. After the tag pipeline moved into ``ctc_l2_tag_pipe.v``, its induction was run again with the fault there and failed at read_stage_current, and its BMC was not repeated.
 
 Version aliasing rule
 ---------------------
@@ -725,6 +809,26 @@ places_distinct                    ``ctc_mshr_service_chk.heads_in_list``       
                                                                                      gives distinct places
 installs_match_port                ``ctc_l2_tag_chk.inst_done_matched``,             counts installs, does not
                                    ``ctc_mshr_chk.inst_done_expected``               split them by entry
+fault_fill_error                   none                                              the checker does not see the
+                                                                                     walks of the line service, so it
+                                                                                     cannot tell a target walked in
+                                                                                     the clock of the fault.
+                                                                                     ``mshr-smoke`` checks that the
+                                                                                     targets of a faulted read are
+                                                                                     answered with errors
+fault_before_install,              none                                              ``mshr-smoke`` checks that a
+fault_installs_nothing                                                               faulted tile is never installed
+hold_not_allocated, hold_in_use    ``ctc_mshr_chk.free_without_hold``                the release side only. The
+                                                                                     testbench of ``mshr-smoke`` sets
+                                                                                     every bit of ``id_hold`` before
+                                                                                     the misses of its fault case,
+                                                                                     which the contract does not allow
+place_has_reader                   none                                              ``ctc_mshr_meta_chk.owner_has_slot``
+                                                                                     is the converse
+waiter_has_place                   ``ctc_mshr_meta_chk.waiter_has_slot``,
+                                   ``join_live_slot``
+tile_before_install,               none                                              relate the entry to the wrapper's
+answers_in_use                                                                       record of installs and faults
 hit_resident                       ``ctc_l2_tag_chk.hit_line_resident``
 read_stage_current                 ``ctc_l2_tag_chk.read_stage_current``             tags are compared once the set
                                                                                      has been written since reset
