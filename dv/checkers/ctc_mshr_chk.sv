@@ -530,6 +530,56 @@ module ctc_mshr_chk #(
   add_once :
   assert property (s2_add |-> owned[s2_payload] && !held[s2_payload]);
 
+  // translation faults
+  // A target walked in the clock of a fault still sees its entry unfailed and is on m_fill in
+  // the next clock, so only the targets still held and not on m_fill then must fail.
+  logic [ENTRIES-1:0] faulted;
+  logic [ENTRIES-1:0] install_offered;
+  logic [`CTC_MSHR_IDX_W-1:0] target_entry[TARGETS];
+  logic [TARGETS-1:0] fault_waited;
+  logic fault_past;
+  logic [`CTC_MSHR_IDX_W-1:0] fault_id_past;
+  always_ff @(posedge clk) begin
+    fault_id_past <= s_fault_id;
+    if (s2_add) begin
+      target_entry[s2_payload] <= s2_entry;
+    end
+    if (!rst_n) begin
+      faulted         <= '0;
+      install_offered <= '0;
+      fault_waited    <= '0;
+      fault_past      <= 1'b0;
+    end else begin
+      fault_past <= s_fault_valid;
+      if (s2_alloc) begin
+        faulted[free_idx]         <= 1'b0;
+        install_offered[free_idx] <= 1'b0;
+      end
+      if (s_fault_valid) begin
+        faulted[s_fault_id] <= 1'b1;
+      end
+      if (m_inst_valid) begin
+        install_offered[m_inst_entry] <= 1'b1;
+      end
+      for (int t = 0; t < TARGETS; t++) begin
+        if (fault_past && held[t] && target_entry[t] == fault_id_past &&
+            !(m_fill_valid && int'(fill_target) == t)) begin
+          fault_waited[t] <= 1'b1;
+        end
+      end
+      if (fill_take) begin
+        fault_waited[fill_target] <= 1'b0;
+      end
+    end
+  end
+
+  fault_fill_error :
+  assert property (fill_take && fault_waited[fill_target] |-> m_fill_data[`CTC_FILL_ERROR]);
+  fault_before_install :
+  assert property (s_fault_valid |-> !install_offered[s_fault_id]);
+  fault_installs_nothing :
+  assert property (m_inst_valid |-> !faulted[m_inst_entry]);
+
   // retry store
   logic [RC_W-1:0] park_count;
   assign park_count = retry_count[s2_ctx*RC_W+:RC_W];
@@ -1150,6 +1200,9 @@ module ctc_mshr_meta_chk #(
     input logic [           SLOT_W-1:0] s_inst_done_tag,
     input logic                         res_valid,
     input logic [  `CTC_MSHR_IDX_W-1:0] res_entry,
+    input logic                         answer_valid,
+    input logic                         answer_owner,
+    input logic [  `CTC_MSHR_IDX_W-1:0] answer_entry,
     // line table
     input logic                         line_write,
     input logic [  `CTC_MSHR_IDX_W-1:0] line_entry,
@@ -1184,8 +1237,29 @@ module ctc_mshr_meta_chk #(
     end
   end
 
+  // a slot without its line has its owner's read still to come
+  logic place_orphan;
+  always_comb begin
+    place_orphan = 1'b0;
+    for (int t = 0; t < SLOTS; t++) begin
+      logic fed;
+      fed = 1'b0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (owner_entries[i] && table_of[i] == SLOT_W'(t) &&
+            (busy_entries[i] || (answer_valid && answer_owner && int'(answer_entry) == i))) begin
+          fed = 1'b1;
+        end
+      end
+      if (slot_valid[t] && !slot_data[t] && !fed) begin
+        place_orphan = 1'b1;
+      end
+    end
+  end
+
   waiter_has_slot :
   assert property (!wait_orphan);
+  place_has_reader :
+  assert property (!place_orphan);
   owner_has_slot :
   assert property (!owner_orphan);
   wait_excludes_busy :
@@ -1241,6 +1315,9 @@ bind ctc_mshr_meta ctc_mshr_meta_chk #(
     .s_inst_done_tag  (s_inst_done_tag),
     .res_valid        (res_valid_reg),
     .res_entry        (res_entry_reg),
+    .answer_valid     (o_valid_reg),
+    .answer_owner     (o_owner),
+    .answer_entry     (o_entry_reg),
     .line_write       (d_valid && d_alloc),
     .line_entry       (d_entry),
     .line_value       (d_line),
