@@ -809,22 +809,18 @@ places_distinct                    ``ctc_mshr_service_chk.heads_in_list``       
                                                                                      gives distinct places
 installs_match_port                ``ctc_l2_tag_chk.inst_done_matched``,             counts installs, does not
                                    ``ctc_mshr_chk.inst_done_expected``               split them by entry
-fault_fill_error                   none                                              the checker does not see the
-                                                                                     walks of the line service, so it
-                                                                                     cannot tell a target walked in
-                                                                                     the clock of the fault.
-                                                                                     ``mshr-smoke`` checks that the
-                                                                                     targets of a faulted read are
-                                                                                     answered with errors
-fault_before_install,              none                                              ``mshr-smoke`` checks that a
-fault_installs_nothing                                                               faulted tile is never installed
+fault_fill_error                   ``ctc_mshr_chk.fault_fill_error``                 for every target, marked in the
+                                                                                     clock after the fault unless it
+                                                                                     is then on ``m_fill``
+fault_before_install               ``ctc_mshr_chk.fault_before_install``             installs offered at ``m_inst``
+                                                                                     instead of taken by a line slot
+fault_installs_nothing             ``ctc_mshr_chk.fault_installs_nothing``           as above
 hold_not_allocated, hold_in_use    ``ctc_mshr_chk.free_without_hold``                the release side only. The
                                                                                      testbench of ``mshr-smoke`` sets
                                                                                      every bit of ``id_hold`` before
                                                                                      the misses of its fault case,
                                                                                      which the contract does not allow
-place_has_reader                   none                                              ``ctc_mshr_meta_chk.owner_has_slot``
-                                                                                     is the converse
+place_has_reader                   ``ctc_mshr_meta_chk.place_has_reader``            any owner, valid or not
 waiter_has_place                   ``ctc_mshr_meta_chk.waiter_has_slot``,
                                    ``join_live_slot``
 tile_before_install,               none                                              relate the entry to the wrapper's
@@ -905,6 +901,8 @@ tlb_chosen, level1_cached
 ``l2_in_interval`` relates the scrubber's records to the lines of every slice, which no single checker sees. Its simulation form is therefore split. The scrubber checker requires that every slice takes each sweep index of a pass once and in order before the next walk moves ``o``, and the L2 tag checker requires that a line left valid by its sweep step carries the slice's shadow version. Together they give the property for every line that was resident when its pass began.
 
 ``ctc_l2_xlate_chk`` was run in ``make xlate-merge``, ``xlate-slots`` and ``xlate-random-plain`` on a copy of the sources with two faults planted one at a time. With ``look_match[1]`` tied to 0, ``miss_joins`` fails in xlate-random-plain, while xlate-merge and xlate-slots still pass. With bit 0 of the translated page inverted in ``stage_page``, ``released_page`` fails in xlate-merge and xlate-random-plain, where the testbench's own address check fails as well. With the new assertions the checker passed all 23 tests of ``make -j2 xlate-pass-hit ... xlate-random-stalls``.
+
+The checker forms of the translation inputs (``ctc_mshr_chk.fault_fill_error``, ``fault_before_install`` and ``fault_installs_nothing``, and ``ctc_mshr_meta_chk.place_has_reader``) passed in ``make mshr-smoke``, ``mshr-smoke-asap7``, ``test-l2``, ``l2-slice-smoke``, ``l2-slice-errors``, ``l2-slice-compressed`` and all 70 top-level runs of ``make test``, which are every test that compiles these checkers. Two faults were planted one at a time in a copy of ``ctc_mshr.v`` and run in ``make mshr-smoke``. With a fault no longer setting ``failed_reg``, the case ``translation_fault_and_hold`` fails, and with ``!failed_reg[i/2]`` dropped from ``inst_ready``, ``random_traffic`` and ``random_compressed_traffic`` fail on install data. The new assertions stay silent under both, because the faulted tile of that case never receives data, so its targets are never answered and no install of it is offered. They have not been seen to fail.
 
 ``ctc_l2_tag_chk`` was run with a planted fault (``r_forward`` tied to 0), which ``read_stage_current``, ``compare_stage_current``, ``decide_stage_current``, ``sweep_line_current`` and ``last_write_current`` report in ``make l2-tag-smoke``. ``ctc_scrubber_chk`` was run with a pass ended one step early, which ``sweep_pass_complete`` reports in ``make scrub-smoke``. ``ctc_l1_data_chk`` was run in ``make l1-data-smoke`` with three faults planted one at a time in ``ctc_l1_data``. The full flag of the output stage set with one slot in use is reported by ``slots_flags``, a push pointer that steps by two by ``queue_pointers``, and a head register that leaves reset valid by ``head_in_queue``, ``quads_counted``, ``rob_copies_queued`` and ``rob_count_bound``.
 

@@ -289,6 +289,11 @@ free_after_last_beat         An entry is released only after the last beat of ev
 free_after_metadata          An entry is released only when it waits on no metadata line
 free_without_hold            An entry is released only with its ``id_hold`` bit low
 fault_for_open_tile          A translation fault names a valid entry whose tile read is open
+fault_fill_error             A target still waiting on its entry in the clock after a fault of
+                             the entry's tile read is answered with an error
+fault_before_install         A tile read faults only when its entry has offered no install since
+                             allocation
+fault_installs_nothing       No install is offered for an entry whose tile read has faulted
 meta_flag_exact              ``m_rd_meta`` is high exactly for the read of an entry whose
                              metadata read is queued
 beat_for_open_read           Every beat belongs to a read under its ID that has not ended
@@ -310,7 +315,7 @@ inst_choice_entry            The registered entry and line are those of the chos
 fill, inst and retry         Valid held and payload stable until taken
 ============================ ==============================================================
 
-The ring order (``busy_in_ring``, ``oldest_busy``) and the five install properties above are also proved by induction in the ``ctc_mshr-pool`` job, together with the target pool. The checker also holds the concurrent form of every property of the MSHR formal jobs, paired with the proof assertions in the formal verification manual (Concurrent forms), and ``retry_within_parks`` and ``reparks_within_events`` for the retry term of the crossbar bound, with ``retry_loop_latency`` for the return time of a retry that misses. Its cover properties are ``sibling_in_flight``, ``error_several_targets``, ``file_full``, ``quota_reached``, ``floor_reached`` and ``retry_parked_again``, and ``fault_with_metadata_open`` and ``free_held_by_walk`` for the translation inputs, which only top-level runs with translation on can reach. The formal jobs drive ``s_fault_*`` and ``id_hold`` freely within the contract of the translation unit (formal verification manual, Translation inputs).
+The ring order (``busy_in_ring``, ``oldest_busy``) and the five install properties above are also proved by induction in the ``ctc_mshr-pool`` job, together with the target pool. The checker also holds the concurrent form of every property of the MSHR formal jobs that has one, paired with the proof assertions in the formal verification manual (Concurrent forms), and ``retry_within_parks`` and ``reparks_within_events`` for the retry term of the crossbar bound, with ``retry_loop_latency`` for the return time of a retry that misses. Its cover properties are ``sibling_in_flight``, ``error_several_targets``, ``file_full``, ``quota_reached``, ``floor_reached`` and ``retry_parked_again``, and ``fault_with_metadata_open`` and ``free_held_by_walk`` for the translation inputs, which only top-level runs with translation on can reach. The formal jobs drive ``s_fault_*`` and ``id_hold`` freely within the contract of the translation unit (formal verification manual, Translation inputs).
 
-``ctc_mshr_meta_chk`` asserts that every waiting entry and every reading owner points at a live place, that a miss joins only a live place, that metadata installs are always taken and each answer matches an install in flight, that a waiting entry takes its code only from a place whose data has arrived, that every metadata read address carries the line written at the entry's allocation (``issue_line_value``), and that a head load never reads an entry in the clock it is written (``line_read_after_write``). ``ctc_mshr_window_chk`` asserts that the decompressor takes every sector it is offered, that no decoded sector appears without a request, and that at most six sectors are between the service and the decoded output.
+``ctc_mshr_meta_chk`` asserts that every waiting entry and every reading owner points at a live place, that a place whose line has not arrived has an owner whose read is queued, open or in the answer register (``place_has_reader``), that a miss joins only a live place, that metadata installs are always taken and each answer matches an install in flight, that a waiting entry takes its code only from a place whose data has arrived, that every metadata read address carries the line written at the entry's allocation (``issue_line_value``), and that a head load never reads an entry in the clock it is written (``line_read_after_write``). ``ctc_mshr_window_chk`` asserts that the decompressor takes every sector it is offered, that no decoded sector appears without a request, and that at most six sectors are between the service and the decoded output.
 
