@@ -176,7 +176,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. Only seed 1 is replayed. Its translated case has no compressed surface, no level-1 fault and no walk read error, and it does not check the bound on the B of an invalidation. |
 | Memory port reserve pick | The issue decision of `ctc_mem_port` starts from flops, but the pick of a floored context's reserve still runs through the debt test and the bypass arbiter in the grant clock (50 levels in a generic Yosys map). After synthesis it is not among the slice's worst families. A read that finds its context queue empty reaches AR one clock later than before the head registers. |
 | Reserve parts after a setting write | The memory port forms its reserve parts through one multiplier, so the parts of a new `FLOOR` or `BEAT_CAP` take force 10 clocks after the write reaches the port, or 19 when a walk is running (`doc/interface.rst`). Until then the old parts stay in force, and after a lowered cap the old reserve can leave the unfloored contexts less of the new cap for those clocks. |
-| Formal proofs | The MSHR proofs run at a reduced size (8 entries, 3 contexts, and 4 entries for the release proof). The target proof (every target served exactly once) is a BMC of 11 clocks. The target pool itself (every node free, picked or in exactly one list or chain, acyclic lists, a slot freed only with its chains empty) is proved by induction, but only at 2 entries and 8 nodes; at 16 nodes it did not finish. Two attempts at an inductive form of the whole target proof did not close. The scrubber's hold bound is a BMC of 70 clocks. The data of the decompressor, the install drop after a decode error and the properties of `ctc_mshr_meta` itself are checked in simulation only. |
+| Formal proofs | The MSHR proofs run at a reduced size (8 entries, 3 contexts, and 4 entries for the release proof). The target proof (every target served exactly once) is a BMC of 11 clocks. The target pool itself (every node free, picked or in exactly one list or chain, acyclic lists, a slot freed only with its chains empty) is proved by induction, but only at 2 entries and 8 nodes; at 16 nodes it did not finish. Two attempts at an inductive form of the whole target proof did not close. The scrubber's hold bound is a BMC of 70 clocks. The data of the decompressor, the install drop after a decode error and the properties of `ctc_mshr_meta` itself, apart from the owner's read of a metadata place in flight, are checked in simulation only. |
 | Protocol model size | The version model uses three version values, the fewest at which a held write meets an applied write with an older version still resident, so cases that need four distinct versions at once are left out (`doc/protocol_models.rst`). |
 | Retry term of the crossbar bound | The term is checked in simulation only and has no formal job. `ctc_mshr_chk.retry_within_parks` bounds the retries taken in an interval by the stored requests at its start, the requests parked in it and 2, and `reparks_within_events` bounds the requests parked again by 8 per allocation or limit write and 8 more. The checker tells a retry by its fixed return time through the tag pipeline and sees a limit write only as a changed QUOTA or FLOOR field (`doc/formal.rst`, Concurrent forms). |
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
@@ -190,5 +190,5 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Translation layout and size | The translation unit has no layout piece. In the slice's synthesis (`make synth-unit UNIT=ctc_l2_slice` at `bde190f`) it takes about 61,000 of the slice's 404,441 standard cells, 13,458 of them in the flop array that holds the parked tile reads (`ctc_ram_1r1w`, 64 by 40 bits), which a register file macro could replace. At that size it must be laid out in pieces. The slice has not been placed with it, and the full top has not been synthesized with it. |
 | Translation under repeated invalidations | An invalidation discards every walk in flight of its contexts, and their tile reads walk again. When invalidations of a context follow each other faster than a walk takes, its walks can be discarded again and again, so no progress bound holds for that context while the writes continue. Other contexts are not affected. |
 | Translation port sharing | The translation unit picks its own reads (walk reads and released tile reads) a clock ahead from flops and holds `s_rd_ready` low for every context in the clock it sends one. When the memory port queue of the chosen context is not ready in that clock, the pick is repeated. The memory port's queue ready falls only after a read enters that queue, so the repeat is short in the block, but a unit testbench probe whose queue ready alternates clock by clock held another context's reads for 300 clocks. |
-| Translation checks | The formal job proves walk merging, the release of every read waiting on a walk (released or failed, exactly once), the routing of walk beats, the ID hold and the translated page by k-induction at 2 contexts, 8 IDs and 8 micro-TLB ways per context. The page is checked against the page table entries in force since the last invalidation of the context. That a wait ends is a liveness property and is not proved. The MSHR proofs tie the new translation inputs low, so the fault end of a read and the ID hold are checked in simulation only. At the top, the reference model accepts a lane error behind any failed walk read of the same 32-byte beat, accepts translations from any table state since the start of the last invalidation write before acceptance, and checks the walk and fault counters against bounds, not exact counts. |
+| Translation checks | The formal job proves walk merging, the release of every read waiting on a walk (released or failed, exactly once), the routing of walk beats, the ID hold and the translated page by k-induction at 2 contexts, 8 IDs and 8 micro-TLB ways per context. The page is checked against the page table entries in force since the last invalidation of the context. That a wait ends is a liveness property and is not proved. The MSHR proofs drive the fault and hold inputs within the translation unit's contract. At 4 entries they prove by induction that a faulted tile read installs nothing, that a held ID is never allocated, and that an entry waiting on the metadata line of a faulted entry always has that line's read still to come. The target BMC of 11 clocks shows that the waiting targets of a faulted read are served with an error. That the line then arrives and its waiting entries take their codes is not proved. At the top, the reference model accepts a lane error behind any failed walk read of the same 32-byte beat, accepts translations from any table state since the start of the last invalidation write before acceptance, and checks the walk and fault counters against bounds, not exact counts. |
 | Untranslated reads at a translation enable | The B of a write that turns translation on waits only for translated reads, so tile reads issued before it with physical addresses may still be in flight at B (`doc/interface.rst`, Invalidation). |
