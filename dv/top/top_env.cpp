@@ -16,11 +16,15 @@ TopEnv::TopEnv(uint32_t seed) : bench(seed) {
   for (int p = 0; p < kSlices; p++) {
     memories.emplace_back(new AxiMemory(memory, seed * 16 + p + 1, "memory port " + std::to_string(p)));
     AxiMemory& model = *memories.back();
-    model.on_issue = [this, p](const AxiReadRecord& read) { check_read(p, read); };
+    model.on_issue = [this, p](const AxiReadRecord& read) {
+      check_read(p, read);
+      note_read(p, read);
+    };
     model.on_beat = [this, p](const AxiReadRecord& read, uint32_t beat) {
       const Region* region = region_of(read.addr);
       if (region) counts.fill_beats[region->context]++;
       if (beat + 1 == read.beats) {
+        note_last_beat(p, read);
         auto owner = port_reads_[p].by_id.find(read.id);
         if (owner != port_reads_[p].by_id.end()) {
           owner->second.erase(read.serial);
@@ -57,6 +61,9 @@ void TopEnv::begin_reset() {
   axil.clear();
   for (auto& model : memories) model->reset();
   for (auto& reads : port_reads_) reads = PortReads();
+  for (auto& reads : context_reads_) reads.clear();
+  for (auto& clock : context_last_beat_) clock = 0;
+  drain_waits_.clear();
   coded_reads = CodedReads();
   registers.reset();
   cap_now_ = cap_next_ = registers.beat_cap();
@@ -426,6 +433,7 @@ void TopEnv::observe_axil(uint64_t clock) {
           note_cap(registers.beat_cap(), clock);
         }
         note_translation(access, clock);
+        if (drain_bound && access.invalidates) open_drain(access.invalidates, clock);
         if (on_b) on_b(axil.write_op, clock);
       }
       if (axil.b_ready) {
@@ -443,8 +451,14 @@ void TopEnv::observe_axil(uint64_t clock) {
       }
     }
   }
-  if (d->s_axil_awvalid && d->s_axil_awready) axil.aw_done = true;
-  if (d->s_axil_wvalid && d->s_axil_wready) axil.w_done = true;
+  if (d->s_axil_awvalid && d->s_axil_awready) {
+    axil.aw_done = true;
+    axil.aw_clock = clock;
+  }
+  if (d->s_axil_wvalid && d->s_axil_wready) {
+    axil.w_done = true;
+    axil.w_clock = clock;
+  }
 
   if (d->s_axil_rvalid) {
     if (!axil.read_busy || !axil.ar_done) {
@@ -517,6 +531,75 @@ void TopEnv::note_translation(const RegisterAccess& access, uint64_t clock) {
   // metadata and walk reads may wait under one ID ahead of a read
   if (registers.xlate_enable(context)) {
     for (auto& model : memories) model->config.allow_id_chain = true;
+  }
+}
+
+// drain bound of invalidating writes
+
+// The control block executes a write in the clock after its last transfer, which the ports do
+// not show, so E is taken at that transfer. Every read of a named context accepted before B
+// counts toward T, also an untranslated read or one issued after the write, so T can only be
+// later than the last beat of the reads that B waits for.
+void TopEnv::open_drain(uint32_t mask, uint64_t clock) {
+  DrainWait wait;
+  wait.address = axil.write_op.addr & 0xFFFC;
+  wait.mask = mask;
+  wait.executed = std::max(axil.aw_clock, axil.w_clock);
+  wait.response = clock;
+  for (int c = 0; c < kNumContexts; c++) {
+    if ((mask >> c) & 1) wait.last_beat = std::max(wait.last_beat, context_last_beat_[c]);
+  }
+  for (int p = 0; p < kSlices; p++) {
+    for (const auto& entry : context_reads_[p]) {
+      if (((mask >> entry.second.context) & 1) && entry.second.issued < clock) wait.reads.insert({p, entry.first});
+    }
+  }
+  if (wait.reads.empty()) {
+    close_drain(wait);
+  } else {
+    drain_waits_.push_back(wait);
+  }
+}
+
+void TopEnv::note_read(int slice, const AxiReadRecord& read) {
+  const Region* region = region_of(read.addr);
+  if (!region) return;
+  ContextRead entry;
+  entry.context = region->context;
+  entry.issued = read.issued;
+  context_reads_[slice][read.serial] = entry;
+}
+
+void TopEnv::note_last_beat(int slice, const AxiReadRecord& read) {
+  auto found = context_reads_[slice].find(read.serial);
+  if (found == context_reads_[slice].end()) return;
+  uint64_t clock = now();
+  context_last_beat_[found->second.context] = clock;
+  context_reads_[slice].erase(found);
+  for (auto wait = drain_waits_.begin(); wait != drain_waits_.end();) {
+    if (wait->reads.erase({slice, read.serial})) {
+      wait->last_beat = std::max(wait->last_beat, clock);
+      if (wait->reads.empty()) {
+        close_drain(*wait);
+        wait = drain_waits_.erase(wait);
+        continue;
+      }
+    }
+    ++wait;
+  }
+}
+
+void TopEnv::close_drain(const DrainWait& wait) {
+  uint64_t start = std::max(wait.executed + 2, wait.last_beat);
+  int64_t delay = int64_t(wait.response) - int64_t(start);
+  drain_writes++;
+  if (wait.last_beat > wait.executed + 2) drain_waited++;
+  drain_delay_max = std::max(drain_delay_max, delay);
+  if (wait.response > start + kXlateDrainExtra) {
+    fail("write " + hex(wait.address) + " invalidating contexts " + hex(wait.mask) + " with its last transfer at " +
+         std::to_string(wait.executed) + " and the last beat of a named context at " +
+         std::to_string(wait.last_beat) + ": B at " + std::to_string(wait.response) + ", expected by " +
+         std::to_string(start + kXlateDrainExtra));
   }
 }
 

@@ -26,6 +26,8 @@ constexpr int kSlices = 4;
 constexpr uint64_t kInitLimit = 2048;
 constexpr int kLaneBits = 512;
 constexpr int kCoordBits = 16;
+// XLATE_DRAIN_EXTRA of the translation unit manual
+constexpr uint64_t kXlateDrainExtra = 5;
 
 struct Request {
   Quad quad;
@@ -90,6 +92,8 @@ class AxilDriver {
   int w_wait = 0;
   bool aw_done = false;
   bool w_done = false;
+  uint64_t aw_clock = 0;
+  uint64_t w_clock = 0;
   bool b_seen = false;
   uint64_t b_first = 0;
   RegisterAccess write_expect;
@@ -162,6 +166,14 @@ class TopEnv {
   std::function<void(Vdut*)> axil_drive;
   std::function<void(Vdut*, uint64_t clock)> axil_observe;
 
+  // With drain_bound set, the B of every write that invalidates translations must come by
+  // max(E + 2, T) + kXlateDrainExtra. E is the later of its AW and W transfers, and T the last
+  // beat of any read of a named context accepted before B.
+  bool drain_bound = false;
+  uint64_t drain_writes = 0;
+  uint64_t drain_waited = 0;
+  int64_t drain_delay_max = INT64_MIN;
+
   Vdut* dut() { return bench.dut(); }
   uint64_t now() const { return bench.cycle(); }
   bool ok() const { return error.empty(); }
@@ -233,6 +245,9 @@ class TopEnv {
   void probe_combinational();
   void note_cap(uint32_t cap, uint64_t clock);
   void note_translation(const RegisterAccess& access, uint64_t clock);
+  void open_drain(uint32_t mask, uint64_t clock);
+  void note_read(int slice, const AxiReadRecord& read);
+  void note_last_beat(int slice, const AxiReadRecord& read);
   struct Region {
     uint64_t first = 0;
     uint64_t last = 0;
@@ -268,6 +283,24 @@ class TopEnv {
   uint64_t cap_switch_ = 0;
   std::map<uint64_t, Region> regions_;
   PortReads port_reads_[kSlices];
+
+  // reads by context for the drain bound: outstanding ones by serial, and the last beat seen
+  struct ContextRead {
+    int context = 0;
+    uint64_t issued = 0;
+  };
+  struct DrainWait {
+    uint32_t address = 0;
+    uint32_t mask = 0;
+    uint64_t executed = 0;
+    uint64_t response = 0;
+    uint64_t last_beat = 0;
+    std::set<std::pair<int, uint64_t>> reads;
+  };
+  void close_drain(const DrainWait& wait);
+  std::map<uint64_t, ContextRead> context_reads_[kSlices];
+  uint64_t context_last_beat_[kNumContexts] = {};
+  std::vector<DrainWait> drain_waits_;
 };
 
 std::string hex(uint64_t value);

@@ -217,6 +217,16 @@ struct LaneTally {
   uint64_t lanes = 0;
 };
 
+// the bound itself is judged by the environment at every B
+bool report_drain_bound(const TopEnv& env, std::string* why) {
+  if (!expect(env.drain_writes > 0, "no invalidating write was judged against the drain bound", why)) return false;
+  std::printf("%llu invalidating writes, T later than E + 2 for %llu, B - max(E + 2, T) at most %lld clocks against "
+              "a bound of %llu\n",
+              static_cast<unsigned long long>(env.drain_writes), static_cast<unsigned long long>(env.drain_waited),
+              static_cast<long long>(env.drain_delay_max), static_cast<unsigned long long>(kXlateDrainExtra));
+  return true;
+}
+
 void tally_answers(TopEnv& env, std::map<int, LaneTally>* tally) {
   env.on_answer = [tally](int, const Pending& pending, const QuadResponse& response, uint64_t) {
     LaneTally& entry = (*tally)[pending.tag];
@@ -234,6 +244,7 @@ void tally_answers(TopEnv& env, std::map<int, LaneTally>* tally) {
 
 bool test_xlate_mixed(TopEnv& env, const Options& options, std::string* why) {
   if (!env.start(6, true)) return settle(env, why);
+  env.drain_bound = true;
   int profile = set_random_profile(env, options.seed);
   ReadWatch watch(env);
   XlateCounters before;
@@ -311,6 +322,7 @@ bool test_xlate_mixed(TopEnv& env, const Options& options, std::string* why) {
   if (!env.drain()) return settle(env, why);
   std::printf("%llu quads, %llu invalidations under traffic\n", static_cast<unsigned long long>(env.total_answered()),
               static_cast<unsigned long long>(invalidations));
+  report_drain_bound(env, why);
 
   XlateCounters after;
   if (!read_counters(env, watch, &after)) return settle(env, why);
@@ -517,6 +529,7 @@ bool test_xlate_faults(TopEnv& env, const Options&, std::string* why) {
 
 bool test_xlate_walk_error(TopEnv& env, const Options&, std::string* why) {
   if (!env.start()) return settle(env, why);
+  env.drain_bound = true;
   env.set_backpressure(0.9, 0.7);
   ReadWatch watch(env);
   const int context = 3;
@@ -616,6 +629,7 @@ bool test_xlate_walk_error(TopEnv& env, const Options&, std::string* why) {
   errors = read_errors(env);
   uint32_t allowed = kErrXlateBit | (1u << kErrRead);
   expect((errors & ~allowed) == 0, "ERR_STATUS " + hex(errors) + " after random read errors", why);
+  report_drain_bound(env, why);
 
   XlateCounters end;
   if (!read_counters(env, watch, &end)) return settle(env, why);
@@ -632,6 +646,7 @@ bool test_xlate_walk_error(TopEnv& env, const Options&, std::string* why) {
 
 bool test_xlate_invalidate(TopEnv& env, const Options&, std::string* why) {
   if (!env.start()) return settle(env, why);
+  env.drain_bound = true;
   env.set_backpressure(0.85, 0.6);
   ReadWatch watch(env);
   const int context = 1;
@@ -740,6 +755,7 @@ bool test_xlate_invalidate(TopEnv& env, const Options&, std::string* why) {
   }
   std::printf("%zu pages given up, %llu reads of them after their B\n", retired.size(),
               static_cast<unsigned long long>(late));
+  report_drain_bound(env, why);
 
   XlateCounters end;
   if (!read_counters(env, watch, &end)) return settle(env, why);
@@ -755,6 +771,7 @@ bool test_xlate_invalidate(TopEnv& env, const Options&, std::string* why) {
 
 bool test_xlate_settings(TopEnv& env, const Options&, std::string* why) {
   if (!env.start()) return settle(env, why);
+  env.drain_bound = true;
   env.set_backpressure(0.85, 0.6);
   ReadWatch watch(env);
   const int context = 5;
@@ -851,6 +868,7 @@ bool test_xlate_settings(TopEnv& env, const Options&, std::string* why) {
   if (!env.write_reg(reg::context(context, reg::kXlateHi), static_cast<uint32_t>(same.root() >> 32) & 0xFF)) {
     return settle(env, why);
   }
+  report_drain_bound(env, why);
   XlateCounters end;
   if (!read_counters(env, watch, &end)) return settle(env, why);
   check_counters(start, end, 1u << context, 0, why, true);
