@@ -287,7 +287,7 @@ xlate-mixed         Every translated context must walk, and ERR_STATUS and XLATE
 xlate-pages         Context 2 reads a 48 by 1,600 surface of 32-bit texels over 7 scattered pages, whose pitch of 1.5 or 2 KiB puts page boundaries inside tile rows, and a 512 by 512 surface of 2-byte texels over 10 pages in order, with bilinear quads every 8 texels across and 4 down from all ports. Each slice starts without translations, so the first pass must walk at least once for every slice and page that it reads, and no more often than it reads tiles. The second pass bumps both versions first, so every tile is read again, and may skip at most the 8 pages per context that each slice holds.
 xlate-faults        Context 2 reads a surface of four scattered pages whose second page has an invalid level-2 entry, and a surface in the next 256 MiB whose level-1 entry is invalid. Quads on every tile of the unmapped page from all ports must all fail, with at least one fault counted per slice that read it, ERR_STATUS equal to XLATE alone, XLATE_FAULT holding context 2, the page and kind 1, and ``irq`` following ERR_IRQ_EN. A level-1 fault then leaves that record in place. A write-one-to-clear of ERR_STATUS.XLATE clears VALID and ``irq``, and the next level-1 fault is recorded with kind 0. The unmapped page read again must walk and fault again. After random quads over the whole surface both entries are made valid and the context is invalidated, and the same tiles must return data.
 xlate-walk-error    Context 3 reads four scattered pages beside an untranslated context. With every level-2 walk read of the first page answered with SLVERR, every lane of that page must fail, ERR_STATUS must be XLATE alone, and XLATE_FAULT must hold the page with kind 2. After an invalidation every level-1 read is answered with DECERR, and every lane of the third page must fail in the same way. Then at most one level-1 read per slice fails among the walks of two pages, and all pages must read cleanly afterwards. Last, 4% of all reads fail under random traffic with an invalidation, after which ERR_STATUS may hold only READ and XLATE.
-xlate-invalidate    Context 1 reads a raw surface of 8 scattered pages and a compressed one, and two ports add an untranslated context and translated context 6. In each of 8 rounds, after random traffic, up to two pages of each surface move to new physical pages with the same contents, quads on the moved pages start walks, and XLATE_INVAL names context 1, and context 6 in some rounds. At the B response no read of an old page may be outstanding. The old pages are then overwritten with random bytes, and the read log of the memory models must show no read of them accepted from that clock on. A write with an empty mask must be answered within 32 clocks while reads are in flight.
+xlate-invalidate    Context 1 reads a raw surface of 8 scattered pages and a compressed one, and two ports add an untranslated context and translated context 6. In each of 8 rounds, after random traffic, up to two pages of each surface move to new physical pages with the same contents, quads on the moved pages start walks, and XLATE_INVAL names context 1, and context 6 in some rounds. At the B response no read of an old page may be outstanding. The old pages are then overwritten with random bytes, and the read log of the memory models must show no read of them accepted from that clock on. A write with an empty mask must be answered within 32 clocks while reads are in flight. Every write that invalidates a context, in this run and in xlate-mixed, xlate-walk-error and xlate-settings, must have its B response by clock max(E + 2, T) + 5 (``XLATE_DRAIN_EXTRA``). E is the clock of the later of its AW and W transfers. The control block executes the write one clock later, which the ports do not show, and its pulse reaches the slices one clock after that. T is the clock of the last R beat at the memory ports of any read of a named context whose address was accepted before B, translated or not, and issued before or after the write, so T is never earlier than the last beat of the reads that B waits for. The bound follows the parts of ``XLATE_DRAIN_EXTRA`` in the translation unit manual, which count from that last beat and not from the worst-case ``P`` and ``L`` of the interface specification. Each run prints the largest B - max(E + 2, T) of its writes.
 xlate-settings      Context 5 has a raw and a compressed surface, each on pages of its own, and two tables, one mapping the pages to themselves and one to copies. Twelve writes to XLATE under traffic turn translation off, some with the base of the other table, or on with either table. From the B response of a write that leaves a translated setting, no read of the old setting's pages may be outstanding and none may be issued. A write drains only translated reads (Invalidation in the interface specification), so after a write that turns translation on, the pages that untranslated reads used stay allowed. XLATE then reads back as written, and a write to XLATE_HI alone must be answered.
 xlate-reset         Four rounds, each from a reset. Contexts 0, 3 and 7 translate one surface each, one of them compressed, beside an untranslated context, with 300 quads per port. Each round ends with a reset once walk reads are in flight, in odd rounds with an XLATE_INVAL write queued. After the reset XLATE, XLATE_HI and XLATE_FAULT must read zero, no read may name a surface or table of an earlier round, and quads and an AXI4-Lite write and read are held into the first clock after the walk. A last round runs to the end.
 xlate-meta-fault    Six rounds, each with a new compressed surface of context 6 whose first metadata line covers 8 KiB on each side of a page boundary, or of a 256 MiB boundary in odd rounds. The page below the boundary has an invalid level-2 entry, or an invalid level-1 entry. A quad on one tile below the boundary is followed 2 to 13 clocks later by quads on up to 14 tiles above it in the same slice, which wait for the code from the metadata read of the first entry. The first quad must fail, every waiting quad must return data without a hang, and XLATE_FAULT must name the page below the boundary with its kind.
@@ -323,6 +323,21 @@ xlate-throughput    pass   73      4.00 lookups per clock on every L1
 =================== ====== ======= ==============================================================================
 
 xlate-meta-open was added later and passed on ``056474f`` in 118 seconds, built with coverage counters (``make top-xlate-meta-open``). In each of its four rounds the faulting walk was answered 136 to 212 clocks after the joined entry's metadata read was issued, 2,788 to 2,864 clocks before that read returned, and 6 tiles waited on the line.
+
+The drain bound of invalidating writes (see xlate-invalidate above) was added later and measured on ``331fb15`` with coverage counters, by ``make top-xlate-invalidate top-xlate-settings top-xlate-walk-error top-xlate-mixed-141 top-xlate-mixed-142 top-xlate-mixed-143``. Every write kept the bound. The writes counted are those whose B response came in the run, the setup writes of XLATE and XLATE_HI included.
+
+=================== ====== ================== =========================
+Run                 Writes T later than E + 2 Largest B - max(E + 2, T)
+=================== ====== ================== =========================
+xlate-invalidate    12     8                  3
+xlate-settings      14     12                 4
+xlate-walk-error    5      1                  3
+xlate-mixed-141     66     55                 3
+xlate-mixed-142     70     58                 4
+xlate-mixed-143     122    109                4
+=================== ====== ================== =========================
+
+The largest figure, 4 clocks, leaves one clock of the bound unused. It equals the sum of the parts of ``XLATE_DRAIN_EXTRA`` that follow the last R beat in the translation unit manual (1, 2 and 1 clocks). The same binary, run outside make with ``build/top/Vdut --test <test> --seed <seed>``, also passed xlate-invalidate, xlate-settings and xlate-walk-error at seeds 1001 to 1006, with largest figures of 3, 4 and 3 clocks. The regression (``make regress``) has not been run with the check.
 
 No run was made on a copy of the RTL without the fixes of the design review. On the slice of ``f545fb8`` with the translation unit of ``bbbf030``, before the unit's fix of a miss that joins a walk in the clock the walk answers, top-xlate-pages failed with an 8-beat tile read issued under an ID whose earlier tile read was still outstanding. On the same RTL every run with walk reads first stopped at the ``id_reuse`` assertion of the ``ctc_mem_port`` checker, which allowed only an 8-beat tile read behind a metadata read. The checker now allows any read behind one-beat reads under the same ID, at most four in all, as the interface specification orders them (Walks).
 
@@ -576,6 +591,8 @@ Token bucket                                     qos-rewrite                    
 Statistics                                       stats, stats-exact, head-of-line      Sums over random traffic, then exact values of every counter, and STALL_CYCLES zero or within derived bounds
 Ordering point of an invalidation                xlate-invalidate, xlate-settings      No read of a released page outstanding at B and none accepted after it.
                                                                                        With translation turned on, reads made untranslated are not drained
+Time from an invalidation to its B response      xlate-invalidate, xlate-settings,     B by max(E + 2, T) + 5, with E and T as in xlate-invalidate
+                                                 xlate-mixed, xlate-walk-error
 Invalidation against a walk in flight            xlate-invalidate, xlate-mixed         Walks in flight at the writes (printed), data by the scoreboard under
                                                                                        the tables of every clock since the last invalidation
 Page table change without an invalidation        xlate-invalidate                      Either mapping is accepted until the B response of the next

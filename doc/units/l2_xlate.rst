@@ -74,7 +74,7 @@ In the clock of ``inval_valid`` the unit drops the micro-TLB entries and the cac
 
 ``inval_done`` pulses once every tile read of those contexts that left on ``m_rd`` with a translated address before the pulse has received its last beat. It does not wait for discarded walks or for reads still inside the unit. The control block sends no second pulse before ``inval_done`` of every slice for the first.
 
-The interface specification bounds the wait for B by the memory port's progress for the reads queued at the write and their memory latency, plus ``XLATE_DRAIN_EXTRA`` clocks. ``XLATE_DRAIN_EXTRA`` is the sum of the clocks from the write's execution to ``inval_valid``, from the last beat of the last drained read on ``s_beat`` to ``inval_done``, and from the last slice's ``inval_done`` to B. It does not depend on traffic. The memory port also holds each beat for one clock between ``m_axi_r*`` and ``s_beat``, and that clock belongs in the sum as well, because the memory latency of the bound ends at the AXI port. In the RTL the parts are 1 clock from the write's execution to ``inval_valid`` (``ctc_ctrl``), 1 clock from the last R beat to ``s_beat``, 2 clocks from that beat to ``inval_done``, and 1 clock from the last ``inval_done`` to B, so ``XLATE_DRAIN_EXTRA`` is 5 clocks. These parts were read from the RTL, and no test checks the bound.
+The interface specification bounds the wait for B by the memory port's progress for the reads queued at the write and their memory latency, plus ``XLATE_DRAIN_EXTRA`` clocks. ``XLATE_DRAIN_EXTRA`` is the sum of the clocks from the write's execution to ``inval_valid``, from the last beat of the last drained read on ``s_beat`` to ``inval_done``, and from the last slice's ``inval_done`` to B. It does not depend on traffic. The memory port also holds each beat for one clock between ``m_axi_r*`` and ``s_beat``, and that clock belongs in the sum as well, because the memory latency of the bound ends at the AXI port. In the RTL the parts are 1 clock from the write's execution to ``inval_valid`` (``ctc_ctrl``), 1 clock from the last R beat to ``s_beat``, 2 clocks from that beat to ``inval_done``, and 1 clock from the last ``inval_done`` to B, so ``XLATE_DRAIN_EXTRA`` is 5 clocks. These parts were read from the RTL. The top-level translation tests check every invalidating write against the last R beat at the memory ports, with this sum as the allowance (verification manual, Address translation).
 
 Reset
 -----
