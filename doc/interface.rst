@@ -347,7 +347,7 @@ The write covers every change of a page table entry that is visible to the block
 
 An invalidation removes no cache line. Lines keep their virtual addresses and remain valid whatever the mapping, so a remapping that changes what a surface reads is a change of its memory, and software follows the rule of Versions for it: no request of the slot outstanding, then a new version before the new contents are sampled. A remapping to a copy with the same contents needs only the invalidation.
 
-A write to ``XLATE_INVAL`` with a mask of 0 is answered as any register write. Otherwise the B response comes at most ``P + L + XLATE_DRAIN_EXTRA`` clocks after the write executes. ``P`` is the time in which each memory port issues the tile reads of the named contexts that it holds when the write executes, each within the bound of Progress bound for the reads ahead of it and the time its context's token bucket needs to gain its beats. ``L`` is the longest memory latency of those reads, from the read address to the last beat. ``XLATE_DRAIN_EXTRA`` is a fixed number of clocks, given in the manual of ``ctc_l2_xlate``. While a write waits for its B, later writes wait behind it (the write channel takes at most two further address and data transfers), and reads are served.
+A write to ``XLATE_INVAL`` with a mask of 0 is answered as any register write. Otherwise the B response comes at most ``XLATE_DRAIN_EXTRA`` clocks after the later of the clock in which the write executes and the last R beat of the tile reads that it waits for, and so at most ``P + L + XLATE_DRAIN_EXTRA`` clocks after the write executes. ``P`` is the time in which each memory port issues the tile reads of the named contexts that it holds when the write executes, each within the bound of Progress bound for the reads ahead of it and the time its context's token bucket needs to gain its beats. ``L`` is the longest memory latency of those reads, from the read address to the last beat. ``XLATE_DRAIN_EXTRA`` is a fixed number of clocks, given in the manual of ``ctc_l2_xlate``. While a write waits for its B, later writes wait behind it (the write channel takes at most two further address and data transfers), and reads are served.
 
 Reset
 ~~~~~
