@@ -205,6 +205,8 @@ The cells of the whole units are those of Units. The others come from the synthe
    ``ctc_l2_tag_fill_fifo``  ``ctc_l2_slice``   18,280 0      Submodule of ``ctc_l2_tag``
    ``ctc_l2_tag_data``       ``ctc_l2_slice``   18,807 32     Submodule of ``ctc_l2_tag``
    ``ctc_l2_tag_pipeline``   ``ctc_l2_slice``   32,368 15     Submodule of ``ctc_l2_tag`` (``ctc_l2_tag_pipe``)
+   ``ctc_l2_xlate_tlb``      ``ctc_l2_slice``   17,079 0      Submodule of ``ctc_l2_xlate``
+   ``ctc_l2_xlate_reduced``  ``ctc_l2_slice``   25,691 1      ``ctc_l2_xlate`` with 32 of its 64 read IDs and 2 of its 8 micro-TLB entries per context
    ========================= ================== ====== ====== ======================================
 
 .. table:: Logic of the large units in no piece
@@ -222,6 +224,8 @@ A piece leaves out the logic of its parent that lies in no piece, and the wires 
 ``syn/config.mk`` reads a piece without a file list of its own from the list of its parent (``CTC_LIST_<piece>``) and gives it the macros it holds (``CTC_MACROS_<piece>``). A piece named other than its module names the module (``CTC_MODULE_<piece>``) and any parameters it is laid out with (``CTC_PARAMS_<piece>``), which the flow takes as ``DESIGN_NAME`` and ``VERILOG_TOP_PARAMS``. ``make synth-piece PIECE=<piece>`` synthesizes one piece with the report of ``make synth-unit``.
 
 The tag pipeline of ``ctc_l2_tag`` (32,422 cells, 6,013 flops and 15 macros in the slice, the tag, way state and shadow arrays) is the module ``ctc_l2_tag_pipe``, laid out as ``ctc_l2_tag_pipeline`` at its default parameters. It holds every stage from issue to the data access and the hit stage of the output queue. The data access and the hits leave it on ports towards ``ctc_l2_tag_data`` and the fill FIFO, and the FIFO's entry count comes back on a port for the hit credit. Its read and write enables and its way leave the Decide logic without a flop, because the access register of ``ctc_l2_tag_data`` takes them, so in the piece these paths end at output ports under the port budget. The piece synthesizes to 32,368 standard cells, 6,013 of them flops, and 15 macros, with a worst setup slack of +1376.2 ps at ``WC`` on the path from ``d_forward_reg`` through ``ctc_l2_tag_decide`` to the ``data_way`` output (``make synth-piece PIECE=ctc_l2_tag_pipeline`` at ``52187f1``).
+
+The translation unit ``ctc_l2_xlate`` has about 49,000 cells and one macro in a slice (``make netlist-synth`` at ``354f82d``), so it is laid out twice in part. ``ctc_l2_xlate_reduced`` is the whole unit with 32 read IDs (``ENTRIES`` 32, ``ENTRY_W`` 5) and two micro-TLB entries per context (``TLB_WAYS`` 2), which keeps every stage and all eight contexts with their walk slots, and maps its parked reads to one ``fakeregfile_32x46``. ``ctc_l2_xlate_tlb`` is the micro-TLB module at its full size of eight entries for each of the eight contexts. The context count cannot be reduced, because the walk slots are indexed by the context field of the shared widths. The synthesis figures come from ``make synth-piece`` at ``f639ef7``: 25,691 cells and +690.0 ps for the reduced unit, 17,079 cells and +1294.6 ps for the micro-TLBs, and 12,110 cells and +807.8 ps for the walk slots at full size, which have no piece of their own because the reduced unit holds them with 11,435 cells.
 
 Before ``ctc_l2_tag_pipe`` existed, the piece was ``ctc_l2_tag`` with a parameter ``PIPELINE_ONLY`` set to 1 (0 in the block). It replaced the 32 banks of ``ctc_l2_tag_data`` by one 512-bit register that took the XOR of the two sectors of the install data and the access fields, and it cut the fill FIFO to two entries with the hit credit sized to match. That form synthesized to 38,003 cells, and it is the one routed at ``56946d7`` (Layout results). The parameter has since been removed.
 
@@ -251,6 +255,7 @@ Every piece below was laid out with the constraints of Constraints. The commit o
    ``ctc_meta_cache``       25,528 2997.2     28     +648.1  +32.7  +1591.5 +20.5  0   25,553 of 25,553 ``4180dc9`` pass
    ``ctc_l1_tag_bank``      28,878 3790.9     0      +411.1  +85.5  +1131.6 +51.6  0   27,618 of 27,618 ``fb28e39`` pass
    ``ctc_l2_tag_pipeline``  43,250 6031.1     15     +1260.7 +40.5  +1650.0 +29.6  0   43,035 of 43,035 ``56946d7`` pass
+   ``ctc_l2_xlate_reduced`` 25,865 3290.5     1      +254.7  +26.0  +1426.9 +11.8  0   25,136 of 25,136 ``f639ef7`` pass
    ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
 
 The port reference made hold repair much lighter than the latency model did. With the same hold margin of 25 ps, at clock tree synthesis ``ctc_desc_table`` had 216 hold endpoints and took 151 buffers, where under the latency model its repair stopped at the buffer limit after 1,376, and ``ctc_scrubber`` had 32 endpoints and took 56 buffers, against 99 and 394. No routed piece fails hold at ``BC`` after detailed routing.
@@ -270,6 +275,8 @@ The macro clock of this piece still arrives later than the register clock, becau
 ``ctc_l1_desc_cache`` and ``ctc_mshr_service`` are left for a run at their next RTL. ``ctc_l1_data_rob``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out`` and ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time. ``ctc_l2_tag_data`` has not been laid out. Its global placement among 32 macros did not converge at 40% utilization without a halo. With the slice's halo of 10 um and 30% (a die of 555.7 um square) it was placed, met hold at clock tree synthesis with 2,471 buffers on 659 endpoints, and was then stopped twice in the extra iterations that global routing runs to remove overflow, the second time at iteration 4 of 30 to leave memory to the detailed routing of ``ctc_l2_tag_pipeline`` (run at ``41da7e5``).
 
 The first detailed routing of ``ctc_l2_tag_pipeline`` was stopped by the kernel for lack of memory in the second pass, at 15.6 GB with three threads, while two other layout runs shared the machine (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=3`` at ``57eaaf7``). Up to that point it had been placed at 40% on a die of 160.4 um square with its 15 macros, had taken 1,135 hold buffers on 391 endpoints at clock tree synthesis, and had left global routing with no overflow (15.5% of the resources used), no hold violation and a worst setup slack of +1223.8 ps at ``WC`` on global routing parasitics. The first pass of the detailed router took 19 minutes and left 9,265 violations of the same kinds as ``ctc_ctrl`` (3,777 end-of-line keep-out on M2), and the second pass was down to 7,090 at 30% of its work. The detailed routing was then resumed from the global routing result with the machine to itself (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=6`` at ``56946d7``, whose pipeline stages are those of ``ctc_l2_tag_pipe``). It left 9,265 violations after its first pass, as before, reached 0 in 27 minutes at a peak of 16.9 GB, and the piece passes (row above). A piece of this size needs about 17 GB free for its detailed routing.
+
+``ctc_l2_xlate_reduced`` was laid out at ``f639ef7`` by ``make pnr-piece PIECE=ctc_l2_xlate_reduced SYNTH_CORES=4``, with no setting of its own, on a die of 95.3 um square. Clock tree synthesis took 140 hold buffers. The first pass of the detailed router left 7,457 violations and the later passes 1,045, 740, 38 and 0, in 56 minutes at a peak of 8.4 GB, and the whole run took 1 hour 47 minutes on a machine at a load of about 17. Its worst setup paths at ``WC`` (+254.7 ps, 30 levels) run from input ``s_beat_id`` through the match of a beat against the walk reads outstanding to the cached level-1 entries and the micro-TLB entries, so they spend the input budget of the port. Hold at ``BC`` keeps +11.8 ps, under the repair margin of 25 ps and not negative. The run predates the change that makes a read in the lookup stage during an invalidation of its context look up again, three gates on the stage's issue and walk start.
 
 Before the port reference, the port delays referred to a virtual clock whose source latency was one value per piece, the mean of the sink latencies of the piece's tree at ``WC`` and at ``BC`` (taken by a target that built the tree without repair). The tree is about 30% faster at ``BC``, so the modelled neighbour captured late at ``BC`` and early at ``WC``. With it ``ctc_scrubber`` passed with a hold slack of +7.8 ps at ``BC``, and ``ctc_desc_table`` routed with 0 DRC and met setup, but 354 registered outputs failed hold at ``BC`` by up to 30.7 ps with a hold margin of 10 ps, because at 25 ps its hold repair reached the buffer limit of ``repair_timing`` (RSZ-0060). Those runs were made at the RTL of ``d9a7b88`` for these units.
 
