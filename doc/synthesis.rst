@@ -457,7 +457,9 @@ Slack (ps)  Levels Path
 
 The arbiter paths into the new install registers have +257.2 ps (``m_inst_valid``) and +257.6 ps (``inst_drop_valid``). No net has 32 loads or more after placement. The run took 25 minutes for synthesis, 6 minutes for the floorplan steps, 20 minutes for global placement, 11 minutes for ``repair_design``, 10 minutes for detailed placement and 7 minutes for ``repair_timing``, with at most 4.7 GB resident, on a machine at a load of about 14.
 
-With the translation unit between the MSHR file and the memory port (``bde190f``), ``make synth-unit UNIT=ctc_l2_slice`` gives 404,441 standard cells and 97 macros, with a worst setup slack of +962.7 ps, a total negative slack of 0 and no failing endpoint at ``WC``. The run took 13 minutes. The translation unit adds about 61,000 cells: 17,034 in the micro-TLBs (``ctc_l2_xlate_tlb``), 12,037 in the walk slots (``ctc_l2_xlate_walk``), 4,308 in the beat tracking and drain (``ctc_l2_xlate_track``), 14,293 in the unit's own logic and 13,458 in the flop array of its parked tile reads. The worst family starts at input ``cfg_beat_cap`` and ends at the deficits of ``ctc_mem_port`` (+962.7 ps, 37 levels). The worst path into the unit runs from the beat ID of the memory port to the walk slots (+1120.0 ps, 48 levels), and the worst path from it into ``ctc_mshr`` from a walk slot's ID to the quota counters (+1384.3 ps). The slice has not been placed with the unit.
+With the translation unit between the MSHR file and the memory port (``bde190f``), ``make synth-unit UNIT=ctc_l2_slice`` gives 404,441 standard cells and 97 macros, with a worst setup slack of +962.7 ps, a total negative slack of 0 and no failing endpoint at ``WC``. The run took 13 minutes. The translation unit adds about 61,000 cells: 17,034 in the micro-TLBs (``ctc_l2_xlate_tlb``), 12,037 in the walk slots (``ctc_l2_xlate_walk``), 4,308 in the beat tracking and drain (``ctc_l2_xlate_track``), 14,293 in the unit's own logic and 13,458 in the flop array of its parked tile reads. The worst family starts at input ``cfg_beat_cap`` and ends at the deficits of ``ctc_mem_port`` (+962.7 ps, 37 levels). The worst path into the unit runs from the beat ID of the memory port to the walk slots (+1120.0 ps, 48 levels), and the worst path from it into ``ctc_mshr`` from a walk slot's ID to the quota counters (+1384.3 ps).
+
+With the parked tile reads in a register file macro (``caceed5``), synthesis gives 390,811 standard cells and 98 macros (48,756 cells in ``ctc_l2_xlate``, by ``syn/cell_count.py``) and the same worst slack of +962.7 ps. ``make synth-place UNIT=ctc_l2_slice SYNTH_CORES=3`` then placed the slice with the settings of Slice floorplan. It misses 320 MHz by far. After ``repair_design`` the worst slack at ``WC`` is -1363.4 ps, and after detailed placement -1309.0 ps with a total of -1,270.9 ns on 3,031 endpoints, against -359.9 ps on 80 endpoints before translation at the same step. The worst family runs from a context's ``ready_reg`` in ``ctc_mem_port`` through the ready gate of ``ctc_l2_xlate`` to the read pick of ``ctc_mshr_reads``, and from the picked read's address back through the pass-through multiplexer of ``ctc_l2_xlate`` to ``stage_entry_reg`` of ``ctc_mem_port``. The path crosses the three units twice in one clock, and the wires to and from the translation unit carry chains of up to seven buffers (about 400 ps on one net). Before translation the same path ran from the memory port to the MSHR file and back and was repaired to +7.5 ps. ``repair_timing`` started from -1309.0 ps and had not finished its first pass when the run was stopped, so no figure after it is given. The fix needs the RTL: a register stage for the reads that the translation unit passes on, or a read pick in ``ctc_mshr`` that does not wait for the same clock's queue ready. The floorplan steps took 16 minutes, global placement 17 minutes, ``repair_design`` 13 minutes and detailed placement 16 minutes, with at most 5.2 GB resident, on a machine at a load of about 17. Synthesis took 46 minutes on that machine.
 
 The run took 9 minutes for the floorplan steps, 51 minutes for global placement, 19 minutes for ``repair_design``, 21 minutes for detailed placement and 29 minutes for ``repair_timing`` and its reports, with at most 5.1 GB resident, on a machine at a load of about 30. A first attempt at detailed placement was killed when the machine ran out of memory, and the flow resumed from ``3_4_place_resized``.
 
