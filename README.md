@@ -21,7 +21,7 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 
 Main holds release 1.0 of Copan-TC with three changes to its RTL. A commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance. The MSHR install choice is registered, with which the slice met 320 MHz after placement before translation was added. Each slice now translates the tile reads of contexts that run in their own virtual address space (`ctc_l2_xlate`), the first feature of the requirements' later work. Translation is tested in its own testbench and at the top, and it has a protocol model, formal jobs and mutants. The slice with it synthesizes at 320 MHz, and the translation unit is laid out in two pieces that route clean. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
 
-- The slice met 320 MHz after placement by +7.5 ps before translation was added (`make synth-place UNIT=ctc_l2_slice` at `51d060c`), before clock tree synthesis and routing. With the translation unit it has only been synthesized (+962.7 ps).
+- The slice met 320 MHz after placement by +7.5 ps before translation was added (`make synth-place UNIT=ctc_l2_slice` at `51d060c`), before clock tree synthesis and routing. With the translation unit it synthesizes at +962.7 ps but misses 320 MHz after placement by 1309.0 ps (`caceed5`), on a path from the memory port's queue ready through the MSHR read pick and the translation unit's pass-through back to the memory port. That path needs an RTL change.
 - Of the 29 layout pieces, 18 have a routed row with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 11 have not been laid out. The rows of `ctc_l2_tag_pipeline`, `ctc_desc_table`, `ctc_ctrl` and `ctc_l2_xlate_reduced` predate the current RTL of their pieces. The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
 - The gate-level checks run on a reduced top of one L1 and one slice, with translation, and not on the full top.
 - The full top has not been synthesized with the translation unit.
@@ -112,9 +112,9 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Compressed miss cost over an uncompressed one with translation on, the tile pages' translations resident | at most 4 clocks | at most +2 clocks | `top-xlate-fill-cost` |
 | Reads of pages released by an invalidation, after its B | none | none of 32 released pages read after B, B 7 to 287 clocks after the write in its rounds | `top-xlate-invalidate` |
 | B of a write that invalidates translations, after the later of E + 2 and T (E its last AW or W transfer, T the last R beat of any read of a named context accepted before B) | at most `XLATE_DRAIN_EXTRA`, 5 clocks | at most 4 clocks, over 289 writes (`331fb15`) | `top-xlate-invalidate`, `top-xlate-settings`, `top-xlate-walk-error`, `top-xlate-mixed-141` to `-143` |
-| Slice after synthesis at 320 MHz with the translation unit, WC | no negative setup slack | +962.7 ps, no failing endpoint, 404,441 standard cells (`bde190f`) | `synth-unit UNIT=ctc_l2_slice` |
+| Slice after synthesis at 320 MHz with the translation unit, WC | no negative setup slack | +962.7 ps, no failing endpoint, 404,441 standard cells (`bde190f`), and 390,811 with the parked reads in a macro (`caceed5`) | `synth-unit UNIT=ctc_l2_slice`, `synth-place UNIT=ctc_l2_slice` |
 | Quads that meet a commit of their slot, each checked against the descriptor in force at its acceptance | every quad uses the descriptor of the last commit whose B came no later than its acceptance | pass; on the release 1.0 RTL the six `top-commit-*` runs of `dv/top/commit_tests.cpp` and `top-commit-refill` fail with a quad that used the next commit's descriptor | `top-commit-desc-miss`, `-back-to-back`, `-every-base`, `-held-input`, `-at-b`, `-wrap-held`, `top-commit-refill`, `top-commit-walk` |
-| Slice after placement at 320 MHz, WC | no negative setup slack | +7.5 ps, no failing endpoint, 447,944 standard cells after placement (`51d060c`) | `synth-place UNIT=ctc_l2_slice` |
+| Slice after placement at 320 MHz, WC | no negative setup slack | -1309.0 ps after detailed placement, 3,031 failing endpoints, with translation (`caceed5`, `repair_timing` not finished); +7.5 ps, no failing endpoint, before translation (`51d060c`, after `repair_timing`) | `synth-place UNIT=ctc_l2_slice` |
 | Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`, before translation) | `synth` |
 | Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 18 of 29 pieces have a passing row, four of them from before the current RTL of their piece, 11 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `354f82d`, with address translation) | `netlist-x` |
@@ -173,7 +173,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 
 | Issue | Reason |
 |---|---|
-| Slice placement margin | The slice met 320 MHz after placement by +7.5 ps before translation was added (`make synth-place UNIT=ctc_l2_slice` at `51d060c`, no failing endpoint at WC), and it has not been placed with the translation unit. That run was before clock tree synthesis and routing, with placement that is not timing-driven. Its worst path runs from `o_entry_reg` of `ctc_mshr_meta` to the read address of a metadata tag macro in `ctc_meta_cache` (41 levels), and the next from a context queue's `ready_reg` in `ctc_mem_port` to `head_line_reg` of `ctc_mshr_meta` (+20.9 ps). Clock skew and routed wires may take this margin away. |
+| Slice placement with translation | The slice with the translation unit misses 320 MHz after placement (`make synth-place UNIT=ctc_l2_slice` at `caceed5`): -1363.4 ps after `repair_design` and -1309.0 ps after detailed placement, with a total of -1,270.9 ns on 3,031 endpoints. `repair_timing` had not finished its first pass when the run was stopped. The worst family runs from a context queue's `ready_reg` in `ctc_mem_port` through the ready gate of `ctc_l2_xlate` into the read pick of `ctc_mshr_reads`, and from the picked address through the pass-through multiplexer of `ctc_l2_xlate` to `stage_entry_reg` of `ctc_mem_port`, crossing three units twice in one clock over long wires. Before translation the same path, without the translation unit between, was repaired to +7.5 ps (`51d060c`, before clock tree synthesis and routing, with placement that is not timing-driven). The path needs a register stage for the reads that the translation unit passes on, or a read pick that does not wait for the same clock's queue ready. This is the first placement of the slice with the unit. |
 | Place and route | Of the 29 layout pieces, 18 pass (`make pnr-piece`, table in Synthesis and layout). `ctc_meta_cache` passes only with clock tree arguments of its own, and its data macros still see the clock later than the flops that feed them, so their hold paths rest on hold buffers (+20.5 ps at BC after routing). `ctc_l2_tag_data` was stopped in the overflow iterations of global routing. The passing row of `ctc_l2_tag_pipeline` was run before the piece became the module `ctc_l2_tag_pipe`, which has been synthesized but not laid out, and the rows of `ctc_desc_table`, `ctc_ctrl` and `ctc_l2_xlate_reduced` predate their current RTL. The reduced translation unit keeps +11.8 ps of hold at BC, under the repair margin. `ctc_l1_desc_cache`, `ctc_mshr_service`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out. `make pnr` as a whole has not been run. The fill network is laid out with two of its eight outputs, and the parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
 | Port delay reference | The port delays of a piece refer to the clock pin of one of its own flops, the first by name among those next to a port. The skew between that flop and the others stays in the port paths, and the wires between pieces are left out. The minimum port delays are fast-corner figures of the flop and are used at both corners, which is optimistic for output hold at WC by up to 34 ps. Earlier layouts timed the ports against one clock latency per piece, the mean of WC and BC, and `ctc_desc_table` then failed hold at BC by 30.7 ps on 354 registered outputs. |
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. Only seed 1 is replayed. Its translated case has no compressed surface, no level-1 fault and no walk read error, and it does not check the bound on the B of an invalidation. |
