@@ -19,7 +19,7 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 
 ## Status
 
-Main holds release 1.0 of Copan-TC with three changes to its RTL. A commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance. The MSHR install choice is registered, with which the slice met 320 MHz after placement before translation was added. Each slice now translates the tile reads of contexts that run in their own virtual address space (`ctc_l2_xlate`), the first feature of the requirements' later work. Translation is tested in its own testbench and at the top, and it has a protocol model, formal jobs and mutants. The slice with it synthesizes at 320 MHz, and the translation unit is laid out in two pieces that route clean. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
+Main holds release 1.0 of Copan-TC with three changes to its RTL. A commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance. The MSHR install choice is registered, with which the slice met 320 MHz after placement before translation was added. Each slice now translates the tile reads of contexts that run in their own virtual address space (`ctc_l2_xlate`), the first feature of the requirements' later work. Translation is tested in its own testbench and at the top, and it has a protocol model, formal jobs and mutants. The slice with it synthesizes at 320 MHz but misses 320 MHz after placement, and the translation unit is laid out in two pieces that route clean. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
 
 - The slice met 320 MHz after placement by +7.5 ps before translation was added (`make synth-place UNIT=ctc_l2_slice` at `51d060c`), before clock tree synthesis and routing. With the translation unit it synthesizes at +962.7 ps but misses 320 MHz after placement by 1309.0 ps (`caceed5`), on a path from the memory port's queue ready through the MSHR read pick and the translation unit's pass-through back to the memory port. That path needs an RTL change.
 - Of the 29 layout pieces, 18 have a routed row with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 11 have not been laid out. The rows of `ctc_l2_tag_pipeline`, `ctc_desc_table`, `ctc_ctrl` and `ctc_l2_xlate_reduced` predate the current RTL of their pieces. The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
