@@ -256,7 +256,7 @@ Every piece below was laid out with the constraints of Constraints. The commit o
    ``ctc_l1_tag_bank``      28,878 3790.9     0      +411.1  +85.5  +1131.6 +51.6  0   27,618 of 27,618 ``fb28e39`` pass
    ``ctc_l2_tag_pipeline``  43,250 6031.1     15     +1260.7 +40.5  +1650.0 +29.6  0   43,035 of 43,035 ``56946d7`` pass
    ``ctc_l2_xlate_tlb``     17,149 2426.8     0      +611.3  +103.9 +1213.5 +51.5  0   16,100 of 16,100 ``caceed5`` pass
-   ``ctc_l2_xlate_reduced`` 25,865 3290.5     1      +254.7  +26.0  +1426.9 +11.8  0   25,136 of 25,136 ``f639ef7`` pass
+   ``ctc_l2_xlate_reduced`` 25,667 3264.3     1      +162.5  +46.2  +1396.1 +23.2  0   24,944 of 24,944 ``c7ef1b5`` pass
    ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
 
 The port reference made hold repair much lighter than the latency model did. With the same hold margin of 25 ps, at clock tree synthesis ``ctc_desc_table`` had 216 hold endpoints and took 151 buffers, where under the latency model its repair stopped at the buffer limit after 1,376, and ``ctc_scrubber`` had 32 endpoints and took 56 buffers, against 99 and 394. No routed piece fails hold at ``BC`` after detailed routing.
@@ -277,7 +277,7 @@ The macro clock of this piece still arrives later than the register clock, becau
 
 The first detailed routing of ``ctc_l2_tag_pipeline`` was stopped by the kernel for lack of memory in the second pass, at 15.6 GB with three threads, while two other layout runs shared the machine (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=3`` at ``57eaaf7``). Up to that point it had been placed at 40% on a die of 160.4 um square with its 15 macros, had taken 1,135 hold buffers on 391 endpoints at clock tree synthesis, and had left global routing with no overflow (15.5% of the resources used), no hold violation and a worst setup slack of +1223.8 ps at ``WC`` on global routing parasitics. The first pass of the detailed router took 19 minutes and left 9,265 violations of the same kinds as ``ctc_ctrl`` (3,777 end-of-line keep-out on M2), and the second pass was down to 7,090 at 30% of its work. The detailed routing was then resumed from the global routing result with the machine to itself (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=6`` at ``56946d7``, whose pipeline stages are those of ``ctc_l2_tag_pipe``). It left 9,265 violations after its first pass, as before, reached 0 in 27 minutes at a peak of 16.9 GB, and the piece passes (row above). A piece of this size needs about 17 GB free for its detailed routing.
 
-``ctc_l2_xlate_reduced`` was laid out at ``f639ef7`` by ``make pnr-piece PIECE=ctc_l2_xlate_reduced SYNTH_CORES=4``, with no setting of its own, on a die of 95.3 um square. Clock tree synthesis took 140 hold buffers. The first pass of the detailed router left 7,457 violations and the later passes 1,045, 740, 38 and 0, in 56 minutes at a peak of 8.4 GB, and the whole run took 1 hour 47 minutes on a machine at a load of about 17. Its worst setup paths at ``WC`` (+254.7 ps, 30 levels) run from input ``s_beat_id`` through the match of a beat against the walk reads outstanding to the cached level-1 entries and the micro-TLB entries, so they spend the input budget of the port. Hold at ``BC`` keeps +11.8 ps, under the repair margin of 25 ps and not negative. The run predates the change that makes a read in the lookup stage during an invalidation of its context look up again, three gates on the stage's issue and walk start.
+``ctc_l2_xlate_reduced`` was laid out at ``c7ef1b5`` by ``make pnr-piece PIECE=ctc_l2_xlate_reduced SYNTH_CORES=4``, with no setting of its own, on a die of 95.0 um square. Clock tree synthesis took 140 hold buffers. The first pass of the detailed router left 7,053 violations and the later passes 975, 672, 11, 2, 2 and 0, in 46 minutes at a peak of 8.5 GB, and the whole run took 58 minutes. Its worst setup paths at ``WC`` (+162.5 ps, 31 levels) run from input ``s_beat_id`` through the match of a beat against the walk reads outstanding to the walk slot addresses and the micro-TLB entries, so they spend the input budget of the port. A first run at ``f639ef7``, before a read in the lookup stage during an invalidation of its context was made to look up again, also passed: 25,865 cells, setup +254.7 / +1426.9 ps, hold +26.0 / +11.8 ps, 25,136 nets routed with no violation, in 1 hour 47 minutes at 8.4 GB on a machine at a load of about 17.
 
 ``ctc_l2_xlate_tlb`` was laid out at ``caceed5`` by ``make pnr-piece PIECE=ctc_l2_xlate_tlb SYNTH_CORES=3`` on a die of 81.2 um square and needed no hold buffer. The first pass of the detailed router left 4,052 violations and the later passes 408, 237, 6, 3, 3 and 0, in 30 minutes at a peak of 6.6 GB, and the whole run took 43 minutes. Its worst setup path at ``WC`` (+611.3 ps, 16 levels) is combinational from input ``look_ctx`` through the context's entries and the hit multiplexer to output ``look_page``, so it spends both port budgets.
 
