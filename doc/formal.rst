@@ -47,7 +47,7 @@ The whole CI run must finish well inside 120 minutes on a 2-core machine, so the
 Results
 -------
 
-Every job passed in both runs of ``make formal`` on ``2687b6a``, which holds the final RTL and the final wrappers. The first ran within ``make -j6 ci`` on six cores of an 8-core machine that also ran a two-core CI run and layout runs, and the second within the two-core ``.ci/run`` (verification manual, Run time in CI). The first pair of figures is from the run on six cores and the second from the two-core run. CPU seconds are the process time that ``sby`` reports for the job and depend far less on the load than the wall clock. The BMC depth is in clocks from the first reset. All ten passed again within the two-core ``.ci/run`` of the release (``edcbc97``), whose wrappers and RTL are the same, in 498 s for the target, the longest ``ctc_l1_data`` at 241 s.
+Every job passed in both runs of ``make formal`` on ``2687b6a``, which holds the final RTL and the final wrappers. The first ran within ``make -j6 ci`` on six cores of an 8-core machine that also ran a two-core CI run and layout runs, and the second within the two-core ``.ci/run`` (verification manual, Run time in CI). The first pair of figures is from the run on six cores and the second from the two-core run. CPU seconds are the process time that ``sby`` reports for the job and depend far less on the load than the wall clock. The BMC depth is in clocks from the first reset. All ten passed again within the two-core ``.ci/run`` of the release (``edcbc97``), whose wrappers and RTL are the same, in 498 s for the target, the longest ``ctc_l1_data`` at 241 s. All 13 jobs of the current ``FORMAL_JOBS``, with the inductive translation safety job and the MSHR jobs with free translation inputs, passed within ``.ci/run`` on ``6936f8d`` on the 8-core machine beside a layout run, in 540 s for the target, the longest ``ctc_l1_data`` at 408 s and ``ctc_l2_xlate-safety`` at 210 s.
 
 ====================== ================ ===================== ========== ======= ====== ====== ====== ======
 Job                    Unit             Properties            Mode       Result  CPU s  Wall s CPU s  Wall s

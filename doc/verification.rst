@@ -1154,7 +1154,7 @@ ctc_l2_xlate_chk.cover_inval_during_walk An invalidation names a context that ha
 ctc_mshr_chk.fault_with_metadata_open    A translation fault reaches an entry whose own metadata read is still outstanding, which only an entry that joined another entry's walk can meet
 ======================================== ==================================================================
 
-The six points of ``ctc_mshr_chk`` without translation are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. ``fault_with_metadata_open`` is reached in every round of ``top-xlate-meta-open``, 4 times in ``make top-xlate-meta-open`` on ``056474f``, and ``make coverage`` has not been run with it. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
+The six points of ``ctc_mshr_chk`` without translation are reached in ``mshr-smoke``. Its case ``file_full_miss_waits`` fills all 64 entries from eight contexts while memory holds the data, then sends one more miss. ``fault_with_metadata_open`` is reached in every round of ``top-xlate-meta-open``, 4 times in ``make top-xlate-meta-open`` on ``056474f`` and 4 times in the ``make coverage`` of ``.ci/run`` on ``6936f8d``, where all 60 written points were hit and the 47 of the test plan were met. The other cover points of the test plan (lanes that share a sector, a quad on four banks, interleaved and reordered beats, and the failing beat of a merged read) are seen only by the L1 tag and memory port checkers, which have no cover properties for them yet. They are reached by construction in the tests named in the plan. The two points of ``ctc_mem_port_chk`` are reached in ``mem-port-smoke``, in its case of settings written under traffic.
 
 Pass rule
 ~~~~~~~~~
