@@ -70,7 +70,7 @@ At the shipped size the MSHR properties took 945 seconds of CPU time with releas
 
 The three ``ctc_l2_xlate`` jobs were added after these runs. The safety job in its inductive form first ran within ``make formal`` in the ``.ci/run`` of ``6936f8d`` (210 s of wall clock beside a layout run). Their figures, from runs one at a time, are given under Address translation. Added to the 615 seconds of the first run above, their 157 seconds of CPU time come to about 770 seconds, within the 15 minutes.
 
-The four jobs of ``formal/ctc_mshr_props.sv`` were run again after its translation inputs were made free (see Translation inputs), and then within the ``make formal`` of ``.ci/run`` on ``6936f8d``, where all four passed. Each column pair below comes from one run of ``make -j4 formal-ctc_mshr-targets formal-ctc_mshr-merge formal-ctc_mshr-visible formal-ctc_mshr-release`` on six cores of the 8-core machine at a load average of about 18, first with the inputs tied low (``194129d``) and then with them free, one run directly after the other. All eight passed.
+The four jobs of ``formal/ctc_mshr_props.sv`` were run again after its translation inputs were made free (see Translation inputs), and then within the ``make formal`` of ``.ci/run`` on ``6936f8d``, where all four passed. Each column pair below comes from one run of ``make -j4 formal-ctc_mshr-targets formal-ctc_mshr-merge formal-ctc_mshr-visible formal-ctc_mshr-release`` on six cores of the 8-core machine at a load average of about 18, first with the inputs tied low (``f639ef7``) and then with them free, one run directly after the other. All eight passed.
 
 ================ ============ ============ ============ ============
 Job              Tied CPU s   Tied wall s  Free CPU s   Free wall s

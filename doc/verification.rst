@@ -324,7 +324,7 @@ xlate-throughput    pass   73      4.00 lookups per clock on every L1
 
 xlate-meta-open was added later and passed on ``056474f`` in 118 seconds, built with coverage counters (``make top-xlate-meta-open``). In each of its four rounds the faulting walk was answered 136 to 212 clocks after the joined entry's metadata read was issued, 2,788 to 2,864 clocks before that read returned, and 6 tiles waited on the line.
 
-The drain bound of invalidating writes (see xlate-invalidate above) was added later and measured on ``331fb15`` with coverage counters, by ``make top-xlate-invalidate top-xlate-settings top-xlate-walk-error top-xlate-mixed-141 top-xlate-mixed-142 top-xlate-mixed-143``. Every write kept the bound. The writes counted are those whose B response came in the run, the setup writes of XLATE and XLATE_HI included.
+The drain bound of invalidating writes (see xlate-invalidate above) was added later and measured on ``619dbb5`` with coverage counters, by ``make top-xlate-invalidate top-xlate-settings top-xlate-walk-error top-xlate-mixed-141 top-xlate-mixed-142 top-xlate-mixed-143``. Every write kept the bound. The writes counted are those whose B response came in the run, the setup writes of XLATE and XLATE_HI included.
 
 =================== ====== ================== =========================
 Run                 Writes T later than E + 2 Largest B - max(E + 2, T)

@@ -111,7 +111,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Compositor L2 hit rate and 99th-percentile miss latency beside an 8 MiB stream, translation on for both, the streamer missing its micro-TLB on every new page (548 walk reads) | within 2 points and 10% of solo | hit rate equal to solo, -1.3% | `top-xlate-isolation` |
 | Compressed miss cost over an uncompressed one with translation on, the tile pages' translations resident | at most 4 clocks | at most +2 clocks | `top-xlate-fill-cost` |
 | Reads of pages released by an invalidation, after its B | none | none of 32 released pages read after B, B 7 to 287 clocks after the write in its rounds | `top-xlate-invalidate` |
-| B of a write that invalidates translations, after the later of E + 2 and T (E its last AW or W transfer, T the last R beat of any read of a named context accepted before B) | at most `XLATE_DRAIN_EXTRA`, 5 clocks | at most 4 clocks, over 289 writes (`331fb15`) | `top-xlate-invalidate`, `top-xlate-settings`, `top-xlate-walk-error`, `top-xlate-mixed-141` to `-143` |
+| B of a write that invalidates translations, after the later of E + 2 and T (E its last AW or W transfer, T the last R beat of any read of a named context accepted before B) | at most `XLATE_DRAIN_EXTRA`, 5 clocks | at most 4 clocks, over 289 writes (`619dbb5`) | `top-xlate-invalidate`, `top-xlate-settings`, `top-xlate-walk-error`, `top-xlate-mixed-141` to `-143` |
 | Slice after synthesis at 320 MHz with the translation unit, WC | no negative setup slack | +962.7 ps, no failing endpoint, 404,441 standard cells (`bde190f`), and 390,811 with the parked reads in a macro (`caceed5`) | `synth-unit UNIT=ctc_l2_slice`, `synth-place UNIT=ctc_l2_slice` |
 | Quads that meet a commit of their slot, each checked against the descriptor in force at its acceptance | every quad uses the descriptor of the last commit whose B came no later than its acceptance | pass; on the release 1.0 RTL the six `top-commit-*` runs of `dv/top/commit_tests.cpp` and `top-commit-refill` fail with a quad that used the next commit's descriptor | `top-commit-desc-miss`, `-back-to-back`, `-every-base`, `-held-input`, `-at-b`, `-wrap-held`, `top-commit-refill`, `top-commit-walk` |
 | Slice after placement at 320 MHz, WC | no negative setup slack | -1309.0 ps after detailed placement, 3,031 failing endpoints, with translation (`caceed5`, `repair_timing` not finished); +7.5 ps, no failing endpoint, before translation (`51d060c`, after `repair_timing`) | `synth-place UNIT=ctc_l2_slice` |
