@@ -15,6 +15,8 @@ inline std::string text(const char* format, ...) {
   return buffer;
 }
 
+inline std::string hex(uint64_t value) { return text("0x%llx", static_cast<unsigned long long>(value)); }
+
 // failures of one test, the first few printed as they happen
 class Failures {
  public:

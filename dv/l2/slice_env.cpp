@@ -14,12 +14,6 @@ constexpr int kFailuresPrinted = 20;
 
 uint32_t key_of(uint32_t l1, uint32_t miss_id) { return l1 * kMissIds + miss_id; }
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 }  // namespace
 
 uint32_t set_of(uint32_t tile, uint32_t line) {

@@ -15,6 +15,7 @@
 #include "page_table.h"
 #include "reference.h"
 #include "registers.h"
+#include "report.h"
 
 using namespace ctc;
 using wide_port::field;
@@ -54,12 +55,6 @@ struct LiteOp {
   uint32_t mask = 0xFFFFFFFFu;
   uint32_t* store = nullptr;
 };
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 bool in_range(uint64_t address, uint64_t first, uint64_t bytes) { return address >= first && address < first + bytes; }
 bool is_walk_read(uint64_t address) { return in_range(address, kTableBase, 3 * kTableBytes); }

@@ -6,12 +6,6 @@
 
 namespace top {
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 TopEnv::TopEnv(uint32_t seed) : bench(seed) {
   for (int p = 0; p < kSlices; p++) {
     memories.emplace_back(new AxiMemory(memory, seed * 16 + p + 1, "memory port " + std::to_string(p)));

@@ -14,6 +14,7 @@
 #include "page_table.h"
 #include "reference.h"
 #include "registers.h"
+#include "report.h"
 
 namespace top {
 
@@ -302,7 +303,5 @@ class TopEnv {
   uint64_t context_last_beat_[kNumContexts] = {};
   std::vector<DrainWait> drain_waits_;
 };
-
-std::string hex(uint64_t value);
 
 }  // namespace top
