@@ -10,18 +10,18 @@ TopEnv::TopEnv(uint32_t seed) : bench(seed) {
   for (int p = 0; p < kSlices; p++) {
     memories.emplace_back(new AxiMemory(memory, seed * 16 + p + 1, "memory port " + std::to_string(p)));
     AxiMemory& model = *memories.back();
-    model.on_issue = [this, p](const AxiReadRecord& read) {
-      check_read(p, read);
-      note_read(p, read);
-    };
+    model.on_issue = [this, p](const AxiReadRecord& read) { check_read(p, read); };
     model.on_beat = [this, p](const AxiReadRecord& read, uint32_t beat) {
       const Region* region = region_of(read.addr);
       if (region) counts.fill_beats[region->context]++;
       if (beat + 1 == read.beats) {
-        note_last_beat(p, read);
         auto owner = port_reads_[p].by_id.find(read.id);
         if (owner != port_reads_[p].by_id.end()) {
-          owner->second.erase(read.serial);
+          auto entry = owner->second.find(read.serial);
+          if (entry != owner->second.end()) {
+            note_last_beat(p, read.serial, entry->second.context);
+            owner->second.erase(entry);
+          }
           if (owner->second.empty()) port_reads_[p].by_id.erase(owner);
         }
       }
@@ -55,7 +55,6 @@ void TopEnv::begin_reset() {
   axil.clear();
   for (auto& model : memories) model->reset();
   for (auto& reads : port_reads_) reads = PortReads();
-  for (auto& reads : context_reads_) reads.clear();
   for (auto& clock : context_last_beat_) clock = 0;
   drain_waits_.clear();
   coded_reads = CodedReads();
@@ -544,8 +543,10 @@ void TopEnv::open_drain(uint32_t mask, uint64_t clock) {
     if ((mask >> c) & 1) wait.last_beat = std::max(wait.last_beat, context_last_beat_[c]);
   }
   for (int p = 0; p < kSlices; p++) {
-    for (const auto& entry : context_reads_[p]) {
-      if (((mask >> entry.second.context) & 1) && entry.second.issued < clock) wait.reads.insert({p, entry.first});
+    for (const auto& id : port_reads_[p].by_id) {
+      for (const auto& entry : id.second) {
+        if (((mask >> entry.second.context) & 1) && entry.second.issued < clock) wait.reads.insert({p, entry.first});
+      }
     }
   }
   if (wait.reads.empty()) {
@@ -555,23 +556,11 @@ void TopEnv::open_drain(uint32_t mask, uint64_t clock) {
   }
 }
 
-void TopEnv::note_read(int slice, const AxiReadRecord& read) {
-  const Region* region = region_of(read.addr);
-  if (!region) return;
-  ContextRead entry;
-  entry.context = region->context;
-  entry.issued = read.issued;
-  context_reads_[slice][read.serial] = entry;
-}
-
-void TopEnv::note_last_beat(int slice, const AxiReadRecord& read) {
-  auto found = context_reads_[slice].find(read.serial);
-  if (found == context_reads_[slice].end()) return;
+void TopEnv::note_last_beat(int slice, uint64_t serial, int context) {
   uint64_t clock = now();
-  context_last_beat_[found->second.context] = clock;
-  context_reads_[slice].erase(found);
+  context_last_beat_[context] = clock;
   for (auto wait = drain_waits_.begin(); wait != drain_waits_.end();) {
-    if (wait->reads.erase({slice, read.serial})) {
+    if (wait->reads.erase({slice, serial})) {
       wait->last_beat = std::max(wait->last_beat, clock);
       if (wait->reads.empty()) {
         close_drain(*wait);
@@ -645,15 +634,15 @@ void TopEnv::check_read(int slice, const AxiReadRecord& read) {
 void TopEnv::check_id_owner(int slice, const AxiReadRecord& read, int context, bool walk, const std::string& what) {
   auto& outstanding = port_reads_[slice].by_id[read.id];
   for (const auto& entry : outstanding) {
-    int other_context = entry.second.first;
-    bool other_walk = entry.second.second;
+    int other_context = entry.second.context;
+    bool other_walk = entry.second.walk;
     if ((walk || other_walk) && other_context != context) {
       fail(what + " of context " + std::to_string(context) + " under ID " + std::to_string(read.id) + " while a " +
            (other_walk ? "walk read" : "read") + " of context " + std::to_string(other_context) +
            " under that ID is outstanding");
     }
   }
-  outstanding[read.serial] = {context, walk};
+  outstanding[read.serial] = {context, walk, read.issued};
 }
 
 void TopEnv::check_coded_read(int slice, const AxiReadRecord& read, const Region& region, const std::string& what) {

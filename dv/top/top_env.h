@@ -247,8 +247,7 @@ class TopEnv {
   void note_cap(uint32_t cap, uint64_t clock);
   void note_translation(const RegisterAccess& access, uint64_t clock);
   void open_drain(uint32_t mask, uint64_t clock);
-  void note_read(int slice, const AxiReadRecord& read);
-  void note_last_beat(int slice, const AxiReadRecord& read);
+  void note_last_beat(int slice, uint64_t serial, int context);
   struct Region {
     uint64_t first = 0;
     uint64_t last = 0;
@@ -263,8 +262,13 @@ class TopEnv {
     std::map<uint32_t, AxiReadRecord> last_by_id;
     std::map<uint64_t, uint64_t> metadata_issued;
     std::map<uint64_t, uint64_t> code_length_issued;
-    // reads outstanding under each ID, by serial: context and whether it is a walk read
-    std::map<uint32_t, std::map<uint64_t, std::pair<int, bool>>> by_id;
+    // reads outstanding under each ID, by serial
+    struct Outstanding {
+      int context = 0;
+      bool walk = false;
+      uint64_t issued = 0;
+    };
+    std::map<uint32_t, std::map<uint64_t, Outstanding>> by_id;
   };
   const Region* region_of(uint64_t address) const;
   void check_read(int slice, const AxiReadRecord& read);
@@ -285,11 +289,7 @@ class TopEnv {
   std::map<uint64_t, Region> regions_;
   PortReads port_reads_[kSlices];
 
-  // reads by context for the drain bound: outstanding ones by serial, and the last beat seen
-  struct ContextRead {
-    int context = 0;
-    uint64_t issued = 0;
-  };
+  // writes waiting for the drain bound, and the last beat seen of each context
   struct DrainWait {
     uint32_t address = 0;
     uint32_t mask = 0;
@@ -299,7 +299,6 @@ class TopEnv {
     std::set<std::pair<int, uint64_t>> reads;
   };
   void close_drain(const DrainWait& wait);
-  std::map<uint64_t, ContextRead> context_reads_[kSlices];
   uint64_t context_last_beat_[kNumContexts] = {};
   std::vector<DrainWait> drain_waits_;
 };
