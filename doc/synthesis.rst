@@ -256,6 +256,7 @@ Every piece below was laid out with the constraints of Constraints. The commit o
    ``ctc_l1_tag_bank``      28,878 3790.9     0      +411.1  +85.5  +1131.6 +51.6  0   27,618 of 27,618 ``fb28e39`` pass
    ``ctc_l2_tag_pipeline``  43,250 6031.1     15     +1260.7 +40.5  +1650.0 +29.6  0   43,035 of 43,035 ``56946d7`` pass
    ``ctc_l1_desc_cache``    24,194 3108.4     0      +948.4  +88.3  +1428.7 +26.7  0   23,319 of 23,319 ``876632d`` pass
+   ``ctc_xbar_port``        30,378 3643.2     0      +922.0  +98.8  +1563.5 +28.6  0   30,178 of 30,178 ``876632d`` pass
    ``ctc_l2_xlate_tlb``     17,149 2426.8     0      +611.3  +103.9 +1213.5 +51.5  0   16,100 of 16,100 ``caceed5`` pass
    ``ctc_l2_xlate_reduced`` 25,667 3264.3     1      +162.5  +46.2  +1396.1 +23.2  0   24,944 of 24,944 ``c7ef1b5`` pass
    ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
@@ -274,13 +275,15 @@ The macro clock of this piece still arrives later than the register clock, becau
 
 ``ctc_l1_tag_bank`` was laid out at ``fb28e39``, whose RTL of the bank is that of the release, by ``make pnr-piece PIECE=ctc_l1_tag_bank SYNTH_CORES=4`` and with no setting of its own. It was placed at 40% and met hold at clock tree synthesis without a buffer. The first pass of the detailed router left 9,020 violations, and the later passes left 1,183, 887, 12 and 0. Detailed routing took 85 minutes at a peak of 9.8 GB with four threads, on a machine at a load of about 17 from other builds, global routing took 15 minutes, and the whole run took 1 hour 55 minutes. Its worst setup path at ``WC`` (+411.1 ps, 18 levels) is combinational from input ``m_set`` through the tag compare to output ``c_tag_equal``, so it spends both port budgets.
 
-``ctc_mshr_service`` is left for a run at its next RTL, and ``ctc_l1_desc_cache`` is routed (row above). ``ctc_l1_data_rob``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out`` and ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_xbar_port`` has not been laid out, because its detailed routing was stopped twice, at its start to leave memory to ``ctc_ctrl`` and in its first pass for lack of time. ``ctc_l2_tag_data`` has not been laid out. Its global placement among 32 macros did not converge at 40% utilization without a halo. With the slice's halo of 10 um and 30% (a die of 555.7 um square) it was placed, met hold at clock tree synthesis with 2,471 buffers on 659 endpoints, and was then stopped twice in the extra iterations that global routing runs to remove overflow, the second time at iteration 4 of 30 to leave memory to the detailed routing of ``ctc_l2_tag_pipeline`` (run at ``41da7e5``).
+``ctc_mshr_service`` is left for a run at its next RTL, and ``ctc_l1_desc_cache`` is routed (row above). ``ctc_l1_data_rob``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out`` and ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_xbar_port`` was stopped twice before, at the start of its detailed routing to leave memory to ``ctc_ctrl`` and in its first pass for lack of time, and routed at its third start (row above). ``ctc_l2_tag_data`` has not been laid out. Its global placement among 32 macros did not converge at 40% utilization without a halo. With the slice's halo of 10 um and 30% (a die of 555.7 um square) it was placed, met hold at clock tree synthesis with 2,471 buffers on 659 endpoints, and was then stopped twice in the extra iterations that global routing runs to remove overflow, the second time at iteration 4 of 30 to leave memory to the detailed routing of ``ctc_l2_tag_pipeline`` (run at ``41da7e5``).
 
 The first detailed routing of ``ctc_l2_tag_pipeline`` was stopped by the kernel for lack of memory in the second pass, at 15.6 GB with three threads, while two other layout runs shared the machine (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=3`` at ``57eaaf7``). Up to that point it had been placed at 40% on a die of 160.4 um square with its 15 macros, had taken 1,135 hold buffers on 391 endpoints at clock tree synthesis, and had left global routing with no overflow (15.5% of the resources used), no hold violation and a worst setup slack of +1223.8 ps at ``WC`` on global routing parasitics. The first pass of the detailed router took 19 minutes and left 9,265 violations of the same kinds as ``ctc_ctrl`` (3,777 end-of-line keep-out on M2), and the second pass was down to 7,090 at 30% of its work. The detailed routing was then resumed from the global routing result with the machine to itself (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=6`` at ``56946d7``, whose pipeline stages are those of ``ctc_l2_tag_pipe``). It left 9,265 violations after its first pass, as before, reached 0 in 27 minutes at a peak of 16.9 GB, and the piece passes (row above). A piece of this size needs about 17 GB free for its detailed routing.
 
 ``ctc_l2_xlate_reduced`` was laid out at ``c7ef1b5`` by ``make pnr-piece PIECE=ctc_l2_xlate_reduced SYNTH_CORES=4``, with no setting of its own, on a die of 95.0 um square. Clock tree synthesis took 140 hold buffers. The first pass of the detailed router left 7,053 violations and the later passes 975, 672, 11, 2, 2 and 0, in 46 minutes at a peak of 8.5 GB, and the whole run took 58 minutes. Its worst setup paths at ``WC`` (+162.5 ps, 31 levels) run from input ``s_beat_id`` through the match of a beat against the walk reads outstanding to the walk slot addresses and the micro-TLB entries, so they spend the input budget of the port. A first run at ``f639ef7``, before a read in the lookup stage during an invalidation of its context was made to look up again, also passed: 25,865 cells, setup +254.7 / +1426.9 ps, hold +26.0 / +11.8 ps, 25,136 nets routed with no violation, in 1 hour 47 minutes at 8.4 GB on a machine at a load of about 17.
 
 ``ctc_l1_desc_cache`` was laid out at ``876632d`` by ``make pnr-piece PIECE=ctc_l1_desc_cache SYNTH_CORES=4``, with no setting of its own, on a die of 93.7 um square, beside ``ctc_xbar_port``, and it needed no hold buffer. The first pass of the detailed router left 7,085 violations and the later passes 1,157, 1,020, 23 and 0, in 32 minutes at a peak of 9.0 GB, and the whole run took 40 minutes. Its worst setup path at ``WC`` (+948.4 ps, 12 levels) is combinational from input ``lookup_slot`` through the tag match to output ``lookup_desc``.
+
+``ctc_xbar_port`` was laid out at ``876632d`` beside ``ctc_l1_desc_cache``, with no setting of its own, on a die of 98.5 um square, and needed no hold buffer. The first pass of the detailed router left 10,983 violations and the later passes 1,930, 1,707, 80, 7, 4, 4 and 0, in 38 minutes at a peak of 10.5 GB, and the whole run took 49 minutes. Its worst setup path at ``WC`` (+922.0 ps, 23 levels) runs from input ``ctx_blocked`` through the deficit round robin to the request data of its output register.
 
 ``ctc_l2_xlate_tlb`` was laid out at ``caceed5`` by ``make pnr-piece PIECE=ctc_l2_xlate_tlb SYNTH_CORES=3`` on a die of 81.2 um square and needed no hold buffer. The first pass of the detailed router left 4,052 violations and the later passes 408, 237, 6, 3, 3 and 0, in 30 minutes at a peak of 6.6 GB, and the whole run took 43 minutes. Its worst setup path at ``WC`` (+611.3 ps, 16 levels) is combinational from input ``look_ctx`` through the context's entries and the hit multiplexer to output ``look_page``, so it spends both port budgets.
 

@@ -22,7 +22,7 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 Main holds release 1.0 of Copan-TC with three changes to its RTL. A commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance. The MSHR install choice is registered, with which the slice met 320 MHz after placement before translation was added. Each slice now translates the tile reads of contexts that run in their own virtual address space (`ctc_l2_xlate`), the first feature of the requirements' later work. Translation is tested in its own testbench and at the top, and it has a protocol model, formal jobs and mutants. The slice with it synthesizes at 320 MHz but misses 320 MHz after placement, and the translation unit is laid out in two pieces that route clean. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
 
 - The slice met 320 MHz after placement by +7.5 ps before translation was added (`make synth-place UNIT=ctc_l2_slice` at `51d060c`), before clock tree synthesis and routing. With the translation unit it synthesizes at +962.7 ps but misses 320 MHz after placement by 1309.0 ps (`caceed5`), on a path from the memory port's queue ready through the MSHR read pick and the translation unit's pass-through back to the memory port. That path needs an RTL change.
-- Of the 29 layout pieces, 19 have a routed row with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 10 have not been laid out. The rows of `ctc_l2_tag_pipeline`, `ctc_desc_table` and `ctc_ctrl` predate the current RTL of their pieces. The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
+- Of the 29 layout pieces, 20 have a routed row with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 9 have not been laid out. The rows of `ctc_l2_tag_pipeline`, `ctc_desc_table` and `ctc_ctrl` predate the current RTL of their pieces. The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
 - The gate-level checks run on a reduced top of one L1 and one slice, with translation, and not on the full top.
 - The full top has not been synthesized with the translation unit.
 
@@ -116,7 +116,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Quads that meet a commit of their slot, each checked against the descriptor in force at its acceptance | every quad uses the descriptor of the last commit whose B came no later than its acceptance | pass; on the release 1.0 RTL the six `top-commit-*` runs of `dv/top/commit_tests.cpp` and `top-commit-refill` fail with a quad that used the next commit's descriptor | `top-commit-desc-miss`, `-back-to-back`, `-every-base`, `-held-input`, `-at-b`, `-wrap-held`, `top-commit-refill`, `top-commit-walk` |
 | Slice after placement at 320 MHz, WC | no negative setup slack | -1309.0 ps after detailed placement, 3,031 failing endpoints, with translation (`caceed5`, `repair_timing` not finished); +7.5 ps, no failing endpoint, before translation (`51d060c`, after `repair_timing`) | `synth-place UNIT=ctc_l2_slice` |
 | Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`, before translation) | `synth` |
-| Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 19 of 29 pieces have a passing row, three of them from before the current RTL of their piece, 10 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
+| Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 20 of 29 pieces have a passing row, three of them from before the current RTL of their piece, 9 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `354f82d`, with address translation) | `netlist-x` |
 | Data test of the reduced top, one context reading through page tables beside contexts with translation off, replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 5,785 clocks at seed 1, every output bit equal in every clock (RTL of `354f82d`, translated case included) | `netlist-test` |
 | CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 86.6 minutes (5,193 s) for `bf7f5e0`, with translation, on a clean clone with an empty HOME, pinned with `taskset` to two cores that no other job used while the other six ran layouts, synthesis and tests at a load of about 17 (the top-level build took 618 s of wall clock for 600 s of processor time); 139.2 minutes for `fb28e39` when other jobs shared the two cores | `ci` |
@@ -161,6 +161,7 @@ Every piece is timed on its own ports with the block's port budgets. The port de
 | `ctc_l1_tag_bank` | 28,878 | 3790.9 | 0 | 27,618 of 27,618 | 0 | +411.1 / +1131.6 | +85.5 / +51.6 | pass | `fb28e39` | `pnr-piece PIECE=ctc_l1_tag_bank` |
 | `ctc_l2_tag_pipeline` | 43,250 | 6031.1 | 15 | 43,035 of 43,035 | 0 | +1260.7 / +1650.0 | +40.5 / +29.6 | pass | `56946d7`, before `ctc_l2_tag_pipe` | `pnr-piece PIECE=ctc_l2_tag_pipeline` |
 | `ctc_l1_desc_cache` | 24,194 | 3108.4 | 0 | 23,319 of 23,319 | 0 | +948.4 / +1428.7 | +88.3 / +26.7 | pass | `876632d` | `pnr-piece PIECE=ctc_l1_desc_cache` |
+| `ctc_xbar_port` | 30,378 | 3643.2 | 0 | 30,178 of 30,178 | 0 | +922.0 / +1563.5 | +98.8 / +28.6 | pass | `876632d` | `pnr-piece PIECE=ctc_xbar_port` |
 | `ctc_l2_xlate_tlb` | 17,149 | 2426.8 | 0 | 16,100 of 16,100 | 0 | +611.3 / +1213.5 | +103.9 / +51.5 | pass | `caceed5` | `pnr-piece PIECE=ctc_l2_xlate_tlb` |
 | `ctc_l2_xlate_reduced` | 25,667 | 3264.3 | 1 | 24,944 of 24,944 | 0 | +162.5 / +1396.1 | +46.2 / +23.2 | pass | `c7ef1b5` | `pnr-piece PIECE=ctc_l2_xlate_reduced` |
 
@@ -175,7 +176,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Issue | Reason |
 |---|---|
 | Slice placement with translation | The slice with the translation unit misses 320 MHz after placement (`make synth-place UNIT=ctc_l2_slice` at `caceed5`): -1363.4 ps after `repair_design` and -1309.0 ps after detailed placement, with a total of -1,270.9 ns on 3,031 endpoints. `repair_timing` had not finished its first pass when the run was stopped. The worst family runs from a context queue's `ready_reg` in `ctc_mem_port` through the ready gate of `ctc_l2_xlate` into the read pick of `ctc_mshr_reads`, and from the picked address through the pass-through multiplexer of `ctc_l2_xlate` to `stage_entry_reg` of `ctc_mem_port`, crossing three units twice in one clock over long wires. Before translation the same path, without the translation unit between, was repaired to +7.5 ps (`51d060c`, before clock tree synthesis and routing, with placement that is not timing-driven). The path needs a register stage for the reads that the translation unit passes on, or a read pick that does not wait for the same clock's queue ready. This is the first placement of the slice with the unit. |
-| Place and route | Of the 29 layout pieces, 19 pass (`make pnr-piece`, table in Synthesis and layout). `ctc_meta_cache` passes only with clock tree arguments of its own, and its data macros still see the clock later than the flops that feed them, so their hold paths rest on hold buffers (+20.5 ps at BC after routing). `ctc_l2_tag_data` was stopped in the overflow iterations of global routing. The passing row of `ctc_l2_tag_pipeline` was run before the piece became the module `ctc_l2_tag_pipe`, which has been synthesized but not laid out, and the rows of `ctc_desc_table` and `ctc_ctrl` predate their current RTL. `ctc_mshr_service`, `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out. `make pnr` as a whole has not been run. The fill network is laid out with two of its eight outputs, and the parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
+| Place and route | Of the 29 layout pieces, 20 pass (`make pnr-piece`, table in Synthesis and layout). `ctc_meta_cache` passes only with clock tree arguments of its own, and its data macros still see the clock later than the flops that feed them, so their hold paths rest on hold buffers (+20.5 ps at BC after routing). `ctc_l2_tag_data` was stopped in the overflow iterations of global routing. The passing row of `ctc_l2_tag_pipeline` was run before the piece became the module `ctc_l2_tag_pipe`, which has been synthesized but not laid out, and the rows of `ctc_desc_table` and `ctc_ctrl` predate their current RTL. `ctc_mshr_service`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out. `make pnr` as a whole has not been run. The fill network is laid out with two of its eight outputs, and the parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
 | Port delay reference | The port delays of a piece refer to the clock pin of one of its own flops, the first by name among those next to a port. The skew between that flop and the others stays in the port paths, and the wires between pieces are left out. The minimum port delays are fast-corner figures of the flop and are used at both corners, which is optimistic for output hold at WC by up to 34 ps. Earlier layouts timed the ports against one clock latency per piece, the mean of WC and BC, and `ctc_desc_table` then failed hold at BC by 30.7 ps on 354 registered outputs. |
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. Only seed 1 is replayed. Its translated case has no compressed surface, no level-1 fault and no walk read error, and it does not check the bound on the B of an invalidation. |
 | Memory port reserve pick | The issue decision of `ctc_mem_port` starts from flops, but the pick of a floored context's reserve still runs through the debt test and the bypass arbiter in the grant clock (50 levels in a generic Yosys map). After synthesis it is not among the slice's worst families. A read that finds its context queue empty reaches AR one clock later than before the head registers. |
