@@ -87,8 +87,8 @@ export ADDITIONAL_LIBS = $(foreach macro,$(CTC_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 
 # corners
-# The fakeram Liberty views have one typical corner, so the macros carry the
-# same timing in both corners and only the standard cells change.
+# The fakeram Liberty views have one typical corner and are loaded at both.
+# The constraints derate the macro arcs to each corner.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -54,3 +54,21 @@ set_output_delay -clock clk -reference_pin $port_reference -min $io_min_output_d
 # port electrical environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
+
+# macro derates
+# The fakeram and fakeregfile macros have one typical Liberty view (0.7 V,
+# 25 C), which is loaded at both corners. Their arcs are scaled by the spread
+# of the clock-to-output time of DFFHQNx1_ASAP7_75t_R between the platform's
+# TT library and its SS (1.41 to 1.58) and FF (0.67 to 0.73) libraries. One
+# derate set serves both corners, so late delays take the slow factor and
+# early delays the fast one at each, and the setup and hold times take the
+# slow factor, the larger one, at each. That bounds the macro at both corners.
+set macro_slow_derate 1.6
+set macro_fast_derate 0.67
+set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fake*" *]
+if { [llength $macros] > 0 } {
+  set_timing_derate -late -cell_delay $macro_slow_derate $macros
+  set_timing_derate -early -cell_delay $macro_fast_derate $macros
+  set_timing_derate -late -cell_check $macro_slow_derate $macros
+  set_timing_derate -early -cell_check $macro_slow_derate $macros
+}
