@@ -8,7 +8,7 @@ This document is the contract at the ports and registers. It is written so that 
 Clocking and reset
 ------------------
 
-The block has one clock, ``clk``, with a target frequency of 320 MHz, and one synchronous, active-low reset, ``rst_n``. All ports are sampled on the rising edge of ``clk``. There is no other clock domain, so a reset always resets the whole block, and the AXI4 memory peers and the AXI4-Lite master must be reset together with it.
+The block has one clock, ``clk``, with a target frequency of 320 MHz, and one synchronous, active-low reset, ``rst_n``. All ports are sampled on the rising edge of ``clk``. There is no other clock domain, so a reset always resets the whole block, and the AXI4 memory peers, the AXI4-Lite master and the texture units must be reset together with it.
 
 From the first rising edge of ``clk`` with ``rst_n`` low, every ``valid`` and ``ready`` output is low and ``irq`` is low. The L1 tags are cleared by reset itself. After ``rst_n`` rises the block runs an initialization walk that clears every L2 tag, every metadata tag, every descriptor slot and every scrubber record. During the walk every ready output stays low. The walk ends at most 2,048 clocks after ``rst_n`` rises, after which ``STATUS.INIT_DONE`` reads 1 and the ports accept transfers. A transfer offered in the first clock after the walk ends is accepted under the normal rules.
 
