@@ -142,7 +142,7 @@ A lane completes with an error when:
 * a memory read that its data depends on returned SLVERR or DECERR,
 * the translation of its tile address faulted (see Address translation).
 
-The first two are detected before any memory access, and the lane causes no memory read. Each error sets its bit in ``ERR_STATUS``.
+The first two are detected before any memory access, and the lane causes no memory read. Each error sets its bit in ``ERR_STATUS`` no later than the clock in which the first response that carries it is valid, and a read, metadata-read or walk error at most 4 clocks after the beat that carried it.
 
 Each port accepts one quad per clock when the quad's descriptor is held in the port's descriptor cache, the quad's lines fall in distinct L1 banks or share lines, every lane hits, and responses are taken. A quad whose lanes need two different lines of one bank takes one extra clock for each extra line.
 
