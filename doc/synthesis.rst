@@ -50,11 +50,16 @@ Output delay, maximum      625 ps                                            Eve
 Output delay, minimum      -34 ps                                            Every output
 Driving cell               ``BUFx2_ASAP7_75t_R``                             Every input except ``clk``
 Load                       4 fF                                              Every output
+Macro derate, late delays  1.6                                               Every fakeram and fakeregfile instance
+Macro derate, early delays 0.67                                              Every fakeram and fakeregfile instance
+Macro derate, checks       1.6 on setup and hold times                       Every fakeram and fakeregfile instance
 ========================== ================================================= ===================================================
 
 The minimum delays model the neighbour's flop alone. Synthesis maps every flop to ``DFFHQx4_ASAP7_75t_R``. Its smallest clock-to-output time in the platform's FF sequential library (``asap7sc7p5t_SEQ_RVT_FF_nldm_220123``) is 46.2 ps, at 5 ps of clock slew and 1.44 fF, which gives the minimum input delay. Its largest hold time in the same library is 33.8 ps, which gives the minimum output delay of -34 ps. The same values apply at both corners. At ``WC`` the flop is slower, so the minimum input delay is pessimistic there (92.6 ps in the SS library), while the hold time of the SS library reaches 67.6 ps at slow data slew, so the minimum output delay can be optimistic there by up to 34 ps.
 
 Before the tree is built every flop sees the ideal clock, so the reference adds nothing and the pre-tree timing (synthesis, placement, ``make synth-place``) is that of the plain clock. After clock tree synthesis the reference pin carries the insertion delay of the built tree at each corner, which is about 30% shorter at ``BC``. The skew between the reference flop and the other flops of the piece stays in the port paths, as it would between two neighbours on one tree. The wires between pieces are not modelled.
+
+The fakeram and fakeregfile macros have one typical Liberty view (0.7 V, 25 C), and the flow loads it at both corners. Left alone, a macro would keep its clock-to-output time of 218 ps and its setup and hold times of 50 ps at ``WC`` and at ``BC`` while the standard cells change. The constraints therefore derate every macro instance by the spread that the platform's flops show between corners. The clock-to-output time of ``DFFHQNx1_ASAP7_75t_R`` is 1.41 to 1.58 times its TT value in the SS library and 0.67 to 0.73 times it in the FF library, and that of ``DFFHQx4_ASAP7_75t_R`` 1.42 to 1.58 and 0.68 to 0.74 times. The setup and hold tables of the flops cross zero, so their ratios between corners give no usable factor, and the macro checks take the delay factor. The flow reads one constraint file for both corners, and OpenSTA keeps one set of derates for all of them, so the set must bound the macro at each corner. Late delays are scaled by 1.6 and early delays by 0.67 at both corners, and setup and hold times by 1.6, because a hold time grows at the slow corner. A macro thus has a clock-to-output time of 349 ps on setup paths and 146 ps on hold paths, and setup and hold times of 80 ps, at ``WC`` and at ``BC``. This is pessimistic for setup at ``BC``, for the launch of hold paths at ``WC`` and for the hold time at ``BC``. Timing reports written before the derate timed the macros at their typical view at both corners, and Layout results says which rows those are.
 
 There are no false paths, multicycle paths or other timing exceptions. No clock uncertainty is applied.
 
@@ -83,7 +88,7 @@ Setting                     Value                             Reason
 
 The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``, ``CTC_GPL_TIMING_<top>``, ``CTC_CTS_ARGS_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
 
-The fakeram Liberty views have a single typical corner (0.7 V, 25 C). The same view is used at both corners, so a macro has a clock-to-output time of 218 ps and a setup and hold time of 50 ps at ``WC`` and at ``BC`` alike.
+The fakeram Liberty views have a single typical corner (0.7 V, 25 C). The same view is loaded at both corners and derated to each by the constraints (see Constraints).
 
 Macros
 ------
@@ -158,9 +163,10 @@ A piece passes only when all of these hold:
 * every signal and clock net with two or more pins has a wire,
 * the violation report of the detailed router (``5_route_drc.rpt``) lists no violation,
 * the worst setup slack and the worst hold slack are at least 0 ps at ``WC`` and at ``BC``, with the propagated clock,
-* no endpoint fails setup or hold.
+* no endpoint fails setup or hold,
+* every macro carries its late and early derates of delay and of checks in the constraints of the routed database (``5_route.sdc``), which the timing step reads.
 
-The report script fails on a missing timing log, router log, violation report or commit record, on a required line missing from a log, on any line of the violation report that it cannot parse, and when the violation report and the last count of the router log disagree. ``make pnr`` runs every piece even after a failure, then fails if any row fails.
+The report script fails on a missing timing log, router log, violation report, routed constraint file or commit record, on a required line missing from a log, on any line of the violation report that it cannot parse, and when the violation report and the last count of the router log disagree. ``make pnr`` runs every piece even after a failure, then fails if any row fails.
 
 The timing step is ``syn/timing.tcl`` run on ``5_route.odb``. For a routed database it loads both corners, propagates the clock, extracts the parasitics and reads them back (``ctc_route.spef``), and adds the worst setup and hold slack of each corner, the failing setup and hold endpoints and the routed net count to the report of Timing report. Its log is ``build/pnr/logs/asap7/<piece>/base/ctc_timing_route.log``. The commit of the RTL, and any uncommitted change below ``rtl`` or ``syn``, is recorded beside it in ``ctc_commit.txt``.
 

@@ -15,6 +15,11 @@ TIMING_LINES = {
 
 # detailed router output, one violation is a type line followed by its
 # source, layer and bounding box lines
+# macro derates as write_sdc gives them, one line per instance, kind and side
+DERATE_LINE = re.compile(r"^set_timing_derate -(cell_delay|cell_check) -(early|late) [0-9.]+ "
+                         r"\[get_cells \{?([^{}]+?)\}?\]$")
+DERATE_KINDS = 4
+
 DRC_LINE = re.compile(r"^(violation type: .*|\s+srcs: .*|\s+(comment: .*|bbox = .*|layer = .*)|\s*)$")
 
 
@@ -41,6 +46,16 @@ def read_drc(path):
     return count
 
 
+def read_derated_macros(path):
+    kinds = {}
+    for line in path.read_text().splitlines():
+        match = DERATE_LINE.match(line.strip())
+        if match:
+            kind, side, cell = match.groups()
+            kinds.setdefault(cell, set()).add((kind, side))
+    return sum(1 for found in kinds.values() if len(found) == DERATE_KINDS)
+
+
 def read_router_log(path):
     counts = re.findall(r"Number of violations = (\d+)\.", path.read_text())
     if not counts:
@@ -58,8 +73,9 @@ def read_commit(path):
 def piece_row(work, piece):
     logs = work / "logs" / "asap7" / piece / "base"
     reports = work / "reports" / "asap7" / piece / "base"
+    results = work / "results" / "asap7" / piece / "base"
     for path in (logs / "ctc_timing_route.log", logs / "5_2_route.log", reports / "5_route_drc.rpt",
-                 logs / "ctc_commit.txt"):
+                 logs / "ctc_commit.txt", results / "5_route.sdc"):
         if not path.is_file():
             raise ValueError(f"{path}: missing")
 
@@ -80,6 +96,8 @@ def piece_row(work, piece):
         failures.append("unrouted nets")
     if drc:
         failures.append("DRC")
+    if read_derated_macros(results / "5_route.sdc") != int(timing["macros"][0]):
+        failures.append("macros not derated")
     row = [piece, timing["cells"][0], timing["cells"][1], timing["macros"][0]]
     row += [f"{value:+.1f}" for value in slacks]
     row += [str(drc), f"{routed}/{nets}", commit, "; ".join(failures) or "pass"]
