@@ -157,4 +157,16 @@ export TNS_END_PERCENT ?= 100
 # the routed parasitics then moved registered outputs of ctc_scrubber by up to
 # 20 ps at BC, so both repairs aim at a margin above zero.
 export HOLD_SLACK_MARGIN ?= 25
+
+# In the metadata cache the routed wires took up to 31 ps of hold at BC from
+# macro write data pins that the repair after global routing had brought to
+# the margin, and a higher margin at clock tree synthesis runs into the buffer
+# limit of the repair there. The piece repairs hold after global routing
+# alone to a margin of 45 ps.
+CTC_GRT_HOLD_MARGIN_ctc_meta_cache = 45
+
+ifneq ($(CTC_GRT_HOLD_MARGIN_$(CTC_TOP)),)
+export CTC_GRT_HOLD_MARGIN = $(CTC_GRT_HOLD_MARGIN_$(CTC_TOP))
+export PRE_GLOBAL_ROUTE_TCL = $(CTC_ROOT)/syn/grt_hold_margin.tcl
+endif
 export GPL_TIMING_DRIVEN ?= $(or $(CTC_GPL_TIMING_$(CTC_TOP)),1)
