@@ -165,6 +165,19 @@ export HOLD_SLACK_MARGIN ?= 25
 # alone to a margin of 45 ps.
 CTC_GRT_HOLD_MARGIN_ctc_meta_cache = 45
 
+# The 16 macros of the fill store see the clock about 50 ps after the flops
+# that feed their write pins, so with the derated hold time their paths need
+# chains of hold buffers. The repair at clock tree synthesis then reaches the
+# flow's limit of 20% of the instances in buffers and stops the step, so the
+# piece runs that repair in its own hook with a limit of 50%.
+CTC_CTS_BUFFER_PERCENT_ctc_mshr_fill_store = 50
+
+ifneq ($(CTC_CTS_BUFFER_PERCENT_$(CTC_TOP)),)
+export CTC_CTS_BUFFER_PERCENT = $(CTC_CTS_BUFFER_PERCENT_$(CTC_TOP))
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(CTC_ROOT)/syn/cts_repair.tcl
+endif
+
 ifneq ($(CTC_GRT_HOLD_MARGIN_$(CTC_TOP)),)
 export CTC_GRT_HOLD_MARGIN = $(CTC_GRT_HOLD_MARGIN_$(CTC_TOP))
 export PRE_GLOBAL_ROUTE_TCL = $(CTC_ROOT)/syn/grt_hold_margin.tcl
