@@ -59,7 +59,7 @@ The minimum delays model the neighbour's flop alone. Synthesis maps every flop t
 
 Before the tree is built every flop sees the ideal clock, so the reference adds nothing and the pre-tree timing (synthesis, placement, ``make synth-place``) is that of the plain clock. After clock tree synthesis the reference pin carries the insertion delay of the built tree at each corner, which is about 30% shorter at ``BC``. The skew between the reference flop and the other flops of the piece stays in the port paths, as it would between two neighbours on one tree. The wires between pieces are not modelled.
 
-The fakeram and fakeregfile macros have one typical Liberty view (0.7 V, 25 C), and the flow loads it at both corners. Left alone, a macro would keep its clock-to-output time of 218 ps and its setup and hold times of 50 ps at ``WC`` and at ``BC`` while the standard cells change. The constraints therefore derate every macro instance by the spread that the platform's flops show between corners. The clock-to-output time of ``DFFHQNx1_ASAP7_75t_R`` is 1.41 to 1.58 times its TT value in the SS library and 0.67 to 0.73 times it in the FF library, and that of ``DFFHQx4_ASAP7_75t_R`` 1.42 to 1.58 and 0.68 to 0.74 times. The setup and hold tables of the flops cross zero, so their ratios between corners give no usable factor, and the macro checks take the delay factor. The flow reads one constraint file for both corners, and OpenSTA keeps one set of derates for all of them, so the set must bound the macro at each corner. Late delays are scaled by 1.6 and early delays by 0.67 at both corners, and setup and hold times by 1.6, because a hold time grows at the slow corner. A macro thus has a clock-to-output time of 349 ps on setup paths and 146 ps on hold paths, and setup and hold times of 80 ps, at ``WC`` and at ``BC``. This is pessimistic for setup at ``BC``, for the launch of hold paths at ``WC`` and for the hold time at ``BC``. Timing reports written before the derate timed the macros at their typical view at both corners, and Layout results says which rows those are.
+The fakeram and fakeregfile macros have one typical Liberty view (0.7 V, 25 C), and the flow loads it at both corners. Left alone, a macro would keep its clock-to-output time of 218 ps and its setup and hold times of 50 ps at ``WC`` and at ``BC`` while the standard cells change. The constraints therefore derate every macro instance by the spread that the platform's flops show between corners. The clock-to-output time of ``DFFHQNx1_ASAP7_75t_R`` is 1.41 to 1.58 times its TT value in the SS library and 0.67 to 0.73 times it in the FF library, and that of ``DFFHQx4_ASAP7_75t_R`` 1.42 to 1.58 and 0.68 to 0.74 times. The setup and hold tables of the flops cross zero, so their ratios between corners give no usable factor, and the macro checks take the delay factor. The flow reads one constraint file for both corners, and OpenSTA keeps one set of derates for all of them, so the set must bound the macro at each corner. Late delays are scaled by 1.6 and early delays by 0.67 at both corners, and setup and hold times by 1.6, because a hold time grows at the slow corner. A macro thus has a clock-to-output time of 349 ps on setup paths and 146 ps on hold paths, and setup and hold times of 80 ps, at ``WC`` and at ``BC``. This is pessimistic for setup at ``BC``, for the launch of hold paths at ``WC`` and for the hold time at ``BC``. Timing reports written before the derate timed the macros at their typical view at both corners. Every routed piece with macros in Layout results was laid out with the derate.
 
 There are no false paths, multicycle paths or other timing exceptions. No clock uncertainty is applied.
 
@@ -84,9 +84,12 @@ Setting                     Value                             Reason
 ``GPL_TIMING_DRIVEN``       1, 0 on the slice                 Timing-driven global placement, too slow on the slice (see Slice floorplan)
 ``HOLD_SLACK_MARGIN``       25 (ps)                           Hold repair runs at clock tree synthesis and global routing only, and routed wires took up to 20 ps from repaired outputs
 ``CTS_ARGS``                flow default, own on one piece    ``ctc_meta_cache`` pairs macro clock pins only within 20 um (see Layout results)
+``PRE_GLOBAL_ROUTE_TCL``    ``syn/grt_hold_margin.tcl``       ``ctc_meta_cache`` repairs hold after global routing to 45 ps (see Layout results)
+``SKIP_CTS_REPAIR_TIMING``  1 on one piece                    ``ctc_mshr_fill_store`` repairs after clock tree synthesis in its own hook instead
+``POST_CTS_TCL``            ``syn/cts_repair.tcl``            That repair with a buffer limit of 50% of the instances, against 20% in the flow (see Layout results)
 =========================== ================================= =====================================================================
 
-The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``, ``CTC_GPL_TIMING_<top>``, ``CTC_CTS_ARGS_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
+The per-unit values are set in ``syn/config.mk`` (``CTC_HALO_<top>``, ``CTC_UTILIZATION_<top>``, ``CTC_GPL_TIMING_<top>``, ``CTC_CTS_ARGS_<top>``, ``CTC_GRT_HOLD_MARGIN_<top>``, ``CTC_CTS_BUFFER_PERCENT_<top>``). ``make synth-place`` also turns off routability-driven global placement, because its figure is for timing only and the routability loop did not converge on ``ctc_l1`` (see Flow issues).
 
 The fakeram Liberty views have a single typical corner (0.7 V, 25 C). The same view is loaded at both corners and derated to each by the constraints (see Constraints).
 
@@ -238,42 +241,48 @@ Before ``ctc_l2_tag_pipe`` existed, the piece was ``ctc_l2_tag`` with a paramete
 Layout results
 ~~~~~~~~~~~~~~
 
-Every piece below was laid out with the constraints of Constraints. The commit of each row is that of its run. Up to ``57eaaf7`` the RTL of every piece is that of the release (``8c9d5f7``), apart from the parameter ``PIPELINE_ONLY`` that ``ctc_l2_tag`` then had, which was 0 in the block. The row of ``ctc_l2_tag_pipeline`` predates the module ``ctc_l2_tag_pipe``. It was run at ``56946d7`` on ``ctc_l2_tag`` with that parameter set, and the module itself has not been laid out. ``ctc_desc_table`` and ``ctc_l1_addr_gen`` were laid out again at ``bc14fc4``, with the L1 broadcast of the exact commit point and the input that marks a quad outdated when it enters with an old descriptor. Each row is the one that ``make pnr-piece PIECE=<piece>`` printed, and ``make pnr-report`` prints them again from the work area.
+Every piece below was laid out with the constraints of Constraints. The commit of each row is that of its run. The seven pieces with macros were laid out with the macro derate, at ``5986ac8`` or later. Those commits have the same RTL and constraints and differ only in the flow hooks of ``ctc_meta_cache`` and ``ctc_mshr_fill_store`` and in the report script. The pieces without macros carry no derate, so their timing does not depend on it, and their rows keep the commits of their earlier runs. Up to ``57eaaf7`` the RTL of every piece is that of the release (``8c9d5f7``). ``ctc_l1_addr_gen`` was laid out again at ``bc14fc4``, with the L1 broadcast of the exact commit point and the input that marks a quad outdated when it enters with an old descriptor. Each row is the one that ``make pnr-piece PIECE=<piece>`` printed, and ``make pnr-report`` prints them again from the work area.
 
 .. table:: Routed pieces (``make pnr-piece PIECE=<piece>``, timing in ps, area in um2)
 
    ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
    Piece                    Cells  Area (um2) Macros WNS WC  WHS WC WNS BC  WHS BC DRC Routed nets      Commit      Result
    ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
-   ``ctc_scrubber``         3,947  352.6      8      +1760.1 +70.3  +1821.9 +29.7  0   3,621 of 3,621   ``e5c70f0`` pass
-   ``ctc_desc_table``       7,861  856.7      4      +1702.4 +62.9  +1818.3 +13.0  0   7,043 of 7,043   ``bc14fc4`` pass
+   ``ctc_scrubber``         4,044  359.9      8      +1760.5 +68.9  +1822.0 +29.3  0   3,718 of 3,718   ``5986ac8`` pass
+   ``ctc_desc_table``       7,821  854.3      4      +1760.6 +68.9  +1821.3 +5.3   0   7,010 of 7,010   ``d4c9ee9`` pass
    ``ctc_l1_tag_split``     4,367  484.9      0      +1568.5 +76.0  +1755.0 +31.1  0   4,441 of 4,441   ``e5c70f0`` pass
    ``ctc_l1_miss_table``    568    64.5       0      +2044.1 +104.4 +2294.1 +54.2  0   482 of 482       ``6c7bec3`` pass
    ``ctc_l1_data_fill``     10,226 1401.9     0      +1788.7 +67.5  +2160.7 +24.9  0   10,073 of 10,073 ``986b430`` pass
    ``ctc_l1_addr_gen``      14,600 1953.8     0      +1536.9 +83.9  +2083.1 +27.4  0   14,021 of 14,021 ``bc14fc4`` pass
-   ``ctc_mshr_retry``       3,926  463.4      3      +1424.3 +48.5  +1990.9 +21.4  0   3,776 of 3,776   ``6c7bec3`` pass
+   ``ctc_mshr_retry``       4,070  473.1      3      +1324.8 +62.5  +1923.5 +16.4  0   3,923 of 3,923   ``5986ac8`` pass
    ``ctc_mshr_quota``       4,058  472.8      0      +1462.1 +60.9  +2164.6 +30.5  0   3,859 of 3,859   ``e5c70f0`` pass
-   ``ctc_mshr_fill_store``  9,052  685.9      16     +1370.5 +157.0 +2016.8 +43.9  0   9,277 of 9,277   ``f1e5e07`` pass
+   ``ctc_mshr_fill_store``  9,622  728.3      16     +1365.3 +171.6 +1958.8 +42.2  0   9,847 of 9,847   ``723019a`` pass
    ``ctc_mshr_cam``         10,446 1145.1     0      +1904.7 +38.1  +2210.6 +24.8  0   12,685 of 12,685 ``46b263a`` pass
    ``ctc_mshr_reads``       8,283  912.9      0      +509.3  +69.5  +1250.5 +51.7  0   7,834 of 7,834   ``6c7bec3`` pass
    ``ctc_l2_tag_fill_fifo`` 19,683 2824.7     0      +1513.4 +83.4  +1976.9 +36.8  0   18,962 of 18,962 ``6c7bec3`` pass
    ``ctc_ctrl``             23,980 3405.8     0      +1395.6 +40.5  +1783.0 +29.6  0   22,893 of 22,893 ``57eaaf7`` pass
-   ``ctc_meta_cache``       25,528 2997.2     28     +648.1  +32.7  +1591.5 +20.5  0   25,553 of 25,553 ``4180dc9`` pass
+   ``ctc_meta_cache``       29,090 3258.5     28     +538.9  +37.9  +1498.4 +28.2  0   29,108 of 29,108 ``723019a`` pass
    ``ctc_l1_tag_bank``      28,878 3790.9     0      +411.1  +85.5  +1131.6 +51.6  0   27,618 of 27,618 ``fb28e39`` pass
-   ``ctc_l2_tag_pipeline``  43,250 6031.1     15     +1260.7 +40.5  +1650.0 +29.6  0   43,035 of 43,035 ``56946d7`` pass
+   ``ctc_l2_tag_pipeline``  39,405 5184.5     15     +1090.4 +27.4  +1577.9 +13.6  0   39,616 of 39,616 ``7f1a8d4`` pass
    ``ctc_l1_desc_cache``    24,194 3108.4     0      +948.4  +88.3  +1428.7 +26.7  0   23,319 of 23,319 ``876632d`` pass
    ``ctc_xbar_port``        30,378 3643.2     0      +922.0  +98.8  +1563.5 +28.6  0   30,178 of 30,178 ``876632d`` pass
    ``ctc_l2_xlate_tlb``     17,149 2426.8     0      +611.3  +103.9 +1213.5 +51.5  0   16,100 of 16,100 ``caceed5`` pass
-   ``ctc_l2_xlate_reduced`` 25,667 3264.3     1      +162.5  +46.2  +1396.1 +23.2  0   24,944 of 24,944 ``c7ef1b5`` pass
+   ``ctc_l2_xlate_reduced`` 25,737 3271.5     1      +237.8  +49.0  +1446.1 +8.5   0   25,015 of 25,015 ``d4c9ee9`` pass
    ======================== ====== ========== ====== ======= ====== ======= ====== === ================ =========== ======
 
-The port reference made hold repair much lighter than the latency model did. With the same hold margin of 25 ps, at clock tree synthesis ``ctc_desc_table`` had 216 hold endpoints and took 151 buffers, where under the latency model its repair stopped at the buffer limit after 1,376, and ``ctc_scrubber`` had 32 endpoints and took 56 buffers, against 99 and 394. No routed piece fails hold at ``BC`` after detailed routing.
+The port reference made hold repair much lighter than the latency model did. With the same hold margin of 25 ps and before the macro derate, at clock tree synthesis ``ctc_desc_table`` had 216 hold endpoints and took 151 buffers, where under the latency model its repair stopped at the buffer limit after 1,376, and ``ctc_scrubber`` had 32 endpoints and took 56 buffers, against 99 and 394.
+
+The macro derate adds hold endpoints at the macro input pins, where the derated hold time of 80 ps meets a macro clock that arrives later than the clock of the flops that feed the pins. At clock tree synthesis ``ctc_scrubber`` had 110 hold endpoints and took 158 buffers, ``ctc_mshr_retry`` 143 and 343, ``ctc_desc_table`` 494 and 513, ``ctc_l2_xlate_reduced`` 180 and 180, and ``ctc_l2_tag_pipeline`` 505 and 2,167. In ``ctc_mshr_fill_store`` the repair found 651 endpoints (worst -82.6 ps at ``BC``, on the write data pins of its macros) and stopped the step at the flow's limit of 20% of the instances in buffers, after 1,558 (RSZ-0060, at ``5986ac8``). That piece now skips the flow's repair at clock tree synthesis and runs the same repair in the hook after the step (``syn/cts_repair.tcl``) with a limit of 50%, where it took 1,694 buffers and met the margin. Four pieces keep less hold at ``BC`` after routing than the repair margin of 25 ps, none of them below zero: ``ctc_desc_table`` (+5.3 ps), ``ctc_l2_xlate_reduced`` (+8.5 ps), ``ctc_l2_tag_pipeline`` (+13.6 ps) and ``ctc_mshr_retry`` (+16.4 ps).
+
+``ctc_meta_cache`` took 4,526 buffers on 1,312 endpoints at clock tree synthesis, close to the buffer limit there, and 371 on 180 endpoints at global routing. Its first run with the derate (``5986ac8``) routed every net with no violation and met setup (+543.2 / +1511.1 ps), but one endpoint failed hold at ``BC`` by 5.8 ps (28,326 cells, hold +33.5 / -5.8 ps). It is a write data pin (``wdata_in[10]``) of a metadata data macro whose clock arrived at 205.3 ps, against 157.8 ps at the launching flop ``w_data_reg``, behind four hold buffers that global routing had brought to the margin and that the routed wires then lost 31 ps. A higher margin at clock tree synthesis would meet the buffer limit there, so the piece raises the margin of the repair after global routing alone to 45 ps, through the flow's hook before global routing (``syn/grt_hold_margin.tcl``). Its second run was resumed from its clock tree, whose settings are unchanged, and global routing then repaired 696 endpoints with 1,135 buffers. The first pass of the detailed router left 8,411 violations and the later passes 1,377, 1,044, 29, 1, 1 and 0, in 23 minutes at a peak of 11.9 GB with six threads, and the piece passes (row above) with +28.2 ps of hold at ``BC``. Its worst setup paths at ``WC`` (+538.9 ps, 25 levels) run from the partition mode input ``cfg_stereo_a`` through the allocation mask to the write data of the tag macros.
+
+``ctc_l2_xlate_reduced`` and ``ctc_desc_table`` were stopped in the first pass of their detailed routing to leave memory to ``ctc_meta_cache`` and resumed from their global routing, and ``ctc_l2_tag_pipeline`` was taken to global routing with the flow's ``grt`` target and routed once the memory was free. Detailed routing took 16 minutes at a peak of 4.9 GB for ``ctc_desc_table``, 26 minutes at 5.3 GB for ``ctc_mshr_fill_store``, 32 minutes at 8.5 GB with three threads for ``ctc_l2_xlate_reduced`` and 34 minutes at 15.3 GB with five threads for ``ctc_l2_tag_pipeline``, whose first pass left 9,608 violations and the later passes 1,262, 828, 5, 1, 1 and 0. ``ctc_l2_tag_pipeline`` is now laid out as the module ``ctc_l2_tag_pipe`` at its current RTL, on a die with its 15 macros, and its worst setup path at ``WC`` (+1090.4 ps, 19 levels) runs from the forwarding flag ``d_forward_reg`` to the output ``data_way``. The worst setup paths of ``ctc_l2_xlate_reduced`` at ``WC`` (+237.8 ps, 36 levels) still run from input ``s_beat_id`` through the match of a beat against the walk reads outstanding to the walk slot state.
 
 ``ctc_mshr_cam`` has 3,639 ports and 5,295 cells. At the default utilization of 40% its die has a perimeter of 195 um, and the pin placer needs about 350 um, so the piece is laid out at a utilization of 10% (``CTC_UTILIZATION_ctc_mshr_cam``).
 
 ``ctc_meta_cache`` passed at its third run. The first run (``753b8f3``) failed hold at ``BC`` by 16.6 ps on four write data pins (``wdata_in``) of one metadata data macro. Its tree reached the ``wclk`` pin of that macro through a leaf buffer that drove 115 fF over long wires, with a slew of 349 ps at the pin, so the macro saw the edge at 247 ps and the launching flop (``w_data_reg``) at 158 ps. Global routing had repaired those paths to +19.7 ps, short of the margin of 25 ps (RSZ-0064), and the routed wires took another 36 ps. A second run with a hold margin of 60 ps for the piece found 2,374 hold endpoints at clock tree synthesis and stopped at the buffer limit after 4,690 buffers (RSZ-0060), so that setting was taken back.
 
-The clock tree step splits the clock into a tree for the macro clock pins (``clk``, 56 pins in this piece) and one for the registers (``clk_regs``, 2,730 flops). By default it hangs up to four macro clock pins within 50 um on one leaf buffer (``-macro_clustering_size`` 4, ``-macro_clustering_max_diameter`` 50 in ``report_cts_config``), and a register file clock pin is 25 fF, so a full cluster comes close to the 115 fF of the first run's leaf. The piece now runs ``clock_tree_synthesis`` with arguments of its own (``CTC_CTS_ARGS_ctc_meta_cache``, passed to the flow as ``CTS_ARGS``), which pair macro clock pins only within 20 um and keep the flow's two flags. A cluster size of 1 was tried first at ``a3c6347``. The clustering of the tool then finds no solution, and the step crashed (SIGSEGV in ``writeClockNetsToDb``). The run at ``4180dc9`` was resumed from the placement of that attempt, whose steps up to placement have the same settings. Its macro tree has 27 leaf buffers and a depth of 2 to 3, against 159 leaf buffers and a depth of 4 to 5 in the register tree, and the tool inserted no delay buffers to balance them. At clock tree synthesis 877 endpoints failed the hold margin (worst -33.2 ps, on a write data pin of a tag macro) and took 1,841 buffers, and global routing repaired 151 endpoints with 250 buffers, both up to the margin of 25 ps. The first pass of the detailed router left 7,299 violations and the later passes 1,150, 766, 19, 1, 1 and 0, in 37 minutes at a peak of 10.7 GB with four threads. The routed piece keeps +20.5 ps of hold at ``BC``.
+The clock tree step splits the clock into a tree for the macro clock pins (``clk``, 56 pins in this piece) and one for the registers (``clk_regs``, 2,730 flops). By default it hangs up to four macro clock pins within 50 um on one leaf buffer (``-macro_clustering_size`` 4, ``-macro_clustering_max_diameter`` 50 in ``report_cts_config``), and a register file clock pin is 25 fF, so a full cluster comes close to the 115 fF of the first run's leaf. The piece now runs ``clock_tree_synthesis`` with arguments of its own (``CTC_CTS_ARGS_ctc_meta_cache``, passed to the flow as ``CTS_ARGS``), which pair macro clock pins only within 20 um and keep the flow's two flags. A cluster size of 1 was tried first at ``a3c6347``. The clustering of the tool then finds no solution, and the step crashed (SIGSEGV in ``writeClockNetsToDb``). The run at ``4180dc9`` was resumed from the placement of that attempt, whose steps up to placement have the same settings. Its macro tree has 27 leaf buffers and a depth of 2 to 3, against 159 leaf buffers and a depth of 4 to 5 in the register tree, and the tool inserted no delay buffers to balance them. At clock tree synthesis 877 endpoints failed the hold margin (worst -33.2 ps, on a write data pin of a tag macro) and took 1,841 buffers, and global routing repaired 151 endpoints with 250 buffers, both up to the margin of 25 ps. The first pass of the detailed router left 7,299 violations and the later passes 1,150, 766, 19, 1, 1 and 0, in 37 minutes at a peak of 10.7 GB with four threads. That run, before the macro derate, kept +20.5 ps of hold at ``BC``.
 
 The macro clock of this piece still arrives later than the register clock, because the leaf wires of the macro tree are long (232.3 um of wire per sink on average, against 94.1 um in the register tree, in the log of the clock tree step). The hold of the macro data pins therefore rests on hold buffers and not on a balanced tree. Other settings of the clock tree step (a buffer distance of 10 or 15 um, obstruction-aware buffering turned off, ``-apply_ndr full``, ``-balance_levels``) were tried on a copy of the placed database with the clock tree step alone. None of them brought the macro clock level with the register clock before hold repair, and none was laid out. A tree that delays the register clock to match the macro pins is still missing.
 
@@ -283,9 +292,9 @@ The macro clock of this piece still arrives later than the register clock, becau
 
 ``ctc_mshr_service`` is left for a run at its next RTL, and ``ctc_l1_desc_cache`` is routed (row above). ``ctc_l1_data_rob``, ``ctc_xbar_fill_reduced``, ``ctc_mshr_meta``, ``ctc_mem_port``, ``ctc_decomp``, ``ctc_l1_data_out`` and ``ctc_mshr_targets`` have not been laid out at the release RTL, for lack of time on this machine. ``ctc_xbar_port`` was stopped twice before, at the start of its detailed routing to leave memory to ``ctc_ctrl`` and in its first pass for lack of time, and routed at its third start (row above). ``ctc_l2_tag_data`` has not been laid out. Its global placement among 32 macros did not converge at 40% utilization without a halo. With the slice's halo of 10 um and 30% (a die of 555.7 um square) it was placed, met hold at clock tree synthesis with 2,471 buffers on 659 endpoints, and was then stopped twice in the extra iterations that global routing runs to remove overflow, the second time at iteration 4 of 30 to leave memory to the detailed routing of ``ctc_l2_tag_pipeline`` (run at ``41da7e5``).
 
-The first detailed routing of ``ctc_l2_tag_pipeline`` was stopped by the kernel for lack of memory in the second pass, at 15.6 GB with three threads, while two other layout runs shared the machine (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=3`` at ``57eaaf7``). Up to that point it had been placed at 40% on a die of 160.4 um square with its 15 macros, had taken 1,135 hold buffers on 391 endpoints at clock tree synthesis, and had left global routing with no overflow (15.5% of the resources used), no hold violation and a worst setup slack of +1223.8 ps at ``WC`` on global routing parasitics. The first pass of the detailed router took 19 minutes and left 9,265 violations of the same kinds as ``ctc_ctrl`` (3,777 end-of-line keep-out on M2), and the second pass was down to 7,090 at 30% of its work. The detailed routing was then resumed from the global routing result with the machine to itself (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=6`` at ``56946d7``, whose pipeline stages are those of ``ctc_l2_tag_pipe``). It left 9,265 violations after its first pass, as before, reached 0 in 27 minutes at a peak of 16.9 GB, and the piece passes (row above). A piece of this size needs about 17 GB free for its detailed routing.
+Before the module ``ctc_l2_tag_pipe`` and the macro derate, the first detailed routing of ``ctc_l2_tag_pipeline`` was stopped by the kernel for lack of memory in the second pass, at 15.6 GB with three threads, while two other layout runs shared the machine (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=3`` at ``57eaaf7``). Up to that point it had been placed at 40% on a die of 160.4 um square with its 15 macros, had taken 1,135 hold buffers on 391 endpoints at clock tree synthesis, and had left global routing with no overflow (15.5% of the resources used), no hold violation and a worst setup slack of +1223.8 ps at ``WC`` on global routing parasitics. The first pass of the detailed router took 19 minutes and left 9,265 violations of the same kinds as ``ctc_ctrl`` (3,777 end-of-line keep-out on M2), and the second pass was down to 7,090 at 30% of its work. The detailed routing was then resumed from the global routing result with the machine to itself (``make pnr-piece PIECE=ctc_l2_tag_pipeline SYNTH_CORES=6`` at ``56946d7``, whose pipeline stages are those of ``ctc_l2_tag_pipe``). It left 9,265 violations after its first pass, as before, reached 0 in 27 minutes at a peak of 16.9 GB, and the piece passed. A piece of this size needs 15 to 17 GB free for its detailed routing.
 
-``ctc_l2_xlate_reduced`` was laid out at ``c7ef1b5`` by ``make pnr-piece PIECE=ctc_l2_xlate_reduced SYNTH_CORES=4``, with no setting of its own, on a die of 95.0 um square. Clock tree synthesis took 140 hold buffers. The first pass of the detailed router left 7,053 violations and the later passes 975, 672, 11, 2, 2 and 0, in 46 minutes at a peak of 8.5 GB, and the whole run took 58 minutes. Its worst setup paths at ``WC`` (+162.5 ps, 31 levels) run from input ``s_beat_id`` through the match of a beat against the walk reads outstanding to the walk slot addresses and the micro-TLB entries, so they spend the input budget of the port. A first run at ``f639ef7``, before a read in the lookup stage during an invalidation of its context was made to look up again, also passed: 25,865 cells, setup +254.7 / +1426.9 ps, hold +26.0 / +11.8 ps, 25,136 nets routed with no violation, in 1 hour 47 minutes at 8.4 GB on a machine at a load of about 17.
+Before the macro derate, ``ctc_l2_xlate_reduced`` was laid out at ``c7ef1b5`` by ``make pnr-piece PIECE=ctc_l2_xlate_reduced SYNTH_CORES=4``, with no setting of its own, on a die of 95.0 um square. Clock tree synthesis took 140 hold buffers. The first pass of the detailed router left 7,053 violations and the later passes 975, 672, 11, 2, 2 and 0, in 46 minutes at a peak of 8.5 GB, and the whole run took 58 minutes. Its worst setup paths at ``WC`` (+162.5 ps, 31 levels) ran from input ``s_beat_id`` through the match of a beat against the walk reads outstanding to the walk slot addresses and the micro-TLB entries, so they spend the input budget of the port. A first run at ``f639ef7``, before a read in the lookup stage during an invalidation of its context was made to look up again, also passed: 25,865 cells, setup +254.7 / +1426.9 ps, hold +26.0 / +11.8 ps, 25,136 nets routed with no violation, in 1 hour 47 minutes at 8.4 GB on a machine at a load of about 17.
 
 ``ctc_l1_desc_cache`` was laid out at ``876632d`` by ``make pnr-piece PIECE=ctc_l1_desc_cache SYNTH_CORES=4``, with no setting of its own, on a die of 93.7 um square, beside ``ctc_xbar_port``, and it needed no hold buffer. The first pass of the detailed router left 7,085 violations and the later passes 1,157, 1,020, 23 and 0, in 32 minutes at a peak of 9.0 GB, and the whole run took 40 minutes. Its worst setup path at ``WC`` (+948.4 ps, 12 levels) is combinational from input ``lookup_slot`` through the tag match to output ``lookup_desc``.
 
@@ -298,7 +307,7 @@ Before the port reference, the port delays referred to a virtual clock whose sou
 Results
 -------
 
-All figures are at ``WC`` with the constraints above.
+All figures are at ``WC`` with the constraints above. Runs before ``5986ac8`` timed the macros at their typical view, without the macro derate.
 
 Full top
 ~~~~~~~~
@@ -472,6 +481,8 @@ The arbiter paths into the new install registers have +257.2 ps (``m_inst_valid`
 With the translation unit between the MSHR file and the memory port (``bde190f``), ``make synth-unit UNIT=ctc_l2_slice`` gives 404,441 standard cells and 97 macros, with a worst setup slack of +962.7 ps, a total negative slack of 0 and no failing endpoint at ``WC``. The run took 13 minutes. The translation unit adds about 61,000 cells: 17,034 in the micro-TLBs (``ctc_l2_xlate_tlb``), 12,037 in the walk slots (``ctc_l2_xlate_walk``), 4,308 in the beat tracking and drain (``ctc_l2_xlate_track``), 14,293 in the unit's own logic and 13,458 in the flop array of its parked tile reads. The worst family starts at input ``cfg_beat_cap`` and ends at the deficits of ``ctc_mem_port`` (+962.7 ps, 37 levels). The worst path into the unit runs from the beat ID of the memory port to the walk slots (+1120.0 ps, 48 levels), and the worst path from it into ``ctc_mshr`` from a walk slot's ID to the quota counters (+1384.3 ps).
 
 With the parked tile reads in a register file macro (``caceed5``), synthesis gives 390,811 standard cells and 98 macros (48,756 cells in ``ctc_l2_xlate``, by ``syn/cell_count.py``) and the same worst slack of +962.7 ps. ``make synth-place UNIT=ctc_l2_slice SYNTH_CORES=3`` then placed the slice with the settings of Slice floorplan. It misses 320 MHz by far. After ``repair_design`` the worst slack at ``WC`` is -1363.4 ps, and after detailed placement -1309.0 ps with a total of -1,270.9 ns on 3,031 endpoints, against -359.9 ps on 80 endpoints before translation at the same step. The worst family runs from a context's ``ready_reg`` in ``ctc_mem_port`` through the ready gate of ``ctc_l2_xlate`` to the read pick of ``ctc_mshr_reads``, and from the picked read's address back through the pass-through multiplexer of ``ctc_l2_xlate`` to ``stage_entry_reg`` of ``ctc_mem_port``. The path crosses the three units twice in one clock, and the wires to and from the translation unit carry chains of up to seven buffers (about 400 ps on one net). Before translation the same path ran from the memory port to the MSHR file and back and was repaired to +7.5 ps. ``repair_timing`` started from -1309.0 ps and had not finished its first pass when the run was stopped, so no figure after it is given. The fix needs the RTL: a register stage for the reads that the translation unit passes on, or a read pick in ``ctc_mshr`` that does not wait for the same clock's queue ready. The floorplan steps took 16 minutes, global placement 17 minutes, ``repair_design`` 13 minutes and detailed placement 16 minutes, with at most 5.2 GB resident, on a machine at a load of about 17. Synthesis took 46 minutes on that machine.
+
+With the macro derate (``723019a``, whose RTL is that of ``84817ed``), ``make synth-unit UNIT=ctc_l2_slice SYNTH_CORES=2`` gives 390,661 standard cells and 98 macros and again a worst setup slack of +962.7 ps at ``WC`` with no failing endpoint, on the same path from the beat cap setting into the deficit counters of the memory port. The worst path into a macro (+1156.0 ps) runs from the partition mode input to a write address pin of a metadata data macro. Synthesis and the report took 10.5 minutes at 1.8 GB beside a layout run. The slice has not been placed with the derate.
 
 The run took 9 minutes for the floorplan steps, 51 minutes for global placement, 19 minutes for ``repair_design``, 21 minutes for detailed placement and 29 minutes for ``repair_timing`` and its reports, with at most 5.1 GB resident, on a machine at a load of about 30. A first attempt at detailed placement was killed when the machine ran out of memory, and the flow resumed from ``3_4_place_resized``.
 

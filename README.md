@@ -22,7 +22,7 @@ Copan-TC is a read-only, two-level texture cache for a standalone VR headset GPU
 Main holds release 1.0 of Copan-TC with three changes to its RTL. A commit now takes effect for quads in exactly the first clock of its B response, so every quad uses the descriptor current at its acceptance. The MSHR install choice is registered, with which the slice met 320 MHz after placement before translation was added. Each slice now translates the tile reads of contexts that run in their own virtual address space (`ctc_l2_xlate`), the first feature of the requirements' later work. Translation is tested in its own testbench and at the top, and it has a protocol model, formal jobs and mutants. The slice with it synthesizes at 320 MHz but misses 320 MHz after placement, and the translation unit is laid out in two pieces that route clean. The deliverable is the RTL of `rtl/` (`rtl/ctc_top.f` is the shipped build), the bound checkers, testbenches and reference model of `dv/`, the SymbiYosys jobs, the protocol models and the ASAP7 flow configuration. Main has every feature listed below. No test, regression seed, mutant base run, formal job or protocol model run shows corrupt data or a hang, and `dv/known_failures.txt` is empty. Measured results gives every figure with the make target that measured it, Synthesis and layout gives the layout table, and Known issues lists every target missed and every check not run, with its best figure and reason. The open items that bear on a tape-out are these:
 
 - The slice met 320 MHz after placement by +7.5 ps before translation was added (`make synth-place UNIT=ctc_l2_slice` at `51d060c`), before clock tree synthesis and routing. With the translation unit it synthesizes at +962.7 ps but misses 320 MHz after placement by 1309.0 ps (`caceed5`), on a path from the memory port's queue ready through the MSHR read pick and the translation unit's pass-through back to the memory port. That path needs an RTL change.
-- Of the 29 layout pieces, 20 have a routed row with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 9 have not been laid out. The rows of `ctc_l2_tag_pipeline`, `ctc_desc_table` and `ctc_ctrl` predate the current RTL of their pieces. The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
+- Of the 29 layout pieces, 20 have a routed row with every net, no DRC violation and no negative setup or hold slack at WC and BC, and 9 have not been laid out. The macros have one typical Liberty view, which the constraints derate to each corner, and the seven pieces with macros were laid out with that derate. The row of `ctc_ctrl` predates the current RTL of its piece. The logic of the large units outside every piece, the full top and the wires between pieces have not been laid out.
 - The gate-level checks run on a reduced top of one L1 and one slice, with translation, and not on the full top.
 - The full top has not been synthesized with the translation unit.
 
@@ -112,11 +112,11 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Compressed miss cost over an uncompressed one with translation on, the tile pages' translations resident | at most 4 clocks | at most +2 clocks | `top-xlate-fill-cost` |
 | Reads of pages released by an invalidation, after its B | none | none of 32 released pages read after B, B 7 to 287 clocks after the write in its rounds | `top-xlate-invalidate` |
 | B of a write that invalidates translations, after the later of E + 2 and T (E its last AW or W transfer, T the last R beat of any read of a named context accepted before B) | at most `XLATE_DRAIN_EXTRA`, 5 clocks | at most 4 clocks, over 289 writes (`619dbb5`) | `top-xlate-invalidate`, `top-xlate-settings`, `top-xlate-walk-error`, `top-xlate-mixed-141` to `-143` |
-| Slice after synthesis at 320 MHz with the translation unit, WC | no negative setup slack | +962.7 ps, no failing endpoint, 404,441 standard cells (`bde190f`), and 390,811 with the parked reads in a macro (`caceed5`) | `synth-unit UNIT=ctc_l2_slice`, `synth-place UNIT=ctc_l2_slice` |
+| Slice after synthesis at 320 MHz with the translation unit, WC | no negative setup slack | +962.7 ps, no failing endpoint, 390,661 standard cells and 98 macros, with the macro derate (`723019a`); the same slack before the derate at `bde190f` (404,441 standard cells) and `caceed5` (390,811, with the parked reads in a macro) | `synth-unit UNIT=ctc_l2_slice` |
 | Quads that meet a commit of their slot, each checked against the descriptor in force at its acceptance | every quad uses the descriptor of the last commit whose B came no later than its acceptance | pass; on the release 1.0 RTL the six `top-commit-*` runs of `dv/top/commit_tests.cpp` and `top-commit-refill` fail with a quad that used the next commit's descriptor | `top-commit-desc-miss`, `-back-to-back`, `-every-base`, `-held-input`, `-at-b`, `-wrap-held`, `top-commit-refill`, `top-commit-walk` |
-| Slice after placement at 320 MHz, WC | no negative setup slack | -1309.0 ps after detailed placement, 3,031 failing endpoints, with translation (`caceed5`, `repair_timing` not finished); +7.5 ps, no failing endpoint, before translation (`51d060c`, after `repair_timing`) | `synth-place UNIT=ctc_l2_slice` |
-| Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`, before translation) | `synth` |
-| Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 20 of 29 pieces have a passing row, three of them from before the current RTL of their piece, 9 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
+| Slice after placement at 320 MHz, WC | no negative setup slack | -1309.0 ps after detailed placement, 3,031 failing endpoints, with translation (`caceed5`, `repair_timing` not finished); +7.5 ps, no failing endpoint, before translation (`51d060c`, after `repair_timing`); both with the macros at their typical view, before the macro derate | `synth-place UNIT=ctc_l2_slice` |
+| Full top after synthesis at 320 MHz, WC | no negative setup slack | +1202.1 ps on data paths, +466.5 ps from the unbuffered `rst_n`, no failing endpoint, 3,702,685 cells and 528 macros (RTL of `bc14fc4`, before translation and the macro derate) | `synth` |
+| Place and route of the layout pieces at 320 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 20 of 29 pieces have a passing row, the seven with macros laid out with the macro derate and one (`ctc_ctrl`) from before the current RTL of its piece, 9 not laid out (table in Synthesis and layout) | `pnr-piece PIECE=<piece>` |
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `354f82d`, with address translation) | `netlist-x` |
 | Data test of the reduced top, one context reading through page tables beside contexts with translation off, replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 5,785 clocks at seed 1, every output bit equal in every clock (RTL of `354f82d`, translated case included) | `netlist-test` |
 | CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 86.6 minutes (5,193 s) for `bf7f5e0`, with translation, on a clean clone with an empty HOME, pinned with `taskset` to two cores that no other job used while the other six ran layouts, synthesis and tests at a load of about 17 (the top-level build took 618 s of wall clock for 600 s of processor time); 139.2 minutes for `fb28e39` when other jobs shared the two cores | `ci` |
@@ -128,9 +128,9 @@ The memory port holds at most `BEAT_CAP` beats (reset 128, the 32 lines of the r
 
 ## Synthesis and layout
 
-The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.70 million standard cells and 528 macros, worst setup slack +1202.1 ps on data paths and +466.5 ps from the unbuffered `rst_n`, with the RTL of `bc14fc4`, which predates address translation, the one broadcast bus of the descriptor table and the tag pipeline module. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once.
+The full top synthesizes at 320 MHz at the ASAP7 slow corner (`make synth`): 3.70 million standard cells and 528 macros, worst setup slack +1202.1 ps on data paths and +466.5 ps from the unbuffered `rst_n`, with the RTL of `bc14fc4`, which predates address translation, the one broadcast bus of the descriptor table and the tag pipeline module, and with the macros at their typical view, before the macro derate. Identical instance bodies are merged after elaboration, so the eight L1s and the four slices are each synthesized once.
 
-The slice moved four tables out of flops (the fill window's header store, the target pool's recycle queue, the MSHR clear values and metadata lines) and forms its memory port's reserve parts through one multiplier. It synthesizes to 340,654 standard cells and 97 macros with a worst setup slack of +1003.1 ps at `36e15a7`, against 385,976 cells and +939.4 ps before (`make synth-unit UNIT=ctc_l2_slice`). The slice before those changes (`d6f6ef7`) was placed with `repair_timing` run to its end and misses 320 MHz by 10.3 ps on 8 endpoints (`make synth-place UNIT=ctc_l2_slice`), in two path families of the MSHR line slots. One of them was taken off the line pick in the RTL at `689e0ac`. At that commit the slice (340,649 standard cells after synthesis) missed by 10.0 ps on 3 endpoints after `repair_timing`, in the family from the oldest line slot through the install port into the tag pipeline. With the install choice formed a clock ahead from the next state of the line slots (`51d060c`, 341,375 standard cells after synthesis) the slice meets 320 MHz after placement with `repair_timing`: worst setup slack +7.5 ps and no failing endpoint at WC (`make synth-place UNIT=ctc_l2_slice`). After placement `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. Details are in `doc/synthesis.rst`.
+The slice moved four tables out of flops (the fill window's header store, the target pool's recycle queue, the MSHR clear values and metadata lines) and forms its memory port's reserve parts through one multiplier. It synthesizes to 340,654 standard cells and 97 macros with a worst setup slack of +1003.1 ps at `36e15a7`, against 385,976 cells and +939.4 ps before (`make synth-unit UNIT=ctc_l2_slice`). The slice before those changes (`d6f6ef7`) was placed with `repair_timing` run to its end and misses 320 MHz by 10.3 ps on 8 endpoints (`make synth-place UNIT=ctc_l2_slice`), in two path families of the MSHR line slots. One of them was taken off the line pick in the RTL at `689e0ac`. At that commit the slice (340,649 standard cells after synthesis) missed by 10.0 ps on 3 endpoints after `repair_timing`, in the family from the oldest line slot through the install port into the tag pipeline. With the install choice formed a clock ahead from the next state of the line slots (`51d060c`, 341,375 standard cells after synthesis) the slice meets 320 MHz after placement with `repair_timing`: worst setup slack +7.5 ps and no failing endpoint at WC (`make synth-place UNIT=ctc_l2_slice`). After placement `ctc_l1`, `ctc_xbar`, `ctc_desc_table`, `ctc_ctrl`, `ctc_meta_cache`, `ctc_decomp` and `ctc_scrubber` meet 320 MHz with at least +513 ps, each at the RTL of its last run. These synthesis and placement figures were timed before the macro derate, with the macros at their typical view. Details are in `doc/synthesis.rst`.
 
 `make pnr` lays out the block in 29 pieces from the one flow configuration and constraint file. `ctc_desc_table`, `ctc_ctrl` and `ctc_scrubber` are under 40,000 cells and are laid out whole. The three large units are laid out as submodules, a repeated submodule (an L1 tag bank, a crossbar port) is laid out once, the fill network is laid out with two of its eight outputs, and the translation unit is laid out with half of its read IDs and a quarter of its micro-TLB entries, beside its micro-TLBs at full size.
 
@@ -140,32 +140,32 @@ The slice moved four tables out of flops (the fill window's header store, the ta
 | `ctc_xbar` | `ctc_xbar_port`, `ctc_xbar_fill_reduced` | The 32 request queues and eight input skid stages of `ctc_xbar` itself, six of the eight outputs of the fill network |
 | `ctc_l2_slice` | `ctc_l2_tag_fill_fifo`, `ctc_l2_tag_data`, `ctc_meta_cache`, `ctc_mem_port`, `ctc_decomp`, `ctc_mshr_targets`, `ctc_mshr_service`, `ctc_mshr_meta`, `ctc_mshr_reads`, `ctc_mshr_cam`, `ctc_mshr_quota`, `ctc_mshr_fill_store`, `ctc_mshr_retry`, `ctc_l2_tag_pipeline`, `ctc_l2_xlate_tlb`, `ctc_l2_xlate_reduced` | The MSHR entry table and window logic, the header store macro, the slice glue and fill output skid, 32 of the 64 read IDs of the translation unit |
 
-Every piece is timed on its own ports with the block's port budgets. The port delays refer to the clock pin of one of the piece's own flops next to a port, so they follow the built clock tree at WC and at BC, and the wires between pieces are left out. Hold is repaired with a margin of 25 ps, because the flow repairs hold only at clock tree synthesis and global routing. The tag pipeline piece (`ctc_l2_tag_pipeline`) is the module `ctc_l2_tag_pipe`, the stages of `ctc_l2_tag` from issue to the data access with the tag, way state and shadow macros. Its routed row predates that module. It was run at `56946d7` on `ctc_l2_tag` with a parameter, since removed, that replaced the data array by one register folding in every input of the array and shortened the fill FIFO to two entries. The table gives every piece that was routed, with the commit of its run. A row whose commit predates a change of its piece's RTL says so. Timing is in ps, area in um2.
+Every piece is timed on its own ports with the block's port budgets. The port delays refer to the clock pin of one of the piece's own flops next to a port, so they follow the built clock tree at WC and at BC, and the wires between pieces are left out. The platform's macros have one typical Liberty view (0.7 V, 25 C), which the flow loads at both corners. The constraints derate every macro instance to bound it at both corners, late delays and setup and hold times by 1.6 and early delays by 0.67, from the spread of the platform's flop clock-to-output time between its TT library and its SS and FF libraries (`doc/synthesis.rst`, Constraints). The seven pieces with macros were laid out with the derate, and `make pnr-report` fails a row in which a macro lacks it. Hold is repaired with a margin of 25 ps, because the flow repairs hold only at clock tree synthesis and global routing. The tag pipeline piece (`ctc_l2_tag_pipeline`) is the module `ctc_l2_tag_pipe`, the stages of `ctc_l2_tag` from issue to the data access with the tag, way state and shadow macros. The table gives every piece that was routed, with the commit of its run. A row whose commit predates a change of its piece's RTL says so. Timing is in ps, area in um2.
 
 | Piece | Cells after routing | Cell area | Macros | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Result | Commit | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `ctc_scrubber` | 3,947 | 352.6 | 8 | 3,621 of 3,621 | 0 | +1760.1 / +1821.9 | +70.3 / +29.7 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_scrubber` |
-| `ctc_desc_table` | 7,861 | 856.7 | 4 | 7,043 of 7,043 | 0 | +1702.4 / +1818.3 | +62.9 / +13.0 | pass | `bc14fc4`, before the one broadcast bus | `pnr-piece PIECE=ctc_desc_table` |
+| `ctc_scrubber` | 4,044 | 359.9 | 8 | 3,718 of 3,718 | 0 | +1760.5 / +1822.0 | +68.9 / +29.3 | pass | `5986ac8` | `pnr-piece PIECE=ctc_scrubber` |
+| `ctc_desc_table` | 7,821 | 854.3 | 4 | 7,010 of 7,010 | 0 | +1760.6 / +1821.3 | +68.9 / +5.3 | pass | `d4c9ee9` | `pnr-piece PIECE=ctc_desc_table` |
 | `ctc_l1_tag_split` | 4,367 | 484.9 | 0 | 4,441 of 4,441 | 0 | +1568.5 / +1755.0 | +76.0 / +31.1 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_l1_tag_split` |
 | `ctc_l1_miss_table` | 568 | 64.5 | 0 | 482 of 482 | 0 | +2044.1 / +2294.1 | +104.4 / +54.2 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_l1_miss_table` |
 | `ctc_l1_data_fill` | 10,226 | 1401.9 | 0 | 10,073 of 10,073 | 0 | +1788.7 / +2160.7 | +67.5 / +24.9 | pass | `986b430` | `pnr-piece PIECE=ctc_l1_data_fill` |
 | `ctc_l1_addr_gen` | 14,600 | 1953.8 | 0 | 14,021 of 14,021 | 0 | +1536.9 / +2083.1 | +83.9 / +27.4 | pass | `bc14fc4` | `pnr-piece PIECE=ctc_l1_addr_gen` |
-| `ctc_mshr_retry` | 3,926 | 463.4 | 3 | 3,776 of 3,776 | 0 | +1424.3 / +1990.9 | +48.5 / +21.4 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_mshr_retry` |
+| `ctc_mshr_retry` | 4,070 | 473.1 | 3 | 3,923 of 3,923 | 0 | +1324.8 / +1923.5 | +62.5 / +16.4 | pass | `5986ac8` | `pnr-piece PIECE=ctc_mshr_retry` |
 | `ctc_mshr_quota` | 4,058 | 472.8 | 0 | 3,859 of 3,859 | 0 | +1462.1 / +2164.6 | +60.9 / +30.5 | pass | `e5c70f0` | `pnr-piece PIECE=ctc_mshr_quota` |
-| `ctc_mshr_fill_store` | 9,052 | 685.9 | 16 | 9,277 of 9,277 | 0 | +1370.5 / +2016.8 | +157.0 / +43.9 | pass | `f1e5e07` | `pnr-piece PIECE=ctc_mshr_fill_store` |
+| `ctc_mshr_fill_store` | 9,622 | 728.3 | 16 | 9,847 of 9,847 | 0 | +1365.3 / +1958.8 | +171.6 / +42.2 | pass | `723019a` | `pnr-piece PIECE=ctc_mshr_fill_store` |
 | `ctc_mshr_cam` | 10,446 | 1145.1 | 0 | 12,685 of 12,685 | 0 | +1904.7 / +2210.6 | +38.1 / +24.8 | pass | `46b263a` | `pnr-piece PIECE=ctc_mshr_cam` |
 | `ctc_mshr_reads` | 8,283 | 912.9 | 0 | 7,834 of 7,834 | 0 | +509.3 / +1250.5 | +69.5 / +51.7 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_mshr_reads` |
 | `ctc_l2_tag_fill_fifo` | 19,683 | 2824.7 | 0 | 18,962 of 18,962 | 0 | +1513.4 / +1976.9 | +83.4 / +36.8 | pass | `6c7bec3` | `pnr-piece PIECE=ctc_l2_tag_fill_fifo` |
 | `ctc_ctrl` | 23,980 | 3405.8 | 0 | 22,893 of 22,893 | 0 | +1395.6 / +1783.0 | +40.5 / +29.6 | pass | `57eaaf7`, before the translation registers | `pnr-piece PIECE=ctc_ctrl` |
-| `ctc_meta_cache` | 25,528 | 2997.2 | 28 | 25,553 of 25,553 | 0 | +648.1 / +1591.5 | +32.7 / +20.5 | pass | `4180dc9` | `pnr-piece PIECE=ctc_meta_cache` |
+| `ctc_meta_cache` | 29,090 | 3258.5 | 28 | 29,108 of 29,108 | 0 | +538.9 / +1498.4 | +37.9 / +28.2 | pass | `723019a` | `pnr-piece PIECE=ctc_meta_cache` |
 | `ctc_l1_tag_bank` | 28,878 | 3790.9 | 0 | 27,618 of 27,618 | 0 | +411.1 / +1131.6 | +85.5 / +51.6 | pass | `fb28e39` | `pnr-piece PIECE=ctc_l1_tag_bank` |
-| `ctc_l2_tag_pipeline` | 43,250 | 6031.1 | 15 | 43,035 of 43,035 | 0 | +1260.7 / +1650.0 | +40.5 / +29.6 | pass | `56946d7`, before `ctc_l2_tag_pipe` | `pnr-piece PIECE=ctc_l2_tag_pipeline` |
+| `ctc_l2_tag_pipeline` | 39,405 | 5184.5 | 15 | 39,616 of 39,616 | 0 | +1090.4 / +1577.9 | +27.4 / +13.6 | pass | `7f1a8d4` | `pnr-piece PIECE=ctc_l2_tag_pipeline` |
 | `ctc_l1_desc_cache` | 24,194 | 3108.4 | 0 | 23,319 of 23,319 | 0 | +948.4 / +1428.7 | +88.3 / +26.7 | pass | `876632d` | `pnr-piece PIECE=ctc_l1_desc_cache` |
 | `ctc_xbar_port` | 30,378 | 3643.2 | 0 | 30,178 of 30,178 | 0 | +922.0 / +1563.5 | +98.8 / +28.6 | pass | `876632d` | `pnr-piece PIECE=ctc_xbar_port` |
 | `ctc_l2_xlate_tlb` | 17,149 | 2426.8 | 0 | 16,100 of 16,100 | 0 | +611.3 / +1213.5 | +103.9 / +51.5 | pass | `caceed5` | `pnr-piece PIECE=ctc_l2_xlate_tlb` |
-| `ctc_l2_xlate_reduced` | 25,667 | 3264.3 | 1 | 24,944 of 24,944 | 0 | +162.5 / +1396.1 | +46.2 / +23.2 | pass | `c7ef1b5` | `pnr-piece PIECE=ctc_l2_xlate_reduced` |
+| `ctc_l2_xlate_reduced` | 25,737 | 3271.5 | 1 | 25,015 of 25,015 | 0 | +237.8 / +1446.1 | +49.0 / +8.5 | pass | `d4c9ee9` | `pnr-piece PIECE=ctc_l2_xlate_reduced` |
 
-`ctc_ctrl` routed with no change of floorplan or RTL. Its global routing had no overflow on any layer, and the 6,635 violations left by the first pass of detailed routing lie nearly all on M2 and M3 between standard-cell pins, not at the ports. The router cleared them in three more passes (501, 12, 0) in 36 minutes at 8.3 GB, so the earlier runs had stopped for memory and time, not for a fault of the piece. `ctc_meta_cache` passes at its third run. The first failed hold at BC by 16.6 ps on four write-data pins of one data macro, whose clock arrived over a long leaf wire (247 ps at the macro against 158 ps at the launching flop), and a second run with a hold margin of 60 ps ran out of hold buffers at clock tree synthesis (4,690 buffers). The clock tree step builds the macro clock pins as a tree of their own and by default hangs up to four of them (25 fF each) within 50 um on one leaf buffer. The piece now has its own clock tree arguments in `syn/config.mk`, which pair macro clock pins only within 20 um, and the hold margin stays at 25 ps. Hold repair then reached the margin at clock tree synthesis (1,841 buffers) and at global routing (250 buffers), and the routed piece keeps +20.5 ps at BC. The macro clock still arrives later than the register clock, so the margin rests on the repair and not on a balanced tree. Detailed routing took 37 minutes at a peak of 10.7 GB with four threads. The detailed routing of `ctc_l2_tag_pipeline` was first stopped by the kernel for lack of memory at 15.6 GB while two other pieces routed beside it. It was resumed from global routing with the machine to itself and six threads, and it routed in 27 minutes at a peak of 16.9 GB (commit `56946d7`, whose tag pipeline logic is that of `ctc_l2_tag_pipe`, apart from the register that stood in for the data array and the two-entry fill FIFO). `ctc_l2_tag_data` placed and met hold at clock tree synthesis with 2,471 buffers, and its global routing was stopped in the fourth of its overflow iterations to give memory to the tag pipeline. `ctc_l1_tag_bank` routed at its first attempt, with the release RTL of the bank (`fb28e39`). The first pass of its detailed routing left 9,020 violations and the later passes 1,183, 887, 12 and 0, in 85 minutes at a peak of 9.8 GB with four threads on a machine at a load of about 17, and the whole run took 1 hour 55 minutes. Its worst setup path at WC (+411.1 ps) is combinational from the set input through the tag compare to the output `c_tag_equal`. The rows of `ctc_desc_table` and `ctc_ctrl` predate their current RTL: the descriptor table has since lost its duplicate L1 broadcast ports and the reset of one data register, and the control block has gained the translation registers, the invalidation handshake, the fault record and two counters per context. `ctc_l1_desc_cache` routed at its first attempt (`876632d`). `ctc_mshr_service` has not been laid out at its current RTL. `ctc_xbar_port`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out, for lack of time on this machine. Detailed routing took 8 to 9 GB on the pieces of 20,000 to 25,000 cells and 16.9 GB on the tag pipeline, so a piece of that size needs the machine nearly to itself.
+`ctc_ctrl` routed with no change of floorplan or RTL, after earlier runs had stopped for memory and time in detailed routing. The macro derate adds hold buffers at the macro input pins, where the derated hold time of 80 ps meets a macro clock that arrives later than the clock of the flops that feed the pins. `ctc_mshr_fill_store` reached the flow's limit of 20% of its instances in hold buffers at clock tree synthesis, which stops the step, and now runs that repair in a hook of its own with a limit of 50%. `ctc_meta_cache` failed hold at BC by 5.8 ps on one write data pin of a data macro in its first run with the derate (`5986ac8`), and it now repairs hold after global routing to a margin of 45 ps. Its second run passes and keeps +28.2 ps of hold at BC. `ctc_desc_table`, `ctc_l2_xlate_reduced`, `ctc_l2_tag_pipeline` and `ctc_mshr_retry` keep +5.3 to +16.4 ps of hold at BC, less than the repair margin and not negative. `ctc_l1_tag_bank` routed at its first attempt, with the release RTL of the bank (`fb28e39`), and its worst setup path at WC (+411.1 ps) is combinational from the set input through the tag compare to the output `c_tag_equal`. The row of `ctc_ctrl` predates its current RTL, to which the translation registers, the invalidation handshake, the fault record and two counters per context have been added since. `ctc_mshr_service` has not been laid out at its current RTL. `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out, for lack of time on this machine. Detailed routing took 5 to 11 GB on the pieces of 8,000 to 30,000 cells and 15.3 GB on the tag pipeline, so a piece of that size needs the machine nearly to itself.
 
 The netlist checks ran on a reduced top of one L1 and one slice, synthesized by `make netlist-synth` from the RTL of `354f82d`, with address translation and its parked reads in a register file macro. Synthesis took 20 minutes at 1.7 GB on a loaded machine and gave 708,432 cells, against 646,295 at `a7007ec` before translation. A gate-level run of the full top does not fit the machine. `make netlist-test` passed. Its data test ran on the reduced RTL against the reference model at seed 1, with one context reading through two-level page tables beside contexts with translation off. The translated reads include misses that keep both walk slots of the context busy, hits on held translations, a level-2 fault and an `XLATE_INVAL` write with reads in flight. The record of every port in every clock (5,785 clocks) was replayed on the netlist in Icarus with every output bit equal in every clock. `make netlist-x` passed: started from X in Icarus, every control output was known in every clock for 2,600 clocks after reset, and a register read, a register write and a quad offered in the first clock after reset completed.
 
@@ -176,7 +176,8 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Issue | Reason |
 |---|---|
 | Slice placement with translation | The slice with the translation unit misses 320 MHz after placement (`make synth-place UNIT=ctc_l2_slice` at `caceed5`): -1363.4 ps after `repair_design` and -1309.0 ps after detailed placement, with a total of -1,270.9 ns on 3,031 endpoints. `repair_timing` had not finished its first pass when the run was stopped. The worst family runs from a context queue's `ready_reg` in `ctc_mem_port` through the ready gate of `ctc_l2_xlate` into the read pick of `ctc_mshr_reads`, and from the picked address through the pass-through multiplexer of `ctc_l2_xlate` to `stage_entry_reg` of `ctc_mem_port`, crossing three units twice in one clock over long wires. Before translation the same path, without the translation unit between, was repaired to +7.5 ps (`51d060c`, before clock tree synthesis and routing, with placement that is not timing-driven). The path needs a register stage for the reads that the translation unit passes on, or a read pick that does not wait for the same clock's queue ready. This is the first placement of the slice with the unit. |
-| Place and route | Of the 29 layout pieces, 20 pass (`make pnr-piece`, table in Synthesis and layout). `ctc_meta_cache` passes only with clock tree arguments of its own, and its data macros still see the clock later than the flops that feed them, so their hold paths rest on hold buffers (+20.5 ps at BC after routing). `ctc_l2_tag_data` was stopped in the overflow iterations of global routing. The passing row of `ctc_l2_tag_pipeline` was run before the piece became the module `ctc_l2_tag_pipe`, which has been synthesized but not laid out, and the rows of `ctc_desc_table` and `ctc_ctrl` predate their current RTL. `ctc_mshr_service`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out. `make pnr` as a whole has not been run. The fill network is laid out with two of its eight outputs, and the parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
+| Place and route | Of the 29 layout pieces, 20 pass (`make pnr-piece`, table in Synthesis and layout). `ctc_meta_cache` passes only with clock tree arguments of its own and a hold margin of 45 ps for its repair after global routing. `ctc_mshr_fill_store` passes only with its repair at clock tree synthesis run in a hook of its own with a buffer limit of 50% of its instances. The data macros of both pieces see the clock later than the flops that feed them, so their hold paths rest on hold buffers. `ctc_l2_tag_data` was stopped in the overflow iterations of global routing. The row of `ctc_ctrl` predates its current RTL. `ctc_mshr_service`, `ctc_l1_data_rob`, `ctc_xbar_fill_reduced`, `ctc_mshr_meta`, `ctc_mem_port`, `ctc_decomp`, `ctc_l1_data_out` and `ctc_mshr_targets` have not been laid out. `make pnr` as a whole has not been run. The fill network is laid out with two of its eight outputs, and the parameters of the fill FIFO piece (`WIDTH 521`) are written in `syn/config.mk` and not taken from the RTL. Placement of the full top and the routed timing of the paths between pieces have not been run. |
+| Macro timing views | The platform has one typical Liberty view of each fakeram and fakeregfile macro, and no view at the slow or fast corner. The constraints scale it to the corners by the spread of the platform's flop clock-to-output time (late delays and setup and hold times by 1.6, early delays by 0.67), which bounds a macro whose timing scales like those flops, and a characterized SS and FF view of the real memories must replace the factors. One set of derates serves both corners, so macro setup at BC and macro hold at both corners are timed pessimistically, and many of the hold buffers on macro input pins follow from that. The synthesis and placement figures of the slice and of the full top were timed before the derate, with the macros at their typical view. |
 | Port delay reference | The port delays of a piece refer to the clock pin of one of its own flops, the first by name among those next to a port. The skew between that flop and the others stays in the port paths, and the wires between pieces are left out. The minimum port delays are fast-corner figures of the flop and are used at both corners, which is optimistic for output hold at WC by up to 34 ps. Earlier layouts timed the ports against one clock latency per piece, the mean of WC and BC, and `ctc_desc_table` then failed hold at BC by 30.7 ps on 354 registered outputs. |
 | Gate-level checks | Both netlist checks run on a reduced top of one L1 and one slice, and neither covers the full top. The data test starts the netlist and the RTL from zero, and only the X run starts from unknown state. Both use a project model of the one flop that synthesis maps to, with a 10 ps clock-to-output delay, because the library's flops switch at the clock edge and race the macro models. Only seed 1 is replayed. Its translated case has no compressed surface, no level-1 fault and no walk read error, and it does not check the bound on the B of an invalidation. |
 | Memory port reserve pick | The issue decision of `ctc_mem_port` starts from flops, but the pick of a floored context's reserve still runs through the debt test and the bypass arbiter in the grant clock (50 levels in a generic Yosys map). After synthesis it is not among the slice's worst families. A read that finds its context queue empty reaches AR one clock later than before the head registers. |
