@@ -80,7 +80,7 @@ The tools expected on the machine are Verilator 5.052 with `verilator_coverage`,
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `347992c`, which has the current RTL and testbenches (later commits change only the README, the manuals and the layout report script), run with an empty HOME on the 8-core machine (`make -j8 ci`) while three layout runs shared the machine. It passed all six targets in 32.5 minutes. The seed regression ran at `fb28e39`, before translation, and its translation entries on their own at `056474f`, as its row says.
+Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `347992c`, which has the current RTL and testbenches (later commits change only the README, the manuals, and the layout configuration and scripts of `syn/`, which no CI target reads), run with an empty HOME on the 8-core machine (`make -j8 ci`) while three layout runs shared the machine. It passed all six targets in 32.5 minutes. The seed regression ran at `fb28e39`, before translation, and its translation entries on their own at `056474f`, as its row says.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
