@@ -80,7 +80,7 @@ The tools expected on the machine are Verilator 5.052 with `verilator_coverage`,
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `347992c`, which has the current RTL and testbenches (later commits change only the README, the manuals, and the layout configuration and scripts of `syn/`, which no CI target reads), run with an empty HOME on the 8-core machine (`make -j8 ci`) while three layout runs shared the machine. It passed all six targets in 32.5 minutes. The seed regression ran at `fb28e39`, before translation, and its translation entries on their own at `056474f`, as its row says.
+Each figure below was measured by the make target named beside it. The simulation, mutant, coverage and formal figures come from `.ci/run` on a clean clone of `f53fff5`, which has the current RTL, testbenches and flow configuration (later commits change only the README), run with an empty HOME on the 8-core machine (`make -j8 ci`) with nothing else running. It passed all six targets in 18.7 minutes. The seed regression ran at `fb28e39`, before translation, and its translation entries on their own at `056474f`, as its row says.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -103,7 +103,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Mutants killed or proved equivalent | 30 drawn, at most 2 waived | 38 rows (30 of the first draw and 8 drawn on the translation unit): 35 killed, 1 proved equivalent (M22), 2 waived (M14, M35) | `mutants` |
 | Line, branch, toggle and expression coverage of the RTL, every unit | 90% | lines 3,326 of 3,333, branches 1,374 of 1,380, toggle bits 87,113 of 88,307 (unit builds only), expression terms 4,124 of 4,170; every unit at least 97.7%, 95.7%, 94.8% and 97.4% (the translation unit is counted in `l2`: 1,670 of 1,673 lines, 704 of 706 branches) | `coverage` |
 | Cover points | every point of the test plan hit | 47 of the test plan (`COVER_POINTS`, with seven of translation) all hit, 60 written in all and every one hit; `ctc_mshr_chk.fault_with_metadata_open` is hit 4 times, by `top-xlate-meta-open` | `coverage` |
-| SymbiYosys jobs | every job proved or bounded as stated | 13 of 13 passed (three of translation: walk merging and the safety properties by induction, and the cover traces), 248 s of wall clock for the target within the loaded 8-core run, the translation safety proof 101 s | `formal` |
+| SymbiYosys jobs | every job proved or bounded as stated | 13 of 13 passed (three of translation: walk merging and the safety properties by induction, and the cover traces), 183 s of wall clock for the target within the 8-core run, the translation safety proof 84 s | `formal` |
 | Protocol models | no error | 487,044 states (version protocol with the commit point), 961,128 states (slice tag pipeline) and 468,246 states (translation against invalidation), no error, 6 s, 19 s and 65 s on a loaded machine (limit 300 s each) | `model` |
 | Seed regression, every random unit and top-level test at seeds 1001 to 1020 | every run passes | 2,000 runs of 100 tests, 2,000 passed and none failed, none timed out, at `fb28e39` (the exact commit point and the registered install choice, before the tag pipeline module, the one broadcast bus and translation). The translation entries (7 unit tests and 6 top-level tests) ran on their own at `056474f`: 260 runs, all passed, none timed out | `regress` |
 | L1 lookups per clock, all-hit bilinear trace, translation on for every context | 3.80 | 4.00 on every L1 | `top-xlate-throughput` |
@@ -120,7 +120,7 @@ Each figure below was measured by the make target named beside it. The simulatio
 | Reduced top (one L1, one slice) netlist started from X in Icarus | every control output known from reset, an access in the first clock after reset completes | pass, 2,600 clocks after reset checked (RTL of `354f82d`, with address translation) | `netlist-x` |
 | Data test of the reduced top, one context reading through page tables beside contexts with translation off, replayed clock by clock on its netlist in Icarus, every output bit compared with the RTL run against the reference model | pass | pass, 5,785 clocks at seed 1, every output bit equal in every clock (RTL of `354f82d`, translated case included) | `netlist-test` |
 | CI run time, `.ci/run` on 2 cores | well inside 120 minutes | 86.6 minutes (5,193 s) for `bf7f5e0`, with translation, on a clean clone with an empty HOME, pinned with `taskset` to two cores that no other job used while the other six ran layouts, synthesis and tests at a load of about 17 (the top-level build took 618 s of wall clock for 600 s of processor time); 139.2 minutes for `fb28e39` when other jobs shared the two cores | `ci` |
-| CI run time on 8 cores | 30 minutes | 20.0 minutes (1,199 s), `.ci/run` on a clean clone of `804a390` (with translation) with an empty HOME on the 8-core machine with nothing else running, all six targets passed; 32.5 minutes (1,952 s) for `347992c` while three layout runs shared the machine (the top-level build took 648 s of wall clock for 662 s of processor time) | `ci` |
+| CI run time on 8 cores | 30 minutes | 18.7 minutes (1,121 s), `.ci/run` on a clean clone of `f53fff5` with an empty HOME on the 8-core machine with nothing else running, all six targets passed (the top-level build took 400 s of wall clock for 673 s of processor time); 32.5 minutes (1,952 s) for `347992c`, with the same tests, while three layout runs shared the machine | `ci` |
 
 Coverage is counted per unit in four measures. Lines and branches count only statements inside `always` blocks and the arms of `if`, `case` and `?:`, so a unit written mostly in continuous assignments, such as `ctc_xbar` or `ctc_top`, has few of them. Toggle coverage counts the bits of every port, net and variable of at most 256 bits that have both risen and fallen, and expression coverage counts the rows of the truth table of each logical expression that were seen. Every exclusion is a row of `dv/coverage/exclusions.tsv` with its reason.
 
@@ -188,7 +188,7 @@ A test that fails stays in the suite and is listed in `dv/known_failures.txt`, w
 | Metadata lines in flight | A slice tracks eight metadata lines in flight. A request that finds all eight in use reads its own metadata line and that line is not installed, so a compressed stream with many misses outstanding leaves the metadata cache cold and costs one metadata beat per tile. |
 | Constant tile behind a metadata miss | The 8-beat tile read that follows a metadata miss is made even when the code turns out to be constant, and an entry that waits on another entry's metadata read also reads its whole tile. This is the price of the fill-cost target and is stated in the specification. |
 | Head-of-line blocking within a texture port | A port whose quads mix contexts can hold a request of another context behind a blocked context, as `doc/interface.rst` states (`top-head-of-line` shows the stated behaviour). |
-| CI run time | `.ci/run` took 20.0 minutes on the idle 8-core machine with translation (`804a390`, all six targets passed), inside the aim of 30 minutes, and 33.0 minutes with a regression beside it (`fc53312`). The current tests (`347992c`, with `top-xlate-meta-open`, the inductive translation proof and the new checker assertions) took 32.5 minutes on the 8-core machine while three layout runs shared it, and they have not been timed on an idle machine. The translation tests add about 1,900 s of processor time, the longest run being `top-xlate-isolation` (10 minutes). On two cores that no other job used (`bf7f5e0`, with translation) it took 86.6 minutes, inside the two hours the requirements allow but with a margin of only 28%, while the other six cores of the machine were busy and shared its memory bandwidth. A two-core machine with nothing else running has not been measured. The long translation runs start first in `make test`. |
+| CI run time | `.ci/run` is inside the aim of 30 minutes on the idle 8-core machine, and it took 33.0 minutes with a regression beside it (`fc53312`). The current tests (with `top-xlate-meta-open`, the inductive translation proof and the new checker assertions) took 18.7 minutes on the idle 8-core machine (`f53fff5`) and 32.5 minutes while three layout runs shared it (`347992c`). The translation tests add about 1,900 s of processor time, the longest run being `top-xlate-isolation` (10 minutes). On two cores that no other job used (`bf7f5e0`, with translation) it took 86.6 minutes, inside the two hours the requirements allow but with a margin of only 28%, while the other six cores of the machine were busy and shared its memory bandwidth. A two-core machine with nothing else running has not been measured. The long translation runs start first in `make test`. |
 | Tolerance of the reference model | A lane error of a quad accepted after its failing read has ended is accepted up to the first later read error of its port on the same L1 line, because the clock in which the L1 takes the error fill is not visible at the ports. The first such error of a port and line is therefore always accepted. A whole read of a constant tile whose code is resident is missed at the top when it follows a read of its metadata line on the same port before any read at the length of a known code of that line (`doc/verification.rst`, Gaps). |
 | Code repetition | The testbenches share their harness, test list, failure record, packet layout and tile format (`dv/common`), but 250 pairs of six or more alike lines remain in `dv/`, most of them declaration lists and port assignments of the same shape. The two RAM testbench wrappers still share about 40 lines, `l2_slice_smoke` keeps its own slice driver, and the end of the clock step is repeated in the two L1 data smoke benches. |
 | Seed regression | The seed regression (`make regress`, 2,000 runs, all passed) ran at `fb28e39`, with the exact commit point and the registered install choice. It predates the tag pipeline module and the one broadcast bus, whose test logs were shown byte-identical before and after, and address translation. Its list of runs now holds the random tests of the translation unit and six top-level translation tests, whose 260 runs passed when run on their own at `056474f`, but the whole target has not been run with them. |
