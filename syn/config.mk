@@ -157,6 +157,7 @@ export TNS_END_PERCENT ?= 100
 # the routed parasitics then moved registered outputs of ctc_scrubber by up to
 # 20 ps at BC, so both repairs aim at a margin above zero.
 export HOLD_SLACK_MARGIN ?= 25
+export GPL_TIMING_DRIVEN ?= $(or $(CTC_GPL_TIMING_$(CTC_TOP)),1)
 
 # In the metadata cache the routed wires took up to 31 ps of hold at BC from
 # macro write data pins that the repair after global routing had brought to
@@ -182,4 +183,3 @@ ifneq ($(CTC_GRT_HOLD_MARGIN_$(CTC_TOP)),)
 export CTC_GRT_HOLD_MARGIN = $(CTC_GRT_HOLD_MARGIN_$(CTC_TOP))
 export PRE_GLOBAL_ROUTE_TCL = $(CTC_ROOT)/syn/grt_hold_margin.tcl
 endif
-export GPL_TIMING_DRIVEN ?= $(or $(CTC_GPL_TIMING_$(CTC_TOP)),1)

@@ -13,13 +13,13 @@ TIMING_LINES = {
     "nets": re.compile(r"^routed nets (\d+) of (\d+)$"),
 }
 
-# detailed router output, one violation is a type line followed by its
-# source, layer and bounding box lines
 # macro derates as write_sdc gives them, one line per instance, kind and side
 DERATE_LINE = re.compile(r"^set_timing_derate -(cell_delay|cell_check) -(early|late) [0-9.]+ "
                          r"\[get_cells \{?([^{}]+?)\}?\]$")
 DERATE_KINDS = 4
 
+# detailed router output, one violation is a type line followed by its
+# source, layer and bounding box lines
 DRC_LINE = re.compile(r"^(violation type: .*|\s+srcs: .*|\s+(comment: .*|bbox = .*|layer = .*)|\s*)$")
 
 
