@@ -280,7 +280,7 @@ The macro derate adds hold endpoints at the macro input pins, where the derated 
 
 ``ctc_mshr_cam`` has 3,639 ports and 5,295 cells. At the default utilization of 40% its die has a perimeter of 195 um, and the pin placer needs about 350 um, so the piece is laid out at a utilization of 10% (``CTC_UTILIZATION_ctc_mshr_cam``).
 
-``ctc_meta_cache`` passed at its third run. The first run (``753b8f3``) failed hold at ``BC`` by 16.6 ps on four write data pins (``wdata_in``) of one metadata data macro. Its tree reached the ``wclk`` pin of that macro through a leaf buffer that drove 115 fF over long wires, with a slew of 349 ps at the pin, so the macro saw the edge at 247 ps and the launching flop (``w_data_reg``) at 158 ps. Global routing had repaired those paths to +19.7 ps, short of the margin of 25 ps (RSZ-0064), and the routed wires took another 36 ps. A second run with a hold margin of 60 ps for the piece found 2,374 hold endpoints at clock tree synthesis and stopped at the buffer limit after 4,690 buffers (RSZ-0060), so that setting was taken back.
+Before the macro derate, ``ctc_meta_cache`` passed at its third run. The first run (``753b8f3``) failed hold at ``BC`` by 16.6 ps on four write data pins (``wdata_in``) of one metadata data macro. Its tree reached the ``wclk`` pin of that macro through a leaf buffer that drove 115 fF over long wires, with a slew of 349 ps at the pin, so the macro saw the edge at 247 ps and the launching flop (``w_data_reg``) at 158 ps. Global routing had repaired those paths to +19.7 ps, short of the margin of 25 ps (RSZ-0064), and the routed wires took another 36 ps. A second run with a hold margin of 60 ps for the piece found 2,374 hold endpoints at clock tree synthesis and stopped at the buffer limit after 4,690 buffers (RSZ-0060), so that setting was taken back.
 
 The clock tree step splits the clock into a tree for the macro clock pins (``clk``, 56 pins in this piece) and one for the registers (``clk_regs``, 2,730 flops). By default it hangs up to four macro clock pins within 50 um on one leaf buffer (``-macro_clustering_size`` 4, ``-macro_clustering_max_diameter`` 50 in ``report_cts_config``), and a register file clock pin is 25 fF, so a full cluster comes close to the 115 fF of the first run's leaf. The piece now runs ``clock_tree_synthesis`` with arguments of its own (``CTC_CTS_ARGS_ctc_meta_cache``, passed to the flow as ``CTS_ARGS``), which pair macro clock pins only within 20 um and keep the flow's two flags. A cluster size of 1 was tried first at ``a3c6347``. The clustering of the tool then finds no solution, and the step crashed (SIGSEGV in ``writeClockNetsToDb``). The run at ``4180dc9`` was resumed from the placement of that attempt, whose steps up to placement have the same settings. Its macro tree has 27 leaf buffers and a depth of 2 to 3, against 159 leaf buffers and a depth of 4 to 5 in the register tree, and the tool inserted no delay buffers to balance them. At clock tree synthesis 877 endpoints failed the hold margin (worst -33.2 ps, on a write data pin of a tag macro) and took 1,841 buffers, and global routing repaired 151 endpoints with 250 buffers, both up to the margin of 25 ps. The first pass of the detailed router left 7,299 violations and the later passes 1,150, 766, 19, 1, 1 and 0, in 37 minutes at a peak of 10.7 GB with four threads. That run, before the macro derate, kept +20.5 ps of hold at ``BC``.
 
@@ -484,7 +484,7 @@ With the parked tile reads in a register file macro (``caceed5``), synthesis giv
 
 With the macro derate (``723019a``, whose RTL is that of ``84817ed``), ``make synth-unit UNIT=ctc_l2_slice SYNTH_CORES=2`` gives 390,661 standard cells and 98 macros and again a worst setup slack of +962.7 ps at ``WC`` with no failing endpoint, on the same path from the beat cap setting into the deficit counters of the memory port. The worst path into a macro (+1156.0 ps) runs from the partition mode input to a write address pin of a metadata data macro. Synthesis and the report took 10.5 minutes at 1.8 GB beside a layout run. The slice has not been placed with the derate.
 
-The run took 9 minutes for the floorplan steps, 51 minutes for global placement, 19 minutes for ``repair_design``, 21 minutes for detailed placement and 29 minutes for ``repair_timing`` and its reports, with at most 5.1 GB resident, on a machine at a load of about 30. A first attempt at detailed placement was killed when the machine ran out of memory, and the flow resumed from ``3_4_place_resized``.
+The placement of the slice at ``d6f6ef7`` (second slice row) took 9 minutes for the floorplan steps, 51 minutes for global placement, 19 minutes for ``repair_design``, 21 minutes for detailed placement and 29 minutes for ``repair_timing`` and its reports, with at most 5.1 GB resident, on a machine at a load of about 30. A first attempt at detailed placement was killed when the machine ran out of memory, and the flow resumed from ``3_4_place_resized``.
 
 The 2,000 worst endpoints of the slice at ``56602c6`` formed one family: input ``enable`` through three wire buffers (330 ps) to the read issue logic of ``ctc_mshr_reads`` (14 levels), then ``ctc_mshr`` (20 levels) and ``ctc_mem_port`` (8 levels), to the storage of the per-context request queues of the memory port (46 levels). The path is combinational from the port to the queue write, so it needs a register stage in the RTL, at the output of ``ctc_mshr`` toward ``ctc_mem_port`` or after ``enable``.
 
